@@ -1,0 +1,237 @@
+Microarchitecture
+=================
+
+The block is split into eleven units that exchange valid/ready streams. A
+stream transfers when valid and ready are both high on a rising clock edge.
+A sender never withdraws valid or changes the payload before the transfer.
+All payload types are packed structs in ``rtl/pkg/bnv_pkg.sv``. The ports of
+every unit are fixed by its top module, and ``rtl/top/bnv_top.sv`` connects
+them by name. The whole block runs on ``clk`` with the synchronous active-low
+``rst_n``.
+
+Units and their top modules
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Folder
+   * - Register file and doorbells
+     - ``bnv_regs``
+     - ``rtl/regs``
+   * - SQ arbiter and fetcher
+     - ``bnv_sq_arb``
+     - ``rtl/arb``
+   * - Command table and validator
+     - ``bnv_cmd_table``
+     - ``rtl/cmd``
+   * - PRP and SGL walker
+     - ``bnv_walker``
+     - ``rtl/walk``
+   * - Host DMA engine
+     - ``bnv_host_dma``
+     - ``rtl/dma``
+   * - Data buffer manager
+     - ``bnv_data_buf``
+     - ``rtl/buf``
+   * - Back-end scheduler
+     - ``bnv_be_sched``
+     - ``rtl/sched``
+   * - Allocation tracker
+     - ``bnv_alloc_tracker``
+     - ``rtl/trk``
+   * - Protection engine
+     - ``bnv_pi_*``, instantiated in the back-end data paths
+     - ``rtl/pi``
+   * - Completion engine
+     - ``bnv_cpl_engine``
+     - ``rtl/cpl``
+   * - Exception path
+     - ``bnv_exc``
+     - ``rtl/exc``
+
+Shared primitives sit in ``rtl/common``: ``bnv_fifo`` (flop FIFO),
+``bnv_ram_sp`` (single-port RAM, one-cycle read, no write mask) and
+``bnv_ram_1r1w`` (one read and one write port, one-cycle read, old data on a
+collision). Every RAM in the design is one of these wrappers.
+
+Controller state
+----------------
+
+``bnv_regs`` drives ``ctrl_t`` to every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``enable``
+     - CC.EN is set and no disable is in progress. Doorbells are accepted and
+       queues are fetched.
+   * - ``stop``
+     - CC.EN was cleared. Units stop fetching and dispatching, drop work that
+       has no back-end request outstanding without a completion, and wait for
+       outstanding back-end and AXI responses. A unit raises ``o_idle`` when
+       it holds nothing outstanding.
+   * - ``clear``
+     - One-cycle pulse once every unit is idle during ``stop``. Units return
+       queue and command state to the reset state. The tracker keeps its
+       table and cache.
+   * - ``shutdown``
+     - CC.SHN was written. Fetching stops and commands in flight complete.
+   * - ``flush``
+     - One-cycle pulse once every unit is idle during ``shutdown``. The
+       scheduler sends one drain Flush through the tracker to the back end
+       and pulses ``o_flush_done`` on its response.
+   * - ``ready``
+     - CSTS.RDY.
+
+``o_idle`` is the AND of every unit's idle output.
+
+Configuration bus
+-----------------
+
+Firmware reaches every unit's tables through the firmware AXI4-Lite port,
+which ``bnv_regs`` turns into a broadcast configuration bus. A write
+(``o_cfg_wr_valid`` with ``cfg_wr_t``) is seen by every unit in the same
+cycle. A unit may snoop a table that it does not own (the completion engine
+keeps its own copy of each SQ's CQ number, for example). A read
+(``o_cfg_rd_valid`` with an address) is answered by the one owning unit with
+a one-cycle ``o_cfg_rd_valid`` pulse and data, at most 16 cycles later. Units
+drive zero data when not answering, and the top level ORs the answers.
+``bnv_regs`` answers an address that no unit owns with zero. One read is
+outstanding at a time. Admin queue registers (AQA, ASQ, ACQ) written through
+BAR0 are forwarded on the same bus as writes to entry 0 of the SQ and CQ
+tables.
+
+.. list-table:: Firmware address map
+   :header-rows: 1
+
+   * - Range
+     - Owner
+   * - 0x0000 to 0x00FF
+     - Register file: identification, controller control and status,
+       interrupt status and enable, mailbox
+   * - 0x0100 to 0x013F
+     - Command table: MDTS and validation settings
+   * - 0x0140 to 0x017F
+     - Back-end scheduler: slot release, status
+   * - 0x0180 to 0x01BF
+     - Exception path: watchdog timeout, error log, asynchronous events
+   * - 0x01C0 to 0x01FF
+     - Completion engine: interrupt coalescing
+   * - 0x0200 to 0x03FF
+     - Allocation tracker: bitmap base, DSM limits, rule tables, control
+   * - 0x1000 to 0x1FFF
+     - SQ table (arbiter), 16 bytes an entry, and arbitration settings
+   * - 0x2000 to 0x2FFF
+     - CQ table (completion engine), 16 bytes an entry
+   * - 0x3000 to 0x33FF
+     - Namespace table (command table), 32 bytes an entry
+
+Command flow between units
+--------------------------
+
+Fetch
+~~~~~
+
+A doorbell write to BAR0 becomes a ``db_t`` on ``sqdb`` (SQ tail) or
+``cqdb`` (CQ head). The arbiter owns SQ state and the completion engine owns
+CQ state. Each checks its doorbells and reports an invalid one as an event.
+
+Before a fetch the arbiter reserves CQ entries on ``cqres`` (CQ number and a
+count of one to eight). The completion engine answers on ``cqres_rsp`` with
+the number it granted, which is at most the CQ's free entries less those
+already promised. A CQ entry is therefore reserved for every fetched SQE, and
+the completion engine never meets a full CQ for a command it must complete.
+I/O fetches also take tag credits, which ``bnv_cmd_table`` returns on
+``tag_free`` with the SQ number when a tag is released. Admin SQEs take no
+tag. A fetch reads up to eight SQEs in one host read. The arbiter reports
+each new SQ head on ``sqhead`` for the CQE build. I/O SQEs go to the command
+table on ``sqe``, admin SQEs to the mailbox on ``asqe``.
+
+Validation and dispatch
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The command table gives each I/O SQE a tag, registers (SQID, CID) and checks
+the command. A failed check ends the command at once with a ``cpl_t`` to the
+completion engine and an ``err_rec_t`` to the exception path. A good command
+is sent on ``disp`` as a ``cmd_t`` with its namespace attributes. Every
+command, including Dataset Management and Flush, goes to the back-end
+scheduler. The scheduler reports the end of each command on ``done``. The
+command table then builds the ``cpl_t``, releases the key and the tag when
+the completion engine accepts it, and returns the tag credit.
+
+Units and slots
+~~~~~~~~~~~~~~~
+
+The scheduler splits a command into units, one for each 4 KiB-aligned group
+of blocks (eight 512-byte blocks or one 4 KiB block). The first and last
+units of a command can hold fewer blocks. A slot holds a unit in media
+layout: block data packed from word 0, then 8 bytes of metadata per block
+packed from word 128 (``META_WORD_BASE``). The back-end streams use the same
+layout, so a unit of ``n`` blocks of 512 bytes is ``16n`` data beats followed
+by ``ceil(n/4)`` metadata beats when the namespace has metadata.
+
+Slots come from ``bnv_data_buf`` on ``alloc`` with a generation number. The
+buffer increments a slot's generation when the slot is freed. Every back-end
+request, data beat and response carries slot and generation, and the
+scheduler drops a response or read beat whose generation does not match.
+
+Read, Verify and Compare units do their tracker lookup before they take a
+slot. The scheduler sends ``TRK_LOOKUP`` with a unit identifier and gets the
+deallocated-block mask on ``trk_rsp``. It then takes a slot and sends
+``TRK_READ``, which the tracker turns into a back-end read request in its
+pipeline order, unless every block is deallocated or DULBE applies, in which
+case no request is sent and the scheduler fills the slot itself. Write and
+Write Zeroes units take a slot, have their data placed, then send
+``TRK_MARK``. The tracker puts the back-end write request on the stream in
+pipeline order and answers once its bitmap lines are written through to
+DRAM. Flush commands send ``TRK_FLUSH``, which carries a slot and becomes
+one back-end flush request. The tracker is the only source of back-end
+requests.
+
+Host transfers
+~~~~~~~~~~~~~~
+
+The scheduler writes one ``walk_ctx_t`` per data-carrying command on ``ctx``
+and then one ``xfer_req_t`` per unit on ``xfer``, in unit order per command.
+The walker answers each request with the ``seg_t`` segments of that unit, the
+last one marked ``last``, or with one ``xfer_err_t``. A segment moves bytes
+between a host address and a byte offset of a slot. ``c2h`` segments go from
+the slot to the host, others from the host into the slot. ``bucket`` marks an
+SGL bit bucket, whose slot bytes are skipped. The walker splits segments at
+4 KiB host page boundaries.
+
+The DMA engine reports ``placed`` when every byte of a unit's host-to-slot
+segments is written into the slot, and ``sent`` when every write beat of a
+unit's slot-to-host segments has been issued on the host write channel. An
+AXI read error on a placement sets ``err`` in ``placed``. Reads for the
+fetcher and the walker return in request order on their own beat streams,
+beats aligned to 32 bytes starting with the beat that holds the first byte.
+
+The scheduler streams a read unit to the host as its beats arrive. The data
+buffer accepts a host-side read of data word ``w`` of a slot only after ``w``
+data words have been written into that slot from the back-end side since
+allocation, and of a metadata word only after the back-end side wrote the
+beat marked ``last``.
+
+Completion ordering
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler reports ``done`` for a command only after every unit has its
+back-end response (or fill), every ``sent`` event has arrived and every mark
+has been acknowledged. The completion engine's CQE and MSI-X writes enter the
+DMA engine's single posted-write queue behind those data writes, on the one
+host write ID.
+
+Exceptions
+~~~~~~~~~~
+
+Each unit reports one-cycle event pulses in an ``exc_evt_t``. The top level
+ORs them into the exception path. The scheduler arms a per-slot watchdog when
+a back-end request is issued and disarms it on the response. A timeout is
+answered by completing the unit with Internal Error and fencing the slot
+until the late response arrives or firmware releases it.
