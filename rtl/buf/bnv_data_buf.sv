@@ -2,47 +2,47 @@
 
 module bnv_data_buf
   import bnv_pkg::*;
- (
-    input  logic clk,
-    input  logic rst_n,
+(
+    input logic clk,
+    input logic rst_n,
 
     // Control
-    input  ctrl_t i_ctrl,
+    input ctrl_t i_ctrl,
 
     // Slot allocation
     output logic o_alloc_valid,
-    input  logic i_alloc_ready,
+    input logic i_alloc_ready,
     output slot_t o_alloc,
-    input  logic i_free_valid,
-    input  logic [SLOT_W-1:0] i_free_slot,
+    input logic i_free_valid,
+    input logic [SLOT_W-1:0] i_free_slot,
 
     // Write ports
-    input  logic i_hwr_valid,
+    input logic i_hwr_valid,
     output logic o_hwr_ready,
-    input  buf_wr_t i_hwr,
-    input  logic i_bwr_valid,
+    input buf_wr_t i_hwr,
+    input logic i_bwr_valid,
     output logic o_bwr_ready,
-    input  buf_wr_t i_bwr,
+    input buf_wr_t i_bwr,
 
     // Read ports
-    input  logic i_hrd_valid,
+    input logic i_hrd_valid,
     output logic o_hrd_ready,
-    input  buf_rd_t i_hrd,
+    input buf_rd_t i_hrd,
     output logic o_hrd_rvalid,
     output logic [DATA_W-1:0] o_hrd_rdata,
-    input  logic i_brd_valid,
+    input logic i_brd_valid,
     output logic o_brd_ready,
-    input  buf_rd_t i_brd,
+    input buf_rd_t i_brd,
     output logic o_brd_rvalid,
     output logic [DATA_W-1:0] o_brd_rdata,
-    input  logic i_crd_valid,
+    input logic i_crd_valid,
     output logic o_crd_ready,
-    input  buf_rd_t i_crd,
+    input buf_rd_t i_crd,
     output logic o_crd_rvalid,
     output logic [DATA_W-1:0] o_crd_rdata,
-    input  logic i_drd_valid,
+    input logic i_drd_valid,
     output logic o_drd_ready,
-    input  buf_rd_t i_drd,
+    input buf_rd_t i_drd,
     output logic o_drd_rvalid,
     output logic [DATA_W-1:0] o_drd_rdata,
 

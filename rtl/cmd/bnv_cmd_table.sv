@@ -2,20 +2,20 @@
 
 module bnv_cmd_table
   import bnv_pkg::*;
- #(
+#(
     parameter bit SGL_EN = 1'b1
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Control
-    input  ctrl_t i_ctrl,
+    input ctrl_t i_ctrl,
 
     // Configuration bus
-    input  logic i_cfg_wr_valid,
-    input  cfg_wr_t i_cfg_wr,
-    input  logic i_cfg_rd_valid,
-    input  logic [CFG_ADDR_W-1:0] i_cfg_rd_addr,
+    input logic i_cfg_wr_valid,
+    input cfg_wr_t i_cfg_wr,
+    input logic i_cfg_rd_valid,
+    input logic [CFG_ADDR_W-1:0] i_cfg_rd_addr,
     output logic o_cfg_rd_valid,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
@@ -34,16 +34,16 @@ module bnv_cmd_table
     output cmd_t o_disp,
 
     // Command end
-    input  logic i_done_valid,
-    output logic o_done_ready,
+    input  logic  i_done_valid,
+    output logic  o_done_ready,
     input  done_t i_done,
 
     // Completions
     output logic o_cpl_valid,
-    input  logic i_cpl_ready,
+    input logic i_cpl_ready,
     output cpl_t o_cpl,
     output logic o_err_valid,
-    input  logic i_err_ready,
+    input logic i_err_ready,
     output err_rec_t o_err,
 
     // Status

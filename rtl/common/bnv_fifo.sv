@@ -1,8 +1,8 @@
 // Synchronous FIFO
 
 module bnv_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
@@ -64,7 +64,9 @@ module bnv_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) count_r <= CNT_W'(DEPTH));
   a_hold_data :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   o_valid && !i_ready |=> o_valid && $stable(o_data));
+                   o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

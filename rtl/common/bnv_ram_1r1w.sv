@@ -1,17 +1,17 @@
 // Two-port RAM wrapper, one read and one write port
 
 module bnv_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
-    input  logic [WIDTH-1:0]  i_wdata,
+    input  logic [ WIDTH-1:0] i_wdata,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
-    output logic [WIDTH-1:0]  o_rdata
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   logic [WIDTH-1:0] mem_r[DEPTH];

@@ -164,29 +164,29 @@ package bnv_pkg;
 
   // Validated command, dispatched once per tag
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [QID_W-1:0]  sqid;
-    logic [CID_W-1:0]  cid;
-    logic [7:0]        opcode;
-    logic [NS_W-1:0]   ns;
-    logic [LBA_W-1:0]  slba;
-    logic [NLB_W-1:0]  nlb;
-    logic [1:0]        psdt;
-    logic [63:0]       dptr1;
-    logic [63:0]       dptr2;
-    logic [63:0]       mptr;
-    logic              fua;
-    logic              deac;
-    logic              pract;
-    logic [2:0]        prchk;
-    logic [31:0]       eilbrt;
-    logic [15:0]       elbat;
-    logic [15:0]       elbatm;
-    logic [7:0]        dsm_nr;
-    logic              dsm_ad;
-    logic              dsm_idw;
-    logic              dsm_idr;
-    ns_info_t          nsi;
+    logic [TAG_W-1:0] tag;
+    logic [QID_W-1:0] sqid;
+    logic [CID_W-1:0] cid;
+    logic [7:0]       opcode;
+    logic [NS_W-1:0]  ns;
+    logic [LBA_W-1:0] slba;
+    logic [NLB_W-1:0] nlb;
+    logic [1:0]       psdt;
+    logic [63:0]      dptr1;
+    logic [63:0]      dptr2;
+    logic [63:0]      mptr;
+    logic             fua;
+    logic             deac;
+    logic             pract;
+    logic [2:0]       prchk;
+    logic [31:0]      eilbrt;
+    logic [15:0]      elbat;
+    logic [15:0]      elbatm;
+    logic [7:0]       dsm_nr;
+    logic             dsm_ad;
+    logic             dsm_idw;
+    logic             dsm_idr;
+    ns_info_t         nsi;
   } cmd_t;
 
   // Completion record for the completion engine
@@ -306,11 +306,11 @@ package bnv_pkg;
 
   // Unit transfer request to the walker
   typedef struct packed {
-    logic [TAG_W-1:0]       tag;
-    logic [SLOT_W-1:0]      slot;
-    logic                   c2h;
-    logic [NLB_W-1:0]       first_block;
-    logic [UNIT_CNT_W-1:0]  nblocks;
+    logic [TAG_W-1:0]      tag;
+    logic [SLOT_W-1:0]     slot;
+    logic                  c2h;
+    logic [NLB_W-1:0]      first_block;
+    logic [UNIT_CNT_W-1:0] nblocks;
   } xfer_req_t;
 
   typedef struct packed {
@@ -359,11 +359,11 @@ package bnv_pkg;
   } be_req_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]      slot;
-    logic [GEN_W-1:0]       gen;
-    logic [DATA_W-1:0]      data;
-    logic                   last;
-    logic                   poison;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0]  gen;
+    logic [DATA_W-1:0] data;
+    logic              last;
+    logic              poison;
   } be_wbeat_t;
 
   typedef struct packed {
@@ -387,24 +387,24 @@ package bnv_pkg;
   // Allocation tracker unit operations
   typedef enum logic [1:0] {
     TRK_LOOKUP = 2'd0,
-    TRK_READ = 2'd1,
-    TRK_MARK = 2'd2,
-    TRK_FLUSH = 2'd3
+    TRK_READ   = 2'd1,
+    TRK_MARK   = 2'd2,
+    TRK_FLUSH  = 2'd3
   } trk_op_e;
 
   typedef struct packed {
-    trk_op_e                op;
-    logic [UNIT_ID_W-1:0]   uid;
-    logic [SLOT_W-1:0]      slot;
-    logic [GEN_W-1:0]       gen;
-    logic [NS_W-1:0]        ns;
-    logic [GLBA_W-1:0]      glba;
-    logic [UNIT_CNT_W-1:0]  nblocks;
-    logic                   lbads4k;
-    logic                   meta8;
-    logic                   fua;
-    logic                   deac;
-    logic                   drain;
+    trk_op_e               op;
+    logic [UNIT_ID_W-1:0]  uid;
+    logic [SLOT_W-1:0]     slot;
+    logic [GEN_W-1:0]      gen;
+    logic [NS_W-1:0]       ns;
+    logic [GLBA_W-1:0]     glba;
+    logic [UNIT_CNT_W-1:0] nblocks;
+    logic                  lbads4k;
+    logic                  meta8;
+    logic                  fua;
+    logic                  deac;
+    logic                  drain;
   } trk_op_t;
 
   typedef struct packed {
@@ -436,13 +436,13 @@ package bnv_pkg;
 
   // Hint queue record
   typedef struct packed {
-    logic [NS_W-1:0]   ns;
-    logic [LBA_W-1:0]  slba;
-    logic [31:0]       nlb;
-    logic [31:0]       cattr;
-    logic              ad;
-    logic              idr;
-    logic              idw;
+    logic [NS_W-1:0]  ns;
+    logic [LBA_W-1:0] slba;
+    logic [31:0]      nlb;
+    logic [31:0]      cattr;
+    logic             ad;
+    logic             idr;
+    logic             idw;
   } hint_t;
 
   // Slot trace events
@@ -470,8 +470,8 @@ package bnv_pkg;
 
   // Protection engine context, one per unit, and result
   typedef enum logic [1:0] {
-    PI_PASS = 2'd0,
-    PI_CHECK = 2'd1,
+    PI_PASS   = 2'd0,
+    PI_CHECK  = 2'd1,
     PI_INSERT = 2'd2
   } pi_mode_e;
 

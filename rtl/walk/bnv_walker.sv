@@ -2,24 +2,24 @@
 
 module bnv_walker
   import bnv_pkg::*;
- #(
+#(
     parameter bit SGL_EN = 1'b1
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Control
-    input  ctrl_t i_ctrl,
+    input ctrl_t i_ctrl,
 
     // Walk context and unit requests
-    input  logic i_ctx_valid,
+    input logic i_ctx_valid,
     output logic o_ctx_ready,
-    input  walk_ctx_t i_ctx,
-    input  logic i_xfer_valid,
+    input walk_ctx_t i_ctx,
+    input logic i_xfer_valid,
     output logic o_xfer_ready,
-    input  xfer_req_t i_xfer,
+    input xfer_req_t i_xfer,
     output logic o_xerr_valid,
-    input  logic i_xerr_ready,
+    input logic i_xerr_ready,
     output xfer_err_t o_xerr,
 
     // DMA segments
@@ -29,11 +29,11 @@ module bnv_walker
 
     // List reads
     output logic o_list_rd_valid,
-    input  logic i_list_rd_ready,
+    input logic i_list_rd_ready,
     output host_rd_req_t o_list_rd,
-    input  logic i_list_beat_valid,
+    input logic i_list_beat_valid,
     output logic o_list_beat_ready,
-    input  host_rd_beat_t i_list_beat,
+    input host_rd_beat_t i_list_beat,
 
     // Status
     output logic o_idle

@@ -1,0 +1,1 @@
+rtl/arb/bnv_sq_arb.sv

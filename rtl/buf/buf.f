@@ -1,0 +1,1 @@
+rtl/buf/bnv_data_buf.sv

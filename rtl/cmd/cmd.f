@@ -1,0 +1,1 @@
+rtl/cmd/bnv_cmd_table.sv

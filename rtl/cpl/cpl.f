@@ -1,0 +1,1 @@
+rtl/cpl/bnv_cpl_engine.sv

@@ -1,0 +1,1 @@
+rtl/dma/bnv_host_dma.sv

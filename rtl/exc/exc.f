@@ -1,0 +1,1 @@
+rtl/exc/bnv_exc.sv

@@ -1,0 +1,1 @@
+rtl/regs/bnv_regs.sv

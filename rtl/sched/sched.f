@@ -1,0 +1,1 @@
+rtl/sched/bnv_be_sched.sv

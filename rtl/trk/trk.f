@@ -1,0 +1,1 @@
+rtl/trk/bnv_alloc_tracker.sv

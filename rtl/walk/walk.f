@@ -1,0 +1,1 @@
+rtl/walk/bnv_walker.sv
