@@ -1,5 +1,6 @@
 rtl/pkg/bnv_pkg.sv
 rtl/common/bnv_fifo.sv
+rtl/common/bnv_ram_sp_model.sv
 rtl/common/bnv_ram_sp.sv
 rtl/common/bnv_ram_1r1w.sv
 -f rtl/regs/regs.f
