@@ -350,7 +350,6 @@ module bnv_top
   logic wd_timeout_valid;
   logic wd_timeout_ready;
   logic [SLOT_W-1:0] wd_timeout_slot;
-  logic trace_valid;
   trace_t trace;
   logic flush_done;
   logic cfs;
