@@ -1,0 +1,132 @@
+Allocation tracker protocol models
+==================================
+
+The allocation tracker's protocol is model-checked with Rumur, in two small
+Murphi models under ``model/``. Run them with ``make model`` (outside CI).
+Each model finishes in well under a minute on eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States (``make model``)
+   * - ``trk_messages.m``
+     - 2 blocks in one level-0 line with one parent bit, 2 table entries,
+       2 data values, a back-end stream of 4, 5 host operations, one hard
+       reset
+     - 6,090,249, no error
+   * - ``trk_pipeline.m``
+     - 3 blocks, 2 table entries, compare split over two stages, 5 host
+       operations
+     - 1,140,966, no error
+
+Message model
+-------------
+
+The message model has the pending-deallocate table, a level-0 bitmap line
+behind a one-line cache, a parent bit in flops written through to DRAM, DRAM
+read and write messages, the back-end request stream and back-end contents,
+and a hard reset at any point. Host operations are a one-block write (mark),
+a one-block read (lookup, then a back-end read), and a one-range deallocate
+(insert). The walker steps any entry. A ghost copy of what each block must
+read as is updated when an operation completes. A read must return what the
+ghost says. A read completed after a reset that lost an unacknowledged write
+may return either the old or the new contents, and every later read must
+agree with it. A fill without a miss and a read response without a read are
+errors.
+
+The model settled these rules, which the design follows:
+
+1. One DRAM write of a bitmap line (or of the top level word) is in flight at
+   a time. A later write of the same line waits for the earlier write's B
+   response, and the tracker tells its own B responses apart. The
+   counterexample had the walker's parent-clear write and a mark's
+   parent-set write in flight together, and the mark completed on the
+   walker's response. After a hard reset the written block then read as
+   fill.
+2. A back-end reset answers no read that it holds, while accepted writes and
+   deallocates survive. The counterexample had a read's request survive a
+   hard reset and answer a later read of the same block with data older
+   than a completed write. Generation numbers do not help here because a
+   hard reset returns them to zero.
+3. A clean line is not evicted, and no fill is issued, while a write of that
+   line is in flight. A fill therefore never overtakes a writeback.
+4. A mark whose path crosses a cleared parent materializes the line as zeros
+   without a DRAM read, writes the line, and writes the parent bit only
+   after the line's B response. The write completes after both.
+5. A mark trims every entry that holds its blocks to the left part and adds
+   one entry for the union of the right parts, so one free entry is always
+   enough. Removing the trim makes the model fail (a walker clear undoes an
+   acknowledged write).
+
+Note that the back end's no-data flag makes many tracker faults invisible to
+the host. A split that loses its right part, for example, still reads as
+fill because the back end applied the deallocate. The tests therefore also
+check the tracker's own lookup results (DULBE completions depend on them).
+
+What the message model leaves out: more than one level-0 line, lines of
+other levels in the cache, several misses outstanding, the pipeline timing
+(covered by the second model), DSM range checks, and more than one hard
+reset.
+
+Pipeline model
+--------------
+
+The pipeline model is cycle by cycle. It has two compare stages (entry 0 is
+compared in the first and entry 1 in the second) and a table stage. Insert
+writes its entry in the first compare stage and is never squashed. Mark and
+walker Step write the table in the table stage and squash the operations in
+the compare stages, which replay in order ahead of new work. A mark that
+needs a free entry for its split, or an insert that finds none, waits
+outside the pipeline. While anything waits, only walker steps and replays
+enter. A sequential reference applies every operation in table-stage order.
+A lookup must agree with it, a walker clear must never touch a block the
+reference holds as written (unless an insert already in the pipeline covers
+it), and with the pipeline drained the table and bitmap must equal the
+reference.
+
+The model settled these rules:
+
+1. The wait area holds as many operations as the pipeline (three here,
+   one a stage). An insert in the first compare stage can take the last
+   free entry while a mark in the table stage also needs one, so two can
+   wait at once.
+2. The walker has one step in flight at a time. With a step issued every
+   cycle, each step in the table stage squashed the next, and the replay
+   queue overflowed. A step that the pipeline does not take is simply not
+   issued.
+3. The replay queue holds two operations (the compare depth).
+4. A waiting operation is served within twelve cycles in the model. The
+   model checks this bound.
+
+Removing the squash makes the model fail. Squashing inserts as well does
+not, because a replayed insert only duplicates an entry, so the exemption
+of Insert saves an entry rather than being needed for correctness.
+
+What the pipeline model leaves out: the bitmap cache and its miss replay,
+DRAM, the back-end stream, and resets (covered by the message model).
+
+Tests from the models
+---------------------
+
+Each counterexample is a directed case in the tracker's own testbench and
+at the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Test
+   * - Walker parent clear and a mark's parent set in flight together, then
+       a hard reset
+     - Deallocate a whole line, write one block of it while the walker
+       runs, hard reset, read the block
+   * - A read outstanding at a hard reset, then a write and a read of the
+       same block
+     - Hard reset with a read outstanding at the back end, then write and
+       read the block
+   * - Two operations waiting for a free entry
+     - Full table, a mark that splits and an insert in flight together
+   * - Walker steps squashing each other
+     - Full table with a mark waiting while the walker retires entries
