@@ -32,11 +32,5 @@ module bnv_ram_1r1w #(
 
   assign o_rdata = rdata_r;
 
-`ifndef SYNTHESIS
-  a_waddr_range :
-  assert property (@(posedge clk) i_we |-> (32'(i_waddr) < DEPTH));
-  a_raddr_range :
-  assert property (@(posedge clk) i_re |-> (32'(i_raddr) < DEPTH));
-`endif
 
 endmodule

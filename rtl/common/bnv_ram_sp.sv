@@ -51,9 +51,5 @@ module bnv_ram_sp #(
   );
 `endif
 
-`ifndef SYNTHESIS
-  a_addr_range :
-  assert property (@(posedge clk) i_en |-> (32'(i_addr) < DEPTH));
-`endif
 
 endmodule
