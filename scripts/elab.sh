@@ -17,6 +17,7 @@ yosys -q -l "$log" -p "
   opt_clean
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   check -assert -noinit
+  opt_expr -mux_undef
   setundef -undriven -anyseq
   select -assert-none t:\$anyseq
 " >/dev/null || { echo "elab[$build]: FAILED, see $log"; tail -30 "$log"; exit 1; }

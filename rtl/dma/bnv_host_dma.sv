@@ -87,41 +87,168 @@ module bnv_host_dma
     output logic o_idle
 );
 
-  assign o_host_awvalid = '0;
-  assign o_host_awid = '0;
-  assign o_host_awaddr = '0;
-  assign o_host_awlen = '0;
-  assign o_host_awsize = '0;
-  assign o_host_awburst = '0;
-  assign o_host_wvalid = '0;
-  assign o_host_wdata = '0;
-  assign o_host_wstrb = '0;
-  assign o_host_wlast = '0;
-  assign o_host_bready = '0;
-  assign o_host_arvalid = '0;
-  assign o_host_arid = '0;
-  assign o_host_araddr = '0;
-  assign o_host_arlen = '0;
-  assign o_host_arsize = '0;
-  assign o_host_arburst = '0;
-  assign o_host_rready = '0;
-  assign o_fetch_rd_ready = '0;
-  assign o_fetch_beat_valid = '0;
-  assign o_fetch_beat = '0;
-  assign o_list_rd_ready = '0;
-  assign o_list_beat_valid = '0;
-  assign o_list_beat = '0;
-  assign o_seg_ready = '0;
-  assign o_placed_valid = '0;
-  assign o_placed = '0;
-  assign o_sent_valid = '0;
-  assign o_sent = '0;
-  assign o_cplwr_ready = '0;
-  assign o_bwr_valid = '0;
-  assign o_bwr = '0;
-  assign o_brd_valid = '0;
-  assign o_brd = '0;
-  assign o_evt = '0;
-  assign o_idle = '0;
+  localparam int unsigned TAG_ID_W = $clog2(HOST_RD_TAGS);
+  localparam int unsigned LAND_W = TAG_ID_W + 4 + 1 + DATA_W;
+
+  logic h2c_seg_ready;
+  logic h2c_seg_ready_raw;
+  logic c2h_seg_ready;
+  logic chunk_valid;
+  logic [HOST_ADDR_W-1:0] chunk_addr;
+  logic [4:0] chunk_beats;
+  logic chunk_issue;
+  logic [TAG_ID_W-1:0] chunk_tag;
+  logic land_valid;
+  logic land_ready;
+  logic [LAND_W-1:0] land;
+  logic tag_free;
+  logic [TAG_ID_W-1:0] tag_free_id;
+  logic rd_stale;
+  logic rd_idle;
+  logic place_idle;
+  logic wr_err;
+  logic wr_stale;
+  logic wr_idle;
+
+  // Split segments by direction
+  assign o_seg_ready = i_seg.c2h ? c2h_seg_ready : h2c_seg_ready;
+
+  bnv_dma_rd u_rd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_stop            (i_ctrl.stop),
+      .o_host_arvalid    (o_host_arvalid),
+      .i_host_arready    (i_host_arready),
+      .o_host_arid       (o_host_arid),
+      .o_host_araddr     (o_host_araddr),
+      .o_host_arlen      (o_host_arlen),
+      .o_host_arsize     (o_host_arsize),
+      .o_host_arburst    (o_host_arburst),
+      .i_host_rvalid     (i_host_rvalid),
+      .o_host_rready     (o_host_rready),
+      .i_host_rid        (i_host_rid),
+      .i_host_rdata      (i_host_rdata),
+      .i_host_rresp      (i_host_rresp),
+      .i_host_rlast      (i_host_rlast),
+      .i_fetch_rd_valid  (i_fetch_rd_valid),
+      .o_fetch_rd_ready  (o_fetch_rd_ready),
+      .i_fetch_rd        (i_fetch_rd),
+      .o_fetch_beat_valid(o_fetch_beat_valid),
+      .i_fetch_beat_ready(i_fetch_beat_ready),
+      .o_fetch_beat      (o_fetch_beat),
+      .i_list_rd_valid   (i_list_rd_valid),
+      .o_list_rd_ready   (o_list_rd_ready),
+      .i_list_rd         (i_list_rd),
+      .o_list_beat_valid (o_list_beat_valid),
+      .i_list_beat_ready (i_list_beat_ready),
+      .o_list_beat       (o_list_beat),
+      .i_chunk_valid     (chunk_valid),
+      .i_chunk_addr      (chunk_addr),
+      .i_chunk_beats     (chunk_beats),
+      .o_chunk_issue     (chunk_issue),
+      .o_chunk_tag       (chunk_tag),
+      .o_land_valid      (land_valid),
+      .i_land_ready      (land_ready),
+      .o_land            (land),
+      .i_tag_free        (tag_free),
+      .i_tag_free_id     (tag_free_id),
+      .o_stale_rsp       (rd_stale),
+      .o_idle            (rd_idle)
+  );
+
+  bnv_dma_place u_place (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (i_ctrl.clear),
+      .i_seg_valid   (i_seg_valid && !i_seg.c2h && !i_ctrl.stop && rst_n),
+      .o_seg_ready   (h2c_seg_ready_raw),
+      .i_seg         (i_seg),
+      .o_chunk_valid (chunk_valid),
+      .o_chunk_addr  (chunk_addr),
+      .o_chunk_beats (chunk_beats),
+      .i_chunk_issue (chunk_issue),
+      .i_chunk_tag   (chunk_tag),
+      .i_land_valid  (land_valid),
+      .o_land_ready  (land_ready),
+      .i_land        (land),
+      .o_tag_free    (tag_free),
+      .o_tag_free_id (tag_free_id),
+      .o_hwr_valid   (o_bwr_valid),
+      .i_hwr_ready   (i_bwr_ready),
+      .o_hwr         (o_bwr),
+      .o_placed_valid(o_placed_valid),
+      .i_placed_ready(i_placed_ready),
+      .o_placed      (o_placed),
+      .o_idle        (place_idle)
+  );
+
+  assign h2c_seg_ready = h2c_seg_ready_raw && !i_ctrl.stop && rst_n;
+
+  bnv_dma_wr u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_stop        (i_ctrl.stop),
+      .i_seg_valid   (i_seg_valid && i_seg.c2h),
+      .o_seg_ready   (c2h_seg_ready),
+      .i_seg         (i_seg),
+      .i_cplwr_valid (i_cplwr_valid),
+      .o_cplwr_ready (o_cplwr_ready),
+      .i_cplwr       (i_cplwr),
+      .o_host_awvalid(o_host_awvalid),
+      .i_host_awready(i_host_awready),
+      .o_host_awid   (o_host_awid),
+      .o_host_awaddr (o_host_awaddr),
+      .o_host_awlen  (o_host_awlen),
+      .o_host_awsize (o_host_awsize),
+      .o_host_awburst(o_host_awburst),
+      .o_host_wvalid (o_host_wvalid),
+      .i_host_wready (i_host_wready),
+      .o_host_wdata  (o_host_wdata),
+      .o_host_wstrb  (o_host_wstrb),
+      .o_host_wlast  (o_host_wlast),
+      .i_host_bvalid (i_host_bvalid),
+      .o_host_bready (o_host_bready),
+      .i_host_bid    (i_host_bid),
+      .i_host_bresp  (i_host_bresp),
+      .o_brd_valid   (o_brd_valid),
+      .i_brd_ready   (i_brd_ready),
+      .o_brd         (o_brd),
+      .i_brd_rvalid  (i_brd_rvalid),
+      .i_brd_rdata   (i_brd_rdata),
+      .o_sent_valid  (o_sent_valid),
+      .i_sent_ready  (i_sent_ready),
+      .o_sent        (o_sent),
+      .o_wr_err      (wr_err),
+      .o_stale_rsp   (wr_stale),
+      .o_idle        (wr_idle)
+  );
+
+  // Report events
+  always_comb begin
+    o_evt = '0;
+    o_evt.stale_host_rsp = rd_stale || wr_stale;
+    o_evt.host_wr_err = wr_err;
+  end
+
+  assign o_idle = rd_idle && place_idle && wr_idle;
+
+  logic unused_ctrl;
+  assign unused_ctrl = i_ctrl.enable ^ i_ctrl.shutdown ^ i_ctrl.flush ^ i_ctrl.ready;
+
+`ifndef SYNTHESIS
+  a_seg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_seg_valid && !o_seg_ready |=> i_seg_valid && $stable(
+      i_seg
+  ));
+  a_cplwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_cplwr_valid && !o_cplwr_ready |=> i_cplwr_valid && $stable(
+      i_cplwr
+  ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_seg_ready && !o_cplwr_ready && !o_fetch_rd_ready &&
+                   !o_list_rd_ready && !o_host_rready && !o_host_bready);
+`endif
 
 endmodule

@@ -1,0 +1,774 @@
+"""Host DMA engine and data buffer tests"""
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from dma_env import BEAT, AxiHost, Bench, HostMemory, Sink, Source
+
+SLOT_BYTES = 4160
+META_BASE = 4096
+
+
+class SlotPort:
+    """Takes slots from the buffer and returns them."""
+
+    def __init__(self, bench, dut):
+        self.bench, self.dut = bench, dut
+        self.want = 0
+        self.taken = []
+        self.free_queue = []
+        self.ready_now = 0
+        dut.i_alloc_ready.value = 0
+        dut.i_free_valid.value = 0
+
+    def reset(self):
+        self.want = 0
+        self.free_queue.clear()
+
+    def sample(self):
+        if self.ready_now and int(self.dut.o_alloc_valid.value) and not self.bench.in_reset:
+            self.taken.append((int(self.dut.o_alloc_slot.value), int(self.dut.o_alloc_gen.value)))
+            self.want -= 1
+
+    def drive(self):
+        self.ready_now = int(self.want > 0)
+        self.dut.i_alloc_ready.value = self.ready_now
+        if self.free_queue:
+            self.dut.i_free_valid.value = 1
+            self.dut.i_free_slot.value = self.free_queue.pop(0)
+        else:
+            self.dut.i_free_valid.value = 0
+
+
+class ReadBack:
+    """Reads slot words through the back-end read port."""
+
+    def __init__(self, bench, dut, rng):
+        self.source = Source(bench, dut.i_brd_valid, dut.o_brd_ready,
+                             {"slot": dut.i_brd_slot, "word": dut.i_brd_word}, rng, 0.2)
+        self.dut, self.bench = dut, bench
+        self.data = []
+
+    def reset(self):
+        self.source.reset()
+        self.data.clear()
+
+    def sample(self):
+        self.source.sample()
+        if int(self.dut.o_brd_rvalid.value) and not self.bench.in_reset:
+            self.data.append(int(self.dut.o_brd_rdata.value))
+
+    def drive(self):
+        self.source.drive()
+
+
+class Env:
+    def __init__(self, dut, seed, busy=0.25, latency=(20, 120)):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.bench = Bench(dut)
+        self.mem = HostMemory(seed)
+        b, r = self.bench, self.rng
+        self.host = b.add(AxiHost(b, dut, random.Random(r.random()), self.mem, busy=busy,
+                                      latency=latency))
+        self.fetch = b.add(Source(b, dut.i_fetch_rd_valid, dut.o_fetch_rd_ready,
+                                  {"addr": dut.i_fetch_rd_addr, "len": dut.i_fetch_rd_len},
+                                  random.Random(r.random()), busy))
+        self.fetch_beats = b.add(Sink(b, dut.o_fetch_beat_valid, dut.i_fetch_beat_ready,
+                                      {"data": dut.o_fetch_beat_data, "last": dut.o_fetch_beat_last,
+                                       "err": dut.o_fetch_beat_err},
+                                      random.Random(r.random()), busy))
+        self.list = b.add(Source(b, dut.i_list_rd_valid, dut.o_list_rd_ready,
+                                 {"addr": dut.i_list_rd_addr, "len": dut.i_list_rd_len},
+                                 random.Random(r.random()), busy))
+        self.list_beats = b.add(Sink(b, dut.o_list_beat_valid, dut.i_list_beat_ready,
+                                     {"data": dut.o_list_beat_data, "last": dut.o_list_beat_last,
+                                      "err": dut.o_list_beat_err},
+                                     random.Random(r.random()), busy))
+        self.seg = b.add(Source(b, dut.i_seg_valid, dut.o_seg_ready,
+                                {"c2h": dut.i_seg_c2h, "bucket": dut.i_seg_bucket,
+                                 "addr": dut.i_seg_addr, "len": dut.i_seg_len,
+                                 "slot": dut.i_seg_slot, "slot_off": dut.i_seg_slot_off,
+                                 "tag": dut.i_seg_tag, "last": dut.i_seg_last},
+                                random.Random(r.random()), busy))
+        self.placed = b.add(Sink(b, dut.o_placed_valid, dut.i_placed_ready,
+                                 {"slot": dut.o_placed_slot, "tag": dut.o_placed_tag,
+                                  "err": dut.o_placed_err}, random.Random(r.random()), busy))
+        self.sent = b.add(Sink(b, dut.o_sent_valid, dut.i_sent_ready,
+                               {"slot": dut.o_sent_slot, "tag": dut.o_sent_tag},
+                               random.Random(r.random()), busy))
+        self.cplwr = b.add(Source(b, dut.i_cplwr_valid, dut.o_cplwr_ready,
+                                  {"addr": dut.i_cplwr_addr, "data": dut.i_cplwr_data,
+                                   "msix": dut.i_cplwr_msix}, random.Random(r.random()), busy))
+        self.bwr = b.add(Source(b, dut.i_bwr_valid, dut.o_bwr_ready,
+                                {"slot": dut.i_bwr_slot, "word": dut.i_bwr_word,
+                                 "data": dut.i_bwr_data, "last": dut.i_bwr_last},
+                                random.Random(r.random()), 0.3))
+        self.slots = b.add(SlotPort(b, dut))
+        self.readback = b.add(ReadBack(b, dut, random.Random(r.random())))
+        self.events = b.add(EventCounter(b, dut))
+        self.resettable = [a for a in b.agents]
+        dut.i_crd_valid.value = 0
+        dut.i_stop.value = 0
+        dut.i_clear.value = 0
+        dut.rst_n.value = 0
+
+    async def start(self):
+        # Let reset settle before the first edge, because flops start random
+        self.dut.clk.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self.bench.run())
+        await self.bench.wait(5)
+        self.dut.rst_n.value = 1
+        await self.bench.wait(2)
+
+    async def hard_reset(self, cycles=4, then=None):
+        """Holds reset with every model reset; returns the cycle in which it ends."""
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            for agent in self.resettable:
+                agent.reset()
+            await RisingEdge(self.dut.clk)
+        if then:
+            self.fetch.busy = 0.0
+            then()
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await FallingEdge(self.dut.clk)
+        return (int(self.dut.i_fetch_rd_valid.value), int(self.dut.o_fetch_rd_ready.value))
+
+    async def alloc(self, count):
+        first = len(self.slots.taken)
+        self.slots.want += count
+        await self.bench.wait_until(lambda: len(self.slots.taken) >= first + count, 2000, "slots")
+        return [slot for slot, _ in self.slots.taken[first:first + count]]
+
+    async def read_slot(self, slot, words):
+        self.readback.data.clear()
+        for word in words:
+            self.readback.source.send({"slot": slot, "word": word})
+        await self.bench.wait_until(lambda: len(self.readback.data) == len(words), 5000, "slot read")
+        await self.bench.wait(3)
+        assert len(self.readback.data) == len(words), "extra read data"
+        out = bytearray()
+        for value in self.readback.data:
+            out += value.to_bytes(BEAT, "little")
+        return out
+
+    async def fill_slot(self, slot, content, words):
+        for index, word in enumerate(words):
+            value = int.from_bytes(content[word * BEAT:(word + 1) * BEAT], "little")
+            self.bwr.send({"slot": slot, "word": word, "data": value,
+                           "last": int(index == len(words) - 1)})
+
+    async def drain(self, limit=40000):
+        await self.bench.wait_until(
+            lambda: (int(self.dut.o_dma_idle.value) and self.host.idle() and self.seg.idle()
+                     and self.fetch.idle() and self.list.idle() and self.cplwr.idle()),
+            limit, "DMA idle")
+
+
+class EventCounter:
+    def __init__(self, bench, dut):
+        self.bench, self.dut = bench, dut
+        self.stale = 0
+        self.wr_err = 0
+        self.reset_ready_seen = []
+
+    def reset(self):
+        pass
+
+    def sample(self):
+        d = self.dut
+        if self.bench.in_reset:
+            for name in ("o_fetch_rd_ready", "o_list_rd_ready", "o_seg_ready", "o_cplwr_ready",
+                         "o_host_rready", "o_host_bready", "o_bwr_ready", "o_brd_ready"):
+                if int(getattr(d, name).value):
+                    self.reset_ready_seen.append(name)
+            return
+        self.stale += int(d.o_evt_stale_host_rsp.value)
+        self.wr_err += int(d.o_evt_host_wr_err.value)
+
+    def drive(self):
+        pass
+
+
+def log(dut, text):
+    dut._log.info(text)
+
+
+# Expected data
+
+def client_beats(mem, addr, length):
+    start = addr & ~(BEAT - 1)
+    count = ((addr % BEAT + length - 1) >> 5) + 1
+    return [int.from_bytes(mem.read(start + k * BEAT, BEAT), "little") for k in range(count)]
+
+
+def check_client(dut, name, requests, beats, mem, errors=()):
+    index = 0
+    for addr, length in requests:
+        expect = client_beats(mem, addr, length)
+        err = int(any(e(addr) for e in errors))
+        for k, value in enumerate(expect):
+            assert index < len(beats), f"{name}: missing beats for {addr:#x}+{length}"
+            got = beats[index]
+            index += 1
+            assert got["last"] == int(k == len(expect) - 1), f"{name}: last flag at {addr:#x} beat {k}"
+            assert got["err"] == err, f"{name}: err flag at {addr:#x} beat {k}"
+            if not err:
+                assert got["data"] == value, f"{name}: data at {addr:#x} beat {k}"
+    assert index == len(beats), f"{name}: {len(beats) - index} extra beats"
+
+
+def page_split(addr, length):
+    pieces = []
+    while length:
+        take = min(length, 4096 - (addr & 0xFFF))
+        pieces.append((addr, take))
+        addr += take
+        length -= take
+    return pieces
+
+
+def make_h2c_unit(rng, style, host_base):
+    """Returns a list of (host addr, len, slot offset) covering part of a slot."""
+    pieces = []
+    if style == "prp":
+        blocks = rng.choice([1, 2, 3, 8])
+        total = 512 * blocks
+        offset = rng.randrange(0, 4096, 4)
+        addr = host_base + offset
+        pos = 0
+        for piece_addr, take in page_split(addr, total):
+            pieces.append((piece_addr, take, pos))
+            pos += take
+    elif style == "ext":
+        blocks = rng.choice([1, 2, 4, 8])
+        addr = host_base + rng.randrange(0, 4096, 8)
+        for block in range(blocks):
+            for piece_addr, take in page_split(addr, 512):
+                pieces.append((piece_addr, take, block * 512 + (piece_addr - addr)))
+            addr += 512
+            for piece_addr, take in page_split(addr, 8):
+                pieces.append((piece_addr, take, META_BASE + block * 8 + (piece_addr - addr)))
+            addr += 8
+    else:
+        total = rng.choice([512, 1024, 4096, rng.randrange(1, 4096)])
+        pos = 0
+        while pos < total:
+            take = min(total - pos, rng.choice([1, 7, 31, 33, 100, 520, rng.randrange(1, 900)]))
+            addr = host_base + rng.randrange(0, 3 * 4096)
+            for piece_addr, piece in page_split(addr, take):
+                pieces.append((piece_addr, piece, pos + (piece_addr - addr)))
+            pos += take
+    return pieces
+
+
+def expected_slot(mem, pieces):
+    content = bytearray(SLOT_BYTES)
+    covered = [False] * SLOT_BYTES
+    for addr, length, offset in pieces:
+        content[offset:offset + length] = mem.read(addr, length)
+        for k in range(offset, offset + length):
+            assert not covered[k]
+            covered[k] = True
+    words = sorted({k // BEAT for k in range(SLOT_BYTES) if covered[k]})
+    for word in words:
+        for k in range(word * BEAT, word * BEAT + BEAT):
+            if not covered[k]:
+                content[k] = 0
+    return content, words
+
+
+async def run_h2c(env, units, seed_tag=0x100, slots=None):
+    """Sends every unit's segments and checks placement against the model."""
+    if slots is None:
+        slots = await env.alloc(len(units))
+    expect = {}
+    for index, (slot, pieces) in enumerate(zip(slots, units)):
+        tag = seed_tag + index
+        expect[slot] = (tag, pieces)
+        for k, (addr, length, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                          "slot_off": offset, "tag": tag, "last": int(k == len(pieces) - 1)})
+    # Read each unit back as soon as it is reported placed
+    early = []
+    env.readback.data.clear()
+
+    def read_on_placed(item):
+        if item["slot"] in expect and not item["err"]:
+            content, words = expected_slot(env.mem, expect[item["slot"]][1])
+            early.append((item["slot"], content, words))
+            for word in words:
+                env.readback.source.send({"slot": item["slot"], "word": word})
+
+    env.placed.on_item = read_on_placed
+    first = len(env.placed.items)
+    await env.bench.wait_until(lambda: len(env.placed.items) >= first + len(units), 60000,
+                               "placed events")
+    total = sum(len(words) for _, _, words in early)
+    await env.bench.wait_until(lambda: len(env.readback.data) == total, 20000, "early reads")
+    env.placed.on_item = None
+    got = bytearray()
+    for value in env.readback.data:
+        got += value.to_bytes(BEAT, "little")
+    index = 0
+    for slot, content, words in early:
+        for word in words:
+            want = content[word * BEAT:(word + 1) * BEAT]
+            have = got[index * BEAT:(index + 1) * BEAT]
+            index += 1
+            assert want == have, f"slot {slot} word {word} not in place when placed was reported"
+    events = env.placed.items[first:]
+    seen = set()
+    for event in events:
+        assert event["slot"] in expect, f"placed for unknown slot {event['slot']}"
+        assert event["slot"] not in seen, f"second placed for slot {event['slot']}"
+        seen.add(event["slot"])
+        assert event["tag"] == expect[event["slot"]][0], "placed tag"
+    return slots, expect, events
+
+
+async def check_slots(env, expect, errored=()):
+    for slot, (tag, pieces) in expect.items():
+        content, words = expected_slot(env.mem, pieces)
+        got = await env.read_slot(slot, words)
+        if slot in errored:
+            continue
+        for index, word in enumerate(words):
+            want = content[word * BEAT:(word + 1) * BEAT]
+            have = got[index * BEAT:(index + 1) * BEAT]
+            assert want == have, (f"slot {slot} word {word}: expected {want.hex()} got {have.hex()}")
+
+
+def seed():
+    return int(os.environ.get("BNV_SEED", "1"))
+
+
+@cocotb.test()
+async def test_fetch_in_order(dut):
+    """SQE fetch and list reads return in request order with random reordering."""
+    env = Env(dut, seed() * 11 + 1)
+    await env.start()
+    rng = env.rng
+    fetches, lists = [], []
+    for _ in range(120):
+        addr = 0x10_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 64) * 64
+        length = min(64 * rng.randint(1, 8), 4096 - (addr & 0xFFF))
+        fetches.append((addr, length))
+        env.fetch.send({"addr": addr, "len": length})
+    for _ in range(60):
+        addr = 0x20_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 512) * 8
+        length = min(8 * rng.randint(1, 64), 4096 - (addr & 0xFFF))
+        lists.append((addr, length))
+        env.list.send({"addr": addr, "len": length})
+    log(dut, f"fetch: {len(fetches)} fetch and {len(lists)} list requests queued")
+    await env.drain()
+    check_client(dut, "fetch", fetches, env.fetch_beats.items, env.mem)
+    check_client(dut, "list", lists, env.list_beats.items, env.mem)
+    assert env.events.stale == 0
+    assert env.host.reordered > len(env.host.ar_log) // 4, "host returned too few reads out of order"
+    log(dut, f"fetch: {env.host.reordered} of {len(env.host.ar_log)} reads completed out of issue order")
+    log(dut, f"fetch: {len(env.fetch_beats.items)} fetch beats and "
+             f"{len(env.list_beats.items)} list beats checked")
+
+
+@cocotb.test()
+async def test_h2c_placement(dut):
+    """Host-to-slot segments with odd offsets, page splits and extended-LBA pieces."""
+    env = Env(dut, seed() * 13 + 2)
+    await env.start()
+    rng = env.rng
+    total = 0
+    for batch in range(6):
+        # Place into even slots while the back end writes the odd slot of each RAM
+        pairs = await env.alloc(16)
+        place = [slot for slot in pairs if slot % 2 == 0][:6]
+        backend = [slot ^ 1 for slot in place if slot ^ 1 in pairs]
+        units = []
+        for index in range(len(place)):
+            style = ["prp", "ext", "sgl"][(batch + index) % 3]
+            units.append(make_h2c_unit(rng, style, 0x40_0000_0000 + (batch * 8 + index) * 0x10000))
+        backend_data = {}
+        for slot in backend:
+            backend_data[slot] = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
+            await env.fill_slot(slot, backend_data[slot], list(range(130)))
+        _, expect, _ = await run_h2c(env, units, slots=place)
+        await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "back-end writes")
+        await check_slots(env, expect)
+        for slot in backend:
+            got = await env.read_slot(slot, list(range(130)))
+            assert got == backend_data[slot], f"back-end slot {slot} corrupted"
+        for slot in pairs:
+            env.slots.free_queue.append(slot)
+        await env.bench.wait(20)
+        total += len(units)
+        log(dut, f"h2c: batch {batch} placed and checked beside {len(backend)} back-end slots, "
+                 f"{total} units so far")
+    await env.drain()
+    assert env.events.stale == 0
+
+
+@cocotb.test()
+async def test_ext_lba_page_in_word(dut):
+    """Two 4096+8 extended-LBA blocks from PRP pages: a page boundary inside slot word 127."""
+    env = Env(dut, seed() * 41 + 9)
+    await env.start()
+    base = 0x45_0000_0000
+    units = []
+    for block in range(2):
+        start = base + block * 4104
+        pieces = []
+        for addr, length in page_split(start, 4096):
+            pieces.append((addr, length, addr - start))
+        for addr, length in page_split(start + 4096, 8):
+            pieces.append((addr, length, META_BASE + addr - start - 4096))
+        units.append(pieces)
+    assert (units[1][0][1] % BEAT) != 0, "the second block must split inside a slot word"
+    for round_index in range(4):
+        slots, expect, _ = await run_h2c(env, units, seed_tag=0x300 + round_index)
+        await check_slots(env, expect)
+        for slot in slots:
+            env.slots.free_queue.append(slot)
+        await env.bench.wait(10)
+        log(dut, f"ext-lba: round {round_index} placed both blocks, word 127 fed by two reads")
+    await env.drain()
+
+
+@cocotb.test()
+async def test_h2c_bucket_last(dut):
+    """A host-to-slot unit that ends with a bit bucket is still placed and zero-filled."""
+    env = Env(dut, seed() * 43 + 10)
+    await env.start()
+    slots = await env.alloc(1)
+    slot = slots[0]
+    data = (0x46_0000_0000 + 12, 100, 0)
+    env.seg.send({"c2h": 0, "bucket": 0, "addr": data[0], "len": data[1], "slot": slot,
+                  "slot_off": data[2], "tag": 0x77, "last": 0})
+    env.seg.send({"c2h": 0, "bucket": 1, "addr": 0, "len": 100, "slot": slot,
+                  "slot_off": 100, "tag": 0x77, "last": 1})
+    await env.bench.wait_until(lambda: len(env.placed.items) == 1, 5000, "placed")
+    event = env.placed.items[0]
+    assert (event["slot"], event["tag"], event["err"]) == (slot, 0x77, 0), f"placed {event}"
+    await check_slots(env, {slot: (0x77, [data])})
+    await env.drain()
+    assert len(env.host.ar_log) == 1, f"{len(env.host.ar_log)} reads for one data segment"
+    log(dut, "bucket: unit ending with a bit bucket placed after one read")
+
+
+@cocotb.test()
+async def test_c2h_and_posted(dut):
+    """Slot-to-host segments with partial strobes, buckets and interleaved posted writes."""
+    env = Env(dut, seed() * 17 + 3)
+    await env.start()
+    rng = env.rng
+    units = 10
+    slots = await env.alloc(units)
+    plan = []
+    expected_mem = {}
+    posted = []
+    unit_beats = {}
+    for index, slot in enumerate(slots):
+        content = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
+        total = rng.choice([512, 2048, 4096, 4160])
+        pos = 0
+        pieces = []
+        while pos < total:
+            take = min(total - pos, rng.choice([4096, 520, 512, 8, 33, rng.randrange(1, 700)]))
+            bucket = int(rng.random() < 0.15)
+            addr = 0x80_0000_0000 + index * 0x100000 + rng.randrange(0, 16 * 4096)
+            for piece_addr, piece in page_split(addr, take):
+                pieces.append((piece_addr, piece, pos + piece_addr - addr, bucket))
+            pos += take
+        plan.append((slot, content, pieces, 0x200 + index))
+        for k, (addr, length, offset, bucket) in enumerate(pieces):
+            env.seg.send({"c2h": 1, "bucket": bucket, "addr": addr, "len": length, "slot": slot,
+                          "slot_off": offset, "tag": 0x200 + index,
+                          "last": int(k == len(pieces) - 1)})
+            if not bucket:
+                for j in range(length):
+                    expected_mem[addr + j] = content[offset + j]
+            if rng.random() < 0.3:
+                cq_addr = 0x90_0000_0000 + len(posted) * 16
+                msix = int(rng.random() < 0.3)
+                data = rng.getrandbits(128)
+                if msix:
+                    cq_addr = 0xFEE0_0000 + len(posted) * 4
+                posted.append((cq_addr, data, msix))
+                env.cplwr.send({"addr": cq_addr, "data": data, "msix": msix})
+        unit_beats[slot] = sum(((a % BEAT + n - 1) >> 5) + 1 for a, n, _, b in pieces if not b)
+    log(dut, f"c2h: {sum(len(p[2]) for p in plan)} segments and {len(posted)} posted writes queued")
+
+    # Fill the slots from the back-end side afterwards, so reads wait for data
+    await env.bench.wait(200)
+    for slot, content, pieces, _ in plan:
+        top = max(offset + length for _, length, offset, _ in pieces)
+        words = list(range(min(128, (top + 31) // 32)))
+        if top > META_BASE:
+            words += [128, 129]
+        await env.fill_slot(slot, content, words)
+    await env.bench.wait_until(lambda: len(env.sent.items) >= units, 80000, "sent events")
+    await env.drain()
+
+    # Check sent events and host memory
+    assert [e["slot"] for e in env.sent.items] == slots, "sent events out of unit order"
+    assert [e["tag"] for e in env.sent.items] == [p[3] for p in plan], "sent tags"
+    for addr, value in expected_mem.items():
+        got = env.mem.read(addr, 1)[0]
+        assert got == value, f"host byte {addr:#x}: expected {value:#x} got {got:#x}"
+    for index, (addr, data, msix) in enumerate(posted):
+        size = 4 if msix else 16
+        got = env.mem.read(addr, size)
+        assert got == data.to_bytes(16, "little")[:size], f"posted write {index} at {addr:#x}"
+
+    # Every strobed byte belongs to a segment or a posted write
+    allowed = set(expected_mem)
+    for addr, data, msix in posted:
+        allowed.update(range(addr, addr + (4 if msix else 16)))
+    stray = env.host.written - allowed
+    assert not stray, f"{len(stray)} host bytes written outside every segment, first {min(stray):#x}"
+    order = []
+    for cycle, item in env.seg.sent:
+        order.append((cycle, "seg", item))
+    for cycle, item in env.cplwr.sent:
+        order.append((cycle, "cpl", item))
+    order.sort(key=lambda entry: entry[0])
+    expected_aw = []
+    for _, kind, item in order:
+        if kind == "cpl":
+            expected_aw.append((item["addr"], 0))
+        elif not item["bucket"]:
+            addr, end = item["addr"], item["addr"] + item["len"]
+            while addr < end:
+                stop = min(end, (addr | 511) + 1)
+                beats = ((addr % BEAT) + (stop - addr) - 1 >> 5) + 1
+                expected_aw.append((addr, beats - 1))
+                addr = stop
+    got_aw = [(addr, length) for _, addr, length in env.host.aw_log]
+    assert got_aw == expected_aw, "AW bursts differ from acceptance order"
+    log(dut, f"c2h: {len(got_aw)} bursts in order, {len(expected_mem)} host bytes and "
+             f"{len(posted)} posted writes checked")
+    assert env.events.stale == 0 and env.events.wr_err == 0
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """AXI read errors on fetch and placement, write errors on B."""
+    env = Env(dut, seed() * 19 + 4)
+    await env.start()
+    rng = env.rng
+    bad_page = 0x30_0000_5000
+    env.host.read_error = lambda addr: (addr & ~0xFFF) == bad_page
+    env.host.write_error = lambda addr: (addr & ~0xFFF) == 0x90_0000_7000
+    requests = [(0x30_0000_4000, 512), (bad_page + 64, 256), (0x30_0000_6000 + 8, 512)]
+    for addr, length in requests:
+        env.fetch.send({"addr": addr, "len": length})
+    await env.drain()
+    check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem,
+                 errors=[lambda a: (a & ~0xFFF) == bad_page])
+    log(dut, "errors: fetch error flagged on every beat of the failing read")
+
+    good = make_h2c_unit(rng, "prp", 0x31_0000_0000)
+    bad = [(bad_page + 100, 300, 0), (0x31_0001_0000 + 7, 212, 300)]
+    slots, expect, events = await run_h2c(env, [good, bad])
+    by_slot = {e["slot"]: e["err"] for e in events}
+    assert by_slot[slots[0]] == 0 and by_slot[slots[1]] == 1, f"placed err flags {by_slot}"
+    await check_slots(env, {slots[0]: expect[slots[0]]})
+    log(dut, "errors: placement error reported on the failing unit only")
+
+    env.cplwr.send({"addr": 0x90_0000_7000, "data": 1, "msix": 0})
+    env.cplwr.send({"addr": 0x90_0000_8000, "data": 2, "msix": 0})
+    await env.drain()
+    assert env.events.wr_err == 1, f"{env.events.wr_err} write error pulses"
+    assert env.events.stale == 0
+    log(dut, "errors: B error pulsed host_wr_err once")
+
+
+@cocotb.test()
+async def test_stale_response(dut):
+    """R and B responses with nothing outstanding are dropped and reported."""
+    env = Env(dut, seed() * 23 + 5)
+    await env.start()
+    # R and B share one event bit, so inject them apart
+    env.host.stale_r.extend([100, 200])
+    await env.bench.wait(30)
+    env.host.stale_b.extend([0, 5])
+    await env.bench.wait(30)
+    assert env.events.stale == 4, f"{env.events.stale} stale pulses"
+    requests = [(0x50_0000_0000 + 64, 448)]
+    env.fetch.send({"addr": requests[0][0], "len": requests[0][1]})
+    await env.drain()
+    check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem)
+    log(dut, "stale: four stale responses dropped, the next fetch is intact")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Hard reset with traffic in flight, then a transfer in the first cycle after."""
+    env = Env(dut, seed() * 29 + 6)
+    await env.start()
+    rng = env.rng
+    for _ in range(40):
+        addr = 0x60_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
+        env.fetch.send({"addr": addr, "len": 512})
+    units = [make_h2c_unit(rng, "sgl", 0x61_0000_0000 + k * 0x10000) for k in range(4)]
+    slots = await env.alloc(len(units))
+    for slot, pieces in zip(slots, units):
+        for k, (addr, length, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                          "slot_off": offset, "tag": 1, "last": int(k == len(pieces) - 1)})
+    for k in range(6):
+        env.cplwr.send({"addr": 0x62_0000_0000 + 16 * k, "data": k, "msix": 0})
+    await env.bench.wait(150)
+    log(dut, "reset: hard reset with traffic in flight")
+    request = (0x63_0000_0000 + 32, 200)
+    first_cycle = await env.hard_reset(then=lambda: (env.fetch.send({"addr": request[0],
+                                                                  "len": request[1]}),
+                                                  setattr(env.slots, "want", 1)))
+    assert not env.events.reset_ready_seen, f"ready during reset: {env.events.reset_ready_seen}"
+
+    # The fetch was offered in the first cycle after reset
+    await env.drain()
+    check_client(dut, "fetch", [request], env.fetch_beats.items, env.mem)
+    assert first_cycle == (1, 1), f"fetch valid and ready in the first cycle: {first_cycle}"
+    assert env.slots.taken[-1][1] == 0, "slot generation not reset"
+    units = [make_h2c_unit(rng, "prp", 0x64_0000_0000)]
+    _, expect, _ = await run_h2c(env, units)
+    await check_slots(env, expect)
+    log(dut, "reset: first transfer after reset and a following placement are intact")
+
+
+@cocotb.test()
+async def test_stop_drain(dut):
+    """Stop in mid-traffic refuses new work, drains reads in flight and raises idle."""
+    env = Env(dut, seed() * 37 + 8)
+    await env.start()
+    rng = env.rng
+    requests = []
+    for _ in range(24):
+        addr = 0x65_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
+        requests.append((addr, 512))
+        env.fetch.send({"addr": addr, "len": 512})
+    units = [make_h2c_unit(rng, "ext", 0x66_0000_0000 + k * 0x10000) for k in range(6)]
+    slots = await env.alloc(len(units))
+    for slot, pieces in zip(slots, units):
+        for k, (addr, length, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                          "slot_off": offset, "tag": 9, "last": int(k == len(pieces) - 1)})
+    await env.bench.wait_until(lambda: env.host.outstanding_reads >= 8, 2000, "reads in flight")
+    dut.i_stop.value = 1
+    await env.bench.wait(1)
+    fetched = len(env.fetch.sent)
+    segments = len(env.seg.sent)
+    log(dut, f"stop: raised with {env.host.outstanding_reads} reads in flight, "
+             f"{fetched} fetches and {segments} segments accepted")
+    await env.bench.wait_until(lambda: int(dut.o_dma_idle.value) and env.host.idle(), 20000,
+                               "idle under stop")
+    assert len(env.fetch.sent) == fetched, "a fetch was accepted during stop"
+    assert len(env.seg.sent) == segments, "a segment was accepted during stop"
+    check_client(dut, "fetch", requests[:fetched], env.fetch_beats.items, env.mem)
+
+    # Units whose last segment got in are placed; the rest are dropped by clear
+    done = {e["slot"] for e in env.placed.items}
+    complete = {item["slot"] for _, item in env.seg.sent if item["last"]}
+    assert done == complete, f"placed {sorted(done)} but complete units {sorted(complete)}"
+    await check_slots(env, {s: (9, p) for s, p in zip(slots, units) if s in done})
+    dut.i_clear.value = 1
+    await env.bench.wait(1)
+    dut.i_clear.value = 0
+    env.seg.queue.clear()
+    dut.i_stop.value = 0
+    for slot in slots:
+        env.slots.free_queue.append(slot)
+    log(dut, f"stop: {fetched} fetches and {len(done)} units drained, idle raised, cleared")
+
+    # Traffic resumes on the same slots after the clear
+    env.fetch.queue.clear()
+    env.fetch_beats.items.clear()
+    units = [make_h2c_unit(rng, "sgl", 0x68_0000_0000 + k * 0x10000) for k in range(6)]
+    _, expect, _ = await run_h2c(env, units)
+    await check_slots(env, expect)
+    await env.drain()
+    log(dut, "stop: placement after the clear is intact")
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """One beat per cycle each way with a 400-cycle host and no backpressure."""
+    env = Env(dut, seed() * 31 + 7, busy=0.0, latency=(400, 400))
+    await env.start()
+    units = [[(0x70_0000_0000 + k * 0x1000 + j * 512, 512, j * 512) for j in range(8)]
+             for k in range(48)]
+    slots = await env.alloc(len(units))
+    for slot, pieces in zip(slots, units):
+        for k, (addr, length, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                          "slot_off": offset, "tag": 3, "last": int(k == len(pieces) - 1)})
+    await env.bench.wait_until(lambda: len(env.placed.items) == len(units), 20000, "placed")
+    first = env.host.ar_log[0][0] + 400
+    last = env.placed.items[-1]["cycle"]
+    read_rate = 128 * len(units) / (last - first)
+    log(dut, f"throughput: {128 * len(units)} read beats placed in {last - first} cycles "
+             f"after the first return, {read_rate:.3f} beats per cycle")
+
+    # Slot to host, with the slots written from the back-end side first
+    env.bwr.busy = 0.0
+    contents = {}
+    for slot in slots:
+        contents[slot] = bytes(env.rng.getrandbits(8) for _ in range(4096))
+        await env.fill_slot(slot, contents[slot], list(range(128)))
+    await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "slot fill")
+    start = len(env.host.w_log)
+    for slot in slots:
+        env.seg.send({"c2h": 1, "bucket": 0, "addr": 0x71_0000_0000 + slot * 0x1000, "len": 4096,
+                      "slot": slot, "slot_off": 0, "tag": 4, "last": 1})
+    await env.drain()
+    beats = env.host.w_log[start:]
+    write_rate = len(beats) / (beats[-1][0] - beats[0][0] + 1)
+    log(dut, f"throughput: {len(beats)} write beats in {beats[-1][0] - beats[0][0] + 1} cycles, "
+             f"{write_rate:.3f} beats per cycle")
+    for slot in slots:
+        assert env.mem.read(0x71_0000_0000 + slot * 0x1000, 4096) == contents[slot], f"slot {slot}"
+    assert read_rate >= 0.9, f"read rate {read_rate:.3f}"
+    assert write_rate >= 0.9, f"write rate {write_rate:.3f}"
+
+
+def test_dma():
+    import cocotb_tools.runner
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    # Share the machine: at most two compile jobs
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+    here = Path(__file__).resolve().parent
+    root = here.parents[2]
+    build = Path(os.environ.get("BNV_BUILD", root / "build" / "dma"))
+    sources = [root / "rtl/pkg/bnv_pkg.sv", root / "rtl/common/bnv_fifo.sv",
+               root / "rtl/common/bnv_ram_sp_model.sv", root / "rtl/common/bnv_ram_sp.sv",
+               root / "rtl/common/bnv_ram_1r1w.sv"]
+    for listing in ("rtl/dma/dma.f", "rtl/buf/buf.f"):
+        sources += [root / line.strip() for line in (root / listing).read_text().splitlines()
+                    if line.strip()]
+    sources.append(here / "tb_dma.sv")
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel="tb_dma", build_dir=build,
+                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
+                             "--x-assign", "unique", "--x-initial", "unique"],
+                 always=False)
+    results = runner.test(hdl_toplevel="tb_dma", test_module="test_dma", build_dir=build,
+                          test_dir=build, seed=seed(),
+                          testcase=os.environ.get("BNV_TESTCASE") or None,
+                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed()}"],
+                          extra_env={"PYTHONPATH": str(here)})
+    tests, failed = get_results(results)
+    print(f"test_dma: {tests} tests, {failed} failed")
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 10
+    assert tests >= expected and failed == 0

@@ -1,0 +1,678 @@
+// Host-to-slot placement
+
+module bnv_dma_place
+  import bnv_pkg::*;
+#(
+    parameter  int unsigned MERGE_ENTRIES = 16,
+    localparam int unsigned TAG_ID_W      = $clog2(HOST_RD_TAGS),
+    localparam int unsigned LAND_W        = TAG_ID_W + 4 + 1 + DATA_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic i_clear,
+
+    // Host-to-slot segments
+    input  logic i_seg_valid,
+    output logic o_seg_ready,
+    input  seg_t i_seg,
+
+    // Host reads
+    output logic o_chunk_valid,
+    output logic [HOST_ADDR_W-1:0] o_chunk_addr,
+    output logic [4:0] o_chunk_beats,
+    input logic i_chunk_issue,
+    input logic [TAG_ID_W-1:0] i_chunk_tag,
+
+    // Returned beats
+    input logic i_land_valid,
+    output logic o_land_ready,
+    input logic [LAND_W-1:0] i_land,
+    output logic o_tag_free,
+    output logic [TAG_ID_W-1:0] o_tag_free_id,
+
+    // Slot writes
+    output logic o_hwr_valid,
+    input logic i_hwr_ready,
+    output buf_wr_t o_hwr,
+
+    // Unit events
+    output logic o_placed_valid,
+    input logic i_placed_ready,
+    output xfer_evt_t o_placed,
+
+    output logic o_idle
+);
+
+  localparam int unsigned ENTRY_W = $clog2(MERGE_ENTRIES);
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned CHUNK_W = RD_LEN_W + 1;
+  localparam int unsigned OUT_W = 8;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [WORD_W-1:0] word_base;
+    logic [4:0]        rotate;
+    logic [4:0]        head;
+    logic [3:0]        last_beat;
+    logic [4:0]        tail;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  mask;
+  } carry_t;
+
+  typedef struct packed {
+    logic              marker;
+    logic [SLOT_W-1:0] slot;
+    logic [WORD_W-1:0] word;
+    logic [DATA_W-1:0] data;
+    logic [TAG_W-1:0]  tag;
+    logic              err;
+  } wq_t;
+
+  typedef struct packed {
+    logic [WORD_W-1:0] first_word;
+    logic [WORD_W-1:0] final_word;
+    logic              first_partial;
+    logic              final_partial;
+  } seg_ends_t;
+
+  // Segment queue and merge allocation
+  seg_ends_t seg_in_ends;
+  seg_ends_t seg_head_ends;
+  seg_t seg_head;
+  logic seg_head_valid;
+  logic seg_pop;
+  logic [SLOT_BYTE_W:0] seg_end;
+  logic [WORD_W-1:0] first_word;
+  logic [WORD_W-1:0] final_word;
+  logic first_partial;
+  logic final_partial;
+  logic first_hit;
+  logic final_hit;
+  logic first_need;
+  logic final_need;
+  logic [ENTRY_W-1:0] free_first;
+  logic [ENTRY_W-1:0] free_second;
+  logic [1:0] free_count;
+
+  // Merge entries
+  logic [MERGE_ENTRIES-1:0] entry_valid_r;
+  logic [SLOT_W-1:0] entry_slot_r[MERGE_ENTRIES];
+  logic [WORD_W-1:0] entry_word_r[MERGE_ENTRIES];
+  logic [BYTES-1:0] entry_mask_r[MERGE_ENTRIES];
+  logic [DATA_W-1:0] entry_data_r[MERGE_ENTRIES];
+
+  // Segment being split into reads
+  logic cur_valid_r;
+  logic [HOST_ADDR_W-1:0] cur_addr_r;
+  logic [SEG_LEN_W-1:0] cur_remain_r;
+  logic [SLOT_BYTE_W-1:0] cur_offset_r;
+  logic [SLOT_W-1:0] cur_slot_r;
+  logic cur_last_r;
+  logic [4:0] chunk_head;
+  logic [4:0] chunk_lead;
+  logic [CHUNK_W-1:0] chunk_max;
+  logic [CHUNK_W-1:0] chunk_len;
+  logic [CHUNK_W-1:0] chunk_span;
+  logic chunk_final;
+  ctx_t chunk_ctx;
+
+  // Units per slot
+  logic [NUM_SLOTS-1:0] unit_last_r;
+  logic [NUM_SLOTS-1:0] unit_err_r;
+  logic [OUT_W-1:0] unit_out_r[NUM_SLOTS];
+  logic [TAG_W-1:0] unit_tag_r[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] unit_done;
+
+  // Pipeline
+  logic adv;
+  logic [TAG_ID_W-1:0] land_tag;
+  logic b_valid_r;
+  logic [TAG_ID_W-1:0] b_tag_r;
+  logic [3:0] b_beat_r;
+  logic b_err_r;
+  logic [DATA_W-1:0] b_data_r;
+  logic bypass_r;
+  carry_t bypass_carry_r;
+  ctx_t b_ctx;
+  carry_t carry_rd;
+  carry_t carry_prev;
+  carry_t carry_new;
+  logic [BYTES-1:0] host_mask;
+  logic [BYTES-1:0] low_sel;
+  logic [4:0] mask_lo;
+  logic [4:0] mask_hi;
+  logic [DATA_W-1:0] main_data;
+  logic [BYTES-1:0] main_mask;
+  logic b_final;
+  logic c_valid_r;
+  logic c_phase_r;
+  logic [TAG_ID_W-1:0] c_tag_r;
+  logic [SLOT_W-1:0] c_slot_r;
+  logic [WORD_W-1:0] c_word_r;
+  logic [DATA_W-1:0] c_data_r;
+  logic [BYTES-1:0] c_mask_r;
+  logic [DATA_W-1:0] c_tail_data_r;
+  logic [BYTES-1:0] c_tail_mask_r;
+  logic c_final_r;
+  logic c_err_r;
+  logic [WORD_W-1:0] step_word;
+  logic [DATA_W-1:0] step_data;
+  logic [BYTES-1:0] step_mask;
+  logic step_go;
+  logic step_last;
+  logic [ENTRY_W-1:0] step_entry;
+  logic [BYTES-1:0] merged_mask;
+  logic [DATA_W-1:0] merged_data;
+  logic step_full;
+  logic step_partial;
+
+  // Flush of finished units
+  logic flush_active_r;
+  logic [SLOT_W-1:0] flush_slot_r;
+  logic flush_pick_found;
+  logic [SLOT_W-1:0] flush_pick;
+  logic [MERGE_ENTRIES-1:0] flush_match;
+  logic flush_entry_found;
+  logic [ENTRY_W-1:0] flush_entry;
+  logic flush_go;
+
+  // Write queue
+  logic wq_push;
+  wq_t wq_in;
+  logic wq_ready;
+  logic wq_valid;
+  wq_t wq_head;
+  logic wq_pop;
+  logic [2:0] wq_count;
+  logic placed_push_ready;
+  logic [$bits(xfer_evt_t)-1:0] placed_data;
+  logic [1:0] placed_count;
+
+  logic [1:0] seg_count_unused;
+
+  // Find the partly covered words before the segment is queued
+  always_comb begin
+    seg_end = (SLOT_BYTE_W + 1)'(i_seg.slot_off) + (SLOT_BYTE_W + 1)'(i_seg.len);
+    seg_in_ends.first_word = WORD_W'(i_seg.slot_off >> 5);
+    seg_in_ends.final_word = WORD_W'((seg_end - 1'b1) >> 5);
+    seg_in_ends.first_partial = (i_seg.slot_off[4:0] != '0) ||
+        (seg_in_ends.first_word == seg_in_ends.final_word && seg_end[4:0] != '0);
+    seg_in_ends.final_partial = (seg_end[4:0] != '0) &&
+        (seg_in_ends.final_word != seg_in_ends.first_word);
+  end
+
+  bnv_fifo #(
+      .WIDTH($bits(seg_t) + $bits(seg_ends_t)),
+      .DEPTH(2)
+  ) u_seg_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(i_seg_valid),
+      .o_ready(o_seg_ready),
+      .i_data ({i_seg, seg_in_ends}),
+      .o_valid(seg_head_valid),
+      .i_ready(seg_pop),
+      .o_data ({seg_head, seg_head_ends}),
+      .o_count(seg_count_unused)
+  );
+
+  // Look up the partly covered words of the next segment
+  always_comb begin
+    first_word = seg_head_ends.first_word;
+    final_word = seg_head_ends.final_word;
+    first_partial = seg_head_ends.first_partial;
+    final_partial = seg_head_ends.final_partial;
+    first_hit = 1'b0;
+    final_hit = 1'b0;
+    for (int e = 0; e < MERGE_ENTRIES; e++) begin
+      if (entry_valid_r[e] && entry_slot_r[e] == seg_head.slot) begin
+        if (entry_word_r[e] == first_word) begin
+          first_hit = 1'b1;
+        end
+        if (entry_word_r[e] == final_word) begin
+          final_hit = 1'b1;
+        end
+      end
+    end
+    first_need = first_partial && !first_hit && !seg_head.bucket;
+    final_need = final_partial && !final_hit && !seg_head.bucket;
+  end
+
+  // Pick up to two free merge entries
+  always_comb begin
+    free_first  = '0;
+    free_second = '0;
+    free_count  = '0;
+    for (int e = MERGE_ENTRIES - 1; e >= 0; e--) begin
+      if (!entry_valid_r[e]) begin
+        free_second = free_first;
+        free_first  = ENTRY_W'(e);
+        free_count  = (free_count == 2'd2) ? 2'd2 : free_count + 1'b1;
+      end
+    end
+  end
+
+  assign seg_pop = seg_head_valid && !cur_valid_r &&
+      (2'(first_need) + 2'(final_need) <= free_count);
+
+  // Size each read so that later reads start on a slot word
+  always_comb begin
+    chunk_head = cur_addr_r[4:0];
+    chunk_lead = cur_offset_r[4:0];
+    if (chunk_head <= chunk_lead) begin
+      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES) - CHUNK_W'(chunk_lead);
+    end else begin
+      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES - BYTES) - CHUNK_W'(chunk_lead);
+    end
+    if (cur_remain_r <= SEG_LEN_W'(chunk_max)) begin
+      chunk_len   = CHUNK_W'(cur_remain_r);
+      chunk_final = 1'b1;
+    end else begin
+      chunk_len   = chunk_max;
+      chunk_final = 1'b0;
+    end
+    chunk_span = CHUNK_W'(chunk_head) + chunk_len - 1'b1;
+    chunk_ctx.slot = cur_slot_r;
+    chunk_ctx.word_base = WORD_W'(((SLOT_BYTE_W + 1)'(cur_offset_r) + (SLOT_BYTE_W + 1)'(BYTES) -
+                                   (SLOT_BYTE_W + 1)'(chunk_head)) >> 5);
+    chunk_ctx.rotate = chunk_lead - chunk_head;
+    chunk_ctx.head = chunk_head;
+    chunk_ctx.last_beat = 4'(chunk_span >> 5);
+    chunk_ctx.tail = chunk_span[4:0];
+  end
+
+  assign o_chunk_valid = cur_valid_r;
+  assign o_chunk_addr  = {cur_addr_r[HOST_ADDR_W-1:5], 5'd0};
+  assign o_chunk_beats = 5'(chunk_span >> 5) + 1'b1;
+
+  // Advance through the current segment
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid_r  <= 1'b0;
+      cur_addr_r   <= '0;
+      cur_remain_r <= '0;
+      cur_offset_r <= '0;
+      cur_slot_r   <= '0;
+      cur_last_r   <= 1'b0;
+    end else if (seg_pop) begin
+      cur_valid_r  <= !seg_head.bucket;
+      cur_addr_r   <= seg_head.addr;
+      cur_remain_r <= seg_head.len;
+      cur_offset_r <= seg_head.slot_off;
+      cur_slot_r   <= seg_head.slot;
+      cur_last_r   <= seg_head.last;
+    end else if (i_chunk_issue) begin
+      cur_valid_r  <= !chunk_final;
+      cur_addr_r   <= cur_addr_r + HOST_ADDR_W'(chunk_len);
+      cur_remain_r <= cur_remain_r - SEG_LEN_W'(chunk_len);
+      cur_offset_r <= cur_offset_r + SLOT_BYTE_W'(chunk_len);
+    end
+  end
+
+  // Per-read context, written at issue
+  bnv_ram_1r1w #(
+      .DEPTH(HOST_RD_TAGS),
+      .WIDTH($bits(ctx_t))
+  ) u_ctx_ram (
+      .clk    (clk),
+      .i_we   (i_chunk_issue),
+      .i_waddr(i_chunk_tag),
+      .i_wdata(chunk_ctx),
+      .i_re   (adv && i_land_valid),
+      .i_raddr(land_tag),
+      .o_rdata(b_ctx)
+  );
+
+  // Carry of the previous beat of each read
+  bnv_ram_1r1w #(
+      .DEPTH(HOST_RD_TAGS),
+      .WIDTH($bits(carry_t))
+  ) u_carry_ram (
+      .clk    (clk),
+      .i_we   (adv && b_valid_r),
+      .i_waddr(b_tag_r),
+      .i_wdata(carry_new),
+      .i_re   (adv && i_land_valid),
+      .i_raddr(land_tag),
+      .o_rdata(carry_rd)
+  );
+
+  // Take a returned beat
+  assign land_tag = i_land[LAND_W-1-:TAG_ID_W];
+  assign o_land_ready = adv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_r <= 1'b0;
+      bypass_r  <= 1'b0;
+    end else if (adv) begin
+      b_valid_r <= i_land_valid;
+      bypass_r  <= b_valid_r && i_land_valid && (b_tag_r == land_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      b_tag_r <= land_tag;
+      b_beat_r <= i_land[DATA_W+1+:4];
+      b_err_r <= i_land[DATA_W];
+      b_data_r <= i_land[DATA_W-1:0];
+      bypass_carry_r <= carry_new;
+    end
+  end
+
+  // Rotate the beat into slot alignment and join it with the carry
+  always_comb begin
+    mask_lo = (b_beat_r == '0) ? b_ctx.head : '0;
+    mask_hi = (b_beat_r == b_ctx.last_beat) ? b_ctx.tail : 5'd31;
+    for (int j = 0; j < BYTES; j++) begin
+      host_mask[j] = (5'(j) >= mask_lo) && (5'(j) <= mask_hi);
+      low_sel[j]   = (5'(j) < b_ctx.rotate);
+    end
+    carry_new.data = (b_data_r << (8 * b_ctx.rotate)) | (b_data_r >> (DATA_W - 8 * b_ctx.rotate));
+    carry_new.mask = (host_mask << b_ctx.rotate) | (host_mask >> (BYTES - 32'(b_ctx.rotate)));
+    if (b_ctx.rotate == '0) begin
+      carry_new.data = b_data_r;
+      carry_new.mask = host_mask;
+    end
+    carry_prev = bypass_r ? bypass_carry_r : carry_rd;
+    if (b_beat_r == '0) begin
+      carry_prev.mask = '0;
+    end
+    for (int j = 0; j < BYTES; j++) begin
+      if (low_sel[j]) begin
+        main_data[8*j+:8] = carry_prev.data[8*j+:8];
+        main_mask[j] = carry_prev.mask[j];
+      end else begin
+        main_data[8*j+:8] = carry_new.data[8*j+:8];
+        main_mask[j] = carry_new.mask[j];
+      end
+    end
+    b_final = (b_beat_r == b_ctx.last_beat);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_r <= 1'b0;
+      c_phase_r <= 1'b0;
+    end else begin
+      if (adv) begin
+        c_valid_r <= b_valid_r;
+        c_phase_r <= 1'b0;
+      end else if (step_go) begin
+        c_phase_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      c_tag_r   <= b_tag_r;
+      c_slot_r  <= b_ctx.slot;
+      c_word_r  <= b_ctx.word_base + WORD_W'(b_beat_r) - 1'b1;
+      c_data_r  <= main_data;
+      c_mask_r  <= main_mask;
+      c_final_r <= b_final;
+      c_err_r   <= b_err_r;
+      for (int j = 0; j < BYTES; j++) begin
+        c_tail_data_r[8*j+:8] <= low_sel[j] ? carry_new.data[8*j+:8] : 8'd0;
+        c_tail_mask_r[j] <= low_sel[j] && carry_new.mask[j] && b_final;
+      end
+    end
+  end
+
+  // Place one word per step, the tail word of a read in a second step
+  always_comb begin
+    if (c_phase_r) begin
+      step_word = c_word_r + 1'b1;
+      step_data = c_tail_data_r;
+      step_mask = c_tail_mask_r;
+    end else begin
+      step_word = c_word_r;
+      step_data = c_data_r;
+      step_mask = c_mask_r;
+    end
+    step_go = c_valid_r && wq_ready && !flush_active_r;
+    step_last = c_phase_r || (c_tail_mask_r == '0);
+    step_entry = '0;
+    for (int e = 0; e < MERGE_ENTRIES; e++) begin
+      if (entry_valid_r[e] && entry_slot_r[e] == c_slot_r && entry_word_r[e] == step_word) begin
+        step_entry = ENTRY_W'(e);
+      end
+    end
+    merged_mask = entry_mask_r[step_entry] | step_mask;
+    for (int j = 0; j < BYTES; j++) begin
+      merged_data[8*j+:8] = step_mask[j] ? step_data[8*j+:8] : entry_data_r[step_entry][8*j+:8];
+    end
+    step_partial = (step_mask != '0) && (step_mask != '1);
+    step_full = (step_mask == '1) || (step_partial && merged_mask == '1);
+  end
+
+  assign adv = !c_valid_r || (step_go && step_last);
+
+  // Pick a finished unit and write out its open words
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      unit_done[s] = unit_last_r[s] && (unit_out_r[s] == '0);
+    end
+    flush_pick_found = 1'b0;
+    flush_pick = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (unit_done[s]) begin
+        flush_pick_found = 1'b1;
+        flush_pick = SLOT_W'(s);
+      end
+    end
+    flush_entry_found = 1'b0;
+    flush_entry = '0;
+    for (int e = MERGE_ENTRIES - 1; e >= 0; e--) begin
+      flush_match[e] = entry_valid_r[e] && entry_slot_r[e] == flush_slot_r;
+      if (flush_match[e]) begin
+        flush_entry_found = 1'b1;
+        flush_entry = ENTRY_W'(e);
+      end
+    end
+    flush_go = flush_active_r && wq_ready;
+  end
+
+  // Queue slot writes and unit markers
+  always_comb begin
+    wq_push = 1'b0;
+    wq_in   = '0;
+    if (flush_go) begin
+      wq_push = 1'b1;
+      wq_in.slot = flush_slot_r;
+      if (flush_entry_found) begin
+        wq_in.word = entry_word_r[flush_entry];
+        wq_in.data = entry_data_r[flush_entry];
+      end else begin
+        wq_in.marker = 1'b1;
+        wq_in.tag = unit_tag_r[flush_slot_r];
+        wq_in.err = unit_err_r[flush_slot_r];
+      end
+    end else if (step_go && step_full) begin
+      wq_push = 1'b1;
+      wq_in.slot = c_slot_r;
+      wq_in.word = step_word;
+      wq_in.data = (step_mask == '1) ? step_data : merged_data;
+    end
+  end
+
+  // Update merge entries
+  // A clear drops words of units whose segments stopped arriving
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      entry_valid_r <= '0;
+    end else begin
+      if (seg_pop && first_need) begin
+        entry_valid_r[free_first] <= 1'b1;
+      end
+      if (seg_pop && final_need) begin
+        entry_valid_r[first_need?free_second : free_first] <= 1'b1;
+      end
+      if (step_go && step_partial && step_full) begin
+        entry_valid_r[step_entry] <= 1'b0;
+      end
+      if (flush_go && flush_entry_found) begin
+        entry_valid_r[flush_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop && first_need) begin
+      entry_slot_r[free_first] <= seg_head.slot;
+      entry_word_r[free_first] <= first_word;
+      entry_mask_r[free_first] <= '0;
+      entry_data_r[free_first] <= '0;
+    end
+    if (seg_pop && final_need) begin
+      entry_slot_r[first_need?free_second : free_first] <= seg_head.slot;
+      entry_word_r[first_need?free_second : free_first] <= final_word;
+      entry_mask_r[first_need?free_second : free_first] <= '0;
+      entry_data_r[first_need?free_second : free_first] <= '0;
+    end
+    if (step_go && step_partial && !step_full) begin
+      entry_mask_r[step_entry] <= merged_mask;
+      entry_data_r[step_entry] <= merged_data;
+    end
+  end
+
+  // Track units per slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      unit_last_r <= '0;
+      unit_err_r  <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        unit_out_r[s] <= '0;
+      end
+      flush_active_r <= 1'b0;
+      flush_slot_r   <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        unit_out_r[s] <= unit_out_r[s] +
+            OUT_W'(i_chunk_issue && cur_slot_r == SLOT_W'(s)) -
+            OUT_W'(step_go && step_last && c_final_r && c_slot_r == SLOT_W'(s));
+      end
+      // A bit bucket moves no data but can still end the unit
+      if (seg_pop && seg_head.bucket && seg_head.last) begin
+        unit_last_r[seg_head.slot] <= 1'b1;
+      end
+      if (i_chunk_issue && chunk_final && cur_last_r) begin
+        unit_last_r[cur_slot_r] <= 1'b1;
+      end
+      if (step_go && c_err_r) begin
+        unit_err_r[c_slot_r] <= 1'b1;
+      end
+      if (!flush_active_r && flush_pick_found) begin
+        flush_active_r <= 1'b1;
+        flush_slot_r <= flush_pick;
+        unit_last_r[flush_pick] <= 1'b0;
+      end else if (flush_go && !flush_entry_found) begin
+        flush_active_r <= 1'b0;
+        unit_err_r[flush_slot_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop) begin
+      unit_tag_r[seg_head.slot] <= seg_head.tag;
+    end
+  end
+
+  assign o_tag_free = step_go && step_last && c_final_r;
+  assign o_tag_free_id = c_tag_r;
+
+  bnv_fifo #(
+      .WIDTH($bits(wq_t)),
+      .DEPTH(4)
+  ) u_write_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(wq_push),
+      .o_ready(wq_ready),
+      .i_data (wq_in),
+      .o_valid(wq_valid),
+      .i_ready(wq_pop),
+      .o_data (wq_head),
+      .o_count(wq_count)
+  );
+
+  // Write words to the slot; a marker becomes the unit event
+  assign o_hwr_valid = wq_valid && !wq_head.marker;
+  assign o_hwr.slot = wq_head.slot;
+  assign o_hwr.word = wq_head.word;
+  assign o_hwr.data = wq_head.data;
+  assign o_hwr.last = 1'b0;
+  assign wq_pop = wq_valid && (wq_head.marker ? placed_push_ready : i_hwr_ready);
+
+  bnv_fifo #(
+      .WIDTH($bits(xfer_evt_t)),
+      .DEPTH(2)
+  ) u_placed (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(wq_valid && wq_head.marker),
+      .o_ready(placed_push_ready),
+      .i_data ({wq_head.slot, wq_head.tag, wq_head.err}),
+      .o_valid(o_placed_valid),
+      .i_ready(i_placed_ready),
+      .o_data (placed_data),
+      .o_count(placed_count)
+  );
+
+  assign o_placed = placed_data;
+
+  logic unused_bits;
+  assign unused_bits = ^{seg_head.c2h, wq_count, placed_count};
+
+  // Open words of a unit still waiting for segments are not work in flight
+  assign o_idle = !seg_head_valid && !cur_valid_r && !b_valid_r && !c_valid_r &&
+      (unit_done == '0) && !flush_active_r && !wq_valid && !o_placed_valid;
+
+`ifndef SYNTHESIS
+  a_seg_no_page_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_seg_valid && !i_seg.bucket |->
+                   (13'(i_seg.addr[11:0]) + 13'(i_seg.len)) <= 13'(HOST_PAGE_BYTES));
+  a_seg_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_seg_valid |-> i_seg.len != '0 &&
+                   (14'(i_seg.slot_off) + 14'(i_seg.len)) <= 14'(SLOT_WORDS * BYTES));
+  logic [MERGE_ENTRIES-1:0] step_hit;
+  always_comb begin
+    for (int e = 0; e < MERGE_ENTRIES; e++) begin
+      step_hit[e] = entry_valid_r[e] && entry_slot_r[e] == c_slot_r && entry_word_r[e] == step_word;
+    end
+  end
+  a_partial_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) step_go && step_partial |-> $onehot(
+      step_hit
+  ));
+  a_merge_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_go && step_partial |-> (entry_mask_r[step_entry] & step_mask) == '0);
+  a_hwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_hwr_valid && !i_hwr_ready |=> o_hwr_valid && $stable(
+      o_hwr
+  ));
+  a_placed_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_placed_valid && !i_placed_ready |=> o_placed_valid && $stable(
+      o_placed
+  ));
+  a_out_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_go && step_last && c_final_r |-> unit_out_r[c_slot_r] != '0);
+`endif
+
+endmodule

@@ -1,0 +1,441 @@
+// Host read issue and return routing
+
+module bnv_dma_rd
+  import bnv_pkg::*;
+#(
+    parameter  int unsigned FETCH_ROB_BEATS = 512,
+    parameter  int unsigned LIST_ROB_BEATS  = 256,
+    parameter  int unsigned LAND_BEATS      = 512,
+    localparam int unsigned TAG_ID_W        = $clog2(HOST_RD_TAGS),
+    localparam int unsigned LAND_W          = TAG_ID_W + 4 + 1 + DATA_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic i_stop,
+
+    // Host AXI4 read channels
+    output logic o_host_arvalid,
+    input logic i_host_arready,
+    output logic [HOST_ID_W-1:0] o_host_arid,
+    output logic [HOST_ADDR_W-1:0] o_host_araddr,
+    output logic [7:0] o_host_arlen,
+    output logic [2:0] o_host_arsize,
+    output logic [1:0] o_host_arburst,
+    input logic i_host_rvalid,
+    output logic o_host_rready,
+    input logic [HOST_ID_W-1:0] i_host_rid,
+    input logic [HOST_DATA_W-1:0] i_host_rdata,
+    input logic [1:0] i_host_rresp,
+    input logic i_host_rlast,
+
+    // SQE fetch reads
+    input logic i_fetch_rd_valid,
+    output logic o_fetch_rd_ready,
+    input host_rd_req_t i_fetch_rd,
+    output logic o_fetch_beat_valid,
+    input logic i_fetch_beat_ready,
+    output host_rd_beat_t o_fetch_beat,
+
+    // List reads
+    input logic i_list_rd_valid,
+    output logic o_list_rd_ready,
+    input host_rd_req_t i_list_rd,
+    output logic o_list_beat_valid,
+    input logic i_list_beat_ready,
+    output host_rd_beat_t o_list_beat,
+
+    // Placement reads
+    input logic i_chunk_valid,
+    input logic [HOST_ADDR_W-1:0] i_chunk_addr,
+    input logic [4:0] i_chunk_beats,
+    output logic o_chunk_issue,
+    output logic [TAG_ID_W-1:0] o_chunk_tag,
+
+    // Placement beats
+    output logic o_land_valid,
+    input logic i_land_ready,
+    output logic [LAND_W-1:0] o_land,
+    input logic i_tag_free,
+    input logic [TAG_ID_W-1:0] i_tag_free_id,
+
+    output logic o_stale_rsp,
+    output logic o_idle
+);
+
+  localparam int unsigned NUM_SRC = 3;
+  localparam int unsigned SRC_FETCH = 0;
+  localparam int unsigned SRC_LIST = 1;
+  localparam int unsigned SRC_SEG = 2;
+  localparam int unsigned FETCH_ADDR_W = $clog2(FETCH_ROB_BEATS);
+  localparam int unsigned LIST_ADDR_W = $clog2(LIST_ROB_BEATS);
+  localparam int unsigned BASE_W = (FETCH_ADDR_W > LIST_ADDR_W) ? FETCH_ADDR_W : LIST_ADDR_W;
+  localparam int unsigned FETCH_SPACE_W = $clog2(FETCH_ROB_BEATS + 1);
+  localparam int unsigned LIST_SPACE_W = $clog2(LIST_ROB_BEATS + 1);
+  localparam int unsigned LAND_SPACE_W = $clog2(LAND_BEATS + 1);
+
+  typedef enum logic [1:0] {
+    KIND_FETCH = 2'd0,
+    KIND_LIST  = 2'd1,
+    KIND_SEG   = 2'd2
+  } kind_e;
+
+  // Client splitters
+  logic fetch_chunk_valid;
+  logic [HOST_ADDR_W-1:0] fetch_chunk_addr;
+  logic [4:0] fetch_chunk_beats;
+  logic fetch_chunk_final;
+  logic fetch_client_idle;
+  logic list_chunk_valid;
+  logic [HOST_ADDR_W-1:0] list_chunk_addr;
+  logic [4:0] list_chunk_beats;
+  logic list_chunk_final;
+  logic list_client_idle;
+
+  // Return buffers
+  logic [FETCH_SPACE_W-1:0] fetch_space;
+  logic fetch_order_ready;
+  logic [FETCH_ADDR_W-1:0] fetch_base;
+  logic fetch_tag_free;
+  logic [TAG_ID_W-1:0] fetch_tag_free_id;
+  logic fetch_rob_idle;
+  logic [LIST_SPACE_W-1:0] list_space;
+  logic list_order_ready;
+  logic [LIST_ADDR_W-1:0] list_base;
+  logic list_tag_free;
+  logic [TAG_ID_W-1:0] list_tag_free_id;
+  logic list_rob_idle;
+  logic [LAND_SPACE_W-1:0] land_space;
+  logic land_empty;
+
+  // Issue
+  logic [NUM_SRC-1:0] src_eligible;
+  logic [NUM_SRC-1:0] src_grant;
+  logic [1:0] last_src_r;
+  logic issue;
+  logic [HOST_ADDR_W-1:0] issue_addr;
+  logic [4:0] issue_beats;
+  logic ar_free;
+
+  // Tags
+  logic [HOST_RD_TAGS-1:0] tag_free_r;
+  logic [HOST_RD_TAGS-1:0] tag_busy_r;
+  logic [HOST_RD_TAGS-1:0] tag_done_r;
+  logic [HOST_RD_TAGS-1:0] tag_err_r;
+  kind_e tag_kind_r[HOST_RD_TAGS];
+  logic [BASE_W-1:0] tag_base_r[HOST_RD_TAGS];
+  logic [3:0] tag_beat_r[HOST_RD_TAGS];
+  logic tag_found;
+  logic [TAG_ID_W-1:0] tag_pick;
+
+  // Registered R beat
+  logic r_valid_r;
+  logic [HOST_ID_W-1:0] r_id_r;
+  logic [DATA_W-1:0] r_data_r;
+  logic r_err_r;
+  logic r_last_r;
+  logic [TAG_ID_W-1:0] r_tag;
+  logic r_stale;
+  logic r_live;
+  kind_e r_kind;
+  logic [BASE_W-1:0] r_base;
+  logic [3:0] r_beat;
+
+  bnv_dma_rd_client u_fetch_client (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_stop       (i_stop),
+      .i_req_valid  (i_fetch_rd_valid),
+      .o_req_ready  (o_fetch_rd_ready),
+      .i_req        (i_fetch_rd),
+      .o_chunk_valid(fetch_chunk_valid),
+      .o_chunk_addr (fetch_chunk_addr),
+      .o_chunk_beats(fetch_chunk_beats),
+      .o_chunk_final(fetch_chunk_final),
+      .i_chunk_issue(src_grant[SRC_FETCH]),
+      .o_idle       (fetch_client_idle)
+  );
+
+  bnv_dma_rd_client u_list_client (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_stop       (i_stop),
+      .i_req_valid  (i_list_rd_valid),
+      .o_req_ready  (o_list_rd_ready),
+      .i_req        (i_list_rd),
+      .o_chunk_valid(list_chunk_valid),
+      .o_chunk_addr (list_chunk_addr),
+      .o_chunk_beats(list_chunk_beats),
+      .o_chunk_final(list_chunk_final),
+      .i_chunk_issue(src_grant[SRC_LIST]),
+      .o_idle       (list_client_idle)
+  );
+
+  // Pick the lowest free tag
+  always_comb begin
+    tag_found = 1'b0;
+    tag_pick  = '0;
+    for (int t = HOST_RD_TAGS - 1; t >= 0; t--) begin
+      if (tag_free_r[t]) begin
+        tag_found = 1'b1;
+        tag_pick  = TAG_ID_W'(t);
+      end
+    end
+  end
+
+  // Arbitrate among sources with return space reserved
+  assign ar_free = !o_host_arvalid || i_host_arready;
+
+  always_comb begin
+    src_eligible[SRC_FETCH] = fetch_chunk_valid && fetch_order_ready &&
+        (FETCH_SPACE_W'(fetch_chunk_beats) <= fetch_space);
+    src_eligible[SRC_LIST] = list_chunk_valid && list_order_ready &&
+        (LIST_SPACE_W'(list_chunk_beats) <= list_space);
+    src_eligible[SRC_SEG] = i_chunk_valid && (LAND_SPACE_W'(i_chunk_beats) <= land_space);
+    if (!tag_found || !ar_free || !rst_n) begin
+      src_eligible = '0;
+    end
+    src_grant = '0;
+    case (last_src_r)
+      2'd0: begin
+        if (src_eligible[SRC_LIST]) src_grant[SRC_LIST] = 1'b1;
+        else if (src_eligible[SRC_SEG]) src_grant[SRC_SEG] = 1'b1;
+        else if (src_eligible[SRC_FETCH]) src_grant[SRC_FETCH] = 1'b1;
+      end
+      2'd1: begin
+        if (src_eligible[SRC_SEG]) src_grant[SRC_SEG] = 1'b1;
+        else if (src_eligible[SRC_FETCH]) src_grant[SRC_FETCH] = 1'b1;
+        else if (src_eligible[SRC_LIST]) src_grant[SRC_LIST] = 1'b1;
+      end
+      default: begin
+        if (src_eligible[SRC_FETCH]) src_grant[SRC_FETCH] = 1'b1;
+        else if (src_eligible[SRC_LIST]) src_grant[SRC_LIST] = 1'b1;
+        else if (src_eligible[SRC_SEG]) src_grant[SRC_SEG] = 1'b1;
+      end
+    endcase
+  end
+
+  assign issue = |src_grant;
+
+  always_comb begin
+    issue_addr  = i_chunk_addr;
+    issue_beats = i_chunk_beats;
+    if (src_grant[SRC_FETCH]) begin
+      issue_addr  = fetch_chunk_addr;
+      issue_beats = fetch_chunk_beats;
+    end else if (src_grant[SRC_LIST]) begin
+      issue_addr  = list_chunk_addr;
+      issue_beats = list_chunk_beats;
+    end
+  end
+
+  assign o_chunk_issue = src_grant[SRC_SEG];
+  assign o_chunk_tag   = tag_pick;
+
+  // Drive the AR channel from a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_host_arvalid <= 1'b0;
+      o_host_arid    <= '0;
+      o_host_araddr  <= '0;
+      o_host_arlen   <= '0;
+      last_src_r     <= '0;
+    end else begin
+      if (issue) begin
+        o_host_arvalid <= 1'b1;
+        o_host_arid    <= HOST_ID_W'(tag_pick);
+        o_host_araddr  <= {issue_addr[HOST_ADDR_W-1:5], 5'd0};
+        o_host_arlen   <= 8'(issue_beats - 1'b1);
+        last_src_r     <= src_grant[SRC_LIST] ? 2'd1 : (src_grant[SRC_SEG] ? 2'd2 : 2'd0);
+      end else if (i_host_arready) begin
+        o_host_arvalid <= 1'b0;
+      end
+    end
+  end
+
+  assign o_host_arsize  = 3'd5;
+  assign o_host_arburst = 2'b01;
+
+  // Register every R beat; the channel is never stalled
+  assign o_host_rready  = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_host_rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_id_r   <= i_host_rid;
+    r_data_r <= i_host_rdata;
+    r_err_r  <= i_host_rresp[1];
+    r_last_r <= i_host_rlast;
+  end
+
+  // Route the beat by the kind of its tag
+  always_comb begin
+    r_tag   = r_id_r[TAG_ID_W-1:0];
+    r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(HOST_RD_TAGS)) || !tag_busy_r[r_tag]);
+    r_live  = r_valid_r && !r_stale;
+    r_kind  = tag_kind_r[r_tag];
+    r_base  = tag_base_r[r_tag];
+    r_beat  = tag_beat_r[r_tag];
+  end
+
+  assign o_stale_rsp = r_stale;
+
+  // Keep per-tag state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_free_r <= '1;
+      tag_busy_r <= '0;
+      tag_done_r <= '0;
+      tag_err_r  <= '0;
+      for (int t = 0; t < HOST_RD_TAGS; t++) begin
+        tag_kind_r[t] <= KIND_FETCH;
+        tag_base_r[t] <= '0;
+        tag_beat_r[t] <= '0;
+      end
+    end else begin
+      if (r_live) begin
+        tag_beat_r[r_tag] <= r_last_r ? '0 : r_beat + 1'b1;
+        if (r_err_r) begin
+          tag_err_r[r_tag] <= 1'b1;
+        end
+        if (r_last_r) begin
+          tag_busy_r[r_tag] <= 1'b0;
+          tag_done_r[r_tag] <= 1'b1;
+        end
+      end
+      if (issue) begin
+        tag_free_r[tag_pick] <= 1'b0;
+        tag_busy_r[tag_pick] <= 1'b1;
+        tag_done_r[tag_pick] <= 1'b0;
+        tag_err_r[tag_pick]  <= 1'b0;
+        tag_beat_r[tag_pick] <= '0;
+        if (src_grant[SRC_FETCH]) begin
+          tag_kind_r[tag_pick] <= KIND_FETCH;
+          tag_base_r[tag_pick] <= BASE_W'(fetch_base);
+        end else if (src_grant[SRC_LIST]) begin
+          tag_kind_r[tag_pick] <= KIND_LIST;
+          tag_base_r[tag_pick] <= BASE_W'(list_base);
+        end else begin
+          tag_kind_r[tag_pick] <= KIND_SEG;
+          tag_base_r[tag_pick] <= '0;
+        end
+      end
+      if (fetch_tag_free) begin
+        tag_free_r[fetch_tag_free_id] <= 1'b1;
+      end
+      if (list_tag_free) begin
+        tag_free_r[list_tag_free_id] <= 1'b1;
+      end
+      if (i_tag_free) begin
+        tag_free_r[i_tag_free_id] <= 1'b1;
+      end
+    end
+  end
+
+  bnv_dma_rob #(
+      .DEPTH (FETCH_ROB_BEATS),
+      .ORDERS(32)
+  ) u_fetch_rob (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .o_space      (fetch_space),
+      .o_order_ready(fetch_order_ready),
+      .o_base       (fetch_base),
+      .i_issue      (src_grant[SRC_FETCH]),
+      .i_issue_tag  (tag_pick),
+      .i_issue_beats(fetch_chunk_beats),
+      .i_issue_final(fetch_chunk_final),
+      .i_wr_valid   (r_live && r_kind == KIND_FETCH),
+      .i_wr_addr    (FETCH_ADDR_W'(r_base) + FETCH_ADDR_W'(r_beat)),
+      .i_wr_data    (r_data_r),
+      .i_tag_done   (tag_done_r),
+      .i_tag_err    (tag_err_r),
+      .o_beat_valid (o_fetch_beat_valid),
+      .i_beat_ready (i_fetch_beat_ready),
+      .o_beat       (o_fetch_beat),
+      .o_tag_free   (fetch_tag_free),
+      .o_tag_free_id(fetch_tag_free_id),
+      .o_idle       (fetch_rob_idle)
+  );
+
+  bnv_dma_rob #(
+      .DEPTH (LIST_ROB_BEATS),
+      .ORDERS(16)
+  ) u_list_rob (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .o_space      (list_space),
+      .o_order_ready(list_order_ready),
+      .o_base       (list_base),
+      .i_issue      (src_grant[SRC_LIST]),
+      .i_issue_tag  (tag_pick),
+      .i_issue_beats(list_chunk_beats),
+      .i_issue_final(list_chunk_final),
+      .i_wr_valid   (r_live && r_kind == KIND_LIST),
+      .i_wr_addr    (LIST_ADDR_W'(r_base) + LIST_ADDR_W'(r_beat)),
+      .i_wr_data    (r_data_r),
+      .i_tag_done   (tag_done_r),
+      .i_tag_err    (tag_err_r),
+      .o_beat_valid (o_list_beat_valid),
+      .i_beat_ready (i_list_beat_ready),
+      .o_beat       (o_list_beat),
+      .o_tag_free   (list_tag_free),
+      .o_tag_free_id(list_tag_free_id),
+      .o_idle       (list_rob_idle)
+  );
+
+  bnv_dma_land_fifo #(
+      .WIDTH(LAND_W),
+      .DEPTH(LAND_BEATS),
+      .RES_W(5)
+  ) u_land (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_reserve      (src_grant[SRC_SEG]),
+      .i_reserve_count(i_chunk_beats),
+      .o_space        (land_space),
+      .i_valid        (r_live && r_kind == KIND_SEG),
+      .i_data         ({r_tag, r_beat, r_err_r, r_data_r}),
+      .o_valid        (o_land_valid),
+      .i_ready        (i_land_ready),
+      .o_data         (o_land),
+      .o_empty        (land_empty)
+  );
+
+  logic unused_bits;
+  assign unused_bits = ^{i_host_rresp[0], issue_addr[4:0]};
+
+  assign o_idle = (tag_busy_r == '0) && !o_host_arvalid && !r_valid_r && fetch_client_idle &&
+      list_client_idle && fetch_rob_idle && list_rob_idle && land_empty;
+
+`ifndef SYNTHESIS
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_host_arvalid && !i_host_arready |=> o_host_arvalid && $stable(
+      {o_host_arid, o_host_araddr, o_host_arlen}
+  ));
+  a_ar_no_page_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_host_arvalid |-> (13'(o_host_araddr[11:0]) + ((13'(o_host_arlen) + 1'b1) << 5))
+                   <= 13'(HOST_PAGE_BYTES));
+  a_ar_max_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) o_host_arvalid |-> o_host_arlen < 8'd16);
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_grant));
+  a_free_only_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_tag_free |-> !tag_free_r[i_tag_free_id] && !tag_busy_r[i_tag_free_id]);
+  a_free_sources_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(fetch_tag_free && list_tag_free && fetch_tag_free_id == list_tag_free_id) &&
+                   !(fetch_tag_free && i_tag_free && fetch_tag_free_id == i_tag_free_id) &&
+                   !(list_tag_free && i_tag_free && list_tag_free_id == i_tag_free_id));
+`endif
+
+endmodule

@@ -1,0 +1,556 @@
+// Ordered host write path
+
+module bnv_dma_wr
+  import bnv_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned DATA_DEPTH  = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic i_stop,
+
+    // Slot-to-host segments and posted writes
+    input logic i_seg_valid,
+    output logic o_seg_ready,
+    input seg_t i_seg,
+    input logic i_cplwr_valid,
+    output logic o_cplwr_ready,
+    input cpl_wr_t i_cplwr,
+
+    // Host AXI4 write channels
+    output logic o_host_awvalid,
+    input logic i_host_awready,
+    output logic [HOST_ID_W-1:0] o_host_awid,
+    output logic [HOST_ADDR_W-1:0] o_host_awaddr,
+    output logic [7:0] o_host_awlen,
+    output logic [2:0] o_host_awsize,
+    output logic [1:0] o_host_awburst,
+    output logic o_host_wvalid,
+    input logic i_host_wready,
+    output logic [HOST_DATA_W-1:0] o_host_wdata,
+    output logic [HOST_DATA_W/8-1:0] o_host_wstrb,
+    output logic o_host_wlast,
+    input logic i_host_bvalid,
+    output logic o_host_bready,
+    input logic [HOST_ID_W-1:0] i_host_bid,
+    input logic [1:0] i_host_bresp,
+
+    // Slot reads
+    output logic o_brd_valid,
+    input logic i_brd_ready,
+    output buf_rd_t o_brd,
+    input logic i_brd_rvalid,
+    input logic [DATA_W-1:0] i_brd_rdata,
+
+    // Unit events
+    output logic o_sent_valid,
+    input logic i_sent_ready,
+    output xfer_evt_t o_sent,
+
+    output logic o_wr_err,
+    output logic o_stale_rsp,
+    output logic o_idle
+);
+
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DCNT_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned BEAT_W = 8;
+  localparam int unsigned BURST_BEATS = HOST_RD_MAX_BYTES / BYTES;
+  localparam int unsigned OUTSTANDING_W = 10;
+
+  typedef struct packed {
+    logic                   posted;
+    logic                   msix;
+    logic [127:0]           pdata;
+    logic                   bucket;
+    logic [HOST_ADDR_W-1:0] addr;
+    logic [SEG_LEN_W-1:0]   len;
+    logic [SLOT_W-1:0]      slot;
+    logic [SLOT_BYTE_W-1:0] slot_off;
+    logic [TAG_W-1:0]       tag;
+    logic                   last;
+  } wcmd_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  strb;
+    logic              last;
+    logic              evt;
+    logic              nobeat;
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0]  tag;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [HOST_ADDR_W-1:0] addr;
+    logic [7:0]             len;
+  } aw_t;
+
+  // Write command queue with a reader head and a sequencer head
+  wcmd_t queue_r[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] queue_wr_r;
+  logic [QUEUE_PTR_W-1:0] queue_rd_r;
+  logic [QUEUE_PTR_W-1:0] queue_seq_r;
+  logic [QUEUE_CNT_W-1:0] queue_count_r;
+  logic [QUEUE_CNT_W-1:0] queue_unread_r;
+  logic queue_push;
+  wcmd_t queue_in;
+  logic take_seg;
+  logic take_cpl;
+  logic prefer_cpl_r;
+  logic queue_free;
+
+  // Slot reader
+  wcmd_t rd_cmd;
+  logic rd_active_r;
+  logic [WORD_W-1:0] rd_word_r;
+  logic [WORD_W-1:0] rd_final_word_r;
+  logic [SLOT_W-1:0] rd_slot_r;
+  logic rd_skip;
+  logic rd_start;
+  logic [DCNT_W-1:0] data_owed_r;
+  logic hrd_load;
+  logic data_valid;
+  logic data_pop;
+  logic [DATA_W-1:0] data_word;
+  logic data_push_ready;
+
+  // Sequencer
+  wcmd_t seq_cmd;
+  logic seq_active_r;
+  logic [BEAT_W-1:0] seq_beat_r;
+  logic [BEAT_W-1:0] seq_beats_r;
+  logic [BEAT_W-1:0] seq_words_r;
+  logic [BEAT_W-1:0] seq_taken_r;
+  logic seq_extra_r;
+  logic [5:0] seq_window_r;
+  logic [4:0] seq_head_r;
+  logic [4:0] seq_tail_r;
+  logic [HOST_ADDR_W-1:0] seq_addr_r;
+  logic [SLOT_W-1:0] seq_slot_r;
+  logic [TAG_W-1:0] seq_tag_r;
+  logic seq_last_r;
+  logic [DATA_W-1:0] word_lo_r;
+  logic [DATA_W-1:0] word_hi_r;
+  logic seq_ready;
+  logic seq_load;
+  logic seq_posted;
+  logic seq_skip;
+  logic [BEAT_W-1:0] seq_need;
+  logic seq_shift;
+  logic seq_have;
+  logic [DATA_W-1:0] shift_word;
+  logic [2*DATA_W-1:0] window;
+  logic [DATA_W-1:0] seg_beat_data;
+  logic [BYTES-1:0] seg_beat_strb;
+  logic [3:0] burst_pos;
+  logic burst_first;
+  logic burst_final;
+  logic seg_emit;
+  logic seq_done;
+  logic [SEG_LEN_W:0] load_span_host;
+  logic [SEG_LEN_W:0] load_span_slot;
+
+  // Output queues
+  logic wbeat_push;
+  wbeat_t wbeat_in;
+  logic wbeat_ready;
+  logic wbeat_valid;
+  wbeat_t wbeat_head;
+  logic wbeat_pop;
+  logic aw_push;
+  aw_t aw_in;
+  logic aw_ready;
+  aw_t aw_head;
+  logic sent_push_ready;
+  logic [$bits(xfer_evt_t)-1:0] sent_data;
+  logic [OUTSTANDING_W-1:0] outstanding_r;
+  logic b_stale;
+  logic aw_fire;
+  logic aw_valid;
+
+  // Accept segments and posted writes into one queue
+  assign queue_free = (queue_count_r != QUEUE_CNT_W'(QUEUE_DEPTH)) && rst_n;
+  assign take_cpl = queue_free && i_cplwr_valid && (prefer_cpl_r || !i_seg_valid || i_stop);
+  assign take_seg = queue_free && i_seg_valid && !i_stop && !take_cpl;
+  assign o_seg_ready = take_seg;
+  assign o_cplwr_ready = take_cpl;
+  assign queue_push = take_seg || take_cpl;
+
+  always_comb begin
+    queue_in = '0;
+    if (take_cpl) begin
+      queue_in.posted = 1'b1;
+      queue_in.msix   = i_cplwr.msix;
+      queue_in.pdata  = i_cplwr.data;
+      queue_in.addr   = i_cplwr.addr;
+    end else begin
+      queue_in.bucket = i_seg.bucket;
+      queue_in.addr = i_seg.addr;
+      queue_in.len = i_seg.len;
+      queue_in.slot = i_seg.slot;
+      queue_in.slot_off = i_seg.slot_off;
+      queue_in.tag = i_seg.tag;
+      queue_in.last = i_seg.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_r[queue_wr_r] <= queue_in;
+    end
+  end
+
+  assign rd_cmd = queue_r[queue_rd_r];
+  assign seq_cmd = queue_r[queue_seq_r];
+
+  // Read the slot words of each segment ahead of the sequencer
+  assign rd_skip = !rd_active_r && (queue_unread_r != '0) && (rd_cmd.posted || rd_cmd.bucket);
+  assign rd_start = !rd_active_r && (queue_unread_r != '0) && !rd_cmd.posted && !rd_cmd.bucket;
+  assign hrd_load = rd_active_r && (!o_brd_valid || i_brd_ready) &&
+      (data_owed_r != DCNT_W'(DATA_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_active_r <= 1'b0;
+      rd_word_r <= '0;
+      rd_final_word_r <= '0;
+      rd_slot_r <= '0;
+      o_brd_valid <= 1'b0;
+      o_brd <= '0;
+      data_owed_r <= '0;
+    end else begin
+      if (rd_start) begin
+        rd_active_r <= 1'b1;
+        rd_slot_r <= rd_cmd.slot;
+        rd_word_r <= WORD_W'(rd_cmd.slot_off >> 5);
+        rd_final_word_r <= WORD_W'(((SLOT_BYTE_W + 1)'(rd_cmd.slot_off) +
+                                    (SLOT_BYTE_W + 1)'(rd_cmd.len) - 1'b1) >> 5);
+      end else if (hrd_load) begin
+        rd_word_r <= rd_word_r + 1'b1;
+        if (rd_word_r == rd_final_word_r) begin
+          rd_active_r <= 1'b0;
+        end
+      end
+      if (hrd_load) begin
+        o_brd_valid <= 1'b1;
+        o_brd.slot  <= rd_slot_r;
+        o_brd.word  <= rd_word_r;
+      end else if (i_brd_ready) begin
+        o_brd_valid <= 1'b0;
+      end
+      data_owed_r <= data_owed_r + DCNT_W'(hrd_load) - DCNT_W'(data_pop);
+    end
+  end
+
+  logic [3:0] data_count_unused;
+  logic [1:0] wbeat_count_unused;
+  logic [2:0] aw_count_unused;
+  logic [1:0] sent_count_unused;
+
+  bnv_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(i_brd_rvalid),
+      .o_ready(data_push_ready),
+      .i_data (i_brd_rdata),
+      .o_valid(data_valid),
+      .i_ready(data_pop),
+      .o_data (data_word),
+      .o_count(data_count_unused)
+  );
+
+  // Advance the queue heads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      queue_seq_r <= '0;
+      queue_count_r <= '0;
+      queue_unread_r <= '0;
+      prefer_cpl_r <= 1'b0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_r   <= queue_wr_r + 1'b1;
+        prefer_cpl_r <= take_seg;
+      end
+      if (rd_skip || rd_start) begin
+        queue_rd_r <= queue_rd_r + 1'b1;
+      end
+      if (seq_done) begin
+        queue_seq_r <= queue_seq_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(seq_done);
+      queue_unread_r <= queue_unread_r + QUEUE_CNT_W'(queue_push) -
+          QUEUE_CNT_W'(rd_skip || rd_start);
+    end
+  end
+
+  // Load the next segment into the sequencer
+  // The sequencer only takes entries that the reader has passed
+  assign seq_ready = !seq_active_r && (queue_count_r != queue_unread_r);
+  assign seq_posted = seq_ready && seq_cmd.posted;
+  assign seq_skip = seq_ready && !seq_cmd.posted && seq_cmd.bucket;
+  assign seq_load = seq_ready && !seq_cmd.posted && !seq_cmd.bucket;
+  assign load_span_host = (SEG_LEN_W + 1)'(seq_cmd.addr[4:0]) +
+      (SEG_LEN_W + 1)'(seq_cmd.len) - 1'b1;
+  assign load_span_slot = (SEG_LEN_W + 1)'(seq_cmd.slot_off[4:0]) +
+      (SEG_LEN_W + 1)'(seq_cmd.len) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_active_r <= 1'b0;
+      seq_beat_r <= '0;
+      seq_beats_r <= '0;
+      seq_words_r <= '0;
+      seq_taken_r <= '0;
+      seq_extra_r <= 1'b0;
+      seq_window_r <= '0;
+      seq_head_r <= '0;
+      seq_tail_r <= '0;
+      seq_addr_r <= '0;
+      seq_slot_r <= '0;
+      seq_tag_r <= '0;
+      seq_last_r <= 1'b0;
+    end else if (seq_load) begin
+      seq_active_r <= 1'b1;
+      seq_beat_r   <= '0;
+      seq_beats_r  <= BEAT_W'(load_span_host >> 5) + 1'b1;
+      seq_words_r  <= BEAT_W'(load_span_slot >> 5) + 1'b1;
+      seq_taken_r  <= '0;
+      seq_extra_r  <= (seq_cmd.addr[4:0] < seq_cmd.slot_off[4:0]);
+      if (seq_cmd.addr[4:0] < seq_cmd.slot_off[4:0]) begin
+        seq_window_r <= 6'(seq_cmd.slot_off[4:0]) - 6'(seq_cmd.addr[4:0]);
+      end else begin
+        seq_window_r <= 6'd32 + 6'(seq_cmd.slot_off[4:0]) - 6'(seq_cmd.addr[4:0]);
+      end
+      seq_head_r <= seq_cmd.addr[4:0];
+      seq_tail_r <= load_span_host[4:0];
+      seq_addr_r <= seq_cmd.addr;
+      seq_slot_r <= seq_cmd.slot;
+      seq_tag_r  <= seq_cmd.tag;
+      seq_last_r <= seq_cmd.last;
+    end else if (seq_active_r) begin
+      if (seq_shift) begin
+        seq_taken_r <= seq_taken_r + 1'b1;
+      end
+      if (seg_emit) begin
+        seq_beat_r <= seq_beat_r + 1'b1;
+        if (seq_beat_r == seq_beats_r - 1'b1) begin
+          seq_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Keep the last two slot words of the segment in a window
+  // Past the final word the window shifts in zeros; those bytes are never strobed.
+  always_comb begin
+    seq_need   = seq_beat_r + 1'b1 + BEAT_W'(seq_extra_r);
+    seq_shift  = 1'b0;
+    shift_word = '0;
+    if (seq_active_r && seq_taken_r < seq_need) begin
+      if (seq_taken_r < seq_words_r) begin
+        seq_shift  = data_valid;
+        shift_word = data_word;
+      end else begin
+        seq_shift = 1'b1;
+      end
+    end
+    seq_have = seq_active_r && ((seq_taken_r + BEAT_W'(seq_shift)) >= seq_need);
+    window = seq_shift ? {shift_word, word_hi_r} : {word_hi_r, word_lo_r};
+    seg_beat_data = DATA_W'(window >> (8 * seq_window_r));
+    for (int j = 0; j < BYTES; j++) begin
+      seg_beat_strb[j] = !((seq_beat_r == '0) && (5'(j) < seq_head_r)) &&
+          !((seq_beat_r == seq_beats_r - 1'b1) && (5'(j) > seq_tail_r));
+    end
+    burst_pos   = 4'(seq_addr_r[8:5]) + 4'(seq_beat_r);
+    burst_first = (seq_beat_r == '0) || (burst_pos == '0);
+    burst_final = (seq_beat_r == seq_beats_r - 1'b1) || (burst_pos == 4'(BURST_BEATS - 1));
+  end
+
+  assign data_pop = seq_shift && (seq_taken_r < seq_words_r);
+
+  always_ff @(posedge clk) begin
+    if (seq_load) begin
+      word_lo_r <= '0;
+      word_hi_r <= '0;
+    end else if (seq_shift) begin
+      word_lo_r <= word_hi_r;
+      word_hi_r <= shift_word;
+    end
+  end
+
+  assign seg_emit = seq_have && wbeat_ready && (!burst_first || aw_ready);
+  assign seq_done = (seq_posted && wbeat_ready && aw_ready) || (seq_skip && wbeat_ready) ||
+      (seg_emit && seq_beat_r == seq_beats_r - 1'b1);
+
+  // Build W beats and AW bursts
+  always_comb begin
+    wbeat_push = 1'b0;
+    wbeat_in = '0;
+    aw_push = 1'b0;
+    aw_in = '0;
+    if (seq_posted) begin
+      wbeat_push = wbeat_ready && aw_ready;
+      wbeat_in.data = DATA_W'({128'd0, seq_cmd.pdata} << (8 * seq_cmd.addr[4:0]));
+      wbeat_in.strb = (seq_cmd.msix ? BYTES'(32'h0000_000F) : BYTES'(32'h0000_FFFF))
+          << seq_cmd.addr[4:0];
+      wbeat_in.last = 1'b1;
+      aw_push = wbeat_ready && aw_ready;
+      aw_in.addr = seq_cmd.addr;
+      aw_in.len = '0;
+    end else if (seq_skip) begin
+      wbeat_push = wbeat_ready && seq_cmd.last;
+      wbeat_in.nobeat = 1'b1;
+      wbeat_in.evt = 1'b1;
+      wbeat_in.slot = seq_cmd.slot;
+      wbeat_in.tag = seq_cmd.tag;
+    end else if (seg_emit) begin
+      wbeat_push = 1'b1;
+      wbeat_in.data = seg_beat_data;
+      wbeat_in.strb = seg_beat_strb;
+      wbeat_in.last = burst_final;
+      wbeat_in.evt = seq_last_r && (seq_beat_r == seq_beats_r - 1'b1);
+      wbeat_in.slot = seq_slot_r;
+      wbeat_in.tag = seq_tag_r;
+      aw_push = burst_first;
+      if (seq_beat_r == '0) begin
+        aw_in.addr = seq_addr_r;
+      end else begin
+        aw_in.addr = {seq_addr_r[HOST_ADDR_W-1:5] + (HOST_ADDR_W - 5)'(seq_beat_r), 5'd0};
+      end
+      if (seq_beats_r - seq_beat_r < BEAT_W'(BURST_BEATS) - BEAT_W'(burst_pos)) begin
+        aw_in.len = 8'(seq_beats_r - seq_beat_r - 1'b1);
+      end else begin
+        aw_in.len = 8'(BEAT_W'(BURST_BEATS - 1) - BEAT_W'(burst_pos));
+      end
+    end
+  end
+
+  bnv_fifo #(
+      .WIDTH($bits(wbeat_t)),
+      .DEPTH(2)
+  ) u_wbeat (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(wbeat_push),
+      .o_ready(wbeat_ready),
+      .i_data (wbeat_in),
+      .o_valid(wbeat_valid),
+      .i_ready(wbeat_pop),
+      .o_data (wbeat_head),
+      .o_count(wbeat_count_unused)
+  );
+
+  bnv_fifo #(
+      .WIDTH($bits(aw_t)),
+      .DEPTH(4)
+  ) u_aw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(aw_push),
+      .o_ready(aw_ready),
+      .i_data (aw_in),
+      .o_valid(aw_valid),
+      .i_ready(aw_fire),
+      .o_data (aw_head),
+      .o_count(aw_count_unused)
+  );
+
+  // Hold AW when the outstanding count is saturated
+  assign o_host_awvalid = aw_valid && (outstanding_r != '1);
+  assign aw_fire = o_host_awvalid && i_host_awready;
+  assign o_host_awid = '0;
+  assign o_host_awaddr = aw_head.addr;
+  assign o_host_awlen = aw_head.len;
+  assign o_host_awsize = 3'd5;
+  assign o_host_awburst = 2'b01;
+
+  // Issue W beats; the unit event leaves with the final beat
+  assign o_host_wvalid = wbeat_valid && !wbeat_head.nobeat && (!wbeat_head.evt || sent_push_ready);
+  assign o_host_wdata = wbeat_head.data;
+  assign o_host_wstrb = wbeat_head.strb;
+  assign o_host_wlast = wbeat_head.last;
+  assign wbeat_pop = wbeat_valid && (wbeat_head.nobeat ? sent_push_ready :
+                                     (o_host_wvalid && i_host_wready));
+
+  bnv_fifo #(
+      .WIDTH($bits(xfer_evt_t)),
+      .DEPTH(2)
+  ) u_sent (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(wbeat_pop && wbeat_head.evt),
+      .o_ready(sent_push_ready),
+      .i_data ({wbeat_head.slot, wbeat_head.tag, 1'b0}),
+      .o_valid(o_sent_valid),
+      .i_ready(i_sent_ready),
+      .o_data (sent_data),
+      .o_count(sent_count_unused)
+  );
+
+  assign o_sent = sent_data;
+
+  // Count bursts awaiting B
+  assign o_host_bready = rst_n;
+  assign b_stale = i_host_bvalid && ((i_host_bid != '0) || (outstanding_r == '0));
+  assign o_stale_rsp = rst_n && b_stale;
+  assign o_wr_err = rst_n && i_host_bvalid && !b_stale && i_host_bresp[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(aw_fire) -
+          OUTSTANDING_W'(i_host_bvalid && !b_stale);
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{i_seg.c2h, i_host_bresp[0], rd_cmd};
+
+  assign o_idle = (queue_count_r == '0) && !rd_active_r && !o_brd_valid && (data_owed_r == '0) &&
+      !seq_active_r && !wbeat_valid && !aw_valid && !o_sent_valid && (outstanding_r == '0);
+
+`ifndef SYNTHESIS
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_brd_rvalid |-> data_push_ready);
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_host_awvalid && !i_host_awready |=> o_host_awvalid && $stable(
+      {o_host_awaddr, o_host_awlen}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_host_wvalid && !i_host_wready |=> o_host_wvalid && $stable(
+      {o_host_wdata, o_host_wstrb, o_host_wlast}
+  ));
+  a_brd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_brd_valid && !i_brd_ready |=> o_brd_valid && $stable(
+      o_brd
+  ));
+  a_aw_no_page_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_host_awvalid |-> (13'(o_host_awaddr[11:5]) + 13'(o_host_awlen)) < 13'(128));
+  a_outstanding_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> outstanding_r != '1);
+  a_seg_no_page_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_seg_valid && !i_seg.bucket |->
+                   (13'(i_seg.addr[11:0]) + 13'(i_seg.len)) <= 13'(HOST_PAGE_BYTES));
+`endif
+
+endmodule
