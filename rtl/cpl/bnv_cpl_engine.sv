@@ -57,21 +57,205 @@ module bnv_cpl_engine
     output logic o_idle
 );
 
-  assign o_cfg_rd_valid = '0;
-  assign o_cfg_rd_data = '0;
-  assign o_cpl_ready = '0;
-  assign o_acpl_ready = '0;
-  assign o_cqdb_ready = '0;
-  assign o_sqhead_ready = '0;
-  assign o_cqres_ready = '0;
-  assign o_cqres_rsp_valid = '0;
-  assign o_cqres_rsp_grant = '0;
-  assign o_msix_ready = '0;
-  assign o_msix_rvalid = '0;
-  assign o_msix_rdata = '0;
-  assign o_cplwr_valid = '0;
-  assign o_cplwr = '0;
-  assign o_evt = '0;
-  assign o_idle = '0;
+  localparam int unsigned BASE_W = HOST_ADDR_W - 12;
+  localparam int unsigned OUT_DEPTH = 4;
+
+  // Keep CQ state
+  logic cq_rd_valid;
+  logic [CFG_DATA_W-1:0] cq_rd_data;
+  logic inv_cq_db;
+  logic [QID_W-1:0] map_sqid;
+  logic [QID_W-1:0] map_cqid;
+  logic look_stall;
+  logic look_valid;
+  logic [QID_W-1:0] look_cqid;
+  logic [QID_W-1:0] cur_cqid;
+  logic cur_enable;
+  logic [QPTR_W-1:0] cur_tail;
+  logic cur_phase;
+  logic [VEC_W-1:0] cur_iv;
+  logic cur_ien;
+  logic [BASE_W-1:0] cur_base;
+  logic adv_valid;
+  logic cq_idle;
+
+  bnv_cq_state u_cq_state (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_clear          (i_ctrl.clear),
+      .i_cfg_wr_valid   (i_cfg_wr_valid),
+      .i_cfg_wr         (i_cfg_wr),
+      .i_cfg_rd_valid   (i_cfg_rd_valid),
+      .i_cfg_rd_addr    (i_cfg_rd_addr),
+      .o_cfg_rd_valid   (cq_rd_valid),
+      .o_cfg_rd_data    (cq_rd_data),
+      .i_cqdb_valid     (i_cqdb_valid),
+      .o_cqdb_ready     (o_cqdb_ready),
+      .i_cqdb           (i_cqdb),
+      .o_inv_cq_db      (inv_cq_db),
+      .i_cqres_valid    (i_cqres_valid),
+      .o_cqres_ready    (o_cqres_ready),
+      .i_cqres          (i_cqres),
+      .o_cqres_rsp_valid(o_cqres_rsp_valid),
+      .o_cqres_rsp_grant(o_cqres_rsp_grant),
+      .i_map_sqid       (map_sqid),
+      .o_map_cqid       (map_cqid),
+      .o_look_stall     (look_stall),
+      .i_look_valid     (look_valid),
+      .i_look_cqid      (look_cqid),
+      .i_cur_cqid       (cur_cqid),
+      .o_cur_enable     (cur_enable),
+      .o_cur_tail       (cur_tail),
+      .o_cur_phase      (cur_phase),
+      .o_cur_iv         (cur_iv),
+      .o_cur_ien        (cur_ien),
+      .o_cur_base       (cur_base),
+      .i_adv_valid      (adv_valid),
+      .o_idle           (cq_idle)
+  );
+
+  // Build CQEs
+  logic cqe_valid;
+  logic cqe_ready;
+  cpl_wr_t cqe;
+  logic irq_valid;
+  logic [VEC_W-1:0] irq_vec;
+  logic build_idle;
+
+  bnv_cqe_build u_cqe_build (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_stop        (i_ctrl.stop),
+      .i_cpl_valid   (i_cpl_valid),
+      .o_cpl_ready   (o_cpl_ready),
+      .i_cpl         (i_cpl),
+      .i_acpl_valid  (i_acpl_valid),
+      .o_acpl_ready  (o_acpl_ready),
+      .i_acpl        (i_acpl),
+      .i_sqhead_valid(i_sqhead_valid),
+      .o_sqhead_ready(o_sqhead_ready),
+      .i_sqhead      (i_sqhead),
+      .o_map_sqid    (map_sqid),
+      .i_map_cqid    (map_cqid),
+      .i_look_stall  (look_stall),
+      .o_look_valid  (look_valid),
+      .o_look_cqid   (look_cqid),
+      .o_cur_cqid    (cur_cqid),
+      .i_cur_enable  (cur_enable),
+      .i_cur_tail    (cur_tail),
+      .i_cur_phase   (cur_phase),
+      .i_cur_iv      (cur_iv),
+      .i_cur_ien     (cur_ien),
+      .i_cur_base    (cur_base),
+      .o_adv_valid   (adv_valid),
+      .o_cqe_valid   (cqe_valid),
+      .i_cqe_ready   (cqe_ready),
+      .o_cqe         (cqe),
+      .o_irq_valid   (irq_valid),
+      .o_irq_vec     (irq_vec),
+      .o_idle        (build_idle)
+  );
+
+  // Aggregate interrupts
+  logic coal_rd_valid;
+  logic [CFG_DATA_W-1:0] coal_rd_data;
+  logic [MSIX_VECTORS-1:0] fire;
+  logic [MSIX_VECTORS-1:0] fire_clr;
+
+  bnv_coalesce u_coalesce (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (i_ctrl.clear),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr      (i_cfg_wr),
+      .i_cfg_rd_valid(i_cfg_rd_valid),
+      .i_cfg_rd_addr (i_cfg_rd_addr),
+      .o_cfg_rd_valid(coal_rd_valid),
+      .o_cfg_rd_data (coal_rd_data),
+      .i_irq_valid   (irq_valid),
+      .i_irq_vec     (irq_vec),
+      .o_fire        (fire),
+      .i_fire_clr    (fire_clr)
+  );
+
+  // Deliver messages
+  logic msg_valid;
+  logic msg_ready;
+  cpl_wr_t msg;
+  logic msix_idle;
+
+  bnv_msix_table u_msix_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_stop       (i_ctrl.stop),
+      .i_msix_valid (i_msix_valid),
+      .o_msix_ready (o_msix_ready),
+      .i_msix       (i_msix),
+      .o_msix_rvalid(o_msix_rvalid),
+      .o_msix_rdata (o_msix_rdata),
+      .i_msix_enable(i_msix_enable),
+      .i_func_mask  (i_func_mask),
+      .i_fire       (fire),
+      .o_fire_clr   (fire_clr),
+      .o_msg_valid  (msg_valid),
+      .i_msg_ready  (msg_ready),
+      .o_msg        (msg),
+      .o_idle       (msix_idle)
+  );
+
+  // Queue posted writes in issue order, messages first
+  logic out_in_valid;
+  logic out_in_ready;
+  cpl_wr_t out_in;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  assign out_in_valid = msg_valid || cqe_valid;
+  assign out_in = msg_valid ? msg : cqe;
+  assign msg_ready = out_in_ready;
+  assign cqe_ready = out_in_ready && !msg_valid;
+
+  bnv_fifo #(
+      .WIDTH($bits(cpl_wr_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(out_in_valid),
+      .o_ready(out_in_ready),
+      .i_data (out_in),
+      .o_valid(o_cplwr_valid),
+      .i_ready(i_cplwr_ready),
+      .o_data (o_cplwr),
+      .o_count(out_count)
+  );
+
+  // Merge read answers and status
+  assign o_cfg_rd_valid = cq_rd_valid || coal_rd_valid;
+  assign o_cfg_rd_data  = cq_rd_data | coal_rd_data;
+
+  always_comb begin
+    o_evt = '0;
+    o_evt.inv_cq_db = inv_cq_db;
+  end
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.shutdown, i_ctrl.flush, i_ctrl.ready};
+
+  assign o_idle = cq_idle && build_idle && msix_idle && (out_count == '0);
+
+`ifndef SYNTHESIS
+  a_cplwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_cplwr_valid && !i_cplwr_ready |=> o_cplwr_valid && $stable(
+      o_cplwr
+  ));
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
+  a_cfg_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_cfg_rd_valid && ((i_cfg_rd_addr[15:12] == FW_CQT_BASE[15:12]) ||
+                   (i_cfg_rd_addr[15:6] == FW_CPL_BASE[15:6])) |-> ##[1:4] o_cfg_rd_valid);
+`endif
 
 endmodule
