@@ -31,12 +31,11 @@ lint:
 	done
 	@echo "lint: $(words $(BUILDS)) builds clean"
 
-elab:
-	@mkdir -p build/elab
-	@for b in $(BUILDS); do \
-	  scripts/elab.sh $$b "$(params_$$b)" || exit 1; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: $(words $(BUILDS)) builds clean"
+
+elab-%:
+	@scripts/elab.sh $* "$(params_$*)"
 
 test: venv
 	$(VPY) -m pytest dv -v -p no:cacheprovider $(PYTEST_ARGS)
