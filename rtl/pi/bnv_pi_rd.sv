@@ -25,11 +25,23 @@ module bnv_pi_rd
     output pi_res_t o_res
 );
 
-  assign o_ctx_ready = '0;
-  assign o_beat_ready = '0;
-  assign o_beat_valid = '0;
-  assign o_beat = '0;
-  assign o_res_valid = '0;
-  assign o_res = '0;
+  bnv_pi_core #(
+      .POISON_EN(1'b0)
+  ) u_core (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_ctx_valid (i_ctx_valid),
+      .o_ctx_ready (o_ctx_ready),
+      .i_ctx       (i_ctx),
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat      (i_beat),
+      .o_beat_valid(o_beat_valid),
+      .i_beat_ready(i_beat_ready),
+      .o_beat      (o_beat),
+      .o_res_valid (o_res_valid),
+      .i_res_ready (i_res_ready),
+      .o_res       (o_res)
+  );
 
 endmodule

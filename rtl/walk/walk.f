@@ -1,1 +1,4 @@
+rtl/walk/bnv_walk_pkg.sv
+rtl/walk/bnv_walk_resolve.sv
+rtl/walk/bnv_walk_seg.sv
 rtl/walk/bnv_walker.sv

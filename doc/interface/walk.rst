@@ -1,0 +1,251 @@
+PRP and SGL walker
+==================
+
+The walker (``bnv_walker``) turns each unit transfer request from the
+back-end scheduler into the DMA segments that move the unit between host
+memory and its slot. It keeps one walk state per tag in a 4,096-entry RAM,
+written at dispatch and updated as the command's PRP list or SGL is
+followed.
+
+A unit passes through four stages. The front end reads the tag's walk state,
+computes where the unit lies in the command's host buffer and issues the
+PRP list read that the unit needs. An eight-entry unit queue lets the front
+end run ahead of the returns, so list reads of up to eight units are
+outstanding at once. The resolver takes the returned entries or SGL
+descriptors and writes the unit's host extents into a 32-entry extent FIFO.
+The segmenter cuts the extents into segments. Because the resolver finishes
+a unit before the segmenter starts it, every error is known before the
+first segment, and a unit is answered either with segments or with one
+error.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_ctrl``
+     - ``ctrl_t``
+     - Only ``stop`` and ``clear`` are used
+   * - ``i_ctx_*``, ``o_ctx_ready``
+     - ``walk_ctx_t`` stream in
+     - Walk context of one command, written once at dispatch
+   * - ``i_xfer_*``, ``o_xfer_ready``
+     - ``xfer_req_t`` stream in
+     - One unit: tag, slot, direction, first block and block count
+   * - ``o_seg_*``, ``i_seg_ready``
+     - ``seg_t`` stream out
+     - Segments of a unit, the final one with ``last`` set
+   * - ``o_xerr_*``, ``i_xerr_ready``
+     - ``xfer_err_t`` stream out
+     - One error instead of segments (tag, slot, status)
+   * - ``o_list_rd_*``, ``i_list_rd_ready``
+     - ``host_rd_req_t`` stream out
+     - PRP list and SGL descriptor reads
+   * - ``i_list_beat_*``, ``o_list_beat_ready``
+     - ``host_rd_beat_t`` stream in
+     - Read data in request order, 32-byte aligned beats, ``last`` on the
+       final beat of a read and ``err`` on every beat of a failed read
+   * - ``o_idle``
+     - level
+     - No unit in progress and no list read outstanding
+
+``o_ctx_ready``, ``o_xfer_ready`` and ``o_list_beat_ready`` are low while
+``rst_n`` is low. All three can be high in the first cycle after reset.
+``o_ctx_ready`` is also low for one cycle whenever the walker writes back a
+command's walk state. The walker has no registers on the configuration bus.
+
+Data space and slot layout
+--------------------------
+
+The walker sees a command's host buffer as one data space that the PRP
+entries or SGL data blocks map to host addresses. Block *k* of the command
+starts at data offset *k* × *S*, where *S* is the host stride.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block size
+     - ``host_meta`` and ``ext_lba``
+     - Stride *S*
+   * - 512
+     - not both set
+     - 512
+   * - 512
+     - both set
+     - 520
+   * - 4096
+     - not both set
+     - 4096
+   * - 4096
+     - both set
+     - 4104
+
+A unit covers ``nblocks`` blocks from ``first_block``. Block *i* of the
+unit goes to slot bytes *i* × *B* (*B* is 512 or 4096), and its 8 metadata
+bytes go to slot byte 4096 + 8 *i*. With extended LBAs the metadata follows
+each block's data in the data space. With ``host_meta`` set and
+``ext_lba`` clear, the metadata of block *k* is at MPTR + 8 *k*, contiguous,
+and the walker adds its segments after the data segments. A Dataset
+Management command (``dsm`` set) has one unit of (``dsm_nr`` + 1) × 16 bytes
+placed at slot byte 0, with no metadata.
+
+Segments
+--------
+
+A unit's segments come out together and in data space order, followed by
+its separate metadata segments. A new segment starts at each of these
+points:
+
+- a PRP entry or SGL descriptor boundary,
+- the boundary between a block's data and its metadata (extended LBAs),
+- a 4 KiB host page boundary.
+
+Two pieces are never merged, even when they happen to be contiguous in both
+the host and the slot. A bit bucket gives segments with ``bucket`` set,
+which are not split at host pages and whose address has no meaning. Every
+segment carries the request's tag, slot and direction.
+
+PRP
+---
+
+The PRP1 offset must be a multiple of 4. If the command's data space plus
+that offset fits in one page, PRP1 alone covers it. If it fits in two pages,
+PRP2 is the second page. Otherwise PRP2 points to a PRP list, which must be
+qword aligned. When the entries do not fit in the rest of a list page, the
+last qword of that page points to the next list page. Every entry after
+PRP1, including each chain pointer, must have a zero page offset.
+
+The walker reads only the entries that a unit needs, at most three entries
+and a chain pointer in one read of at most 32 bytes, never across a page.
+The position of the current list page is kept in the walk state, so units of
+a command must arrive in order. When a unit needs entries past a chain
+pointer, the front end waits for the pointer to return before it issues the
+read of the next list page. During that wait, about one host round trip,
+the front end takes no new unit. This happens once for each 511 entries of
+a command (about 2 MiB of data).
+
+SGL
+---
+
+SGLs are accepted when the ``SGL_EN`` parameter is set and PSDT is 01b. The
+walk starts at the descriptor in DPTR. The walker handles these descriptor
+types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Handling
+   * - 0h Data Block
+     - Maps its length of data space to its address. A zero length is
+       skipped.
+   * - 1h Bit Bucket
+     - On reads (``c2h``) maps its length of data space to segments with
+       ``bucket`` set. On writes it is an invalid descriptor.
+   * - 2h Segment
+     - Continues with the list at its address. It must be the last
+       descriptor of its list and must not appear in a Last Segment list.
+   * - 3h Last Segment
+     - As Segment, and the list it points to is the final one.
+
+A Segment or Last Segment length must be a non-zero multiple of 16 and its
+address a multiple of 16. The walker reads one 16-byte descriptor at a time
+and only when the unit needs more data space, so a unit that ends exactly on
+a descriptor boundary does not read the next descriptor. The walk state
+keeps the current descriptor, already shortened by what earlier units used,
+so each unit continues where the previous unit of the command stopped.
+
+When the current descriptor is a Data Block, or a Bit Bucket on a read, and
+covers the whole unit, the front end maps the unit itself and goes on to
+the next request at once. Any other SGL unit is walked by the resolver,
+which reads the descriptors it needs. While such a unit is in progress the
+front end issues no read of its own, so it holds back the units behind it
+by one host round trip for each descriptor it reads.
+
+A unit may use at most 31 data block or bit bucket descriptors, because
+its extents must fit in the extent FIFO before the first segment is sent.
+A unit that needs more is answered with Invalid SGL Descriptor. Metadata
+with an SGL uses MPTR as a contiguous pointer, as with PRPs.
+
+Errors
+------
+
+A unit that fails is answered with one ``xfer_err_t`` and no segments. Units
+of the same command before it are unaffected. The scheduler should not send
+further units of a command after an error, because the walk state past the
+failing point is not defined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Status
+   * - PSDT 10b or 11b with ``SGL_EN`` set
+     - Invalid Field (02h)
+   * - PRP1 offset not a multiple of 4
+     - Invalid PRP Offset (13h)
+   * - PRP2 not qword aligned when the unit needs list entries
+     - Invalid PRP Offset (13h)
+   * - PRP2 page, list entry or chain pointer used by the unit with a
+       non-zero page offset
+     - Invalid PRP Offset (13h)
+   * - A list or descriptor read of the unit returned ``err``
+     - Data Transfer Error (04h)
+   * - Bit bucket on a write, bad Segment or Last Segment descriptor, more
+       than 31 descriptors in a unit
+     - Invalid SGL Descriptor (0Dh)
+   * - SGL data blocks end before the unit
+     - Data SGL Length Invalid (0Fh)
+   * - Any other descriptor type
+     - SGL Descriptor Type Invalid (11h)
+
+A read error takes priority over an offset error of the same unit. For an
+SGL the first error met along the walk is reported.
+
+Ordering
+--------
+
+Units are answered in the order they were accepted, whatever their
+commands. A context written in the same cycle as a unit request for the
+same tag is seen by that request. A context must not be rewritten while
+its command still has units in the walker. List reads are issued in unit
+order and their returns must come back in request order.
+
+Throughput
+----------
+
+The front end takes about nine cycles for each unit and the segmenter sends
+one segment per cycle, with one idle cycle for each extent. The unit
+testbench measures the rate with a host that answers every list read after
+exactly 400 cycles and with no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Measured
+   * - One PRP-list command of 64 units of 4 KiB
+     - 2,963 cycles, 46 cycles per unit (88 bytes per cycle)
+   * - Two PRP-list commands and one single-Data-Block SGL command, six
+       units of 4 KiB each, interleaved
+     - 894 cycles for the 18 units
+
+A unit moves 128 beats on the host side, so PRP-list commands keep the
+host path busy. SGL units that read descriptors do not reach this rate,
+because each descriptor read is one round trip and such units are walked
+one at a time.
+
+Stop, clear and reset
+---------------------
+
+While ``i_ctrl.stop`` or ``i_ctrl.clear`` is high the walker drops every
+unit in progress without an answer, accepts and discards new unit requests,
+and drains the beats of list reads already issued. A request or segment
+already presented is held until it is taken. ``o_idle`` rises once every
+read has returned and nothing is held. ``rst_n`` returns all control state
+to idle. The walk state RAM is not cleared, so you must write a context
+before the first unit of each command.
