@@ -2,12 +2,16 @@
 
 module bnv_alloc_tracker
   import bnv_pkg::*;
+  import bnv_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Control
+    // Only enable gates the walker
+    /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Configuration bus
     input logic i_cfg_wr_valid,
@@ -82,39 +86,308 @@ module bnv_alloc_tracker
     output logic o_idle
 );
 
-  assign o_cfg_rd_valid = '0;
-  assign o_cfg_rd_data = '0;
-  assign o_op_ready = '0;
-  assign o_rsp_valid = '0;
-  assign o_rsp = '0;
-  assign o_dsm_ready = '0;
-  assign o_dsm_done_valid = '0;
-  assign o_dsm_done = '0;
-  assign o_drd_valid = '0;
-  assign o_drd = '0;
-  assign o_be_req_valid = '0;
-  assign o_be_req = '0;
-  assign o_hint_valid = '0;
-  assign o_hint = '0;
-  assign o_dram_awvalid = '0;
-  assign o_dram_awid = '0;
-  assign o_dram_awaddr = '0;
-  assign o_dram_awlen = '0;
-  assign o_dram_awsize = '0;
-  assign o_dram_awburst = '0;
-  assign o_dram_wvalid = '0;
-  assign o_dram_wdata = '0;
-  assign o_dram_wstrb = '0;
-  assign o_dram_wlast = '0;
-  assign o_dram_bready = '0;
-  assign o_dram_arvalid = '0;
-  assign o_dram_arid = '0;
-  assign o_dram_araddr = '0;
-  assign o_dram_arlen = '0;
-  assign o_dram_arsize = '0;
-  assign o_dram_arburst = '0;
-  assign o_dram_rready = '0;
-  assign o_evt = '0;
-  assign o_idle = '0;
+  // Registers
+  logic [DRAM_ADDR_W-1:0] base;
+  logic [7:0] dmrl;
+  logic [31:0] dmrsl;
+  logic [63:0] dmsl;
+  logic variants;
+  logic [15:0][31:0] rule_mask;
+  logic [15:0][31:0] rule_value;
+  logic [7:0][GLBA_W-1:0] ro_start;
+  logic [7:0][GLBA_W-1:0] ro_end;
+  logic reload_req;
+  logic fwflush_req;
+  logic reload_done;
+  logic fwflush_done;
+  logic [PT_IDX_W:0] used;
+
+  bnv_trk_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr      (i_cfg_wr),
+      .i_cfg_rd_valid(i_cfg_rd_valid),
+      .i_cfg_rd_addr (i_cfg_rd_addr),
+      .o_cfg_rd_valid(o_cfg_rd_valid),
+      .o_cfg_rd_data (o_cfg_rd_data),
+      .o_base        (base),
+      .o_dmrl        (dmrl),
+      .o_dmrsl       (dmrsl),
+      .o_dmsl        (dmsl),
+      .o_variants    (variants),
+      .o_rule_mask   (rule_mask),
+      .o_rule_value  (rule_value),
+      .o_ro_start    (ro_start),
+      .o_ro_end      (ro_end),
+      .o_reload_req  (reload_req),
+      .o_fwflush_req (fwflush_req),
+      .i_reload_done (reload_done),
+      .i_fwflush_done(fwflush_done),
+      .i_used        (used)
+  );
+
+  // Dataset Management engine
+  logic ins_valid;
+  logic ins_ready;
+  pop_t ins;
+  logic dealloc_accepted;
+  logic dsm_busy;
+
+  bnv_trk_dsm u_dsm (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_dmrl            (dmrl),
+      .i_dmrsl           (dmrsl),
+      .i_dmsl            (dmsl),
+      .i_variants        (variants),
+      .i_rule_mask       (rule_mask),
+      .i_rule_value      (rule_value),
+      .i_ro_start        (ro_start),
+      .i_ro_end          (ro_end),
+      .i_dsm_valid       (i_dsm_valid),
+      .o_dsm_ready       (o_dsm_ready),
+      .i_dsm             (i_dsm),
+      .o_done_valid      (o_dsm_done_valid),
+      .i_done_ready      (i_dsm_done_ready),
+      .o_done            (o_dsm_done),
+      .o_drd_valid       (o_drd_valid),
+      .i_drd_ready       (i_drd_ready),
+      .o_drd             (o_drd),
+      .i_drd_rvalid      (i_drd_rvalid),
+      .i_drd_rdata       (i_drd_rdata),
+      .o_hint_valid      (o_hint_valid),
+      .i_hint_ready      (i_hint_ready),
+      .o_hint            (o_hint),
+      .o_ins_valid       (ins_valid),
+      .i_ins_ready       (ins_ready),
+      .o_ins             (ins),
+      .i_dealloc_accepted(dealloc_accepted),
+      .o_busy            (dsm_busy)
+  );
+
+  // Operation pipeline
+  logic  breq_valid;
+  logic  breq_ready;
+  breq_t breq;
+  logic  cop_valid;
+  logic  cop_ready;
+  cop_t  cop;
+  logic  pipe_busy;
+
+  bnv_trk_pipe u_pipe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_op_valid   (i_op_valid),
+      .o_op_ready   (o_op_ready),
+      .i_op         (i_op),
+      .i_ins_valid  (ins_valid),
+      .o_ins_ready  (ins_ready),
+      .i_ins        (ins),
+      .i_run        (i_ctrl.enable),
+      .i_reload_req (reload_req),
+      .i_fwflush_req(fwflush_req),
+      .o_breq_valid (breq_valid),
+      .i_breq_ready (breq_ready),
+      .o_breq       (breq),
+      .o_cop_valid  (cop_valid),
+      .i_cop_ready  (cop_ready),
+      .o_cop        (cop),
+      .o_used       (used),
+      .o_busy       (pipe_busy)
+  );
+
+  // Back-end request queue
+  logic read_rsp_valid;
+  logic read_rsp_ready;
+  trk_rsp_t read_rsp;
+  logic breq_empty;
+
+  bnv_trk_breq u_breq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_valid           (breq_valid),
+      .o_ready           (breq_ready),
+      .i_req             (breq),
+      .o_be_req_valid    (o_be_req_valid),
+      .i_be_req_ready    (i_be_req_ready),
+      .o_be_req          (o_be_req),
+      .o_rsp_valid       (read_rsp_valid),
+      .i_rsp_ready       (read_rsp_ready),
+      .o_rsp             (read_rsp),
+      .o_dealloc_accepted(dealloc_accepted),
+      .o_empty           (breq_empty)
+  );
+
+  // Bitmap cache
+  logic lrsp_valid;
+  logic lrsp_ready;
+  trk_rsp_t lrsp;
+  logic arsp_valid;
+  logic arsp_ready;
+  trk_rsp_t arsp;
+  logic wr_valid;
+  logic wr_ready;
+  logic [DRAM_ADDR_W-1:0] wr_addr;
+  logic [LINE_BITS-1:0] wr_data;
+  logic [15:0] wr_count;
+  logic [15:0] b_count;
+  logic [DRAM_ADDR_W-1:0] query_addr;
+  logic query_pending;
+  logic rd_valid;
+  logic rd_ready;
+  logic [DRAM_ID_W-1:0] rd_id;
+  logic [DRAM_ADDR_W-1:0] rd_addr;
+  logic fill_valid;
+  logic fill_ready;
+  logic [DRAM_ID_W-1:0] fill_id;
+  logic [LINE_BITS-1:0] fill_data;
+  logic fill_err;
+  logic cache_busy;
+
+  bnv_trk_cache u_cache (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_base         (base),
+      .i_cop_valid    (cop_valid),
+      .o_cop_ready    (cop_ready),
+      .i_cop          (cop),
+      .o_lrsp_valid   (lrsp_valid),
+      .i_lrsp_ready   (lrsp_ready),
+      .o_lrsp         (lrsp),
+      .o_arsp_valid   (arsp_valid),
+      .i_arsp_ready   (arsp_ready),
+      .o_arsp         (arsp),
+      .o_reload_done  (reload_done),
+      .o_fwflush_done (fwflush_done),
+      .o_wr_valid     (wr_valid),
+      .i_wr_ready     (wr_ready),
+      .o_wr_addr      (wr_addr),
+      .o_wr_data      (wr_data),
+      .i_wr_count     (wr_count),
+      .i_b_count      (b_count),
+      .o_query_addr   (query_addr),
+      .i_query_pending(query_pending),
+      .o_rd_valid     (rd_valid),
+      .i_rd_ready     (rd_ready),
+      .o_rd_id        (rd_id),
+      .o_rd_addr      (rd_addr),
+      .i_fill_valid   (fill_valid),
+      .o_fill_ready   (fill_ready),
+      .i_fill_id      (fill_id),
+      .i_fill_data    (fill_data),
+      .i_fill_err     (fill_err),
+      .o_busy         (cache_busy)
+  );
+
+  // DRAM master
+  logic dram_err;
+  logic stale_rsp;
+  logic dram_idle;
+
+  bnv_trk_dram u_dram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_wr_valid     (wr_valid),
+      .o_wr_ready     (wr_ready),
+      .i_wr_addr      (wr_addr),
+      .i_wr_data      (wr_data),
+      .o_wr_count     (wr_count),
+      .o_b_count      (b_count),
+      .i_query_addr   (query_addr),
+      .o_query_pending(query_pending),
+      .i_rd_valid     (rd_valid),
+      .o_rd_ready     (rd_ready),
+      .i_rd_id        (rd_id),
+      .i_rd_addr      (rd_addr),
+      .o_fill_valid   (fill_valid),
+      .i_fill_ready   (fill_ready),
+      .o_fill_id      (fill_id),
+      .o_fill_data    (fill_data),
+      .o_fill_err     (fill_err),
+      .o_dram_awvalid (o_dram_awvalid),
+      .i_dram_awready (i_dram_awready),
+      .o_dram_awid    (o_dram_awid),
+      .o_dram_awaddr  (o_dram_awaddr),
+      .o_dram_awlen   (o_dram_awlen),
+      .o_dram_awsize  (o_dram_awsize),
+      .o_dram_awburst (o_dram_awburst),
+      .o_dram_wvalid  (o_dram_wvalid),
+      .i_dram_wready  (i_dram_wready),
+      .o_dram_wdata   (o_dram_wdata),
+      .o_dram_wstrb   (o_dram_wstrb),
+      .o_dram_wlast   (o_dram_wlast),
+      .i_dram_bvalid  (i_dram_bvalid),
+      .o_dram_bready  (o_dram_bready),
+      .i_dram_bid     (i_dram_bid),
+      .i_dram_bresp   (i_dram_bresp),
+      .o_dram_arvalid (o_dram_arvalid),
+      .i_dram_arready (i_dram_arready),
+      .o_dram_arid    (o_dram_arid),
+      .o_dram_araddr  (o_dram_araddr),
+      .o_dram_arlen   (o_dram_arlen),
+      .o_dram_arsize  (o_dram_arsize),
+      .o_dram_arburst (o_dram_arburst),
+      .i_dram_rvalid  (i_dram_rvalid),
+      .o_dram_rready  (o_dram_rready),
+      .i_dram_rid     (i_dram_rid),
+      .i_dram_rdata   (i_dram_rdata),
+      .i_dram_rresp   (i_dram_rresp),
+      .i_dram_rlast   (i_dram_rlast),
+      .o_dram_err     (dram_err),
+      .o_stale_rsp    (stale_rsp),
+      .o_idle         (dram_idle)
+  );
+
+  // Merge the answers into one registered stream
+  logic rsp_load;
+
+  assign rsp_load = !o_rsp_valid || i_rsp_ready;
+  assign arsp_ready = rsp_load;
+  assign lrsp_ready = rsp_load && !arsp_valid;
+  assign read_rsp_ready = rsp_load && !arsp_valid && !lrsp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_rsp_valid <= 1'b0;
+      o_rsp <= '0;
+    end else if (rsp_load) begin
+      o_rsp_valid <= arsp_valid || lrsp_valid || read_rsp_valid;
+      if (arsp_valid) begin
+        o_rsp <= arsp;
+      end else if (lrsp_valid) begin
+        o_rsp <= lrsp;
+      end else if (read_rsp_valid) begin
+        o_rsp <= read_rsp;
+      end
+    end
+  end
+
+  // Events and idle
+  always_comb begin
+    o_evt = '0;
+    o_evt.dram_err = dram_err;
+    o_evt.stale_dram_rsp = stale_rsp;
+  end
+
+  assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !o_rsp_valid;
+
+`ifndef SYNTHESIS
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ));
+  a_be_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_be_req_valid && !i_be_req_ready |=> o_be_req_valid && $stable(
+      o_be_req
+  ));
+  a_dsm_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_dsm_done_valid && !i_dsm_done_ready |=> o_dsm_done_valid && $stable(
+      o_dsm_done
+  ));
+`endif
 
 endmodule

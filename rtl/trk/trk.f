@@ -1,1 +1,13 @@
+rtl/trk/bnv_trk_pkg.sv
+rtl/trk/bnv_trk_regs.sv
+rtl/trk/bnv_trk_table.sv
+rtl/trk/bnv_trk_walker.sv
+rtl/trk/bnv_trk_pipe.sv
+rtl/trk/bnv_trk_breq.sv
+rtl/trk/bnv_trk_dram.sv
+rtl/trk/bnv_trk_park.sv
+rtl/trk/bnv_trk_path.sv
+rtl/trk/bnv_trk_answer.sv
+rtl/trk/bnv_trk_cache.sv
+rtl/trk/bnv_trk_dsm.sv
 rtl/trk/bnv_alloc_tracker.sv

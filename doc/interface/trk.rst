@@ -1,0 +1,436 @@
+Allocation tracker
+==================
+
+The allocation tracker (``bnv_alloc_tracker``, ``rtl/trk``) decides which
+blocks read as deallocated, puts every back-end request on the one request
+stream, and runs Dataset Management. It keeps a table of pending
+deallocations, a hierarchical bitmap in controller DRAM behind a line cache,
+and a walker that moves pending deallocations into the bitmap in the
+background.
+
+Design
+------
+
+Every operation passes one in-order pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Issue
+     - Picks one operation a cycle. Firmware commands come first, then the
+       unit queue (four entries), then DSM inserts, and the walker takes any
+       cycle left over. The walker goes ahead of units and inserts while an
+       operation waits for a free table entry or a drain.
+   * - Compare 1
+     - Compares the unit's block range with all 256 entries. An insert writes
+       its entry here.
+   * - Compare 2
+     - Classifies every entry (retire, trim left, trim right, split) and folds
+       the per-entry lookup masks. A walker step computes its line operation.
+   * - Table
+     - Applies trims, splits and walker shrinks, and puts the back-end
+       request on the queue.
+   * - Bitmap
+     - Reads and updates the path of lines in the cache and writes marks
+       through to DRAM.
+
+An operation that writes the table at the table stage squashes the younger
+operations in the two compare stages, except inserts, and they are issued
+again. A mark that lies inside one or more entries holds the table stage for
+ten cycles while the largest end among them is found.
+
+The pending-deallocate table holds 256 entries of ``[start, end)`` global
+block indices. An insert takes the lowest free entry without a search, so
+entries may overlap. A mark trims every entry that contains it to its left
+part and adds one entry ``[write end, largest end)`` for the right parts.
+Entries inside the write are retired and entries that overlap one side are
+trimmed, so one free entry is always enough. A mark or an insert is admitted
+only when the free entries cover it and every other allocating operation in
+flight. Otherwise it waits at the issue stage and the walker takes priority.
+
+Bitmap
+~~~~~~
+
+Level 0 holds one bit per block (1 written, 0 deallocated or unwritten).
+Each higher level holds one bit per line of the level below, and a 0 there
+means that the whole line below reads as deallocated whatever it holds. A
+block reads written only when its bit is set at every level. Lines are 256
+bits (32 bytes), so one line of level ``k`` covers 256\ :sup:`k+1` blocks.
+Level 3 is kept in flops and written through to DRAM.
+
+.. list-table:: Bitmap layout in DRAM
+   :header-rows: 1
+
+   * - Level
+     - Byte offset from ``BITMAP_BASE``
+     - Line index of global block ``g``
+     - Size
+   * - 3
+     - ``0x0000_0000``
+     - ``g >> 32``
+     - 512 B (16 lines)
+   * - 2
+     - ``0x0010_0000``
+     - ``g >> 24``
+     - 128 KiB
+   * - 1
+     - ``0x0100_0000``
+     - ``g >> 16``
+     - 32 MiB
+   * - 0
+     - ``0x0400_0000``
+     - ``g >> 8``
+     - 8 GiB
+
+Line ``i`` of a level is at ``BITMAP_BASE + offset + 32 * i``, and bit ``b``
+of a line is byte ``b / 8``, bit ``b % 8``. The bitmap must read all zeros
+when the tracker is first used. Firmware writes it at format time, and it may
+write the bitmap directly only while the tracker is unused, followed by
+``RELOAD``.
+
+The walker takes the shortest entry found by a background scan of four
+entries a cycle and applies one line operation per step. It first clears the
+partial level-0 lines at each end of the entry, then the partial level-1 and
+level-2 lines, and then level-3 bits, 256 at a time. An entry of any length
+therefore retires in at most six line operations and sixteen level-3 steps.
+Walker clears are written back when a line is evicted or flushed.
+
+Cache
+~~~~~
+
+The cache holds 256 lines from all levels in 64 sets of four ways. Tags are
+in flops and the data sits in one 256 x 256 single-port RAM. Each operation
+walks its path from level 2 down.
+
+* A present line is read. A line whose parent bit is known to be 0 is
+  skipped by a lookup, and a mark starts it at zero without a DRAM read.
+  When a parent line is itself missing or held, the bits above are unknown,
+  so the line below is read and the path rule discards it later if needed.
+* A missing line gets a victim way and a DRAM read with its own ID. At most
+  32 misses are outstanding. An operation that finds no free ID or no
+  evictable way goes back to its queue and is tried again after parked work
+  drains.
+* An operation that misses, or touches a line that is being filled or is held
+  by a parked operation, is parked. Up to 32 operations are parked in arrival
+  order, and each keeps its lines from eviction. The oldest parked operation
+  runs again once none of its lines waits for a fill. Operations on other
+  lines go ahead meanwhile.
+* A fill is written into the line array, never into an operation, and a fill
+  is not requested while a write of the same line is outstanding.
+* A mark writes its changed lines through in the order level 0, 1, 2, 3 on
+  one AXI write ID, so a child line reaches DRAM before its parent bit. Its
+  answer waits until every DRAM write issued up to that point is
+  acknowledged.
+* A DRAM read error fills the line with ones, so the blocks read as written
+  and the back end decides. The error pulses ``o_evt.dram_err``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behaviour
+   * - ``i_op`` / ``o_rsp``
+     - ``TRK_LOOKUP`` answers with the deallocated mask of ``nblocks`` blocks
+       from ``glba``. ``TRK_READ`` puts a ``BE_READ`` on the stream and
+       answers when the back end accepts it. ``TRK_MARK`` puts a ``BE_WRITE``
+       on the stream and answers when its bitmap writes are acknowledged.
+       ``TRK_FLUSH`` puts a ``BE_FLUSH`` on the stream. With ``drain`` set it
+       first waits until the walker has retired every entry and then writes
+       back every dirty line before it answers. Answers carry ``op`` and
+       ``uid``, and their order across operations is free.
+   * - ``o_be_req``
+     - The only source of back-end requests, in table-stage order.
+       ``BE_DEALLOC`` carries the range start in ``glba``, the range length
+       in ``nblocks`` and no slot.
+   * - ``i_dsm`` / ``o_dsm_done``
+     - One job at a time. ``o_drd`` reads words ``0 .. nr/2`` of the slot
+       twice, at most four reads outstanding.
+   * - ``o_hint``
+     - One record per processed range, in range order, during the second
+       pass.
+   * - DRAM AXI
+     - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 31 for
+       misses and 32 to 47 for ``RELOAD``. A response with an ID that has
+       nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+   * - ``o_idle``
+     - Pipeline, cache and DSM engine empty, no DRAM transaction
+       outstanding, nothing queued. Pending entries and dirty lines may
+       remain.
+
+A lookup or mark must not cross a 256-block boundary. Namespace bases that
+are multiples of eight meet this for every unit.
+
+Registers
+---------
+
+All registers reset to zero. Reads are answered two cycles after the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Bits
+     - Access
+     - Meaning
+   * - 0x200
+     - ``BITMAP_BASE_LO``
+     - 31:0
+     - RW
+     - DRAM byte address of the bitmap, low word
+   * - 0x204
+     - ``BITMAP_BASE_HI``
+     - 7:0
+     - RW
+     - Bits 39:32 of the address
+   * - 0x208
+     - ``DMRL``
+     - 7:0
+     - RW
+     - Ranges limit, 0 for none
+   * - 0x20C
+     - ``DMRSL``
+     - 31:0
+     - RW
+     - Range size limit in blocks, 0 for none
+   * - 0x210
+     - ``DMSL_LO``
+     - 31:0
+     - RW
+     - Size limit in blocks, low word, 0 for none
+   * - 0x214
+     - ``DMSL_HI``
+     - 31:0
+     - RW
+     - Size limit, high word
+   * - 0x218
+     - ``DSM_CTRL.SUPPORT_VARIANTS``
+     - 0
+     - RW
+     - 1 processes what the limits allow, 0 fails with 83h
+   * - 0x21C
+     - ``TRK_CTRL.RELOAD``
+     - 0
+     - W1S
+     - Read level 3 back from DRAM
+   * - 0x21C
+     - ``TRK_CTRL.FLUSH``
+     - 1
+     - W1S
+     - Retire every entry and write back every dirty line
+   * - 0x220
+     - ``TRK_STATUS.RELOAD_BUSY``
+     - 0
+     - RO
+     - Reload in progress
+   * - 0x220
+     - ``TRK_STATUS.FLUSH_BUSY``
+     - 1
+     - RO
+     - Firmware flush in progress
+   * - 0x220
+     - ``TRK_STATUS.ENTRIES``
+     - 16:8
+     - RO
+     - Table entries in use, a few cycles late
+   * - 0x240 + 8i
+     - ``RULE80_MASK[i]``
+     - 31:0
+     - RW
+     - Rule ``i`` (0 to 15) is active when the mask is nonzero
+   * - 0x244 + 8i
+     - ``RULE80_VALUE[i]``
+     - 31:0
+     - RW
+     - A range matches when ``cattr & mask == value``
+   * - 0x300 + 16j
+     - ``RO82_START_LO/HI``
+     - 35:0
+     - RW
+     - Start of read-only range ``j`` (0 to 7), global block index, high
+       word at +4
+   * - 0x308 + 16j
+     - ``RO82_END_LO/HI``
+     - 35:0
+     - RW
+     - End (exclusive), high word at +0xC
+
+Dataset Management
+------------------
+
+The engine reads the range list twice. Each 16-byte range holds the context
+attributes in bytes 3:0, the length in bytes 7:4 and the starting LBA in bytes
+15:8. The first pass clips every range as section three of the reference
+document "NVMe Dataset Management explained" describes.
+
+* Ranges numbered at or above ``DMRL`` are not processed.
+* Blocks at offsets at or above ``DMRSL`` within a range are not processed.
+* Blocks whose offset plus the processed blocks of earlier ranges is at or
+  above ``DMSL`` are not processed. Earlier ranges count with their clipped
+  lengths, which gives the reference's example (``DMSL`` 200 over 120 and
+  100 blocks processes all of range 0 and the first 80 blocks of range 1).
+* A limit of 0 means no limit, and each limit applies on its own.
+
+A range is processed when its clipped length is nonzero. With
+``SUPPORT_VARIANTS`` clear, any excluded block or range fails the command
+with 83h, so a command that fits its limits exactly (a range of exactly
+``DMRSL`` blocks, say) succeeds. The processed ranges are then checked, and
+the first failing check in this order gives the status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Check
+     - Status
+   * - 1
+     - A limit excluded a block or range, variants bit clear
+     - 83h (SCT 1h)
+   * - 2
+     - ``slba + clipped length > nsze``
+     - 80h (SCT 0h, LBA Out of Range)
+   * - 3
+     - A rule with a nonzero mask matches the context attributes
+     - 80h (SCT 1h)
+   * - 4
+     - With AD set, the range overlaps a read-only range
+     - 82h (SCT 1h)
+
+A failed command touches no range, writes no hint record and puts no
+request on the stream. Otherwise the second pass writes one hint record per
+processed range (``ns``, ``slba``, clipped ``nlb``, ``cattr``, ``ad``,
+``idr``, ``idw``) and, with AD set, inserts ``[nsi.base + slba, +clipped
+length)`` with its ``BE_DEALLOC``. ``o_dsm_done`` follows once the back end
+has accepted the last deallocate request, so reads see every range at once.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Lookup and insert on one block
+     - Whichever reaches the compare stage first is first. A lookup answered
+       before the DSM completes may report either state.
+   * - Mark and insert on one block
+     - Table-stage order decides, and the back-end stream shows the same
+       order. A later mark trims the entry, a later insert covers the write.
+   * - Mark and walker step on one entry
+     - The step uses the entry as it stands at the table stage, so a clear
+       never covers a block written by an earlier mark.
+   * - Two operations on one bitmap line
+     - Applied in pipeline order. Operations on other lines may pass a
+       parked one.
+   * - Fill and writeback of one line
+     - The fill is requested only after the writeback is acknowledged.
+   * - Mark answers and DRAM writes
+     - A mark answers only after every DRAM write issued before its own
+       last write is acknowledged.
+
+Errors, resets and modes
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - DRAM read error
+     - Line filled with ones, ``o_evt.dram_err`` pulses
+   * - DRAM write error
+     - ``o_evt.dram_err`` pulses, the write counts as acknowledged
+   * - Stale DRAM response
+     - Dropped, ``o_evt.stale_dram_rsp`` pulses
+   * - ``i_ctrl.clear``
+     - Nothing. Table, cache and level 3 are kept.
+   * - ``i_ctrl.enable`` low
+     - The walker issues no background steps. It still runs for an operation
+       that waits for a free entry or a drain. Operations already queued
+       finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
+   * - Hard reset
+     - Table, cache, parked operations and level 3 are lost. You must write
+       ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
+       Every port accepts a transfer in the first cycle after reset.
+
+After a hard reset, marks are safe because they were written through before
+their answers. Walker clears that never reached DRAM leave blocks marked
+written, so their reads go to the back end, which flags them as holding no
+data. A hard reset must be asserted together with the DRAM port, because a
+read answered after the reset could carry an ID that is in use again.
+
+Decisions
+---------
+
+These points are not fixed by the requirements and were settled as follows.
+
+* ``DMSL`` counts the clipped lengths of earlier ranges.
+* A range is processed only when its clipped length is nonzero, so a
+  zero-length range gets no hint record and no checks.
+* 83h is returned only when a block or range is actually excluded, so a
+  command that meets a limit exactly succeeds.
+* When several checks fail, the status follows the order of the check table.
+* While the controller is disabled only background walker steps stop,
+  because ``RELOAD`` runs before enabling and queued operations must finish
+  for the controller to go idle.
+* A DRAM read error reads as written and a DRAM write error counts as
+  acknowledged, so the back end's no-data flag decides the block.
+* Answers on ``o_rsp`` may leave out of order, matched by ``op`` and
+  ``uid``.
+* A unit operation must stay within one 256-block line.
+
+Verification
+------------
+
+The testbench in ``dv/unit/trk`` drives the tracker with cocotb and Verilator
+(``pytest dv/unit/trk/test_trk.py``). Its model in ``trk_model.py`` gives the
+deallocated mask of every lookup, the DSM status, hint records and
+deallocate requests, and a back end that applies the request stream per
+block in order. DRAM is modelled with the AXI channel classes and sparse
+memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
+Reads return after 60 cycles plus up to 20 random cycles, and every stream has
+random backpressure. All sixteen tests pass with fixed seeds. The build
+directory is ``build/trk``, ``TRK_TESTCASE`` selects tests, and ``TRK_SEED``
+offsets the seeds of the random mixes and races, which also passed with the
+offsets 101, 202, 303 and 404.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - 256-range deallocate at maximum lengths, empty table, no backpressure
+     - 537 cycles from job to done (target 800)
+   * - A second such deallocate right behind the first
+     - 16,444 cycles from job to done, while the walker frees entries
+   * - Burst of 128 lookups over 64 cold lines
+     - 1,494 cycles to drain, 25 DRAM reads outstanding at most
+   * - 32 lookups over cold lines
+     - 671 cycles, 22 DRAM reads outstanding at most
+   * - 48 cold level-0 lines with 300-cycle DRAM reads
+     - 1,198 cycles, all 32 miss IDs in use
+   * - Write into a pending range with the table full
+     - 36 cycles to its answer
+   * - Insert into a full table
+     - 44 cycles from job to done for a four-range DSM
+   * - Firmware ``FLUSH`` of nine entries, controller disabled
+     - 876 cycles
+
+The random mixes check every lookup against the model while the walker runs,
+then retire the whole table, compare the back end's per-block state with the
+model, and, after a drain flush, compare the DRAM bitmap block by block.
+
+Six one-line faults were each applied to a copy of the RTL and caught by at
+least one test: no split entry, a walker step that clears one bit too many, no
+squash, no write-through of parent lines, 83h ignoring clipped blocks, and no
+parking behind held lines. The missing squash is caught only by
+``test_races`` and the missing park only by ``test_miss_concurrency``.
+
+Not run: formal proofs, Murphi models of the cache protocol, coverage, and
+synthesis timing at 575 MHz.

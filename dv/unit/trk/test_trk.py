@@ -1,0 +1,661 @@
+"""Allocation tracker testbench: cocotb tests and the pytest entry."""
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import Combine
+
+from trk_env import TrkEnv
+from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMSL_HI,
+                       DMSL_LO, DSM_CONFLICT, DSM_CTRL, DSM_READ_ONLY, DSM_SIZE_LIMIT,
+                       LBA_RANGE, SUCCESS, TRK_CTRL, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
+                       TRK_READ, TRK_STATUS, AllocModel, Limits, Range, dsm_evaluate,
+                       ro_addr, rule_mask_addr, rule_value_addr)
+
+
+NSZE_MAX = (1 << 40) - 1
+SEED_OFFSET = int(os.environ.get("TRK_SEED", "0"))
+
+
+def log(dut, text):
+    dut._log.info(text)
+
+
+async def write_blocks(env, model, start, end, step=8):
+    """Mark [start, end) unit by unit, a few operations in flight at a time."""
+    pending = []
+    for glba in range(start, end, step):
+        n = min(step, end - glba)
+        pending.append(env.send_op(TRK_MARK, glba, n))
+        model.mark(glba, n)
+        if len(pending) == 8:
+            for event, _ in pending:
+                await event.wait()
+            pending = []
+    for event, _ in pending:
+        await event.wait()
+
+
+async def cold_restart(env):
+    """Hard reset with DRAM kept, then RELOAD, so every line is a miss."""
+    await env.hard_reset()
+    await env.cfg_write(0x200, 0)
+    await env.cfg_write(TRK_CTRL, 1)
+    for _ in range(100):
+        if not await env.cfg_read(TRK_STATUS) & 1:
+            return
+        await env.wait(20)
+    raise AssertionError("reload did not finish")
+
+
+async def program_limits(env, limits):
+    await env.cfg_write(DMRL, limits.dmrl)
+    await env.cfg_write(DMRSL, limits.dmrsl)
+    await env.cfg_write(DMSL_LO, limits.dmsl & 0xFFFFFFFF)
+    await env.cfg_write(DMSL_HI, limits.dmsl >> 32)
+    await env.cfg_write(DSM_CTRL, int(limits.variants))
+    for i in range(16):
+        mask, value = limits.rules[i] if i < len(limits.rules) else (0, 0)
+        await env.cfg_write(rule_mask_addr(i), mask)
+        await env.cfg_write(rule_value_addr(i), value)
+    for j in range(8):
+        start, end = limits.read_only[j] if j < len(limits.read_only) else (0, 0)
+        await env.cfg_write(ro_addr(j), start & 0xFFFFFFFF)
+        await env.cfg_write(ro_addr(j) + 4, start >> 32)
+        await env.cfg_write(ro_addr(j) + 8, end & 0xFFFFFFFF)
+        await env.cfg_write(ro_addr(j) + 12, end >> 32)
+
+
+async def check_lookups(env, model, blocks, what):
+    """Look up every 8-block unit that holds one of the blocks and compare."""
+    units = sorted({b // 8 for b in blocks})
+    pending = []
+    for unit in units:
+        pending.append((unit, env.send_op(TRK_LOOKUP, unit * 8, 8)))
+        if len(pending) == 4:
+            await settle(env, model, pending, what)
+            pending = []
+    await settle(env, model, pending, what)
+
+
+async def settle(env, model, pending, what):
+    for unit, (event, answer) in pending:
+        await event.wait()
+        expect = model.lookup(unit * 8, 8)
+        assert answer["dealloc"] == expect, (
+            f"{what}: unit at {unit * 8} reads {answer['dealloc']:08b}, model {expect:08b}")
+
+
+async def run_dsm(env, model, tag, ranges, limits, ad=1, base=0, nsze=NSZE_MAX, slot=3):
+    status, processed = dsm_evaluate(ranges, limits, nsze, base, ad)
+    before_hints = len(env.hints)
+    before_deallocs = len(env.dealloc_requests())
+    result = await env.dsm(tag, slot, ranges, ad=ad, base=base, nsze=nsze)
+    assert result["status"] == status, f"DSM {tag}: status {result['status']}, model {status}"
+    hints = env.hints[before_hints:]
+    deallocs = env.dealloc_requests()[before_deallocs:]
+    assert [(h["slba"], h["nlb"], h["cattr"]) for h in hints] == \
+        [(slba, clip, cattr) for _, slba, clip, cattr in processed], f"DSM {tag}: hint records"
+    expect_deallocs = [(base + slba, clip) for _, slba, clip, _ in processed] if ad else []
+    assert [(d["glba"], d["nblocks"]) for d in deallocs] == expect_deallocs, \
+        f"DSM {tag}: deallocate requests"
+    if ad:
+        for _, slba, clip, _ in processed:
+            model.deallocate(base + slba, clip)
+    return result, processed
+
+
+async def start_env(dut, seed, **kwargs):
+    env = TrkEnv(dut, seed, **kwargs)
+    await env.start()
+    await env.cfg_write(0x200, 0)
+    await env.cfg_write(0x204, 0)
+    await program_limits(env, Limits())
+    return env
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Every register reads back what was written."""
+    env = await start_env(dut, 11)
+    rng = random.Random(11)
+    regs = [0x200, 0x204, 0x208, 0x20C, 0x210, 0x214, 0x218]
+    regs += [0x240 + 4 * i for i in range(32)] + [0x300 + 4 * i for i in range(32)]
+    widths = {0x204: 8, 0x208: 8, 0x218: 1}
+    for addr in regs:
+        if addr >= 0x300:
+            width = 32 if addr % 8 == 0 else 4
+        else:
+            width = widths.get(addr, 32)
+        value = rng.getrandbits(width)
+        await env.cfg_write(addr, value)
+        got = await env.cfg_read(addr)
+        assert got == value, f"register {addr:#x}: wrote {value:#x}, read {got:#x}"
+    status = await env.cfg_read(TRK_STATUS)
+    assert status == 0, f"TRK_STATUS {status:#x} after reset"
+    log(dut, f"{len(regs)} registers checked")
+
+
+@cocotb.test()
+async def test_lookup_mark(dut):
+    """Unwritten blocks read deallocated, marked blocks read written."""
+    env = await start_env(dut, 12)
+    model = AllocModel()
+    await check_lookups(env, model, [0, 8, 1000], "cold")
+    for glba, n in [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]:
+        answer = await env.op(TRK_MARK, glba, n)
+        assert answer["op"] == TRK_MARK
+        model.mark(glba, n)
+        log(dut, f"mark {glba}+{n} answered in {answer['cycle'] - answer['sent']} cycles")
+    await check_lookups(env, model, [0, 8, 10, 1000, 70000, 1 << 30], "after marks")
+    answer = await env.op(TRK_FLUSH, 0, 0, slot=5)
+    assert answer["op"] == TRK_FLUSH and env.be_log[-1]["op"] == BE_FLUSH
+    assert env.be_log[-1]["slot"] == 5
+    answer = await env.op(TRK_READ, 16, 8, slot=9)
+    assert answer["slot"] == 9
+    reads = [r for r in env.be_log if r["op"] == BE_READ]
+    assert len(reads) == 1 and reads[0]["glba"] == 16 and reads[0]["slot"] == 9
+    writes = [(r["glba"], r["nblocks"]) for r in env.be_log if r["op"] == BE_WRITE]
+    assert writes == [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]
+    for glba in [0, 10, 1000, 70000, 1 << 30]:
+        assert env.dram.block_written(0, glba), f"block {glba} not written through to DRAM"
+
+
+@cocotb.test()
+async def test_dsm_worked_examples(dut):
+    """DMRL 5, DMRSL 100 and DMSL 200 with the support-variants bit set and clear."""
+    env = await start_env(dut, 13)
+    model = AllocModel()
+    tag = 1
+    cases = [
+        ("DMRL 5", Limits(dmrl=5), [Range(0, 10, 100 * i) for i in range(7)]),
+        ("DMRSL 100", Limits(dmrsl=100), [Range(0, 150, 200)]),
+        ("DMSL 200", Limits(dmsl=200), [Range(0, 120, 1000), Range(0, 100, 2000)]),
+    ]
+    for name, limits, ranges in cases:
+        for variants in (True, False):
+            limits.variants = variants
+            await program_limits(env, limits)
+            for r in ranges:
+                for b in range(r.slba, r.slba + r.nlb, 8):
+                    await env.op(TRK_MARK, b, min(8, r.slba + r.nlb - b))
+                    model.mark(b, min(8, r.slba + r.nlb - b))
+            result, processed = await run_dsm(env, model, tag, ranges, limits)
+            tag += 1
+            clipped = [(i, clip) for i, _, clip, _ in processed]
+            log(dut, f"{name} variants={int(variants)}: status {result['status']}, "
+                     f"processed {clipped}")
+            blocks = [b for r in ranges for b in range(r.slba, r.slba + r.nlb)]
+            await check_lookups(env, model, blocks, name)
+    # The reference's figures
+    _, processed = dsm_evaluate([Range(0, 150, 200)], Limits(dmrsl=100, variants=True), NSZE_MAX,
+                                0, 1)
+    assert processed[0][2] == 100
+    _, processed = dsm_evaluate([Range(0, 120, 0), Range(0, 100, 500)],
+                                Limits(dmsl=200, variants=True), NSZE_MAX, 0, 1)
+    assert [p[2] for p in processed] == [120, 80]
+
+
+@cocotb.test()
+async def test_dsm_failures(dut):
+    """83h, LBA Out of Range, 80h and 82h fail the command and touch no range."""
+    env = await start_env(dut, 14)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 4096)
+    deallocs_before = len(env.dealloc_requests())
+    hints_before = len(env.hints)
+    cases = [
+        ("83h", Limits(dmrsl=16), [Range(0, 8, 0), Range(0, 40, 100)], 1, NSZE_MAX),
+        ("LBA range", Limits(), [Range(0, 8, 0), Range(0, 40, 4090)], 1, 4096),
+        ("80h", Limits(rules=[(0x0F, 0x03)]), [Range(0, 8, 0), Range(0x13, 8, 64)], 1, NSZE_MAX),
+        ("82h", Limits(read_only=[(1000, 1010)]), [Range(0, 8, 0), Range(0, 8, 1005)], 1,
+         NSZE_MAX),
+    ]
+    tag = 20
+    for name, limits, ranges, ad, nsze in cases:
+        await program_limits(env, limits)
+        result, _ = await run_dsm(env, model, tag, ranges, limits, ad=ad, nsze=nsze)
+        tag += 1
+        log(dut, f"{name}: status {result['status']}")
+        assert result["status"] != SUCCESS
+    assert len(env.dealloc_requests()) == deallocs_before, "a failed DSM touched a range"
+    assert len(env.hints) == hints_before, "a failed DSM wrote hint records"
+    assert await env.table_used() == 0
+    await check_lookups(env, model, list(range(0, 4096, 8)), "after failed DSMs")
+    # 82h applies only with AD set
+    limits = Limits(read_only=[(1000, 1010)])
+    await program_limits(env, limits)
+    result, _ = await run_dsm(env, model, tag, [Range(0, 8, 1005)], limits, ad=0)
+    assert result["status"] == SUCCESS
+    assert env.hints[-1]["ad"] == 0
+
+
+async def random_mix(dut, env, rng, pick_start, batches, label):
+    """Batches of concurrent operations on disjoint blocks, checked against the model."""
+    model = AllocModel()
+    limits = Limits()
+    tag = 100
+    touched = set()
+    for batch in range(batches):
+        used = set()
+        events = []
+        marks = []
+
+        def free(start, length):
+            return not any(b in used for b in range(start, start + length))
+
+        # One DSM job per batch on blocks no other operation of the batch touches
+        dsm_event = None
+        if rng.random() < 0.6:
+            ranges = []
+            for _ in range(rng.randint(1, 12)):
+                start = pick_start()
+                length = rng.randint(0, 64)
+                if free(start, length):
+                    ranges.append(Range(rng.getrandbits(8) & 0x0F, length, start))
+                    used.update(range(start, start + length))
+            if ranges:
+                _, processed = dsm_evaluate(ranges, limits, NSZE_MAX, 0, 1)
+                dsm_event = (env.send_dsm(tag, 5, ranges), processed)
+                tag = (tag + 1) % 4096
+        for _ in range(rng.randint(4, 16)):
+            glba = pick_start()
+            n = rng.randint(1, 8 - glba % 8)
+            if not free(glba, n):
+                continue
+            used.update(range(glba, glba + n))
+            kind = rng.choice([TRK_LOOKUP, TRK_LOOKUP, TRK_MARK])
+            event = env.send_op(kind, glba, n)
+            if kind == TRK_MARK:
+                marks.append((glba, n))
+            else:
+                events.append((glba, n, model.lookup(glba, n), event))
+        touched |= used
+        for glba, n, expect, (event, answer) in events:
+            await event.wait()
+            assert answer["dealloc"] == expect, (
+                f"{label} batch {batch}: lookup {glba}+{n} reads {answer['dealloc']:08b}, "
+                f"model {expect:08b}")
+        await env.idle()
+        for glba, n in marks:
+            model.mark(glba, n)
+        if dsm_event:
+            (event, result), processed = dsm_event
+            await event.wait()
+            assert result["status"] == SUCCESS
+            for _, slba, clip, _ in processed:
+                model.deallocate(slba, clip)
+        if batch % 10 == 9:
+            log(dut, f"{label} batch {batch + 1}: {len(model.written)} blocks written, "
+                     f"{await env.table_used()} entries pending")
+    units = sorted({b - b % 8 for b in touched})
+    await check_lookups(env, model, units, f"{label} before drain")
+    await env.drain_table()
+    await check_lookups(env, model, units, f"{label} after walker")
+    for block in touched:
+        assert (block in env.ftl.has_data) == (block in model.written), \
+            f"back end and model disagree on block {block}"
+    # Drain flush writes every dirty line back, so DRAM then equals the model
+    answer = await env.op(TRK_FLUSH, 0, 0, drain=1)
+    assert answer["op"] == TRK_FLUSH
+    assert env.be_log[-1]["op"] == BE_FLUSH
+    for block in touched:
+        assert env.dram.block_written(0, block) == (block in model.written), \
+            f"DRAM bitmap disagrees at block {block}"
+    log(dut, f"{label}: {len(touched)} blocks checked, DRAM reads {env.dram.reads}, "
+             f"writes {env.dram.writes}, reads outstanding at most {env.dram.max_outstanding}")
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random inserts, lookups, marks and walker steps on a small index space."""
+    env = await start_env(dut, 15 + SEED_OFFSET)
+    rng = random.Random(15 + SEED_OFFSET)
+    await random_mix(dut, env, rng, lambda: rng.randrange(4096 - 64), 60, "narrow")
+
+
+@cocotb.test()
+async def test_random_mix_wide(dut):
+    """The same mix over 600 lines spread across the index, so lines are evicted."""
+    env = await start_env(dut, 24 + SEED_OFFSET, dram_busy=20)
+    rng = random.Random(24 + SEED_OFFSET)
+    lines = [rng.randrange(1 << 27) for _ in range(600)]
+    await random_mix(dut, env, rng, lambda: rng.choice(lines) * 256 + rng.randrange(192), 80,
+                     "wide")
+
+
+@cocotb.test()
+async def test_lookup_burst(dut):
+    """A burst of 128 lookups over cold lines, with its drain time."""
+    env = await start_env(dut, 16, busy=0)
+    rng = random.Random(16)
+    model = AllocModel()
+    targets = [rng.randrange(1 << 20) * 256 for _ in range(64)]
+    for t in targets[:32]:
+        await env.op(TRK_MARK, t, 8)
+        model.mark(t, 8)
+    # Start from a cold cache with level 3 reloaded
+    await cold_restart(env)
+    env.dram.max_outstanding = 0
+    start = env.cycle
+    pending = [(t, env.send_op(TRK_LOOKUP, t + 8 * (i % 2), 8))
+               for i, t in enumerate(targets + targets)]
+    for t, (event, answer) in pending:
+        await event.wait()
+    drain = env.cycle - start
+    for i, (t, (event, answer)) in enumerate(pending):
+        glba = t + 8 * (i % 2)
+        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
+    log(dut, f"128 lookups drained in {drain} cycles, DRAM reads outstanding at most "
+             f"{env.dram.max_outstanding}")
+
+
+@cocotb.test()
+async def test_dsm_256_max(dut):
+    """A 256-range deallocate at maximum lengths on an empty table."""
+    env = await start_env(dut, 17, busy=0)
+    model = AllocModel()
+    env.enable = 0
+    ranges = [Range(0, 0xFFFFFFFF, i << 32) for i in range(15)]
+    ranges += [Range(0, 0xFFFFFF, (15 << 32) + (i << 24)) for i in range(241)]
+    result, processed = await run_dsm(env, model, 7, ranges, Limits(), nsze=1 << 36)
+    cycles = result["cycle"] - result["sent"]
+    log(dut, f"256-range deallocate: {cycles} cycles from job to done, "
+             f"{await env.table_used()} entries")
+    assert len(processed) == 256
+    assert cycles <= 800, f"256-range deallocate took {cycles} cycles"
+    answer = await env.op(TRK_LOOKUP, 5 << 32, 8)
+    assert answer["dealloc"] == 0xFF
+
+    # A second job right behind waits for the walker to free entries
+    env.enable = 1
+    ranges2 = [Range(0, 0xFFFFFFFF - 7 * i, (i << 32) + 3 + i) for i in range(15)]
+    ranges2 += [Range(0, 0xFFFFF0, (15 << 32) + (i << 24) + 5) for i in range(241)]
+    result2, _ = await run_dsm(env, model, 8, ranges2, Limits(), nsze=1 << 36)
+    log(dut, f"second 256-range deallocate behind a full table: "
+             f"{result2['cycle'] - result2['sent']} cycles from job to done")
+    answer = await env.op(TRK_LOOKUP, (3 << 32) + 64, 8)
+    assert answer["dealloc"] == 0xFF
+
+
+@cocotb.test()
+async def test_full_table_write(dut):
+    """A write into the middle of a pending range waits for one retirement."""
+    env = await start_env(dut, 18)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 256 * 64)
+    env.enable = 0
+    ranges = [Range(0, 40 + (i % 7), i * 64) for i in range(256)]
+    await run_dsm(env, model, 8, ranges, Limits())
+    used = await env.table_used()
+    assert used == 256, f"table holds {used} entries"
+    env.enable = 1
+    start = env.cycle
+    answer = await env.op(TRK_MARK, 100 * 64 + 16, 4)
+    model.mark(100 * 64 + 16, 4)
+    log(dut, f"write into a pending range with the table full: {env.cycle - start} cycles")
+    # A second DSM needs the walker as well
+    ranges2 = [Range(0, 8, 256 * 64 + i * 16) for i in range(4)]
+    result, _ = await run_dsm(env, model, 9, ranges2, Limits())
+    log(dut, f"insert into a full table: {result['cycle'] - result['sent']} cycles")
+    await check_lookups(env, model, range(0, 256 * 64 + 64, 8), "full table")
+    assert answer["op"] == TRK_MARK
+
+
+@cocotb.test()
+async def test_overlap_one_free(dut):
+    """255 nested entries, one free entry, and a write inside all of them."""
+    env = await start_env(dut, 19)
+    model = AllocModel()
+    center = 4096
+    await write_blocks(env, model, center - 256, center + 256)
+    env.enable = 0
+    ranges = [Range(0, 2 * k, center - k) for k in range(1, 256)]
+    await run_dsm(env, model, 10, ranges, Limits())
+    assert await env.table_used() == 255
+    answer = await env.op(TRK_MARK, center, 1)
+    model.mark(center, 1)
+    assert answer["op"] == TRK_MARK
+    assert await env.table_used() == 256
+    await check_lookups(env, model, range(center - 256, center + 256, 8), "nested split")
+    env.enable = 1
+    await env.drain_table()
+    await check_lookups(env, model, range(center - 256, center + 256, 8), "nested after walker")
+
+
+@cocotb.test()
+async def test_hard_reset(dut):
+    """Hard reset after a deallocate and a write into its range, then RELOAD."""
+    env = await start_env(dut, 20)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 1024)
+    env.enable = 0
+    await run_dsm(env, model, 11, [Range(0, 512, 256)], Limits())
+    await env.op(TRK_MARK, 500, 4)
+    model.mark(500, 4)
+    await cold_restart(env)
+    env.enable = 1
+    units = list(range(0, 2048, 8))
+    pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in units]
+    for u, (event, answer) in pending:
+        await event.wait()
+        for i in range(8):
+            block = u + i
+            dealloc = (answer["dealloc"] >> i) & 1
+            if block in model.written:
+                assert not dealloc, f"written block {block} reads deallocated after reset"
+            if block >= 1024:
+                assert dealloc, f"never written block {block} reads written after reset"
+    log(dut, "written blocks survive the hard reset, unwritten blocks read deallocated")
+
+
+@cocotb.test()
+async def test_dram_events(dut):
+    """A stale DRAM response is dropped and a read error is reported."""
+    env = await start_env(dut, 21)
+    env.dram.inject_stale_read(33)
+    await env.wait(20)
+    assert env.events["stale_dram_rsp"] == 1
+    model = AllocModel()
+    await write_blocks(env, model, 1 << 20, (1 << 20) + 16)
+    await cold_restart(env)
+    env.dram.error_lines.add(0x0400_0000 + ((1 << 20) >> 8) * 32)
+    answer = await env.op(TRK_LOOKUP, (1 << 20) + 8, 8)
+    assert env.events["dram_err"] == 1, f"events {env.events}"
+    # A failed fill reads as written, so the back end decides
+    assert answer["dealloc"] == 0
+    log(dut, f"events {env.events}")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Hard reset with operations and a DSM in flight, then traffic in the first cycle."""
+    env = await start_env(dut, 22)
+    rng = random.Random(22)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 512)
+    acked = set(model.written)
+    env.send_dsm(30, 4, [Range(0, 64, 1000 + 128 * i) for i in range(40)])
+    for _ in range(24):
+        env.send_op(rng.choice([TRK_LOOKUP, TRK_MARK, TRK_READ]), 2048 + 8 * rng.randrange(64), 8)
+    await env.wait(150)
+    env.rsp_wait.clear()
+    env.dsm_wait.clear()
+    env.dut.rst_n.value = 0
+    env.dram.stop()
+    env.ops.clear()
+    env.cur_op = None
+    env.cur_dsm = None
+    env.op_sent = False
+    env.dsm_sent = False
+    env.drd_returns.clear()
+    await env.wait(3)
+    env.dram.start()
+    env.dut.rst_n.value = 1
+    # Every port accepts in the first cycle after reset
+    await env.wait(1)
+    assert int(dut.o_op_ready.value) == 1 and int(dut.o_dsm_ready.value) == 1
+    assert int(dut.o_be_req_valid.value) == 0 and int(dut.o_rsp_valid.value) == 0
+    await env.cfg_write(0x200, 0)
+    await env.cfg_write(TRK_CTRL, 1)
+    while await env.cfg_read(TRK_STATUS) & 1:
+        await env.wait(20)
+    pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in range(0, 512, 8)]
+    for u, (event, answer) in pending:
+        await event.wait()
+        assert answer["dealloc"] == 0, f"acknowledged write at {u} lost in the reset"
+    assert all(b in acked for b in range(512))
+    await env.idle()
+    log(dut, "acknowledged writes survive a reset in mid-traffic")
+
+
+@cocotb.test()
+async def test_miss_concurrency(dut):
+    """Lookups over 32 cold lines, reporting how many DRAM reads overlap."""
+    env = await start_env(dut, 23, busy=0)
+    model = AllocModel()
+    lines = [(i * 977 + 13) * 256 for i in range(32)]
+    for glba in lines:
+        await env.op(TRK_MARK, glba, 8)
+        model.mark(glba, 8)
+    await cold_restart(env)
+    env.dram.max_outstanding = 0
+    start = env.cycle
+    pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
+    for glba, (event, answer) in pending:
+        await event.wait()
+        assert answer["dealloc"] == model.lookup(glba, 8)
+    log(dut, f"32 cold lookups took {env.cycle - start} cycles, DRAM reads outstanding at most "
+             f"{env.dram.max_outstanding}")
+
+    # Slow DRAM so that every miss identifier is in use at once
+    lines = [(1 << 16) + i * 256 for i in range(48)]
+    for glba in lines[::2]:
+        await env.op(TRK_MARK, glba, 4)
+        model.mark(glba, 4)
+    await cold_restart(env)
+    await env.op(TRK_LOOKUP, (1 << 16) + 200 * 256, 8)
+    env.dram.latency = 300
+    env.dram.max_outstanding = 0
+    start = env.cycle
+    pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
+    for glba, (event, answer) in pending:
+        await event.wait()
+        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
+    log(dut, f"48 lookups with 300-cycle DRAM took {env.cycle - start} cycles, DRAM reads "
+             f"outstanding at most {env.dram.max_outstanding}")
+    assert env.dram.max_outstanding == 32
+
+
+@cocotb.test()
+async def test_races(dut):
+    """Marks, lookups and deallocates racing on the same blocks follow the stream order."""
+    env = await start_env(dut, 25 + SEED_OFFSET)
+    rng = random.Random(25 + SEED_OFFSET)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 2048)
+    tag = 200
+    for round_index in range(25):
+        ranges = [Range(0, rng.randint(1, 120), rng.randrange(1900)) for _ in range(3)]
+        touched = {b for r in ranges for b in range(r.slba, r.slba + r.nlb)}
+        dsm_event, dsm_result = env.send_dsm(tag, 6, ranges)
+        tag += 1
+        pending = []
+        for _ in range(12):
+            unit = rng.choice(sorted(touched)) // 8 * 8
+            kind = rng.choice([TRK_MARK, TRK_LOOKUP])
+            n = rng.randint(1, 8)
+            before = model.lookup(unit, n)
+            pending.append((kind, unit, n, before, env.send_op(kind, unit, n)))
+            touched.update(range(unit, unit + n))
+            await env.wait(rng.randrange(40))
+        await dsm_event.wait()
+        assert dsm_result["status"] == SUCCESS
+        for kind, unit, n, before, (event, answer) in pending:
+            await event.wait()
+            if kind == TRK_LOOKUP:
+                # Each block reads its state from before or after a racing request
+                for i in range(n):
+                    old = (before >> i) & 1
+                    now = (answer["dealloc"] >> i) & 1
+                    assert now == old or now == 1 or any(
+                        k == TRK_MARK and u <= unit + i < u + m for k, u, m, _, _ in pending), \
+                        f"round {round_index}: block {unit + i} reads {now}"
+        await env.idle()
+        # The request stream decides the final state of every block
+        model.written = set(env.ftl.has_data)
+        units = sorted({b - b % 8 for b in touched})
+        await check_lookups(env, model, units, f"race round {round_index}")
+        if round_index % 5 == 4:
+            log(dut, f"race round {round_index + 1}: {len(touched)} blocks checked against "
+                     f"the stream, {await env.table_used()} entries pending")
+    await env.drain_table()
+    await check_lookups(env, model, range(0, 2048, 8), "races after walker")
+
+
+@cocotb.test()
+async def test_firmware_flush(dut):
+    """TRK_CTRL.FLUSH retires every entry and writes back every dirty line."""
+    env = await start_env(dut, 26)
+    model = AllocModel()
+    await write_blocks(env, model, 0, 3000)
+    env.enable = 0
+    ranges = [Range(0, 37 * (i + 1), 300 * i + 5) for i in range(9)]
+    await run_dsm(env, model, 40, ranges, Limits())
+    assert await env.table_used() == 9
+    start = env.cycle
+    await env.cfg_write(TRK_CTRL, 2)
+    while (await env.cfg_read(TRK_STATUS)) & 2:
+        await env.wait(10)
+    log(dut, f"firmware flush took {env.cycle - start} cycles with the controller disabled")
+    assert await env.table_used() == 0
+    for block in range(3000):
+        assert env.dram.block_written(0, block) == (block in model.written), \
+            f"DRAM bitmap disagrees at block {block} after the firmware flush"
+    await check_lookups(env, model, range(0, 3000, 8), "after firmware flush")
+
+    # A reload right behind marks sees their level 3 write-through
+    env.enable = 1
+    for glba in [(9 << 24) + 64, (11 << 24) + 128]:
+        env.send_op(TRK_MARK, glba, 8)
+        model.mark(glba, 8)
+    await env.cfg_write(TRK_CTRL, 1)
+    await env.idle()
+    while (await env.cfg_read(TRK_STATUS)) & 1:
+        await env.wait(10)
+    await check_lookups(env, model, [(9 << 24) + 64, (11 << 24) + 128], "after reload")
+
+
+def test_trk():
+    """Build with Verilator and run every test; any failure fails pytest."""
+    import cocotb_tools.runner as cocotb_runner
+    from cocotb_tools.runner import get_runner
+
+    # The machine is shared, so the C++ build uses two jobs
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+    root = Path(__file__).resolve().parents[3]
+    here = Path(__file__).resolve().parent
+    # A mutant run points these at a patched copy of the sources
+    rtl_root = Path(os.environ.get("TRK_RTL_ROOT", root)).resolve()
+    build = Path(os.environ.get("TRK_BUILD_DIR", root / "build/trk")).resolve()
+    files = [rtl_root / "rtl/pkg/bnv_pkg.sv", rtl_root / "rtl/common/bnv_fifo.sv",
+             rtl_root / "rtl/common/bnv_ram_sp_model.sv", rtl_root / "rtl/common/bnv_ram_sp.sv",
+             rtl_root / "rtl/common/bnv_ram_1r1w.sv"]
+    files += [rtl_root / line.strip()
+              for line in (rtl_root / "rtl/trk/trk.f").read_text().split()]
+    files += [here / "tb_trk.sv"]
+    runner = get_runner("verilator")
+    runner.build(sources=files, hdl_toplevel="tb_trk", build_dir=build, always=True,
+                 build_args=["--assert", "-Wno-fatal", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDPARAM",
+                             "-j", "2", "-O2"],
+                 waves=False)
+    results = runner.test(hdl_toplevel="tb_trk", test_module="test_trk", build_dir=build,
+                          test_dir=build, results_xml=str(build / "results.xml"),
+                          extra_env={"PYTHONPATH": f"{here}:{os.environ.get('PYTHONPATH', '')}"},
+                          testcase=os.environ.get("TRK_TESTCASE") or None)
+    from cocotb_tools.check_results import get_results
+    total, failed = get_results(results)
+    assert total > 0 and failed == 0, f"{failed} of {total} tracker tests failed"

@@ -1,0 +1,412 @@
+"""Drivers, monitors and memory models around the allocation tracker."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotbext.axi import AxiBus
+from cocotbext.axi.sparse_memory import SparseMemory
+from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
+                                        AxiBTransaction, AxiRSource,
+                                        AxiRTransaction, AxiWSink)
+
+from trk_model import (BE_DEALLOC, BUF_RD, CFG_WR, CTRL, DSM_DONE, DSM_JOB, HINT,
+                       NS_INFO, STATUS, TRK_OP, TRK_RSP, BE_REQ, FtlModel)
+
+LINE_BYTES = 32
+L3_OFFSET = 0x0000_0000
+L2_OFFSET = 0x0010_0000
+L1_OFFSET = 0x0100_0000
+L0_OFFSET = 0x0400_0000
+
+
+class DramModel:
+    """AXI4 slave over a sparse memory with a fixed plus random read latency."""
+
+    def __init__(self, dut, clock, reset, rng, latency=60, extra=20, busy=0):
+        self.rng = rng
+        self.latency = latency
+        self.extra = extra
+        self.mem = SparseMemory(2**40)
+        bus = AxiBus.from_prefix(dut, "dram")
+        self.ar = AxiARSink(bus.read.ar, clock, reset, False)
+        self.r = AxiRSource(bus.read.r, clock, reset, False)
+        self.aw = AxiAWSink(bus.write.aw, clock, reset, False)
+        self.w = AxiWSink(bus.write.w, clock, reset, False)
+        self.b = AxiBSource(bus.write.b, clock, reset, False)
+        if busy:
+            for channel in (self.ar, self.aw, self.w, self.r, self.b):
+                channel.set_pause_generator(self._pauses(busy))
+        self.clock = clock
+        self.error_lines = set()
+        self.reads = 0
+        self.writes = 0
+        self.max_outstanding = 0
+        self.outstanding = 0
+        self.write_log = []
+        self.tasks = []
+        self.answers = []
+
+    def _pauses(self, busy):
+        rng = random.Random(self.rng.random())
+        while True:
+            yield rng.randrange(100) < busy
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop())]
+
+    def stop(self):
+        for task in self.tasks + self.answers:
+            if not task.done():
+                task.cancel()
+        self.answers = []
+        self.outstanding = 0
+        for channel in (self.ar, self.aw, self.w, self.r, self.b):
+            channel.clear()
+
+    async def _read_loop(self):
+        while True:
+            txn = await self.ar.recv()
+            self.reads += 1
+            self.outstanding += 1
+            self.max_outstanding = max(self.max_outstanding, self.outstanding)
+            delay = self.latency + self.rng.randrange(self.extra + 1)
+            self.answers.append(
+                cocotb.start_soon(self._answer(int(txn.araddr), int(txn.arid), delay)))
+
+    async def _answer(self, addr, arid, delay):
+        for _ in range(delay):
+            await RisingEdge(self.clock)
+        data = int.from_bytes(self.mem.read(addr, LINE_BYTES), "little")
+        error = addr in self.error_lines
+        self.outstanding -= 1
+        await self.r.send(AxiRTransaction(rid=arid, rdata=data, rresp=2 if error else 0, rlast=1))
+
+    async def _write_loop(self):
+        while True:
+            aw = await self.aw.recv()
+            w = await self.w.recv()
+            addr = int(aw.awaddr)
+            self.writes += 1
+            self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
+            self.write_log.append(addr)
+            await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=0))
+
+    def inject_stale_read(self, arid):
+        self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=0, rlast=1))
+
+    # Bitmap access by level and line
+    def line(self, base, level, index):
+        offset = [L0_OFFSET, L1_OFFSET, L2_OFFSET, L3_OFFSET][level]
+        addr = base + offset + index * LINE_BYTES
+        return int.from_bytes(self.mem.read(addr, LINE_BYTES), "little")
+
+    def block_written(self, base, glba):
+        """Walk the DRAM copy of the bitmap as a hard reset would see it."""
+        top = self.line(base, 3, glba >> 32)
+        if not (top >> ((glba >> 24) & 0xFF)) & 1:
+            return False
+        if not (self.line(base, 2, glba >> 24) >> ((glba >> 16) & 0xFF)) & 1:
+            return False
+        if not (self.line(base, 1, glba >> 16) >> ((glba >> 8) & 0xFF)) & 1:
+            return False
+        return bool((self.line(base, 0, glba >> 8) >> (glba & 0xFF)) & 1)
+
+
+class TrkEnv:
+    """Drives every stream of the tracker once a cycle on the falling edge."""
+
+    def __init__(self, dut, seed, busy=30, dram_busy=0, drd_latency=3):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.busy = busy
+        self.drd_latency = drd_latency
+        self.cycle = 0
+        self.dram = DramModel(dut, dut.clk, dut.rst_n, random.Random(seed + 1), busy=dram_busy)
+        self.ftl = FtlModel()
+        self.ops = deque()
+        self.rsp_wait = {}
+        self.rsp_log = []
+        self.dsm_jobs = deque()
+        self.dsm_wait = {}
+        self.slots = {}
+        self.drd_returns = deque()
+        self.hints = []
+        self.be_log = []
+        self.events = {"dram_err": 0, "stale_dram_rsp": 0}
+        self.cfg_writes = deque()
+        self.cfg_read_wait = None
+        self.cfg_read_data = None
+        self.enable = 1
+        self.rsp_ready_hold = False
+        self.be_ready_hold = False
+        self.cur_op = None
+        self.cur_dsm = None
+        self.op_sent = False
+        self.dsm_sent = False
+        self.next_uid = 1
+        self.loop = None
+
+    # Start and reset
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self._idle_inputs()
+        self.dut.rst_n.value = 0
+        self.dram.start()
+        self.loop = cocotb.start_soon(self._cycle_loop())
+        await self.wait(5)
+        self.dut.rst_n.value = 1
+        await self.wait(2)
+
+    def _idle_inputs(self):
+        dut = self.dut
+        dut.i_ctrl.value = CTRL.pack(enable=self.enable, ready=self.enable)
+        dut.i_cfg_wr_valid.value = 0
+        dut.i_cfg_wr.value = 0
+        dut.i_cfg_rd_valid.value = 0
+        dut.i_cfg_rd_addr.value = 0
+        dut.i_op_valid.value = 0
+        dut.i_op.value = 0
+        dut.i_rsp_ready.value = 0
+        dut.i_dsm_valid.value = 0
+        dut.i_dsm.value = 0
+        dut.i_dsm_done_ready.value = 0
+        dut.i_drd_ready.value = 0
+        dut.i_drd_rvalid.value = 0
+        dut.i_drd_rdata.value = 0
+        dut.i_be_req_ready.value = 0
+        dut.i_hint_ready.value = 0
+
+    async def hard_reset(self, cycles=5):
+        """Reset the tracker together with its DRAM port; DRAM contents survive."""
+        self.dut.rst_n.value = 0
+        self.dram.stop()
+        self.ops.clear()
+        self.cur_op = None
+        self.cur_dsm = None
+        self.op_sent = False
+        self.dsm_sent = False
+        self.dsm_jobs.clear()
+        self.drd_returns.clear()
+        await self.wait(cycles)
+        self.dram.start()
+        self.dut.rst_n.value = 1
+
+    async def wait(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+    def _chance(self):
+        return self.rng.randrange(100) >= self.busy
+
+    # One cycle of every stream
+    async def _cycle_loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                # Partners are reset together with the tracker
+                self._idle_inputs()
+                continue
+            self._cfg_cycle()
+            self._op_cycle()
+            self._rsp_cycle()
+            self._dsm_cycle()
+            self._drd_cycle()
+            self._be_cycle()
+            self._hint_cycle()
+            self._evt_cycle()
+            dut.i_ctrl.value = CTRL.pack(enable=self.enable, ready=self.enable)
+
+    def _cfg_cycle(self):
+        dut = self.dut
+        dut.i_cfg_wr_valid.value = 0
+        dut.i_cfg_rd_valid.value = 0
+        if int(dut.o_cfg_rd_valid.value) and self.cfg_read_wait is not None:
+            self.cfg_read_data = int(dut.o_cfg_rd_data.value)
+            self.cfg_read_wait.set()
+            self.cfg_read_wait = None
+        if self.cfg_writes:
+            item = self.cfg_writes.popleft()
+            if item[0] == "w":
+                dut.i_cfg_wr_valid.value = 1
+                dut.i_cfg_wr.value = CFG_WR.pack(addr=item[1], data=item[2])
+            else:
+                dut.i_cfg_rd_valid.value = 1
+                dut.i_cfg_rd_addr.value = item[1]
+
+    def _op_cycle(self):
+        dut = self.dut
+        # A transfer decided on the last falling edge took place on the rising edge since
+        if self.op_sent:
+            self.cur_op = None
+            self.op_sent = False
+        if self.cur_op is None and self.ops and self._chance():
+            self.cur_op = self.ops.popleft()
+            dut.i_op.value = TRK_OP.pack(**self.cur_op)
+        dut.i_op_valid.value = 1 if self.cur_op is not None else 0
+        self.op_sent = self.cur_op is not None and bool(int(dut.o_op_ready.value))
+
+    def _rsp_cycle(self):
+        dut = self.dut
+        ready = 0 if self.rsp_ready_hold else int(self._chance())
+        if int(dut.o_rsp_valid.value) and ready:
+            rsp = TRK_RSP.unpack(int(dut.o_rsp.value))
+            rsp["cycle"] = self.cycle
+            self.rsp_log.append(rsp)
+            key = (rsp["op"], rsp["uid"])
+            waiter = self.rsp_wait.pop(key, None)
+            assert waiter is not None, f"answer with nothing outstanding: {rsp}"
+            waiter[1].update(rsp)
+            waiter[0].set()
+        dut.i_rsp_ready.value = ready
+
+    def _dsm_cycle(self):
+        dut = self.dut
+        if self.dsm_sent:
+            self.cur_dsm = None
+            self.dsm_sent = False
+        if self.cur_dsm is None and self.dsm_jobs:
+            self.cur_dsm = self.dsm_jobs.popleft()
+            dut.i_dsm.value = DSM_JOB.pack(**self.cur_dsm)
+        dut.i_dsm_valid.value = 1 if self.cur_dsm is not None else 0
+        self.dsm_sent = self.cur_dsm is not None and bool(int(dut.o_dsm_ready.value))
+        ready = int(self._chance())
+        if int(dut.o_dsm_done_valid.value) and ready:
+            done = DSM_DONE.unpack(int(dut.o_dsm_done.value))
+            status = STATUS.unpack(done["status"])
+            waiter = self.dsm_wait.pop(done["tag"])
+            waiter[1].update(status=(status["sct"], status["sc"]), cycle=self.cycle)
+            waiter[0].set()
+        dut.i_dsm_done_ready.value = ready
+
+    def _drd_cycle(self):
+        dut = self.dut
+        dut.i_drd_rvalid.value = 0
+        if self.drd_returns and self.drd_returns[0][0] <= self.cycle:
+            _, data = self.drd_returns.popleft()
+            dut.i_drd_rvalid.value = 1
+            dut.i_drd_rdata.value = data
+        ready = int(self._chance())
+        if int(dut.o_drd_valid.value) and ready:
+            req = BUF_RD.unpack(int(dut.o_drd.value))
+            words = self.slots.get(req["slot"], [])
+            data = words[req["word"]] if req["word"] < len(words) else 0
+            due = self.cycle + self.drd_latency
+            if self.drd_returns:
+                due = max(due, self.drd_returns[-1][0] + 1)
+            self.drd_returns.append((due, data))
+        dut.i_drd_ready.value = ready
+
+    def _be_cycle(self):
+        dut = self.dut
+        ready = 0 if self.be_ready_hold else int(self._chance())
+        if int(dut.o_be_req_valid.value) and ready:
+            req = BE_REQ.unpack(int(dut.o_be_req.value))
+            req["cycle"] = self.cycle
+            self.be_log.append(req)
+            self.ftl.apply(req)
+        dut.i_be_req_ready.value = ready
+
+    def _hint_cycle(self):
+        dut = self.dut
+        ready = int(self._chance())
+        if int(dut.o_hint_valid.value) and ready:
+            self.hints.append(HINT.unpack(int(dut.o_hint.value)))
+        dut.i_hint_ready.value = ready
+
+    def _evt_cycle(self):
+        evt = int(self.dut.o_evt.value)
+        if (evt >> 1) & 1:
+            self.events["dram_err"] += 1
+        if (evt >> 4) & 1:
+            self.events["stale_dram_rsp"] += 1
+
+    # Firmware port
+    async def cfg_write(self, addr, data):
+        self.cfg_writes.append(("w", addr, data))
+        while self.cfg_writes:
+            await self.wait(1)
+        await self.wait(1)
+
+    async def cfg_read(self, addr):
+        self.cfg_read_wait = Event()
+        event = self.cfg_read_wait
+        start = self.cycle
+        self.cfg_writes.append(("r", addr))
+        await event.wait()
+        assert self.cycle - start <= 18, "register read answered late"
+        return self.cfg_read_data
+
+    # Unit operations
+    def send_op(self, op, glba, nblocks, slot=0, drain=0):
+        """Queue one operation and return (event, answer) for it."""
+        uid = self.next_uid
+        self.next_uid = (self.next_uid + 1) % 1024 or 1
+        fields = dict(op=op, uid=uid, slot=slot, gen=1, ns=1, glba=glba, nblocks=nblocks,
+                      drain=drain)
+        event = Event()
+        answer = {"uid": uid, "sent": self.cycle}
+        self.rsp_wait[(op, uid)] = (event, answer)
+        self.ops.append(fields)
+        return event, answer
+
+    async def op(self, op, glba, nblocks, slot=0, drain=0):
+        event, answer = self.send_op(op, glba, nblocks, slot, drain)
+        await event.wait()
+        return answer
+
+    # Dataset Management jobs
+    def send_dsm(self, tag, slot, ranges, ad=1, base=0, nsze=(1 << 40) - 1, idr=0, idw=0, ns=1):
+        words = []
+        for i in range(0, len(ranges), 2):
+            low = ranges[i].encode()
+            high = ranges[i + 1].encode() if i + 1 < len(ranges) else 0
+            words.append(low | (high << 128))
+        self.slots[slot] = words
+        nsi = NS_INFO.pack(nsze=nsze, base=base)
+        job = dict(tag=tag, slot=slot, gen=1, nr=len(ranges) - 1, ad=ad, idr=idr, idw=idw,
+                   ns=ns, nsi=nsi)
+        event = Event()
+        result = {"sent": self.cycle}
+        self.dsm_wait[tag] = (event, result)
+        self.dsm_jobs.append(job)
+        return event, result
+
+    async def dsm(self, tag, slot, ranges, **kwargs):
+        event, result = self.send_dsm(tag, slot, ranges, **kwargs)
+        await event.wait()
+        return result
+
+    async def idle(self, limit=200000):
+        start = self.cycle
+        while True:
+            await self.wait(1)
+            if int(self.dut.o_idle.value) and not self.ops and self.cur_op is None:
+                return
+            if self.cycle - start >= limit:
+                cache = self.dut.u_dut.u_cache
+                raise AssertionError(
+                    f"tracker never went idle: cache state {int(cache.state_r.value)}, "
+                    f"fills {int(cache.fill_out_r.value):x}, ids {int(cache.id_busy_r.value):x}, "
+                    f"parked empty {int(cache.park_empty.value)}, "
+                    f"pipe {int(self.dut.u_dut.pipe_busy.value)}, "
+                    f"dram idle {int(self.dut.u_dut.dram_idle.value)}, "
+                    f"breq empty {int(self.dut.u_dut.breq_empty.value)}, "
+                    f"dsm {int(self.dut.u_dut.dsm_busy.value)}")
+
+    async def table_used(self):
+        return (await self.cfg_read(0x220) >> 8) & 0x1FF
+
+    async def drain_table(self, limit=400000):
+        start = self.cycle
+        while await self.table_used():
+            await self.wait(50)
+            assert self.cycle - start < limit, "walker did not empty the table"
+        await self.wait(10)
+
+    def dealloc_requests(self):
+        return [r for r in self.be_log if r["op"] == BE_DEALLOC]

@@ -1,0 +1,185 @@
+"""Reference model of the allocation tracker's observable behaviour."""
+
+from dataclasses import dataclass, field
+
+
+class Struct:
+    """Packed struct layout, fields listed from the most significant."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        out = {}
+        for name, width in reversed(self.fields):
+            out[name] = word & ((1 << width) - 1)
+            word >>= width
+        return out
+
+
+STATUS = Struct(("dnr", 1), ("more", 1), ("sct", 3), ("sc", 8))
+NS_INFO = Struct(("nsze", 40), ("base", 36), ("lbads4k", 1), ("meta8", 1), ("ext_lba", 1),
+                 ("pi_type", 2), ("pi_first", 1), ("drb", 3), ("dulbe", 1))
+TRK_OP = Struct(("op", 2), ("uid", 10), ("slot", 7), ("gen", 4), ("ns", 5), ("glba", 36),
+                ("nblocks", 4), ("lbads4k", 1), ("meta8", 1), ("fua", 1), ("deac", 1),
+                ("drain", 1))
+TRK_RSP = Struct(("op", 2), ("uid", 10), ("slot", 7), ("dealloc", 8), ("err", 1))
+DSM_JOB = Struct(("tag", 12), ("slot", 7), ("gen", 4), ("nr", 8), ("ad", 1), ("idr", 1),
+                 ("idw", 1), ("ns", 5), ("nsi", NS_INFO.width))
+DSM_DONE = Struct(("tag", 12), ("slot", 7), ("status", STATUS.width))
+BE_REQ = Struct(("op", 2), ("slot", 7), ("gen", 4), ("ns", 5), ("glba", 36), ("nblocks", 32),
+                ("lbads4k", 1), ("meta8", 1), ("fua", 1), ("deac", 1))
+HINT = Struct(("ns", 5), ("slba", 64), ("nlb", 32), ("cattr", 32), ("ad", 1), ("idr", 1),
+              ("idw", 1))
+CFG_WR = Struct(("addr", 16), ("data", 32))
+BUF_RD = Struct(("slot", 7), ("word", 8))
+CTRL = Struct(("enable", 1), ("stop", 1), ("clear", 1), ("shutdown", 1), ("flush", 1),
+              ("ready", 1))
+
+TRK_LOOKUP, TRK_READ, TRK_MARK, TRK_FLUSH = range(4)
+BE_READ, BE_WRITE, BE_FLUSH, BE_DEALLOC = range(4)
+
+# Status codes as (sct, sc)
+SUCCESS = (0, 0x00)
+LBA_RANGE = (0, 0x80)
+DSM_CONFLICT = (1, 0x80)
+DSM_READ_ONLY = (1, 0x82)
+DSM_SIZE_LIMIT = (1, 0x83)
+
+# Register map
+BITMAP_BASE_LO = 0x200
+BITMAP_BASE_HI = 0x204
+DMRL = 0x208
+DMRSL = 0x20C
+DMSL_LO = 0x210
+DMSL_HI = 0x214
+DSM_CTRL = 0x218
+TRK_CTRL = 0x21C
+TRK_STATUS = 0x220
+
+
+def rule_mask_addr(i):
+    return 0x240 + 8 * i
+
+
+def rule_value_addr(i):
+    return 0x244 + 8 * i
+
+
+def ro_addr(j):
+    return 0x300 + 16 * j
+
+
+@dataclass
+class Limits:
+    dmrl: int = 0
+    dmrsl: int = 0
+    dmsl: int = 0
+    variants: bool = False
+    rules: list = field(default_factory=list)      # (mask, value)
+    read_only: list = field(default_factory=list)  # (start, end) global blocks
+
+
+@dataclass
+class Range:
+    cattr: int
+    nlb: int
+    slba: int
+
+    def encode(self):
+        return (self.slba << 64) | (self.nlb << 32) | self.cattr
+
+
+def dsm_evaluate(ranges, limits, nsze, base, ad):
+    """Clip the ranges and return (status, processed) as the engine must.
+
+    processed holds (index, slba, clipped length, cattr) for every range with
+    a nonzero clipped length. DMSL counts the clipped lengths of earlier ranges.
+    """
+    excluded = False
+    processed = []
+    total = 0
+    for index, rng in enumerate(ranges):
+        if limits.dmrl and index >= limits.dmrl:
+            excluded = True
+            continue
+        clip = rng.nlb
+        if limits.dmrsl and clip > limits.dmrsl:
+            clip = limits.dmrsl
+        if limits.dmsl:
+            room = max(0, limits.dmsl - total)
+            clip = min(clip, room)
+        total += clip
+        if clip != rng.nlb:
+            excluded = True
+        if clip:
+            processed.append((index, rng.slba, clip, rng.cattr))
+    if excluded and not limits.variants:
+        return DSM_SIZE_LIMIT, []
+    if any(slba + clip > nsze for _, slba, clip, _ in processed):
+        return LBA_RANGE, []
+    for _, _, _, cattr in processed:
+        for mask, value in limits.rules:
+            if mask and (cattr & mask) == value:
+                return DSM_CONFLICT, []
+    if ad:
+        for _, slba, clip, _ in processed:
+            start = base + slba
+            end = start + clip
+            for ro_start, ro_end in limits.read_only:
+                if start < ro_end and ro_start < end:
+                    return DSM_READ_ONLY, []
+    return SUCCESS, processed
+
+
+class AllocModel:
+    """Written state of every global block, as reads must see it."""
+
+    def __init__(self):
+        self.written = set()
+
+    def mark(self, glba, nblocks):
+        for block in range(glba, glba + nblocks):
+            self.written.add(block)
+
+    def deallocate(self, start, length):
+        if length > 4096:
+            self.written = {b for b in self.written if not start <= b < start + length}
+        else:
+            for block in range(start, start + length):
+                self.written.discard(block)
+
+    def lookup(self, glba, nblocks):
+        mask = 0
+        for i in range(nblocks):
+            if glba + i not in self.written:
+                mask |= 1 << i
+        return mask
+
+
+class FtlModel:
+    """Back end that applies the request stream per block in order."""
+
+    def __init__(self):
+        self.has_data = set()
+        self.stream = []
+
+    def apply(self, req):
+        self.stream.append(req)
+        if req["op"] == BE_WRITE:
+            for block in range(req["glba"], req["glba"] + req["nblocks"]):
+                self.has_data.add(block)
+        elif req["op"] == BE_DEALLOC:
+            start, length = req["glba"], req["nblocks"]
+            if length > 4096:
+                self.has_data = {b for b in self.has_data if not start <= b < start + length}
+            else:
+                for block in range(start, start + length):
+                    self.has_data.discard(block)

@@ -1,0 +1,453 @@
+// Tracker operation pipeline
+
+module bnv_trk_pipe
+  import bnv_pkg::*;
+  import bnv_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Unit operations
+    input  logic    i_op_valid,
+    output logic    o_op_ready,
+    input  trk_op_t i_op,
+
+    // Inserts from the DSM engine
+    input  logic i_ins_valid,
+    output logic o_ins_ready,
+    input  pop_t i_ins,
+
+    // Firmware commands
+    input logic i_run,
+    input logic i_reload_req,
+    input logic i_fwflush_req,
+
+    // Back-end queue
+    output logic  o_breq_valid,
+    input  logic  i_breq_ready,
+    output breq_t o_breq,
+
+    // Bitmap stage
+    output logic o_cop_valid,
+    input  logic i_cop_ready,
+    output cop_t o_cop,
+
+    // Status
+    output logic [PT_IDX_W:0] o_used,
+    output logic o_busy
+);
+
+  localparam int unsigned IQ_DEPTH = 4;
+  localparam int unsigned IQ_PTR_W = 3;
+
+  // Unit operation queue, replayed from its head after a squash
+  trk_op_t iq_mem_r[IQ_DEPTH];
+  logic [IQ_PTR_W-1:0] iq_head_r;
+  logic [IQ_PTR_W-1:0] iq_issue_r;
+  logic [IQ_PTR_W-1:0] iq_tail_r;
+  logic iq_push;
+  logic iq_avail;
+  trk_op_t iq_op;
+  pop_t iq_pop;
+
+  assign o_op_ready = (iq_tail_r - iq_head_r) != IQ_PTR_W'(IQ_DEPTH);
+  assign iq_push = i_op_valid && o_op_ready;
+  assign iq_avail = (iq_issue_r != iq_tail_r);
+  assign iq_op = iq_mem_r[iq_issue_r[IQ_PTR_W-2:0]];
+
+  always_comb begin
+    iq_pop = '0;
+    case (iq_op.op)
+      TRK_LOOKUP: iq_pop.kind = POP_LOOKUP;
+      TRK_READ: iq_pop.kind = POP_READ;
+      TRK_MARK: iq_pop.kind = POP_MARK;
+      default: iq_pop.kind = POP_FLUSH;
+    endcase
+    iq_pop.uid = iq_op.uid;
+    iq_pop.slot = iq_op.slot;
+    iq_pop.gen = iq_op.gen;
+    iq_pop.ns = iq_op.ns;
+    iq_pop.glba = iq_op.glba;
+    iq_pop.glba_end = END_W'(iq_op.glba) + END_W'(iq_op.nblocks);
+    iq_pop.len = 32'(iq_op.nblocks);
+    iq_pop.nblocks = iq_op.nblocks;
+    iq_pop.lbads4k = iq_op.lbads4k;
+    iq_pop.meta8 = iq_op.meta8;
+    iq_pop.fua = iq_op.fua;
+    iq_pop.deac = iq_op.deac;
+    iq_pop.drain = iq_op.drain;
+  end
+
+  always_ff @(posedge clk) begin
+    if (iq_push) begin
+      iq_mem_r[iq_tail_r[IQ_PTR_W-2:0]] <= i_op;
+    end
+  end
+
+  // Stage registers
+  logic c1_valid_r;
+  pop_t c1_op_r;
+  logic c2_valid_r;
+  pop_t c2_op_r;
+  logic t_valid_r;
+  pop_t t_op_r;
+
+  // Table
+  logic c1_move;
+  logic c2_move;
+  logic t_done;
+  logic ins_we;
+  logic [UNIT_MASK_W-1:0] t_mask;
+  logic t_writes;
+  logic t_hold;
+  // The entry fields of a step are applied inside the table
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_t t_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic any_free;
+  logic free_ge2;
+  logic table_empty;
+  logic [PT_IDX_W-3:0] scan_group;
+  logic [3:0] scan_valid;
+  logic [3:0][GLBA_W-1:0] scan_start;
+  logic [3:0][END_W-1:0] scan_end;
+  logic [PT_IDX_W-1:0] probe_entry;
+  logic probe_valid;
+
+  bnv_trk_table u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_c1_adv     (c1_move),
+      .i_c1_op      (c1_op_r),
+      .i_ins_we     (ins_we),
+      .i_c2_adv     (c2_move),
+      .i_c2_op      (c2_op_r),
+      .i_t_valid    (t_valid_r),
+      .i_t_op       (t_op_r),
+      .i_t_commit   (t_done),
+      .o_t_mask     (t_mask),
+      .o_t_writes   (t_writes),
+      .o_t_hold     (t_hold),
+      .o_t_step     (t_step),
+      .o_any_free   (any_free),
+      .o_free_ge2   (free_ge2),
+      .o_empty      (table_empty),
+      .o_used       (o_used),
+      .i_scan_group (scan_group),
+      .o_scan_valid (scan_valid),
+      .o_scan_start (scan_start),
+      .o_scan_end   (scan_end),
+      .i_probe_entry(probe_entry),
+      .o_probe_valid(probe_valid)
+  );
+
+  // Walker
+  logic walk_urgent;
+  logic step_valid;
+  logic [PT_IDX_W-1:0] step_entry;
+  logic step_issue;
+  logic step_end;
+
+  bnv_trk_walker u_walker (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .o_scan_group (scan_group),
+      .i_scan_valid (scan_valid),
+      .i_scan_start (scan_start),
+      .i_scan_end   (scan_end),
+      .o_probe_entry(probe_entry),
+      .i_probe_valid(probe_valid),
+      .i_urgent     (walk_urgent),
+      .i_run        (i_run),
+      .o_step_valid (step_valid),
+      .o_step_entry (step_entry),
+      .i_step_issue (step_issue),
+      .i_step_end   (step_end)
+  );
+
+  // Entry reservations of operations in flight
+  logic [1:0] pending_allocs;
+  logic entry_ok;
+  logic steps_in_flight;
+  logic drained;
+
+  assign pending_allocs =
+      2'(c1_valid_r && (c1_op_r.kind == POP_MARK || c1_op_r.kind == POP_INSERT)) +
+      2'(c2_valid_r && (c2_op_r.kind == POP_MARK)) + 2'(t_valid_r && (t_op_r.kind == POP_MARK));
+  assign entry_ok = ((pending_allocs == 2'd0) && any_free) ||
+      ((pending_allocs == 2'd1) && free_ge2);
+  assign steps_in_flight = (c1_valid_r && c1_op_r.kind == POP_STEP) ||
+      (c2_valid_r && c2_op_r.kind == POP_STEP) || (t_valid_r && t_op_r.kind == POP_STEP);
+  assign drained = table_empty && !steps_in_flight;
+
+  // Admission of each source
+  logic iq_needs_entry;
+  logic iq_needs_drain;
+  logic iq_ok;
+  logic ins_ok;
+  logic fwflush_pending_r;
+  logic reload_pending_r;
+  logic fwflush_ok;
+
+  assign iq_needs_entry = (iq_pop.kind == POP_MARK);
+  assign iq_needs_drain = (iq_pop.kind == POP_FLUSH) && iq_pop.drain;
+  assign iq_ok = iq_avail && (!iq_needs_entry || entry_ok) && (!iq_needs_drain || drained);
+  assign ins_ok = i_ins_valid && entry_ok;
+  assign fwflush_ok = fwflush_pending_r && drained;
+  assign walk_urgent = (iq_avail && ((iq_needs_entry && !any_free) || iq_needs_drain)) ||
+      (i_ins_valid && !any_free) || fwflush_pending_r;
+
+  // Stage movement
+  logic t_needs_breq;
+  logic t_needs_cop;
+  logic squash;
+  logic c2_drop;
+  logic c1_drop;
+  logic c1_hold_insert;
+  logic issue_slot;
+
+  assign t_needs_breq = (t_op_r.kind == POP_READ) || (t_op_r.kind == POP_MARK) ||
+      (t_op_r.kind == POP_FLUSH) || (t_op_r.kind == POP_INSERT);
+  assign t_needs_cop = (t_op_r.kind == POP_LOOKUP) || (t_op_r.kind == POP_MARK) ||
+      (t_op_r.kind == POP_FLUSH) || (t_op_r.kind == POP_RELOAD) ||
+      (t_op_r.kind == POP_FWFLUSH) || ((t_op_r.kind == POP_STEP) && t_step.live);
+  assign t_done = t_valid_r && !(t_needs_breq && !i_breq_ready) && !(t_needs_cop && !i_cop_ready) &&
+      !t_hold;
+
+  // A table write invalidates the compare results of younger operations
+  assign squash = t_done && t_writes;
+  assign c2_drop = squash && c2_valid_r && (c2_op_r.kind != POP_INSERT);
+  assign c2_move = c2_valid_r && !c2_drop && (!t_valid_r || t_done);
+  assign c1_hold_insert = (c1_op_r.kind == POP_INSERT) && t_valid_r &&
+      ((t_op_r.kind == POP_MARK) || (t_op_r.kind == POP_STEP));
+  assign c1_drop = squash && c1_valid_r && (c1_op_r.kind != POP_INSERT);
+  assign c1_move = c1_valid_r && !c1_drop && !c1_hold_insert && (!c2_valid_r || c2_move || c2_drop);
+  assign ins_we = c1_move && (c1_op_r.kind == POP_INSERT);
+  assign issue_slot = !squash && (!c1_valid_r || c1_move);
+
+  // Pick firmware commands, then an urgent walker step, units, inserts and a background step
+  logic issue;
+  pop_t issue_op;
+  logic iq_issue;
+  logic reload_issue;
+  logic fwflush_issue;
+
+  always_comb begin
+    issue = 1'b0;
+    issue_op = '0;
+    iq_issue = 1'b0;
+    o_ins_ready = 1'b0;
+    step_issue = 1'b0;
+    reload_issue = 1'b0;
+    fwflush_issue = 1'b0;
+    if (issue_slot) begin
+      if (reload_pending_r) begin
+        issue = 1'b1;
+        issue_op.kind = POP_RELOAD;
+        reload_issue = 1'b1;
+      end else if (fwflush_ok) begin
+        issue = 1'b1;
+        issue_op.kind = POP_FWFLUSH;
+        fwflush_issue = 1'b1;
+      end else if (walk_urgent && step_valid) begin
+        issue = 1'b1;
+        issue_op.kind = POP_STEP;
+        issue_op.entry = step_entry;
+        step_issue = 1'b1;
+      end else if (iq_ok) begin
+        issue = 1'b1;
+        issue_op = iq_pop;
+        iq_issue = 1'b1;
+      end else if (ins_ok) begin
+        issue = 1'b1;
+        issue_op = i_ins;
+        o_ins_ready = 1'b1;
+      end else if (step_valid) begin
+        issue = 1'b1;
+        issue_op.kind = POP_STEP;
+        issue_op.entry = step_entry;
+        step_issue = 1'b1;
+      end
+    end
+  end
+
+  // Squashed walker steps and firmware commands are issued again by their sources
+  logic step_squashed;
+  logic fw_squashed_reload;
+  logic fw_squashed_flush;
+
+  assign step_squashed = (c1_drop && c1_op_r.kind == POP_STEP) ||
+      (c2_drop && c2_op_r.kind == POP_STEP);
+  assign step_end = step_squashed || (t_done && t_op_r.kind == POP_STEP);
+  assign fw_squashed_reload = (c1_drop && c1_op_r.kind == POP_RELOAD) ||
+      (c2_drop && c2_op_r.kind == POP_RELOAD);
+  assign fw_squashed_flush = (c1_drop && c1_op_r.kind == POP_FWFLUSH) ||
+      (c2_drop && c2_op_r.kind == POP_FWFLUSH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reload_pending_r  <= 1'b0;
+      fwflush_pending_r <= 1'b0;
+    end else begin
+      if (i_reload_req) begin
+        reload_pending_r <= 1'b1;
+      end else if (reload_issue) begin
+        reload_pending_r <= 1'b0;
+      end else if (fw_squashed_reload) begin
+        reload_pending_r <= 1'b1;
+      end
+      if (i_fwflush_req) begin
+        fwflush_pending_r <= 1'b1;
+      end else if (fwflush_issue) begin
+        fwflush_pending_r <= 1'b0;
+      end else if (fw_squashed_flush) begin
+        fwflush_pending_r <= 1'b1;
+      end
+    end
+  end
+
+
+  // Queue pointers
+  logic t_from_iq;
+
+  assign t_from_iq = (t_op_r.kind == POP_LOOKUP) || (t_op_r.kind == POP_READ) ||
+      (t_op_r.kind == POP_MARK) || (t_op_r.kind == POP_FLUSH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iq_head_r  <= '0;
+      iq_issue_r <= '0;
+      iq_tail_r  <= '0;
+    end else begin
+      if (iq_push) begin
+        iq_tail_r <= iq_tail_r + 1'b1;
+      end
+      if (t_done && t_from_iq) begin
+        iq_head_r <= iq_head_r + 1'b1;
+      end
+      if (squash) begin
+        iq_issue_r <= iq_head_r + IQ_PTR_W'(t_from_iq);
+      end else if (iq_issue) begin
+        iq_issue_r <= iq_issue_r + 1'b1;
+      end
+    end
+  end
+
+  // Advance the stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c1_valid_r <= 1'b0;
+      c2_valid_r <= 1'b0;
+      t_valid_r  <= 1'b0;
+    end else begin
+      if (issue) begin
+        c1_valid_r <= 1'b1;
+      end else if (c1_move || c1_drop) begin
+        c1_valid_r <= 1'b0;
+      end
+      if (c1_move) begin
+        c2_valid_r <= 1'b1;
+      end else if (c2_move || c2_drop) begin
+        c2_valid_r <= 1'b0;
+      end
+      if (c2_move) begin
+        t_valid_r <= 1'b1;
+      end else if (t_done) begin
+        t_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      c1_op_r <= issue_op;
+    end
+    if (c1_move) begin
+      c2_op_r <= c1_op_r;
+    end
+    if (c2_move) begin
+      t_op_r <= c2_op_r;
+    end
+  end
+
+  // Back-end request at the table stage
+  always_comb begin
+    o_breq = '0;
+    o_breq.req.slot = t_op_r.slot;
+    o_breq.req.gen = t_op_r.gen;
+    o_breq.req.ns = t_op_r.ns;
+    o_breq.req.glba = t_op_r.glba;
+    o_breq.req.nblocks = t_op_r.len;
+    o_breq.req.lbads4k = t_op_r.lbads4k;
+    o_breq.req.meta8 = t_op_r.meta8;
+    o_breq.req.fua = t_op_r.fua;
+    o_breq.req.deac = t_op_r.deac;
+    o_breq.uid = t_op_r.uid;
+    case (t_op_r.kind)
+      POP_READ: begin
+        o_breq.req.op = BE_READ;
+        o_breq.respond = 1'b1;
+        o_breq.op = TRK_READ;
+      end
+      POP_MARK: begin
+        o_breq.req.op = BE_WRITE;
+        o_breq.op = TRK_MARK;
+      end
+      POP_FLUSH: begin
+        o_breq.req.op = BE_FLUSH;
+        o_breq.req.glba = '0;
+        o_breq.req.nblocks = '0;
+        o_breq.op = TRK_FLUSH;
+      end
+      default: begin
+        o_breq.req.op   = BE_DEALLOC;
+        o_breq.req.slot = '0;
+        o_breq.req.gen  = '0;
+        o_breq.dealloc  = 1'b1;
+      end
+    endcase
+  end
+
+  assign o_breq_valid = t_valid_r && t_needs_breq && !t_hold && !(t_needs_cop && !i_cop_ready);
+
+  // Bitmap stage operation
+  always_comb begin
+    o_cop = '0;
+    o_cop.kind = t_op_r.kind;
+    o_cop.uid = t_op_r.uid;
+    o_cop.slot = t_op_r.slot;
+    o_cop.glba = t_op_r.glba;
+    o_cop.nblocks = t_op_r.nblocks;
+    o_cop.tmask = t_mask;
+    o_cop.drain = t_op_r.drain;
+    o_cop.respond = (t_op_r.kind == POP_LOOKUP) || (t_op_r.kind == POP_MARK) ||
+        (t_op_r.kind == POP_FLUSH);
+    o_cop.level = t_step.level;
+    o_cop.line = t_step.line;
+    o_cop.lo = t_step.lo;
+    o_cop.hi = t_step.hi;
+  end
+
+  assign o_cop_valid = t_valid_r && t_needs_cop && !t_hold && !(t_needs_breq && !i_breq_ready);
+  assign o_busy = c1_valid_r || c2_valid_r || t_valid_r || (iq_tail_r != iq_head_r) ||
+      reload_pending_r || fwflush_pending_r;
+
+`ifndef SYNTHESIS
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && !o_op_ready |=> i_op_valid);
+  a_ins_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ins_valid && !o_ins_ready |=> i_ins_valid);
+  a_iq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (iq_issue_r - iq_head_r) <= (iq_tail_r - iq_head_r));
+  a_breq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_breq_valid && !i_breq_ready |=> o_breq_valid);
+  a_unit_fits_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   t_valid_r && (t_op_r.kind == POP_LOOKUP || t_op_r.kind == POP_MARK) |->
+                   (t_op_r.glba[GLBA_W-1:LINE_SHIFT] == t_op_r.glba_end[GLBA_W-1:LINE_SHIFT]) ||
+                   (t_op_r.glba_end[LINE_SHIFT-1:0] == '0));
+`endif
+
+endmodule

@@ -1,0 +1,196 @@
+// Walker entry choice
+
+module bnv_trk_walker
+  import bnv_pkg::*;
+  import bnv_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Table scan
+    output logic [PT_IDX_W-3:0] o_scan_group,
+    input logic [3:0] i_scan_valid,
+    input logic [3:0][GLBA_W-1:0] i_scan_start,
+    input logic [3:0][END_W-1:0] i_scan_end,
+    output logic [PT_IDX_W-1:0] o_probe_entry,
+    input logic i_probe_valid,
+
+    // Step requests
+    input  logic                i_urgent,
+    input  logic                i_run,
+    output logic                o_step_valid,
+    output logic [PT_IDX_W-1:0] o_step_entry,
+    input  logic                i_step_issue,
+    input  logic                i_step_end
+);
+
+  localparam int unsigned GROUP_W = PT_IDX_W - 2;
+
+  // Scan four entries a cycle
+  logic [GROUP_W-1:0] group_r;
+  logic scan_a_valid_r;
+  logic [GROUP_W-1:0] scan_a_group_r;
+  logic [3:0] scan_a_live_r;
+  logic [3:0][GLBA_W-1:0] scan_a_start_r;
+  logic [3:0][END_W-1:0] scan_a_end_r;
+  logic scan_b_valid_r;
+  logic [GROUP_W-1:0] scan_b_group_r;
+  logic [3:0] scan_b_live_r;
+  logic [3:0][END_W-1:0] scan_b_len_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_r <= '0;
+      scan_a_valid_r <= 1'b0;
+      scan_a_group_r <= '0;
+      scan_a_live_r <= '0;
+      scan_b_valid_r <= 1'b0;
+      scan_b_group_r <= '0;
+      scan_b_live_r <= '0;
+    end else begin
+      group_r <= group_r + 1'b1;
+      scan_a_valid_r <= 1'b1;
+      scan_a_group_r <= group_r;
+      scan_a_live_r <= i_scan_valid;
+      scan_b_valid_r <= scan_a_valid_r;
+      scan_b_group_r <= scan_a_group_r;
+      scan_b_live_r <= scan_a_live_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_a_start_r <= i_scan_start;
+    scan_a_end_r   <= i_scan_end;
+    for (int j = 0; j < 4; j++) begin
+      scan_b_len_r[j] <= scan_a_end_r[j] - END_W'(scan_a_start_r[j]);
+    end
+  end
+
+  assign o_scan_group = group_r;
+
+  // Keep the shortest entry of each sweep
+  logic best_valid_r;
+  logic [PT_IDX_W-1:0] best_entry_r;
+  logic [END_W-1:0] best_len_r;
+  logic cand_valid_r;
+  logic [PT_IDX_W-1:0] cand_entry_r;
+  logic group_valid;
+  logic [1:0] group_pick;
+  logic [END_W-1:0] group_len;
+  logic [END_W-1:0] pair_len[2];
+  logic [1:0] pair_valid;
+  logic [1:0] pair_pick;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic take_high;
+      take_high = scan_b_live_r[2*p+1] &&
+          (!scan_b_live_r[2*p] || (scan_b_len_r[2*p+1] < scan_b_len_r[2*p]));
+      pair_valid[p] = scan_b_live_r[2*p] || scan_b_live_r[2*p+1];
+      pair_pick[p] = take_high;
+      pair_len[p] = take_high ? scan_b_len_r[2*p+1] : scan_b_len_r[2*p];
+    end
+    if (pair_valid[1] && (!pair_valid[0] || (pair_len[1] < pair_len[0]))) begin
+      group_pick = {1'b1, pair_pick[1]};
+      group_len  = pair_len[1];
+    end else begin
+      group_pick = {1'b0, pair_pick[0]};
+      group_len  = pair_len[0];
+    end
+    group_valid = |pair_valid;
+  end
+
+  // Register the group winner before it meets the running best
+  logic scan_c_valid_r;
+  logic scan_c_live_r;
+  logic [GROUP_W-1:0] scan_c_group_r;
+  logic [1:0] scan_c_pick_r;
+  logic [END_W-1:0] scan_c_len_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_c_valid_r <= 1'b0;
+      scan_c_live_r  <= 1'b0;
+      scan_c_group_r <= '0;
+      scan_c_pick_r  <= '0;
+    end else begin
+      scan_c_valid_r <= scan_b_valid_r;
+      scan_c_live_r  <= group_valid;
+      scan_c_group_r <= scan_b_group_r;
+      scan_c_pick_r  <= group_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_c_len_r <= group_len;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_valid_r <= 1'b0;
+      best_entry_r <= '0;
+      best_len_r   <= '0;
+      cand_valid_r <= 1'b0;
+      cand_entry_r <= '0;
+    end else if (scan_c_valid_r) begin
+      if (scan_c_group_r == '1) begin
+        // Close the sweep
+        if (scan_c_live_r && (!best_valid_r || (scan_c_len_r < best_len_r))) begin
+          cand_valid_r <= 1'b1;
+          cand_entry_r <= {scan_c_group_r, scan_c_pick_r};
+        end else begin
+          cand_valid_r <= best_valid_r;
+          cand_entry_r <= best_entry_r;
+        end
+        best_valid_r <= 1'b0;
+      end else if (scan_c_live_r && (!best_valid_r || (scan_c_len_r < best_len_r))) begin
+        best_valid_r <= 1'b1;
+        best_entry_r <= {scan_c_group_r, scan_c_pick_r};
+        best_len_r   <= scan_c_len_r;
+      end
+    end
+  end
+
+  // Stay on one entry until it retires
+  logic target_valid_r;
+  logic [PT_IDX_W-1:0] target_r;
+  logic inflight_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_valid_r <= 1'b0;
+      target_r <= '0;
+      inflight_r <= 1'b0;
+    end else begin
+      // Take the last sweep's choice, or the best of the running sweep when that one is spent
+      if (!inflight_r && (!target_valid_r || !i_probe_valid)) begin
+        if (cand_valid_r && (cand_entry_r != target_r)) begin
+          target_valid_r <= 1'b1;
+          target_r <= cand_entry_r;
+        end else if (best_valid_r && (best_entry_r != target_r)) begin
+          target_valid_r <= 1'b1;
+          target_r <= best_entry_r;
+        end else begin
+          target_valid_r <= cand_valid_r;
+          target_r <= cand_entry_r;
+        end
+      end
+      if (i_step_issue) begin
+        inflight_r <= 1'b1;
+      end else if (i_step_end) begin
+        inflight_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_probe_entry = target_r;
+  assign o_step_valid  = target_valid_r && i_probe_valid && !inflight_r && (i_urgent || i_run);
+  assign o_step_entry  = target_r;
+
+`ifndef SYNTHESIS
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_step_issue |-> !inflight_r && o_step_valid);
+`endif
+
+endmodule
