@@ -92,7 +92,8 @@ module bnv_trk_dram
   assign wr_push = i_wr_valid && o_wr_ready;
   assign b_expected = (pend_tail_r != pend_head_r);
   assign b_take = i_dram_bvalid;
-  assign o_dram_bready = 1'b1;
+  // Take no response while reset is asserted
+  assign o_dram_bready = rst_n;
 
   always_comb begin
     for (int i = 0; i < PEND_DEPTH; i++) begin
@@ -202,7 +203,7 @@ module bnv_trk_dram
   assign o_dram_arsize = LINE_SIZE;
   assign o_dram_arburst = 2'b01;
   // Unknown IDs are always taken so that they can be dropped
-  assign o_dram_rready = !r_known || i_fill_ready;
+  assign o_dram_rready = rst_n && (!r_known || i_fill_ready);
   assign r_known = rd_live_r[i_dram_rid];
 
   always_ff @(posedge clk) begin
