@@ -38,9 +38,10 @@ errors.
 
 The model settled these rules, which the design follows:
 
-1. One DRAM write of a bitmap line (or of the top level word) is in flight at
-   a time. A later write of the same line waits for the earlier write's B
-   response, and the tracker tells its own B responses apart. The
+1. Writes of one bitmap line must reach DRAM in issue order, and a mark must
+   not complete on another write's B response. The design issues every
+   bitmap write on one AXI write ID and completes a mark only when every
+   write issued up to its own is acknowledged. The
    counterexample had the walker's parent-clear write and a mark's
    parent-set write in flight together, and the mark completed on the
    walker's response. After a hard reset the written block then read as
