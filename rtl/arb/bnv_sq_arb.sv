@@ -8,8 +8,10 @@ module bnv_sq_arb
     input logic clk,
     input logic rst_n,
 
-    // Control
+    // Control, of which enable and flush are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Configuration bus
     input logic i_cfg_wr_valid,
@@ -59,21 +61,500 @@ module bnv_sq_arb
     output logic o_idle
 );
 
-  assign o_cfg_rd_valid = '0;
-  assign o_cfg_rd_data = '0;
-  assign o_sqdb_ready = '0;
-  assign o_cqres_valid = '0;
-  assign o_cqres = '0;
-  assign o_fetch_rd_valid = '0;
-  assign o_fetch_rd = '0;
-  assign o_fetch_beat_ready = '0;
-  assign o_sqe_valid = '0;
-  assign o_sqe = '0;
-  assign o_asqe_valid = '0;
-  assign o_asqe = '0;
-  assign o_sqhead_valid = '0;
-  assign o_sqhead = '0;
-  assign o_evt = '0;
-  assign o_idle = '0;
+  localparam int unsigned Q_ADDR_W = $clog2(NUM_QUEUES);
+  localparam int unsigned BASE_LO_W = 20;
+  localparam int unsigned BASE_HI_W = 32;
+  localparam int unsigned INFO_W = QID_W + QPTR_W;
+  localparam int unsigned CREDIT_W = TAG_W + 1;
+  localparam int unsigned DESC_W = QID_W + 1 + FETCH_CNT_W + QPTR_W;
+  localparam int unsigned DESC_DEPTH = 32;
+  localparam logic [CFG_ADDR_W-1:0] ARB_ADDR = 16'h1FF0;
+  localparam logic [3:0] SQT_PAGE = 4'h1;
+
+  // Queue state in flops
+  logic [NUM_QUEUES-1:0] enable_r;
+  logic [NUM_QUEUES-1:0] work_r;
+  logic [1:0] prio_r[NUM_QUEUES];
+  logic [QPTR_W-1:0] tail_r[NUM_QUEUES];
+  logic [QPTR_W-1:0] fetch_ptr_r[NUM_QUEUES];
+  logic [QPTR_W-1:0] head_r[NUM_QUEUES];
+  logic [CREDIT_W-1:0] busy_r[NUM_QUEUES];
+  logic [CREDIT_W-1:0] credits_r;
+
+  // Arbitration settings
+  logic [2:0] burst_r;
+  logic wrr_r;
+  logic [7:0] weight_low_r;
+  logic [7:0] weight_medium_r;
+  logic [7:0] weight_high_r;
+
+  // Queue table RAMs
+  logic ram_re;
+  logic [Q_ADDR_W-1:0] ram_raddr;
+  logic [BASE_LO_W-1:0] base_lo_rdata;
+  logic [BASE_HI_W-1:0] base_hi_rdata;
+  logic [INFO_W-1:0] info_rdata;
+  logic base_lo_we;
+  logic base_hi_we;
+  logic info_we;
+
+  // Configuration decode
+  logic cfg_wr_entry;
+  logic [Q_ADDR_W-1:0] cfg_wr_qid;
+  logic [1:0] cfg_wr_field;
+  logic cfg_wr_arb;
+  logic cfg_rd_pend_r;
+  logic [CFG_ADDR_W-1:0] cfg_rd_addr_r;
+  logic cfg_rd_issue;
+  logic cfg_rd_data_r;
+  logic cfg_rd_ours;
+  logic [CFG_DATA_W-1:0] cfg_rd_value;
+  logic [Q_ADDR_W-1:0] cfg_rd_qid;
+
+  // Doorbell pipeline
+  logic db_take;
+  logic db_valid_r;
+  db_t db_r;
+  logic db_good;
+  logic db_bad;
+  logic inv_db_r;
+  logic db_write;
+  logic issue_same_queue;
+  logic [Q_ADDR_W-1:0] db_qid;
+
+  // Fetch control
+  logic pick_valid;
+  logic [QID_W-1:0] pick_qid;
+  logic pick_take;
+  logic pick_enable;
+  logic issue_take;
+  logic [QID_W-1:0] f_qid;
+  logic f_admin;
+  logic [FETCH_CNT_W-1:0] f_count;
+  logic [QPTR_W-1:0] f_next;
+  logic fetch_idle;
+  logic fetch_skip;
+  logic [NUM_QUEUES-1:0] skip_r;
+  logic [2:0] skip_age_r;
+  logic skip_clear;
+
+  // Descriptor FIFO and return path
+  logic desc_ready;
+  logic desc_valid;
+  logic desc_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed, because the fetch waits on the FIFO ready
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DESC_W-1:0] desc_wdata;
+  logic [DESC_W-1:0] desc_rdata;
+  logic [QID_W-1:0] desc_qid;
+  logic desc_admin;
+  logic [FETCH_CNT_W-1:0] desc_count;
+  logic [QPTR_W-1:0] desc_head;
+  logic fetch_err;
+  logic io_accept;
+  logic [QID_W-1:0] io_accept_qid;
+  logic io_drop;
+  logic ret_idle;
+
+  // Tag credit returns
+  logic tag_free_r;
+  logic [QID_W-1:0] tag_free_qid_r;
+  logic [NUM_QUEUES-1:0] busy_up;
+  logic [NUM_QUEUES-1:0] busy_down;
+
+  // Decode configuration writes
+  assign cfg_wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:12] == SQT_PAGE) &&
+      (i_cfg_wr.addr[11:4] < 8'(NUM_QUEUES));
+  assign cfg_wr_qid = Q_ADDR_W'(i_cfg_wr.addr[11:4]);
+  assign cfg_wr_field = i_cfg_wr.addr[3:2];
+  assign cfg_wr_arb = i_cfg_wr_valid && (i_cfg_wr.addr == ARB_ADDR);
+  assign base_lo_we = cfg_wr_entry && (cfg_wr_field == 2'd0);
+  assign base_hi_we = cfg_wr_entry && (cfg_wr_field == 2'd1);
+  assign info_we = cfg_wr_entry && (cfg_wr_field == 2'd2);
+
+  // Share the RAM read port: fetch first, then configuration reads, then doorbells
+  assign cfg_rd_issue = cfg_rd_pend_r && !pick_take;
+  assign db_take = i_sqdb_valid && o_sqdb_ready;
+  assign o_sqdb_ready = rst_n && !pick_take && !cfg_rd_issue;
+  assign ram_re = pick_take || cfg_rd_issue || db_take;
+  assign cfg_rd_qid = Q_ADDR_W'(cfg_rd_addr_r[11:4]);
+  always_comb begin
+    if (pick_take) begin
+      ram_raddr = Q_ADDR_W'(pick_qid);
+    end else if (cfg_rd_issue) begin
+      ram_raddr = (cfg_rd_addr_r[11:4] < 8'(NUM_QUEUES)) ? cfg_rd_qid : '0;
+    end else begin
+      ram_raddr = (i_sqdb.qid < 8'(NUM_QUEUES)) ? Q_ADDR_W'(i_sqdb.qid) : '0;
+    end
+  end
+
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(BASE_LO_W)
+  ) u_base_lo (
+      .clk    (clk),
+      .i_we   (base_lo_we),
+      .i_waddr(cfg_wr_qid),
+      .i_wdata(i_cfg_wr.data[31:12]),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(base_lo_rdata)
+  );
+
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(BASE_HI_W)
+  ) u_base_hi (
+      .clk    (clk),
+      .i_we   (base_hi_we),
+      .i_waddr(cfg_wr_qid),
+      .i_wdata(i_cfg_wr.data),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(base_hi_rdata)
+  );
+
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(INFO_W)
+  ) u_info (
+      .clk    (clk),
+      .i_we   (info_we),
+      .i_waddr(cfg_wr_qid),
+      .i_wdata(i_cfg_wr.data[INFO_W-1:0]),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(info_rdata)
+  );
+
+  // Check doorbells against the queue size
+  assign db_qid = (db_r.qid < 8'(NUM_QUEUES)) ? Q_ADDR_W'(db_r.qid) : '0;
+  assign db_good = (db_r.qid < 8'(NUM_QUEUES)) && enable_r[db_qid] && i_ctrl.ready &&
+      (db_r.value <= info_rdata[QPTR_W-1:0]);
+  assign db_bad = db_valid_r && !db_good;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      db_valid_r <= 1'b0;
+      db_r       <= '0;
+      inv_db_r   <= 1'b0;
+    end else begin
+      db_valid_r <= db_take;
+      if (db_take) begin
+        db_r <= i_sqdb;
+      end
+      inv_db_r <= db_bad;
+    end
+  end
+
+  // Hold configuration reads until the RAM port is free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_rd_pend_r <= 1'b0;
+      cfg_rd_addr_r <= '0;
+      cfg_rd_data_r <= 1'b0;
+    end else begin
+      if (i_cfg_rd_valid && (i_cfg_rd_addr[15:12] == SQT_PAGE)) begin
+        cfg_rd_pend_r <= 1'b1;
+        cfg_rd_addr_r <= i_cfg_rd_addr;
+      end else if (cfg_rd_issue) begin
+        cfg_rd_pend_r <= 1'b0;
+      end
+      cfg_rd_data_r <= cfg_rd_issue;
+    end
+  end
+
+  // Answer configuration reads
+  assign cfg_rd_ours = cfg_rd_addr_r[11:4] < 8'(NUM_QUEUES);
+  always_comb begin
+    cfg_rd_value = '0;
+    if (cfg_rd_addr_r == ARB_ADDR) begin
+      cfg_rd_value = {weight_high_r, weight_medium_r, weight_low_r, wrr_r, 4'b0, burst_r};
+    end else if (cfg_rd_ours) begin
+      case (cfg_rd_addr_r[3:2])
+        2'd0: cfg_rd_value = {base_lo_rdata, 12'b0};
+        2'd1: cfg_rd_value = base_hi_rdata;
+        2'd2: cfg_rd_value = {6'b0, prio_r[cfg_rd_qid], info_rdata};
+        default:
+        cfg_rd_value = {
+          head_r[cfg_rd_qid], 14'b0, (busy_r[cfg_rd_qid] != '0), enable_r[cfg_rd_qid]
+        };
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_cfg_rd_valid <= 1'b0;
+      o_cfg_rd_data  <= '0;
+    end else begin
+      o_cfg_rd_valid <= cfg_rd_data_r;
+      o_cfg_rd_data  <= cfg_rd_data_r ? cfg_rd_value : '0;
+    end
+  end
+
+  // Arbitration settings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_r         <= 3'd7;
+      wrr_r           <= 1'b0;
+      weight_low_r    <= '0;
+      weight_medium_r <= '0;
+      weight_high_r   <= '0;
+    end else if (cfg_wr_arb) begin
+      burst_r         <= i_cfg_wr.data[2:0];
+      wrr_r           <= WRR_EN && i_cfg_wr.data[7];
+      weight_low_r    <= i_cfg_wr.data[15:8];
+      weight_medium_r <= i_cfg_wr.data[23:16];
+      weight_high_r   <= i_cfg_wr.data[31:24];
+    end
+  end
+
+  // Enable and priority
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      enable_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        prio_r[q] <= '0;
+      end
+    end else begin
+      if (cfg_wr_entry && cfg_wr_field == 2'd3) begin
+        enable_r[cfg_wr_qid] <= i_cfg_wr.data[0];
+      end
+      if (info_we) begin
+        prio_r[cfg_wr_qid] <= i_cfg_wr.data[25:24];
+      end
+    end
+  end
+
+  // Tail, fetch pointer and head, all cleared when a queue is enabled
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        tail_r[q]      <= '0;
+        fetch_ptr_r[q] <= '0;
+        head_r[q]      <= '0;
+      end
+    end else begin
+      if (db_write) begin
+        tail_r[db_qid] <= db_r.value;
+      end
+      if (issue_take) begin
+        fetch_ptr_r[Q_ADDR_W'(f_qid)] <= f_next;
+      end
+      if (o_sqhead_valid && i_sqhead_ready) begin
+        head_r[Q_ADDR_W'(o_sqhead.sqid)] <= o_sqhead.head;
+      end
+      if (cfg_wr_entry && cfg_wr_field == 2'd3 && i_cfg_wr.data[0] && !enable_r[cfg_wr_qid]) begin
+        tail_r[cfg_wr_qid]      <= '0;
+        fetch_ptr_r[cfg_wr_qid] <= '0;
+        head_r[cfg_wr_qid]      <= '0;
+      end
+    end
+  end
+
+  // Mark queues with entries left to fetch, using the new tail or fetch pointer at once
+  assign db_write = db_valid_r && db_good;
+  assign issue_same_queue = issue_take && (f_qid == db_r.qid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      work_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        work_r[q] <= enable_r[q] && (tail_r[q] != fetch_ptr_r[q]);
+      end
+      if (issue_take) begin
+        work_r[Q_ADDR_W'(f_qid)] <= enable_r[Q_ADDR_W'(f_qid)] &&
+            ((db_write && issue_same_queue ? db_r.value : tail_r[Q_ADDR_W'(f_qid)]) != f_next);
+      end
+      if (db_write) begin
+        work_r[db_qid] <= db_r.value != (issue_same_queue ? f_next : fetch_ptr_r[db_qid]);
+      end
+    end
+  end
+
+  // Pass over a queue whose CQ had no room, until eight fetches later or until nothing else
+  // has work, so that a full admin CQ cannot hold back the I/O queues
+  assign skip_clear = ((work_r & ~skip_r) == '0) || (issue_take && skip_age_r == 3'd7);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      skip_r     <= '0;
+      skip_age_r <= '0;
+    end else begin
+      if (skip_clear) begin
+        skip_r <= '0;
+      end else if (fetch_skip) begin
+        skip_r[Q_ADDR_W'(f_qid)] <= 1'b1;
+      end
+      if (skip_clear) begin
+        skip_age_r <= '0;
+      end else if (issue_take) begin
+        skip_age_r <= skip_age_r + 1'b1;
+      end
+    end
+  end
+
+  // Pick the next queue
+  bnv_sq_pick #(
+      .WRR_EN(WRR_EN)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_ctrl.clear),
+      .i_work         (work_r & ~skip_r),
+      .i_prio         (prio_r),
+      .i_io_ok        (credits_r != '0),
+      .i_wrr          (wrr_r),
+      .i_weight_high  (weight_high_r),
+      .i_weight_medium(weight_medium_r),
+      .i_weight_low   (weight_low_r),
+      .o_valid        (pick_valid),
+      .o_qid          (pick_qid),
+      .i_take         (pick_take)
+  );
+
+  // Run one fetch at a time from pick to host read
+  assign pick_enable = enable_r[Q_ADDR_W'(f_qid)];
+
+  bnv_fetch_ctl u_fetch_ctl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_clear          (i_ctrl.clear),
+      .i_stop           (i_ctrl.stop),
+      .i_shutdown       (i_ctrl.shutdown),
+      .i_pick_valid     (pick_valid),
+      .i_pick_qid       (pick_qid),
+      .o_pick_take      (pick_take),
+      .i_pick_ptr       (fetch_ptr_r[Q_ADDR_W'(pick_qid)]),
+      .i_pick_tail      (tail_r[Q_ADDR_W'(pick_qid)]),
+      .i_base           ({base_hi_rdata, base_lo_rdata}),
+      .i_size           (info_rdata[QPTR_W-1:0]),
+      .i_cqid           (info_rdata[INFO_W-1:QPTR_W]),
+      .i_enable         (pick_enable),
+      .i_credits        (credits_r),
+      .i_burst          (burst_r),
+      .o_cqres_valid    (o_cqres_valid),
+      .i_cqres_ready    (i_cqres_ready),
+      .o_cqres          (o_cqres),
+      .i_cqres_rsp_valid(i_cqres_rsp_valid),
+      .i_cqres_rsp_grant(i_cqres_rsp_grant),
+      .i_desc_ready     (desc_ready),
+      .o_fetch_rd_valid (o_fetch_rd_valid),
+      .i_fetch_rd_ready (i_fetch_rd_ready),
+      .o_fetch_rd       (o_fetch_rd),
+      .o_issue          (issue_take),
+      .o_qid            (f_qid),
+      .o_admin          (f_admin),
+      .o_count          (f_count),
+      .o_next           (f_next),
+      .o_skip           (fetch_skip),
+      .o_idle           (fetch_idle)
+  );
+
+  // Count tag credits
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      tag_free_r     <= 1'b0;
+      tag_free_qid_r <= '0;
+      credits_r      <= CREDIT_W'(NUM_TAGS);
+    end else begin
+      tag_free_r <= i_tag_free_valid;
+      tag_free_qid_r <= i_tag_free_sqid;
+      credits_r <= credits_r + CREDIT_W'(tag_free_r) + CREDIT_W'(io_drop) -
+          ((issue_take && !f_admin) ? CREDIT_W'(f_count) : '0);
+    end
+  end
+
+  // Count commands in flight per queue for BUSY
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      busy_up[q]   = io_accept && (io_accept_qid == QID_W'(q));
+      busy_down[q] = tag_free_r && (tag_free_qid_r == QID_W'(q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        busy_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 1; q < NUM_QUEUES; q++) begin
+        if (busy_up[q] && !busy_down[q]) begin
+          busy_r[q] <= busy_r[q] + 1'b1;
+        end else if (busy_down[q] && !busy_up[q]) begin
+          busy_r[q] <= busy_r[q] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep outstanding fetches in request order
+  assign desc_wdata = {f_qid, f_admin, f_count, f_next};
+  assign {desc_qid, desc_admin, desc_count, desc_head} = desc_rdata;
+
+  bnv_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_ctrl.clear),
+      .i_valid(issue_take),
+      .o_ready(desc_ready),
+      .i_data (desc_wdata),
+      .o_valid(desc_valid),
+      .i_ready(desc_pop),
+      .o_data (desc_rdata),
+      .o_count(desc_used)
+  );
+
+  bnv_fetch_ret u_ret (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_ctrl.clear),
+      .i_stop         (i_ctrl.stop),
+      .i_desc_valid   (desc_valid),
+      .o_desc_pop     (desc_pop),
+      .i_desc_qid     (desc_qid),
+      .i_desc_admin   (desc_admin),
+      .i_desc_count   (desc_count),
+      .i_desc_head    (desc_head),
+      .i_beat_valid   (i_fetch_beat_valid),
+      .o_beat_ready   (o_fetch_beat_ready),
+      .i_beat         (i_fetch_beat),
+      .o_sqe_valid    (o_sqe_valid),
+      .i_sqe_ready    (i_sqe_ready),
+      .o_sqe          (o_sqe),
+      .o_asqe_valid   (o_asqe_valid),
+      .i_asqe_ready   (i_asqe_ready),
+      .o_asqe         (o_asqe),
+      .o_sqhead_valid (o_sqhead_valid),
+      .i_sqhead_ready (i_sqhead_ready),
+      .o_sqhead       (o_sqhead),
+      .o_fetch_err    (fetch_err),
+      .o_io_accept    (io_accept),
+      .o_io_accept_qid(io_accept_qid),
+      .o_io_drop      (io_drop),
+      .o_idle         (ret_idle)
+  );
+
+  // Report events and idle
+  always_comb begin
+    o_evt = '0;
+    o_evt.inv_sq_db = inv_db_r;
+    o_evt.host_fetch_err = fetch_err;
+  end
+
+  assign o_idle = fetch_idle && ret_idle && !db_valid_r;
+
+`ifndef SYNTHESIS
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_r <= CREDIT_W'(NUM_TAGS));
+`endif
 
 endmodule

@@ -8,8 +8,10 @@ module bnv_cmd_table
     input logic clk,
     input logic rst_n,
 
-    // Control
+    // Control, of which stop and clear are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Configuration bus
     input logic i_cfg_wr_valid,
@@ -50,18 +52,234 @@ module bnv_cmd_table
     output logic o_idle
 );
 
-  assign o_cfg_rd_valid = '0;
-  assign o_cfg_rd_data = '0;
-  assign o_sqe_ready = '0;
-  assign o_tag_free_valid = '0;
-  assign o_tag_free_sqid = '0;
-  assign o_disp_valid = '0;
-  assign o_disp = '0;
-  assign o_done_ready = '0;
-  assign o_cpl_valid = '0;
-  assign o_cpl = '0;
-  assign o_err_valid = '0;
-  assign o_err = '0;
-  assign o_idle = '0;
+  localparam int unsigned SETS = 1024;
+  localparam int unsigned WAYS = 8;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(WAYS);
+
+  // Namespace table
+  ns_info_t ns_info[NUM_NS];
+  logic [NUM_NS-1:0] ns_active;
+  logic [3:0] mdts;
+
+  // Tags and keys
+  logic tag_valid;
+  logic [TAG_W-1:0] tag_next;
+  logic sqe_take;
+  logic key_conflict;
+  logic key_full;
+  logic [SET_W-1:0] key_set;
+  logic [WAY_W-1:0] key_way;
+  logic key_insert;
+
+  // Key stage
+  logic s1_valid_r;
+  logic [TAG_W-1:0] s1_tag_r;
+  sqe_t s1_sqe_r;
+  logic s1_move;
+
+  // Checked commands
+  logic check_valid;
+  logic check_ready;
+  logic check_busy;
+  logic check_ready_out;
+  cmd_t check_cmd;
+  status_t check_status;
+  logic check_keyed;
+  logic [SET_W-1:0] check_set;
+  logic [WAY_W-1:0] check_way;
+  logic route_dispatch;
+  logic disp_shown_r;
+  logic fail_valid;
+  logic fail_ready;
+  logic disp_take;
+
+  // Releases
+  logic release_valid;
+  logic [TAG_W-1:0] release_tag;
+  logic [QID_W-1:0] release_sqid;
+  logic release_keyed;
+  logic [SET_W-1:0] release_set;
+  logic [WAY_W-1:0] release_way;
+  logic cpl_idle;
+
+  bnv_ns_table u_ns_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr      (i_cfg_wr),
+      .i_cfg_rd_valid(i_cfg_rd_valid),
+      .i_cfg_rd_addr (i_cfg_rd_addr),
+      .o_cfg_rd_valid(o_cfg_rd_valid),
+      .o_cfg_rd_data (o_cfg_rd_data),
+      .o_nsi         (ns_info),
+      .o_active      (ns_active),
+      .o_mdts        (mdts)
+  );
+
+  bnv_tag_pool u_tag_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_clear     (i_ctrl.clear),
+      .o_valid     (tag_valid),
+      .o_tag       (tag_next),
+      .i_take      (sqe_take),
+      .i_free_valid(release_valid),
+      .i_free_tag  (release_tag)
+  );
+
+  // Accept an entry only into an empty key stage, which keeps the set compare off the ready
+  // path and still takes one entry every two cycles. While the controller stops, an entry
+  // passes a full set without a key, because it will be dropped and the commands holding
+  // that set may never end.
+  assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
+  assign o_sqe_ready = tag_valid && !s1_valid_r;
+  assign sqe_take = i_sqe_valid && o_sqe_ready;
+  assign key_insert = s1_move && !key_conflict && !key_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      s1_valid_r <= 1'b0;
+    end else if (sqe_take) begin
+      s1_valid_r <= 1'b1;
+    end else if (s1_move) begin
+      s1_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_take) begin
+      s1_tag_r <= tag_next;
+      s1_sqe_r <= i_sqe;
+    end
+  end
+
+  // Look up (SQID, CID), stalling while the set is full
+  bnv_key_table #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_key_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (i_ctrl.clear),
+      .i_read       (sqe_take),
+      .i_read_sqid  (i_sqe.sqid),
+      .i_read_cid   (i_sqe.sqe[31:16]),
+      .i_check_sqid (s1_sqe_r.sqid),
+      .i_check_cid  (s1_sqe_r.sqe[31:16]),
+      .o_conflict   (key_conflict),
+      .o_full       (key_full),
+      .o_set        (key_set),
+      .o_way        (key_way),
+      .i_insert     (key_insert),
+      .i_release    (release_valid && release_keyed),
+      .i_release_set(release_set),
+      .i_release_way(release_way)
+  );
+
+  bnv_validator #(
+      .SGL_EN(SGL_EN),
+      .SET_W (SET_W),
+      .WAY_W (WAY_W)
+  ) u_validator (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_clear   (i_ctrl.clear),
+      .i_valid   (s1_valid_r && (!key_full || i_ctrl.stop)),
+      .o_ready   (check_ready),
+      .i_tag     (s1_tag_r),
+      .i_sqe     (s1_sqe_r),
+      .i_conflict(key_conflict),
+      .i_keyed   (key_insert),
+      .i_set     (key_set),
+      .i_way     (key_way),
+      .i_nsi     (ns_info),
+      .i_active  (ns_active),
+      .i_mdts    (mdts),
+      .o_valid   (check_valid),
+      .i_ready   (check_ready_out),
+      .o_cmd     (check_cmd),
+      .o_status  (check_status),
+      .o_keyed   (check_keyed),
+      .o_set     (check_set),
+      .o_way     (check_way),
+      .o_busy    (check_busy)
+  );
+
+  // Dispatch good commands, and keep one already shown even if the controller stops
+
+  assign route_dispatch = (check_status == ST_SUCCESS) && (!i_ctrl.stop || disp_shown_r);
+  assign o_disp_valid = check_valid && route_dispatch;
+  assign o_disp = check_cmd;
+  assign disp_take = o_disp_valid && i_disp_ready;
+  assign fail_valid = check_valid && !route_dispatch;
+  assign check_ready_out = route_dispatch ? i_disp_ready : fail_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      disp_shown_r <= 1'b0;
+    end else begin
+      disp_shown_r <= o_disp_valid && !i_disp_ready;
+    end
+  end
+
+  bnv_cmd_cpl #(
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_cpl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_ctrl.clear),
+      .i_stop         (i_ctrl.stop),
+      .i_ctx_we       (disp_take),
+      .i_ctx_cmd      (check_cmd),
+      .i_ctx_keyed    (check_keyed),
+      .i_ctx_set      (check_set),
+      .i_ctx_way      (check_way),
+      .i_fail_valid   (fail_valid),
+      .o_fail_ready   (fail_ready),
+      .i_fail_cmd     (check_cmd),
+      .i_fail_status  (check_status),
+      .i_fail_keyed   (check_keyed),
+      .i_fail_set     (check_set),
+      .i_fail_way     (check_way),
+      .i_done_valid   (i_done_valid),
+      .o_done_ready   (o_done_ready),
+      .i_done         (i_done),
+      .o_cpl_valid    (o_cpl_valid),
+      .i_cpl_ready    (i_cpl_ready),
+      .o_cpl          (o_cpl),
+      .o_err_valid    (o_err_valid),
+      .i_err_ready    (i_err_ready),
+      .o_err          (o_err),
+      .o_release      (release_valid),
+      .o_release_tag  (release_tag),
+      .o_release_sqid (release_sqid),
+      .o_release_keyed(release_keyed),
+      .o_release_set  (release_set),
+      .o_release_way  (release_way),
+      .o_idle         (cpl_idle)
+  );
+
+  // Return the tag credit to the arbiter
+  assign o_tag_free_valid = release_valid;
+  assign o_tag_free_sqid = release_sqid;
+
+  assign o_idle = !s1_valid_r && !check_busy && cpl_idle;
+
+`ifndef SYNTHESIS
+  a_sqe_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> tag_valid);
+  a_disp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   o_disp_valid && !i_disp_ready |=> o_disp_valid && $stable(
+      o_disp
+  ));
+  a_key_stage_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   s1_valid_r && !s1_move |=> s1_valid_r && $stable(
+      s1_sqe_r
+  ));
+`endif
 
 endmodule

@@ -1,0 +1,281 @@
+SQ arbiter and fetcher
+======================
+
+The arbiter (``bnv_sq_arb``) keeps the state of the 129 submission queues,
+picks the next queue with work, reserves completion queue entries for it and
+reads up to eight SQEs from host memory in one read. It sends I/O SQEs to the
+command table and admin SQEs to the mailbox, and reports each new SQ head to
+the completion engine.
+
+The unit is built from ``bnv_sq_pick`` (admin, round robin and weighted
+choice over ``bnv_rr_pick`` instances), ``bnv_fetch_ctl`` (one fetch at a time
+from pick to host read) and ``bnv_fetch_ret`` (SQE assembly, head reports and
+drops), with the queue state and configuration in ``bnv_sq_arb`` itself.
+
+Queue state
+-----------
+
+The wide per-queue fields (base address, size and CQ number) are kept in
+three small two-port RAMs. Tail, fetch pointer, head, enable, priority and
+the in-flight count of each queue are kept in flops, because the doorbell
+path, the fetch and the return path update them in the same cycle. A queue
+has work when it is enabled and its tail differs from its fetch pointer. The
+fetch pointer is the index of the next SQE to read. The head is advanced only
+when the SQEs of a fetch have been taken downstream.
+
+Registers
+---------
+
+The SQ table entry of queue ``y`` (0 to 128) is placed at ``0x1000 + 16*y``.
+Entry 0 is the admin queue, which the register file writes when CC.EN is set.
+Unused addresses from 0x1000 to 0x1FFF read as zero.
+
+.. list-table:: SQ table entry and arbitration register
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - +0x0
+     - BASE_LO
+     - 31:12
+     - RW
+     - undefined
+     - Base address bits 31:12. The queue is physically contiguous and 4 KiB
+       aligned, so bits 11:0 read as zero.
+   * - +0x4
+     - BASE_HI
+     - 31:0
+     - RW
+     - undefined
+     - Base address bits 63:32
+   * - +0x8
+     - SIZE
+     - 15:0
+     - RW
+     - undefined
+     - Queue size in entries, 0-based (up to 65,535)
+   * - +0x8
+     - CQID
+     - 23:16
+     - RW
+     - undefined
+     - Completion queue of this SQ
+   * - +0x8
+     - PRIO
+     - 25:24
+     - RW
+     - 0
+     - Priority class: 00b urgent, 01b high, 10b medium, 11b low
+   * - +0xC
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - Queue enabled. Setting it on a disabled queue clears tail, fetch
+       pointer and head to 0.
+   * - +0xC
+     - BUSY
+     - 1
+     - RO
+     - 0
+     - Commands of this SQ are in flight in the command table
+   * - +0xC
+     - HEAD
+     - 31:16
+     - RO
+     - 0
+     - Last head reported on ``sqhead``
+   * - 0x1FF0
+     - BURST
+     - 2:0
+     - RW
+     - 7
+     - Arbitration burst of 2^n SQEs a pick, 7 for no limit. A fetch never
+       exceeds eight SQEs, so values 3 to 7 act alike.
+   * - 0x1FF0
+     - WRR
+     - 7
+     - RW
+     - 0
+     - Weighted round robin with urgent class. Reads 0 and cannot be set
+       when the block is built without WRR_EN.
+   * - 0x1FF0
+     - LOW
+     - 15:8
+     - RW
+     - 0
+     - Low-class weight, 0-based
+   * - 0x1FF0
+     - MEDIUM
+     - 23:16
+     - RW
+     - 0
+     - Medium-class weight, 0-based
+   * - 0x1FF0
+     - HIGH
+     - 31:24
+     - RW
+     - 0
+     - High-class weight, 0-based
+
+The RAM fields have no reset, so you must write BASE_LO, BASE_HI and SIZE
+before you set ENABLE. Configuration reads are answered within four cycles
+(one cycle of RAM port wait at most, one RAM read and one output register).
+
+Doorbells
+---------
+
+An SQ tail doorbell on ``sqdb`` is accepted in any cycle in which the fetch
+and configuration reads leave the queue RAM read port free. The size check
+takes one cycle, and the new tail is written on the next clock. A doorbell is
+invalid when any of these holds:
+
+- the queue number is above 128,
+- the queue is not enabled,
+- the tail value is larger than SIZE,
+- CSTS.RDY is clear (``ctrl.ready`` low).
+
+An invalid doorbell does not change the tail and raises a one-cycle
+``inv_sq_db`` pulse on ``o_evt``.
+
+Arbitration
+-----------
+
+The admin queue always goes first. Without weighted round robin, the I/O
+queues are served in round robin order of queue number. With WRR set, urgent
+queues are served first in their own round robin, then the high, medium and
+low classes take turns. A class receives its weight plus one picks, then the
+next class with work takes over. A class with no work is skipped and its
+turn passes at once. I/O queues are not picked while no tag credit is left.
+
+Each pick reads at most ``n`` SQEs, where ``n`` is the smallest of:
+
+- eight, and the arbitration burst,
+- the entries between the fetch pointer and the tail, up to the end of the
+  ring,
+- the entries left in the 4 KiB page of host memory,
+- the tag credits (I/O queues only, 4,096 after reset or clear),
+- the CQ grant.
+
+Before the read, the arbiter sends ``cqres`` with the CQ number and ``n``, and
+waits for ``cqres_rsp``. The read then covers exactly the granted number. Only
+one reservation is outstanding at a time.
+
+A grant of zero means that the CQ is full. The queue is then passed over
+until eight more fetches have been issued or until no other queue has work,
+and it is tried again after that. Without this, a full admin CQ would take
+every pick, because the admin queue goes first.
+
+Fetch and return
+----------------
+
+The host read on ``fetch_rd`` is ``64*n`` bytes at ``base + 64*fetch_pointer``.
+It never crosses a 4 KiB boundary and never exceeds 512 bytes. Up to 32 reads
+can be outstanding, held in a descriptor FIFO in request order. One fetch
+takes eight cycles of control plus the wait for the CQ grant, so fetches of
+five or more SQEs keep up with one SQE every two cycles. On an idle block the
+read is issued nine cycles after the doorbell is taken when the grant comes
+one cycle after the request.
+
+Returned beats must arrive in request order, two beats an SQE with bytes 0 to
+31 first. Each SQE is sent on ``sqe`` (I/O) or ``asqe`` (admin) together with
+its SQ number. After the last SQE of a fetch has been taken downstream, the
+new head is sent on ``sqhead`` and stored in HEAD. An I/O SQE takes one tag
+credit, and credits come back one for each ``tag_free`` pulse.
+
+Errors, stop and reset
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Behaviour
+   * - A returned beat has ``err`` set
+     - The SQE that contains the beat and every later SQE of that fetch are
+       dropped, ``host_fetch_err`` pulses once for the fetch, and the credits
+       of dropped I/O SQEs are returned. SQEs of the same fetch that were
+       already sent before the failing beat stay sent. No head is reported
+       for the fetch. The exception path sets CSTS.CFS.
+   * - ``ctrl.stop``
+     - No new pick is made, and a fetch in progress is abandoned at once.
+       A read request already presented on ``fetch_rd`` is withdrawn,
+       because the DMA takes no new client request during stop. This is the
+       one case in which ``o_fetch_rd_valid`` falls without a transfer. Beats
+       of outstanding reads are accepted and their SQEs dropped. ``o_idle`` rises once no read is outstanding, the fetch
+       control is idle and the output registers are empty.
+   * - ``ctrl.shutdown``
+     - No new pick is made. A fetch already reserved is still issued and
+       delivered.
+   * - ``ctrl.clear``
+     - Every queue is disabled with tail, fetch pointer, head and in-flight
+       count 0, the credits return to 4,096 and the descriptor FIFO is
+       emptied. The queue RAMs and the arbitration register keep their
+       contents.
+   * - ENABLE cleared (SQ deletion)
+     - The queue is no longer picked, and a fetch of it that has not yet
+       sent its CQ reservation is abandoned. A fetch whose reservation is
+       already granted is still issued, so that no reserved CQ entry is
+       lost, and its SQEs are delivered like those of reads already issued.
+       BUSY stays set until every command of the queue has released its
+       tag.
+   * - Hard reset
+     - Every register above takes its reset value. The RAM fields are
+       undefined.
+
+Note that a fetch abandoned under stop does not return its CQ reservation.
+The clear that ends the stop resets the reservations too.
+
+Where requests meet
+-------------------
+
+- A doorbell and a fetch of the same queue in the same cycle: the fetch uses
+  the tail it read when it picked the queue, and the new entries are fetched
+  by a later pick.
+- A configuration write to a queue's RAM fields while a fetch of that queue is
+  in progress: the fetch uses the values it read when it picked the queue.
+- The queue RAM read port: a fetch pick goes first, then a waiting
+  configuration read, then a doorbell, which is held with ``o_sqdb_ready``
+  low.
+- A tag credit returned and a fetch issued in the same cycle are both
+  counted.
+- Enabling a queue that still has a read outstanding is not supported. Wait
+  for BUSY and ``o_idle`` first.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``sqdb``
+     - in
+     - SQ tail doorbells (``db_t``), valid/ready
+   * - ``cqres``, ``cqres_rsp``
+     - out, in
+     - CQ entry reservation (``cq_res_t``) and its grant (0 to the count asked)
+   * - ``tag_free``
+     - in
+     - One tag credit returned for the SQ named, one-cycle pulse
+   * - ``fetch_rd``, ``fetch_beat``
+     - out, in
+     - Host read request (``host_rd_req_t``) and returned beats in order
+   * - ``sqe``, ``asqe``
+     - out
+     - I/O and admin SQEs (``sqe_t``)
+   * - ``sqhead``
+     - out
+     - New SQ head after a fetch's SQEs were taken (``sq_head_t``)
+   * - ``o_evt``
+     - out
+     - ``inv_sq_db`` and ``host_fetch_err`` pulses
+   * - ``o_idle``
+     - out
+     - No fetch in progress or outstanding and nothing held for output

@@ -1,0 +1,189 @@
+// SQE fetch return path
+
+module bnv_fetch_ret
+  import bnv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic i_clear,
+    input logic i_stop,
+
+    // Outstanding fetch at the head of the descriptor FIFO
+    input logic i_desc_valid,
+    output logic o_desc_pop,
+    input logic [QID_W-1:0] i_desc_qid,
+    input logic i_desc_admin,
+    input logic [FETCH_CNT_W-1:0] i_desc_count,
+    input logic [QPTR_W-1:0] i_desc_head,
+
+    // Returned beats
+    input logic i_beat_valid,
+    output logic o_beat_ready,
+    input host_rd_beat_t i_beat,
+
+    // Entries and head reports
+    output logic o_sqe_valid,
+    input logic i_sqe_ready,
+    output sqe_t o_sqe,
+    output logic o_asqe_valid,
+    input logic i_asqe_ready,
+    output sqe_t o_asqe,
+    output logic o_sqhead_valid,
+    input logic i_sqhead_ready,
+    output sq_head_t o_sqhead,
+
+    // Events for the queue state
+    output logic o_fetch_err,
+    output logic o_io_accept,
+    output logic [QID_W-1:0] o_io_accept_qid,
+    output logic o_io_drop,
+    output logic o_idle
+);
+
+  localparam int unsigned HALF_W = SQE_W / 2;
+
+  logic                       second_r;
+  logic     [FETCH_CNT_W-1:0] index_r;
+  logic                       drop_r;
+  logic     [     HALF_W-1:0] low_r;
+
+  logic                       out_valid_r;
+  logic                       out_admin_r;
+  logic                       out_report_r;
+  sqe_t                       out_r;
+  logic     [     QPTR_W-1:0] out_head_r;
+
+  logic                       head_valid_r;
+  sq_head_t                   head_r;
+
+  logic                       out_block;
+  logic                       out_take;
+  logic                       out_free;
+  logic                       beat_take;
+  logic                       drop_now;
+  logic                       last_entry;
+  logic                       entry_done;
+
+  // Hold an entry that reports the head until the report register is free
+  assign out_block = out_report_r && head_valid_r;
+  assign o_sqe_valid = out_valid_r && !out_admin_r && !out_block;
+  assign o_asqe_valid = out_valid_r && out_admin_r && !out_block;
+  assign o_sqe = out_r;
+  assign o_asqe = out_r;
+  assign out_take = (o_sqe_valid && i_sqe_ready) || (o_asqe_valid && i_asqe_ready);
+  assign out_free = !out_valid_r || out_take;
+
+  // Accept beats of the fetch at the FIFO head
+  assign drop_now = i_stop || drop_r || i_beat.err;
+  assign o_beat_ready = i_desc_valid && (!second_r || drop_now || out_free);
+  assign beat_take = i_beat_valid && o_beat_ready;
+  assign last_entry = (index_r == i_desc_count - 1'b1);
+  assign entry_done = beat_take && second_r;
+  assign o_desc_pop = entry_done && last_entry;
+
+  // Track the position inside the fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      second_r <= 1'b0;
+      index_r  <= '0;
+      drop_r   <= 1'b0;
+    end else if (beat_take) begin
+      second_r <= !second_r;
+      if (entry_done) begin
+        index_r <= last_entry ? '0 : index_r + 1'b1;
+      end
+      if (entry_done && last_entry) begin
+        drop_r <= 1'b0;
+      end else if (i_beat.err) begin
+        drop_r <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the first half of the entry
+  always_ff @(posedge clk) begin
+    if (beat_take && !second_r) begin
+      low_r <= i_beat.data;
+    end
+  end
+
+  // Load the output register on the second beat
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      out_valid_r  <= 1'b0;
+      out_admin_r  <= 1'b0;
+      out_report_r <= 1'b0;
+      out_head_r   <= '0;
+      out_r        <= '0;
+    end else if (entry_done && !drop_now) begin
+      out_valid_r  <= 1'b1;
+      out_admin_r  <= i_desc_admin;
+      out_report_r <= last_entry;
+      out_head_r   <= i_desc_head;
+      out_r.sqid   <= i_desc_qid;
+      out_r.sqe    <= {i_beat.data, low_r};
+    end else if (out_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  // Report the head once the last entry of a fetch is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      head_valid_r <= 1'b0;
+      head_r       <= '0;
+    end else if (out_take && out_report_r) begin
+      head_valid_r <= 1'b1;
+      head_r.sqid  <= out_r.sqid;
+      head_r.head  <= out_head_r;
+    end else if (i_sqhead_ready) begin
+      head_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_sqhead_valid = head_valid_r;
+  assign o_sqhead = head_r;
+
+  // Raise queue events
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      o_fetch_err     <= 1'b0;
+      o_io_accept     <= 1'b0;
+      o_io_accept_qid <= '0;
+      o_io_drop       <= 1'b0;
+    end else begin
+      o_fetch_err     <= beat_take && i_beat.err && !drop_r;
+      o_io_accept     <= o_sqe_valid && i_sqe_ready;
+      o_io_accept_qid <= out_r.sqid;
+      o_io_drop       <= entry_done && drop_now && !i_desc_admin;
+    end
+  end
+
+  assign o_idle = !i_desc_valid && !out_valid_r && !head_valid_r;
+
+`ifndef SYNTHESIS
+  a_beat_has_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) i_beat_valid |-> i_desc_valid);
+  a_last_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_take && !i_beat.err |-> (i_beat.last == (second_r && last_entry)));
+  a_count_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) i_desc_valid |-> (i_desc_count != '0));
+  a_sqe_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_sqe_valid && !i_sqe_ready |=> o_sqe_valid && $stable(
+      o_sqe
+  ));
+  a_asqe_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_asqe_valid && !i_asqe_ready |=> o_asqe_valid && $stable(
+      o_asqe
+  ));
+  a_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_sqhead_valid && !i_sqhead_ready |=> o_sqhead_valid && $stable(
+      o_sqhead
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,133 @@
+// Namespace table and validation settings
+
+module bnv_ns_table
+  import bnv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration bus
+    input logic i_cfg_wr_valid,
+    input cfg_wr_t i_cfg_wr,
+    input logic i_cfg_rd_valid,
+    // Registers are whole words, so the byte offset is not decoded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [CFG_ADDR_W-1:0] i_cfg_rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic o_cfg_rd_valid,
+    output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
+
+    // Table contents
+    output ns_info_t o_nsi[NUM_NS],
+    output logic [NUM_NS-1:0] o_active,
+    output logic [3:0] o_mdts
+);
+
+  localparam logic [CFG_ADDR_W-1:0] MDTS_ADDR = 16'h0100;
+  localparam logic [5:0] NST_PAGE = 6'(FW_NST_BASE >> 10);
+  localparam logic [3:0] MDTS_RESET = 4'd5;
+  localparam logic [12:0] FORMAT_MASK = 13'h1777;
+
+  logic [    NSZE_W-1:0] nsze_r   [NUM_NS];
+  logic [    GLBA_W-1:0] base_r   [NUM_NS];
+  logic [          12:0] format_r [NUM_NS];
+  logic [    NUM_NS-1:0] active_r;
+  logic [           3:0] mdts_r;
+
+  logic                  wr_entry;
+  logic [      NS_W-1:0] wr_ns;
+  logic [           2:0] wr_field;
+  logic                  rd_entry;
+  logic                  rd_val;
+  logic [      NS_W-1:0] rd_ns;
+  logic [CFG_DATA_W-1:0] rd_value;
+
+  assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
+  assign wr_ns = i_cfg_wr.addr[9:5];
+  assign wr_field = i_cfg_wr.addr[4:2];
+
+  // Write the namespace fields
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_r <= '0;
+      mdts_r   <= MDTS_RESET;
+      for (int n = 0; n < NUM_NS; n++) begin
+        nsze_r[n]   <= '0;
+        base_r[n]   <= '0;
+        format_r[n] <= '0;
+      end
+    end else begin
+      if (i_cfg_wr_valid && i_cfg_wr.addr == MDTS_ADDR) begin
+        mdts_r <= i_cfg_wr.data[3:0];
+      end
+      if (wr_entry) begin
+        case (wr_field)
+          3'd0: nsze_r[wr_ns][31:0] <= i_cfg_wr.data;
+          3'd1: nsze_r[wr_ns][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
+          3'd2: base_r[wr_ns][31:0] <= i_cfg_wr.data;
+          3'd3: base_r[wr_ns][GLBA_W-1:32] <= i_cfg_wr.data[GLBA_W-33:0];
+          3'd4: begin
+            format_r[wr_ns] <= i_cfg_wr.data[12:0] & FORMAT_MASK;
+            active_r[wr_ns] <= i_cfg_wr.data[31];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Present the table
+  always_comb begin
+    for (int n = 0; n < NUM_NS; n++) begin
+      o_nsi[n].nsze     = nsze_r[n];
+      o_nsi[n].base     = base_r[n];
+      o_nsi[n].lbads4k  = format_r[n][0];
+      o_nsi[n].meta8    = format_r[n][1];
+      o_nsi[n].ext_lba  = format_r[n][2];
+      o_nsi[n].pi_type  = format_r[n][5:4];
+      o_nsi[n].pi_first = format_r[n][6];
+      o_nsi[n].drb      = format_r[n][10:8];
+      o_nsi[n].dulbe    = format_r[n][12];
+    end
+  end
+
+  assign o_active = active_r;
+  assign o_mdts = mdts_r;
+
+  // Answer reads of the settings page and the namespace table
+  assign rd_entry = (i_cfg_rd_addr[15:10] == NST_PAGE);
+  assign rd_val = (i_cfg_rd_addr[15:6] == MDTS_ADDR[15:6]);
+  assign rd_ns = i_cfg_rd_addr[9:5];
+
+  always_comb begin
+    rd_value = '0;
+    if (rd_val && i_cfg_rd_addr[5:2] == 4'd0) begin
+      rd_value = {28'b0, mdts_r};
+    end else if (rd_entry) begin
+      case (i_cfg_rd_addr[4:2])
+        3'd0: rd_value = nsze_r[rd_ns][31:0];
+        3'd1: rd_value = CFG_DATA_W'(nsze_r[rd_ns][NSZE_W-1:32]);
+        3'd2: rd_value = base_r[rd_ns][31:0];
+        3'd3: rd_value = CFG_DATA_W'(base_r[rd_ns][GLBA_W-1:32]);
+        3'd4: rd_value = {active_r[rd_ns], 18'b0, format_r[rd_ns]};
+        default: rd_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_cfg_rd_valid <= 1'b0;
+      o_cfg_rd_data  <= '0;
+    end else begin
+      o_cfg_rd_valid <= i_cfg_rd_valid && (rd_entry || rd_val);
+      o_cfg_rd_data  <= i_cfg_rd_valid ? rd_value : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !o_cfg_rd_valid |-> o_cfg_rd_data == '0);
+`endif
+
+endmodule
