@@ -2,6 +2,7 @@
 
 module bnv_be_sched
   import bnv_pkg::*;
+  import bnv_sched_pkg::*;
 #(
     parameter bit PI_EN = 1'b1
 ) (
@@ -110,46 +111,392 @@ module bnv_be_sched
     output logic o_idle
 );
 
-  assign o_cfg_rd_valid = '0;
-  assign o_cfg_rd_data = '0;
-  assign o_disp_ready = '0;
-  assign o_done_valid = '0;
-  assign o_done = '0;
-  assign o_alloc_ready = '0;
-  assign o_free_valid = '0;
-  assign o_free_slot = '0;
-  assign o_ctx_valid = '0;
-  assign o_ctx = '0;
-  assign o_xfer_valid = '0;
-  assign o_xfer = '0;
-  assign o_xerr_ready = '0;
-  assign o_placed_ready = '0;
-  assign o_sent_ready = '0;
-  assign o_trk_valid = '0;
-  assign o_trk = '0;
-  assign o_trk_rsp_ready = '0;
-  assign o_dsm_valid = '0;
-  assign o_dsm = '0;
-  assign o_dsm_done_ready = '0;
-  assign o_bwr_valid = '0;
-  assign o_bwr = '0;
-  assign o_brd_valid = '0;
-  assign o_brd = '0;
-  assign o_crd_valid = '0;
-  assign o_crd = '0;
-  assign o_be_wdata_valid = '0;
-  assign o_be_wdata = '0;
-  assign o_be_rdata_ready = '0;
-  assign o_be_rsp_ready = '0;
-  assign o_wd_arm_valid = '0;
-  assign o_wd_arm_slot = '0;
-  assign o_wd_disarm_valid = '0;
-  assign o_wd_disarm_slot = '0;
-  assign o_wd_timeout_ready = '0;
-  assign o_trace_valid = '0;
-  assign o_trace = '0;
-  assign o_flush_done = '0;
-  assign o_evt = '0;
-  assign o_idle = '0;
+  // Ready outputs before the reset gate
+  logic disp_ready_int;
+  logic alloc_ready_int;
+  logic xerr_ready_int;
+  logic placed_ready_int;
+  logic sent_ready_int;
+  logic trk_rsp_ready_int;
+  logic dsm_done_ready_int;
+  logic be_rdata_ready_int;
+  logic be_rsp_ready_int;
+  logic wd_timeout_ready_int;
+
+  // Splitter and command contexts
+  logic unit_valid;
+  logic unit_ready;
+  unit_t unit;
+  logic [CTX_NUM-1:0] ctx_err;
+  logic fin_slot_valid;
+  fin_t fin_slot;
+  logic fin_none_valid;
+  fin_t fin_none;
+  logic dsm_req_valid;
+  logic dsm_req_ready;
+  slot_t dsm_req;
+  logic [CTX_W-1:0] dsm_req_ctx;
+  logic [TAG_W-1:0] ctx_tag[CTX_NUM];
+  logic ctl_idle;
+  logic ctx_pending;
+
+  // Lookahead and bind
+  logic lk_valid;
+  logic lk_ready;
+  trk_op_t lk;
+  logic lk_rsp_valid;
+  trk_rsp_t lk_rsp;
+  logic release_busy;
+  logic bind_valid;
+  bind_t bind_rec;
+  unit_dp_t bind_dp;
+  unit_trk_t bind_trk;
+  logic op_valid;
+  logic op_ready;
+  trk_op_t op;
+  logic grant_valid;
+  trace_t grant;
+  logic issued;
+  logic lookahead_idle;
+
+  // Tracker issue
+  logic opb_valid;
+  logic opb_ready;
+  logic [SLOT_W-1:0] opb_slot;
+  logic [GEN_W-1:0] opb_gen;
+  logic opb_read;
+  logic ack_valid;
+  logic [SLOT_W-1:0] ack_slot;
+  logic ack_read;
+  logic ack_err;
+  logic trk_idle;
+
+  // Slot table
+  logic fill_valid;
+  logic fill_ready;
+  work_t fill;
+  logic wr_valid;
+  logic wr_ready;
+  work_t wr;
+  logic [NUM_SLOTS-1:0] rd_out;
+  logic [NUM_SLOTS-1:0] fenced;
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] gen;
+  logic release_valid;
+  trace_t release_trace;
+  logic stale_rsp;
+  logic rsp_idle;
+
+  // Data paths
+  logic rd_first_valid;
+  logic [SLOT_W-1:0] rd_first_slot;
+  logic rd_last_valid;
+  logic [SLOT_W-1:0] rd_last_slot;
+  logic rd_st_valid;
+  slot_evt_t rd_st;
+  logic rd_done_valid;
+  logic [SLOT_W-1:0] rd_done_slot;
+  logic cmp_done_valid;
+  slot_evt_t cmp_done;
+  logic rdpi_valid;
+  slot_evt_t rdpi;
+  logic wr_done_valid;
+  logic [SLOT_W-1:0] wr_done_slot;
+  logic wrpi_valid;
+  slot_evt_t wrpi;
+  logic stale_data;
+  logic rd_idle;
+  logic wr_idle;
+
+  bnv_sched_ctl u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_ctrl          (i_ctrl),
+      .i_disp_valid    (i_disp_valid),
+      .o_disp_ready    (disp_ready_int),
+      .i_disp          (i_disp),
+      .o_done_valid    (o_done_valid),
+      .i_done_ready    (i_done_ready),
+      .o_done          (o_done),
+      .o_ctx_valid     (o_ctx_valid),
+      .i_ctx_ready     (i_ctx_ready),
+      .o_ctx           (o_ctx),
+      .o_ctx_pending   (ctx_pending),
+      .o_unit_valid    (unit_valid),
+      .i_unit_ready    (unit_ready),
+      .o_unit          (unit),
+      .i_fin_slot_valid(fin_slot_valid),
+      .i_fin_slot      (fin_slot),
+      .i_fin_none_valid(fin_none_valid),
+      .i_fin_none      (fin_none),
+      .o_ctx_err       (ctx_err),
+      .o_ctx_tag       (ctx_tag),
+      .i_dsm_req_valid (dsm_req_valid),
+      .o_dsm_req_ready (dsm_req_ready),
+      .i_dsm_req       (dsm_req),
+      .i_dsm_req_ctx   (dsm_req_ctx),
+      .o_dsm_valid     (o_dsm_valid),
+      .i_dsm_ready     (i_dsm_ready),
+      .o_dsm           (o_dsm),
+      .o_idle          (ctl_idle)
+  );
+
+  bnv_sched_lookahead #(
+      .PI_EN(PI_EN)
+  ) u_lookahead (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_ctrl        (i_ctrl),
+      .i_unit_valid  (unit_valid),
+      .o_unit_ready  (unit_ready),
+      .i_unit        (unit),
+      .o_lk_valid    (lk_valid),
+      .i_lk_ready    (lk_ready),
+      .o_lk          (lk),
+      .i_lk_rsp_valid(lk_rsp_valid),
+      .i_lk_rsp      (lk_rsp),
+      .i_ctx_err     (ctx_err),
+      .o_fin_valid   (fin_none_valid),
+      .o_fin         (fin_none),
+      .i_alloc_valid (i_alloc_valid),
+      .o_alloc_ready (alloc_ready_int),
+      .i_alloc       (i_alloc),
+      .i_release_busy(release_busy),
+      .o_bind_valid  (bind_valid),
+      .o_bind        (bind_rec),
+      .o_bind_dp     (bind_dp),
+      .o_bind_trk    (bind_trk),
+      .i_ctx_pending (ctx_pending),
+      .o_xfer_valid  (o_xfer_valid),
+      .i_xfer_ready  (i_xfer_ready),
+      .o_xfer        (o_xfer),
+      .o_op_valid    (op_valid),
+      .i_op_ready    (op_ready),
+      .o_op          (op),
+      .o_trace_valid (grant_valid),
+      .o_trace       (grant),
+      .o_issued      (issued),
+      .o_idle        (lookahead_idle)
+  );
+
+  bnv_sched_trk u_trk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_lk_valid     (lk_valid),
+      .o_lk_ready     (lk_ready),
+      .i_lk           (lk),
+      .i_op_valid     (op_valid),
+      .o_op_ready     (op_ready),
+      .i_op           (op),
+      .i_opb_valid    (opb_valid),
+      .o_opb_ready    (opb_ready),
+      .i_opb_slot     (opb_slot),
+      .i_opb_gen      (opb_gen),
+      .i_opb_read     (opb_read),
+      .i_bind_valid   (bind_valid),
+      .i_bind_slot    (bind_rec.slot),
+      .i_bind_trk     (bind_trk),
+      .o_trk_valid    (o_trk_valid),
+      .i_trk_ready    (i_trk_ready),
+      .o_trk          (o_trk),
+      .i_trk_rsp_valid(i_trk_rsp_valid),
+      .o_trk_rsp_ready(trk_rsp_ready_int),
+      .i_trk_rsp      (i_trk_rsp),
+      .o_lk_rsp_valid (lk_rsp_valid),
+      .o_lk_rsp       (lk_rsp),
+      .o_ack_valid    (ack_valid),
+      .o_ack_slot     (ack_slot),
+      .o_ack_read     (ack_read),
+      .o_ack_err      (ack_err),
+      .o_wd_arm_valid (o_wd_arm_valid),
+      .o_wd_arm_slot  (o_wd_arm_slot),
+      .o_idle         (trk_idle)
+  );
+
+  bnv_sched_rsp u_rsp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_ctrl            (i_ctrl),
+      .i_cfg_wr_valid    (i_cfg_wr_valid),
+      .i_cfg_wr          (i_cfg_wr),
+      .i_cfg_rd_valid    (i_cfg_rd_valid),
+      .i_cfg_rd_addr     (i_cfg_rd_addr),
+      .o_cfg_rd_valid    (o_cfg_rd_valid),
+      .o_cfg_rd_data     (o_cfg_rd_data),
+      .i_issued          (issued),
+      .i_bind_valid      (bind_valid),
+      .i_bind            (bind_rec),
+      .i_ack_valid       (ack_valid),
+      .i_ack_slot        (ack_slot),
+      .i_ack_read        (ack_read),
+      .i_ack_err         (ack_err),
+      .o_opb_valid       (opb_valid),
+      .i_opb_ready       (opb_ready),
+      .o_opb_slot        (opb_slot),
+      .o_opb_gen         (opb_gen),
+      .o_opb_read        (opb_read),
+      .o_dsm_req_valid   (dsm_req_valid),
+      .i_dsm_req_ready   (dsm_req_ready),
+      .o_dsm_req         (dsm_req),
+      .o_dsm_req_ctx     (dsm_req_ctx),
+      .i_dsm_done_valid  (i_dsm_done_valid),
+      .o_dsm_done_ready  (dsm_done_ready_int),
+      .i_dsm_done        (i_dsm_done),
+      .i_placed_valid    (i_placed_valid),
+      .o_placed_ready    (placed_ready_int),
+      .i_placed          (i_placed),
+      .i_sent_valid      (i_sent_valid),
+      .o_sent_ready      (sent_ready_int),
+      .i_sent            (i_sent),
+      .i_xerr_valid      (i_xerr_valid),
+      .o_xerr_ready      (xerr_ready_int),
+      .i_xerr            (i_xerr),
+      .o_fill_valid      (fill_valid),
+      .i_fill_ready      (fill_ready),
+      .o_fill            (fill),
+      .o_rd_out          (rd_out),
+      .o_fenced          (fenced),
+      .o_gen             (gen),
+      .i_rd_first_valid  (rd_first_valid),
+      .i_rd_first_slot   (rd_first_slot),
+      .i_rd_last_valid   (rd_last_valid),
+      .i_rd_last_slot    (rd_last_slot),
+      .i_rd_st_valid     (rd_st_valid),
+      .i_rd_st           (rd_st),
+      .i_rd_done_valid   (rd_done_valid),
+      .i_rd_done_slot    (rd_done_slot),
+      .i_cmp_done_valid  (cmp_done_valid),
+      .i_cmp_done        (cmp_done),
+      .i_rdpi_valid      (rdpi_valid),
+      .i_rdpi            (rdpi),
+      .o_wr_valid        (wr_valid),
+      .i_wr_ready        (wr_ready),
+      .o_wr              (wr),
+      .i_wr_done_valid   (wr_done_valid),
+      .i_wr_done_slot    (wr_done_slot),
+      .i_wrpi_valid      (wrpi_valid),
+      .i_wrpi            (wrpi),
+      .i_be_rsp_valid    (i_be_rsp_valid),
+      .o_be_rsp_ready    (be_rsp_ready_int),
+      .i_be_rsp          (i_be_rsp),
+      .o_wd_disarm_valid (o_wd_disarm_valid),
+      .o_wd_disarm_slot  (o_wd_disarm_slot),
+      .i_wd_timeout_valid(i_wd_timeout_valid),
+      .o_wd_timeout_ready(wd_timeout_ready_int),
+      .i_wd_timeout_slot (i_wd_timeout_slot),
+      .o_fin_valid       (fin_slot_valid),
+      .o_fin             (fin_slot),
+      .o_free_valid      (o_free_valid),
+      .o_free_slot       (o_free_slot),
+      .o_release_busy    (release_busy),
+      .o_trace_valid     (release_valid),
+      .o_trace           (release_trace),
+      .i_ctx_tag         (ctx_tag),
+      .o_flush_done      (o_flush_done),
+      .o_stale_rsp       (stale_rsp),
+      .o_idle            (rsp_idle)
+  );
+
+  bnv_be_rd_path #(
+      .PI_EN(PI_EN)
+  ) u_rd_path (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_bind_valid    (bind_valid),
+      .i_bind_slot     (bind_rec.slot),
+      .i_bind_dp       (bind_dp),
+      .i_be_rdata_valid(i_be_rdata_valid),
+      .o_be_rdata_ready(be_rdata_ready_int),
+      .i_be_rdata      (i_be_rdata),
+      .i_fill_valid    (fill_valid),
+      .o_fill_ready    (fill_ready),
+      .i_fill          (fill),
+      .i_rd_out        (rd_out),
+      .i_fenced        (fenced),
+      .i_gen           (gen),
+      .o_rd_first_valid(rd_first_valid),
+      .o_rd_first_slot (rd_first_slot),
+      .o_rd_last_valid (rd_last_valid),
+      .o_rd_last_slot  (rd_last_slot),
+      .o_rd_st_valid   (rd_st_valid),
+      .o_rd_st         (rd_st),
+      .o_rd_done_valid (rd_done_valid),
+      .o_rd_done_slot  (rd_done_slot),
+      .o_cmp_done_valid(cmp_done_valid),
+      .o_cmp_done      (cmp_done),
+      .o_rdpi_valid    (rdpi_valid),
+      .o_rdpi          (rdpi),
+      .o_bwr_valid     (o_bwr_valid),
+      .i_bwr_ready     (i_bwr_ready),
+      .o_bwr           (o_bwr),
+      .o_crd_valid     (o_crd_valid),
+      .i_crd_ready     (i_crd_ready),
+      .o_crd           (o_crd),
+      .i_crd_rvalid    (i_crd_rvalid),
+      .i_crd_rdata     (i_crd_rdata),
+      .o_stale_data    (stale_data),
+      .o_idle          (rd_idle)
+  );
+
+  bnv_be_wr_path #(
+      .PI_EN(PI_EN)
+  ) u_wr_path (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_bind_valid    (bind_valid),
+      .i_bind_slot     (bind_rec.slot),
+      .i_bind_dp       (bind_dp),
+      .i_wr_valid      (wr_valid),
+      .o_wr_ready      (wr_ready),
+      .i_wr            (wr),
+      .o_brd_valid     (o_brd_valid),
+      .i_brd_ready     (i_brd_ready),
+      .o_brd           (o_brd),
+      .i_brd_rvalid    (i_brd_rvalid),
+      .i_brd_rdata     (i_brd_rdata),
+      .o_be_wdata_valid(o_be_wdata_valid),
+      .i_be_wdata_ready(i_be_wdata_ready),
+      .o_be_wdata      (o_be_wdata),
+      .o_wr_done_valid (wr_done_valid),
+      .o_wr_done_slot  (wr_done_slot),
+      .o_wrpi_valid    (wrpi_valid),
+      .o_wrpi          (wrpi),
+      .o_idle          (wr_idle)
+  );
+
+  // Take nothing while in reset
+  assign o_disp_ready = rst_n && disp_ready_int;
+  assign o_alloc_ready = rst_n && alloc_ready_int;
+  assign o_xerr_ready = rst_n && xerr_ready_int;
+  assign o_placed_ready = rst_n && placed_ready_int;
+  assign o_sent_ready = rst_n && sent_ready_int;
+  assign o_trk_rsp_ready = rst_n && trk_rsp_ready_int;
+  assign o_dsm_done_ready = rst_n && dsm_done_ready_int;
+  assign o_be_rdata_ready = rst_n && be_rdata_ready_int;
+  assign o_be_rsp_ready = rst_n && be_rsp_ready_int;
+  assign o_wd_timeout_ready = rst_n && wd_timeout_ready_int;
+
+  // Grants and releases never fall in the same cycle
+  assign o_trace_valid = grant_valid || release_valid;
+  assign o_trace = release_valid ? release_trace : grant;
+
+  always_comb begin
+    o_evt = '0;
+    o_evt.stale_be_rsp = stale_rsp;
+    o_evt.stale_be_data = stale_data;
+  end
+
+  assign o_idle = ctl_idle && lookahead_idle && trk_idle && rsp_idle && rd_idle && wr_idle;
+
+`ifndef SYNTHESIS
+  a_trace_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && release_valid));
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_trk_valid && !i_trk_ready |=> o_trk_valid && $stable(
+      o_trk
+  ));
+  a_no_done_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.stop |-> !o_done_valid);
+`endif
 
 endmodule

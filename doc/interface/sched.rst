@@ -1,0 +1,423 @@
+Back-end scheduler
+==================
+
+The back-end scheduler (``bnv_be_sched``) runs every dispatched I/O command
+as a series of units. A unit is one 4 KiB-aligned group of blocks: eight
+512-byte blocks or one 4 KiB block, where the first and last units of a
+command can hold fewer. For each unit the scheduler asks the allocation
+tracker which blocks are deallocated, takes a slot in the data buffer, starts
+the host transfer, has the tracker put the back-end request on the stream,
+moves the unit's data between the slot and the back end, and frees the slot
+when the unit has finished. When every unit of a command has finished it
+reports the command end to the command table.
+
+The unit is built from these blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Job
+   * - ``bnv_sched_ctl``
+     - Takes commands, splits them into units, keeps 256 command contexts
+       (unit count, first error, tag) and reports command ends. Sends the
+       walker context and the Dataset Management job.
+   * - ``bnv_sched_lookahead``
+     - A 128-entry ring of units in issue order. Sends ``TRK_LOOKUP`` for
+       Read, Verify and Compare units as they enter the ring, and binds the
+       head unit to a slot once its lookup has returned.
+   * - ``bnv_sched_trk``
+     - Sends tracker operations and routes tracker answers. Arms the
+       watchdog.
+   * - ``bnv_sched_rsp``
+     - Keeps the state of every slot, takes back-end responses, host
+       transfer events and watchdog timeouts, fences slots, retires finished
+       units and answers the registers.
+   * - ``bnv_be_rd_path``
+     - Back-end read data: generation check, fill generator and fill mux,
+       ``bnv_pi_rd``, slot writes and the Compare engine.
+   * - ``bnv_be_wr_path``
+     - Back-end write data: slot reads or zero data, ``bnv_pi_wr``.
+
+With ``PI_EN`` cleared the two protection engines are left out and beats pass
+straight through.
+
+Units
+-----
+
+A unit's first block has the global block index ``nsi.base + LBA``. Units of
+one command enter the ring in LBA order, and the ring hands them to slots in
+the same order, so host transfer requests of one command leave in unit order.
+Units of different commands follow each other in the ring in dispatch order.
+A command takes the next command context and then one unit per cycle while
+the ring has room, and the next command is taken in the cycle its
+predecessor's last unit enters the ring.
+
+The unit flow depends on the opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Unit flow
+   * - Read
+     - Lookup, slot, ``o_xfer`` (``c2h``) at once, then ``TRK_READ`` or the
+       fill. Beats are written to the slot as they arrive, and the DMA sends
+       them to the host behind the back-end side. The unit waits for
+       ``i_sent``.
+   * - Verify
+     - Lookup, slot, ``TRK_READ``. Beats pass the fill mux and the PI check
+       and are dropped.
+   * - Compare
+     - Lookup, slot, ``o_xfer`` (host to slot), ``i_placed``, then
+       ``TRK_READ`` or the fill. Each beat is compared with the slot word
+       read on ``o_crd`` and is never written to the slot.
+   * - Write
+     - Slot, ``o_xfer`` (host to slot), ``i_placed``, ``TRK_MARK``. The
+       write beats are read from the slot once the tracker has answered the
+       mark.
+   * - Write Zeroes
+     - Slot, ``TRK_MARK``, then generated zero beats.
+   * - Flush
+     - Slot, ``TRK_FLUSH``, back-end response.
+   * - Dataset Management
+     - Slot, ``o_xfer`` of the range list (``nblocks`` 0, ``first_block``
+       0), ``i_placed``, ``o_dsm``, ``i_dsm_done``.
+
+The walker context for Read, Compare, Write and Dataset Management is queued
+when the command is taken. A host transfer request is held back while a
+walker context is still queued, so the walker always sees a command's
+context before its first transfer. ``host_meta`` is set when the namespace
+has metadata and PRACT does not strip protection information.
+
+A lookup mask with every block of the unit set (bits above the unit's block
+count are ignored) means that no back-end read is sent. A Read or Compare
+unit then has its fill generated into the read path, and a Verify unit ends
+without a slot. With DULBE set for the namespace, any deallocated block ends
+the unit without a slot with status Deallocated or Unwritten Logical Block
+(SCT 2h, 87h).
+
+A unit holds its slot until every one of these has happened: the back-end
+response (when a request was sent), the last beat written, compared or
+dropped, the protection result (when ``PI_EN``), ``i_sent`` (Read),
+``i_placed`` (Compare, Write, Dataset Management) and ``i_dsm_done``
+(Dataset Management). The slot is then freed on ``o_free`` and the unit is
+counted against its command. A slot is never held while its command waits
+for anything else.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_disp_*``, ``o_disp_ready``
+     - ``cmd_t`` stream in
+     - One validated command per tag
+   * - ``o_done_*``, ``i_done_ready``
+     - ``done_t`` stream out
+     - Command end with the first error status, ``dw0`` 0
+   * - ``i_alloc_*``, ``o_alloc_ready``
+     - ``slot_t`` stream in
+     - Free slot and its generation from the data buffer
+   * - ``o_free_valid``, ``o_free_slot``
+     - pulse
+     - Slot freed, at most one a cycle
+   * - ``o_ctx_*``, ``i_ctx_ready``
+     - ``walk_ctx_t`` stream out
+     - Walker context, one per data-carrying command
+   * - ``o_xfer_*``, ``i_xfer_ready``
+     - ``xfer_req_t`` stream out
+     - One host transfer request per unit that moves host data
+   * - ``i_xerr_*``
+     - ``xfer_err_t`` stream in
+     - Walker error for one unit. Always ready.
+   * - ``i_placed_*``, ``i_sent_*``
+     - ``xfer_evt_t`` streams in
+     - Unit placed in the slot or sent to the host. ``i_sent`` is always
+       ready. Events are matched by slot, and an event for a slot that does
+       not wait for it is dropped.
+   * - ``o_trk_*``, ``i_trk_ready``
+     - ``trk_op_t`` stream out
+     - Tracker operations. ``uid`` of a lookup is the ring index (0 to 127).
+   * - ``i_trk_rsp_*``, ``o_trk_rsp_ready``
+     - ``trk_rsp_t`` stream in
+     - Lookup answers by ``uid`` in any order, ``TRK_READ`` and
+       ``TRK_MARK`` answers by slot. ``TRK_FLUSH`` answers are accepted and
+       ignored.
+   * - ``o_dsm_*``, ``i_dsm_ready``
+     - ``dsm_job_t`` stream out
+     - Dataset Management job for a placed range list
+   * - ``i_dsm_done_*``
+     - ``dsm_done_t`` stream in
+     - Job result by slot. Always ready.
+   * - ``o_bwr_*``, ``i_bwr_ready``
+     - ``buf_wr_t`` stream out
+     - Read and fill data into the slot. Data words from 0, metadata words
+       from 128, ``last`` on the unit's final beat.
+   * - ``o_brd_*``, ``i_brd_rvalid``, ``i_brd_rdata``
+     - ``buf_rd_t`` stream out, data in
+     - Slot reads for write data. Data must return in request order.
+   * - ``o_crd_*``, ``i_crd_rvalid``, ``i_crd_rdata``
+     - ``buf_rd_t`` stream out, data in
+     - Slot reads for Compare. Data must return in request order.
+   * - ``o_be_wdata_*``, ``i_be_wdata_ready``
+     - ``be_wbeat_t`` stream out
+     - Back-end write beats
+   * - ``i_be_rdata_*``, ``o_be_rdata_ready``
+     - ``be_rbeat_t`` stream in
+     - Back-end read beats
+   * - ``i_be_rsp_*``, ``o_be_rsp_ready``
+     - ``be_rsp_t`` stream in
+     - Back-end responses. Always ready.
+   * - ``o_wd_arm_*``, ``o_wd_disarm_*``
+     - pulse
+     - Watchdog arm when a request is on the back-end stream, disarm on its
+       response
+   * - ``i_wd_timeout_*``
+     - stream in
+     - Watchdog timeout for a slot. Always ready.
+   * - ``o_trace_*``
+     - ``trace_t`` pulse
+     - Slot grant (``release_evt`` 0) and release (``release_evt`` 1) with
+       tag and slot. The shutdown flush reports tag 0.
+   * - ``o_flush_done``
+     - pulse
+     - The shutdown flush has its back-end response
+   * - ``o_evt``
+     - ``exc_evt_t``
+     - ``stale_be_rsp`` and ``stale_be_data``, one pulse per dropped
+       response or beat
+   * - ``o_idle``
+     - level
+     - No command, unit, queued operation or beat in progress. Fenced slots
+       that have finished their command do not count.
+
+Every ready output is low while ``rst_n`` is low and can be high in the
+first cycle after it rises.
+
+Registers
+---------
+
+The scheduler answers configuration reads from 0x0140 to 0x017F one cycle
+after the request, with zero where no field is defined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x140
+     - SLOT_RELEASE
+     - 6:0
+     - W
+     - none
+     - Writing a fenced slot's number frees it once its unit has finished.
+       A write for a slot that is not fenced is ignored.
+   * - 0x144
+     - FENCED_COUNT
+     - 7:0
+     - RO
+     - 0
+     - Slots fenced after a watchdog timeout and not yet freed
+   * - 0x148
+     - UNITS_ISSUED
+     - 31:0
+     - RO
+     - 0
+     - Units bound to a slot since reset, wrapping. The shutdown flush is
+       not counted.
+   * - 0x14C
+     - SLOTS_IN_USE
+     - 7:0
+     - RO
+     - 0
+     - Slots held, fenced slots included
+
+Back-end streams
+----------------
+
+Every request on the back-end request stream comes from the tracker. The
+scheduler sees its own requests through the tracker answers and the slot and
+generation they carry.
+
+A back-end read unit arrives on ``i_be_rdata`` as consecutive beats: its
+data beats (16 for each 512-byte block, 128 for a 4 KiB block) and then, when
+the namespace has metadata, one metadata beat for every four 512-byte blocks
+or one for a 4 KiB block, the final one marked ``last``. Beats of two units
+must not interleave. Every beat of a unit must be sent, also when the
+response reports an error, because the host transfer of a Read waits for
+each word. The response follows the unit's last beat.
+
+A beat is taken into the read path when its slot has a read outstanding and
+its generation matches the slot's. Otherwise it is dropped and
+``stale_be_data`` pulses, except for a fenced slot whose generation matches,
+whose beats are dropped without an event. A response is taken when its slot
+waits for a response or is fenced and the generation matches. Otherwise it
+is dropped and ``stale_be_rsp`` pulses.
+
+Write beats on ``o_be_wdata`` follow the same layout and are sent after the
+tracker has answered the unit's mark, so the request is already on the
+stream. Units are sent one after the other. A unit that fails its PI check
+has ``poison`` set on its last beat by ``bnv_pi_wr``, and the command ends
+with the check's status while the write request still stands.
+
+Fill
+~~~~
+
+Deallocated blocks (lookup mask) and blocks that the back end flags in
+``nodata`` are replaced in the read path before the PI check. A block flagged
+in ``nodata`` counts as deallocated for DULBE and fails the unit with 87h.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Namespace
+     - Data bytes
+     - Metadata bytes
+   * - DRB 010b
+     - FFh
+     - FFh
+   * - DRB 001b or 000b, no PI
+     - 00h
+     - 00h
+   * - DRB 001b or 000b, PI
+     - 00h
+     - FFh (guard FFFFh, application tag FFFFh, reference tag FFFFFFFFh)
+
+Filled blocks are passed to ``bnv_pi_rd`` in ``skip``, so they are never
+checked.
+
+Protection modes
+~~~~~~~~~~~~~~~~
+
+One context goes to the engine ahead of each unit, and the engine returns
+one result per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Mode
+   * - Read, Verify, Compare
+     - ``PI_CHECK`` when the namespace has PI and PRCHK is not zero, else
+       ``PI_PASS``
+   * - Write
+     - ``PI_INSERT`` when the namespace has PI and PRACT is set,
+       ``PI_CHECK`` when it has PI and PRCHK is not zero, else ``PI_PASS``
+   * - Write Zeroes
+     - ``PI_INSERT`` when the namespace has PI and PRACT is set, else
+       ``PI_PASS`` with zero metadata
+
+The reference tag of a unit is EILBRT plus the unit's block offset within
+the command. Compare skips the metadata words when PRACT is set on a PI
+namespace, because the host supplies no metadata then.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Unit status
+   * - Back-end response ``BE_ST_MEDIA``
+     - Unrecovered Read Error (SCT 2h, 81h) for Read, Verify and Compare,
+       Write Fault (SCT 2h, 80h) for Write, Write Zeroes and Flush
+   * - Back-end response ``BE_ST_INTERNAL`` or any other error code
+     - Internal Error (06h)
+   * - Tracker answer with ``err``
+     - Internal Error. A Read unit gets its fill so that the host transfer
+       completes. A Write unit sends no data.
+   * - ``i_placed`` with ``err``, or ``i_xerr``
+     - Data Transfer Error (04h), or the walker's status
+   * - PI check
+     - The engine's status
+   * - Compare mismatch
+     - Compare Failure (SCT 2h, 85h)
+   * - Deallocated block under DULBE
+     - 87h
+   * - ``i_dsm_done``
+     - Its status
+
+A command ends with the first error recorded in time for any of its units.
+When several units fail, which of their errors is reported is free, and a
+test must accept any of them. After the first error, units of that command
+that have not yet taken a slot are cancelled and never issued, while issued
+units run to their end. The command end follows the last of them.
+
+Watchdog and fencing
+~~~~~~~~~~~~~~~~~~~~
+
+The watchdog is armed when the tracker answers a ``TRK_READ`` or
+``TRK_MARK`` and when the tracker takes a ``TRK_FLUSH``. A timeout for a slot
+that waits for its response fences the slot and completes the unit with
+Internal Error.
+
+* A read unit whose data has not started stops waiting for it. A Read gets
+  its fill instead, so the host transfer completes before the command end.
+* A Write or Write Zeroes unit stops waiting for its data to be taken.
+* A unit whose read data has started keeps waiting for the rest of it.
+
+The fenced slot stays allocated after its unit has finished. A later
+response with the slot's generation frees it, and so does a write of its
+number to SLOT_RELEASE. The data buffer then moves the slot to its next
+generation, so a response that arrives later still is dropped as stale.
+
+Stop, clear and shutdown
+------------------------
+
+While ``i_ctrl.stop`` is set, commands are taken and dropped, the command
+being split stops, and units in the ring are cancelled without a slot.
+Because the walker and the DMA drop unfinished transfers during stop, no
+unit waits for ``i_placed`` or ``i_sent`` any more. A Compare, Write or
+Dataset Management unit that has not been placed sends nothing further, and
+the tracker operations already queued at bind are still sent, so every
+back-end request issued runs to its response. No ``o_done`` is sent during
+stop, and a command that ends during stop is dropped. ``o_idle`` rises when
+nothing is left in progress.
+``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
+their reset state. Fenced slots are kept.
+
+An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
+set, ahead of any queued unit. Its back-end response pulses
+``o_flush_done``.
+
+Ordering
+--------
+
+* Two units of different commands on the same blocks are ordered by the
+  tracker, which puts their requests on the back-end stream. The scheduler
+  gives no order between commands.
+* Lookups and host transfer requests of one command leave in LBA order.
+  ``TRK_READ`` and ``TRK_MARK`` of placed units leave in placement order.
+* Responses, placements and sends can arrive in any order across slots.
+* A slot is freed only after every event of its unit, so a late event for a
+  freed slot can only meet a new unit through a stale generation, which is
+  dropped.
+* A grant and a release never share a cycle on the trace port. A grant is
+  held back one cycle when a release is due.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Command contexts
+     - 256
+   * - Units looked up ahead of a slot
+     - 128
+   * - Units bound per cycle
+     - 1, held back one cycle by a slot release
+   * - Beats per cycle on every data path
+     - 1

@@ -1,0 +1,440 @@
+// Unit lookahead ring and slot binding
+
+module bnv_sched_lookahead
+  import bnv_pkg::*;
+  import bnv_sched_pkg::*;
+#(
+    parameter bit PI_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Control
+    // Only stop, clear and flush matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_t i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Units from the splitter
+    input  logic  i_unit_valid,
+    output logic  o_unit_ready,
+    input  unit_t i_unit,
+
+    // Tracker lookups
+    output logic     o_lk_valid,
+    input  logic     i_lk_ready,
+    output trk_op_t  o_lk,
+    input  logic     i_lk_rsp_valid,
+    // Lookup answers carry no slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_rsp_t i_lk_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Command context state
+    input  logic [CTX_NUM-1:0] i_ctx_err,
+    output logic               o_fin_valid,
+    output fin_t               o_fin,
+
+    // Slots
+    input  logic  i_alloc_valid,
+    output logic  o_alloc_ready,
+    input  slot_t i_alloc,
+    input  logic  i_release_busy,
+
+    // Slot bind and per-slot contexts
+    output logic      o_bind_valid,
+    output bind_t     o_bind,
+    output unit_dp_t  o_bind_dp,
+    output unit_trk_t o_bind_trk,
+
+    // Host transfers and tracker operations
+    input  logic      i_ctx_pending,
+    output logic      o_xfer_valid,
+    input  logic      i_xfer_ready,
+    output xfer_req_t o_xfer,
+    output logic      o_op_valid,
+    input  logic      i_op_ready,
+    output trk_op_t   o_op,
+
+    // Trace and status
+    output logic   o_trace_valid,
+    output trace_t o_trace,
+    output logic   o_issued,
+    output logic   o_idle
+);
+
+  localparam int unsigned LK_DEPTH = 4;
+  localparam int unsigned XFER_DEPTH = 2;
+  localparam int unsigned OP_DEPTH = 2;
+
+  // Ring pointers carry a wrap bit
+  logic [RING_W:0] head_r;
+  logic [RING_W:0] tail_r;
+  logic [RING_W-1:0] head_idx;
+  logic [RING_W-1:0] tail_idx;
+  logic ring_empty;
+  logic ring_full;
+  logic [RING_DEPTH-1:0] ready_r;
+  logic [RING_DEPTH-1:0] lk_err_r;
+  logic [UNIT_MASK_W-1:0] lk_mask_r[RING_DEPTH];
+  logic nolk_valid_r;
+  logic [RING_W-1:0] nolk_idx_r;
+  unit_t head_unit;
+
+  logic unit_push;
+  logic unit_lookup;
+  logic pop;
+  logic [RING_W-1:0] read_idx;
+
+  logic lk_fifo_ready;
+  logic lk_fifo_valid;
+  logic lk_drop;
+  trk_op_t lk_op;
+  trk_op_t lk_fifo_out;
+
+  // Head decisions
+  logic head_valid;
+  logic head_rsp;
+  logic head_err;
+  logic [UNIT_MASK_W-1:0] head_raw_mask;
+  cls_e head_cls;
+  logic head_lookup;
+  logic [UNIT_MASK_W-1:0] head_mask;
+  logic head_any;
+  logic head_all;
+  logic head_cancel;
+  logic head_none;
+  status_t head_status;
+  logic need_xfer;
+  logic need_op;
+  logic res_ok;
+  logic bind_fire;
+  logic drain_fire;
+  logic flush_pend_r;
+
+  logic xfer_push;
+  logic xfer_fifo_valid;
+  logic xfer_shown_r;
+  logic xfer_fifo_ready;
+  xfer_req_t xfer_in;
+  logic op_push;
+  logic op_fifo_ready;
+  trk_op_t op_in;
+
+  logic trace_valid_r;
+  trace_t trace_r;
+
+  assign head_idx = head_r[RING_W-1:0];
+  assign tail_idx = tail_r[RING_W-1:0];
+  assign ring_empty = (head_r == tail_r);
+  assign ring_full = (head_idx == tail_idx) && (head_r[RING_W] != tail_r[RING_W]);
+
+  // Queue a unit and its lookup
+  assign unit_lookup = (i_unit.dp.cls == CLS_READ) || (i_unit.dp.cls == CLS_VERIFY) ||
+                       (i_unit.dp.cls == CLS_COMPARE);
+  assign o_unit_ready = !ring_full && lk_fifo_ready;
+  assign unit_push = i_unit_valid && o_unit_ready;
+
+  always_comb begin
+    lk_op = '0;
+    lk_op.op = TRK_LOOKUP;
+    lk_op.uid = UNIT_ID_W'(tail_idx);
+    lk_op.ns = i_unit.ns;
+    lk_op.glba = i_unit.glba;
+    lk_op.nblocks = i_unit.dp.nblocks;
+    lk_op.lbads4k = i_unit.dp.lbads4k;
+    lk_op.meta8 = i_unit.dp.meta8;
+  end
+
+  bnv_sched_pass_fifo #(
+      .WIDTH($bits(trk_op_t)),
+      .DEPTH(LK_DEPTH)
+  ) u_lk_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(unit_push && unit_lookup),
+      .o_ready(lk_fifo_ready),
+      .i_data (lk_op),
+      .o_valid(lk_fifo_valid),
+      .i_ready(i_lk_ready || i_ctrl.stop),
+      .o_data (lk_fifo_out)
+  );
+
+  // Lookups still queued when the controller stops are dropped
+  assign o_lk_valid = lk_fifo_valid && !i_ctrl.stop;
+  assign o_lk = lk_fifo_out;
+  assign lk_drop = lk_fifo_valid && i_ctrl.stop;
+
+  // Read the ring ahead of the head
+  assign read_idx = pop ? head_idx + 1'b1 : head_idx;
+
+  bnv_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH($bits(unit_t))
+  ) u_ring_ram (
+      .clk    (clk),
+      .i_we   (unit_push),
+      .i_waddr(tail_idx),
+      .i_wdata(i_unit),
+      .i_re   (1'b1),
+      .i_raddr(read_idx),
+      .o_rdata(head_unit)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      head_r <= '0;
+      tail_r <= '0;
+      nolk_valid_r <= 1'b0;
+    end else begin
+      if (unit_push) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      if (pop) begin
+        head_r <= head_r + 1'b1;
+      end
+      nolk_valid_r <= unit_push && !unit_lookup;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_push) begin
+      nolk_idx_r <= tail_idx;
+    end
+  end
+
+  // Mark entries ready once looked up, or a cycle after the write when no lookup is needed
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      ready_r <= '0;
+    end else begin
+      if (nolk_valid_r) begin
+        ready_r[nolk_idx_r] <= 1'b1;
+      end
+      if (i_lk_rsp_valid) begin
+        ready_r[RING_W'(i_lk_rsp.uid)] <= 1'b1;
+      end
+      if (lk_drop) begin
+        ready_r[RING_W'(lk_fifo_out.uid)] <= 1'b1;
+      end
+
+      // An answer used in its arrival cycle must not leave the entry ready
+      if (pop) begin
+        ready_r[head_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nolk_valid_r) begin
+      lk_mask_r[nolk_idx_r] <= '0;
+      lk_err_r[nolk_idx_r]  <= 1'b0;
+    end
+    if (i_lk_rsp_valid) begin
+      lk_mask_r[RING_W'(i_lk_rsp.uid)] <= i_lk_rsp.dealloc;
+      lk_err_r[RING_W'(i_lk_rsp.uid)]  <= i_lk_rsp.err;
+    end
+    if (lk_drop) begin
+      lk_mask_r[RING_W'(lk_fifo_out.uid)] <= '0;
+      lk_err_r[RING_W'(lk_fifo_out.uid)]  <= 1'b0;
+    end
+  end
+
+  // Decide what the head unit needs
+  // A lookup answer for the head is used in the cycle it arrives
+  assign head_rsp = i_lk_rsp_valid && (RING_W'(i_lk_rsp.uid) == head_idx);
+  assign head_valid = !ring_empty && (ready_r[head_idx] || head_rsp);
+  assign head_raw_mask = head_rsp ? i_lk_rsp.dealloc : lk_mask_r[head_idx];
+  assign head_err = head_rsp ? i_lk_rsp.err : lk_err_r[head_idx];
+  assign head_cls = head_unit.dp.cls;
+  assign head_lookup = (head_cls == CLS_READ) || (head_cls == CLS_VERIFY) ||
+                       (head_cls == CLS_COMPARE);
+  assign head_mask = head_raw_mask & block_mask(head_unit.dp.nblocks);
+  assign head_any = (head_mask != '0);
+  assign head_all = (head_mask == block_mask(head_unit.dp.nblocks));
+  assign head_cancel = i_ctrl.stop || i_ctx_err[head_unit.ctx];
+
+  // Units that end without a slot
+  always_comb begin
+    head_none   = 1'b1;
+    head_status = ST_SUCCESS;
+    if (head_cancel) begin
+      head_status = ST_SUCCESS;
+    end else if (head_lookup && head_err) begin
+      head_status = ST_INTERNAL_ERROR;
+    end else if (head_lookup && head_unit.dp.dulbe && head_any) begin
+      head_status = ST_DEALLOCATED;
+    end else if ((head_cls == CLS_VERIFY) && head_all) begin
+      head_status = ST_SUCCESS;
+    end else begin
+      head_none = 1'b0;
+    end
+  end
+
+  assign need_xfer = (head_cls == CLS_READ) || (head_cls == CLS_COMPARE) ||
+                     (head_cls == CLS_WRITE) || (head_cls == CLS_DSM);
+  assign need_op = ((head_cls == CLS_READ) && !head_all) || (head_cls == CLS_VERIFY) ||
+                   (head_cls == CLS_ZEROES) || (head_cls == CLS_FLUSH);
+  assign res_ok = i_alloc_valid && !i_release_busy && (!need_xfer || xfer_fifo_ready) &&
+                  (!need_op || op_fifo_ready);
+
+  // The shutdown flush goes ahead of queued units
+  assign drain_fire = flush_pend_r && i_alloc_valid && !i_release_busy && op_fifo_ready;
+  assign bind_fire = !flush_pend_r && head_valid && !head_none && res_ok;
+  assign pop = head_valid && (head_none || bind_fire);
+  assign o_alloc_ready = bind_fire || drain_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_pend_r <= 1'b0;
+    end else if (i_ctrl.flush) begin
+      flush_pend_r <= 1'b1;
+    end else if (drain_fire) begin
+      flush_pend_r <= 1'b0;
+    end
+  end
+
+  // Finish units that take no slot
+  assign o_fin_valid = head_valid && head_none;
+  assign o_fin.ctx = head_unit.ctx;
+  assign o_fin.status = head_status;
+
+  // Bind record and per-slot contexts
+  always_comb begin
+    o_bind_valid = bind_fire || drain_fire;
+    o_bind.slot = i_alloc.slot;
+    o_bind.gen = i_alloc.gen;
+    o_bind.ctx = head_unit.ctx;
+    o_bind.cls = drain_fire ? CLS_FLUSH : head_cls;
+    o_bind.drain = drain_fire;
+    o_bind.fill = !drain_fire && head_lookup && head_all;
+    o_bind.pi = PI_EN && !drain_fire && (head_cls != CLS_FLUSH) && (head_cls != CLS_DSM);
+    o_bind.nblocks = head_unit.dp.nblocks;
+    o_bind.lbads4k = head_unit.dp.lbads4k;
+    o_bind.meta8 = head_unit.dp.meta8;
+    o_bind_dp = head_unit.dp;
+    o_bind_dp.dealloc = head_mask;
+    o_bind_trk.ns = head_unit.ns;
+    o_bind_trk.glba = head_unit.glba;
+    o_bind_trk.nblocks = head_unit.dp.nblocks;
+    o_bind_trk.lbads4k = head_unit.dp.lbads4k;
+    o_bind_trk.meta8 = head_unit.dp.meta8;
+    o_bind_trk.fua = head_unit.fua;
+    o_bind_trk.deac = head_unit.deac;
+  end
+
+  // Queue the host transfer
+  always_comb begin
+    xfer_in.tag = head_unit.tag;
+    xfer_in.slot = i_alloc.slot;
+    xfer_in.c2h = (head_cls == CLS_READ);
+    xfer_in.first_block = (head_cls == CLS_DSM) ? '0 : head_unit.first_block;
+    xfer_in.nblocks = (head_cls == CLS_DSM) ? '0 : head_unit.dp.nblocks;
+  end
+  assign xfer_push = bind_fire && need_xfer;
+
+  bnv_sched_pass_fifo #(
+      .WIDTH($bits(xfer_req_t)),
+      .DEPTH(XFER_DEPTH)
+  ) u_xfer_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(xfer_push),
+      .o_ready(xfer_fifo_ready),
+      .i_data (xfer_in),
+      .o_valid(xfer_fifo_valid),
+      .i_ready(i_xfer_ready && o_xfer_valid),
+      .o_data (o_xfer)
+  );
+
+  // Hold transfers while a walker context is queued, since it may belong to their command
+  assign o_xfer_valid = xfer_fifo_valid && (!i_ctx_pending || xfer_shown_r);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xfer_shown_r <= 1'b0;
+    end else begin
+      xfer_shown_r <= o_xfer_valid && !i_xfer_ready;
+    end
+  end
+
+  // Queue the tracker operation that follows the bind
+  always_comb begin
+    op_in = '0;
+    op_in.slot = i_alloc.slot;
+    op_in.gen = i_alloc.gen;
+    op_in.ns = head_unit.ns;
+    op_in.glba = head_unit.glba;
+    op_in.nblocks = head_unit.dp.nblocks;
+    op_in.lbads4k = head_unit.dp.lbads4k;
+    op_in.meta8 = head_unit.dp.meta8;
+    op_in.fua = head_unit.fua;
+    op_in.deac = head_unit.deac;
+    if (drain_fire) begin
+      op_in.op = TRK_FLUSH;
+      op_in.drain = 1'b1;
+    end else if ((head_cls == CLS_READ) || (head_cls == CLS_VERIFY)) begin
+      op_in.op = TRK_READ;
+    end else if (head_cls == CLS_ZEROES) begin
+      op_in.op = TRK_MARK;
+    end else begin
+      op_in.op = TRK_FLUSH;
+    end
+  end
+  assign op_push = (bind_fire && need_op) || drain_fire;
+
+  bnv_sched_pass_fifo #(
+      .WIDTH($bits(trk_op_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_op_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(op_push),
+      .o_ready(op_fifo_ready),
+      .i_data (op_in),
+      .o_valid(o_op_valid),
+      .i_ready(i_op_ready),
+      .o_data (o_op)
+  );
+
+  // Report the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trace_valid_r <= 1'b0;
+    end else begin
+      trace_valid_r <= bind_fire || drain_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bind_fire || drain_fire) begin
+      trace_r.release_evt <= 1'b0;
+      trace_r.tag <= drain_fire ? '0 : head_unit.tag;
+      trace_r.slot <= i_alloc.slot;
+    end
+  end
+
+  assign o_trace_valid = trace_valid_r;
+  assign o_trace = trace_r;
+  assign o_issued = bind_fire;
+
+  assign o_idle = ring_empty && !lk_fifo_valid && !xfer_fifo_valid && !o_op_valid && !flush_pend_r;
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_push |-> !ring_full);
+  a_lk_rsp_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_lk_rsp_valid |-> !ready_r[RING_W'(i_lk_rsp.uid)]);
+  a_one_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bind_fire && drain_fire));
+  a_lk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.stop)
+                   o_lk_valid && !i_lk_ready |=> o_lk_valid && $stable(
+      o_lk
+  ));
+  a_alloc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) o_alloc_ready |-> i_alloc_valid);
+`endif
+
+endmodule

@@ -1,0 +1,691 @@
+// Slot table, responses, fencing and release
+
+module bnv_sched_rsp
+  import bnv_pkg::*;
+  import bnv_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Control
+    // Only stop matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_t i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Configuration bus
+    input  logic                     i_cfg_wr_valid,
+    input  cfg_wr_t                  i_cfg_wr,
+    input  logic                     i_cfg_rd_valid,
+    input  logic    [CFG_ADDR_W-1:0] i_cfg_rd_addr,
+    output logic                     o_cfg_rd_valid,
+    output logic    [CFG_DATA_W-1:0] o_cfg_rd_data,
+    input  logic                     i_issued,
+
+    // Slot bind
+    input logic  i_bind_valid,
+    input bind_t i_bind,
+
+    // Tracker answers for reads and marks
+    input logic              i_ack_valid,
+    input logic [SLOT_W-1:0] i_ack_slot,
+    input logic              i_ack_read,
+    input logic              i_ack_err,
+
+    // Operations released by placement
+    output logic              o_opb_valid,
+    input  logic              i_opb_ready,
+    output logic [SLOT_W-1:0] o_opb_slot,
+    output logic [ GEN_W-1:0] o_opb_gen,
+    output logic              o_opb_read,
+
+    // Dataset Management jobs
+    output logic                  o_dsm_req_valid,
+    input  logic                  i_dsm_req_ready,
+    output slot_t                 o_dsm_req,
+    output logic      [CTX_W-1:0] o_dsm_req_ctx,
+    input  logic                  i_dsm_done_valid,
+    output logic                  o_dsm_done_ready,
+    // Events are matched by slot, not by tag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dsm_done_t             i_dsm_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Host transfer events
+    input  logic      i_placed_valid,
+    output logic      o_placed_ready,
+    // Events are matched by slot, not by tag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xfer_evt_t i_placed,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_sent_valid,
+    output logic      o_sent_ready,
+    // Events are matched by slot, and send errors go to the exception path
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xfer_evt_t i_sent,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_xerr_valid,
+    output logic      o_xerr_ready,
+    // Events are matched by slot, not by tag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xfer_err_t i_xerr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Read path
+    output logic                                 o_fill_valid,
+    input  logic                                 i_fill_ready,
+    output work_t                                o_fill,
+    output logic      [NUM_SLOTS-1:0]            o_rd_out,
+    output logic      [NUM_SLOTS-1:0]            o_fenced,
+    output logic      [NUM_SLOTS-1:0][GEN_W-1:0] o_gen,
+    input  logic                                 i_rd_first_valid,
+    input  logic      [   SLOT_W-1:0]            i_rd_first_slot,
+    input  logic                                 i_rd_last_valid,
+    input  logic      [   SLOT_W-1:0]            i_rd_last_slot,
+    input  logic                                 i_rd_st_valid,
+    input  slot_evt_t                            i_rd_st,
+    input  logic                                 i_rd_done_valid,
+    input  logic      [   SLOT_W-1:0]            i_rd_done_slot,
+    input  logic                                 i_cmp_done_valid,
+    input  slot_evt_t                            i_cmp_done,
+    input  logic                                 i_rdpi_valid,
+    input  slot_evt_t                            i_rdpi,
+
+    // Write path
+    output logic                   o_wr_valid,
+    input  logic                   i_wr_ready,
+    output work_t                  o_wr,
+    input  logic                   i_wr_done_valid,
+    input  logic      [SLOT_W-1:0] i_wr_done_slot,
+    input  logic                   i_wrpi_valid,
+    input  slot_evt_t              i_wrpi,
+
+    // Back-end responses and watchdog
+    input  logic                 i_be_rsp_valid,
+    output logic                 o_be_rsp_ready,
+    input  be_rsp_t              i_be_rsp,
+    output logic                 o_wd_disarm_valid,
+    output logic    [SLOT_W-1:0] o_wd_disarm_slot,
+    input  logic                 i_wd_timeout_valid,
+    output logic                 o_wd_timeout_ready,
+    input  logic    [SLOT_W-1:0] i_wd_timeout_slot,
+
+    // Retirement
+    output logic                o_fin_valid,
+    output fin_t                o_fin,
+    output logic                o_free_valid,
+    output logic   [SLOT_W-1:0] o_free_slot,
+    output logic                o_release_busy,
+    output logic                o_trace_valid,
+    output trace_t              o_trace,
+    input  logic   [ TAG_W-1:0] i_ctx_tag     [CTX_NUM],
+    output logic                o_flush_done,
+    output logic                o_stale_rsp,
+    output logic                o_idle
+);
+
+  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+
+  localparam int unsigned STATUS_SRC = 10;
+  localparam int unsigned OPB_DEPTH = 4;
+  localparam int unsigned DSM_DEPTH = 2;
+  localparam logic [CFG_ADDR_W-1:0] REG_SLOT_RELEASE = FW_SCHED_BASE + 16'h0000;
+  localparam logic [CFG_ADDR_W-1:0] REG_FENCED_COUNT = FW_SCHED_BASE + 16'h0004;
+  localparam logic [CFG_ADDR_W-1:0] REG_UNITS_ISSUED = FW_SCHED_BASE + 16'h0008;
+  localparam logic [CFG_ADDR_W-1:0] REG_SLOTS_IN_USE = FW_SCHED_BASE + 16'h000C;
+
+  // One-hot slot select
+  function automatic slot_vec_t hit(input logic valid, input logic [SLOT_W-1:0] slot);
+    slot_vec_t vec;
+    vec = '0;
+    vec[slot] = valid;
+    return vec;
+  endfunction
+
+  // Per-slot state
+  slot_vec_t active_r;
+  slot_vec_t done_ctx_r;
+  slot_vec_t fenced_r;
+  slot_vec_t release_r;
+  slot_vec_t drain_r;
+  slot_vec_t fill_r;
+  slot_vec_t w_trk_r;
+  slot_vec_t w_rsp_r;
+  slot_vec_t w_data_r;
+  slot_vec_t w_pi_r;
+  slot_vec_t w_sent_r;
+  slot_vec_t w_placed_r;
+  slot_vec_t w_dsm_r;
+  slot_vec_t rd_out_r;
+  slot_vec_t rd_started_r;
+  slot_vec_t cls_read;
+  slot_vec_t cls_write;
+  slot_vec_t fill_req_r;
+  slot_vec_t wr_req_r;
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] gen_r;
+  logic [CTX_W-1:0] ctx_r[NUM_SLOTS];
+  cls_e cls_r[NUM_SLOTS];
+  logic [UNIT_CNT_W-1:0] nblocks_r[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] lbads4k_r;
+  logic [NUM_SLOTS-1:0] meta8_r;
+  status_t status_r[NUM_SLOTS];
+
+  // Events this cycle
+  slot_vec_t bind_hit;
+  slot_vec_t placed_hit;
+  slot_vec_t sent_hit;
+  slot_vec_t xerr_hit;
+  slot_vec_t dsm_hit;
+  slot_vec_t ack_hit;
+  slot_vec_t rsp_hit;
+  slot_vec_t fence_hit;
+  slot_vec_t fence_nodata;
+  slot_vec_t fence_fill;
+  slot_vec_t fence_drop;
+  slot_vec_t release_hit;
+  slot_vec_t rd_last_hit;
+  slot_vec_t data_done_hit;
+  slot_vec_t pi_done_hit;
+  slot_vec_t fill_take_hit;
+  slot_vec_t wr_take_hit;
+  slot_vec_t retire_hit;
+  slot_vec_t bind_fill;
+  slot_vec_t placed_fill;
+  slot_vec_t ack_fill;
+  slot_vec_t placed_op;
+  slot_vec_t placed_drop;
+  slot_vec_t placed_dsm;
+  slot_vec_t ack_mark;
+  slot_vec_t ack_fail;
+  slot_vec_t xerr_drop;
+  slot_vec_t stop_vec;
+  slot_vec_t stop_abandon;
+
+  logic placed_ok;
+  logic placed_take;
+  cls_e placed_cls;
+  logic opb_ready;
+  logic dsm_fifo_ready;
+  logic rsp_match;
+  logic rsp_take;
+  logic rsp_stale;
+  logic rsp_fenced;
+  status_t rsp_status;
+  logic timeout_take;
+  logic release_take;
+
+  logic src_valid[STATUS_SRC];
+  logic [SLOT_W-1:0] src_slot[STATUS_SRC];
+  status_t src_status[STATUS_SRC];
+
+  logic retire_found;
+  logic [SLOT_W-1:0] retire_pick;
+  logic retire_frees;
+  logic retire_valid_r;
+  logic retire_free_r;
+  logic retire_drain_r;
+  logic [SLOT_W-1:0] retire_slot_r;
+
+  logic fill_found;
+  logic [SLOT_W-1:0] fill_pick;
+  logic wr_found;
+  logic [SLOT_W-1:0] wr_pick;
+
+  logic [SLOT_W:0] in_use_r;
+  logic [SLOT_W:0] fenced_count_r;
+  logic [31:0] issued_r;
+  logic cfg_rd_valid_r;
+  logic [CFG_DATA_W-1:0] cfg_rd_data_r;
+  logic stale_r;
+  logic disarm_valid_r;
+  logic [SLOT_W-1:0] disarm_slot_r;
+  // Bind
+  assign bind_hit = hit(i_bind_valid, i_bind.slot);
+  assign bind_fill = hit(i_bind_valid && i_bind.fill && (i_bind.cls == CLS_READ), i_bind.slot);
+
+  // Placement releases the next step of the unit
+  assign placed_ok = active_r[i_placed.slot] && w_placed_r[i_placed.slot];
+  assign placed_cls = cls_r[i_placed.slot];
+  assign o_placed_ready = opb_ready && dsm_fifo_ready;
+  assign placed_take = i_placed_valid && o_placed_ready && placed_ok;
+  assign placed_hit = hit(placed_take, i_placed.slot);
+  assign placed_drop = hit(placed_take && (i_placed.err || i_ctrl.stop), i_placed.slot);
+  assign placed_fill = hit(
+      placed_take && !i_placed.err && !i_ctrl.stop &&
+                           (placed_cls == CLS_COMPARE) && fill_r[i_placed.slot],
+      i_placed.slot
+  );
+  assign placed_op = hit(
+      placed_take && !i_placed.err && !i_ctrl.stop &&
+                         (((placed_cls == CLS_COMPARE) && !fill_r[i_placed.slot]) ||
+                          (placed_cls == CLS_WRITE)),
+      i_placed.slot
+  );
+  assign placed_dsm = hit(
+      placed_take && !i_placed.err && !i_ctrl.stop && (placed_cls == CLS_DSM), i_placed.slot
+  );
+
+  bnv_fifo #(
+      .WIDTH(SLOT_W + GEN_W + 1),
+      .DEPTH(OPB_DEPTH)
+  ) u_opb_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(placed_op != '0),
+      .o_ready(opb_ready),
+      .i_data ({i_placed.slot, gen_r[i_placed.slot], placed_cls == CLS_COMPARE}),
+      .o_valid(o_opb_valid),
+      .i_ready(i_opb_ready),
+      .o_data ({o_opb_slot, o_opb_gen, o_opb_read}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level is not needed here
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  bnv_fifo #(
+      .WIDTH(SLOT_W + GEN_W + CTX_W),
+      .DEPTH(DSM_DEPTH)
+  ) u_dsm_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(placed_dsm != '0),
+      .o_ready(dsm_fifo_ready),
+      .i_data ({i_placed.slot, gen_r[i_placed.slot], ctx_r[i_placed.slot]}),
+      .o_valid(o_dsm_req_valid),
+      .i_ready(i_dsm_req_ready),
+      .o_data ({o_dsm_req.slot, o_dsm_req.gen, o_dsm_req_ctx}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level is not needed here
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
+  assign stop_vec = {NUM_SLOTS{i_ctrl.stop}};
+  assign stop_abandon = w_placed_r & stop_vec;
+
+  // Host transfer events
+  assign o_sent_ready = 1'b1;
+  assign o_xerr_ready = 1'b1;
+  assign o_dsm_done_ready = 1'b1;
+  assign sent_hit = hit(i_sent_valid, i_sent.slot) & active_r & w_sent_r;
+  assign xerr_hit = hit(i_xerr_valid, i_xerr.slot) & active_r;
+  assign xerr_drop = xerr_hit & w_placed_r;
+  assign dsm_hit = hit(i_dsm_done_valid, i_dsm_done.slot) & active_r & w_dsm_r;
+
+  // Tracker answers
+  assign ack_hit = hit(i_ack_valid, i_ack_slot) & active_r & w_trk_r;
+  assign ack_mark = hit(i_ack_valid && !i_ack_read && !i_ack_err, i_ack_slot) & ack_hit;
+  assign ack_fail = hit(i_ack_valid && i_ack_err, i_ack_slot) & ack_hit;
+  assign ack_fill = hit(i_ack_valid && i_ack_read && i_ack_err, i_ack_slot) & ack_hit;
+
+  // Back-end responses are checked against the slot and its generation
+  assign o_be_rsp_ready = 1'b1;
+  assign rsp_match = active_r[i_be_rsp.slot] && (gen_r[i_be_rsp.slot] == i_be_rsp.gen) &&
+                     (w_rsp_r[i_be_rsp.slot] || fenced_r[i_be_rsp.slot]);
+  assign rsp_take = i_be_rsp_valid && rsp_match;
+  assign rsp_stale = i_be_rsp_valid && !rsp_match;
+  assign rsp_fenced = fenced_r[i_be_rsp.slot];
+  assign rsp_hit = hit(rsp_take, i_be_rsp.slot);
+
+  always_comb begin
+    unique case (i_be_rsp.status)
+      BE_ST_OK: rsp_status = ST_SUCCESS;
+      BE_ST_MEDIA: begin
+        if ((cls_r[i_be_rsp.slot] == CLS_READ) || (cls_r[i_be_rsp.slot] == CLS_VERIFY) ||
+            (cls_r[i_be_rsp.slot] == CLS_COMPARE)) begin
+          rsp_status = ST_UNRECOVERED_READ;
+        end else begin
+          rsp_status = ST_WRITE_FAULT;
+        end
+      end
+      BE_ST_INTERNAL: rsp_status = ST_INTERNAL_ERROR;
+      default: rsp_status = ST_INTERNAL_ERROR;
+    endcase
+  end
+
+  // Watchdog timeouts fence the slot
+  assign o_wd_timeout_ready = 1'b1;
+  assign timeout_take = i_wd_timeout_valid && active_r[i_wd_timeout_slot] &&
+                        w_rsp_r[i_wd_timeout_slot] && !fenced_r[i_wd_timeout_slot] &&
+                        !(rsp_take && (i_be_rsp.slot == i_wd_timeout_slot));
+  assign fence_hit = hit(timeout_take, i_wd_timeout_slot);
+
+  // A read whose data never started is dropped, or filled when the host waits for it
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      cls_read[s]  = (cls_r[s] == CLS_READ);
+      cls_write[s] = (cls_r[s] == CLS_WRITE) || (cls_r[s] == CLS_ZEROES);
+    end
+  end
+
+  assign fence_nodata = fence_hit & rd_out_r & ~rd_started_r & ~hit(
+      i_rd_first_valid, i_rd_first_slot
+  );
+  assign fence_fill = fence_nodata & cls_read;
+  assign fence_drop = (fence_nodata & ~cls_read) | (fence_hit & cls_write);
+
+  // Firmware releases a fenced slot
+  assign release_take = i_cfg_wr_valid && (i_cfg_wr.addr == REG_SLOT_RELEASE) &&
+                        active_r[i_cfg_wr.data[SLOT_W-1:0]] && fenced_r[i_cfg_wr.data[SLOT_W-1:0]];
+  assign release_hit = hit(release_take, i_cfg_wr.data[SLOT_W-1:0]) | (rsp_hit & fenced_r);
+
+  // Data path events
+  assign rd_last_hit = hit(i_rd_last_valid, i_rd_last_slot);
+  assign data_done_hit = hit(
+      i_rd_done_valid, i_rd_done_slot
+  ) | hit(
+      i_cmp_done_valid, i_cmp_done.slot
+  ) | hit(
+      i_wr_done_valid, i_wr_done_slot
+  );
+  assign pi_done_hit = hit(i_rdpi_valid, i_rdpi.slot) | hit(i_wrpi_valid, i_wrpi.slot);
+  assign fill_take_hit = hit(o_fill_valid && i_fill_ready, fill_pick);
+  assign wr_take_hit = hit(o_wr_valid && i_wr_ready, wr_pick);
+
+  // Wait flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_trk_r      <= '0;
+      w_rsp_r      <= '0;
+      w_data_r     <= '0;
+      w_pi_r       <= '0;
+      w_sent_r     <= '0;
+      w_placed_r   <= '0;
+      w_dsm_r      <= '0;
+      rd_out_r     <= '0;
+      rd_started_r <= '0;
+      fill_req_r   <= '0;
+      wr_req_r     <= '0;
+    end else begin
+      w_trk_r <= (w_trk_r & ~ack_hit & ~fence_hit) | placed_op | hit(
+          i_bind_valid && !i_bind.fill &&
+                     ((i_bind.cls == CLS_READ) || (i_bind.cls == CLS_VERIFY) ||
+                      (i_bind.cls == CLS_ZEROES)),
+          i_bind.slot
+      );
+      w_rsp_r <= (w_rsp_r & ~rsp_hit & ~ack_fail & ~fence_hit) | placed_op | hit(
+          i_bind_valid && !i_bind.fill &&
+                     ((i_bind.cls == CLS_READ) || (i_bind.cls == CLS_VERIFY) ||
+                      (i_bind.cls == CLS_ZEROES) || (i_bind.cls == CLS_FLUSH)),
+          i_bind.slot
+      );
+      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~xerr_drop & ~fence_drop & ~stop_abandon &
+                   ~(ack_fail & ~ack_fill)) |
+                  hit(
+          i_bind_valid && (i_bind.cls != CLS_FLUSH) && (i_bind.cls != CLS_DSM), i_bind.slot
+      );
+      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~xerr_drop & ~fence_drop & ~stop_abandon &
+                 ~(ack_fail & ~ack_fill)) | hit(
+          i_bind_valid && i_bind.pi, i_bind.slot
+      );
+      w_sent_r <= (w_sent_r & ~sent_hit & ~xerr_hit & ~stop_vec) | hit(
+          i_bind_valid && (i_bind.cls == CLS_READ), i_bind.slot
+      );
+      w_placed_r <= (w_placed_r & ~placed_hit & ~xerr_hit & ~fence_hit & ~stop_vec) | hit(
+          i_bind_valid && ((i_bind.cls == CLS_COMPARE) ||
+                                         (i_bind.cls == CLS_WRITE) || (i_bind.cls == CLS_DSM)),
+          i_bind.slot
+      );
+      w_dsm_r <= (w_dsm_r & ~dsm_hit & ~fence_hit) | placed_dsm;
+      rd_out_r <= (rd_out_r & ~rd_last_hit & ~ack_fill & ~fence_nodata) | (placed_op & hit(
+          placed_cls == CLS_COMPARE, i_placed.slot
+      )) | hit(
+          i_bind_valid && !i_bind.fill && ((i_bind.cls == CLS_READ) || (i_bind.cls == CLS_VERIFY)),
+          i_bind.slot
+      );
+      fill_req_r <= (fill_req_r & ~fill_take_hit) | bind_fill | placed_fill | ack_fill | fence_fill;
+      wr_req_r <= (wr_req_r & ~wr_take_hit & ~(fence_hit & cls_write)) | ack_mark;
+      rd_started_r <= (rd_started_r & ~bind_hit) | hit(i_rd_first_valid, i_rd_first_slot);
+    end
+  end
+
+  // Slot life
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_r   <= '0;
+      done_ctx_r <= '0;
+      fenced_r   <= '0;
+      release_r  <= '0;
+    end else begin
+      active_r   <= (active_r & ~(retire_hit & hit(retire_frees, retire_pick))) | bind_hit;
+      done_ctx_r <= (done_ctx_r & ~bind_hit) | retire_hit;
+      fenced_r   <= (fenced_r & ~bind_hit) | fence_hit;
+      release_r  <= (release_r & ~bind_hit & ~retire_hit) | release_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_bind_valid) begin
+      gen_r[i_bind.slot] <= i_bind.gen;
+      ctx_r[i_bind.slot] <= i_bind.ctx;
+      cls_r[i_bind.slot] <= i_bind.cls;
+      nblocks_r[i_bind.slot] <= i_bind.nblocks;
+      lbads4k_r[i_bind.slot] <= i_bind.lbads4k;
+      meta8_r[i_bind.slot] <= i_bind.meta8;
+      drain_r[i_bind.slot] <= i_bind.drain;
+      fill_r[i_bind.slot] <= i_bind.fill;
+    end
+  end
+
+  // Status sources in priority order
+  always_comb begin
+    src_valid[0]  = timeout_take;
+    src_slot[0]   = i_wd_timeout_slot;
+    src_status[0] = ST_INTERNAL_ERROR;
+    src_valid[1]  = rsp_take && !rsp_fenced;
+    src_slot[1]   = i_be_rsp.slot;
+    src_status[1] = rsp_status;
+    src_valid[2]  = placed_take && i_placed.err;
+    src_slot[2]   = i_placed.slot;
+    src_status[2] = ST_DATA_XFER_ERROR;
+    src_valid[3]  = (xerr_hit != '0);
+    src_slot[3]   = i_xerr.slot;
+    src_status[3] = i_xerr.status;
+    src_valid[4]  = (dsm_hit != '0);
+    src_slot[4]   = i_dsm_done.slot;
+    src_status[4] = i_dsm_done.status;
+    src_valid[5]  = (ack_fail != '0);
+    src_slot[5]   = i_ack_slot;
+    src_status[5] = ST_INTERNAL_ERROR;
+    src_valid[6]  = i_rd_st_valid;
+    src_slot[6]   = i_rd_st.slot;
+    src_status[6] = i_rd_st.status;
+    src_valid[7]  = i_cmp_done_valid;
+    src_slot[7]   = i_cmp_done.slot;
+    src_status[7] = i_cmp_done.status;
+    src_valid[8]  = i_rdpi_valid;
+    src_slot[8]   = i_rdpi.slot;
+    src_status[8] = i_rdpi.status;
+    src_valid[9]  = i_wrpi_valid;
+    src_slot[9]   = i_wrpi.slot;
+    src_status[9] = i_wrpi.status;
+  end
+
+  // Record the first error of a unit
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (bind_hit[s]) begin
+        status_r[s] <= ST_SUCCESS;
+      end else if (status_r[s] == ST_SUCCESS) begin
+        for (int k = STATUS_SRC - 1; k >= 0; k--) begin
+          if (src_valid[k] && (src_slot[k] == SLOT_W'(s)) && (src_status[k] != ST_SUCCESS)) begin
+            status_r[s] <= src_status[k];
+          end
+        end
+      end
+    end
+  end
+
+  // Pick a slot with fill work
+  always_comb begin
+    fill_found = 1'b0;
+    fill_pick  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (fill_req_r[s]) begin
+        fill_found = 1'b1;
+        fill_pick  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign o_fill_valid = fill_found;
+  assign o_fill.slot = fill_pick;
+  assign o_fill.gen = gen_r[fill_pick];
+  assign o_fill.nblocks = nblocks_r[fill_pick];
+  assign o_fill.lbads4k = lbads4k_r[fill_pick];
+  assign o_fill.meta8 = meta8_r[fill_pick];
+
+  // Pick a slot with write data to send
+  always_comb begin
+    wr_found = 1'b0;
+    wr_pick  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (wr_req_r[s]) begin
+        wr_found = 1'b1;
+        wr_pick  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign o_wr_valid = wr_found;
+  assign o_wr.slot = wr_pick;
+  assign o_wr.gen = gen_r[wr_pick];
+  assign o_wr.nblocks = nblocks_r[wr_pick];
+  assign o_wr.lbads4k = lbads4k_r[wr_pick];
+  assign o_wr.meta8 = meta8_r[wr_pick];
+
+  assign o_rd_out = rd_out_r;
+  assign o_fenced = fenced_r;
+  assign o_gen = gen_r;
+
+  // Pick a finished unit or a released fenced slot
+  always_comb begin
+    retire_found = 1'b0;
+    retire_pick  = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (active_r[s] && (!done_ctx_r[s] || release_r[s]) && !w_trk_r[s] && !w_rsp_r[s] &&
+          !w_data_r[s] && !w_pi_r[s] && !w_sent_r[s] && !w_placed_r[s] && !w_dsm_r[s] &&
+          !fill_req_r[s] && !wr_req_r[s]) begin
+        retire_found = 1'b1;
+        retire_pick  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign retire_frees = !fenced_r[retire_pick] || release_r[retire_pick];
+  assign retire_hit = hit(retire_found, retire_pick);
+  assign o_release_busy = retire_found && retire_frees;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_r <= 1'b0;
+      retire_free_r  <= 1'b0;
+      retire_drain_r <= 1'b0;
+    end else begin
+      retire_valid_r <= retire_found;
+      retire_free_r  <= retire_found && retire_frees;
+      retire_drain_r <= retire_found && !done_ctx_r[retire_pick] && drain_r[retire_pick];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_found) begin
+      retire_slot_r <= retire_pick;
+    end
+  end
+
+  // Count the unit against its command in the cycle it is picked
+  assign o_fin_valid = retire_found && !done_ctx_r[retire_pick] && !drain_r[retire_pick];
+  assign o_fin.ctx = ctx_r[retire_pick];
+  assign o_fin.status = status_r[retire_pick];
+  assign o_free_valid = retire_free_r;
+  assign o_free_slot = retire_slot_r;
+  assign o_flush_done = retire_drain_r;
+  assign o_trace_valid = retire_free_r;
+  assign o_trace.release_evt = 1'b1;
+  assign o_trace.tag = drain_r[retire_slot_r] ? '0 : i_ctx_tag[ctx_r[retire_slot_r]];
+  assign o_trace.slot = retire_slot_r;
+
+  // Disarm the watchdog on every accepted response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      disarm_valid_r <= 1'b0;
+      stale_r <= 1'b0;
+    end else begin
+      disarm_valid_r <= rsp_take;
+      stale_r <= rsp_stale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_take) begin
+      disarm_slot_r <= i_be_rsp.slot;
+    end
+  end
+
+  assign o_wd_disarm_valid = disarm_valid_r;
+  assign o_wd_disarm_slot = disarm_slot_r;
+  assign o_stale_rsp = stale_r;
+
+  // Status counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use_r <= '0;
+      fenced_count_r <= '0;
+      issued_r <= '0;
+    end else begin
+      in_use_r <= in_use_r + (SLOT_W + 1)'(i_bind_valid) -
+                  (SLOT_W + 1)'(retire_found && retire_frees);
+      fenced_count_r <= fenced_count_r + (SLOT_W + 1)'(timeout_take) -
+                        (SLOT_W + 1)'(retire_found && fenced_r[retire_pick] &&
+                                      release_r[retire_pick]);
+      issued_r <= issued_r + 32'(i_issued);
+    end
+  end
+
+  // Register reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_rd_valid_r <= 1'b0;
+      cfg_rd_data_r  <= '0;
+    end else begin
+      cfg_rd_valid_r <= i_cfg_rd_valid && (i_cfg_rd_addr >= FW_SCHED_BASE) &&
+                        (i_cfg_rd_addr < FW_EXC_BASE);
+      cfg_rd_data_r <= '0;
+      if (i_cfg_rd_valid) begin
+        unique case (i_cfg_rd_addr)
+          REG_FENCED_COUNT: cfg_rd_data_r <= CFG_DATA_W'(fenced_count_r);
+          REG_UNITS_ISSUED: cfg_rd_data_r <= issued_r;
+          REG_SLOTS_IN_USE: cfg_rd_data_r <= CFG_DATA_W'(in_use_r);
+          default: cfg_rd_data_r <= '0;
+        endcase
+      end
+    end
+  end
+
+  assign o_cfg_rd_valid = cfg_rd_valid_r;
+  assign o_cfg_rd_data = cfg_rd_valid_r ? cfg_rd_data_r : '0;
+
+  assign o_idle = ((active_r & ~(fenced_r & done_ctx_r)) == '0) && !retire_valid_r &&
+                  !o_opb_valid && !o_dsm_req_valid;
+
+`ifndef SYNTHESIS
+  a_bind_free :
+  assert property (@(posedge clk) disable iff (!rst_n) i_bind_valid |-> !active_r[i_bind.slot]);
+  a_wr_only_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_req_r & ~(active_r)) == '0);
+  a_in_use_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use_r <= (SLOT_W + 1)'(NUM_SLOTS));
+  a_fenced_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_count_r <= in_use_r);
+  a_free_active :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> active_r[retire_pick]);
+  a_opb_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) (placed_op != '0) |-> opb_ready);
+`endif
+
+endmodule
