@@ -126,11 +126,15 @@ def main():
         print(f"mutants: {unit}: {len(control)} control and {len(data)} data candidates", flush=True)
     extra = args.count - len(picked)
     if extra > 0:
-        pool = []
+        control_pool, data_pool = [], []
         for unit in UNITS:
-            control, _ = candidates(unit)
-            pool += [c for c in control if (c, "control") not in picked]
-        picked += [(c, "control") for c in shuf(pool, extra, args.seed + 1)]
+            control, data = candidates(unit)
+            control_pool += [c for c in control if (c, "control") not in picked]
+            data_pool += [d for d in data if (d, "data") not in picked]
+        control_now = sum(1 for _, kind in picked if kind == "control")
+        want_control = max(0, min(extra, args.count // 2 - control_now))
+        picked += [(c, "control") for c in shuf(control_pool, want_control, args.seed + 1)]
+        picked += [(d, "data") for d in shuf(data_pool, extra - want_control, args.seed + 2)]
 
     header = [
         "# Deliberate test bugs. Each row is one fault that scripts/mutants_run.py applies",

@@ -24,10 +24,16 @@ def rows():
 def apply(row, copy):
     """Write the mutated line into the copy; False when the line is gone."""
     path = copy / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().split("\n")
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+
+    # Follow the line when edits above it moved it
+    matches = [i for i, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    if not matches:
         return False
+    number = min(matches, key=lambda i: abs(i - number))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
