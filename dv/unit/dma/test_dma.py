@@ -750,12 +750,14 @@ def test_dma():
 
     here = Path(__file__).resolve().parent
     root = here.parents[2]
-    build = Path(os.environ.get("BNV_BUILD", root / "build" / "dma"))
-    sources = [root / "rtl/pkg/bnv_pkg.sv", root / "rtl/common/bnv_fifo.sv",
-               root / "rtl/common/bnv_ram_sp_model.sv", root / "rtl/common/bnv_ram_sp.sv",
-               root / "rtl/common/bnv_ram_1r1w.sv"]
+    # A mutant run points these at a patched copy of the sources
+    rtl = Path(os.environ.get("BNV_RTL_ROOT", root))
+    build = Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "dma"
+    sources = [rtl / "rtl/pkg/bnv_pkg.sv", rtl / "rtl/common/bnv_fifo.sv",
+               rtl / "rtl/common/bnv_ram_sp_model.sv", rtl / "rtl/common/bnv_ram_sp.sv",
+               rtl / "rtl/common/bnv_ram_1r1w.sv"]
     for listing in ("rtl/dma/dma.f", "rtl/buf/buf.f"):
-        sources += [root / line.strip() for line in (root / listing).read_text().splitlines()
+        sources += [rtl / line.strip() for line in (rtl / listing).read_text().splitlines()
                     if line.strip()]
     sources.append(here / "tb_dma.sv")
     runner = get_runner("verilator")

@@ -639,8 +639,8 @@ def test_trk():
     root = Path(__file__).resolve().parents[3]
     here = Path(__file__).resolve().parent
     # A mutant run points these at a patched copy of the sources
-    rtl_root = Path(os.environ.get("TRK_RTL_ROOT", root)).resolve()
-    build = Path(os.environ.get("TRK_BUILD_DIR", root / "build/trk")).resolve()
+    rtl_root = Path(os.environ.get("BNV_RTL_ROOT", root)).resolve()
+    build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "trk").resolve()
     files = [rtl_root / "rtl/pkg/bnv_pkg.sv", rtl_root / "rtl/common/bnv_fifo.sv",
              rtl_root / "rtl/common/bnv_ram_sp_model.sv", rtl_root / "rtl/common/bnv_ram_sp.sv",
              rtl_root / "rtl/common/bnv_ram_1r1w.sv"]

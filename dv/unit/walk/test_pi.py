@@ -311,7 +311,8 @@ def test_pi():
     from cocotb_tools.runner import get_runner
 
     root = Path(__file__).resolve().parents[3]
-    build = root / "build" / "walk" / os.environ.get("BNV_BUILD_NAME", "pi")
+    build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "walk"
+             / os.environ.get("BNV_BUILD_NAME", "pi"))
     rtl = Path(os.environ.get("BNV_RTL_ROOT", root))
     sources = [rtl / "rtl/pkg/bnv_pkg.sv", rtl / "rtl/common/bnv_fifo.sv"]
     sources += [rtl / line.strip() for line in (rtl / "rtl/pi/pi.f").read_text().splitlines()

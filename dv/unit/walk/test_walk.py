@@ -749,7 +749,8 @@ def run_walker(name, sgl_en, testcase=None):
 
     root = Path(__file__).resolve().parents[3]
     rtl = Path(os.environ.get("BNV_RTL_ROOT", root))
-    build = root / "build" / "walk" / os.environ.get("BNV_BUILD_NAME", name)
+    build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "walk"
+             / os.environ.get("BNV_BUILD_NAME", name))
     sources = [rtl / "rtl/pkg/bnv_pkg.sv", rtl / "rtl/common/bnv_fifo.sv",
                rtl / "rtl/common/bnv_ram_1r1w.sv"]
     sources += [rtl / line.strip() for line in (rtl / "rtl/walk/walk.f").read_text().splitlines()
