@@ -77,6 +77,11 @@ waits for ever, so you must only read slots that the back end or the fill
 path writes. A held ``hrd`` request does not lose its turn in the
 arbitration, because it does not take part until its word is present.
 
+While ``i_ctrl.stop`` is high every ``hrd`` request is accepted whatever
+the counts, because the back-end data of a dropped read may never be
+written. The data returned is whatever the slot holds, and the DMA sends it
+with every byte strobe clear.
+
 Slot allocation
 ---------------
 
@@ -99,7 +104,8 @@ to zero and empties the read return pipeline. No port accepts a request
 while ``rst_n`` is low, and a request offered in the first cycle after reset
 is accepted as usual. The first slot is offered in the second cycle after
 reset. ``i_ctrl.clear`` has no effect, because the scheduler frees the slots
-it holds. The RAM contents are not reset.
+it holds. ``i_ctrl.stop`` only releases held ``hrd`` requests (see above).
+The RAM contents are not reset.
 
 Requests that meet
 ------------------

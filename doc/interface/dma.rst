@@ -136,8 +136,12 @@ Stop, clear and reset
 While ``i_ctrl.stop`` is high the engine takes no new segment and no new
 client request. It still takes posted writes. Work already accepted is
 completed: reads are issued and drained, units are placed and segments are
-written. ``o_idle`` rises when no AXI transaction is outstanding and nothing
-is queued. Merge entries of a unit whose segments stopped arriving do not
+written. A slot-to-host beat formed during stop carries no byte strobe,
+because its slot data may never have been written by the back end (the
+buffer releases held slot reads during stop). The burst is still sent, so
+every AW issued gets its W beats and its B response. A segment offered but
+not taken may be withdrawn while stop is high. ``o_idle`` rises when no AXI
+transaction is outstanding and nothing is queued. Merge entries of a unit whose segments stopped arriving do not
 hold ``o_idle`` low, and ``i_ctrl.clear`` drops them together with the unit
 state of every slot.
 

@@ -244,8 +244,10 @@ Stop, clear and reset
 
 While ``i_ctrl.stop`` or ``i_ctrl.clear`` is high the walker drops every
 unit in progress without an answer, accepts and discards new unit requests,
-and drains the beats of list reads already issued. A request or segment
-already presented is held until it is taken. ``o_idle`` rises once every
-read has returned and nothing is held. ``rst_n`` returns all control state
-to idle. The walk state RAM is not cleared, so you must write a context
+and drains the beats of list reads already issued. A list read, segment or
+unit error that is presented but not taken is withdrawn in the next cycle,
+because the DMA takes no segment and no list read during stop. A list read
+taken in the cycle that stop rises is counted, and its beats are drained.
+``o_idle`` rises once every read has returned and nothing is held.
+``rst_n`` returns all control state to idle. The walk state RAM is not cleared, so you must write a context
 before the first unit of each command.

@@ -147,8 +147,12 @@ module bnv_data_buf
   end
 
   // Hold host reads until the back end has written the word
+  // A stop releases held reads, because the back-end data they wait for is
+  // dropped. The DMA sends what it reads then with no byte strobe set.
   always_comb begin
-    if (i_hrd.word >= WORD_W'(META_WORD_BASE)) begin
+    if (i_ctrl.stop) begin
+      hrd_allowed = 1'b1;
+    end else if (i_hrd.word >= WORD_W'(META_WORD_BASE)) begin
       hrd_allowed = filled_r[i_hrd.slot];
     end else begin
       hrd_allowed = filled_r[i_hrd.slot] || (FILL_W'(i_hrd.word) < fill_r[i_hrd.slot]);
@@ -340,7 +344,7 @@ module bnv_data_buf
   assign o_idle = &free_r;
 
   logic unused_ctrl;
-  assign unused_ctrl = ^i_ctrl;
+  assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.clear, i_ctrl.shutdown, i_ctrl.flush, i_ctrl.ready};
 
 `ifndef SYNTHESIS
   a_no_double_free :

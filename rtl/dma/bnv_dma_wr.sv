@@ -415,9 +415,10 @@ module bnv_dma_wr
       wbeat_in.slot = seq_cmd.slot;
       wbeat_in.tag = seq_cmd.tag;
     end else if (seg_emit) begin
+      // Clear the strobes during stop, since the slot data may be stale then
       wbeat_push = 1'b1;
       wbeat_in.data = seg_beat_data;
-      wbeat_in.strb = seg_beat_strb;
+      wbeat_in.strb = i_stop ? '0 : seg_beat_strb;
       wbeat_in.last = burst_final;
       wbeat_in.evt = seq_last_r && (seq_beat_r == seq_beats_r - 1'b1);
       wbeat_in.slot = seq_slot_r;

@@ -236,8 +236,9 @@ module bnv_host_dma
   assign unused_ctrl = i_ctrl.enable ^ i_ctrl.shutdown ^ i_ctrl.flush ^ i_ctrl.ready;
 
 `ifndef SYNTHESIS
+  // The walker withdraws an untaken segment when stop rises
   a_seg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.stop)
                    i_seg_valid && !o_seg_ready |=> i_seg_valid && $stable(
       i_seg
   ));

@@ -234,7 +234,7 @@ module bnv_walk_resolve
 
   // Walk the unit
   always_ff @(posedge clk) begin
-    if (!rst_n || (i_drop && !(o_rd_valid && !i_rd_ready))) begin
+    if (!rst_n || i_drop) begin
       state_r <= R_IDLE;
       err_xfer_r <= 1'b0;
       err_other_r <= 1'b0;
@@ -407,7 +407,7 @@ module bnv_walk_resolve
       o_ext
   ));
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd
   ));

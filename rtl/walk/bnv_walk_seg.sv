@@ -195,8 +195,10 @@ module bnv_walk_seg
   end
 
   // Hold each segment until taken
+  // A stop withdraws an untaken segment or error, because the DMA takes no segment
+  // during stop and the command is dropped anyway.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || i_drop) begin
       seg_valid_r <= 1'b0;
     end else if (emit) begin
       seg_valid_r <= 1'b1;
@@ -220,7 +222,7 @@ module bnv_walk_seg
 
   // Hold each unit error until taken
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || i_drop) begin
       xerr_valid_r <= 1'b0;
     end else if (state_r == S_ERR && !i_drop && (!xerr_valid_r || i_xerr_ready)) begin
       xerr_valid_r <= 1'b1;
@@ -243,12 +245,12 @@ module bnv_walk_seg
 
 `ifndef SYNTHESIS
   a_seg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(
       o_seg
   ));
   a_xerr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    o_xerr_valid && !i_xerr_ready |=> o_xerr_valid && $stable(
       o_xerr
   ));

@@ -380,8 +380,10 @@ module bnv_walker
   end
 
   // Sequence the front end
+  // A stop withdraws a list read that is still offered, because the DMA takes no
+  // request during stop. A read taken in the same cycle is counted and drained.
   always_ff @(posedge clk) begin
-    if (!rst_n || (drop && !(fe_rd_valid && !i_list_rd_ready))) begin
+    if (!rst_n || drop) begin
       state_r <= F_IDLE;
     end else begin
       case (state_r)
@@ -571,7 +573,7 @@ module bnv_walker
       i_ctx
   ));
   a_list_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || drop)
                    o_list_rd_valid && !i_list_rd_ready |=> o_list_rd_valid && $stable(
       o_list_rd
   ));
