@@ -1,0 +1,168 @@
+"""AXI memory with latency, reordering and backpressure"""
+
+import logging
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import RisingEdge, Event
+from cocotbext.axi import AxiBus
+from cocotbext.axi.sparse_memory import SparseMemory
+from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
+                                        AxiBTransaction, AxiRSource,
+                                        AxiRTransaction, AxiWSink)
+
+OKAY = 0
+SLVERR = 2
+
+
+def ready_pattern(rng, busy_percent):
+    """Yield a random pause pattern (True = hold ready or valid low)."""
+    while True:
+        yield rng.randrange(100) < busy_percent
+
+
+class AxiLatencyMemory:
+    """AXI4 slave over a sparse memory.
+
+    Read bursts return after a fixed latency. Bursts of different IDs are
+    returned in random order once due, bursts of one ID in order. Write hooks
+    see every completed write burst with the cycle of its last W beat.
+    """
+
+    def __init__(self, dut, prefix, clock, reset, cycle_counter, read_latency,
+                 seed, size=2**64, busy_percent=0, reorder=True, name="mem"):
+        self.name = name
+        self.log = logging.getLogger(f"cocotb.tb.{name}")
+        self.verbose = name in os.environ.get("BNV_LOG_AXI", "").split(",")
+        self.clock = clock
+        self.reset = reset
+        self.cycles = cycle_counter
+        self.read_latency = read_latency
+        self.rng = random.Random(seed)
+        self.reorder = reorder
+        self.mem = SparseMemory(size)
+        self.bus = AxiBus.from_prefix(dut, prefix)
+        self.data_bytes = len(self.bus.write.w.wdata) // 8
+        self.ar = AxiARSink(self.bus.read.ar, clock, reset, False)
+        self.r = AxiRSource(self.bus.read.r, clock, reset, False)
+        self.aw = AxiAWSink(self.bus.write.aw, clock, reset, False)
+        self.w = AxiWSink(self.bus.write.w, clock, reset, False)
+        self.b = AxiBSource(self.bus.write.b, clock, reset, False)
+        if busy_percent:
+            for channel in (self.ar, self.aw, self.w, self.r, self.b):
+                channel.set_pause_generator(
+                    ready_pattern(random.Random(self.rng.random()), busy_percent))
+        self.write_hooks = []
+        self.read_hooks = []
+        self.read_done_hooks = []
+        self.read_error = lambda addr, length: False
+        self.write_error = lambda addr, length: False
+        self.pending = {}
+        self.outstanding_reads = 0
+        self.read_wake = Event()
+        self._tasks = []
+
+    # Start and stop
+    def start(self):
+        self._tasks = [cocotb.start_soon(self._read_accept()),
+                       cocotb.start_soon(self._read_return()),
+                       cocotb.start_soon(self._write_loop())]
+
+    def flush_state(self):
+        """Forget every burst in flight (partner reset)."""
+        self.pending.clear()
+        self.outstanding_reads = 0
+        self.read_wake.set()
+        for channel in (self.ar, self.aw, self.w, self.r, self.b):
+            channel.clear()
+
+    def send_stale_read(self, arid):
+        """Return one read beat for an ID with nothing outstanding."""
+        self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=OKAY, rlast=1))
+
+    # Read address channel
+    async def _read_accept(self):
+        while True:
+            txn = await self.ar.recv()
+            burst_len = int(txn.arlen) + 1
+            size = 1 << int(txn.arsize)
+            addr = int(txn.araddr)
+            arid = int(txn.arid)
+            due = self.cycles.now + self.read_latency
+            self.pending.setdefault(arid, deque()).append((due, addr, burst_len, size))
+            self.outstanding_reads += 1
+            self.read_wake.set()
+            if self.verbose:
+                self.log.info("%s AR id %d addr %#x len %d size %d", self.name, arid, addr, burst_len, size)
+            for hook in self.read_hooks:
+                hook(addr, burst_len * size, arid, self.cycles.now)
+
+    # Read data channel
+    async def _read_return(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            if not self.outstanding_reads:
+                self.read_wake.clear()
+                await self.read_wake.wait()
+            await edge
+            if self.reset.value == 0:
+                continue
+            if not self.r.empty():
+                continue
+            now = self.cycles.now
+            ready_ids = [i for i, q in self.pending.items() if q and q[0][0] <= now]
+            if not ready_ids:
+                continue
+            arid = self.rng.choice(ready_ids) if self.reorder else min(
+                ready_ids, key=lambda i: self.pending[i][0][0])
+            _, addr, burst_len, size = self.pending[arid].popleft()
+            self.outstanding_reads -= 1
+            error = self.read_error(addr, burst_len * size)
+            if self.verbose:
+                self.log.info("%s R id %d addr %#x beats %d", self.name, arid, addr, burst_len)
+            base = addr - addr % self.data_bytes
+            for beat in range(burst_len):
+                beat_addr = base + beat * self.data_bytes
+                data = self.mem.read(beat_addr, self.data_bytes)
+                self.r.send_nowait(AxiRTransaction(
+                    rid=arid, rdata=int.from_bytes(data, "little"),
+                    rresp=SLVERR if error else OKAY, rlast=beat == burst_len - 1))
+            await self.r.wait()
+            for hook in self.read_done_hooks:
+                hook(addr, burst_len * size, arid, self.cycles.now)
+
+    # Write channels
+    async def _write_loop(self):
+        while True:
+            aw = await self.aw.recv()
+            addr = int(aw.awaddr)
+            burst_len = int(aw.awlen) + 1
+            awid = int(aw.awid)
+            base = addr - addr % self.data_bytes
+            written = []
+            for beat in range(burst_len):
+                w = await self.w.recv()
+                strb = int(w.wstrb)
+                data = int(w.wdata).to_bytes(self.data_bytes, "little")
+                beat_addr = base + beat * self.data_bytes
+                run_start = None
+                for lane in range(self.data_bytes + 1):
+                    on = lane < self.data_bytes and (strb >> lane) & 1
+                    if on and run_start is None:
+                        run_start = lane
+                    elif not on and run_start is not None:
+                        written.append((beat_addr + run_start, data[run_start:lane]))
+                        run_start = None
+            cycle = self.cycles.now
+            if self.verbose:
+                self.log.info("%s AW id %d addr %#x len %d bytes %d", self.name, awid, addr, burst_len,
+                              sum(len(d) for _, d in written))
+            error = any(self.write_error(a, len(d)) for a, d in written)
+            if not error:
+                for a, d in written:
+                    self.mem.write(a, d)
+            for hook in self.write_hooks:
+                hook(written, cycle, awid)
+            self.b.send_nowait(AxiBTransaction(bid=awid, bresp=SLVERR if error else OKAY))

@@ -1,0 +1,303 @@
+"""FTL back-end model"""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+
+from .axi_mem import ready_pattern
+from .streams import (BE_DEALLOC, BE_READ,
+                      BE_ST_MEDIA, BE_ST_OK, BE_WRITE, BeRdataSource,
+                      BeRdataTransaction, BeReqBus, BeReqSink, BeRspSource,
+                      BeRspTransaction, BeWdataBus, BeWdataSink, BeRdataBus,
+                      BeRspBus, HintBus, HintSink)
+
+BEAT_BYTES = 32
+NODATA_PATTERN = 0xA5
+
+
+class BlockVersion:
+    """One write or deallocate of one block, in stream order."""
+
+    __slots__ = ("seq", "data", "meta", "state")
+
+    def __init__(self, seq):
+        self.seq = seq
+        self.data = None
+        self.meta = None
+        self.state = "pending"
+
+
+class BackendRequest:
+    __slots__ = ("op", "slot", "gen", "ns", "glba", "nblocks", "lbads4k", "meta8",
+                 "fua", "deac", "accepted", "answered", "due", "versions", "seq", "fault",
+                 "beats")
+
+    def __init__(self, txn, cycle):
+        self.op = int(txn.op)
+        self.slot = int(txn.slot)
+        self.gen = int(txn.gen)
+        self.ns = int(txn.ns)
+        self.glba = int(txn.glba)
+        self.nblocks = int(txn.nblocks)
+        self.lbads4k = bool(int(txn.lbads4k))
+        self.meta8 = bool(int(txn.meta8))
+        self.fua = bool(int(txn.fua))
+        self.deac = bool(int(txn.deac))
+        self.accepted = cycle
+        self.answered = None
+        self.due = None
+        self.versions = []
+        self.seq = 0
+        self.fault = None
+        self.beats = []
+
+    @property
+    def block_bytes(self):
+        return 4096 if self.lbads4k else 512
+
+    def data_beats(self):
+        return self.nblocks * self.block_bytes // BEAT_BYTES
+
+    def meta_beats(self):
+        if not self.meta8:
+            return 0
+        return (self.nblocks * 8 + BEAT_BYTES - 1) // BEAT_BYTES
+
+
+class FtlModel:
+    """Stores data per global block and applies requests per block in stream order."""
+
+    def __init__(self, dut, clock, reset, cycles, seed, latency=2000, jitter=0,
+                 busy_percent=0):
+        self.dut = dut
+        self.clock = clock
+        self.reset = reset
+        self.cycles = cycles
+        self.latency = latency
+        self.jitter = jitter
+        self.rng = random.Random(seed)
+        self.req = BeReqSink(BeReqBus.from_prefix(dut, "be_req"), clock, reset, False)
+        self.wdata = BeWdataSink(BeWdataBus.from_prefix(dut, "be_wdata"), clock, reset, False)
+        self.rdata = BeRdataSource(BeRdataBus.from_prefix(dut, "be_rdata"), clock, reset, False)
+        self.rsp = BeRspSource(BeRspBus.from_prefix(dut, "be_rsp"), clock, reset, False)
+        self.hint = HintSink(HintBus.from_prefix(dut, "hint"), clock, reset, False)
+        if busy_percent:
+            for channel in (self.req, self.wdata, self.rdata, self.rsp, self.hint):
+                channel.set_pause_generator(
+                    ready_pattern(random.Random(self.rng.random()), busy_percent))
+        self.history = {}
+        self.deallocs = []
+        self.seq = 0
+        self.stream = []
+        self.outstanding = []
+        self.wbeats = {}
+        self.early_data = {}
+        self.hints = []
+        self.fault_queue = deque()
+        self.late_rsp = []
+        self.errors = []
+        self.request_count = 0
+        self.answered = []
+        self.wake = Event()
+
+    def start(self):
+        cocotb.start_soon(self._accept_requests())
+        cocotb.start_soon(self._accept_wdata())
+        cocotb.start_soon(self._accept_hints())
+        cocotb.start_soon(self._answer())
+
+    # Fault injection
+    def inject(self, fault, match=lambda req: True):
+        """Fail the next request that matches: fault is 'media' or 'timeout'."""
+        self.fault_queue.append((fault, match))
+
+    def send_stale_response(self, slot, gen, status=BE_ST_OK):
+        self.rsp.send_nowait(BeRspTransaction(slot=slot, gen=gen, status=status))
+
+    def release_late(self):
+        """Answer requests held back by a timeout fault."""
+        for req in self.late_rsp:
+            req.fault = None
+            req.due = self.cycles.now
+            self.outstanding.append(req)
+        self.late_rsp = []
+        self.wake.set()
+
+    def partner_reset(self):
+        """Drop everything in flight, keep stored block contents."""
+        for req in self.outstanding + self.late_rsp:
+            for version in req.versions:
+                if version.state == "pending":
+                    version.state = "poisoned"
+        self.outstanding = []
+        self.late_rsp = []
+        self.wbeats = {}
+        self.early_data = {}
+        for channel in (self.req, self.wdata, self.rdata, self.rsp, self.hint):
+            channel.clear()
+
+    # Stored contents
+    def _deallocated_after(self, glba, lo, hi):
+        return any(lo < seq < hi and start <= glba < end for seq, start, end in self.deallocs)
+
+    def _contents(self, glba, before):
+        """Contents left by requests ahead of sequence number before: None, 'wait' or (data, meta)."""
+        for version in reversed(self.history.get(glba, [])):
+            if version.seq >= before or version.state == "poisoned":
+                continue
+            if self._deallocated_after(glba, version.seq, before):
+                return None
+            if version.state == "pending":
+                return "wait"
+            return version.data, version.meta
+        return None
+
+    def block_state(self, glba):
+        """Latest settled contents of a block: None when deallocated or unwritten."""
+        content = self._contents(glba, self.seq + 1)
+        return None if content == "wait" else content
+
+    def preload(self, glba, data, meta=bytes(8)):
+        self.seq += 1
+        version = BlockVersion(self.seq)
+        version.data = bytes(data)
+        version.meta = bytes(meta)
+        version.state = "done"
+        self.history.setdefault(glba, []).append(version)
+
+    # Request stream
+    async def _accept_requests(self):
+        while True:
+            txn = await self.req.recv()
+            req = BackendRequest(txn, self.cycles.now)
+            self.seq += 1
+            req.seq = self.seq
+            self.request_count += 1
+            self.stream.append(req)
+            for index, (fault, match) in enumerate(self.fault_queue):
+                if req.op != BE_DEALLOC and match(req):
+                    req.fault = fault
+                    del self.fault_queue[index]
+                    break
+            if req.op == BE_WRITE:
+                for block in range(req.nblocks):
+                    version = BlockVersion(req.seq)
+                    self.history.setdefault(req.glba + block, []).append(version)
+                    req.versions.append(version)
+                early = self.early_data.pop((req.slot, req.gen), None)
+                if early is not None:
+                    self._pair(req, early)
+            elif req.op == BE_DEALLOC:
+                self.deallocs.append((req.seq, req.glba, req.glba + req.nblocks))
+                continue
+            req.due = req.accepted + self.latency + (self.rng.randrange(self.jitter + 1) if self.jitter else 0)
+            if req.fault == "timeout":
+                self.late_rsp.append(req)
+            else:
+                self.outstanding.append(req)
+                self.wake.set()
+
+    async def _accept_wdata(self):
+        while True:
+            beat = await self.wdata.recv()
+            key = (int(beat.slot), int(beat.gen))
+            beats = self.wbeats.setdefault(key, [])
+            beats.append((int(beat.data).to_bytes(BEAT_BYTES, "little"), bool(int(beat.poison))))
+            if int(beat.last):
+                del self.wbeats[key]
+                self._apply_write(key, beats)
+
+    def _apply_write(self, key, beats):
+        for req in self.outstanding + self.late_rsp:
+            if req.op == BE_WRITE and (req.slot, req.gen) == key and not req.beats:
+                break
+        else:
+            self.early_data[key] = beats
+            return
+        self._pair(req, beats)
+
+    def _pair(self, req, beats):
+        key = (req.slot, req.gen)
+        req.beats = beats
+        expected = req.data_beats() + req.meta_beats()
+        if len(beats) != expected:
+            self.errors.append(
+                f"write slot {key[0]}: {len(beats)} beats, {expected} expected for {req.nblocks} blocks")
+        poisoned = any(p for _, p in beats)
+        raw = b"".join(d for d, _ in beats)
+        data_len = req.nblocks * req.block_bytes
+        meta = raw[data_len:]
+        for block, version in enumerate(req.versions):
+            if poisoned:
+                version.state = "poisoned"
+                continue
+            version.data = raw[block * req.block_bytes:(block + 1) * req.block_bytes]
+            version.meta = meta[block * 8:block * 8 + 8] if req.meta8 else bytes(8)
+            version.state = "done"
+
+    async def _accept_hints(self):
+        while True:
+            txn = await self.hint.recv()
+            self.hints.append(dict(ns=int(txn.ns), slba=int(txn.slba), nlb=int(txn.nlb),
+                                   cattr=int(txn.cattr), ad=int(txn.ad), idr=int(txn.idr),
+                                   idw=int(txn.idw), cycle=self.cycles.now))
+
+    # Answers
+    def _read_block(self, req, block):
+        return self._contents(req.glba + block, req.seq)
+
+    async def _answer(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            if not self.outstanding:
+                self.wake.clear()
+                await self.wake.wait()
+            await edge
+            if self.reset.value == 0 or not self.outstanding:
+                continue
+            now = self.cycles.now
+            due = [r for r in self.outstanding if r.due <= now]
+            if not due:
+                continue
+            req = self.rng.choice(due)
+            if req.op == BE_WRITE and not req.beats:
+                continue
+            status = BE_ST_MEDIA if req.fault == "media" else BE_ST_OK
+            if req.op == BE_READ:
+                blocks = [self._read_block(req, b) for b in range(req.nblocks)]
+                if "wait" in blocks:
+                    continue
+                self.outstanding.remove(req)
+                self._send_read(req, blocks)
+                await self.rdata.wait()
+            else:
+                self.outstanding.remove(req)
+            self.rsp.send_nowait(BeRspTransaction(slot=req.slot, gen=req.gen, status=status))
+            await self.rsp.wait()
+            req.answered = self.cycles.now
+            self.answered.append(req)
+
+    def _send_read(self, req, blocks):
+        nodata = 0
+        data = bytearray()
+        meta = bytearray()
+        for block, content in enumerate(blocks):
+            if content is None:
+                nodata |= 1 << block
+                data += bytes([NODATA_PATTERN]) * req.block_bytes
+                meta += bytes([NODATA_PATTERN]) * 8
+            else:
+                data += content[0]
+                meta += content[1]
+        payload = bytes(data)
+        if req.meta8:
+            meta_bytes = bytes(meta) + bytes(-len(meta) % BEAT_BYTES)
+            payload += meta_bytes
+        beats = len(payload) // BEAT_BYTES
+        for beat in range(beats):
+            chunk = payload[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES]
+            self.rdata.send_nowait(BeRdataTransaction(
+                data=int.from_bytes(chunk, "little"), slot=req.slot, gen=req.gen,
+                last=beat == beats - 1, nodata=nodata))

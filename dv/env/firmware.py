@@ -1,0 +1,215 @@
+"""Firmware model on the AXI4-Lite port"""
+
+import cocotb
+from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from . import regmap as R
+
+ADMIN_DELETE_SQ = 0x00
+ADMIN_CREATE_SQ = 0x01
+ADMIN_DELETE_CQ = 0x04
+ADMIN_CREATE_CQ = 0x05
+
+
+class Namespace:
+    """Namespace attributes as firmware programs them."""
+
+    def __init__(self, nsid, nsze, base, lbads4k=False, meta8=False, ext_lba=False,
+                 pi_type=0, pi_first=False, drb=1, dulbe=False, active=True):
+        self.nsid = nsid
+        self.nsze = nsze
+        self.base = base
+        self.lbads4k = lbads4k
+        self.meta8 = meta8
+        self.ext_lba = ext_lba
+        self.pi_type = pi_type
+        self.pi_first = pi_first
+        self.drb = drb
+        self.dulbe = dulbe
+        self.active = active
+
+    @property
+    def block_bytes(self):
+        return 4096 if self.lbads4k else 512
+
+    def format_word(self):
+        return (int(self.lbads4k) | int(self.meta8) << 1 | int(self.ext_lba) << 2
+                | self.pi_type << 4 | int(self.pi_first) << 6 | self.drb << 8
+                | int(self.dulbe) << 12 | int(self.active) << 31)
+
+
+class FirmwareModel:
+    """Programs the tables, serves the mailbox and sets RDY after CC.EN."""
+
+    def __init__(self, dut, clock, reset, cycles, log):
+        self.dut = dut
+        self.clock = clock
+        self.cycles = cycles
+        self.log = log
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "fw_axil"), clock, reset, False)
+        self.admin_log = []
+        self.io_cq = {}
+        self.io_sq = {}
+        self.auto_ready = True
+        self.reload_before_ready = False
+        self.enable_events = 0
+        self.serving = False
+        self._task = None
+
+    # Register access
+    async def read(self, addr):
+        return await self.axil.read_dword(addr)
+
+    async def write(self, addr, value):
+        await self.axil.write_dword(addr, value & 0xFFFFFFFF)
+
+    async def write64(self, addr, value):
+        await self.write(addr, value)
+        await self.write(addr + 4, value >> 32)
+
+    # Configuration
+    async def program_namespace(self, ns):
+        base = R.NS_TABLE + 32 * (ns.nsid - 1)
+        await self.write(base + 0x0, ns.nsze)
+        await self.write(base + 0x4, (ns.nsze >> 32) & 0xFF)
+        await self.write(base + 0x8, ns.base)
+        await self.write(base + 0xC, (ns.base >> 32) & 0xF)
+        await self.write(base + 0x10, ns.format_word())
+
+    async def program_dsm(self, dmrl=0, dmrsl=0, dmsl=0, variants=False, rules=(), ro_ranges=()):
+        await self.write(R.DMRL, dmrl)
+        await self.write(R.DMRSL, dmrsl)
+        await self.write64(R.DMSL_LO, dmsl)
+        await self.write(R.DSM_CTRL, int(variants))
+        rules = list(rules) + [(0, 0)] * (16 - len(rules))
+        for index, (mask, value) in enumerate(rules):
+            await self.write(R.RULE80_BASE + 8 * index, mask)
+            await self.write(R.RULE80_BASE + 8 * index + 4, value)
+        ro_ranges = list(ro_ranges) + [(0, 0)] * (8 - len(ro_ranges))
+        for index, (start, end) in enumerate(ro_ranges):
+            await self.write64(R.RO82_BASE + 16 * index, start)
+            await self.write64(R.RO82_BASE + 16 * index + 8, end)
+
+    async def configure(self, namespaces, bitmap_base, mdts=5, wd_timeout=None):
+        self.log.info("firmware: programming %d namespaces, bitmap base %#x", len(namespaces), bitmap_base)
+        await self.write64(R.BITMAP_BASE_LO, bitmap_base)
+        await self.write(R.MDTS, mdts)
+        if wd_timeout is not None:
+            await self.write(R.WD_TIMEOUT, wd_timeout)
+        for ns in namespaces:
+            await self.program_namespace(ns)
+        await self.write(R.EVENT_ENABLE, 0)
+        await self.write(R.IRQ_ENABLE, R.IRQ_ADMIN_SQE | R.IRQ_ENABLE_CHANGED)
+
+    async def reload_bitmap(self, timeout=20000):
+        await self.write(R.TRK_CTRL, 1)
+        for _ in range(timeout // 16):
+            if not (await self.read(R.TRK_STATUS)) & 1:
+                return True
+            await ClockCycles(self.clock, 16)
+        return False
+
+    # Events and error log
+    async def read_events(self, clear=True):
+        status = await self.read(R.EVENT_STATUS)
+        if clear and status:
+            await self.write(R.EVENT_STATUS, status)
+        return {name for name, bit in R.EVENT.items() if status & bit}
+
+    async def read_error_log(self):
+        records = []
+        count = (await self.read(R.ERRLOG_COUNT)) & 0xFFFF
+        for _ in range(count):
+            w0 = await self.read(R.ERRLOG_W0)
+            w1 = await self.read(R.ERRLOG_W1)
+            lba = await self.read(R.ERRLOG_LBA_LO) | (await self.read(R.ERRLOG_LBA_HI)) << 32
+            await self.write(R.ERRLOG_POP, 1)
+            records.append(dict(sqid=w0 & 0xFF, cid=w0 >> 16, sc=w1 & 0xFF, sct=(w1 >> 8) & 7,
+                                ns=(w1 >> 16) & 0x1F, lba=lba))
+        return records
+
+    # Mailbox service
+    def start(self):
+        self.serving = True
+        self._task = cocotb.start_soon(self._serve())
+
+    def stop(self):
+        self.serving = False
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+    async def _serve(self):
+        while self.serving:
+            if not int(self.dut.fw_irq.value):
+                await First(RisingEdge(self.dut.fw_irq), ClockCycles(self.clock, 256))
+            status = await self.read(R.IRQ_STATUS)
+            if status & (R.IRQ_ADMIN_SQE | R.IRQ_ENABLE_CHANGED | R.IRQ_SHUTDOWN):
+                await self.write(R.IRQ_STATUS, status & 0x7)
+            if status & R.IRQ_ENABLE_CHANGED:
+                await self._enable_changed()
+            count = await self.read(R.MBOX_SQ_COUNT)
+            for _ in range(count & 0xFF):
+                await self._admin_command()
+
+    async def _enable_changed(self):
+        state = await self.read(R.FW_STATUS)
+        self.enable_events += 1
+        self.log.info("firmware: CC.EN change seen, FW_STATUS %#x", state)
+        if state & 1 and not state & 2 and self.auto_ready:
+            if self.reload_before_ready:
+                ok = await self.reload_bitmap()
+                self.log.info("firmware: level 3 reload %s", "done" if ok else "timed out")
+                self.reload_before_ready = False
+            await self.write(R.FW_CTRL, 1)
+            self.log.info("firmware: RDY set")
+
+    async def _admin_command(self):
+        dwords = [await self.read(R.MBOX_SQ_DATA + 4 * i) for i in range(16)]
+        await self.write(R.MBOX_SQ_POP, 1)
+        opcode = dwords[0] & 0xFF
+        cid = dwords[0] >> 16
+        prp1 = dwords[6] | dwords[7] << 32
+        qid = dwords[10] & 0xFFFF
+        qsize = dwords[10] >> 16
+        sct, sc = 0, 0
+        self.admin_log.append(dict(opcode=opcode, cid=cid, dwords=dwords, cycle=self.cycles.now))
+        if opcode == ADMIN_CREATE_CQ:
+            iv = dwords[11] >> 16
+            ien = (dwords[11] >> 1) & 1
+            base = R.CQ_TABLE + 16 * qid
+            await self.write64(base, prp1)
+            await self.write(base + 8, qsize | iv << 16 | ien << 24)
+            await self.write(base + 12, 1)
+            self.io_cq[qid] = dict(base=prp1, size=qsize, iv=iv, ien=ien)
+        elif opcode == ADMIN_CREATE_SQ:
+            cqid = dwords[11] >> 16
+            prio = (dwords[11] >> 1) & 3
+            base = R.SQ_TABLE + 16 * qid
+            await self.write64(base, prp1)
+            await self.write(base + 8, qsize | cqid << 16 | prio << 24)
+            await self.write(base + 12, 1)
+            self.io_sq[qid] = dict(base=prp1, size=qsize, cqid=cqid)
+        elif opcode == ADMIN_DELETE_SQ:
+            await self.write(R.SQ_TABLE + 16 * qid + 12, 0)
+            self.io_sq.pop(qid, None)
+
+            # Report the deletion once the queue's started commands have completed
+            for _ in range(4000):
+                if not (await self.read(R.SQ_TABLE + 16 * qid + 12)) & 2:
+                    break
+                await ClockCycles(self.clock, 16)
+            else:
+                self.log.error("firmware: SQ %d still busy 64,000 cycles after deletion", qid)
+                sct, sc = 0, 0x06
+        elif opcode == ADMIN_DELETE_CQ:
+            await self.write(R.CQ_TABLE + 16 * qid + 12, 0)
+            self.io_cq.pop(qid, None)
+        else:
+            sct, sc = 0, 0x01
+        await self.write(R.MBOX_CQ_DW0, 0)
+        await self.write(R.MBOX_CQ_DW1, 0)
+        await self.write(R.MBOX_CQ_DW3, cid | sc << 17 | sct << 25)
+        await self.write(R.MBOX_CQ_PUSH, 1)
+        self.log.info("firmware: admin opcode %#04x cid %d completed (sct %d sc %#x)", opcode, cid, sct, sc)

@@ -1,0 +1,1 @@
+from .nvme_model import *  # noqa: F401,F403
