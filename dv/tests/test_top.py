@@ -1,5 +1,7 @@
 """Top-level tests: pytest entry points"""
 
+import fcntl
+import hashlib
 import os
 import sys
 from pathlib import Path
@@ -10,7 +12,10 @@ from cocotb_tools.check_results import get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 DV = ROOT / "dv"
-BUILD = ROOT / "build" / "top"
+
+# A mutant run points these at a patched copy of the RTL and its own builds
+RTL_ROOT = Path(os.environ.get("BNV_RTL_ROOT", ROOT))
+BUILD = Path(os.environ.get("BNV_BUILD_ROOT", ROOT / "build")) / "top"
 SEED = 20261
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -23,7 +28,6 @@ CONFIGS = {
 }
 
 KNOWN_FAILURES = {
-    "DisableTest": "CSTS.RDY never clears after CC.EN is cleared with reads in flight",
     "LoadedReadTest": "loaded-case p99.9 latency and host-write utilization targets not met",
 }
 
@@ -38,33 +42,47 @@ def rtl_sources():
             if not line:
                 continue
             if line.startswith("-f "):
-                expand(ROOT / line[3:].strip())
+                expand(RTL_ROOT / line[3:].strip())
             else:
-                files.append(ROOT / line)
+                files.append(RTL_ROOT / line)
 
-    expand(ROOT / "rtl" / "bnv_top.f")
+    expand(RTL_ROOT / "rtl" / "bnv_top.f")
     return files + [DV / "tb" / "bnv_tb_top.sv"]
 
 
-_built = set()
+def source_stamp(config, sources):
+    """Hash of every source and the parameters of one build."""
+    digest = hashlib.sha256(repr(sorted(CONFIGS[config].items())).encode())
+    for path in sources:
+        digest.update(str(path).encode())
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
 
 
 def build(config):
+    """Build one configuration once, even with several pytest workers."""
     runner = cocotb_runner.get_runner("verilator")
     build_dir = BUILD / config
-    reuse = os.environ.get("BNV_REUSE_BUILD") == "1" and (build_dir / "bnv_tb_top").exists()
-    if config not in _built and not reuse:
-        print(f"building bnv_tb_top for {config} in {build_dir}", flush=True)
-        runner.build(
-            sources=rtl_sources(),
-            hdl_toplevel="bnv_tb_top",
-            parameters=CONFIGS[config],
-            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                        "--x-assign", "unique", "--x-initial", "unique", "-O2"],
-            build_dir=build_dir,
-            always=True,
-        )
-        _built.add(config)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    sources = rtl_sources()
+    stamp = source_stamp(config, sources)
+    stamp_file = build_dir / "sources.sha256"
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        built = stamp_file.exists() and stamp_file.read_text() == stamp
+        if not built:
+            print(f"building bnv_tb_top for {config} in {build_dir}", flush=True)
+            stamp_file.unlink(missing_ok=True)
+            runner.build(
+                sources=sources,
+                hdl_toplevel="bnv_tb_top",
+                parameters=CONFIGS[config],
+                build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                            "--x-assign", "unique", "--x-initial", "unique", "-O2"],
+                build_dir=build_dir,
+                always=True,
+            )
+            stamp_file.write_text(stamp)
     return runner, build_dir
 
 
@@ -103,11 +121,13 @@ def case(name, config="default"):
     return pytest.param(name, config, marks=marks, id=f"{config}-{name}")
 
 
+# The longest tests come first so that parallel workers finish together
 ORDER = [
+    "LoadedReadTest",
+    "DeepQueueTest",
     "EnableTest",
     "ErrorCompletionTest",
     "DoorbellTest",
-    "DeepQueueTest",
     "ReadWriteTest",
     "CqFullMsixTest",
     "ArbitrationTest",
@@ -120,7 +140,6 @@ ORDER = [
     "DisableTest",
     "ShutdownTest",
     "QueueDeleteTest",
-    "LoadedReadTest",
 ]
 
 
