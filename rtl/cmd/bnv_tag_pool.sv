@@ -108,6 +108,35 @@ module bnv_tag_pool
                                      CNT_W'(read_pend_r)) < CNT_W'(TAGS));
   a_pend_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) read_pend_r |-> !out_valid_r || i_take);
+
+  // Tags held by the user, kept for the checks only
+  logic [ TAGS-1:0] held_r;
+  logic [CNT_W-1:0] held_count_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      held_r <= '0;
+      held_count_r <= '0;
+    end else begin
+      if (i_take) begin
+        held_r[o_tag] <= 1'b1;
+      end
+      if (i_free_valid) begin
+        held_r[i_free_tag] <= 1'b0;
+      end
+      held_count_r <= held_count_r + CNT_W'(i_take) - CNT_W'(i_free_valid);
+    end
+  end
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   i_free_valid |-> held_r[i_free_tag]);
+  a_take_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_take |-> !held_r[o_tag]);
+  a_no_tag_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   held_count_r + count_r + (CNT_W'(TAGS) - fresh_r) + CNT_W'(out_valid_r) +
+                   CNT_W'(read_pend_r) == CNT_W'(TAGS));
 `endif
 
 endmodule

@@ -3,7 +3,11 @@
 module bnv_trk_pipe
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = PT_ENTRIES,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -33,7 +37,7 @@ module bnv_trk_pipe
     output cop_t o_cop,
 
     // Status
-    output logic [PT_IDX_W:0] o_used,
+    output logic [ENTRY_W:0] o_used,
     output logic o_busy
 );
 
@@ -107,14 +111,16 @@ module bnv_trk_pipe
   logic any_free;
   logic free_ge2;
   logic table_empty;
-  logic [PT_IDX_W-3:0] scan_group;
+  logic [SCAN_W-1:0] scan_group;
   logic [3:0] scan_valid;
   logic [3:0][GLBA_W-1:0] scan_start;
   logic [3:0][END_W-1:0] scan_end;
-  logic [PT_IDX_W-1:0] probe_entry;
+  logic [ENTRY_W-1:0] probe_entry;
   logic probe_valid;
 
-  bnv_trk_table u_table (
+  bnv_trk_table #(
+      .ENTRIES(ENTRIES)
+  ) u_table (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_c1_adv     (c1_move),
@@ -144,11 +150,13 @@ module bnv_trk_pipe
   // Walker
   logic walk_urgent;
   logic step_valid;
-  logic [PT_IDX_W-1:0] step_entry;
+  logic [ENTRY_W-1:0] step_entry;
   logic step_issue;
   logic step_end;
 
-  bnv_trk_walker u_walker (
+  bnv_trk_walker #(
+      .ENTRIES(ENTRIES)
+  ) u_walker (
       .clk          (clk),
       .rst_n        (rst_n),
       .o_scan_group (scan_group),
@@ -252,7 +260,7 @@ module bnv_trk_pipe
       end else if (walk_urgent && step_valid) begin
         issue = 1'b1;
         issue_op.kind = POP_STEP;
-        issue_op.entry = step_entry;
+        issue_op.entry = PT_IDX_W'(step_entry);
         step_issue = 1'b1;
       end else if (iq_ok) begin
         issue = 1'b1;
@@ -265,7 +273,7 @@ module bnv_trk_pipe
       end else if (step_valid) begin
         issue = 1'b1;
         issue_op.kind = POP_STEP;
-        issue_op.entry = step_entry;
+        issue_op.entry = PT_IDX_W'(step_entry);
         step_issue = 1'b1;
       end
     end

@@ -3,7 +3,11 @@
 module bnv_trk_table
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = ENTRIES,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,59 +36,59 @@ module bnv_trk_table
     output logic o_any_free,
     output logic o_free_ge2,
     output logic o_empty,
-    output logic [PT_IDX_W:0] o_used,
+    output logic [ENTRY_W:0] o_used,
 
     // Walker scan and target check
-    input  logic [PT_IDX_W-3:0]             i_scan_group,
-    output logic [         3:0]             o_scan_valid,
-    output logic [         3:0][GLBA_W-1:0] o_scan_start,
-    output logic [         3:0][ END_W-1:0] o_scan_end,
-    input  logic [PT_IDX_W-1:0]             i_probe_entry,
-    output logic                            o_probe_valid
+    input  logic [ SCAN_W-1:0]             i_scan_group,
+    output logic [        3:0]             o_scan_valid,
+    output logic [        3:0][GLBA_W-1:0] o_scan_start,
+    output logic [        3:0][ END_W-1:0] o_scan_end,
+    input  logic [ENTRY_W-1:0]             i_probe_entry,
+    output logic                           o_probe_valid
 );
 
-  localparam int unsigned GROUPS = 16;
-  localparam int unsigned GROUP_SIZE = PT_ENTRIES / GROUPS;
+  localparam int unsigned GROUPS = (ENTRIES >= 64) ? 16 : 1;
+  localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
   localparam int unsigned MAX_BITS_PER_CYCLE = 4;
   localparam int unsigned MAX_CYCLES = (END_W + MAX_BITS_PER_CYCLE - 1) / MAX_BITS_PER_CYCLE;
   localparam int unsigned MAX_CNT_W = $clog2(MAX_CYCLES + 1);
 
   // Entries
-  logic [PT_ENTRIES-1:0] valid_r;
-  logic [GLBA_W-1:0] start_r[PT_ENTRIES];
-  logic [END_W-1:0] end_r[PT_ENTRIES];
+  logic [ENTRIES-1:0] valid_r;
+  logic [GLBA_W-1:0] start_r[ENTRIES];
+  logic [END_W-1:0] end_r[ENTRIES];
 
   // Compare stage 2 registers
-  logic [PT_ENTRIES-1:0] c2_valid_r;
-  logic [PT_ENTRIES-1:0] c2_lt_r;
-  logic [PT_ENTRIES-1:0] c2_gt_r;
-  logic [3:0] c2_lo_r[PT_ENTRIES];
-  logic [3:0] c2_hi_r[PT_ENTRIES];
+  logic [ENTRIES-1:0] c2_valid_r;
+  logic [ENTRIES-1:0] c2_lt_r;
+  logic [ENTRIES-1:0] c2_gt_r;
+  logic [3:0] c2_lo_r[ENTRIES];
+  logic [3:0] c2_hi_r[ENTRIES];
   logic c2_entry_valid_r;
   logic [GLBA_W-1:0] c2_entry_start_r;
   logic [END_W-1:0] c2_entry_end_r;
   logic [END_W-1:0] c2_entry_last_r;
 
   // Table stage registers
-  logic [PT_ENTRIES-1:0] t_set_end_r;
-  logic [PT_ENTRIES-1:0] t_set_start_r;
-  logic [PT_ENTRIES-1:0] t_kill_r;
-  logic [PT_ENTRIES-1:0] t_contain_r;
+  logic [ENTRIES-1:0] t_set_end_r;
+  logic [ENTRIES-1:0] t_set_start_r;
+  logic [ENTRIES-1:0] t_kill_r;
+  logic [ENTRIES-1:0] t_contain_r;
   logic t_overlap_any_r;
   logic t_contain_any_r;
   logic [UNIT_MASK_W-1:0] t_mask_part_r[GROUPS];
   step_t t_step_r;
 
   // Free entry search
-  logic [PT_IDX_W-1:0] free_idx;
+  logic [ENTRY_W-1:0] free_idx;
   logic [GROUPS-1:0] group_any;
   logic [GROUPS-1:0] group_ge2;
 
   always_comb begin
     free_idx = '0;
-    for (int i = PT_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (!valid_r[i]) begin
-        free_idx = PT_IDX_W'(i);
+        free_idx = ENTRY_W'(i);
       end
     end
   end
@@ -104,7 +108,15 @@ module bnv_trk_table
 
   // Count entries in use over two cycles
   logic [4:0] group_count_r[GROUPS];
-  logic [PT_IDX_W:0] used_r;
+  logic [ENTRY_W:0] used_r;
+  logic [ENTRY_W:0] used_sum;
+
+  always_comb begin
+    used_sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      used_sum = used_sum + (ENTRY_W + 1)'(group_count_r[g]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,27 +128,27 @@ module bnv_trk_table
       for (int g = 0; g < GROUPS; g++) begin
         group_count_r[g] <= 5'($countones(valid_r[g*GROUP_SIZE+:GROUP_SIZE]));
       end
-      used_r <= (PT_IDX_W + 1)'(group_count_r[0]) + (PT_IDX_W + 1)'(group_count_r[1]) +
-          (PT_IDX_W + 1)'(group_count_r[2]) + (PT_IDX_W + 1)'(group_count_r[3]) +
-          (PT_IDX_W + 1)'(group_count_r[4]) + (PT_IDX_W + 1)'(group_count_r[5]) +
-          (PT_IDX_W + 1)'(group_count_r[6]) + (PT_IDX_W + 1)'(group_count_r[7]) +
-          (PT_IDX_W + 1)'(group_count_r[8]) + (PT_IDX_W + 1)'(group_count_r[9]) +
-          (PT_IDX_W + 1)'(group_count_r[10]) + (PT_IDX_W + 1)'(group_count_r[11]) +
-          (PT_IDX_W + 1)'(group_count_r[12]) + (PT_IDX_W + 1)'(group_count_r[13]) +
-          (PT_IDX_W + 1)'(group_count_r[14]) + (PT_IDX_W + 1)'(group_count_r[15]);
+      used_r <= used_sum;
     end
   end
 
   assign o_used = used_r;
 
+  // Entry fields of the operations at compare stage 1 and the table stage
+  logic [ENTRY_W-1:0] c1_entry;
+  logic [ENTRY_W-1:0] t_entry;
+
+  assign c1_entry = i_c1_op.entry[ENTRY_W-1:0];
+  assign t_entry  = i_t_op.entry[ENTRY_W-1:0];
+
   // Offsets of every entry from the unit
-  logic [PT_ENTRIES-1:0] c1_lt;
-  logic [PT_ENTRIES-1:0] c1_gt;
-  logic [3:0] c1_lo[PT_ENTRIES];
-  logic [3:0] c1_hi[PT_ENTRIES];
+  logic [ENTRIES-1:0] c1_lt;
+  logic [ENTRIES-1:0] c1_gt;
+  logic [3:0] c1_lo[ENTRIES];
+  logic [3:0] c1_hi[ENTRIES];
 
   always_comb begin
-    for (int k = 0; k < PT_ENTRIES; k++) begin
+    for (int k = 0; k < ENTRIES; k++) begin
       logic [GLBA_W:0] start_diff;
       logic [ END_W:0] end_diff;
       start_diff = {1'b0, start_r[k]} - {1'b0, i_c1_op.glba};
@@ -156,24 +168,24 @@ module bnv_trk_table
       c2_valid_r <= valid_r;
       c2_lt_r <= c1_lt;
       c2_gt_r <= c1_gt;
-      for (int k = 0; k < PT_ENTRIES; k++) begin
+      for (int k = 0; k < ENTRIES; k++) begin
         c2_lo_r[k] <= c1_lo[k];
         c2_hi_r[k] <= c1_hi[k];
       end
-      c2_entry_valid_r <= valid_r[i_c1_op.entry];
-      c2_entry_start_r <= start_r[i_c1_op.entry];
-      c2_entry_end_r   <= end_r[i_c1_op.entry];
-      c2_entry_last_r  <= end_r[i_c1_op.entry] - 1'b1;
+      c2_entry_valid_r <= valid_r[c1_entry];
+      c2_entry_start_r <= start_r[c1_entry];
+      c2_entry_end_r   <= end_r[c1_entry];
+      c2_entry_last_r  <= end_r[c1_entry] - 1'b1;
     end
   end
 
   // Classify entries and fold the lookup mask
-  logic [PT_ENTRIES-1:0] c2_overlap;
-  logic [UNIT_MASK_W-1:0] c2_entry_mask[PT_ENTRIES];
+  logic [ENTRIES-1:0] c2_overlap;
+  logic [UNIT_MASK_W-1:0] c2_entry_mask[ENTRIES];
   logic [UNIT_MASK_W-1:0] c2_mask_part[GROUPS];
 
   always_comb begin
-    for (int k = 0; k < PT_ENTRIES; k++) begin
+    for (int k = 0; k < ENTRIES; k++) begin
       logic [3:0] lo_clip;
       logic [3:0] hi_clip;
       logic [UNIT_MASK_W-1:0] below_hi;
@@ -309,9 +321,9 @@ module bnv_trk_table
   logic max_active_r;
   logic max_done_r;
   logic [MAX_CNT_W-1:0] max_cnt_r;
-  logic [PT_ENTRIES-1:0] max_cand_r;
+  logic [ENTRIES-1:0] max_cand_r;
   logic [END_W-1:0] max_end_r;
-  logic [PT_ENTRIES-1:0] max_cand_nxt;
+  logic [ENTRIES-1:0] max_cand_nxt;
   logic [END_W-1:0] max_end_nxt;
 
   always_comb begin
@@ -319,11 +331,11 @@ module bnv_trk_table
     max_end_nxt  = max_end_r;
     for (int j = 0; j < MAX_BITS_PER_CYCLE; j++) begin
       int bit_pos;
-      logic [PT_ENTRIES-1:0] column;
+      logic [ENTRIES-1:0] column;
       bit_pos = int'(END_W) - 1 - int'(max_cnt_r) * int'(MAX_BITS_PER_CYCLE) - j;
       column  = '0;
       if (bit_pos >= 0) begin
-        for (int k = 0; k < PT_ENTRIES; k++) begin
+        for (int k = 0; k < ENTRIES; k++) begin
           column[k] = end_r[k][bit_pos];
         end
         if ((max_cand_nxt & column) != '0) begin
@@ -383,7 +395,7 @@ module bnv_trk_table
 
       // Shrink the walker entry
       if (step_commit && t_step_r.retire) begin
-        valid_r[i_t_op.entry] <= 1'b0;
+        valid_r[t_entry] <= 1'b0;
       end
 
       // Insert a range
@@ -396,7 +408,7 @@ module bnv_trk_table
   // Range fields hold no control state and need no reset
   always_ff @(posedge clk) begin
     if (mark_commit) begin
-      for (int k = 0; k < PT_ENTRIES; k++) begin
+      for (int k = 0; k < ENTRIES; k++) begin
         if (t_set_end_r[k]) begin
           end_r[k] <= {1'b0, i_t_op.glba};
         end
@@ -410,8 +422,8 @@ module bnv_trk_table
       end
     end
     if (step_commit) begin
-      start_r[i_t_op.entry] <= t_step_r.new_start;
-      end_r[i_t_op.entry]   <= t_step_r.new_end;
+      start_r[t_entry] <= t_step_r.new_start;
+      end_r[t_entry]   <= t_step_r.new_end;
     end
     if (i_ins_we) begin
       start_r[free_idx] <= i_c1_op.glba;
@@ -422,9 +434,9 @@ module bnv_trk_table
   // Walker scan port
   always_comb begin
     for (int j = 0; j < 4; j++) begin
-      o_scan_valid[j] = valid_r[{i_scan_group, 2'(j)}];
-      o_scan_start[j] = start_r[{i_scan_group, 2'(j)}];
-      o_scan_end[j]   = end_r[{i_scan_group, 2'(j)}];
+      o_scan_valid[j] = valid_r[ENTRY_W'({i_scan_group, 2'(j)})];
+      o_scan_start[j] = start_r[ENTRY_W'({i_scan_group, 2'(j)})];
+      o_scan_end[j]   = end_r[ENTRY_W'({i_scan_group, 2'(j)})];
     end
   end
 
@@ -445,6 +457,20 @@ module bnv_trk_table
                    i_ins_we |-> (END_W'(i_c1_op.glba) < i_c1_op.glba_end));
   a_commit_after_max :
   assert property (@(posedge clk) disable iff (!rst_n) i_t_commit |-> !o_t_hold);
+
+  // Block range of the walker clear at the table stage
+  logic [63:0] clear_first;
+  logic [63:0] clear_end;
+
+  assign clear_first = 64'({t_step_r.line, t_step_r.lo}) << (8 * t_step_r.level);
+  assign clear_end   = (64'({t_step_r.line, 8'b0}) + 64'(t_step_r.hi)) << (8 * t_step_r.level);
+
+  // A clear stays inside its entry as the table holds it now, so it never covers a block that a
+  // mark has trimmed out since the step read the entry.
+  a_step_inside_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_commit |-> valid_r[t_entry] && (clear_first < clear_end) &&
+                   (clear_first >= 64'(start_r[t_entry])) && (clear_end <= 64'(end_r[t_entry])));
 `endif
 
 endmodule

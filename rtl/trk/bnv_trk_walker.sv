@@ -3,28 +3,32 @@
 module bnv_trk_walker
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = PT_ENTRIES,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
+) (
     input logic clk,
     input logic rst_n,
 
     // Table scan
-    output logic [PT_IDX_W-3:0] o_scan_group,
+    output logic [SCAN_W-1:0] o_scan_group,
     input logic [3:0] i_scan_valid,
     input logic [3:0][GLBA_W-1:0] i_scan_start,
     input logic [3:0][END_W-1:0] i_scan_end,
-    output logic [PT_IDX_W-1:0] o_probe_entry,
+    output logic [ENTRY_W-1:0] o_probe_entry,
     input logic i_probe_valid,
 
     // Step requests
-    input  logic                i_urgent,
-    input  logic                i_run,
-    output logic                o_step_valid,
-    output logic [PT_IDX_W-1:0] o_step_entry,
-    input  logic                i_step_issue,
-    input  logic                i_step_end
+    input  logic               i_urgent,
+    input  logic               i_run,
+    output logic               o_step_valid,
+    output logic [ENTRY_W-1:0] o_step_entry,
+    input  logic               i_step_issue,
+    input  logic               i_step_end
 );
 
-  localparam int unsigned GROUP_W = PT_IDX_W - 2;
+  localparam int unsigned GROUP_W = SCAN_W;
 
   // Scan four entries a cycle
   logic [GROUP_W-1:0] group_r;
@@ -70,10 +74,10 @@ module bnv_trk_walker
 
   // Keep the shortest entry of each sweep
   logic best_valid_r;
-  logic [PT_IDX_W-1:0] best_entry_r;
+  logic [ENTRY_W-1:0] best_entry_r;
   logic [END_W-1:0] best_len_r;
   logic cand_valid_r;
-  logic [PT_IDX_W-1:0] cand_entry_r;
+  logic [ENTRY_W-1:0] cand_entry_r;
   logic group_valid;
   logic [1:0] group_pick;
   logic [END_W-1:0] group_len;
@@ -137,7 +141,7 @@ module bnv_trk_walker
         // Close the sweep
         if (scan_c_live_r && (!best_valid_r || (scan_c_len_r < best_len_r))) begin
           cand_valid_r <= 1'b1;
-          cand_entry_r <= {scan_c_group_r, scan_c_pick_r};
+          cand_entry_r <= ENTRY_W'({scan_c_group_r, scan_c_pick_r});
         end else begin
           cand_valid_r <= best_valid_r;
           cand_entry_r <= best_entry_r;
@@ -145,7 +149,7 @@ module bnv_trk_walker
         best_valid_r <= 1'b0;
       end else if (scan_c_live_r && (!best_valid_r || (scan_c_len_r < best_len_r))) begin
         best_valid_r <= 1'b1;
-        best_entry_r <= {scan_c_group_r, scan_c_pick_r};
+        best_entry_r <= ENTRY_W'({scan_c_group_r, scan_c_pick_r});
         best_len_r   <= scan_c_len_r;
       end
     end
@@ -153,7 +157,7 @@ module bnv_trk_walker
 
   // Stay on one entry until it retires
   logic target_valid_r;
-  logic [PT_IDX_W-1:0] target_r;
+  logic [ENTRY_W-1:0] target_r;
   logic inflight_r;
 
   always_ff @(posedge clk) begin
