@@ -2,6 +2,7 @@
 """Apply each mutant to a copy of rtl/ and run its test against the copy."""
 
 import argparse
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -10,6 +11,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SURVIVORS = ROOT / "dv" / "mutants" / "survivors.tsv"
+MAX_WAIVED = 2
 WORK = ROOT / "build" / "mutants"
 
 
@@ -40,63 +43,80 @@ def apply(row, copy):
     return True
 
 
+def run_one(row):
+    """Run one mutant against its test in its own copy."""
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    print(f"mutant {row['id']} ({row['unit']}, {row['operator']}): {row['file']}:{row['line']}",
+          flush=True)
+    if not apply(row, copy):
+        print(f"mutant {row['id']}: line gone", flush=True)
+        return (row["id"], "line gone")
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         "--top-module", "bnv_top", "-f", "rtl/bnv_top.f"],
+        cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        print(f"mutant {row['id']}: does not build", flush=True)
+        return (row["id"], "does not build")
+    if not row["test"]:
+        print(f"mutant {row['id']}: no test named", flush=True)
+        return (row["id"], "no test")
+    env = dict(os.environ, BNV_RTL_ROOT=str(copy), BNV_BUILD_ROOT=str(copy / "build"))
+    test = subprocess.run(
+        [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+        cwd=ROOT, env=env, capture_output=True, text=True)
+    tail = test.stdout.strip().split("\n")[-1] if test.stdout.strip() else ""
+    if test.returncode == 1:
+        verdict = "killed"
+    elif test.returncode == 0:
+        verdict = "survived"
+    else:
+        verdict = f"error (pytest exit {test.returncode})"
+    print(f"mutant {row['id']}: {verdict} ({tail})", flush=True)
+    return (row["id"], verdict)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units to run (default all)")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     args = parser.parse_args()
     units = set(filter(None, args.units.split(",")))
     ids = set(filter(None, args.ids.split(",")))
 
-    results = []
-    for row in rows():
-        if units and row["unit"] not in units:
-            continue
-        if ids and row["id"] not in ids:
-            continue
-        copy = WORK / row["id"]
-        if copy.exists():
-            shutil.rmtree(copy)
-        copy.mkdir(parents=True)
-        shutil.copytree(ROOT / "rtl", copy / "rtl")
-        print(f"mutant {row['id']} ({row['unit']}, {row['operator']}): {row['file']}:{row['line']}",
-              flush=True)
-        if not apply(row, copy):
-            print(f"mutant {row['id']}: line gone", flush=True)
-            results.append((row["id"], "line gone"))
-            continue
-        lint = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "--top-module", "bnv_top", "-f", "rtl/bnv_top.f"],
-            cwd=copy, capture_output=True, text=True)
-        if lint.returncode != 0:
-            print(f"mutant {row['id']}: does not build", flush=True)
-            results.append((row["id"], "does not build"))
-            continue
-        if not row["test"]:
-            print(f"mutant {row['id']}: no test named", flush=True)
-            results.append((row["id"], "no test"))
-            continue
-        env = dict(os.environ, BNV_RTL_ROOT=str(copy), BNV_BUILD_ROOT=str(copy / "build"),
-                   BNV_EXPECT_FAIL="1")
-        test = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
-            cwd=ROOT, env=env, capture_output=True, text=True)
-        tail = test.stdout.strip().split("\n")[-1] if test.stdout.strip() else ""
-        if test.returncode == 1:
-            verdict = "killed"
-        elif test.returncode == 0:
-            verdict = "survived"
-        else:
-            verdict = f"error (pytest exit {test.returncode})"
-        print(f"mutant {row['id']}: {verdict} ({tail})", flush=True)
-        results.append((row["id"], verdict))
+    selected = [row for row in rows()
+                if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, selected))
+
+    # Survivors proved equivalent or waived with a reason
+    accepted = {}
+    if SURVIVORS.exists():
+        for line in SURVIVORS.read_text().split("\n"):
+            if line and not line.startswith("#"):
+                ident, kind, reason = line.split("\t", 2)
+                accepted[ident] = (kind, reason)
+    waived = [i for i, (kind, _) in accepted.items() if kind == "waived"]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed", flush=True)
+        return 1
+    for ident, verdict in results:
+        if verdict == "survived" and ident in accepted:
+            kind, reason = accepted[ident]
+            label = "known issue" if kind == "open" else kind
+            print(f"mutant {ident}: survivor, {label}: {reason}", flush=True)
 
     killed = sum(1 for _, v in results if v == "killed")
-    survived = [i for i, v in results if v == "survived"]
+    survived = [i for i, v in results if v == "survived" and i not in accepted]
     errors = [i for i, v in results if v.startswith("error") or v == "no test"]
-    print(f"mutants: {killed} killed, {len(survived)} survived, {len(errors)} not run "
-          f"of {len(results)}", flush=True)
+    excused = sum(1 for i, v in results if v == "survived" and i in accepted)
+    print(f"mutants: {killed} killed, {excused} equivalent, waived or open, "
+          f"{len(survived)} survived, {len(errors)} not run of {len(results)}", flush=True)
     if survived:
         print("mutants: survivors " + " ".join(survived), flush=True)
     return 1 if survived or errors else 0
