@@ -5,6 +5,7 @@ PYTHON ?= python3
 VENV ?= build/venv
 VPY := $(VENV)/bin/python
 BUILDS := default nopi nosgl nowrr
+TEST_JOBS ?= 4
 FILELIST := rtl/bnv_top.f
 TOP := bnv_top
 
@@ -13,7 +14,7 @@ params_nopi := PI_EN=0
 params_nosgl := SGL_EN=0
 params_nowrr := WRR_EN=0
 
-.PHONY: all lint elab test venv model clean
+.PHONY: all lint elab test venv model mutants mutants-top clean
 
 all: lint elab test
 
@@ -38,10 +39,35 @@ elab-%:
 	@scripts/elab.sh $* "$(params_$*)"
 
 test: venv
-	$(VPY) -m pytest dv -v -p no:cacheprovider $(PYTEST_ARGS)
+	$(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
 
 model:
 	scripts/model.sh
 
+# Units whose own testbench catches their mutants; the others need a
+# top-level build per mutant and run with mutants-top
+MUTANT_UNITS := walk,dma,buf,trk,pi
+MUTANT_TOP_UNITS := regs,arb,cmd,sched,cpl,exc
+MUTANT_JOBS ?= 4
+
+mutants: venv
+	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+mutants-top: venv
+	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+
 clean:
 	rm -rf build
+
+.PHONY: synth pnr
+
+synth:
+	syn/synth.sh
+
+pnr:
+	syn/pnr.sh
+
+.PHONY: formal
+
+formal:
+	scripts/formal.sh
