@@ -1,0 +1,118 @@
+# Babaco-NVMe
+
+Babaco-NVMe is the NVMe I/O command and data path of a PCIe Gen5 x4
+enterprise SSD controller, in hand-written SystemVerilog. It runs every I/O
+command from the SQ tail doorbell to the MSI-X message: 129 queue pairs,
+4,096 commands in flight, a 256-bit host DMA path, a 512 KiB data buffer and
+Dataset Management with deferred deallocation. It targets 575 MHz on ASAP7
+with one clock. Firmware on the embedded cores keeps the admin queue, the
+FTL and NAND management, and reaches the block through a mailbox.
+
+```
+                 PCIe controller AXI bridge
+          BAR0 AXI4 (64b)              host AXI4 (256b)
+               |                          ^   |
+        +------v------+   SQEs    +-------+---v--------+
+        | 1 registers |---------->| 2 SQ arbiter and   |
+        |  doorbells  |           |   fetcher          |
+        | fw mailbox  |<--admin---+---------+----------+
+        +--+-------^--+                     | I/O SQEs
+  firmware |       |              +---------v----------+
+ AXI4-Lite |       |              | 3 command table    |
+           |       |              |   and validator    |
+           |       |              +---------+----------+
+           |  +----+---------+              | dispatch
+           |  | 10 completion|<--+ +--------v----------+     +----------------+
+           |  |    engine    |   | | 7 back-end        |<--->| 4 PRP and SGL  |
+           |  |  MSI-X, CQs  |   | |   scheduler       |     |   walker       |
+           |  +------+-------+   | | fill, compare,    |     +-------+--------+
+           |         | CQEs      | | 9 protection      |             | segments
+           |  +------v-------+   | +--+------+------+--+     +-------v--------+
+           |  | 5 host DMA   |<--+----|------|------|------>| 6 data buffer  |
+           |  |   engine     |<-------|------|------|------>| 128 x 4 KiB    |
+           |  +--------------+        |      |      |       +----------------+
+           |                   +------v------+      |
+           |                   | 8 allocation|      | back-end data and responses
+           |                   |   tracker   |      |
+           |                   +--+-------+--+      |
+  +--------v-------+    DRAM AXI4 |       | requests, hints
+  | 11 exception   |     (bitmap) v       v         v
+  |    path        |          controller DRAM     FTL back end
+  +----------------+
+```
+
+## Features
+
+The list below says what is built. The results section says what has been
+measured, and the known-issues list in `doc/known_issues.rst` says what does
+not work yet.
+
+- Register file with CAP, CC, CSTS, AQA, ASQ and ACQ, SQ tail and CQ head
+  doorbells for 129 queue pairs with invalid-doorbell detection, CC.EN and
+  shutdown sequencing with firmware, mailbox both ways, firmware port with
+  configuration tables for queues, namespaces and Dataset Management.
+- Admin-first round robin and optional weighted round robin with an urgent
+  class, fetch of up to eight SQEs per host read, CQ entries reserved before
+  each fetch.
+- 4,096 command tags, (SQID, CID) conflict detection, opcode, namespace, LBA
+  range, MDTS, FUSE, PSDT and PRP offset checks.
+- PRP walker with list chaining and SGL walker with data blocks, bit buckets
+  and segments, metadata in extended-LBA and separate (MPTR) formats.
+- Host DMA engine with 128 read tags, completion reordering for in-order
+  clients, direct placement into slots through a partial-word merge buffer,
+  and one ordered posted-write path.
+- Data buffer of 128 slots of 4 KiB plus metadata on 64 single-port
+  256 x 256 RAMs, with cut-through from the back end to the host.
+- Back-end scheduler with 4 KiB units, lookup before slot grant, slot
+  generations, Write Zeroes, Flush, Compare, Verify, deallocated-block fill,
+  back-end timeout fencing and a slot trace port.
+- Allocation tracker with a 256-entry pending-deallocate table, a
+  hierarchical bitmap behind a 256-line cache, a walker, and a Dataset
+  Management engine with DMRL, DMRSL and DMSL clipping, 80h, 82h and 83h,
+  and hint records.
+- T10 protection information: 16-bit guard CRC at one beat per cycle,
+  reference and application tags for types 1 to 3, insert, check and strip.
+- Completion engine with phase tags, CQ reservation, interrupt coalescing by
+  count and time, MSI-X table and PBA with pending-on-unmask.
+- Exception path with error log records, asynchronous events, a per-slot
+  back-end watchdog and CSTS.CFS.
+- Build options `PI_EN`, `SGL_EN` and `WRR_EN`, each linted, elaborated and
+  tested cleared.
+
+## Running
+
+You need Verilator 5.036 or newer, Yosys with `read_slang`, slang and
+Python 3.11. `make test` makes its own Python environment in `build/venv`
+from `dv/requirements.txt`.
+
+The test command, which CI runs through `.ci/run`:
+
+```
+make lint elab test formal mutants
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each of the four builds |
+| `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
+| `make test` | Unit testbenches (DMA engine, walker and protection engine, tracker) and the top-level tests |
+| `make formal` | SymbiYosys proofs of tag uniqueness and split-versus-walker ordering |
+| `make mutants` | The mutants of the units with their own testbenches, each on a copy of `rtl/` |
+| `make mutants-top` | The mutants of the units tested at the top level (not run in CI) |
+| `make model` | The two Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
+| `make synth` | ASAP7 synthesis and timing of the full design (not run in CI) |
+| `make pnr` | ASAP7 place and route, unit by unit (not run in CI) |
+
+## Results
+
+Measured results are listed with the make target that measured them.
+
+## Documents
+
+- `doc/interface.rst`: ports, registers and rules, enough to verify from
+- `doc/microarchitecture.rst`: units and the streams between them
+- `doc/tracker_protocol.rst`: the tracker protocol models
+- `doc/design_review.rst`: review findings and their tests
+- `doc/known_issues.rst`: what does not work yet
+- `dv/README.rst`: the verification environment and the tests
+- `sw/bnv_regs.h`: register header for BAR0 and the firmware port
