@@ -26,11 +26,11 @@ $(VENV)/.done: dv/requirements.txt
 	$(VPY) -m pip install --quiet -r dv/requirements.txt
 	touch $@
 
-lint:
-	@for b in $(BUILDS); do \
-	  scripts/lint.sh $$b "$(params_$$b)" || exit 1; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 	@echo "lint: $(words $(BUILDS)) builds clean"
+
+lint-%:
+	@scripts/lint.sh $* "$(params_$*)"
 
 elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: $(words $(BUILDS)) builds clean"
