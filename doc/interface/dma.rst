@@ -102,8 +102,10 @@ Writes to the host
 Slot-to-host segments (``c2h`` set) and posted writes enter one ordered
 queue, and every write is issued on ``AWID`` 0 in the order in which it was
 accepted. When a segment and a posted write are offered in the same cycle,
-the two are taken in turn. Writes of different sources interleave only
-between bursts.
+the posted write is taken first. A read needs two posted writes (its CQE and
+its message) for each segment, so taking the two in turn would let
+completions fall behind the data. Writes of different sources interleave
+only between bursts.
 
 A segment is written in INCR bursts that end at every 512-byte host boundary,
 so no burst crosses 4 KiB. The first burst starts at the segment's exact
@@ -166,7 +168,8 @@ Requests that meet
    * - Placement write and a back-end write to the same RAM
      - The buffer arbitrates. Both words are written.
    * - Segment and posted write offered in the same cycle
-     - Taken in turn. The host sees them in acceptance order.
+     - The posted write is taken first. The host sees them in acceptance
+       order.
    * - A posted write accepted after a segment
      - Its AW and W follow every beat of the segment.
    * - Fetch and list reads

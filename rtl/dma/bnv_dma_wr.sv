@@ -101,7 +101,6 @@ module bnv_dma_wr
   wcmd_t queue_in;
   logic take_seg;
   logic take_cpl;
-  logic prefer_cpl_r;
   logic queue_free;
 
   // Slot reader
@@ -175,7 +174,10 @@ module bnv_dma_wr
 
   // Accept segments and posted writes into one queue
   assign queue_free = (queue_count_r != QUEUE_CNT_W'(QUEUE_DEPTH)) && rst_n;
-  assign take_cpl = queue_free && i_cplwr_valid && (prefer_cpl_r || !i_seg_valid || i_stop);
+  // Give posted writes the free entry before a segment. A command's CQE and
+  // message need two entries against its one data segment, so taking the two
+  // sources in turn starves the completion engine under a full queue.
+  assign take_cpl = queue_free && i_cplwr_valid;
   assign take_seg = queue_free && i_seg_valid && !i_stop && !take_cpl;
   assign o_seg_ready = take_seg;
   assign o_cplwr_ready = take_cpl;
@@ -276,11 +278,9 @@ module bnv_dma_wr
       queue_seq_r <= '0;
       queue_count_r <= '0;
       queue_unread_r <= '0;
-      prefer_cpl_r <= 1'b0;
     end else begin
       if (queue_push) begin
-        queue_wr_r   <= queue_wr_r + 1'b1;
-        prefer_cpl_r <= take_seg;
+        queue_wr_r <= queue_wr_r + 1'b1;
       end
       if (rd_skip || rd_start) begin
         queue_rd_r <= queue_rd_r + 1'b1;
