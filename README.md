@@ -88,7 +88,8 @@ from `dv/requirements.txt`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal mutants
+make -j4 lint elab
+make test formal mutants
 ```
 
 | Target | What it does |
