@@ -5,10 +5,12 @@ The architecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second review of the
 plan added six cases, and the two protocol models of the allocation tracker
 added their counterexamples. Each row gives the failing case, its severity,
-the fix or the reason for none, and the test or run that covers it. The
-status column says what the last run of ``make test`` (or ``make model``)
-showed. Tests are named as ``file::test`` for the unit testbenches and by
-their class for the top-level tests in ``dv/tests/cocotb_top.py``.
+the fix or the reason for none, and the test or run that covers it. Tests
+are named as ``file::test`` for the unit testbenches and by their class for
+the top-level tests in ``dv/tests/cocotb_top.py``. Every named test passed
+in the last run of ``make test``, and both models passed in ``make model``,
+except ``LoadedReadTest``, which runs to completion but misses its latency
+and utilization targets (``doc/known_issues.rst``).
 
 Review of the architecture
 --------------------------
@@ -46,7 +48,9 @@ Review of the architecture
      - high
      - An error on any posted write sets CSTS.CFS and sends an event to
        firmware.
-     - ``test_dma.py::test_errors`` (event); no top-level test yet
+     - ``test_dma.py::test_errors`` (event), ``HostErrorTest`` (SLVERR on a
+       CQE write sets CFS). Errors on a data write and on an MSI-X write are
+       not injected at the top level yet.
    * - DR-4
      - A DSM range runs past its namespace, an 80h rule matches a range that
        DMRL excludes, or 82h is returned without AD.

@@ -14,13 +14,33 @@ Failing tests and missed targets
    * - Item
      - Status and reason
    * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
-     - Fails both targets. Best figure (``make test``): 885 of 4,096 reads
-       done 800,000 cycles after the doorbells, p99.9 in-controller latency
-       794,458 cycles against 600, host-write utilization 18.4 % against
-       90 %. The back-end reads leave the block at about one every 150
-       cycles while slots are free: the tracker's cache runs one operation
+     - Misses both targets. Best figure, from this test in ``make test``:
+       all 4,096 reads done in 650,432 cycles, p99.9 in-controller latency
+       646,128 cycles against 600, host-write utilization 80.6 % against
+       90 %. Back-end reads leave the block at about one every 150 cycles
+       while slots are free, because the tracker's cache runs one operation
        at a time and replays parked operations in order behind each miss,
-       so random lookups are serialized on DRAM latency.
+       so random lookups are serialized on DRAM latency. During gaps on the
+       host write channel the data buffer also refuses the DMA engine's slot
+       reads for hundreds of cycles, which points at its bank arbitration.
+       Neither cause has been fixed after two attempts at the figure (the
+       second fixed a stall in the DMA write queue).
+   * - ``make formal``: ``trk_order`` bounded check
+     - Fails. No engine decides step 12 of the split-versus-walker check at
+       four entries within the 120-second limit, and step 12 is the first
+       at which a walker clear can meet a written block. The cover task
+       reaches every cover by step 16, and a planted fault is found at
+       step 12 when that check runs alone. ``formal.sh`` reports it as a
+       known issue.
+   * - Mutants M12, M17, M26 and M28
+     - Survive with no test and no finished proof (``doc/mutants.rst``).
+       M12, M17 and M28 are equivalent by reading. M26 needs a test that
+       observes which entry the walker retires first.
+   * - Mutants of the units tested at the top level
+     - The 17 rows for the register file, arbiter, command table,
+       scheduler, completion engine and exception path are drawn and
+       committed but have not been run. Each needs its own top-level build,
+       so they are not in CI yet (``make mutants-top``).
 
 Not built yet
 -------------
@@ -40,9 +60,13 @@ Not built yet
    * - Status 08h on SQ deletion
      - Deleting an SQ stops its fetch, but commands already fetched always
        run, so no command completes with 08h.
-   * - Coverage, mutants at the top level, ``make pnr`` and a gate-level
-       test of the netlist
-     - Not yet in CI. See the sections below.
+   * - Coverage
+     - The ``coverage`` target (90 % of lines and branches, and the test
+       plan's cover points) is not built.
+   * - ``make pnr`` on the full design and a gate-level test of the netlist
+     - Not run. See ``doc/synthesis.rst`` for what was run.
+   * - Third formal proof
+     - No proof of the data buffer's slot allocator or of ``bnv_fifo`` yet.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -86,6 +110,16 @@ Weaknesses found by reasoning or probes
      - An SGL unit that needs descriptor reads fetches one 16-byte
        descriptor per host round trip and holds back the units behind it.
        A unit may use at most 31 SGL descriptors.
+   * - Back-end scheduler
+     - A CQE can wait behind a queued data segment of another command whose
+       back-end data has not arrived, because the DMA write queue is in
+       order.
    * - Testbenches
      - The unit testbenches use cocotb without pyuvm. The top-level suite
-       takes about half an hour against the ten-minute aim.
+       takes about half an hour on eight cores against the ten-minute aim.
+       ``QueueDeleteTest`` never sees an 08h completion, host write errors
+       are injected only on a CQE write, protection information is tested
+       at the top level on type 1 with separate metadata only, weighted
+       round robin is checked for urgent-first order but not for its
+       weights, and the BAR0 and firmware masters apply no random
+       backpressure.

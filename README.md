@@ -106,7 +106,26 @@ make test formal mutants
 
 ## Results
 
-Measured results are listed with the make target that measured them.
+Each figure names the make target and the test that measured it. Targets
+are the requirements' figures, measured with host reads answered after 400
+cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 144 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 72 cycles | `make test`, `ReadWriteTest` |
+| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 556 cycles | `make test`, `DsmTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 11,597 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 646,128 cycles (missed) | `make test`, `LoadedReadTest` |
+| Same case, host-write utilization | at least 90 % | 80.6 % (missed) | `make test`, `LoadedReadTest` |
+| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 16 to 30 cycles | `make test`, `DisableTest` |
+| Tracker alone: 256-range job at maximum lengths, job to done | none | 537 cycles | `make test`, `test_trk.py` |
+| Tracker alone: burst of 128 cold lookups drained | none | 1,494 cycles | `make test`, `test_trk.py` |
+| DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.992 beats a cycle | `make test`, `test_dma.py` |
+
+The loaded case misses both of its targets, and `doc/known_issues.rst`
+gives the reasons. Synthesis and timing results are in
+`doc/synthesis.rst`.
 
 ## Documents
 
@@ -115,5 +134,7 @@ Measured results are listed with the make target that measured them.
 - `doc/tracker_protocol.rst`: the tracker protocol models
 - `doc/design_review.rst`: review findings and their tests
 - `doc/known_issues.rst`: what does not work yet
+- `doc/formal.rst`, `doc/mutants.rst`, `doc/synthesis.rst`: proofs, mutants,
+  synthesis and timing
 - `dv/README.rst`: the verification environment and the tests
 - `sw/bnv_regs.h`: register header for BAR0 and the firmware port
