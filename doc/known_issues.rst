@@ -63,8 +63,17 @@ Not built yet
    * - Coverage
      - The ``coverage`` target (90 % of lines and branches, and the test
        plan's cover points) is not built.
+   * - ``make synth`` of the full design
+     - No figure yet. The flow rejects four register arrays over 4,096 bits
+       that are not behind the RAM wrappers (the tracker table's start and
+       end arrays, the tracker cache's tags and the key table's valid bits),
+       so plain ``make synth`` fails. A run that allows them as flops was
+       still in technology mapping after 30 minutes. Only the exception
+       path has a synthesis and timing result (``doc/synthesis.rst``).
    * - ``make pnr`` on the full design and a gate-level test of the netlist
-     - Not run. See ``doc/synthesis.rst`` for what was run.
+     - Not run. The exception path alone reached global route with positive
+       slack at both corners, and its detailed route was stopped for lack
+       of memory.
    * - Third formal proof
      - No proof of the data buffer's slot allocator or of ``bnv_fifo`` yet.
 

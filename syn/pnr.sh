@@ -3,7 +3,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-top=${BNV_TOP:-bnv_cpl_engine}
+top=${BNV_TOP:-bnv_exc}
 cores=$(nproc)
 ((cores > 4)) && cores=4
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"

@@ -1,0 +1,367 @@
+Synthesis and timing
+====================
+
+The design is synthesized for ASAP7 with the stock OpenROAD flow scripts and
+timed with OpenSTA against one 575 MHz clock (1.739 ns) at the slow (WC) and
+fast (BC) corners. Memories over 4,096 bits are mapped onto the platform's
+SRAM and register-file macros inside the two RAM wrappers, and everything else
+is standard cells.
+
+Running the flow
+----------------
+
+You need Yosys, OpenROAD and OpenSTA on the path and ``FLOW_HOME`` pointing at
+the ``flow`` folder of OpenROAD-flow-scripts. Both targets work in ``build/``
+and use at most four cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make synth``
+     - Simulates the macro-mapped RAM wrappers against a reference array,
+       synthesizes the full-size default build of ``bnv_top``, and times the
+       netlist at both corners. Reports go to ``build/syn/``.
+   * - ``make pnr``
+     - Runs one unit through the whole flow to a routed layout and checks it
+       for routing DRC violations and negative slack at both corners. Reports
+       go to ``build/pnr/``.
+   * - ``BNV_TOP=<module>``
+     - Selects the top module for either target (``bnv_top`` for ``synth``,
+       ``bnv_exc`` for ``pnr`` by default).
+
+One configuration (``syn/config.mk``) and one constraint file
+(``syn/bnv_top.sdc``) serve every top module. The configuration reads the
+RTL through ``rtl/bnv_top.f`` with the slang front end, defines
+``BNV_ASAP7_MACROS`` and lists the macro views. Yosys runs with ``-noabc``
+(so adders are not turned into ripple chains) and with ``-noshare``, because
+the SAT-based operator sharing ran for over 25 minutes on the full design
+without finishing. Skipping it costs some area and no timing.
+
+The files in ``build/syn/`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``<top>_stat.txt``
+     - Yosys cell count and area by cell type
+   * - ``<top>_macros.txt``
+     - Memory macros in the netlist
+   * - ``<top>_slack.txt``
+     - Worst setup and hold slack and total negative setup slack per corner
+   * - ``<top>_setup_wc.txt``, ``<top>_hold_bc.txt``, ``<top>_hold_wc.txt``
+     - The 10 worst paths with their start and end units
+   * - ``<top>_path_*.rpt``
+     - The worst path of each kind in full
+   * - ``ram_check.txt``
+     - Result of the RAM wrapper check
+
+Constraints
+-----------
+
+Every port except ``clk`` is a data port on the same clock, and each has a
+separate minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock period
+     - 1739 ps
+     - 575 MHz
+   * - Setup uncertainty
+     - 30 ps
+     - Jitter and skew before the clock tree is built
+   * - Hold uncertainty
+     - 10 ps
+     - Skew before the clock tree is built
+   * - Input delay, maximum
+     - 522 ps (30 % of the period)
+     - The PCIe bridge, DRAM controller, firmware port and FTL launch from a
+       flop and add some logic before the port
+   * - Input delay, minimum
+     - 50 ps
+     - Clock-to-output of a neighbour's flop at the fast corner
+   * - Output delay, maximum
+     - 522 ps (30 % of the period)
+     - The neighbour adds some logic before its capturing flop
+   * - Output delay, minimum
+     - -20 ps
+     - The neighbour's capturing flop needs 20 ps of hold with no wire delay
+
+The synthesized netlist is timed with ideal clocks and no wire parasitics.
+The reset input ``rst_n`` is excluded from that timing only, because its net
+is not buffered until the floorplan step and its tens of thousands of loads
+would hide every other path. The layout timing in ``make pnr`` includes it.
+There is no other timing exception.
+
+Memory macros
+-------------
+
+``bnv_ram_sp`` and ``bnv_ram_1r1w`` keep their ports and behaviour in every
+build. Without ``BNV_ASAP7_MACROS`` they are flop arrays for simulation. With
+it, an array of at most 4,096 bits stays in flops, and a larger one is tiled
+onto macros as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macro
+     - Tiling
+   * - ``bnv_ram_sp``
+     - ``fakeram7_256x256`` (one port, no write mask)
+     - 256 rows by 256 bits per tile
+   * - ``bnv_ram_1r1w``
+     - ``fakeregfile_128x64``, or ``fakeregfile_64x64`` when the depth is at
+       most 64
+     - 128 (or 64) rows by 64 bits per tile, write mask tied high
+
+Depth tiles are selected by the upper address bits, and the read tile is
+registered with the read so that the outputs are combined by an AND-OR after
+the macros. A last partial depth tile of at most 1,024 bits is kept in flops
+rather than in a mostly empty macro (the 129-entry queue tables use this).
+Note that the tile select adds a few gate levels after the macro
+clock-to-output (218 ps in the macro views).
+
+The behaviour that the units rely on, and that every macro must provide, is:
+
+- a read returns the word one cycle after the request;
+- the read data holds while no read is requested, and in ``bnv_ram_sp`` also
+  during a write;
+- in ``bnv_ram_1r1w``, a read and a write to the same row in one cycle return
+  the old word.
+
+The macro views do not model a read-write collision, so a real register file
+must be ordered with read-before-write behaviour. The macro simulation models
+in ``syn/models/`` behave as listed, and ``syn/macros.f`` adds them to a build
+compiled with ``+define+BNV_ASAP7_MACROS``. ``make synth`` first runs
+``syn/check/bnv_ram_check.sv`` in Verilator, which drives random reads, writes
+and collisions into eleven wrapper shapes (single tile, many tiles, spare rows
+in flops, spare tile, flops only) and compares every read with a reference
+array.
+
+RAM instances
+~~~~~~~~~~~~~
+
+The instances were listed from the elaborated design (Yosys ``read_slang``
+with both wrappers as black boxes) and the macro counts were confirmed in the
+netlist of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Wrapper
+     - Depth x width
+     - Mapping
+   * - ``u_data_buf.g_bank[0..64].u_ram`` (65 banks)
+     - sp
+     - 256 x 256
+     - 1 ``fakeram7_256x256`` each
+   * - ``u_alloc_tracker.u_cache.u_lines``
+     - sp
+     - 256 x 256
+     - 1 ``fakeram7_256x256``
+   * - ``u_walker.u_ctx_ram``
+     - 1r1w
+     - 4096 x 315
+     - 160 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_cpl.u_context``
+     - 1r1w
+     - 4096 x 107
+     - 64 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_tag_pool.u_free_list``
+     - 1r1w
+     - 4096 x 12
+     - 32 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_key_table.u_keys``
+     - 1r1w
+     - 1024 x 192
+     - 24 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_rd.u_land.u_ram``
+     - 1r1w
+     - 512 x 268
+     - 20 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_rd.u_fetch_rob.u_ram``
+     - 1r1w
+     - 512 x 256
+     - 16 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_rd.u_list_rob.u_ram``
+     - 1r1w
+     - 256 x 256
+     - 8 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_place.u_carry_ram``
+     - 1r1w
+     - 128 x 288
+     - 5 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_ctl.u_dsm_ram``
+     - 1r1w
+     - 256 x 114
+     - 4 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_lookahead.u_ring_ram``
+     - 1r1w
+     - 128 x 170
+     - 3 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_rd_path.u_ctx_ram``
+     - 1r1w
+     - 128 x 91
+     - 2 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_wr_path.u_ctx_ram``
+     - 1r1w
+     - 128 x 91
+     - 2 ``fakeregfile_128x64``
+   * - ``u_cpl_engine.u_msix_table.u_table``
+     - 1r1w
+     - 129 x 96
+     - 2 ``fakeregfile_128x64`` and 1 row in flops
+   * - ``u_be_sched.u_trk.u_trk_ram``
+     - 1r1w
+     - 128 x 49
+     - 1 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_place.u_ctx_ram``
+     - 1r1w
+     - 128 x 34
+     - 1 ``fakeregfile_128x64``
+   * - ``u_cpl_engine.u_cq_state.u_base_hi``
+     - 1r1w
+     - 129 x 32
+     - 1 ``fakeregfile_128x64`` and 1 row in flops
+   * - ``u_sq_arb.u_base_hi``
+     - 1r1w
+     - 129 x 32
+     - 1 ``fakeregfile_128x64`` and 1 row in flops
+   * - ``u_exc.u_wdog.u_start_ram``
+     - 1r1w
+     - 128 x 32
+     - flops
+   * - ``u_alloc_tracker.u_cache.u_park.u_ops``
+     - 1r1w
+     - 32 x 117
+     - flops
+   * - ``u_sq_arb.u_info``
+     - 1r1w
+     - 129 x 24
+     - flops
+   * - ``u_cpl_engine.u_cq_state.u_base_lo``
+     - 1r1w
+     - 129 x 20
+     - flops
+   * - ``u_sq_arb.u_base_lo``
+     - 1r1w
+     - 129 x 20
+     - flops
+   * - ``u_cpl_engine.u_cqe_build.u_sqhead``
+     - 1r1w
+     - 129 x 16
+     - flops
+
+In total the design uses 66 ``fakeram7_256x256`` and 346
+``fakeregfile_128x64``.
+
+Flop arrays over 4,096 bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow stops when Yosys infers a memory over 4,096 bits outside the
+wrappers. Four register arrays in the units do so:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Rows x width
+     - Bits
+   * - ``u_alloc_tracker.u_pipe.u_table.end_r``
+     - 256 x 37
+     - 9,472
+   * - ``u_alloc_tracker.u_pipe.u_table.start_r``
+     - 256 x 36
+     - 9,216
+   * - ``u_cmd_table.u_key_table.valid_r``
+     - 1024 x 8
+     - 8,192
+   * - ``u_alloc_tracker.u_cache.tag_line_r``
+     - 256 x 28
+     - 7,168
+
+Until they are moved behind a wrapper or reduced, ``make synth`` stops at this
+check. The results below were measured with the limit raised for that run
+only, as ``SYNTH_MEMORY_MAX_BITS=9472 make synth``, which builds the four
+arrays from flops.
+
+Results
+-------
+
+The full-size run, ``SYNTH_MEMORY_MAX_BITS=9472 make synth``, had not
+finished when this document was written. Yosys took 12 minutes and 1.8 GiB to
+reach the memory check, and the technology mapping in ABC had run for over
+30 minutes with Yosys at 5.3 GiB. No cell count, area or slack of the full
+design has been measured yet, so no path can be listed here. When the run
+ends, the figures are in ``build/syn/bnv_top_*``.
+
+The exception path alone was measured with ``BNV_TOP=bnv_exc make synth``,
+with operator sharing still enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Standard cells
+     - 34,869
+   * - Area
+     - 4,731 um\ :sup:`2` (2,268 um\ :sup:`2` in flops)
+   * - Memory macros
+     - none
+   * - Worst setup slack, WC and BC
+     - +712.7 ps and +967.0 ps
+   * - Worst hold slack, BC and WC
+     - +13.2 ps and +53.0 ps
+   * - Synthesis run time and peak memory
+     - 1.5 min, 0.4 GiB
+
+Its worst setup path runs from the ``i_evt`` input into the event counters,
+and its worst hold paths are the configuration read data flops driving
+``o_cfg_rd_data`` directly.
+
+Layout
+------
+
+The full design is far past 40,000 cells, so the release layout is run unit by
+unit with ``BNV_TOP=<unit> make pnr``. The units have no size parameters of
+their own, so a unit is laid out at full size. ``make pnr`` runs the flow to
+the final layout at 40 % core utilization and then checks the detailed-route
+DRC count and the worst setup and hold slack at both corners with extracted
+parasitics. It fails unless all three are clean. Expect about an hour and
+8 GB of memory for 35,000 cells.
+
+The layout state of each unit is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - State
+   * - ``bnv_exc``
+     - 34,869
+     - Placed, clock tree built and globally routed. After global routing the
+       worst setup slack at WC is +275.7 ps, there is no setup or hold
+       violation at either corner and no slew, capacitance or fanout
+       violation. Detailed routing was stopped by the host running out of
+       memory at 40 %, so DRC and final slack were not measured.
+   * - ``bnv_cpl_engine``
+     - 145,727
+     - Synthesized only. It is too large for one layout run on a 24 GiB
+       machine (its three register-file macros are placed by the flow).
+   * - Other units
+     - not measured
+     - Not run
+
+The flow keeps finished steps, so running ``BNV_TOP=bnv_exc make pnr`` again
+resumes at detailed routing as long as the RTL has not changed since.
