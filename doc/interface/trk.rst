@@ -265,9 +265,9 @@ Dataset Management
 
 The engine reads the range list twice. Each 16-byte range holds the context
 attributes in bytes 3:0, the length in bytes 7:4 and the starting LBA in bytes
-15:8. The first pass clips every range as the reference document "戏说
-NVMe: Dataset Management 命令" (a walk through the NVMe Dataset Management
-command) describes in its section three, on the limits.
+15:8. The first pass clips every range as the Dataset Management reference
+document ("NVMe Told Lightly: the Dataset Management Command", a Chinese
+article) describes in its section three, "Limits of Dataset Management".
 
 * Ranges numbered at or above ``DMRL`` are not processed.
 * Blocks at offsets at or above ``DMRSL`` within a range are not processed.
