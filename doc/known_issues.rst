@@ -37,7 +37,7 @@ Failing tests and missed targets
        M12, M17 and M28 are equivalent by reading. M26 needs a test that
        observes which entry the walker retires first.
    * - Mutants of the units tested at the top level
-     - The 17 rows for the register file, arbiter, command table,
+     - The 15 rows for the register file, arbiter, command table,
        scheduler, completion engine and exception path are drawn and
        committed but have not been run. Each needs its own top-level build,
        so they are not in CI yet (``make mutants-top``).

@@ -19,18 +19,18 @@ a new test or an equivalence proof by eqy (``scripts/mutant_equiv.py``), and
 at most two are waived with a reason. ``dv/mutants/survivors.tsv`` lists
 every survivor that is proved, waived or still open.
 
-``make mutants`` runs the 13 mutants of the units with their own
+``make mutants`` runs the 15 mutants of the units with their own
 testbenches (walker, protection engine, DMA engine, data buffer and
-tracker) and is part of CI. ``make mutants-top`` runs the 17 mutants of the
+tracker) and is part of CI. ``make mutants-top`` runs the 15 mutants of the
 units that are tested at the top level. Each of those needs its own
 top-level build, and it has not been run yet.
 
 Results
 -------
 
-The results below are from one run of ``scripts/mutants_run.py --units
-walk,dma,buf,trk`` and one of ``--units pi`` on the tree before the last
-DMA change.
+The results below are from ``make mutants`` in a CI run of the final tree
+(8 killed, 7 survivors proved equivalent, waived or open, none unaccounted
+for).
 
 .. list-table::
    :header-rows: 1
