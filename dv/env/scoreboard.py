@@ -64,7 +64,12 @@ class Scoreboard(uvm_component):
         sq = self.host.sqs.get(cqe.sqid)
         if sq is not None and sq.cqid != cqe.cqid:
             self.error(f"CQE for SQ {cqe.sqid} CID {cqe.cid} posted on CQ {cqe.cqid}, expected CQ {sq.cqid}")
-        if cqe.status != exp.status and cqe.status not in exp.alt_status:
+        judge = getattr(exp, "judge", None)
+        if judge is not None:
+            # Commands in flight together are judged against every outcome they allow
+            for text in judge(cqe, self.host.read):
+                self.error(text)
+        elif cqe.status != exp.status and cqe.status not in exp.alt_status:
             self.error(f"SQ {cqe.sqid} CID {cqe.cid} opcode {exp.sqe.opcode:#04x}: status "
                        f"{status_name(cqe.status)}, expected {status_name(exp.status)}")
         elif exp.status == SUCCESS:

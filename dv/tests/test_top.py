@@ -86,14 +86,14 @@ def build(config):
     return runner, build_dir
 
 
-def run(testcase, config="default", seed=SEED):
+def run(testcase, config="default", seed=SEED, module="cocotb_top"):
     runner, build_dir = build(config)
     for path in (str(DV), str(DV / "tests")):
         if path not in sys.path:
             sys.path.insert(0, path)
     flags = CONFIGS[config]
     results = runner.test(
-        test_module="cocotb_top",
+        test_module=module,
         hdl_toplevel="bnv_tb_top",
         testcase=testcase,
         build_dir=build_dir,
@@ -151,3 +151,22 @@ def test_top(name, config):
 @pytest.mark.parametrize("name,config", [case("ReducedBuildTest", c) for c in ("no_pi", "no_sgl", "no_wrr")])
 def test_reduced_build(name, config):
     run(name, config)
+
+
+# Tests in cocotb_traffic: overlapping traffic, deallocated blocks, SGL and reduced builds
+TRAFFIC = [
+    ("OverlapTrafficTest", "default"),
+    ("OverlapMetaTest", "default"),
+    ("OverlapTableTest", "default"),
+    ("DeallocStateTest", "default"),
+    ("SglTest", "default"),
+    ("SglErrorTest", "default"),
+    ("ReducedFeatureTest", "no_pi"),
+    ("ReducedFeatureTest", "no_sgl"),
+    ("ReducedFeatureTest", "no_wrr"),
+]
+
+
+@pytest.mark.parametrize("name,config", [case(n, c) for n, c in TRAFFIC])
+def test_traffic(name, config):
+    run(name, config, module="cocotb_traffic")
