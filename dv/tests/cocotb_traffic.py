@@ -10,7 +10,7 @@ import pyuvm
 from env import regmap as R
 from env.firmware import Namespace
 from model import (COMPARE_FAILURE, DATA_SGL_LENGTH, DATA_XFER_ERROR, DEALLOCATED, INVALID_FIELD,
-                   OP_COMPARE, OP_DSM, OP_FLUSH, OP_READ, OP_VERIFY, OP_WRITE, OP_WRITE_ZEROES,
+                   OP_COMPARE, OP_FLUSH, OP_READ, OP_VERIFY, OP_WRITE, OP_WRITE_ZEROES,
                    SGL_DESC_INVALID, SGL_TYPE_INVALID, SUCCESS, Sqe, dsm_sqe, rw_sqe, status_name)
 from model.overlap_model import OverlapModel
 
@@ -27,6 +27,92 @@ def sgl_descriptor(kind, addr, length):
     return struct.pack("<QI3xB", addr, length, kind << 4)
 
 
+# SGL helpers
+class SglBuilder:
+    """SGLs in host memory: data and bit bucket descriptors in chained lists."""
+
+    def __init__(self, host, rng, align=4):
+        self.host = host
+        self.rng = rng
+        self.align = align
+
+    def buffers(self, pieces):
+        """Descriptors for (kind, length) pieces, each data block in its own buffer."""
+        out = []
+        for kind, length in pieces:
+            if kind == SGL_DATA:
+                addr = self.host.alloc(length, self.rng.randrange(0, PAGE, self.align))
+            else:
+                addr = 0xDEAD_0000
+            out.append((kind, addr, length))
+        return out
+
+    def place(self, descriptors, cross_page=True):
+        """Write one list, across a page boundary when it has two or more entries."""
+        region = self.host.alloc(2 * PAGE)
+        if cross_page and len(descriptors) > 1:
+            addr = region + PAGE - 16 * self.rng.randint(1, len(descriptors) - 1)
+        else:
+            addr = region
+        self.host.fill(addr, b"".join(descriptors))
+        return addr
+
+    def build(self, entries, per_list=3, last_kind=SGL_LAST, raw_lists=None):
+        """DPTR for (kind, addr, length) entries chained in lists of per_list entries."""
+        descs = [sgl_descriptor(k, a, n) for k, a, n in entries]
+        if per_list == 0:
+            assert len(descs) == 1
+            return struct.unpack("<QQ", descs[0])
+        lists = [descs[i:i + per_list] for i in range(0, len(descs), per_list)]
+        pointer = None
+        for index in range(len(lists) - 1, -1, -1):
+            body = list(lists[index])
+            if pointer is not None:
+                body.append(pointer)
+            addr = self.place(body)
+            kind = last_kind if index == len(lists) - 1 else SGL_SEGMENT
+            pointer = sgl_descriptor(kind, addr, 16 * len(body))
+        return struct.unpack("<QQ", pointer)
+
+
+class SglMixin:
+    align = 4
+
+    def sgl(self):
+        return SglBuilder(self.host, self.rng, self.align)
+
+    def split(self, total, kinds=(SGL_DATA,), parts=None, odd=True):
+        """Random piece lengths that add up to total."""
+        parts = parts or self.rng.randint(2, 7)
+        cuts = sorted(self.rng.sample(range(1, total), parts - 1))
+        if not odd:
+            cuts = sorted(set(c - c % 4 for c in cuts if c % 4 != c) - {0})
+        bounds = [0] + cuts + [total]
+        return [(self.rng.choice(kinds), bounds[i + 1] - bounds[i]) for i in range(len(bounds) - 1)]
+
+    def sgl_rw(self, opcode, nsid, slba, n, pieces, per_list=3, last_kind=SGL_LAST, data=None, sqid=1, **kwargs):
+        """Read, Write or Compare through an SGL; returns the SQE and its entries."""
+        ns = self.namespaces[nsid]
+        meta = kwargs.pop("meta", None)
+        b = self.sgl()
+        entries = b.buffers(pieces)
+        mptr = 0
+        host_meta = self.model.meta_transferred(ns, rw_sqe(opcode, 0, nsid, slba, n, **kwargs))
+        if host_meta and not ns.ext_lba:
+            mptr = self.host.alloc(8 * n, self.rng.randrange(0, PAGE - 8 * n, 8))
+            self.host.fill(mptr, meta or self.pattern(8 * n))
+        if data is None:
+            data = self.pattern(sum(length for _, length in pieces))
+        pos = 0
+        for kind, addr, length in entries:
+            if kind == SGL_DATA:
+                self.host.fill(addr, data[pos:pos + length] if opcode != OP_READ else b"\x5a" * length)
+            pos += length
+        dptr1, dptr2 = b.build(entries, per_list, last_kind)
+        sqe = rw_sqe(opcode, self.cid(sqid), nsid, slba, n, dptr1, dptr2, mptr, psdt=1, **kwargs)
+        return sqe
+
+
 class TimedTest(NvmeTest):
     """Reports wall time and simulated cycles at the end of the body."""
 
@@ -39,8 +125,12 @@ class TimedTest(NvmeTest):
 
 
 # Overlapping traffic
-class TrafficTest(TimedTest):
-    """Random commands of every I/O opcode on overlapping blocks across four SQs."""
+class TrafficTest(TimedTest, SglMixin):
+    """Random commands of every I/O opcode on overlapping blocks across four SQs.
+
+    About a quarter of the reads and writes carry an SGL, with bit buckets
+    on reads, when the build has SGL support.
+    """
 
     config = dict(watchdog=900_000, be_latency=600, be_jitter=900, host_busy=25, be_busy=25, dram_busy=25)
     spans = {1: 48, 4: 48}
@@ -92,7 +182,14 @@ class TrafficTest(TimedTest):
         kind = rng.choices(["r", "w", "wz", "wzd", "cmp", "ver", "flush", "dsm", "dsm_wide"],
                            [6, 6, 1, 1, 2, 2, 1, 3, 1])[0]
         cid = None
-        if kind == "r":
+        sgl = self.cfg.sgl_en and kind in ("r", "w") and rng.random() < 0.25
+        if sgl:
+            stride = ns.block_bytes + (8 if ns.meta8 and ns.ext_lba else 0)
+            kinds = (SGL_DATA, SGL_DATA, SGL_BUCKET) if kind == "r" else (SGL_DATA,)
+            pieces = self.split(n * stride, kinds, odd=False)
+            sqe = self.sgl_rw(OP_READ if kind == "r" else OP_WRITE, nsid, slba, n, pieces,
+                              per_list=rng.randint(1, 4), sqid=sqid)
+        elif kind == "r":
             sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4))
         elif kind == "w":
             sqe, _ = self.write_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4))
@@ -221,7 +318,7 @@ EXTRA_NAMESPACES = [
 
 
 class DirectedTest(TimedTest):
-    config = dict(watchdog=600_000, host_busy=15, be_busy=15, dram_busy=15)
+    config = dict(watchdog=600_000, be_latency=500, be_jitter=300, host_busy=15, be_busy=15, dram_busy=15)
 
     def build_phase(self):
         super().build_phase()
@@ -247,7 +344,17 @@ class DirectedTest(TimedTest):
         ns = self.namespaces[nsid]
         host_meta = self.model.meta_transferred(ns, sqe)
         content, metas = self.stored_content(nsid, slba, n, host_meta)
-        if corrupt:
+        if corrupt == "meta":
+            block = self.rng.randrange(n)
+            if ns.ext_lba:
+                content = bytearray(content)
+                content[block * (ns.block_bytes + 8) + ns.block_bytes + self.rng.randrange(8)] ^= 0x10
+                content = bytes(content)
+            else:
+                metas = bytearray(metas)
+                metas[block * 8 + self.rng.randrange(8)] ^= 0x10
+                metas = bytes(metas)
+        elif corrupt:
             content = bytearray(content)
             content[self.rng.randrange(len(content))] ^= 0x10
             content = bytes(content)
@@ -266,54 +373,85 @@ class DirectedTest(TimedTest):
         return exp
 
 
-@pyuvm.test()
-class DeallocStateTest(DirectedTest):
+class DeallocTest(DirectedTest):
+    """Deallocated and never-written blocks through every command that reads or writes them."""
+
+    cases = ()
+
     async def body(self):
         await self.bring_up(queues=(1,), depth=64)
-        await self.fw.program_dsm()
-        self.model.set_dsm()
+        for nsid, label in self.cases:
+            await self.block_states(nsid, label)
+        await self.extra()
+        self.sb.final_check()
 
-        for nsid, label in ((1, "001b"), (2, "010b, 4 KiB"), (5, "000b"), (7, "010b, extended metadata"),
-                            (9, "001b, 4 KiB extended metadata"), (10, "000b, extended metadata"),
-                            (12, "001b, separate metadata"), (3, "001b, PI type 1"), (11, "010b, PI type 1")):
-            ns = self.namespaces[nsid]
-            n = 2 if ns.lbads4k else 8
-            lba = 0x400
-            pi = dict(prchk=7, eilbrt=lba, apptag=0x77) if ns.pi_type else {}
-            self.info("NSID %d (DRB %s): never-written blocks read twice", nsid, label)
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.command(rw_sqe(OP_VERIFY, self.cid(1), nsid, lba, n, **pi), SUCCESS)
-            await self.compare(1, nsid, lba, n, expect=SUCCESS, pract=bool(ns.pi_type))
+    async def extra(self):
+        pass
 
-            self.info("NSID %d: written, deallocated, read twice, Verify and Compare", nsid)
-            await self.rw(1, "w", nsid, lba, n, **(dict(pract=True, eilbrt=lba, apptag=0x77) if ns.pi_type else {}))
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.command(self.dsm_cmd(1, nsid, [(0, n, lba)]), SUCCESS)
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.command(rw_sqe(OP_VERIFY, self.cid(1), nsid, lba, n, **pi), SUCCESS)
-            await self.compare(1, nsid, lba, n, expect=SUCCESS, pract=bool(ns.pi_type))
-            await self.compare(1, nsid, lba, n, corrupt=True, expect=COMPARE_FAILURE, pract=bool(ns.pi_type))
+    async def block_states(self, nsid, label):
+        ns = self.namespaces[nsid]
+        n = 2 if ns.lbads4k else 8
+        lba = 0x400
+        pi = dict(prchk=7, eilbrt=lba, apptag=0x77) if ns.pi_type else {}
+        insert = dict(pract=True, eilbrt=lba, apptag=0x77) if ns.pi_type else {}
+        self.info("NSID %d (DRB %s): never-written blocks read twice, Verify and Compare", nsid, label)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        await self.command(rw_sqe(OP_VERIFY, self.cid(1), nsid, lba, n, **pi), SUCCESS)
+        await self.compare(1, nsid, lba, n, expect=SUCCESS, pract=bool(ns.pi_type))
 
-            self.info("NSID %d: Write Zeroes with and without DEAC return blocks to the written state", nsid)
-            half = n // 2
-            await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), nsid, lba, half, deac=True,
-                                      pract=bool(ns.pi_type), eilbrt=lba, apptag=0x77), SUCCESS)
-            await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), nsid, lba + half, n - half,
-                                      pract=bool(ns.pi_type), eilbrt=lba + half, apptag=0x77), SUCCESS)
-            await self.rw(1, "r", nsid, lba, n, **pi)
-            await self.command(self.dsm_cmd(1, nsid, [(0, n, lba)]), SUCCESS)
-            await self.rw(1, "w", nsid, lba, n, **(dict(pract=True, eilbrt=lba, apptag=0x77) if ns.pi_type else {}))
-            await self.rw(1, "r", nsid, lba, n, **pi)
+        self.info("NSID %d: written, deallocated, read twice, Verify and Compare", nsid)
+        await self.rw(1, "w", nsid, lba, n, **insert)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        if ns.meta8:
+            self.info("NSID %d: Compare of written blocks with their metadata, then a metadata miscompare", nsid)
+            await self.compare(1, nsid, lba, n, expect=SUCCESS)
+            await self.compare(1, nsid, lba, n, corrupt="meta", expect=COMPARE_FAILURE)
+        await self.command(self.dsm_cmd(1, nsid, [(0, n, lba)]), SUCCESS)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        await self.command(rw_sqe(OP_VERIFY, self.cid(1), nsid, lba, n, **pi), SUCCESS)
+        await self.compare(1, nsid, lba, n, expect=SUCCESS, pract=bool(ns.pi_type))
+        await self.compare(1, nsid, lba, n, corrupt=True, expect=COMPARE_FAILURE, pract=bool(ns.pi_type))
 
+        self.info("NSID %d: Write Zeroes with and without DEAC return blocks to the written state", nsid)
+        half = n // 2
+        await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), nsid, lba, half, deac=True,
+                                  pract=bool(ns.pi_type), eilbrt=lba, apptag=0x77), SUCCESS)
+        await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), nsid, lba + half, n - half,
+                                  pract=bool(ns.pi_type), eilbrt=lba + half, apptag=0x77), SUCCESS)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+        await self.command(self.dsm_cmd(1, nsid, [(0, n, lba)]), SUCCESS)
+        await self.rw(1, "w", nsid, lba, n, **insert)
+        await self.rw(1, "r", nsid, lba, n, **pi)
+
+
+@pyuvm.test()
+class DeallocStateTest(DeallocTest):
+    cases = ((1, "001b"), (2, "010b, 4 KiB"), (5, "000b"))
+
+
+@pyuvm.test()
+class DeallocMetaTest(DeallocTest):
+    cases = ((7, "010b, extended metadata"), (9, "001b, 4 KiB extended metadata"),
+             (10, "000b, extended metadata"), (12, "001b, separate metadata"))
+
+
+@pyuvm.test()
+class DeallocPiTest(DeallocTest):
+    cases = ((3, "001b, PI type 1"), (11, "010b, PI type 1"))
+
+    async def extra(self):
         self.info("PI namespace: Write Zeroes without PRACT leaves zero PI, read with checks")
         await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), 3, 0x500, 4), SUCCESS)
         await self.rw(1, "r", 3, 0x500, 4, prchk=4, eilbrt=0x500)
         await self.rw(1, "r", 3, 0x500, 4, prchk=7, eilbrt=0x500, apptag=0)
 
+
+@pyuvm.test()
+class DulbeTest(DeallocTest):
+    async def extra(self):
         await self.dulbe()
-        self.sb.final_check()
 
     async def dulbe(self):
         ns4 = 4
@@ -369,89 +507,6 @@ class DeallocStateTest(DirectedTest):
         await self.rw(1, "r", ns4, lba + 16, 2)
         exp = await self.rw(1, "r", ns4, lba + 16, 3)
         self.expect_status(exp, DEALLOCATED, "DULBE read of a retired range")
-
-
-# SGL
-class SglBuilder:
-    """SGLs in host memory: data and bit bucket descriptors in chained lists."""
-
-    def __init__(self, host, rng):
-        self.host = host
-        self.rng = rng
-
-    def buffers(self, pieces):
-        """Descriptors for (kind, length) pieces, each data block in its own buffer."""
-        out = []
-        for kind, length in pieces:
-            if kind == SGL_DATA:
-                addr = self.host.alloc(length, self.rng.randrange(0, PAGE, 4))
-            else:
-                addr = 0xDEAD_0000
-            out.append((kind, addr, length))
-        return out
-
-    def place(self, descriptors, cross_page=True):
-        """Write one list, across a page boundary when it has two or more entries."""
-        region = self.host.alloc(2 * PAGE)
-        if cross_page and len(descriptors) > 1:
-            addr = region + PAGE - 16 * self.rng.randint(1, len(descriptors) - 1)
-        else:
-            addr = region
-        self.host.fill(addr, b"".join(descriptors))
-        return addr
-
-    def build(self, entries, per_list=3, last_kind=SGL_LAST, raw_lists=None):
-        """DPTR for (kind, addr, length) entries chained in lists of per_list entries."""
-        descs = [sgl_descriptor(k, a, n) for k, a, n in entries]
-        if per_list == 0:
-            assert len(descs) == 1
-            return struct.unpack("<QQ", descs[0])
-        lists = [descs[i:i + per_list] for i in range(0, len(descs), per_list)]
-        pointer = None
-        for index in range(len(lists) - 1, -1, -1):
-            body = list(lists[index])
-            if pointer is not None:
-                body.append(pointer)
-            addr = self.place(body)
-            kind = last_kind if index == len(lists) - 1 else SGL_SEGMENT
-            pointer = sgl_descriptor(kind, addr, 16 * len(body))
-        return struct.unpack("<QQ", pointer)
-
-
-class SglMixin:
-    def sgl(self):
-        return SglBuilder(self.host, self.rng)
-
-    def split(self, total, kinds=(SGL_DATA,), parts=None, odd=True):
-        """Random piece lengths that add up to total."""
-        parts = parts or self.rng.randint(2, 7)
-        cuts = sorted(self.rng.sample(range(1, total), parts - 1))
-        if not odd:
-            cuts = sorted(set(c - c % 4 for c in cuts if c % 4 != c) - {0})
-        bounds = [0] + cuts + [total]
-        return [(self.rng.choice(kinds), bounds[i + 1] - bounds[i]) for i in range(len(bounds) - 1)]
-
-    def sgl_rw(self, opcode, nsid, slba, n, pieces, per_list=3, last_kind=SGL_LAST, data=None, **kwargs):
-        """Read, Write or Compare through an SGL; returns the SQE and its entries."""
-        ns = self.namespaces[nsid]
-        meta = kwargs.pop("meta", None)
-        b = self.sgl()
-        entries = b.buffers(pieces)
-        mptr = 0
-        host_meta = self.model.meta_transferred(ns, rw_sqe(opcode, 0, nsid, slba, n, **kwargs))
-        if host_meta and not ns.ext_lba:
-            mptr = self.host.alloc(8 * n, self.rng.randrange(0, PAGE - 8 * n, 8))
-            self.host.fill(mptr, meta or self.pattern(8 * n))
-        if data is None:
-            data = self.pattern(sum(length for _, length in pieces))
-        pos = 0
-        for kind, addr, length in entries:
-            if kind == SGL_DATA:
-                self.host.fill(addr, data[pos:pos + length] if opcode != OP_READ else b"\x5a" * length)
-            pos += length
-        dptr1, dptr2 = b.build(entries, per_list, last_kind)
-        sqe = rw_sqe(opcode, self.cid(1), nsid, slba, n, dptr1, dptr2, mptr, psdt=1, **kwargs)
-        return sqe
 
 
 @pyuvm.test()
@@ -518,6 +573,17 @@ class SglTest(DirectedTest, SglMixin):
         addr = b.place(descs)
         dptr = struct.unpack("<QQ", sgl_descriptor(SGL_LAST, addr, 16 * len(descs)))
         await self.command(rw_sqe(OP_READ, self.cid(1), 1, 0x200, 8, dptr[0], dptr[1], psdt=1), SUCCESS)
+
+        self.info("byte-aligned data blocks of odd lengths, and odd bit buckets on a read")
+        self.align = 1
+        pieces = [(SGL_DATA, n) for n in (1, 511, 1023, 3, 2557, 5, 4092)]
+        await self.command(self.sgl_rw(OP_WRITE, 1, 0x180, 16, pieces, per_list=3), SUCCESS)
+        await self.rw(1, "r", 1, 0x180, 16)
+        pieces = [(SGL_DATA, 33), (SGL_BUCKET, 1001), (SGL_DATA, 3001), (SGL_BUCKET, 7), (SGL_DATA, 4150)]
+        await self.command(self.sgl_rw(OP_READ, 1, 0x180, 16, pieces, per_list=2), SUCCESS)
+        pieces = [(SGL_DATA, 1041), (SGL_DATA, 3119), (SGL_DATA, 1040)]
+        await self.command(self.sgl_rw(OP_READ, 7, 0x20, 10, pieces, per_list=2), SUCCESS)
+        self.align = 4
 
         self.info("Dataset Management range list through an SGL")
         raw = b"".join(struct.pack("<IIQ", 0, 8, 0x100 + 16 * i) for i in range(4))
