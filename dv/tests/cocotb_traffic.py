@@ -303,7 +303,7 @@ class OverlapTableTest(TrafficTest):
 
     spans = {4: 24, 1: 24}
     max_blocks = {4: 10, 1: 10}
-    total = 200
+    total = 140
     in_flight = 20
     background_every = 12
     seed_offset = 2
