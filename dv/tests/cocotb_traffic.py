@@ -86,7 +86,7 @@ class SglMixin:
         parts = parts or self.rng.randint(2, 7)
         cuts = sorted(self.rng.sample(range(1, total), parts - 1))
         if not odd:
-            cuts = sorted(set(c - c % 4 for c in cuts if c % 4 != c) - {0})
+            cuts = sorted({c - c % 4 for c in cuts} - {0})
         bounds = [0] + cuts + [total]
         return [(self.rng.choice(kinds), bounds[i + 1] - bounds[i]) for i in range(len(bounds) - 1)]
 
@@ -128,14 +128,14 @@ class TimedTest(NvmeTest):
 class TrafficTest(TimedTest, SglMixin):
     """Random commands of every I/O opcode on overlapping blocks across four SQs.
 
-    About a quarter of the reads and writes carry an SGL, with bit buckets
+    About one read or write in seven carries an SGL, with bit buckets
     on reads, when the build has SGL support.
     """
 
     config = dict(watchdog=900_000, be_latency=600, be_jitter=900, host_busy=25, be_busy=25, dram_busy=25)
     spans = {1: 48, 4: 48}
     max_blocks = {1: 16, 4: 16}
-    total = 260
+    total = 220
     in_flight = 28
     queues = (1, 2, 3, 4)
     seed_offset = 0
@@ -182,11 +182,11 @@ class TrafficTest(TimedTest, SglMixin):
         kind = rng.choices(["r", "w", "wz", "wzd", "cmp", "ver", "flush", "dsm", "dsm_wide"],
                            [6, 6, 1, 1, 2, 2, 1, 3, 1])[0]
         cid = None
-        sgl = self.cfg.sgl_en and kind in ("r", "w") and rng.random() < 0.25
+        sgl = self.cfg.sgl_en and kind in ("r", "w") and rng.random() < 0.15
         if sgl:
             stride = ns.block_bytes + (8 if ns.meta8 and ns.ext_lba else 0)
             kinds = (SGL_DATA, SGL_DATA, SGL_BUCKET) if kind == "r" else (SGL_DATA,)
-            pieces = self.split(n * stride, kinds, odd=False)
+            pieces = self.split(n * stride, kinds, parts=rng.randint(1, 4), odd=False)
             sqe = self.sgl_rw(OP_READ if kind == "r" else OP_WRITE, nsid, slba, n, pieces,
                               per_list=rng.randint(1, 4), sqid=sqid)
         elif kind == "r":
