@@ -4,7 +4,7 @@ import struct
 
 from .nvme_model import (COMPARE_FAILURE, DEALLOCATED, OP_COMPARE, OP_DSM, OP_FLUSH, OP_READ,
                          OP_VERIFY, OP_WRITE, OP_WRITE_ZEROES, SUCCESS, Expectation, CID_CONFLICT,
-                         status_name)
+                         make_pi, status_name)
 
 
 class BlockState:
@@ -176,16 +176,24 @@ class OverlapModel:
         blocks = model._transfer_pieces(exp, ns, sqe, mem)
         if exp.status != SUCCESS:
             return
+        pi = model.pi_en and ns.pi_type and ns.meta8
         for k, (dpieces, mpieces) in enumerate(blocks):
             data = model._gather(mem, dpieces)
-            meta = model._gather(mem, mpieces) if ns.meta8 else bytes(8)
+            if pi and sqe.pract:
+                meta = make_pi(data, sqe.cdw[15] & 0xFFFF, model._reftag(ns, sqe, k))
+            else:
+                meta = model._gather(mem, mpieces) if ns.meta8 else bytes(8)
             self.push(exp, ns, sqe.slba + k, data, meta, False, f"write CID {exp.cid} SQ {exp.sqid}")
         exp.judge = self._judge_plain
 
     def _submit_zeroes(self, exp, ns, sqe):
+        model = self.model
         deac = bool(sqe.cdw[12] >> 25 & 1)
+        pi = model.pi_en and ns.pi_type and ns.meta8 and sqe.pract
         for k in range(sqe.nlb + 1):
-            self.push(exp, ns, sqe.slba + k, bytes(ns.block_bytes), bytes(8), False,
+            zeros = bytes(ns.block_bytes)
+            meta = make_pi(zeros, sqe.cdw[15] & 0xFFFF, model._reftag(ns, sqe, k)) if pi else bytes(8)
+            self.push(exp, ns, sqe.slba + k, zeros, meta, False,
                       f"zeroes{' DEAC' if deac else ''} CID {exp.cid} SQ {exp.sqid}")
         exp.judge = self._judge_plain
 
@@ -238,15 +246,25 @@ class OverlapModel:
         else:
             usable = per_block
 
+        # Protection checks of each state, never of a deallocated one
+        def pi_status(k, state):
+            if state.deallocated or not sqe.prchk:
+                return SUCCESS
+            return self.model._pi_check(ns, sqe, k, state.data, state.meta)
+
         # Statuses the block states allow
         allowed = set()
+        for k, states in enumerate(usable):
+            allowed |= {pi_status(k, state) for state in states} - {SUCCESS}
+        usable_all = usable
+        usable = [[s for s in states if pi_status(k, s) == SUCCESS] for k, states in enumerate(usable_all)]
         if ns.dulbe and any(s.deallocated for states in per_block for s in states):
             allowed.add(DEALLOCATED)
         if sqe.opcode == OP_COMPARE:
             for unit in self._units(ns, sqe):
-                if not all(usable[k] for k in unit):
+                if not all(usable_all[k] for k in unit):
                     continue
-                if any(self._differs(exp, k, s) for k in unit for s in usable[k]):
+                if any(self._differs(exp, k, s) for k in unit for s in usable_all[k]):
                     allowed.add(COMPARE_FAILURE)
             if all(any(not self._differs(exp, k, s) for s in usable[k]) or unknown[k] for k in range(nblocks)):
                 allowed.add(SUCCESS)

@@ -27,6 +27,13 @@ def sgl_descriptor(kind, addr, length):
     return struct.pack("<QI3xB", addr, length, kind << 4)
 
 
+EXTRA_NAMESPACES = [
+    Namespace(10, nsze=1 << 20, base=(1 << 28) + (6 << 22), meta8=True, ext_lba=True, drb=0),
+    Namespace(11, nsze=1 << 20, base=(1 << 28) + (7 << 22), meta8=True, pi_type=1, drb=2),
+    Namespace(12, nsze=1 << 20, base=(1 << 28) + (8 << 22), meta8=True, drb=1),
+]
+
+
 # SGL helpers
 class SglBuilder:
     """SGLs in host memory: data and bit bucket descriptors in chained lists."""
@@ -144,6 +151,19 @@ class TrafficTest(TimedTest, SglMixin):
     def build_phase(self):
         super().build_phase()
         self.rng = random.Random(self.cfg.seed * 104729 + self.seed_offset)
+        for ns in EXTRA_NAMESPACES:
+            self.namespaces[ns.nsid] = ns
+
+    def pi_args(self, ns, slba, kind):
+        """Insert PI on every write and check it on every read, with the reference tag at the LBA."""
+        if not (ns.pi_type and self.cfg.pi_en):
+            return {}
+        tags = dict(eilbrt=slba, apptag=0x1234)
+        if kind in ("w", "wz", "wzd"):
+            return dict(pract=True, **tags)
+        if kind == "r":
+            return dict(pract=self.rng.random() < 0.5, prchk=7, **tags)
+        return dict(pract=kind == "cmp", prchk=7, **tags)
 
     def issue_judged(self, sqid, sqe):
         exp = self.overlap.submit(sqid, sqe, self.host, self.now)
@@ -160,7 +180,8 @@ class TrafficTest(TimedTest, SglMixin):
 
     def compare_cmd(self, sqid, nsid, slba, n):
         ns = self.namespaces[nsid]
-        sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=self.rng.randrange(0, PAGE, 4), opcode=OP_COMPARE)
+        sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=self.rng.randrange(0, PAGE, 4), opcode=OP_COMPARE,
+                               **self.pi_args(ns, slba, "cmp"))
         content = b""
         for k in range(n):
             data, meta = self.latest(ns, slba + k)
@@ -181,25 +202,24 @@ class TrafficTest(TimedTest, SglMixin):
         n = min(rng.randint(1, self.max_blocks[nsid]), span - slba)
         kind = rng.choices(["r", "w", "wz", "wzd", "cmp", "ver", "flush", "dsm", "dsm_wide"],
                            [6, 6, 1, 1, 2, 2, 1, 3, 1])[0]
-        cid = None
+        pi = self.pi_args(ns, slba, kind)
         sgl = self.cfg.sgl_en and kind in ("r", "w") and rng.random() < 0.15
         if sgl:
             stride = ns.block_bytes + (8 if ns.meta8 and ns.ext_lba else 0)
             kinds = (SGL_DATA, SGL_DATA, SGL_BUCKET) if kind == "r" else (SGL_DATA,)
             pieces = self.split(n * stride, kinds, parts=rng.randint(1, 4), odd=False)
             sqe = self.sgl_rw(OP_READ if kind == "r" else OP_WRITE, nsid, slba, n, pieces,
-                              per_list=rng.randint(1, 4), sqid=sqid)
+                              per_list=rng.randint(1, 4), sqid=sqid, **pi)
         elif kind == "r":
-            sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4))
+            sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4), **pi)
         elif kind == "w":
-            sqe, _ = self.write_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4))
+            sqe, _ = self.write_cmd(sqid, nsid, slba, n, offset=rng.randrange(0, PAGE, 4), **pi)
         elif kind in ("wz", "wzd"):
-            cid = self.cid(sqid)
-            sqe = rw_sqe(OP_WRITE_ZEROES, cid, nsid, slba, n, deac=kind == "wzd")
+            sqe = rw_sqe(OP_WRITE_ZEROES, self.cid(sqid), nsid, slba, n, deac=kind == "wzd", **pi)
         elif kind == "cmp":
             sqe = self.compare_cmd(sqid, nsid, slba, n)
         elif kind == "ver":
-            sqe = rw_sqe(OP_VERIFY, self.cid(sqid), nsid, slba, n)
+            sqe = rw_sqe(OP_VERIFY, self.cid(sqid), nsid, slba, n, **pi)
         elif kind == "flush":
             sqe = Sqe(OP_FLUSH, self.cid(sqid), nsid=nsid)
         elif kind == "dsm":
@@ -269,7 +289,8 @@ class TrafficTest(TimedTest, SglMixin):
             for nsid, span in self.spans.items():
                 per = 8 if not self.namespaces[nsid].lbads4k else 2
                 for lba in range(0, span, per):
-                    sqe, _ = self.read_cmd(1, nsid, lba, min(per, span - lba))
+                    sqe, _ = self.read_cmd(1, nsid, lba, min(per, span - lba),
+                                           **self.pi_args(self.namespaces[nsid], lba, "r"))
                     exps.append(self.issue_judged(1, sqe))
             await self.ring(1)
             await self.wait_done(100_000, exps)
@@ -309,12 +330,17 @@ class OverlapTableTest(TrafficTest):
     seed_offset = 2
 
 
+@pyuvm.test()
+class OverlapPiTest(TrafficTest):
+    """PI type 1 with DRB 001b and 010b, inserted on every write and checked on every read."""
+
+    spans = {3: 32, 11: 32}
+    max_blocks = {3: 12, 11: 12}
+    total = 160
+    seed_offset = 3
+
+
 # Deallocated blocks
-EXTRA_NAMESPACES = [
-    Namespace(10, nsze=1 << 20, base=(1 << 28) + (6 << 22), meta8=True, ext_lba=True, drb=0),
-    Namespace(11, nsze=1 << 20, base=(1 << 28) + (7 << 22), meta8=True, pi_type=1, drb=2),
-    Namespace(12, nsze=1 << 20, base=(1 << 28) + (8 << 22), meta8=True, drb=1),
-]
 
 
 class DirectedTest(TimedTest):

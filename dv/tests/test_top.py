@@ -160,6 +160,7 @@ TRAFFIC = [
     ("OverlapTrafficTest", "default"),
     ("OverlapMetaTest", "default"),
     ("OverlapTableTest", "default"),
+    ("OverlapPiTest", "default"),
     ("DeallocStateTest", "default"),
     ("DeallocMetaTest", "default"),
     ("DeallocPiTest", "default"),
