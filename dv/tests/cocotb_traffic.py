@@ -9,6 +9,7 @@ import pyuvm
 
 from env import regmap as R
 from env.firmware import Namespace
+from env.streams import BE_DEALLOC, BE_WRITE
 from model import (COMPARE_FAILURE, DATA_SGL_LENGTH, DATA_XFER_ERROR, DEALLOCATED, INVALID_FIELD,
                    OP_COMPARE, OP_FLUSH, OP_READ, OP_VERIFY, OP_WRITE, OP_WRITE_ZEROES,
                    SGL_DESC_INVALID, SGL_TYPE_INVALID, SUCCESS, Sqe, dsm_sqe, rw_sqe, status_name)
@@ -227,7 +228,8 @@ class TrafficTest(TimedTest, SglMixin):
             for _ in range(rng.randint(1, 3)):
                 start = rng.randrange(span)
                 ranges.append((rng.getrandbits(32) & 0xFF00_0000, rng.randint(1, span - start), start))
-            sqe = self.dsm_cmd(sqid, nsid, ranges)
+            sqe = self.dsm_cmd(sqid, nsid, ranges, ad=rng.random() < 0.8, idr=rng.random() < 0.3,
+                               idw=rng.random() < 0.3)
         else:
             sqe = self.dsm_cmd(sqid, nsid, [(0, 1 << 16, 0), (0, 4096, 1 << 17)])
         return kind, sqe
@@ -504,6 +506,8 @@ class DulbeTest(DeallocTest):
         self.expect_status(exp, DEALLOCATED, "DULBE read over a deallocated middle")
         await self.command(rw_sqe(OP_VERIFY, self.cid(1), ns4, lba, 8), DEALLOCATED)
         await self.compare(1, ns4, lba, 8, expect=DEALLOCATED)
+        exp = await self.rw(1, "r", ns4, lba, 8)
+        self.expect_status(exp, DEALLOCATED, "DULBE read after Read, Verify and Compare of deallocated blocks")
         await self.rw(1, "r", ns4, lba, 2)
         await self.rw(1, "r", ns4, lba + 6, 2)
 
@@ -533,6 +537,46 @@ class DulbeTest(DeallocTest):
         await self.rw(1, "r", ns4, lba + 16, 2)
         exp = await self.rw(1, "r", ns4, lba + 16, 3)
         self.expect_status(exp, DEALLOCATED, "DULBE read of a retired range")
+
+
+@pyuvm.test()
+class BackendFlagTest(DirectedTest):
+    """Hint records and the back-end requests of DSM and Write Zeroes."""
+
+    async def dsm_hints(self, nsid, ranges, **kwargs):
+        ns = self.namespaces[nsid]
+        hints_before = len(self.p.ftl.hints)
+        stream_before = len(self.p.ftl.stream)
+        exp = await self.command(self.dsm_cmd(1, nsid, ranges, **kwargs), SUCCESS)
+        fields = ("ns", "slba", "nlb", "cattr", "ad", "idr", "idw")
+        got = [tuple(h[f] for f in fields) for h in self.p.ftl.hints[hints_before:]]
+        want = [tuple(h[f] for f in fields) for h in exp.hints]
+        self.check(got == want, f"DSM on NSID {nsid} {kwargs}: hint records {got}, expected {want}")
+        deallocs = [(r.glba, r.nblocks) for r in self.p.ftl.stream[stream_before:] if r.op == BE_DEALLOC]
+        ad = kwargs.get("ad", True)
+        want = [(ns.base + h["slba"], h["nlb"]) for h in exp.hints] if ad else []
+        self.check(deallocs == want, f"DSM on NSID {nsid} {kwargs}: deallocate requests {deallocs}, expected {want}")
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        self.info("hint records carry every field, and only AD puts deallocate requests on the stream")
+        ranges = [(0x0301_0005, 8, 100), (0xAB00_0002, 0, 200), (0x0000_0010, 16, 300)]
+        await self.dsm_hints(4, ranges, ad=False, idr=True, idw=True)
+        await self.dsm_hints(1, ranges, ad=True, idr=False, idw=True)
+        await self.dsm_hints(7, [(0xFFFF_FFFF, 3, 5)], ad=True, idr=True, idw=False)
+
+        self.info("Write Zeroes passes DEAC to the back end, a write never does")
+        ns = self.namespaces[1]
+        stream_before = len(self.p.ftl.stream)
+        await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), 1, 0x700, 8, deac=True), SUCCESS)
+        await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), 1, 0x708, 8), SUCCESS)
+        await self.rw(1, "w", 1, 0x710, 8)
+        writes = [(r.glba - ns.base, r.nblocks, int(r.deac)) for r in self.p.ftl.stream[stream_before:]
+                  if r.op == BE_WRITE]
+        self.check(writes == [(0x700, 8, 1), (0x708, 8, 0), (0x710, 8, 0)],
+                   f"back-end writes (LBA, blocks, DEAC) {writes}")
+        await self.rw(1, "r", 1, 0x700, 24)
+        self.sb.final_check()
 
 
 @pyuvm.test()
@@ -579,6 +623,18 @@ class SglTest(DirectedTest, SglMixin):
         pieces = [(SGL_DATA, 1040), (SGL_BUCKET, 520), (SGL_DATA, 3640)]
         await self.command(self.sgl_rw(OP_READ, 7, 0x20, 10, pieces), SUCCESS)
         await self.rw(1, "r", 7, 0x20, 10)
+
+        self.info("zero-length data blocks are skipped")
+        pieces = [(SGL_DATA, 1536), (SGL_DATA, 0), (SGL_DATA, 2048), (SGL_DATA, 0), (SGL_DATA, 512)]
+        await self.command(self.sgl_rw(OP_WRITE, 1, 0x1C0, 8, pieces, per_list=2), SUCCESS)
+        await self.command(self.sgl_rw(OP_READ, 1, 0x1C0, 8, list(reversed(pieces)), per_list=3), SUCCESS)
+
+        self.info("4 KiB blocks with extended metadata through an SGL")
+        pieces = [(SGL_DATA, n) for n in (4000, 200, 3908, 100)]
+        await self.command(self.sgl_rw(OP_WRITE, 9, 0x30, 2, pieces, per_list=2), SUCCESS)
+        pieces = [(SGL_BUCKET, 4096), (SGL_DATA, 8), (SGL_DATA, 4104)]
+        await self.command(self.sgl_rw(OP_READ, 9, 0x30, 2, pieces), SUCCESS)
+        await self.rw(1, "r", 9, 0x30, 2)
 
         self.info("4 KiB blocks, one descriptor a list")
         pieces = [(SGL_DATA, n) for n in (4096, 2048, 2048, 4096)]
@@ -653,6 +709,9 @@ class SglErrorTest(DirectedTest, SglMixin):
         d = self.dptr_list([sgl_descriptor(SGL_SEGMENT, inner, 16), self.data_desc(4096)], SGL_SEGMENT)
         await self.error(rw_sqe(OP_READ, self.cid(1), 1, 0x300, 8, d[0], d[1], psdt=1), SGL_DESC_INVALID,
                          "Segment descriptor that is not last in its list")
+        d = self.dptr_list([sgl_descriptor(SGL_LAST, inner, 16), self.data_desc(4096)], SGL_SEGMENT)
+        await self.error(rw_sqe(OP_READ, self.cid(1), 1, 0x300, 8, d[0], d[1], psdt=1), SGL_DESC_INVALID,
+                         "Last Segment descriptor that is not last in its list")
         d = self.dptr_list([self.data_desc(512), sgl_descriptor(SGL_SEGMENT, inner, 16)], SGL_LAST)
         await self.error(rw_sqe(OP_READ, self.cid(1), 1, 0x300, 8, d[0], d[1], psdt=1), SGL_DESC_INVALID,
                          "Segment descriptor inside a Last Segment list")

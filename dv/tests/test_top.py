@@ -165,6 +165,7 @@ TRAFFIC = [
     ("DeallocMetaTest", "default"),
     ("DeallocPiTest", "default"),
     ("DulbeTest", "default"),
+    ("BackendFlagTest", "default"),
     ("SglTest", "default"),
     ("SglErrorTest", "default"),
     ("ReducedFeatureTest", "no_pi"),
