@@ -605,6 +605,15 @@ class SglTest(DirectedTest, SglMixin):
         bad[5000] ^= 0x01
         await self.command(self.sgl_rw(OP_COMPARE, 1, 0x100, 16, pieces, data=bytes(bad)), COMPARE_FAILURE)
 
+        self.sb.final_check()
+
+
+@pyuvm.test()
+class SglFormatTest(DirectedTest, SglMixin):
+    """SGLs with metadata, PI, extended LBAs, 4 KiB blocks and byte-aligned buffers."""
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
         self.info("separate metadata through MPTR alongside an SGL")
         pieces = self.split(16 * 512, parts=5, odd=False)
         await self.command(self.sgl_rw(OP_WRITE, 12, 0x40, 16, pieces), SUCCESS)
@@ -668,7 +677,7 @@ class SglTest(DirectedTest, SglMixin):
         self.align = 4
 
         self.info("Dataset Management range list through an SGL")
-        raw = b"".join(struct.pack("<IIQ", 0, 8, 0x100 + 16 * i) for i in range(4))
+        raw = b"".join(struct.pack("<IIQ", 0, 2, 0x180 + 4 * i) for i in range(4))
         b = self.sgl()
         entries = b.buffers([(SGL_DATA, 40), (SGL_DATA, 24)])
         self.host.fill(entries[0][1], raw[:40])
@@ -677,7 +686,7 @@ class SglTest(DirectedTest, SglMixin):
         sqe = dsm_sqe(self.cid(1), 1, 4, dptr[0], dptr[1])
         sqe.psdt = 1
         await self.command(sqe, SUCCESS)
-        await self.rw(1, "r", 1, 0x100, 64)
+        await self.rw(1, "r", 1, 0x180, 16)
         self.sb.final_check()
 
 

@@ -167,6 +167,7 @@ TRAFFIC = [
     ("DulbeTest", "default"),
     ("BackendFlagTest", "default"),
     ("SglTest", "default"),
+    ("SglFormatTest", "default"),
     ("SglErrorTest", "default"),
     ("ReducedFeatureTest", "no_pi"),
     ("ReducedFeatureTest", "no_sgl"),
