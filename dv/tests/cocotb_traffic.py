@@ -32,6 +32,10 @@ EXTRA_NAMESPACES = [
     Namespace(10, nsze=1 << 20, base=(1 << 28) + (6 << 22), meta8=True, ext_lba=True, drb=0),
     Namespace(11, nsze=1 << 20, base=(1 << 28) + (7 << 22), meta8=True, pi_type=1, drb=2),
     Namespace(12, nsze=1 << 20, base=(1 << 28) + (8 << 22), meta8=True, drb=1),
+    Namespace(13, nsze=1 << 20, base=(1 << 28) + (9 << 22), meta8=True, ext_lba=True, pi_type=1, drb=2),
+    Namespace(14, nsze=1 << 20, base=(1 << 28) + (10 << 22), meta8=True, pi_type=3, drb=1),
+    Namespace(15, nsze=1 << 16, base=(1 << 28) + (11 << 22), lbads4k=True, meta8=True, ext_lba=True, pi_type=2,
+              drb=0),
 ]
 
 
@@ -368,9 +372,14 @@ class DirectedTest(TimedTest):
         return content, metas
 
     async def compare(self, sqid, nsid, slba, n, corrupt=False, expect=None, **kwargs):
-        sqe, _ = self.read_cmd(sqid, nsid, slba, n, opcode=OP_COMPARE, **kwargs)
         ns = self.namespaces[nsid]
-        host_meta = self.model.meta_transferred(ns, sqe)
+        host_meta = self.model.meta_transferred(ns, rw_sqe(OP_COMPARE, 0, nsid, slba, n, **kwargs))
+
+        # Size the buffer without metadata when PRACT strips it from an extended LBA
+        stride = ns.block_bytes + (8 if host_meta and ns.ext_lba else 0)
+        buf, _, prp2, _ = self.host.build_prp(n * stride, 0)
+        mptr = self.host.alloc(8 * n) if host_meta and not ns.ext_lba else 0
+        sqe = rw_sqe(OP_COMPARE, self.cid(sqid), nsid, slba, n, buf, prp2, mptr, **kwargs)
         content, metas = self.stored_content(nsid, slba, n, host_meta)
         if corrupt == "meta":
             block = self.rng.randrange(n)
@@ -474,6 +483,11 @@ class DeallocPiTest(DeallocTest):
         await self.command(rw_sqe(OP_WRITE_ZEROES, self.cid(1), 3, 0x500, 4), SUCCESS)
         await self.rw(1, "r", 3, 0x500, 4, prchk=4, eilbrt=0x500)
         await self.rw(1, "r", 3, 0x500, 4, prchk=7, eilbrt=0x500, apptag=0)
+
+
+@pyuvm.test()
+class DeallocPiFormatTest(DeallocTest):
+    cases = ((13, "010b, PI type 1, extended"), (14, "001b, PI type 3"), (15, "000b, PI type 2, 4 KiB extended"))
 
 
 @pyuvm.test()

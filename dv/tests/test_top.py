@@ -164,6 +164,7 @@ TRAFFIC = [
     ("DeallocStateTest", "default"),
     ("DeallocMetaTest", "default"),
     ("DeallocPiTest", "default"),
+    ("DeallocPiFormatTest", "default"),
     ("DulbeTest", "default"),
     ("BackendFlagTest", "default"),
     ("SglTest", "default"),
