@@ -166,9 +166,12 @@ class TrafficTest(TimedTest, SglMixin):
         tags = dict(eilbrt=slba, apptag=0x1234)
         if kind in ("w", "wz", "wzd"):
             return dict(pract=True, **tags)
+
+        # Keep the metadata in the host buffer of an extended LBA, whose size the helpers fix
+        strip = not ns.ext_lba
         if kind == "r":
-            return dict(pract=self.rng.random() < 0.5, prchk=7, **tags)
-        return dict(pract=kind == "cmp", prchk=7, **tags)
+            return dict(pract=strip and self.rng.random() < 0.5, prchk=7, **tags)
+        return dict(pract=strip and kind == "cmp", prchk=7, **tags)
 
     def issue_judged(self, sqid, sqe):
         exp = self.overlap.submit(sqid, sqe, self.host, self.now)
@@ -340,8 +343,8 @@ class OverlapTableTest(TrafficTest):
 class OverlapPiTest(TrafficTest):
     """PI type 1 with DRB 001b and 010b, inserted on every write and checked on every read."""
 
-    spans = {3: 32, 11: 32}
-    max_blocks = {3: 12, 11: 12}
+    spans = {3: 32, 13: 32}
+    max_blocks = {3: 12, 13: 12}
     total = 160
     seed_offset = 3
 
