@@ -23,6 +23,15 @@ def ready_pattern(rng, busy_percent):
         yield rng.randrange(100) < busy_percent
 
 
+def throttle_master(master, rng, busy_percent):
+    """Random pauses on every channel of a cocotbext-axi AXI4 or AXI4-Lite master."""
+    for side in (master.write_if, master.read_if):
+        for name in ("aw_channel", "w_channel", "b_channel", "ar_channel", "r_channel"):
+            channel = getattr(side, name, None)
+            if channel is not None:
+                channel.set_pause_generator(ready_pattern(random.Random(rng.random()), busy_percent))
+
+
 class AxiLatencyMemory:
     """AXI4 slave over a sparse memory.
 

@@ -101,6 +101,7 @@ class FtlModel:
         self.request_count = 0
         self.answered = []
         self.wake = Event()
+        self.holding = False
 
     def start(self):
         cocotb.start_soon(self._accept_requests())
@@ -123,6 +124,11 @@ class FtlModel:
             req.due = self.cycles.now
             self.outstanding.append(req)
         self.late_rsp = []
+        self.wake.set()
+
+    def hold(self, on=True):
+        """Hold back every answer while on; requests are still accepted."""
+        self.holding = on
         self.wake.set()
 
     def partner_reset(self):
@@ -255,7 +261,7 @@ class FtlModel:
                 self.wake.clear()
                 await self.wake.wait()
             await edge
-            if self.reset.value == 0 or not self.outstanding:
+            if self.reset.value == 0 or not self.outstanding or self.holding:
                 continue
             now = self.cycles.now
             due = [r for r in self.outstanding if r.due <= now]

@@ -1,6 +1,7 @@
 """Top-level pyuvm environment"""
 
 import os
+import random
 
 import cocotb
 from cocotb.clock import Clock
@@ -9,7 +10,7 @@ from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 from model import NvmeModel
 
-from .axi_mem import AxiLatencyMemory
+from .axi_mem import AxiLatencyMemory, throttle_master
 from .backend import FtlModel
 from .firmware import FirmwareModel
 from .host import HostDriver
@@ -37,6 +38,8 @@ class TbConfig:
         self.be_busy = 0
         self.reorder = os.environ.get("BNV_REORDER", "1") == "1"
         self.watchdog = 200_000
+        self.bar_busy = 0
+        self.fw_busy = 0
         for key, value in overrides.items():
             setattr(self, key, value)
 
@@ -59,6 +62,10 @@ class PartnerModels(uvm_component):
                             latency=cfg.be_latency, jitter=cfg.be_jitter, busy_percent=cfg.be_busy)
         self.firmware = FirmwareModel(dut, dut.clk, dut.rst_n, self.cycles, self.logger)
         self.host = HostDriver(dut, dut.clk, dut.rst_n, self.cycles, self.host_mem, self.logger)
+        if cfg.bar_busy or cfg.fw_busy:
+            rng = random.Random(cfg.seed * 11 + 4)
+            throttle_master(self.host.bar, rng, cfg.bar_busy)
+            throttle_master(self.firmware.axil, rng, cfg.fw_busy)
 
     def start(self):
         self.cycles.start()

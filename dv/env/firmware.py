@@ -10,6 +10,7 @@ ADMIN_DELETE_SQ = 0x00
 ADMIN_CREATE_SQ = 0x01
 ADMIN_DELETE_CQ = 0x04
 ADMIN_CREATE_CQ = 0x05
+ADMIN_ABORT = 0x08
 
 
 class Namespace:
@@ -54,6 +55,9 @@ class FirmwareModel:
         self.auto_ready = True
         self.reload_before_ready = False
         self.enable_events = 0
+        self.aborts = []
+        self.deletions = []
+        self.delete_timeout = 64000
         self.serving = False
         self._task = None
 
@@ -174,6 +178,7 @@ class FirmwareModel:
         qid = dwords[10] & 0xFFFF
         qsize = dwords[10] >> 16
         sct, sc = 0, 0
+        dw0 = 0
         self.admin_log.append(dict(opcode=opcode, cid=cid, dwords=dwords, cycle=self.cycles.now))
         if opcode == ADMIN_CREATE_CQ:
             iv = dwords[11] >> 16
@@ -192,24 +197,57 @@ class FirmwareModel:
             await self.write(base + 12, 1)
             self.io_sq[qid] = dict(base=prp1, size=qsize, cqid=cqid)
         elif opcode == ADMIN_DELETE_SQ:
-            await self.write(R.SQ_TABLE + 16 * qid + 12, 0)
             self.io_sq.pop(qid, None)
 
             # Report the deletion once the queue's started commands have completed
-            for _ in range(4000):
-                if not (await self.read(R.SQ_TABLE + 16 * qid + 12)) & 2:
-                    break
-                await ClockCycles(self.clock, 16)
-            else:
-                self.log.error("firmware: SQ %d still busy 64,000 cycles after deletion", qid)
+            if not await self.delete_sq(qid):
                 sct, sc = 0, 0x06
+        elif opcode == ADMIN_ABORT:
+            answer = await self.abort(dwords[10] & 0xFFFF, dwords[10] >> 16)
+            dw0 = 1 if answer is None else int(answer["not_aborted"])
         elif opcode == ADMIN_DELETE_CQ:
             await self.write(R.CQ_TABLE + 16 * qid + 12, 0)
             self.io_cq.pop(qid, None)
         else:
             sct, sc = 0, 0x01
-        await self.write(R.MBOX_CQ_DW0, 0)
+        await self.write(R.MBOX_CQ_DW0, dw0)
         await self.write(R.MBOX_CQ_DW1, 0)
         await self.write(R.MBOX_CQ_DW3, cid | sc << 17 | sct << 25)
         await self.write(R.MBOX_CQ_PUSH, 1)
         self.log.info("firmware: admin opcode %#04x cid %d completed (sct %d sc %#x)", opcode, cid, sct, sc)
+
+    # Abort and SQ deletion
+    async def abort(self, sqid, cid, timeout=400):
+        """Request an Abort of (SQID, CID) and poll its answer; None when DONE never rises."""
+        await self.write(R.ABORT, (sqid & 0xFF) | (cid & 0xFFFF) << 16)
+        start = self.cycles.now
+        answer = None
+        missed = None
+        while self.cycles.now - start < timeout:
+            polled = self.cycles.now
+            status = await self.read(R.ABORT_STATUS)
+            if status & R.ABORT_DONE and not status & R.ABORT_BUSY:
+                answer = dict(sqid=sqid, cid=cid, not_aborted=bool(status & R.ABORT_NOT_ABORTED),
+                              written=start, missed=missed, answered=self.cycles.now)
+                break
+            missed = polled
+        self.aborts.append(answer or dict(sqid=sqid, cid=cid, not_aborted=None, written=start, answered=None))
+        self.log.info("firmware: Abort SQ %d CID %d answered %s", sqid, cid,
+                      "never" if answer is None else f"NOT_ABORTED {int(answer['not_aborted'])} after "
+                      f"{answer['answered'] - start} cycles")
+        return answer
+
+    async def delete_sq(self, qid, timeout=None):
+        """Clear ENABLE and poll BUSY clear; records the cycles and returns False on a time-out."""
+        timeout = timeout or self.delete_timeout
+        entry = R.SQ_TABLE + 16 * qid + 12
+        await self.write(entry, 0)
+        record = dict(qid=qid, cleared=self.cycles.now, idle=None)
+        self.deletions.append(record)
+        while self.cycles.now - record["cleared"] < timeout:
+            if not (await self.read(entry)) & R.SQ_BUSY:
+                record["idle"] = self.cycles.now
+                return True
+            await ClockCycles(self.clock, 8)
+        self.log.error("firmware: SQ %d still busy %d cycles after deletion", qid, timeout)
+        return False

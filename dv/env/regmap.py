@@ -82,3 +82,14 @@ IRQ_EXCEPTION = 1 << 3
 EVENT_BITS = ["be_timeout", "dram_err", "host_fetch_err", "host_wr_err", "stale_dram_rsp",
               "stale_host_rsp", "stale_be_data", "stale_be_rsp", "inv_cq_db", "inv_sq_db"]
 EVENT = {name: 1 << bit for bit, name in enumerate(EVENT_BITS)}
+
+# Abort request in the command table's range
+ABORT = 0x104
+ABORT_STATUS = 0x108
+ABORT_BUSY = 1 << 0
+ABORT_DONE = 1 << 1
+ABORT_NOT_ABORTED = 1 << 2
+
+# SQ table entry +0xC
+SQ_ENABLE = 1 << 0
+SQ_BUSY = 1 << 1

@@ -9,6 +9,7 @@ INVALID_FIELD = (0, 0x02)
 CID_CONFLICT = (0, 0x03)
 DATA_XFER_ERROR = (0, 0x04)
 INTERNAL_ERROR = (0, 0x06)
+ABORT_REQUESTED = (0, 0x07)
 ABORT_SQ_DELETED = (0, 0x08)
 INVALID_NAMESPACE = (0, 0x0B)
 DATA_SGL_LENGTH = (0, 0x0F)
@@ -539,3 +540,45 @@ class NvmeModel:
                                   ad=int(ad), idr=int(idr), idw=int(idw)))
             if ad:
                 self.deallocate_range(ns, slba, length)
+
+    # Abort and SQ deletion
+    def abort_outcome(self, sqid, cid):
+        """NOT_ABORTED when the model alone decides it, None when it depends on whether the command started."""
+        if sqid == 0 or sqid > 128 or (sqid, cid) not in self.inflight:
+            return True
+        return None
+
+    def submit_cancellable(self, sqid, sqe, mem, cycle=None):
+        """Submit and keep the prior contents of the blocks the command would change."""
+        touched = []
+        ns = self.namespaces.get(sqe.nsid)
+        if ns is not None and sqe.opcode in (OP_WRITE, OP_WRITE_ZEROES):
+            touched = [ns.base + sqe.slba + k for k in range(sqe.nlb + 1)]
+        elif ns is not None and sqe.opcode == OP_DSM:
+            nranges = (sqe.cdw[10] & 0xFF) + 1
+            status, pieces = self._host_map(sqe, nranges * 16, mem)
+            if status == SUCCESS:
+                raw = self._gather(mem, pieces)
+                for index in range(nranges):
+                    _, length, slba = struct.unpack_from("<IIQ", raw, 16 * index)
+                    touched += [ns.base + slba + k for k in range(length)]
+        prior = {glba: (self.blocks.get(glba), glba in self.unknown) for glba in touched}
+        exp = self.submit(sqid, sqe, mem, cycle)
+        exp.prior = prior
+        return exp
+
+    def cancel(self, exp, status):
+        """The command ends with status and nothing of it reaches the media."""
+        exp.status = status
+        exp.error_log = True
+        exp.checks = []
+        exp.hints = []
+        for glba, (content, unknown) in getattr(exp, "prior", {}).items():
+            if content is None:
+                self.blocks.pop(glba, None)
+            else:
+                self.blocks[glba] = content
+            if unknown:
+                self.unknown.add(glba)
+            else:
+                self.unknown.discard(glba)

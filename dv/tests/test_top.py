@@ -29,6 +29,16 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 latency and host-write utilization targets not met",
+    "AbortIdleTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "AbortHeldTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "AbortRaceTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "SqDeleteTest": "08h on SQ deletion not built: unstarted commands of a deleted SQ never complete, BUSY stays set",
+    "DoorbellResetTest": "doorbells discarded around a controller reset still raise invalid-doorbell events",
+    "HostWriteErrorTest": "a posted-write error sets CFS and an event but sends no error log record",
+    "HeldReadTest": "reads waiting for the back end stop slot binding at 22 slots and hold back other commands",
+    "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
+    "TagLimitTest": "at most 256 commands in flight while the back end holds its answers, against 4,096",
+    "TagReuseTest": "a_sqe_tag in the command table fires once tags come from the free list under load",
 }
 
 
@@ -86,14 +96,14 @@ def build(config):
     return runner, build_dir
 
 
-def run(testcase, config="default", seed=SEED):
+def run(testcase, config="default", seed=SEED, module="cocotb_top"):
     runner, build_dir = build(config)
     for path in (str(DV), str(DV / "tests")):
         if path not in sys.path:
             sys.path.insert(0, path)
     flags = CONFIGS[config]
     results = runner.test(
-        test_module="cocotb_top",
+        test_module=module,
         hdl_toplevel="bnv_tb_top",
         testcase=testcase,
         build_dir=build_dir,
@@ -114,11 +124,11 @@ def run(testcase, config="default", seed=SEED):
     assert failed == 0, f"{testcase}: {failed} of {total} failed"
 
 
-def case(name, config="default"):
+def case(name, config="default", module="cocotb_top"):
     marks = []
     if name in KNOWN_FAILURES:
         marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_FAILURES[name]))
-    return pytest.param(name, config, marks=marks, id=f"{config}-{name}")
+    return pytest.param(name, config, module, marks=marks, id=f"{config}-{name}")
 
 
 # The longest tests come first so that parallel workers finish together
@@ -142,12 +152,35 @@ ORDER = [
     "QueueDeleteTest",
 ]
 
+# Protection information, errors, resets, limits, Abort and SQ deletion
+ERRORS_ORDER = [
+    "AbortIdleTest",
+    "AbortHeldTest",
+    "AbortRaceTest",
+    "SqDeleteTest",
+    "DoorbellResetTest",
+    "PiMatrixTest",
+    "HostWriteErrorTest",
+    "HostReadErrorTest",
+    "MidUnitErrorTest",
+    "WrrWeightTest",
+    "TagLimitTest",
+    "TagReuseTest",
+    "HeldReadTest",
+    "DisableWriteTest",
+]
 
-@pytest.mark.parametrize("name,config", [case(n) for n in ORDER])
-def test_top(name, config):
-    run(name, config)
+
+@pytest.mark.parametrize("name,config,module", [case(n) for n in ORDER])
+def test_top(name, config, module):
+    run(name, config, module=module)
 
 
-@pytest.mark.parametrize("name,config", [case("ReducedBuildTest", c) for c in ("no_pi", "no_sgl", "no_wrr")])
-def test_reduced_build(name, config):
-    run(name, config)
+@pytest.mark.parametrize("name,config,module", [case("ReducedBuildTest", c) for c in ("no_pi", "no_sgl", "no_wrr")])
+def test_reduced_build(name, config, module):
+    run(name, config, module=module)
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_errors") for n in ERRORS_ORDER])
+def test_errors(name, config, module):
+    run(name, config, module=module)

@@ -1,0 +1,1066 @@
+"""Abort, SQ deletion, protection information, errors and limits"""
+
+import time
+import warnings
+
+import cocotb
+import pyuvm
+
+from cocotb_top import NvmeTest
+from env import regmap as R
+from env.firmware import Namespace
+from env.host import (ADMIN_CQ_BASE, ADMIN_SQ_BASE, IO_SQ_BASE, CompletionQueue, SubmissionQueue,
+                      msix_address)
+from env.streams import BE_READ, BE_WRITE
+from model import (ABORT_REQUESTED, ABORT_SQ_DELETED, APPTAG_ERROR, DATA_XFER_ERROR, GUARD_ERROR,
+                   INVALID_OPCODE, OP_FLUSH, OP_READ, REFTAG_ERROR, SUCCESS, UNRECOVERED_READ, WRITE_FAULT,
+                   Sqe, make_pi, rw_sqe, status_name)
+
+warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+ADMIN_ABORT = 0x08
+ABORT_ANSWER_CYCLES = 64
+PI_TYPE_NAMES = {1: "type 1", 2: "type 2", 3: "type 3"}
+
+
+def overlaps(start, length, ranges):
+    return any(start < hi and lo < start + length for lo, hi in ranges)
+
+
+class HostWatch:
+    """Host reads (AR) and writes with their cycles."""
+
+    def __init__(self, mem):
+        self.reads = []
+        self.writes = []
+        mem.read_hooks.append(lambda addr, length, arid, cycle: self.reads.append((addr, length, cycle)))
+        mem.write_hooks.append(
+            lambda written, cycle, awid: self.writes.extend((a, len(d), cycle) for a, d in written))
+
+    def read_touching(self, ranges, since=0):
+        return [r for r in self.reads if r[2] >= since and overlaps(r[0], r[1], ranges)]
+
+    def write_touching(self, ranges, since=0):
+        return [w for w in self.writes if w[2] >= since and overlaps(w[0], w[1], ranges)]
+
+
+class ErrorsTest(NvmeTest):
+    """Helpers for Abort, queue deletion and error injection."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.started_wall = time.monotonic()
+
+    def check_phase(self):
+        self.info("%s: %d cycles simulated, %.1f s wall time", type(self).__name__, self.now,
+                  time.monotonic() - self.started_wall)
+        super().check_phase()
+
+    async def abort(self, sqid, cid, label):
+        """Ask firmware's Abort port; returns NOT_ABORTED, or None without an answer."""
+        answer = await self.fw.abort(sqid, cid)
+        if not self.check(answer is not None, f"{label}: ABORT_STATUS.DONE not set within 400 cycles of the "
+                          "ABORT write"):
+            return None
+        late = answer["missed"] is not None and answer["missed"] - answer["written"] > ABORT_ANSWER_CYCLES
+        self.check(not late, f"{label}: ABORT_STATUS still not DONE {answer['missed'] - answer['written']} "
+                   f"cycles after the ABORT write (limit {ABORT_ANSWER_CYCLES})" if late else "")
+        return answer["not_aborted"]
+
+    def issue_cancellable(self, sqid, sqe, list_pages=()):
+        exp = self.model.submit_cancellable(sqid, sqe, self.host, self.now)
+        exp.sqe_addr = self.host.submit(sqid, sqe.pack())
+        exp.list_pages = list(list_pages)
+        self.sb.expect(exp)
+        self.pending_ring.setdefault(sqid, []).append(exp)
+        return exp
+
+    async def sq_head(self, qid):
+        return (await self.fw.read(R.SQ_TABLE + 16 * qid + 12)) >> 16
+
+    async def wait_head(self, qid, head, timeout=20_000):
+        start = self.now
+        while self.now - start < timeout:
+            if await self.sq_head(qid) == head:
+                return True
+            await self.cycles(32)
+        return self.check(False, f"SQ {qid} head did not reach {head} within {timeout} cycles")
+
+    def be_requests(self, ranges, since=0, ops=(BE_READ, BE_WRITE, 2, 3)):
+        return [r for r in self.p.ftl.stream
+                if r.accepted >= since and r.op in ops and overlaps(r.glba, max(1, r.nblocks), ranges)]
+
+    def preformat_units(self, nsid, lbas):
+        self.preformat(nsid, lbas, lambda lba: (lba * 0x01000193 & 0xFFFFFFFF).to_bytes(4, "little") * 1024)
+
+    async def slots_in_use(self):
+        return await self.fw.read(R.SLOTS_IN_USE)
+
+    async def fill_slots(self, sqid, first_lba, count=128):
+        """Hold the back end and occupy every slot with a one-unit write waiting for its response."""
+        self.p.ftl.hold(True)
+        exps = []
+        for index in range(count):
+            sqe, lists = self.write_cmd(sqid, 1, first_lba + 8 * index, 8)
+            exps.append(self.issue(sqid, sqe, lists))
+        await self.ring(sqid)
+        start = self.now
+        slots = 0
+        placed = []
+        while self.now - start < 30_000:
+            slots = await self.slots_in_use()
+            placed = [r for r in self.p.ftl.outstanding if r.op == BE_WRITE and r.beats]
+            if slots >= count and len(placed) >= count:
+                break
+            await self.cycles(128)
+        self.check(slots >= count, f"only {slots} slots in use with {count} writes held by the back end")
+        self.info("%d slots held by writes waiting for the back end, %d with their data sent", slots, len(placed))
+        return exps
+
+    async def expect_records(self, want, label, exact=True):
+        """Read the error log and compare its records with (sqid, cid, sct, sc) tuples."""
+        records = await self.fw.read_error_log()
+        seen = sorted((r["sqid"], r["cid"], r["sct"], r["sc"]) for r in records)
+        want = sorted(want)
+        if exact:
+            self.check(seen == want, f"{label}: error log records {seen}, expected {want}")
+        else:
+            missing = [w for w in want if w not in seen]
+            self.check(not missing, f"{label}: error log lacks {missing} (seen {seen})")
+        return records
+
+    def cqe_count(self, sqid, cid):
+        return sum(1 for cq in self.host.cqs.values() for c in cq.entries if c.sqid == sqid and c.cid == cid)
+
+
+# Abort of commands that are not in flight
+@pyuvm.test()
+class AbortIdleTest(ErrorsTest):
+    config = dict(watchdog=150_000, fw_busy=20, bar_busy=20)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=64)
+        await self.fw.read_error_log()
+
+        self.info("Abort of queues and commands that cannot be in flight")
+        for sqid, cid, label in ((0, 0, "SQID 0"), (129, 1, "SQID 129"), (255, 2, "SQID 255"),
+                                 (1, 0x4D, "CID never fetched"), (3, 0, "SQ never created")):
+            predicted = self.model.abort_outcome(sqid, cid)
+            answer = await self.abort(sqid, cid, label)
+            self.check(answer is None or answer == predicted,
+                       f"{label}: NOT_ABORTED {int(bool(answer))}, expected {int(predicted)}")
+
+        self.info("Abort after the command's CQE")
+        done = await self.rw(1, "r", 1, 64, 8)
+        answer = await self.abort(1, done.cid, "completed read")
+        self.check(answer is None or answer, "completed read: NOT_ABORTED 0, expected 1")
+
+        self.info("Abort of a command that failed validation")
+        bad = self.issue(1, Sqe(0x7F, self.cid(1), nsid=1))
+        await self.ring(1)
+        await self.wait_done(20_000, [bad])
+        answer = await self.abort(1, bad.cid, "invalid opcode")
+        self.check(answer is None or answer, "invalid opcode: NOT_ABORTED 0, expected 1")
+
+        self.info("Abort admin command through the mailbox")
+        cqe = await self.host.admin(ADMIN_ABORT, 2 | 0x99 << 16)
+        self.check(cqe is not None and cqe.status == SUCCESS, "admin Abort not completed with success")
+        last = self.fw.aborts[-1] if self.fw.aborts else {}
+        self.check(last.get("not_aborted") is not None, "admin Abort: the block gave firmware no answer")
+        if cqe is not None:
+            self.check(cqe.dw0 & 1 == 1, f"admin Abort CQE DW0 {cqe.dw0:#x}, bit 0 expected set")
+
+        await self.cycles(500)
+        self.check(not self.sb.unexpected, "an Abort produced a CQE")
+        await self.expect_records([(1, bad.cid, *INVALID_OPCODE)], "idle aborts")
+        await self.rw(1, "r", 1, 64, 8)
+
+        self.info("Abort while the controller is disabled")
+        await self.host.disable()
+        cleared = await self.host.wait_ready(False, 20_000)
+        self.check(cleared is not None, "RDY not cleared after CC.EN cleared on an idle controller")
+        answer = await self.abort(1, 0x55, "disabled")
+        self.check(answer is None or answer, "disabled: NOT_ABORTED 0, expected 1")
+        self.sb.final_check()
+
+
+# Abort of commands held before their slot grant, and of a started command
+@pyuvm.test()
+class AbortHeldTest(ErrorsTest):
+    config = dict(watchdog=300_000)
+
+    async def body(self):
+        self.preformat_units(2, range(0, 8))
+        await self.bring_up(queues=(1, 2), depth=256, reload=True)
+        ns1 = self.namespaces[1]
+        watch = HostWatch(self.p.host_mem)
+
+        self.info("blocks the held write and deallocate would change")
+        await self.rw(1, "w", 1, 200, 8)
+        await self.rw(1, "w", 1, 300, 16)
+        await self.fw.read_error_log()
+
+        slot_writes = await self.fill_slots(2, 8192)
+        since = self.now
+
+        self.info("read, write, flush and deallocate queued behind the full data buffer")
+        read_sqe, _ = self.read_cmd(1, 1, 100, 8)
+        write_sqe, _ = self.write_cmd(1, 1, 200, 8)
+        dsm_sqe = self.dsm_cmd(1, 1, [(0, 16, 300)])
+        flush_sqe = Sqe(OP_FLUSH, self.cid(1), nsid=1)
+        held = [self.issue_cancellable(1, sqe) for sqe in (read_sqe, write_sqe, flush_sqe, dsm_sqe)]
+        head = self.host.sqs[1].tail
+        await self.ring(1)
+        await self.wait_head(1, head)
+        await self.cycles(100)
+
+        for exp, label in zip(held, ("read", "write", "flush", "deallocate")):
+            answer = await self.abort(1, exp.cid, f"unstarted {label}")
+            self.check(answer is None or answer is False, f"unstarted {label}: NOT_ABORTED 1, expected 0")
+            self.model.cancel(exp, ABORT_REQUESTED)
+        await self.wait_done(8000, held)
+        self.info("held commands completed while every slot is still held: %s",
+                  [status_name(e.cqe.status) for e in held if e.completed is not None])
+
+        self.info("nothing of an aborted command reaches the back end or the host data path")
+        ranges = [(ns1.base + 100, ns1.base + 108), (ns1.base + 200, ns1.base + 208), (ns1.base + 300, ns1.base + 316)]
+        self.check(not self.be_requests(ranges, since), "an aborted command reached the back end")
+        self.check(not [h for h in self.p.ftl.hints if h["cycle"] >= since], "an aborted deallocate sent a hint")
+        self.check(not [r for r in self.p.ftl.stream if r.accepted >= since and r.op == 2],
+                   "an aborted flush reached the back end")
+        write_buffers = [(a, a + n) for a, n in held[1].buffers] + [(a, a + n) for a, n in held[3].buffers]
+        self.check(not watch.read_touching(write_buffers, since), "the host data of an aborted command was read")
+        read_buffers = [(a, a + n) for a, n in held[0].buffers]
+        self.check(not watch.write_touching(read_buffers, since), "host data was written for an aborted read")
+        await self.expect_records([(1, e.cid, *ABORT_REQUESTED) for e in held], "unstarted aborts")
+
+        answer = await self.abort(1, held[0].cid, "aborted read again")
+        self.check(answer is None or answer, "Abort of a command already completed: NOT_ABORTED 0")
+
+        self.info("releasing the back end")
+        self.p.ftl.hold(False)
+        await self.wait_done(40_000, slot_writes)
+        self.info("aborted write and deallocate left the blocks as they were")
+        await self.rw(1, "r", 1, 200, 8)
+        await self.rw(1, "r", 1, 300, 16)
+
+        self.info("Abort of a started read")
+        self.p.ftl.hold(True)
+        sqe, lists = self.read_cmd(1, 2, 4, 1)
+        started = self.issue(1, sqe, lists)
+        await self.ring(1)
+        ns2 = self.namespaces[2]
+        start = self.now
+        while not self.be_requests([(ns2.base + 4, ns2.base + 5)], start - 10) and self.now - start < 5000:
+            await self.cycles(16)
+        answer = await self.abort(1, started.cid, "started read")
+        self.check(answer is None or answer, "started read: NOT_ABORTED 0, expected 1")
+        self.p.ftl.hold(False)
+        await self.wait_done(10_000, [started])
+
+        self.info("Abort of an unstarted read while the controller is stopping")
+        stop_writes = await self.fill_slots(2, 16384)
+        sqe, lists = self.read_cmd(1, 1, 400, 8)
+        unstarted = self.issue(1, sqe, lists)
+        head = self.host.sqs[1].tail
+        await self.ring(1)
+        await self.wait_head(1, head)
+        await self.host.disable()
+        answer = await self.abort(1, unstarted.cid, "stopping")
+        self.check(answer is None or answer, "Abort while stopping: NOT_ABORTED 0, expected 1")
+        self.p.ftl.hold(False)
+        await self.host.wait_ready(False, 20_000)
+        await self.cycles(500)
+        self.check(self.cqe_count(1, unstarted.cid) == 0 or unstarted.cqe.status != ABORT_REQUESTED,
+                   "a command completed with 07h although its Abort was answered while stopping")
+        self.sb.drop_outstanding()
+        self.info("%d writes dropped or completed in the stop", len(stop_writes))
+        for exp in stop_writes:
+            for k in range(8):
+                self.model.unknown.add(self.namespaces[1].base + exp.sqe.slba + k)
+        self.sb.final_check()
+
+
+# Abort racing the command's own completion
+@pyuvm.test()
+class AbortRaceTest(ErrorsTest):
+    config = dict(watchdog=400_000)
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        await self.fw.read_error_log()
+        watch = HostWatch(self.p.host_mem)
+
+        self.info("timing one read of deallocated blocks from its doorbell")
+        sqe, _ = self.read_cmd(1, 1, 8000, 8)
+        exp = self.issue(1, sqe)
+        doorbell = await self.ring(1)
+        await self.wait_done(10_000, [exp])
+        fetch = min((c for a, n, c in watch.reads if a <= exp.sqe_addr < a + n and c >= doorbell), default=doorbell)
+        span = (fetch - doorbell, exp.completed - doorbell)
+        self.info("SQE fetch issued %d cycles and CQE written %d cycles after the doorbell", *span)
+
+        kinds = (("read", lambda: self.read_cmd(1, 1, 8000 + 8 * self.rng.randrange(64), 8)[0]),
+                 ("invalid opcode", lambda: Sqe(0x7F, self.cid(1), nsid=1)),
+                 ("flush", lambda: Sqe(OP_FLUSH, self.cid(1), nsid=1)))
+        outcomes = {}
+        first = span[0] + self.cfg.host_latency - 10
+        last = span[1] + 10
+        offsets = list(range(first, first + 50, 2)) + list(range(first + 50, last, 16))
+        self.info("Abort written %d to %d cycles after the doorbell", first, last)
+        for kind, make in kinds:
+            for offset in offsets:
+                exp = self.issue(1, make())
+                exp.alt_status.add(ABORT_REQUESTED)
+                doorbell = await self.ring(1)
+                if doorbell + offset > self.now:
+                    await self.cycles(doorbell + offset - self.now)
+                answer = await self.abort(1, exp.cid, f"{kind} at +{offset}")
+                await self.wait_done(10_000, [exp])
+                await self.cycles(200)
+                if answer is None or exp.completed is None:
+                    await self.fw.read_error_log()
+                    continue
+                aborted = exp.cqe.status == ABORT_REQUESTED
+                self.check(aborted == (not answer),
+                           f"{kind}, Abort at +{offset}: NOT_ABORTED {int(answer)} but CQE status "
+                           f"{status_name(exp.cqe.status)}")
+                self.check(self.cqe_count(1, exp.cid) == 1, f"{kind} at +{offset}: "
+                           f"{self.cqe_count(1, exp.cid)} CQEs")
+                key = (kind, "aborted" if aborted else "own status")
+                outcomes[key] = outcomes.get(key, 0) + 1
+                want = [] if exp.cqe.status == SUCCESS else [(1, exp.cid, *exp.cqe.status)]
+                await self.expect_records(want, f"{kind} at +{offset}")
+        self.info("outcomes: %s", ", ".join(f"{k[0]} {k[1]}: {n}" for k, n in sorted(outcomes.items())))
+        self.sb.final_check()
+
+
+# SQ deletion under traffic
+@pyuvm.test()
+class SqDeleteTest(ErrorsTest):
+    config = dict(watchdog=300_000)
+
+    async def body(self):
+        self.preformat_units(2, range(0, 8))
+        await self.bring_up(queues=(2,), depth=256, reload=True)
+        cqe = await self.host.create_io_queue_pair(1, 1024, 32)
+        self.check(cqe is not None and cqe.status == SUCCESS, "queue pair 1 not created")
+        await self.fw.read_error_log()
+        await self.fw.read_events()
+        watch = HostWatch(self.p.host_mem)
+        cq1 = self.host.cqs[1]
+
+        self.info("CQ 1 held by the host with ten entries posted")
+        cq1.hold_head = True
+        flushes = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(10)]
+        await self.ring(1)
+        await self.cycles(4000)
+
+        slot_writes = await self.fill_slots(2, 1 << 20)
+
+        self.info("600 reads on SQ 1 behind the full data buffer")
+        reads = []
+        for index in range(600):
+            sqe, _ = self.read_cmd(1, 1, 16 * index, 8)
+            exp = self.issue_cancellable(1, sqe)
+            self.model.cancel(exp, ABORT_SQ_DELETED)
+            reads.append(exp)
+        await self.ring(1)
+        await self.cycles(3000)
+        head = await self.sq_head(1)
+        fetched = (head - 10) % 1024
+        self.info("SQ 1 head %d: %d reads fetched with 21 CQ entries free", head, fetched)
+        self.check(fetched <= 21, f"{fetched} reads fetched with only 21 free entries in CQ 1")
+
+        self.info("deleting SQ 1 with the back end and CQ 1 both held")
+        deleting = self.now
+        self.fw.delete_timeout = 12_000
+        delete = cocotb.start_soon(self.host.admin(0x00, 1, timeout=20_000))
+        await self.cycles(50)
+        late = []
+        for _ in range(4):
+            sqe, _ = self.read_cmd(1, 1, 16 * 700, 8)
+            late.append(self.issue(1, sqe))
+        await self.ring(1)
+        cqe = await delete
+        self.check(cqe is not None and cqe.status == SUCCESS,
+                   "Delete I/O SQ not completed while the back end and CQ 1 were held")
+        record = self.fw.deletions[-1] if self.fw.deletions else {}
+        idle = record.get("idle")
+        self.info("BUSY clear %s cycles after ENABLE cleared", None if idle is None else idle - record["cleared"])
+
+        self.info("host takes CQ 1 again")
+        await self.host.release_cq(1)
+        await self.cycles(3000)
+        done = [e for e in reads + late if e.completed is not None]
+        self.info("%d CQEs for SQ 1 reads, statuses %s", len(done),
+                  sorted({status_name(e.cqe.status) for e in done}))
+        self.check(len(done) == fetched, f"{len(done)} CQEs for {fetched} fetched reads of the deleted SQ")
+        prefix = reads[:fetched]
+        self.check(all(e.completed is not None for e in prefix), "a fetched read of the deleted SQ has no CQE")
+        if idle is not None:
+            after = [e for e in done if e.completed > idle]
+            self.check(not after, f"{len(after)} CQEs of SQ 1 written after BUSY read clear")
+        never = [e for e in reads[fetched:] + late]
+        sq_range = [(e.sqe_addr, e.sqe_addr + 64) for e in never]
+        self.check(not watch.read_touching(sq_range, deleting), "SQEs of the deleted SQ fetched after ENABLE cleared")
+        self.check(all(f.completed is not None for f in flushes), "the ten flushes did not complete")
+        records = await self.fw.read_error_log()
+        wrong = [r for r in records if (r["sqid"], r["sct"], r["sc"]) != (1, *ABORT_SQ_DELETED)]
+        self.check(len(records) == min(16, fetched) and not wrong,
+                   f"{len(records)} error log records after {fetched} deletions, {len(wrong)} of another kind")
+        for exp in never:
+            self.sb.expected.pop((exp.sqid, exp.cid), None)
+            self.model.retire(exp)
+
+        self.info("re-creating SQ 1 with 48 entries and ringing it at once")
+        new_base = IO_SQ_BASE + (1 << 23) + (1 << 20)
+        self.host.sqs[1] = SubmissionQueue(1, new_base, 48, 1)
+        cqe = await self.host.admin(0x01, 47 << 16 | 1, 1 << 16 | 1, new_base)
+        self.check(cqe is not None and cqe.status == SUCCESS, "SQ 1 not re-created")
+        again = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(3)]
+        sqe, lists = self.read_cmd(1, 2, 5, 1)
+        again.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        self.p.ftl.hold(False)
+        await self.wait_done(20_000, again)
+        heads = [e.cqe.sqhd for e in again if e.completed is not None]
+        self.check(all(0 < h <= 4 for h in heads), f"SQ heads after re-creation {heads}, expected 1 to 4")
+        await self.wait_done(40_000, slot_writes)
+        self.sb.final_check()
+
+
+# Doorbells around CC.EN clear and set
+@pyuvm.test()
+class DoorbellResetTest(ErrorsTest):
+    config = dict(watchdog=200_000)
+
+    async def raw_doorbells(self, writes, gaps):
+        """Doorbell writes on BAR0 started the given cycles apart, queued behind any BAR0 access."""
+        tasks = []
+        for (addr, value), gap in zip(writes, gaps):
+            if gap:
+                await self.cycles(gap)
+            tasks.append(cocotb.start_soon(self.host.bar.write(addr, value.to_bytes(4, "little"))))
+        for task in tasks:
+            await task
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        await self.rw(1, "r", 1, 0, 8)
+        watch = HostWatch(self.p.host_mem)
+        await self.fw.read_events()
+        sq1 = self.host.sqs[1]
+        rings = [(sq1.base, sq1.base + 64 * sq1.depth), (ADMIN_SQ_BASE, ADMIN_SQ_BASE + 64 * 32)]
+        for _ in range(8):
+            self.host.submit(1, Sqe(OP_FLUSH, self.cid(1), nsid=1).pack())
+        tail = sq1.tail
+
+        self.info("CC.EN cleared with doorbells in the cycles after it")
+        cleared = self.now
+        clear = cocotb.start_soon(self.host.bar.write(R.CC, (6 << 16 | 4 << 20).to_bytes(4, "little")))
+        await self.raw_doorbells(
+            [(R.sq_doorbell(1), tail - 6), (R.sq_doorbell(1), tail - 5), (R.cq_doorbell(1), 0),
+             (R.sq_doorbell(0), 1), (R.sq_doorbell(1), tail - 4), (R.sq_doorbell(1), tail - 3),
+             (R.sq_doorbell(1), tail - 2), (R.sq_doorbell(1), tail - 1)],
+            [0, 0, 1, 1, 2, 3, 5, 8])
+        await clear
+        waited = await self.host.wait_ready(False, 20_000)
+        self.check(waited is not None, "RDY not cleared after CC.EN cleared")
+        await self.cycles(100)
+        events = {"disable": await self.fw.read_events()}
+
+        self.info("doorbells while RDY is clear")
+        await self.raw_doorbells([(R.sq_doorbell(1), tail), (R.sq_doorbell(0), 2), (R.cq_doorbell(1), 1)], [0, 0, 0])
+        await self.cycles(100)
+        events["disabled"] = await self.fw.read_events()
+
+        self.info("CC.EN set with doorbells in the cycles after it, RDY held clear by firmware")
+        self.fw.auto_ready = False
+        self.host.forget_queues()
+        self.host.sqs[0] = SubmissionQueue(0, ADMIN_SQ_BASE, 32, 0)
+        await self.host.write32(R.AQA, 31 | 31 << 16)
+        enable = cocotb.start_soon(self.host.bar.write(R.CC, (1 | 6 << 16 | 4 << 20).to_bytes(4, "little")))
+        await self.raw_doorbells([(R.sq_doorbell(0), 3), (R.sq_doorbell(1), 4), (R.cq_doorbell(0), 1),
+                                  (R.sq_doorbell(0), 5)], [0, 1, 2, 4])
+        await enable
+        await self.cycles(2000)
+        await self.raw_doorbells([(R.sq_doorbell(0), 6), (R.sq_doorbell(1), 7)], [0, 0])
+        self.check(not int(await self.host.read32(R.CSTS)) & 1, "RDY set without firmware's SET_RDY")
+        await self.cycles(100)
+        events["enabling"] = await self.fw.read_events()
+        reads_before_ready = watch.read_touching(rings, cleared)
+        self.check(not reads_before_ready, f"{len(reads_before_ready)} SQ reads after discarded doorbells")
+        await self.fw.write(R.FW_CTRL, 1)
+        self.fw.auto_ready = True
+        ready = self.now
+
+        self.info("first doorbell after RDY: admin queue creation")
+        self.host.cqs.clear()
+        self.host.cqs[0] = CompletionQueue(0, ADMIN_CQ_BASE, 32, 0)
+        self.p.host_mem.mem.write(ADMIN_CQ_BASE, bytes(16 * 32))
+        cqe = await self.host.create_io_queue_pair(1, 64)
+        self.check(cqe is not None and cqe.status == SUCCESS, "queue pair 1 not re-created after the reset")
+        admin = [a for a in self.fw.admin_log if a["cycle"] >= cleared]
+        self.check([a["opcode"] for a in admin] == [0x05, 0x01],
+                   f"admin SQEs after the reset: {[hex(a['opcode']) for a in admin]}, expected 0x05 and 0x01")
+        stray = [r for r in watch.read_touching(rings[:1], cleared) if r[2] < ready]
+        self.check(not stray, "SQ 1 read before the controller was ready")
+        exps = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(3)]
+        await self.ring(1)
+        await self.wait_done(20_000, exps)
+        heads = [e.cqe.sqhd for e in exps if e.completed is not None]
+        self.check(heads and all(1 <= h <= 3 for h in heads) and max(heads) == 3,
+                   f"SQ heads {heads} after three SQEs on the re-created queue")
+        await self.cycles(1000)
+        self.check(not self.sb.unexpected, f"{len(self.sb.unexpected)} CQEs from discarded doorbells")
+        events["ready"] = await self.fw.read_events()
+        for phase, seen in events.items():
+            self.check(not seen & {"inv_sq_db", "inv_cq_db"},
+                       f"doorbells discarded while {phase} raised invalid-doorbell events: {sorted(seen)}")
+        self.sb.final_check()
+
+
+# Protection information
+def pi_namespaces():
+    namespaces = []
+    nsid = 10
+    for pi_type in (1, 2, 3):
+        for lbads4k in (False, True):
+            for ext_lba in (False, True):
+                namespaces.append(Namespace(nsid, nsze=1 << 16, base=(1 << 30) + (nsid << 20),
+                                            lbads4k=lbads4k, meta8=True, ext_lba=ext_lba,
+                                            pi_type=pi_type, drb=1))
+                nsid += 1
+    return namespaces
+
+
+# Each row: LBA offset, what is wrong in block 0's PI, PRACT, PRCHK, application mask
+PI_WRITES = [
+    (0, None, True, 0, 0xFFFF),
+    (16, None, False, 7, 0xFFFF),
+    (32, "guard", False, 0, 0xFFFF),
+    (48, "app", False, 0, 0xFFFF),
+    (64, "ref", False, 0, 0xFFFF),
+    (80, "guard", False, 4, 0xFFFF),
+    (96, "guard", False, 3, 0xFFFF),
+    (112, "app", False, 2, 0xFFFF),
+    (128, "app", False, 2, 0x0000),
+    (144, "ref", False, 1, 0xFFFF),
+    (160, "ref", False, 6, 0xFFFF),
+    (176, None, True, 7, 0xFFFF),
+]
+
+# Each row: LBA offset, PRACT, PRCHK, application mask
+PI_READS = [
+    (0, False, 7, 0xFFFF),
+    (0, True, 7, 0xFFFF),
+    (16, False, 7, 0xFFFF),
+    (32, False, 4, 0xFFFF),
+    (32, False, 3, 0xFFFF),
+    (32, True, 4, 0xFFFF),
+    (48, False, 2, 0xFFFF),
+    (48, False, 2, 0x0F00),
+    (48, False, 5, 0xFFFF),
+    (64, False, 1, 0xFFFF),
+    (64, False, 6, 0xFFFF),
+]
+
+
+@pyuvm.test()
+class PiMatrixTest(ErrorsTest):
+    config = dict(watchdog=400_000, host_busy=10, be_busy=10, bar_busy=15, fw_busy=15)
+
+    def build_phase(self):
+        super().build_phase()
+        for ns in pi_namespaces():
+            self.namespaces[ns.nsid] = ns
+
+    def tags(self, ns, slba):
+        eilbrt = {1: slba & 0xFFFFFFFF, 2: 0x2000_0000 + 3 * slba, 3: 0xABCD_0000 + slba}[ns.pi_type]
+        return eilbrt, 0x1200 + ns.nsid
+
+    def pi_write(self, ns, slba, corrupt, pract, prchk, appmask):
+        nblocks = 1 if ns.lbads4k else 4
+        eilbrt, apptag = self.tags(ns, slba)
+        data = [self.pattern(ns.block_bytes) for _ in range(nblocks)]
+        meta = [bytearray(make_pi(d, apptag, eilbrt + (k if ns.pi_type != 3 else 0))) for k, d in enumerate(data)]
+        if corrupt == "guard":
+            meta[0][0] ^= 0x5A
+        elif corrupt == "app":
+            meta[0][2] ^= 0x0F
+        elif corrupt == "ref":
+            meta[0][7] ^= 0x01
+        if ns.ext_lba:
+            buf = b"".join(d + bytes(m) for d, m in zip(data, meta))
+            return self.write_cmd(1, ns.nsid, slba, nblocks, data=buf, pract=pract, prchk=prchk,
+                                  eilbrt=eilbrt, apptag=apptag, appmask=appmask)
+        return self.write_cmd(1, ns.nsid, slba, nblocks, data=b"".join(data), meta=b"".join(bytes(m) for m in meta),
+                              pract=pract, prchk=prchk, eilbrt=eilbrt, apptag=apptag, appmask=appmask)
+
+    def describe(self, ns):
+        return (f"NS {ns.nsid} {PI_TYPE_NAMES[ns.pi_type]} {'4 KiB' if ns.lbads4k else '512 B'} "
+                f"{'extended' if ns.ext_lba else 'separate'}")
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=512)
+        await self.fw.read_error_log()
+        pi_ns = [self.namespaces[n.nsid] for n in pi_namespaces()]
+        tally = {}
+
+        self.info("writes: %d cases on %d namespaces", len(PI_WRITES), len(pi_ns))
+        writes = []
+        for ns in pi_ns:
+            for slba, corrupt, pract, prchk, appmask in PI_WRITES:
+                sqe, lists = self.pi_write(ns, slba, corrupt, pract, prchk, appmask)
+                exp = self.issue(1, sqe, lists)
+                writes.append((ns, f"write +{slba} {corrupt or 'good'} PRACT {int(pract)} PRCHK {prchk:03b}", exp))
+        await self.ring(1)
+        await self.wait_done(150_000, [e for _, _, e in writes])
+
+        self.info("reads: %d cases on %d namespaces", len(PI_READS), len(pi_ns))
+        reads = []
+        for ns in pi_ns:
+            for slba, pract, prchk, appmask in PI_READS:
+                eilbrt, apptag = self.tags(ns, slba)
+                sqe, lists = self.read_cmd(1, ns.nsid, slba, 1 if ns.lbads4k else 4, pract=pract, prchk=prchk,
+                                           eilbrt=eilbrt, apptag=apptag, appmask=appmask)
+                exp = self.issue(1, sqe, lists)
+                reads.append((ns, f"read +{slba} PRACT {int(pract)} PRCHK {prchk:03b} mask {appmask:#06x}", exp))
+        await self.ring(1)
+        await self.wait_done(150_000, [e for _, _, e in reads])
+
+        for ns, label, exp in writes + reads:
+            if exp.completed is None:
+                continue
+            name = status_name(exp.cqe.status)
+            tally[name] = tally.get(name, 0) + 1
+            if exp.cqe.status != exp.status:
+                self.info("%s, %s: %s, model %s", self.describe(ns), label, name, status_name(exp.status))
+        self.info("completions by status: %s", ", ".join(f"{k} {v}" for k, v in sorted(tally.items())))
+        expected = {GUARD_ERROR, APPTAG_ERROR, REFTAG_ERROR}
+        self.check(expected <= {e.status for _, _, e in writes + reads},
+                   "the case table does not reach every PI error")
+        self.sb.final_check()
+
+
+# Posted-write errors
+@pyuvm.test()
+class HostWriteErrorTest(ErrorsTest):
+    config = dict(watchdog=200_000)
+
+    async def recover(self):
+        await self.host.disable()
+        self.check(await self.host.wait_ready(False, 20_000) is not None, "RDY not cleared after CC.EN cleared")
+        self.sb.drop_outstanding()
+        self.host.forget_queues()
+        await self.bring_up(queues=(1,), depth=64, program_tables=False)
+        csts = await self.host.read32(R.CSTS)
+        self.check(csts >> 1 & 1 == 0, "CSTS.CFS still set after the controller reset")
+
+    async def expect_fatal(self, label, count_before):
+        csts = await self.host.read32(R.CSTS)
+        self.check(csts >> 1 & 1 == 1, f"{label}: CSTS.CFS not set")
+        events = await self.fw.read_events()
+        self.check("host_wr_err" in events, f"{label}: no host_wr_err event (events {sorted(events)})")
+        count = (await self.fw.read(R.ERRLOG_COUNT)) & 0x1F
+        self.check(count > count_before, f"{label}: no error log record for the posted-write error")
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        mem = self.p.host_mem
+        await self.rw(1, "w", 1, 512, 8)
+        await self.fw.read_error_log()
+        await self.fw.read_events()
+
+        self.info("SLVERR on the data writes of a read")
+        sqe, lists = self.read_cmd(1, 1, 512, 8)
+        exp = self.issue(1, sqe, lists)
+        exp.alt_status.update({DATA_XFER_ERROR})
+        exp.checks = []
+        buffers = [(a, a + n) for a, n in exp.buffers]
+        mem.write_error = lambda addr, length: overlaps(addr, length, buffers)
+        await self.ring(1)
+        await self.cycles(6000)
+        mem.write_error = lambda addr, length: False
+        await self.expect_fatal("data write", 0)
+        await self.recover()
+        await self.fw.read_error_log()
+
+        self.info("SLVERR on an MSI-X write")
+        vector = self.host.cqs[1].vector
+        mem.write_error = lambda addr, length: msix_address(vector) <= addr < msix_address(vector) + 16
+        exp = self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1))
+        await self.ring(1)
+        await self.cycles(6000)
+        mem.write_error = lambda addr, length: False
+        await self.expect_fatal("MSI-X write", 0)
+        await self.recover()
+        await self.rw(1, "r", 1, 512, 8)
+        self.sb.final_check()
+
+
+# Host read errors on fetches and lists
+@pyuvm.test()
+class HostReadErrorTest(ErrorsTest):
+    config = dict(watchdog=200_000, bar_busy=15, fw_busy=15)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=64)
+        mem = self.p.host_mem
+        ns1 = self.namespaces[1]
+        await self.fw.read_error_log()
+        await self.fw.read_events()
+        failed = []
+
+        self.info("SLVERR on PRP list reads of a read and a write")
+        read_sqe, read_lists = self.read_cmd(1, 1, 1024, 32)
+        write_sqe, write_lists = self.write_cmd(1, 1, 2048, 32)
+        lists = [(p, p + 4096) for p in read_lists + write_lists]
+        mem.read_error = lambda addr, length: overlaps(addr, length, lists)
+        for sqe, pages in ((read_sqe, read_lists), (write_sqe, write_lists)):
+            exp = self.issue(1, sqe, pages)
+            exp.status = DATA_XFER_ERROR
+            exp.checks = []
+            failed.append(exp)
+        for k in range(32):
+            self.model.unknown.add(ns1.base + 2048 + k)
+        await self.ring(1)
+        await self.wait_done(30_000, failed)
+        mem.read_error = lambda addr, length: False
+
+        self.info("SLVERR on an SGL segment read")
+        dptr1, dptr2, buffers = self.host.build_sgl([(2048, False), (2048, False)])
+        exp = self.issue(1, rw_sqe(OP_READ, self.cid(1), 1, 3000, 8, dptr1, dptr2, psdt=1))
+        segment = (dptr1, dptr1 + 32)
+        mem.read_error = lambda addr, length: overlaps(addr, length, [segment])
+        exp.status = DATA_XFER_ERROR
+        exp.checks = []
+        failed.append(exp)
+        await self.ring(1)
+        await self.wait_done(30_000, [exp])
+        mem.read_error = lambda addr, length: False
+        csts = await self.host.read32(R.CSTS)
+        self.check(csts >> 1 & 1 == 0, "CSTS.CFS set by a list read error of a named command")
+        await self.expect_records([(1, e.cid, *DATA_XFER_ERROR) for e in failed], "list read errors")
+        await self.rw(1, "r", 1, 1024, 32)
+
+        self.info("SLVERR on an SQE fetch")
+        sq2 = self.host.sqs[2]
+        lost = [self.issue(2, Sqe(OP_FLUSH, self.cid(2), nsid=1)) for _ in range(4)]
+        ring = [(sq2.base, sq2.base + 64 * sq2.depth)]
+        mem.read_error = lambda addr, length: overlaps(addr, length, ring)
+        await self.ring(2)
+        await self.cycles(3000)
+        mem.read_error = lambda addr, length: False
+        self.check(all(e.completed is None for e in lost), "an SQE of a failed fetch completed")
+        csts = await self.host.read32(R.CSTS)
+        self.check(csts >> 1 & 1 == 1, "CSTS.CFS not set by an SQE fetch error")
+        events = await self.fw.read_events()
+        self.check("host_fetch_err" in events, f"SQE fetch error not reported (events {sorted(events)})")
+        for exp in lost:
+            self.sb.expected.pop((exp.sqid, exp.cid), None)
+            self.model.retire(exp)
+        self.sb.final_check()
+
+
+# Back-end errors inside multi-unit commands
+@pyuvm.test()
+class MidUnitErrorTest(ErrorsTest):
+    config = dict(watchdog=200_000, be_jitter=400, be_busy=15, bar_busy=15, fw_busy=15)
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        ns1 = self.namespaces[1]
+        ns2 = self.namespaces[2]
+        await self.fw.read_error_log()
+        await self.rw(1, "w", 1, 4096, 32)
+        await self.rw(1, "w", 2, 64, 4)
+        failed = []
+
+        self.info("media error on the second unit of a four-unit read")
+        self.p.ftl.inject("media", lambda req: req.op == BE_READ and req.glba == ns1.base + 4104)
+        sqe, lists = self.read_cmd(1, 1, 4096, 32)
+        exp = self.issue(1, sqe, lists)
+        exp.status = UNRECOVERED_READ
+        failed.append(exp)
+
+        self.info("write fault on the third unit of a four-unit write and on the last of four 4 KiB blocks")
+        self.p.ftl.inject("media", lambda req: req.op == BE_WRITE and req.glba == ns1.base + 8208)
+        sqe, lists = self.write_cmd(1, 1, 8192, 32)
+        exp = self.issue(1, sqe, lists)
+        exp.status = WRITE_FAULT
+        failed.append(exp)
+        self.p.ftl.inject("media", lambda req: req.op == BE_WRITE and req.glba == ns2.base + 131)
+        sqe, lists = self.write_cmd(1, 2, 128, 4)
+        exp = self.issue(1, sqe, lists)
+        exp.status = WRITE_FAULT
+        failed.append(exp)
+        for k in range(32):
+            self.model.unknown.add(ns1.base + 8192 + k)
+        for k in range(4):
+            self.model.unknown.add(ns2.base + 128 + k)
+
+        self.info("media error on a middle 4 KiB block of a read")
+        self.p.ftl.inject("media", lambda req: req.op == BE_READ and req.glba == ns2.base + 66)
+        sqe, lists = self.read_cmd(1, 2, 64, 4)
+        exp = self.issue(1, sqe, lists)
+        exp.status = UNRECOVERED_READ
+        failed.append(exp)
+        await self.ring(1)
+        await self.wait_done(40_000, failed)
+        await self.cycles(2000)
+        for exp in failed:
+            self.check(self.cqe_count(1, exp.cid) == 1, f"CID {exp.cid}: {self.cqe_count(1, exp.cid)} CQEs")
+        await self.expect_records([(1, e.cid, *e.status) for e in failed], "mid-command media errors")
+        slots = await self.fw.read(R.SLOTS_IN_USE)
+        self.check(slots == 0, f"{slots} slots still in use after the failed commands")
+        await self.rw(1, "r", 1, 4096, 32)
+        self.sb.final_check()
+
+
+# Weighted round robin weights, urgent class and burst
+@pyuvm.test()
+class WrrWeightTest(ErrorsTest):
+    config = dict(watchdog=300_000)
+
+    def fetches(self, watch, since):
+        """(cycle, qid, SQEs) of every SQE fetch since a cycle."""
+        out = []
+        for addr, length, cycle in watch.reads:
+            if cycle < since:
+                continue
+            for qid, sq in self.host.sqs.items():
+                if qid and sq.base <= addr < sq.base + 64 * sq.depth:
+                    out.append((cycle, qid, length // 64))
+        return out
+
+    async def body(self):
+        if not self.cfg.wrr_en:
+            self.info("built without WRR_EN")
+            return
+        await self.bring_up(queues=(), depth=64, vectors=6)
+        prio = {1: 1, 2: 2, 3: 3, 4: 0}
+        for qid, cls in prio.items():
+            cqe = await self.host.create_io_queue_pair(qid, 256, prio=cls)
+            self.check(cqe is not None and cqe.status == SUCCESS, f"queue pair {qid} not created")
+        watch = HostWatch(self.p.host_mem)
+        weights = {1: 4, 2: 2, 3: 1}
+
+        self.info("burst of one SQE a pick, weights high 4, medium 2, low 1")
+        await self.fw.write(R.ARB, 0 | 1 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+        exps = []
+        for qid in (3, 2, 1):
+            exps += [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(120)]
+        rung = []
+        for qid in (3, 2, 1):
+            rung.append(await self.ring(qid))
+        await self.cycles(1200)
+        self.info("urgent queue rung with high, medium and low queues busy")
+        urgent = [self.issue(4, Sqe(OP_FLUSH, self.cid(4), nsid=1)) for _ in range(16)]
+        urgent_rung = await self.ring(4)
+        await self.wait_done(60_000, exps + urgent)
+
+        fetches = self.fetches(watch, max(rung) + 20)
+        self.check(all(n == 1 for _, _, n in fetches), f"fetch sizes {sorted({n for _, _, n in fetches})} "
+                   "with BURST 0, expected 1")
+        order = [q for c, q, n in fetches if c < urgent_rung]
+        busy_end = next((i for i in range(len(order)) if order[i:].count(3) == 0 or order[i:].count(2) == 0
+                         or order[i:].count(1) == 0), len(order))
+        window = order[:busy_end]
+        runs = []
+        for qid in window:
+            if runs and runs[-1][0] == qid:
+                runs[-1][1] += 1
+            else:
+                runs.append([qid, 1])
+        inner = runs[1:-1]
+        wrong = [r for r in inner if r[1] != weights[r[0]]]
+        self.info("fetch runs while all three classes had work: %s", " ".join(f"{q}x{n}" for q, n in runs[:24]))
+        self.check(len(inner) >= 6, f"only {len(inner)} whole turns observed")
+        self.check(not wrong, f"turn lengths {wrong[:6]} differ from weight plus one")
+        follows = {1: 2, 2: 3, 3: 1}
+        bad_order = [(a[0], b[0]) for a, b in zip(inner, inner[1:]) if follows[a[0]] != b[0]]
+        self.check(not bad_order, f"class order broken: {bad_order[:6]}")
+        counts = {q: window.count(q) for q in (1, 2, 3)}
+        self.info("picks in the window: high %d, medium %d, low %d", counts[1], counts[2], counts[3])
+
+        after = [q for c, q, n in fetches if c >= urgent_rung]
+        first_urgent = after.index(4) if 4 in after else None
+        self.check(first_urgent is not None and first_urgent <= 2,
+                   f"{first_urgent} picks of other classes before the urgent queue")
+        if first_urgent is not None:
+            run = after[first_urgent:first_urgent + 16]
+            self.check(run == [4] * 16, "urgent queue interrupted by another class before it emptied")
+
+        self.info("burst of two SQEs a pick")
+        await self.fw.write(R.ARB, 1 | 1 << 7)
+        since = self.now
+        exps = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(16)]
+        await self.ring(1)
+        await self.wait_done(30_000, exps)
+        sizes = [n for _, q, n in self.fetches(watch, since)]
+        self.check(sizes and max(sizes) == 2, f"fetch sizes {sizes} with BURST 1, expected 2")
+        self.sb.final_check()
+
+
+# Every tag in use
+@pyuvm.test()
+class TagLimitTest(ErrorsTest):
+    config = dict(watchdog=400_000)
+
+    async def body(self):
+        queues = tuple(range(1, 17))
+        await self.bring_up(queues=queues, depth=512)
+        await self.fw.read_error_log()
+
+        self.info("128 slots held by writes, then 3,968 reads queued behind them")
+        slot_writes = await self.fill_slots(1, 1 << 20)
+        queued = []
+        for qid in queues:
+            count = 128 if qid == 1 else 256
+            for index in range(count):
+                sqe, lists = self.read_cmd(qid, 1, 8 * (256 * qid + index), 1)
+                queued.append(self.issue(qid, sqe, lists))
+        for qid in queues:
+            await self.ring(qid)
+        heads = []
+        while True:
+            await self.cycles(2000)
+            latest = [await self.sq_head(qid) for qid in queues]
+            if latest == heads:
+                break
+            heads = latest
+        in_flight = sum(heads) - sum(e.completed is not None for e in slot_writes + queued)
+        self.info("fetching stopped with SQ heads %s: %d commands in flight", heads, in_flight)
+        self.check(in_flight == 4096, f"{in_flight} commands in flight with the back end held, expected 4,096")
+
+        if in_flight == 4096:
+            self.info("one more SQE on SQ 1 reusing the CID of a queued read")
+            last_cid = queued[127].cid
+            clash = self.issue(1, Sqe(OP_FLUSH, last_cid, nsid=1))
+            clash.status = (0, 0x03)
+            clash.error_log = True
+            await self.ring(1)
+            await self.cycles(3000)
+            head = await self.sq_head(1)
+            self.check(head == 256, f"SQ 1 head {head} with every tag in use, expected 256")
+            self.check(clash.completed is None, "an SQE was taken with every tag in use")
+
+            self.info("one back-end answer frees one tag")
+            self.p.ftl.hold(False)
+            while not self.p.ftl.answered:
+                await self.cycles(1)
+            self.p.ftl.hold(True)
+            await self.wait_done(5000, [clash])
+            await self.expect_records([(1, last_cid, 0, 0x03)], "CID conflict at the tag limit")
+
+        self.info("releasing the back end")
+        self.p.ftl.hold(False)
+        await self.wait_done(200_000, slot_writes + queued)
+        self.sb.final_check()
+
+
+# Reads waiting for the back end
+@pyuvm.test()
+class HeldReadTest(ErrorsTest):
+    config = dict(watchdog=100_000)
+
+    async def body(self):
+        self.preformat_units(2, range(0, 64))
+        await self.bring_up(queues=(1, 2), depth=128, reload=True)
+
+        self.info("64 reads of written blocks held by the back end")
+        self.p.ftl.hold(True)
+        held = []
+        for lba in range(64):
+            sqe, lists = self.read_cmd(1, 2, lba, 1)
+            held.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        await self.cycles(6000)
+        slots = await self.slots_in_use()
+        self.info("%d slots in use, %d back-end reads outstanding", slots, len(self.p.ftl.outstanding))
+        self.check(slots == 64, f"{slots} slots in use with 64 read units waiting for the back end")
+
+        self.info("a read of deallocated blocks and a flush on another queue while they wait")
+        sqe, lists = self.read_cmd(2, 1, 4096, 8)
+        passing = [self.issue(2, sqe, lists), self.issue(2, Sqe(OP_FLUSH, self.cid(2), nsid=1))]
+        await self.ring(2)
+        await self.wait_done(8000, passing[:1])
+        self.check(self.p.ftl.holding and all(e.completed is None for e in held),
+                   "the held reads completed before the check")
+        self.p.ftl.hold(False)
+        await self.wait_done(30_000, held + passing)
+        self.sb.final_check()
+
+
+# CC.EN cleared while write data is being placed
+@pyuvm.test()
+class DisableWriteTest(ErrorsTest):
+    config = dict(watchdog=150_000, host_busy=10, be_busy=10)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=256)
+        ns1 = self.namespaces[1]
+        self.info("128 one-unit writes, CC.EN cleared while their host data is being read")
+        exps = []
+        for index in range(128):
+            sqe, lists = self.write_cmd(1 + index % 2, 1, 8 * index, 8)
+            exps.append(self.issue(1 + index % 2, sqe, lists))
+        await self.ring(1)
+        await self.ring(2)
+        await self.cycles(1500)
+        self.info("clearing CC.EN with %d host reads and %d back-end requests outstanding",
+                  self.p.host_mem.outstanding_reads, len(self.p.ftl.outstanding))
+        await self.host.disable()
+        start = self.now
+        cleared = await self.host.wait_ready(False, 30_000)
+        self.check(cleared is not None, "RDY not cleared within 30,000 cycles of clearing CC.EN")
+        last_rsp = max([r.answered for r in self.p.ftl.answered] + [start])
+        if cleared is not None:
+            self.info("RDY cleared %d cycles after CC.EN cleared, %d after the last back-end response",
+                      cleared, start + cleared - last_rsp)
+            self.check(start + cleared - last_rsp <= 5000, "RDY cleared more than 5,000 cycles after the last "
+                       "back-end response")
+        self.check(self.p.host_mem.outstanding_reads == 0, "host reads outstanding after RDY cleared")
+        self.check(not self.p.ftl.outstanding, "back-end requests outstanding after RDY cleared")
+        dropped = self.sb.drop_outstanding()
+        for exp in dropped:
+            for k in range(8):
+                self.model.unknown.add(ns1.base + exp.sqe.slba + k)
+        self.info("%d writes completed, %d dropped", len(exps) - len(dropped), len(dropped))
+
+        self.info("enable again and read back")
+        self.host.forget_queues()
+        await self.bring_up(queues=(1,), depth=64, program_tables=False)
+        for index in range(0, 128, 16):
+            await self.rw(1, "r", 1, 8 * index, 8)
+        self.sb.final_check()
+
+
+
+# More commands than tags
+@pyuvm.test()
+class TagReuseTest(ErrorsTest):
+    config = dict(watchdog=250_000)
+
+    async def body(self):
+        queues = tuple(range(1, 17))
+        await self.bring_up(queues=queues, depth=512)
+        self.info("4,224 reads of deallocated blocks on 16 queues, so tags come from the free list")
+        exps = []
+        for qid in queues:
+            for index in range(264):
+                sqe, lists = self.read_cmd(qid, 1, 8 * (300 * qid + index), 1)
+                exps.append(self.issue(qid, sqe, lists))
+        for qid in queues:
+            await self.ring(qid)
+        start = self.now
+        while self.now - start < 200_000:
+            await self.cycles(10_000)
+            done = sum(e.completed is not None for e in exps)
+            self.info("%d of %d reads completed", done, len(exps))
+            if done == len(exps):
+                break
+        self.check(all(e.completed is not None for e in exps), "reads without CQE 200,000 cycles after the doorbells")
+        self.sb.final_check()
