@@ -87,6 +87,15 @@ class AxiLatencyMemory:
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
             channel.clear()
 
+        # Restart the write loop, which may be waiting for the beats of a burst cut by the reset
+        if self._tasks:
+            self._tasks[2].cancel()
+            self._tasks[2] = cocotb.start_soon(self._write_loop())
+
+    def send_stale_write_response(self, awid):
+        """Return one write response for an ID with nothing outstanding."""
+        self.b.send_nowait(AxiBTransaction(bid=awid, bresp=OKAY))
+
     def send_stale_read(self, arid):
         """Return one read beat for an ID with nothing outstanding."""
         self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=OKAY, rlast=1))

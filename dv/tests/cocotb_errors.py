@@ -5,13 +5,14 @@ import warnings
 
 import cocotb
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from cocotb_top import NvmeTest
 from env import regmap as R
 from env.firmware import Namespace
 from env.host import (ADMIN_CQ_BASE, ADMIN_SQ_BASE, IO_SQ_BASE, CompletionQueue, SubmissionQueue,
                       msix_address)
-from env.streams import BE_READ, BE_WRITE
+from env.streams import BE_READ, BE_WRITE, BeRdataTransaction
 from model import (ABORT_REQUESTED, ABORT_SQ_DELETED, APPTAG_ERROR, DATA_XFER_ERROR, GUARD_ERROR,
                    INVALID_OPCODE, OP_FLUSH, OP_READ, REFTAG_ERROR, SUCCESS, UNRECOVERED_READ, WRITE_FAULT,
                    Sqe, make_pi, rw_sqe, status_name)
@@ -382,8 +383,8 @@ class SqDeleteTest(ErrorsTest):
             sqe, _ = self.read_cmd(1, 1, 16 * 700, 8)
             late.append(self.issue(1, sqe))
         await self.ring(1)
-        cqe = await delete
-        self.check(cqe is not None and cqe.status == SUCCESS,
+        delete_cqe = await delete
+        self.check(delete_cqe is not None and delete_cqe.status == SUCCESS,
                    "Delete I/O SQ not completed while the back end and CQ 1 were held")
         record = self.fw.deletions[-1] if self.fw.deletions else {}
         idle = record.get("idle")
@@ -401,6 +402,9 @@ class SqDeleteTest(ErrorsTest):
         if idle is not None:
             after = [e for e in done if e.completed > idle]
             self.check(not after, f"{len(after)} CQEs of SQ 1 written after BUSY read clear")
+        if delete_cqe is not None:
+            after = [e for e in done if e.completed > delete_cqe.cycle]
+            self.check(not after, f"{len(after)} CQEs of SQ 1 written after the Delete I/O SQ CQE")
         never = [e for e in reads[fetched:] + late]
         sq_range = [(e.sqe_addr, e.sqe_addr + 64) for e in never]
         self.check(not watch.read_touching(sq_range, deleting), "SQEs of the deleted SQ fetched after ENABLE cleared")
@@ -1063,4 +1067,78 @@ class TagReuseTest(ErrorsTest):
             if done == len(exps):
                 break
         self.check(all(e.completed is not None for e in exps), "reads without CQE 200,000 cycles after the doorbells")
+        self.sb.final_check()
+
+
+# Transfers on every port as a hard reset ends
+@pyuvm.test()
+class ResetFirstCycleTest(ErrorsTest):
+    config = dict(watchdog=150_000, host_busy=10, be_busy=10, dram_busy=10)
+
+    HANDSHAKES = [("bar_axi_arvalid", "bar_axi_arready"), ("fw_axil_arvalid", "fw_axil_arready"),
+                  ("bar_axi_awvalid", "bar_axi_awready"), ("bar_axi_wvalid", "bar_axi_wready"),
+                  ("be_rsp_valid", "be_rsp_ready"), ("be_rdata_valid", "be_rdata_ready"),
+                  ("host_axi_rvalid", "host_axi_rready"), ("dram_axi_rvalid", "dram_axi_rready"),
+                  ("host_axi_bvalid", "host_axi_bready"), ("dram_axi_bvalid", "dram_axi_bready")]
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        ns1 = self.namespaces[1]
+        self.info("reads and writes in flight, then a hard reset with the partner models")
+        for index in range(16):
+            sqe, lists = self.read_cmd(1, 1, 8 * index, 8) if index % 2 else self.write_cmd(1, 1, 8 * index, 8)
+            self.issue(1, sqe, lists)
+        await self.ring(1)
+        await self.cycles(900)
+        for exp in self.sb.drop_outstanding():
+            if exp.sqe.opcode != OP_READ:
+                for k in range(8):
+                    self.model.unknown.add(ns1.base + exp.sqe.slba + k)
+        self.dut.rst_n.value = 0
+        await self.cycles(1)
+        self.p.partner_reset()
+        self.host.forget_queues()
+        self.fw.stop()
+        await self.cycles(8)
+
+        self.info("one transfer queued on every input port while reset is held")
+        bar_read = cocotb.start_soon(self.host.read32(R.CSTS))
+        fw_read = cocotb.start_soon(self.fw.read(R.FW_ID))
+        bar_write = cocotb.start_soon(self.host.bar.write(0x38, (1).to_bytes(4, "little")))
+        self.p.ftl.send_stale_response(5, 3)
+        self.p.ftl.rdata.send_nowait(BeRdataTransaction(data=0, slot=9, gen=2, last=1, nodata=0))
+        self.p.host_mem.send_stale_read(77)
+        self.p.dram.send_stale_read(13)
+        self.p.host_mem.send_stale_write_response(0)
+        self.p.dram.send_stale_write_response(5)
+        await self.cycles(4)
+        self.dut.rst_n.value = 1
+
+        handshake = {}
+        for cycle in range(1, 13):
+            await FallingEdge(self.dut.clk)
+            for valid, name in self.HANDSHAKES:
+                if valid not in handshake and int(getattr(self.dut, valid).value) and int(getattr(self.dut, name).value):
+                    handshake[valid] = cycle
+        # W ready may wait for its AW, so the write data beat may follow one cycle later
+        late = {valid: cycle for valid, cycle in handshake.items() if cycle > (3 if valid.endswith("wvalid") else 2)}
+        self.check(len(handshake) == len(self.HANDSHAKES) and not late,
+                   f"transfers at reset release not taken in the first cycle: {late}, "
+                   f"{len(self.HANDSHAKES) - len(handshake)} never taken")
+        self.info("first transfer cycle per port: %s", handshake)
+        await self.cycles(300)
+        self.check(all(t.done() for t in (bar_read, fw_read, bar_write)),
+                   "BAR0 or firmware access issued at reset release not answered")
+        events = await self.fw.read(R.EVENT_STATUS)
+        seen = {name for name, bit in R.EVENT.items() if events & bit}
+        missing = {"stale_be_rsp", "stale_be_data", "stale_host_rsp", "stale_dram_rsp"} - seen
+        self.check(not missing, f"stale transfers at reset release not reported: {sorted(missing)}")
+        await self.fw.write(R.EVENT_STATUS, events)
+
+        self.info("enable again after a level 3 reload, then write and read back")
+        self.next_cid = {}
+        await self.bring_up(queues=(1,), depth=64, reload=True)
+        await self.rw(1, "w", 1, 4096, 8)
+        await self.rw(1, "r", 1, 4096, 8)
+        await self.rw(1, "r", 1, 8, 8)
         self.sb.final_check()

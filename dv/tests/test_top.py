@@ -168,6 +168,7 @@ ERRORS_ORDER = [
     "TagReuseTest",
     "HeldReadTest",
     "DisableWriteTest",
+    "ResetFirstCycleTest",
 ]
 
 
