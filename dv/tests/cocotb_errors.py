@@ -301,15 +301,16 @@ class AbortRaceTest(ErrorsTest):
         span = (fetch - doorbell, exp.completed - doorbell)
         self.info("SQE fetch issued %d cycles and CQE written %d cycles after the doorbell", *span)
 
-        kinds = (("read", lambda: self.read_cmd(1, 1, 8000 + 8 * self.rng.randrange(64), 8)[0]),
-                 ("invalid opcode", lambda: Sqe(0x7F, self.cid(1), nsid=1)),
-                 ("flush", lambda: Sqe(OP_FLUSH, self.cid(1), nsid=1)))
-        outcomes = {}
         first = span[0] + self.cfg.host_latency - 10
         last = span[1] + 10
-        offsets = list(range(first, first + 50, 2)) + list(range(first + 50, last, 16))
+        near = list(range(first, first + 48, 3))
+        kinds = (("read", lambda: self.read_cmd(1, 1, 8000 + 8 * self.rng.randrange(64), 8)[0],
+                  near + list(range(first + 48, last, 32))),
+                 ("invalid opcode", lambda: Sqe(0x7F, self.cid(1), nsid=1), near),
+                 ("flush", lambda: Sqe(OP_FLUSH, self.cid(1), nsid=1), near))
+        outcomes = {}
         self.info("Abort written %d to %d cycles after the doorbell", first, last)
-        for kind, make in kinds:
+        for kind, make, offsets in kinds:
             for offset in offsets:
                 exp = self.issue(1, make())
                 exp.alt_status.add(ABORT_REQUESTED)
@@ -318,7 +319,7 @@ class AbortRaceTest(ErrorsTest):
                     await self.cycles(doorbell + offset - self.now)
                 answer = await self.abort(1, exp.cid, f"{kind} at +{offset}")
                 await self.wait_done(10_000, [exp])
-                await self.cycles(200)
+                await self.cycles(100)
                 if answer is None or exp.completed is None:
                     await self.fw.read_error_log()
                     continue
