@@ -23,6 +23,15 @@ def ready_pattern(rng, busy_percent):
         yield rng.randrange(100) < busy_percent
 
 
+def throttle_master(master, rng, busy_percent):
+    """Random pauses on every channel of a cocotbext-axi AXI4 or AXI4-Lite master."""
+    for side in (master.write_if, master.read_if):
+        for name in ("aw_channel", "w_channel", "b_channel", "ar_channel", "r_channel"):
+            channel = getattr(side, name, None)
+            if channel is not None:
+                channel.set_pause_generator(ready_pattern(random.Random(rng.random()), busy_percent))
+
+
 class AxiLatencyMemory:
     """AXI4 slave over a sparse memory.
 
@@ -77,6 +86,15 @@ class AxiLatencyMemory:
         self.read_wake.set()
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
             channel.clear()
+
+        # Restart the write loop, which may be waiting for the beats of a burst cut by the reset
+        if self._tasks:
+            self._tasks[2].cancel()
+            self._tasks[2] = cocotb.start_soon(self._write_loop())
+
+    def send_stale_write_response(self, awid):
+        """Return one write response for an ID with nothing outstanding."""
+        self.b.send_nowait(AxiBTransaction(bid=awid, bresp=OKAY))
 
     def send_stale_read(self, arid):
         """Return one read beat for an ID with nothing outstanding."""

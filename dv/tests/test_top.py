@@ -30,6 +30,16 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 latency and host-write utilization targets not met",
     "no_pi-ReducedFeatureTest": "without PI_EN, PRACT still strips metadata: a write stores stale slot metadata",
+    "AbortIdleTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "AbortHeldTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "AbortRaceTest": "Abort not built: ABORT_STATUS never reports DONE",
+    "SqDeleteTest": "08h on SQ deletion not built: unstarted commands of a deleted SQ never complete, BUSY stays set",
+    "DoorbellResetTest": "doorbells discarded around a controller reset still raise invalid-doorbell events",
+    "HostWriteErrorTest": "a posted-write error sets CFS and an event but sends no error log record",
+    "HeldReadTest": "reads waiting for the back end stop slot binding at 22 slots and hold back other commands",
+    "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
+    "TagLimitTest": "at most 256 commands in flight while the back end holds its answers, against 4,096",
+    "TagReuseTest": "a_sqe_tag in the command table fires once tags come from the free list under load",
 }
 
 
@@ -115,12 +125,12 @@ def run(testcase, config="default", seed=SEED, module="cocotb_top"):
     assert failed == 0, f"{testcase}: {failed} of {total} failed"
 
 
-def case(name, config="default"):
+def case(name, config="default", module="cocotb_top"):
     marks = []
     reason = KNOWN_FAILURES.get(f"{config}-{name}", KNOWN_FAILURES.get(name))
     if reason:
         marks.append(pytest.mark.xfail(strict=False, reason=reason))
-    return pytest.param(name, config, marks=marks, id=f"{config}-{name}")
+    return pytest.param(name, config, module, marks=marks, id=f"{config}-{name}")
 
 
 # The longest tests come first so that parallel workers finish together
@@ -144,15 +154,34 @@ ORDER = [
     "QueueDeleteTest",
 ]
 
+# Protection information, errors, resets, limits, Abort and SQ deletion
+ERRORS_ORDER = [
+    "AbortIdleTest",
+    "AbortHeldTest",
+    "AbortRaceTest",
+    "SqDeleteTest",
+    "DoorbellResetTest",
+    "PiMatrixTest",
+    "HostWriteErrorTest",
+    "HostReadErrorTest",
+    "MidUnitErrorTest",
+    "WrrWeightTest",
+    "TagLimitTest",
+    "TagReuseTest",
+    "HeldReadTest",
+    "DisableWriteTest",
+    "ResetFirstCycleTest",
+]
 
-@pytest.mark.parametrize("name,config", [case(n) for n in ORDER])
-def test_top(name, config):
-    run(name, config)
+
+@pytest.mark.parametrize("name,config,module", [case(n) for n in ORDER])
+def test_top(name, config, module):
+    run(name, config, module=module)
 
 
-@pytest.mark.parametrize("name,config", [case("ReducedBuildTest", c) for c in ("no_pi", "no_sgl", "no_wrr")])
-def test_reduced_build(name, config):
-    run(name, config)
+@pytest.mark.parametrize("name,config,module", [case("ReducedBuildTest", c) for c in ("no_pi", "no_sgl", "no_wrr")])
+def test_reduced_build(name, config, module):
+    run(name, config, module=module)
 
 
 # Tests in cocotb_traffic: overlapping traffic, deallocated blocks, SGL and reduced builds
@@ -176,6 +205,11 @@ TRAFFIC = [
 ]
 
 
-@pytest.mark.parametrize("name,config", [case(n, c) for n, c in TRAFFIC])
-def test_traffic(name, config):
-    run(name, config, module="cocotb_traffic")
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_traffic") for n, c in TRAFFIC])
+def test_traffic(name, config, module):
+    run(name, config, module=module)
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_errors") for n in ERRORS_ORDER])
+def test_errors(name, config, module):
+    run(name, config, module=module)
