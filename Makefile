@@ -14,7 +14,7 @@ params_nopi := PI_EN=0
 params_nosgl := SGL_EN=0
 params_nowrr := WRR_EN=0
 
-.PHONY: all lint elab test venv model mutants mutants-top clean
+.PHONY: all lint elab test coverage venv model mutants mutants-top clean
 
 all: lint elab test
 
@@ -38,8 +38,17 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@scripts/elab.sh $* "$(params_$*)"
 
+# The top-level builds are instrumented for coverage unless COVERAGE=0
+COVERAGE ?= 1
+# Coverage targets that are missed and listed in doc/known_issues.rst
+COVERAGE_KNOWN_MISS ?=
+
 test: venv
-	$(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
+	rm -rf build/coverage
+	BNV_COVERAGE=$(COVERAGE) $(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
+
+coverage: venv
+	$(VPY) scripts/coverage.py --known-miss "$(COVERAGE_KNOWN_MISS)"
 
 model:
 	scripts/model.sh

@@ -11,6 +11,7 @@ from model import NvmeModel
 
 from .axi_mem import AxiLatencyMemory
 from .backend import FtlModel
+from .coverage import Coverage
 from .firmware import FirmwareModel
 from .host import HostDriver
 from .latency import LatencyMonitor
@@ -95,10 +96,12 @@ class NvmeEnv(uvm_env):
         self.latency = LatencyMonitor("latency", self)
         self.watchdog = Watchdog("watchdog", self)
         self.model = NvmeModel(sgl_en=cfg.sgl_en, pi_en=cfg.pi_en)
+        self.coverage = Coverage()
 
     def connect_phase(self):
         p = self.partners
-        self.scoreboard.connect(p.host, self.model)
+        self.scoreboard.connect(p.host, self.model, self.coverage)
+        p.host.coverage = self.coverage
         self.latency.connect(p.host, p.host_mem, p.ftl, p.cycles)
 
 
@@ -181,6 +184,7 @@ class BaseTest(uvm_test):
         raise NotImplementedError
 
     def check_phase(self):
+        self.env.coverage.save()
         errors = list(self.errors) + list(self.env.scoreboard.errors) + list(self.p.ftl.errors)
         for text in errors[:40]:
             self.logger.error("%s", text)

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, Event, Lock, RisingEdge
 from cocotbext.axi import AxiBus, AxiMaster
 
 from . import regmap as R
+from .coverage import Coverage
 
 PAGE = 4096
 MSIX_BASE = 0xFEE0_0000
@@ -99,6 +100,10 @@ class HostDriver:
         self.admin_result = {}
         self.doorbell_log = []
         self.bar_lock = Lock()
+        self.coverage = Coverage()
+        self.masked_vectors = set()
+        self.masked_cqe_vectors = set()
+        self.unmasked_pending = set()
         mem.write_hooks.append(self._on_host_write)
         self._task = None
 
@@ -207,9 +212,21 @@ class HostDriver:
             await self.write64(base, msix_address(vector))
             await self.write32(base + 8, 0xC0DE_0000 | vector)
             await self.write32(base + 12, 1 if vector in masked else 0)
+            self._track_mask(vector, vector in masked)
 
     async def set_vector_mask(self, vector, masked):
         await self.write32(R.MSIX_TABLE + 16 * vector + 12, int(masked))
+        self._track_mask(vector, masked)
+
+    # Track masked vectors for the pending-on-unmask cover point
+    def _track_mask(self, vector, masked):
+        if masked:
+            self.masked_vectors.add(vector)
+        elif vector in self.masked_vectors:
+            self.masked_vectors.discard(vector)
+            if vector in self.masked_cqe_vectors:
+                self.masked_cqe_vectors.discard(vector)
+                self.unmasked_pending.add(vector)
 
     async def enable(self, admin_depth=32, timeout=20000):
         self.sqs[0] = SubmissionQueue(0, ADMIN_SQ_BASE, admin_depth, 0)
@@ -251,6 +268,8 @@ class HostDriver:
         """Write the SQ tail doorbell; returns the first cycle the write data is presented."""
         sq = self.sqs[sqid]
         tail = sq.tail
+        if tail < sq.rung_tail:
+            self.coverage.hit("queue.sq_wrap")
         sq.rung_tail = tail
         sq.unrung = []
         async with self.bar_lock:
@@ -307,9 +326,15 @@ class HostDriver:
                 vector = (addr - MSIX_BASE) // 16
                 value = int.from_bytes(data[:4], "little")
                 self.msix.append((vector, value, cycle, len(data)))
+                self.coverage.hit("msix.message")
+                if vector in self.unmasked_pending:
+                    self.unmasked_pending.discard(vector)
+                    self.coverage.hit("msix.pending_on_unmask")
                 continue
             for cq in self.cqs.values():
                 if cq.contains(addr):
+                    if cq.vector in self.masked_vectors and cq.ien:
+                        self.masked_cqe_vectors.add(cq.vector)
                     self.cq_write_cycle[addr - addr % 16] = cycle
                     self.cq_event.set()
 
@@ -331,7 +356,10 @@ class HostDriver:
                     cq.head = (cq.head + 1) % cq.depth
                     if cq.head == 0:
                         cq.phase ^= 1
+                        self.coverage.hit("queue.cq_wrap")
                     consumed += 1
+                    if consumed == cq.depth - 1:
+                        self.coverage.hit("queue.cq_full")
                     if cq.qid == 0 and cqe.cid in self.admin_done:
                         done = self.admin_done.pop(cqe.cid)
                         self.admin_result[cqe.cid] = cqe

@@ -19,9 +19,10 @@ class Scoreboard(uvm_component):
         self.unexpected = []
         self.allowed_drop = False
 
-    def connect(self, host, model):
+    def connect(self, host, model, coverage):
         self.host = host
         self.model = model
+        self.coverage = coverage
         host.cqe_handlers.append(self.on_cqe)
         host.mem.write_hooks.append(self.on_host_write)
 
@@ -67,8 +68,10 @@ class Scoreboard(uvm_component):
         if cqe.status != exp.status and cqe.status not in exp.alt_status:
             self.error(f"SQ {cqe.sqid} CID {cqe.cid} opcode {exp.sqe.opcode:#04x}: status "
                        f"{status_name(cqe.status)}, expected {status_name(exp.status)}")
-        elif exp.status == SUCCESS:
-            self._check_data(exp)
+        else:
+            self.coverage.sample_command(exp, cqe, self.model)
+            if exp.status == SUCCESS:
+                self._check_data(exp)
         self.completed.append(exp)
         for addr, length in exp.buffers:
             for page in range(addr // PAGE, (addr + length - 1) // PAGE + 1):

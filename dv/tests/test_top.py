@@ -18,6 +18,13 @@ RTL_ROOT = Path(os.environ.get("BNV_RTL_ROOT", ROOT))
 BUILD = Path(os.environ.get("BNV_BUILD_ROOT", ROOT / "build")) / "top"
 SEED = 20261
 
+# Line, branch and user coverage is collected when BNV_COVERAGE is 1, in
+# separate builds so that a mutant or debug build stays uninstrumented
+COVERAGE = os.environ.get("BNV_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+if COVERAGE:
+    BUILD = BUILD.parent / "top-cov"
+
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 CONFIGS = {
@@ -52,7 +59,7 @@ def rtl_sources():
 
 def source_stamp(config, sources):
     """Hash of every source and the parameters of one build."""
-    digest = hashlib.sha256(repr(sorted(CONFIGS[config].items())).encode())
+    digest = hashlib.sha256(repr((sorted(CONFIGS[config].items()), COVERAGE)).encode())
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
@@ -78,7 +85,8 @@ def build(config):
                 hdl_toplevel="bnv_tb_top",
                 parameters=CONFIGS[config],
                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "--x-assign", "unique", "--x-initial", "unique", "-O2"],
+                            "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+                + (COVERAGE_ARGS if COVERAGE else []),
                 build_dir=build_dir,
                 always=True,
             )
@@ -92,6 +100,13 @@ def run(testcase, config="default", seed=SEED):
         if path not in sys.path:
             sys.path.insert(0, path)
     flags = CONFIGS[config]
+    plusargs = [f"+verilator+rand+reset+{os.environ.get('BNV_RAND_RESET', '2')}", f"+verilator+seed+{seed}"]
+    extra_env = {}
+    if COVERAGE:
+        cover_dir = BUILD.parent / "coverage" / config
+        cover_dir.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{cover_dir / (testcase + '.dat')}")
+        extra_env["BNV_COVER_FILE"] = str(cover_dir / f"{testcase}.json")
     results = runner.test(
         test_module="cocotb_top",
         hdl_toplevel="bnv_tb_top",
@@ -100,8 +115,8 @@ def run(testcase, config="default", seed=SEED):
         test_dir=build_dir,
         hdl_toplevel_lang="verilog",
         seed=seed,
-        plusargs=[f"+verilator+rand+reset+{os.environ.get('BNV_RAND_RESET', '2')}", f"+verilator+seed+{seed}"],
-        extra_env={
+        plusargs=plusargs,
+        extra_env=extra_env | {
             "BNV_PI_EN": str(flags["PI_EN"]),
             "BNV_SGL_EN": str(flags["SGL_EN"]),
             "BNV_WRR_EN": str(flags["WRR_EN"]),
