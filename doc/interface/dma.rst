@@ -11,7 +11,9 @@ writes. It has three parts:
   routes every returned beat by the kind of its tag;
 * the placement side (``bnv_dma_place``), which turns host-to-slot segments
   into reads and writes the returned bytes into the slot;
-* the write side (``bnv_dma_wr``), which keeps one ordered queue of
+* the park (``bnv_dma_park``), which holds slot-to-host segments until their
+  slot has data;
+* the write side (``bnv_dma_wr``), which keeps one ordered queue of released
   slot-to-host segments and posted writes.
 
 The engine owns no registers.
@@ -96,12 +98,39 @@ The following rules apply to the segments of a unit:
 * no more than 16 partly covered words are open at once over all units in
   flight. A segment that needs a merge entry waits until one is free.
 
+Merge entries cannot deadlock, because an entry is reserved when its segment
+is accepted, before any read of the segment is issued, and the segments of a
+unit arrive together. Every unit other than the one whose segment is waiting
+has all its segments accepted, so its reads are issued, return and close its
+entries, or its last placement writes them out with zeros. The waiting unit
+itself holds at most two entries that wait for its own later segments (the
+open data word at a page boundary and the open metadata word of an
+extended-LBA unit), so it never needs all 16 at once. The landing queue and
+the read tags are released as beats are placed, and placement never waits for
+a merge entry.
+
 Writes to the host
 ------------------
 
-Slot-to-host segments (``c2h`` set) and posted writes enter one ordered
-queue, and every write is issued on ``AWID`` 0 in the order in which it was
-accepted. When a segment and a posted write are offered in the same cycle,
+A slot-to-host segment (``c2h`` set) is first parked by its slot. The
+scheduler pulses ``i_avail`` with the slot when the slot's first back-end or
+fill beat is taken, and from then on the slot's parked segments, and any that
+arrive later, are released to the write queue in arrival order. Slots are
+released in the order of their ``i_avail`` pulses, so a unit still waiting for
+the back end never holds up another unit's data or a posted write. The park
+holds 256 segments. When it is full, ``o_seg_ready`` stays low until a
+released segment frees an entry.
+
+``i_cancel`` marks the slot's unit as cancelled. Its segments that are parked
+or arrive later are released with ``bucket`` forced, so they write nothing
+and the one with ``last`` still reports the unit on ``o_sent``. Segments
+already released are written as usual. ``o_sent`` of a cancelled unit therefore
+follows every W beat that read its slot. ``i_free`` clears the slot's avail and
+cancel state, and must not be pulsed while the slot still has parked
+segments, except during stop.
+
+Released segments and posted writes enter one ordered queue, and every write
+is issued on ``AWID`` 0 in the order in which it was accepted. When a segment and a posted write are offered in the same cycle,
 the posted write is taken first. A read needs two posted writes (its CQE and
 its message) for each segment, so taking the two in turn would let
 completions fall behind the data. Writes of different sources interleave
@@ -137,15 +166,17 @@ Stop, clear and reset
 
 While ``i_ctrl.stop`` is high the engine takes no new segment and no new
 client request. It still takes posted writes. Work already accepted is
-completed: reads are issued and drained, units are placed and segments are
-written. A slot-to-host beat formed during stop carries no byte strobe,
+completed: reads are issued and drained, units are placed and released
+segments are written. Parked segments of a slot that gets ``i_avail`` during
+stop are released and written too. A slot-to-host beat formed during stop carries no byte strobe,
 because its slot data may never have been written by the back end (the
 buffer releases held slot reads during stop). The burst is still sent, so
 every AW issued gets its W beats and its B response. A segment offered but
 not taken may be withdrawn while stop is high. ``o_idle`` rises when no AXI
-transaction is outstanding and nothing is queued. Merge entries of a unit whose segments stopped arriving do not
-hold ``o_idle`` low, and ``i_ctrl.clear`` drops them together with the unit
-state of every slot.
+transaction is outstanding and nothing is queued. Merge entries of a unit
+whose segments stopped arriving and parked segments of slots without data do
+not hold ``o_idle`` low during stop, and ``i_ctrl.clear`` drops them together
+with the unit state of every slot.
 
 A hard reset returns every queue, tag and count to its reset state. No port
 accepts a transfer while ``rst_n`` is low, including R and B, and a transfer
@@ -170,8 +201,19 @@ Requests that meet
    * - Segment and posted write offered in the same cycle
      - The posted write is taken first. The host sees them in acceptance
        order.
-   * - A posted write accepted after a segment
+   * - A posted write accepted after a released segment
      - Its AW and W follow every beat of the segment.
+   * - A posted write and a parked segment
+     - The posted write does not wait. The segment's bursts follow it when
+       they are released later.
+   * - ``i_avail`` for two slots
+     - Their units are written in pulse order, whatever order their segments
+       arrived in.
+   * - ``i_cancel`` and ``i_avail`` for one slot, in either order
+     - Segments released before the cancel are written. Later ones write
+       nothing. The unit reports ``o_sent`` once.
+   * - ``i_cancel`` for a slot whose unit has all its segments released
+     - No effect. ``o_sent`` follows the last W beat as usual.
    * - Fetch and list reads
      - Independent. Each stream is in its own request order.
    * - R beats of different tags
@@ -201,6 +243,15 @@ Ports
    * - ``placed``, ``sent``
      - ``xfer_evt_t``
      - Unit events to the scheduler
+   * - ``i_avail_valid``, ``i_avail_slot``
+     - pulse, slot number
+     - The slot's first back-end or fill beat was taken
+   * - ``i_cancel_valid``, ``i_cancel_slot``
+     - pulse, slot number
+     - Drop the slot's unreleased segments (watchdog timeout)
+   * - ``i_free_valid``, ``i_free_slot``
+     - pulse, slot number
+     - The scheduler freed the slot
    * - ``cplwr``
      - ``cpl_wr_t``
      - CQE and MSI-X writes from the completion engine
@@ -231,6 +282,13 @@ directions with a 400-cycle host and no back-pressure.
      - 6,144 beats placed in 6,200 cycles (0.99 beats per cycle)
    * - 48 aligned 4 KiB units, slot to host
      - 6,144 W beats in 6,191 cycles (0.99 beats per cycle)
+   * - 64 unaligned 4 KiB units landed, released in random order, CQE and
+       message after each
+     - W channel busy 0.973 of 8,614 cycles (bound 0.95)
+   * - 64 unaligned 4 KiB units streamed by the back end in random order,
+       cut-through
+     - W channel busy 0.827, back-end stream 0.838 beats per cycle (bound
+       0.95 of the stream)
 
 Verification
 ------------
@@ -280,6 +338,23 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
        placement afterwards
    * - ``test_throughput``
      - The performance figures above
+   * - ``test_c2h_data_order_rate``
+     - Units whose data becomes ready in random order, the oldest last, are
+       written in data order with a CQE and message after each unit's
+       ``o_sent``. No data burst follows its unit's CQE, and the W channel
+       use meets the bounds above
+   * - ``test_cancel_fence``
+     - A cancel while the host holds W reports ``o_sent`` only after the
+       last W beat. Cancelled parked units and units cancelled before their
+       segments arrive write nothing. A freed and reused slot waits for its
+       own ``i_avail``
+   * - ``test_merge_stress``
+     - 192 unaligned PRP and extended-LBA units in rounds of 64 with short
+       fetch and list reads beside them, reads returned in random order after
+       400 to 800 cycles, every unit placed and checked. At least 112 reads
+       must be outstanding at once (123 with seed 1). The 512-beat landing
+       queue holds the placement reads, so all 128 tags are in use only when
+       placement reads average six beats or fewer
 
 Run it from the repository root with
 ``PATH=/opt/bnv-venv/bin:$PATH python -m pytest dv/unit/dma/test_dma.py``.

@@ -62,9 +62,10 @@ The unit flow depends on the opcode.
      - Unit flow
    * - Read
      - Lookup, slot, ``o_xfer`` (``c2h``) at once, then ``TRK_READ`` or the
-       fill. Beats are written to the slot as they arrive, and the DMA sends
-       them to the host behind the back-end side. The unit waits for
-       ``i_sent``.
+       fill. The DMA parks the unit's segments until ``o_avail`` reports the
+       slot's first beat. Beats are written to the slot as they arrive, and
+       the DMA sends them to the host behind the back-end side. The unit
+       waits for ``i_sent``.
    * - Verify
      - Lookup, slot, ``TRK_READ``. Beats pass the fill mux and the PI check
        and are dropped.
@@ -126,6 +127,13 @@ Ports
    * - ``o_free_valid``, ``o_free_slot``
      - pulse
      - Slot freed, at most one a cycle
+   * - ``o_avail_valid``, ``o_avail_slot``
+     - pulse
+     - First back-end or fill beat of the slot's unit taken into the read
+       path, one cycle later
+   * - ``o_cancel_valid``, ``o_cancel_slot``
+     - pulse
+     - Cancel the host transfer of a Read unit after a watchdog timeout
    * - ``o_ctx_*``, ``i_ctx_ready``
      - ``walk_ctx_t`` stream out
      - Walker context, one per data-carrying command
@@ -361,14 +369,19 @@ The watchdog is armed when the tracker answers a ``TRK_READ`` or
 that waits for its response fences the slot and completes the unit with
 Internal Error.
 
-* A read unit whose data has not started stops waiting for it. A Read gets
-  its fill instead, so the host transfer completes before the command end.
+* A read unit whose data has not started stops waiting for it.
+* A Read unit that still waits for ``i_sent`` has its host transfer
+  cancelled on ``o_cancel``. The DMA writes nothing more for the unit and
+  reports it on ``i_sent`` once the writes it had already started are on the
+  W channel.
 * A Write or Write Zeroes unit stops waiting for its data to be taken.
 * A unit whose read data has started keeps waiting for the rest of it.
 
 The fenced slot stays allocated after its unit has finished. A later
 response with the slot's generation frees it, and so does a write of its
-number to SLOT_RELEASE. The data buffer then moves the slot to its next
+number to SLOT_RELEASE. Neither frees it before the unit has finished,
+and a Read unit finishes only with ``i_sent``, so the DMA never reads the
+slot for the timed-out unit after another unit has taken it. The data buffer then moves the slot to its next
 generation, so a response that arrives later still is dropped as stale.
 
 Stop, clear and shutdown
@@ -402,6 +415,9 @@ Ordering
 * A slot is freed only after every event of its unit, so a late event for a
   freed slot can only meet a new unit through a stale generation, which is
   dropped.
+* A watchdog timeout and the late response of the same slot can meet the
+  unit's host write in any order. The slot is freed only after both the
+  response (or SLOT_RELEASE) and ``i_sent``.
 * A grant and a release never share a cycle on the trace port. A grant is
   held back one cycle when a release is due.
 

@@ -178,7 +178,7 @@ module bnv_dma_wr
   // message need two entries against its one data segment, so taking the two
   // sources in turn starves the completion engine under a full queue.
   assign take_cpl = queue_free && i_cplwr_valid;
-  assign take_seg = queue_free && i_seg_valid && !i_stop && !take_cpl;
+  assign take_seg = queue_free && i_seg_valid && !take_cpl;
   assign o_seg_ready = take_seg;
   assign o_cplwr_ready = take_cpl;
   assign queue_push = take_seg || take_cpl;

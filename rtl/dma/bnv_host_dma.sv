@@ -67,6 +67,14 @@ module bnv_host_dma
     input logic i_sent_ready,
     output xfer_evt_t o_sent,
 
+    // Slot events for slot-to-host units
+    input logic i_avail_valid,
+    input logic [SLOT_W-1:0] i_avail_slot,
+    input logic i_cancel_valid,
+    input logic [SLOT_W-1:0] i_cancel_slot,
+    input logic i_free_valid,
+    input logic [SLOT_W-1:0] i_free_slot,
+
     // Completion writes
     input logic i_cplwr_valid,
     output logic o_cplwr_ready,
@@ -109,6 +117,11 @@ module bnv_host_dma
   logic wr_err;
   logic wr_stale;
   logic wr_idle;
+  logic park_ready;
+  logic park_valid;
+  logic park_take;
+  seg_t park_seg;
+  logic park_idle;
 
   // Split segments by direction
   assign o_seg_ready = i_seg.c2h ? c2h_seg_ready : h2c_seg_ready;
@@ -184,13 +197,36 @@ module bnv_host_dma
 
   assign h2c_seg_ready = h2c_seg_ready_raw && !i_ctrl.stop && rst_n;
 
+  // Hold slot-to-host segments until their slot has data
+  bnv_dma_park u_park (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_stop        (i_ctrl.stop),
+      .i_clear       (i_ctrl.clear),
+      .i_seg_valid   (i_seg_valid && i_seg.c2h),
+      .o_seg_ready   (park_ready),
+      .i_seg         (i_seg),
+      .i_avail_valid (i_avail_valid),
+      .i_avail_slot  (i_avail_slot),
+      .i_cancel_valid(i_cancel_valid),
+      .i_cancel_slot (i_cancel_slot),
+      .i_free_valid  (i_free_valid),
+      .i_free_slot   (i_free_slot),
+      .o_seg_valid   (park_valid),
+      .i_seg_ready   (park_take),
+      .o_seg         (park_seg),
+      .o_idle        (park_idle)
+  );
+
+  assign c2h_seg_ready = park_ready;
+
   bnv_dma_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_stop        (i_ctrl.stop),
-      .i_seg_valid   (i_seg_valid && i_seg.c2h),
-      .o_seg_ready   (c2h_seg_ready),
-      .i_seg         (i_seg),
+      .i_seg_valid   (park_valid),
+      .o_seg_ready   (park_take),
+      .i_seg         (park_seg),
       .i_cplwr_valid (i_cplwr_valid),
       .o_cplwr_ready (o_cplwr_ready),
       .i_cplwr       (i_cplwr),
@@ -230,7 +266,7 @@ module bnv_host_dma
     o_evt.host_wr_err = wr_err;
   end
 
-  assign o_idle = rd_idle && place_idle && wr_idle;
+  assign o_idle = rd_idle && place_idle && wr_idle && park_idle;
 
   logic unused_ctrl;
   assign unused_ctrl = i_ctrl.enable ^ i_ctrl.shutdown ^ i_ctrl.flush ^ i_ctrl.ready;

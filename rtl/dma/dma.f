@@ -3,5 +3,6 @@ rtl/dma/bnv_dma_rob.sv
 rtl/dma/bnv_dma_rd_client.sv
 rtl/dma/bnv_dma_rd.sv
 rtl/dma/bnv_dma_place.sv
+rtl/dma/bnv_dma_park.sv
 rtl/dma/bnv_dma_wr.sv
 rtl/dma/bnv_host_dma.sv

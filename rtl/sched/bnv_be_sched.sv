@@ -35,6 +35,12 @@ module bnv_be_sched
     output logic o_free_valid,
     output logic [SLOT_W-1:0] o_free_slot,
 
+    // Slot data available and transfer cancel, to the DMA
+    output logic o_avail_valid,
+    output logic [SLOT_W-1:0] o_avail_slot,
+    output logic o_cancel_valid,
+    output logic [SLOT_W-1:0] o_cancel_slot,
+
     // Walker
     output logic o_ctx_valid,
     input logic i_ctx_ready,
@@ -187,6 +193,8 @@ module bnv_be_sched
   logic rsp_idle;
 
   // Data paths
+  logic avail_valid_r;
+  logic [SLOT_W-1:0] avail_slot_r;
   logic rd_first_valid;
   logic [SLOT_W-1:0] rd_first_slot;
   logic rd_last_valid;
@@ -380,6 +388,8 @@ module bnv_be_sched
       .i_be_rsp          (i_be_rsp),
       .o_wd_disarm_valid (o_wd_disarm_valid),
       .o_wd_disarm_slot  (o_wd_disarm_slot),
+      .o_cancel_valid    (o_cancel_valid),
+      .o_cancel_slot     (o_cancel_slot),
       .i_wd_timeout_valid(i_wd_timeout_valid),
       .o_wd_timeout_ready(wd_timeout_ready_int),
       .i_wd_timeout_slot (i_wd_timeout_slot),
@@ -395,6 +405,26 @@ module bnv_be_sched
       .o_stale_rsp       (stale_rsp),
       .o_idle            (rsp_idle)
   );
+
+  // Report a slot's first back-end or fill beat, so the DMA can start its host writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avail_valid_r <= 1'b0;
+    end else begin
+      avail_valid_r <= rd_first_valid || (fill_valid && fill_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_first_valid) begin
+      avail_slot_r <= rd_first_slot;
+    end else if (fill_valid && fill_ready) begin
+      avail_slot_r <= fill.slot;
+    end
+  end
+
+  assign o_avail_valid = avail_valid_r;
+  assign o_avail_slot  = avail_slot_r;
 
   bnv_be_rd_path #(
       .PI_EN(PI_EN)

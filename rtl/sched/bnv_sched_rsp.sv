@@ -106,6 +106,8 @@ module bnv_sched_rsp
     input  be_rsp_t              i_be_rsp,
     output logic                 o_wd_disarm_valid,
     output logic    [SLOT_W-1:0] o_wd_disarm_slot,
+    output logic                 o_cancel_valid,
+    output logic    [SLOT_W-1:0] o_cancel_slot,
     input  logic                 i_wd_timeout_valid,
     output logic                 o_wd_timeout_ready,
     input  logic    [SLOT_W-1:0] i_wd_timeout_slot,
@@ -158,7 +160,6 @@ module bnv_sched_rsp
   slot_vec_t w_dsm_r;
   slot_vec_t rd_out_r;
   slot_vec_t rd_started_r;
-  slot_vec_t cls_read;
   slot_vec_t cls_write;
   slot_vec_t fill_req_r;
   slot_vec_t wr_req_r;
@@ -180,7 +181,6 @@ module bnv_sched_rsp
   slot_vec_t rsp_hit;
   slot_vec_t fence_hit;
   slot_vec_t fence_nodata;
-  slot_vec_t fence_fill;
   slot_vec_t fence_drop;
   slot_vec_t release_hit;
   slot_vec_t rd_last_hit;
@@ -239,6 +239,8 @@ module bnv_sched_rsp
   logic stale_r;
   logic disarm_valid_r;
   logic [SLOT_W-1:0] disarm_slot_r;
+  logic cancel_valid_r;
+  logic [SLOT_W-1:0] cancel_slot_r;
   // Bind
   assign bind_hit = hit(i_bind_valid, i_bind.slot);
   assign bind_fill = hit(i_bind_valid && i_bind.fill && (i_bind.cls == CLS_READ), i_bind.slot);
@@ -354,10 +356,9 @@ module bnv_sched_rsp
                         !(rsp_take && (i_be_rsp.slot == i_wd_timeout_slot));
   assign fence_hit = hit(timeout_take, i_wd_timeout_slot);
 
-  // A read whose data never started is dropped, or filled when the host waits for it
+  // A unit whose data never started stops waiting for it
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      cls_read[s]  = (cls_r[s] == CLS_READ);
       cls_write[s] = (cls_r[s] == CLS_WRITE) || (cls_r[s] == CLS_ZEROES);
     end
   end
@@ -365,8 +366,7 @@ module bnv_sched_rsp
   assign fence_nodata = fence_hit & rd_out_r & ~rd_started_r & ~hit(
       i_rd_first_valid, i_rd_first_slot
   );
-  assign fence_fill = fence_nodata & cls_read;
-  assign fence_drop = (fence_nodata & ~cls_read) | (fence_hit & cls_write);
+  assign fence_drop = fence_nodata | (fence_hit & cls_write);
 
   // Firmware releases a fenced slot
   assign release_take = i_cfg_wr_valid && (i_cfg_wr.addr == REG_SLOT_RELEASE) &&
@@ -437,7 +437,7 @@ module bnv_sched_rsp
           i_bind_valid && !i_bind.fill && ((i_bind.cls == CLS_READ) || (i_bind.cls == CLS_VERIFY)),
           i_bind.slot
       );
-      fill_req_r <= (fill_req_r & ~fill_take_hit) | bind_fill | placed_fill | ack_fill | fence_fill;
+      fill_req_r <= (fill_req_r & ~fill_take_hit) | bind_fill | placed_fill | ack_fill;
       wr_req_r <= (wr_req_r & ~wr_take_hit & ~(fence_hit & cls_write)) | ack_mark;
       rd_started_r <= (rd_started_r & ~bind_hit) | hit(i_rd_first_valid, i_rd_first_slot);
     end
@@ -627,6 +627,24 @@ module bnv_sched_rsp
     end
   end
 
+  // Cancel the host transfer of a timed-out read. The slot stays allocated until the
+  // DMA reports the unit sent, so no later unit's data can leave through it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_valid_r <= 1'b0;
+    end else begin
+      cancel_valid_r <= timeout_take && w_sent_r[i_wd_timeout_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (timeout_take) begin
+      cancel_slot_r <= i_wd_timeout_slot;
+    end
+  end
+
+  assign o_cancel_valid = cancel_valid_r;
+  assign o_cancel_slot = cancel_slot_r;
   assign o_wd_disarm_valid = disarm_valid_r;
   assign o_wd_disarm_slot = disarm_slot_r;
   assign o_stale_rsp = stale_r;
@@ -684,6 +702,8 @@ module bnv_sched_rsp
   assert property (@(posedge clk) disable iff (!rst_n) fenced_count_r <= in_use_r);
   a_free_active :
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> active_r[retire_pick]);
+  a_free_after_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> !w_sent_r[retire_pick]);
   a_opb_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n) (placed_op != '0) |-> opb_ready);
 `endif

@@ -294,6 +294,10 @@ module bnv_top
   slot_t alloc;
   logic free_valid;
   logic [SLOT_W-1:0] free_slot;
+  logic avail_valid;
+  logic [SLOT_W-1:0] avail_slot;
+  logic cancel_valid;
+  logic [SLOT_W-1:0] cancel_slot;
   logic hwr_valid;
   logic hwr_ready;
   buf_wr_t hwr;
@@ -654,6 +658,12 @@ module bnv_top
       .o_sent_valid      (sent_valid),
       .i_sent_ready      (sent_ready),
       .o_sent            (sent),
+      .i_avail_valid     (avail_valid),
+      .i_avail_slot      (avail_slot),
+      .i_cancel_valid    (cancel_valid),
+      .i_cancel_slot     (cancel_slot),
+      .i_free_valid      (free_valid),
+      .i_free_slot       (free_slot),
       .i_cplwr_valid     (cplwr_valid),
       .o_cplwr_ready     (cplwr_ready),
       .i_cplwr           (cplwr),
@@ -730,6 +740,10 @@ module bnv_top
       .i_alloc           (alloc),
       .o_free_valid      (free_valid),
       .o_free_slot       (free_slot),
+      .o_avail_valid     (avail_valid),
+      .o_avail_slot      (avail_slot),
+      .o_cancel_valid    (cancel_valid),
+      .o_cancel_slot     (cancel_slot),
       .o_ctx_valid       (ctx_valid),
       .i_ctx_ready       (ctx_ready),
       .o_ctx             (ctx),

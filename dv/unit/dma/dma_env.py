@@ -150,6 +150,37 @@ class HostMemory:
         self._page(addr >> 12)[addr & 0xFFF] = value
 
 
+class Pulser:
+    """Drives one slot number per cycle as a valid pulse."""
+
+    def __init__(self, bench, valid, slot):
+        self.bench, self.valid, self.slot = bench, valid, slot
+        self.queue = deque()
+        self.log = []
+        valid.value = 0
+
+    def send(self, slot):
+        self.queue.append(slot)
+
+    def idle(self):
+        return not self.queue
+
+    def reset(self):
+        self.queue.clear()
+
+    def sample(self):
+        pass
+
+    def drive(self):
+        if self.queue and not self.bench.in_reset:
+            slot = self.queue.popleft()
+            self.slot.value = slot
+            self.valid.value = 1
+            self.log.append((self.bench.cycle, slot))
+        else:
+            self.valid.value = 0
+
+
 class AxiHost:
     """AXI4 slave model of host memory with random latency and R reordering."""
 
@@ -158,6 +189,7 @@ class AxiHost:
         self.busy, self.latency = busy, latency
         self.read_error = lambda addr: False
         self.write_error = lambda addr: False
+        self.hold_w = False
         self.reset()
         dut.i_host_arready.value = 0
         dut.i_host_awready.value = 0
@@ -184,6 +216,7 @@ class AxiHost:
         self.stale_r = deque()
         self.stale_b = deque()
         self.outstanding_reads = 0
+        self.max_outstanding_reads = 0
         self.written = set()
         self.issued = 0
         self.finished = 0
@@ -227,6 +260,7 @@ class AxiHost:
             self.reads.setdefault(rid, deque()).append([due, addr, length + 1, 0, err, self.issued])
             self.issued += 1
             self.outstanding_reads += 1
+            self.max_outstanding_reads = max(self.max_outstanding_reads, self.outstanding_reads)
         if self.aw_fired:
             awid, addr, length, size, burst = self.aw_sample
             assert size == 5 and burst == 1 and awid == 0, "AW attributes"
@@ -287,7 +321,7 @@ class AxiHost:
 
         self.ar_ready = int(self.rng.random() >= self.busy)
         self.aw_ready = int(self.rng.random() >= self.busy)
-        self.w_ready = int(self.rng.random() >= self.busy)
+        self.w_ready = int(self.rng.random() >= self.busy and not self.hold_w)
         d.i_host_arready.value = self.ar_ready
         d.i_host_awready.value = self.aw_ready
         d.i_host_wready.value = self.w_ready

@@ -81,6 +81,10 @@ module tb_dma
     input logic i_sent_ready,
     output logic [SLOT_W-1:0] o_sent_slot,
     output logic [TAG_W-1:0] o_sent_tag,
+    input logic i_avail_valid,
+    input logic [SLOT_W-1:0] i_avail_slot,
+    input logic i_cancel_valid,
+    input logic [SLOT_W-1:0] i_cancel_slot,
 
     // Posted writes
     input logic i_cplwr_valid,
@@ -257,6 +261,12 @@ module tb_dma
       .o_sent_valid      (o_sent_valid),
       .i_sent_ready      (i_sent_ready),
       .o_sent            (sent),
+      .i_avail_valid     (i_avail_valid),
+      .i_avail_slot      (i_avail_slot),
+      .i_cancel_valid    (i_cancel_valid),
+      .i_cancel_slot     (i_cancel_slot),
+      .i_free_valid      (i_free_valid),
+      .i_free_slot       (i_free_slot),
       .i_cplwr_valid     (i_cplwr_valid),
       .o_cplwr_ready     (o_cplwr_ready),
       .i_cplwr           (cplwr),

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from dma_env import BEAT, AxiHost, Bench, HostMemory, Sink, Source
+from dma_env import BEAT, AxiHost, Bench, HostMemory, Pulser, Sink, Source
 
 SLOT_BYTES = 4160
 META_BASE = 4096
@@ -109,6 +109,8 @@ class Env:
                                 {"slot": dut.i_bwr_slot, "word": dut.i_bwr_word,
                                  "data": dut.i_bwr_data, "last": dut.i_bwr_last},
                                 random.Random(r.random()), 0.3))
+        self.avail = b.add(Pulser(b, dut.i_avail_valid, dut.i_avail_slot))
+        self.cancel = b.add(Pulser(b, dut.i_cancel_valid, dut.i_cancel_slot))
         self.slots = b.add(SlotPort(b, dut))
         self.readback = b.add(ReadBack(b, dut, random.Random(r.random())))
         self.events = b.add(EventCounter(b, dut))
@@ -506,20 +508,28 @@ async def test_c2h_and_posted(dut):
         unit_beats[slot] = sum(((a % BEAT + n - 1) >> 5) + 1 for a, n, _, b in pieces if not b)
     log(dut, f"c2h: {sum(len(p[2]) for p in plan)} segments and {len(posted)} posted writes queued")
 
-    # Fill the slots from the back-end side afterwards, so reads wait for data
-    await env.bench.wait(200)
-    for slot, content, pieces, _ in plan:
+    # Fill the slots from the back-end side afterwards in random order, with each slot's
+    # data announced on its first beat, so the segments wait parked and then cut through
+    await env.bench.wait_until(lambda: env.seg.idle(), 20000, "segments parked")
+    await env.bench.wait(50)
+    early = [addr for _, addr, _ in env.host.aw_log if 0x80_0000_0000 <= addr < 0x90_0000_0000]
+    assert not early, f"data written at {early[0]:#x} before its slot had data"
+    fill_order = list(plan)
+    rng.shuffle(fill_order)
+    for slot, content, pieces, _ in fill_order:
         top = max(offset + length for _, length, offset, _ in pieces)
         words = list(range(min(128, (top + 31) // 32)))
         if top > META_BASE:
             words += [128, 129]
+        env.avail.send(slot)
         await env.fill_slot(slot, content, words)
     await env.bench.wait_until(lambda: len(env.sent.items) >= units, 80000, "sent events")
     await env.drain()
 
     # Check sent events and host memory
-    assert [e["slot"] for e in env.sent.items] == slots, "sent events out of unit order"
-    assert [e["tag"] for e in env.sent.items] == [p[3] for p in plan], "sent tags"
+    assert [e["slot"] for e in env.sent.items] == [p[0] for p in fill_order], \
+        "sent events out of data order"
+    assert [e["tag"] for e in env.sent.items] == [p[3] for p in fill_order], "sent tags"
     for addr, value in expected_mem.items():
         got = env.mem.read(addr, 1)[0]
         assert got == value, f"host byte {addr:#x}: expected {value:#x} got {got:#x}"
@@ -534,25 +544,25 @@ async def test_c2h_and_posted(dut):
         allowed.update(range(addr, addr + (4 if msix else 16)))
     stray = env.host.written - allowed
     assert not stray, f"{len(stray)} host bytes written outside every segment, first {min(stray):#x}"
-    order = []
-    for cycle, item in env.seg.sent:
-        order.append((cycle, "seg", item))
-    for cycle, item in env.cplwr.sent:
-        order.append((cycle, "cpl", item))
-    order.sort(key=lambda entry: entry[0])
-    expected_aw = []
-    for _, kind, item in order:
-        if kind == "cpl":
-            expected_aw.append((item["addr"], 0))
-        elif not item["bucket"]:
-            addr, end = item["addr"], item["addr"] + item["len"]
+    # Posted writes leave in acceptance order, and data bursts unit by unit in data order
+    posted_aw = [(item["addr"], 0) for _, item in env.cplwr.sent]
+    data_aw = []
+    for slot, _, pieces, _ in fill_order:
+        for addr, length, _, bucket in pieces:
+            if bucket:
+                continue
+            end = addr + length
             while addr < end:
                 stop = min(end, (addr | 511) + 1)
                 beats = ((addr % BEAT) + (stop - addr) - 1 >> 5) + 1
-                expected_aw.append((addr, beats - 1))
+                data_aw.append((addr, beats - 1))
                 addr = stop
+    posted_set = {addr for addr, _ in posted_aw}
     got_aw = [(addr, length) for _, addr, length in env.host.aw_log]
-    assert got_aw == expected_aw, "AW bursts differ from acceptance order"
+    got_posted = [entry for entry in got_aw if entry[0] in posted_set and entry[1] == 0]
+    got_data = [entry for entry in got_aw if not (entry[0] in posted_set and entry[1] == 0)]
+    assert got_posted == posted_aw, "posted writes differ from acceptance order"
+    assert got_data == data_aw, "data bursts differ from data order"
     log(dut, f"c2h: {len(got_aw)} bursts in order, {len(expected_mem)} host bytes and "
              f"{len(posted)} posted writes checked")
     assert env.events.stale == 0 and env.events.wr_err == 0
@@ -729,6 +739,7 @@ async def test_throughput(dut):
     for slot in slots:
         env.seg.send({"c2h": 1, "bucket": 0, "addr": 0x71_0000_0000 + slot * 0x1000, "len": 4096,
                       "slot": slot, "slot_off": 0, "tag": 4, "last": 1})
+        env.avail.send(slot)
     await env.drain()
     beats = env.host.w_log[start:]
     write_rate = len(beats) / (beats[-1][0] - beats[0][0] + 1)
@@ -738,6 +749,237 @@ async def test_throughput(dut):
         assert env.mem.read(0x71_0000_0000 + slot * 0x1000, 4096) == contents[slot], f"slot {slot}"
     assert read_rate >= 0.9, f"read rate {read_rate:.3f}"
     assert write_rate >= 0.9, f"write rate {write_rate:.3f}"
+
+
+async def c2h_rate_phase(env, label, base, count, landed):
+    """Runs one batch of read-like units whose data becomes ready in random order."""
+    dut, rng = env.dut, env.rng
+    slots = await env.alloc(count)
+    units = []
+    for index, slot in enumerate(slots):
+        content = bytes(rng.getrandbits(8) for _ in range(4096))
+        addr = base + index * 0x4000 + rng.randrange(0, 4096, 4)
+        pieces = []
+        pos = 0
+        for piece_addr, take in page_split(addr, 4096):
+            pieces.append((piece_addr, take, pos))
+            pos += take
+        units.append((slot, index, content, pieces))
+        for k, (piece_addr, take, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take, "slot": slot,
+                          "slot_off": offset, "tag": index, "last": int(k == len(pieces) - 1)})
+    await env.bench.wait_until(lambda: env.seg.idle(), 20000, "segments parked")
+
+    # Each unit's CQE and message follow its sent event, as the completion engine does
+    cqe_addr = {}
+    first_sent = len(env.sent.items)
+    first_aw = len(env.host.aw_log)
+    first_w = len(env.host.w_log)
+    first_bwr = len(env.bwr.sent)
+
+    def post_cqe(item):
+        tag = item["tag"]
+        cqe_addr[tag] = base + 0x100_0000 + 16 * tag
+        env.cplwr.send({"addr": cqe_addr[tag], "data": tag, "msix": 0})
+        env.cplwr.send({"addr": 0xFEE0_0000 + 4 * tag, "data": tag, "msix": 1})
+
+    env.sent.on_item = post_cqe
+
+    # Data arrives in random order with the oldest unit last
+    order = units[1:]
+    rng.shuffle(order)
+    order.append(units[0])
+    if landed:
+        for slot, _, content, _ in order:
+            await env.fill_slot(slot, content, list(range(128)))
+        await env.bench.wait_until(lambda: env.bwr.idle(), 40000, "slots landed")
+        for slot, _, _, _ in order:
+            env.avail.send(slot)
+            await env.bench.wait(rng.randrange(0, 20))
+    else:
+        for slot, _, content, _ in order:
+            await env.bench.wait_until(lambda: len(env.bwr.queue) < 8, 5000, "back-end stream")
+            env.avail.send(slot)
+            await env.fill_slot(slot, content, list(range(128)))
+    await env.bench.wait_until(lambda: len(env.sent.items) == first_sent + count, 60000,
+                               "sent events")
+    await env.drain()
+    env.sent.on_item = None
+
+    # Check data, sent order and the CQE rule
+    sent = env.sent.items[first_sent:]
+    assert [e["tag"] for e in sent] == [u[1] for u in order], f"{label}: sent order"
+    for slot, index, content, pieces in units:
+        assert env.mem.read(pieces[0][0], 4096) == content, f"{label}: host data of unit {index}"
+    aw_log = env.host.aw_log[first_aw:]
+    position = {}
+    last_data = {}
+    for k, (_, addr, _) in enumerate(aw_log):
+        position.setdefault(addr, k)
+        if base <= addr < base + count * 0x4000:
+            last_data[(addr - base) // 0x4000] = k
+    for tag, addr in cqe_addr.items():
+        assert last_data[tag] < position[addr], f"{label}: a data burst of unit {tag} follows its CQE"
+    first_data = next(addr for _, addr, _ in aw_log if base <= addr < base + count * 0x4000)
+    assert (first_data - base) // 0x4000 != 0, f"{label}: the oldest unit, ready last, went first"
+
+    # Host write channel use over the transfer, and the back-end stream it follows
+    w_cycles = [entry[0] for entry in env.host.w_log[first_w:]]
+    window = w_cycles[-1] - w_cycles[0] + 1
+    busy = len(w_cycles) / window
+    fills = env.bwr.sent[first_bwr:]
+    stream = 128 * count / (fills[-1][0] - fills[0][0] + 1)
+    log(dut, f"rate: {label}: {len(w_cycles)} W beats ({count} units, {2 * count} posted "
+             f"writes) in {window} cycles, W channel busy {busy:.3f}, back-end stream "
+             f"{stream:.3f} beats per cycle")
+    for slot in slots:
+        env.slots.free_queue.append(slot)
+    await env.bench.wait(5)
+    return busy, stream
+
+
+@cocotb.test()
+async def test_c2h_data_order_rate(dut):
+    """Units whose data becomes ready in random order keep the host write channel busy."""
+    env = Env(dut, seed() * 47 + 11, busy=0.0, latency=(400, 400))
+    env.bwr.busy = 0.0
+    await env.start()
+    # Each unaligned 4 KiB unit needs 129 data beats, its CQE and its message, and may
+    # lose one cycle per segment load, so 131 of 134 cycles (0.977) is the write side's
+    # rate. The top level needs 0.90 of the bus, and 0.95 leaves margin for the gaps
+    # between announcements.
+    busy, _ = await c2h_rate_phase(env, "landed", 0x72_0000_0000, 64, landed=True)
+    assert busy >= 0.95, f"W channel busy {busy:.3f} below 0.95 with landed data"
+
+    # Cut-through: the host read chases the back-end write of the same slot, which shares
+    # its RAM, so the write side can only match the stream
+    busy, stream = await c2h_rate_phase(env, "streamed", 0x7A_0000_0000, 64, landed=False)
+    assert busy >= 0.95 * stream, (f"W channel busy {busy:.3f} below 0.95 of the back-end "
+                                   f"stream {stream:.3f}")
+
+
+@cocotb.test()
+async def test_cancel_fence(dut):
+    """Cancelled units report sent only after their host writes, and never write later."""
+    env = Env(dut, seed() * 53 + 12, busy=0.0, latency=(50, 50))
+    env.bwr.busy = 0.0
+    await env.start()
+    rng = env.rng
+    slot_a, slot_b, slot_c = await env.alloc(3)
+    base = {slot_a: 0x74_0000_0000, slot_b: 0x74_0001_0000, slot_c: 0x74_0002_0000}
+
+    def send_unit(slot, tag):
+        addr = base[slot] + 100
+        pieces = []
+        pos = 0
+        for piece_addr, take in page_split(addr, 4096):
+            pieces.append((piece_addr, take, pos))
+            pos += take
+        for k, (piece_addr, take, offset) in enumerate(pieces):
+            env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take, "slot": slot,
+                          "slot_off": offset, "tag": tag, "last": int(k == len(pieces) - 1)})
+        return addr
+
+    def writes_in(slot):
+        return [addr for _, addr, _ in env.host.aw_log if base[slot] <= addr < base[slot] + 0x10000]
+
+    # A: data sent, host holds W, cancel arrives while the unit's beats wait
+    content_a = bytes(rng.getrandbits(8) for _ in range(4096))
+    await env.fill_slot(slot_a, content_a, list(range(128)))
+    await env.bench.wait_until(lambda: env.bwr.idle(), 5000, "slot A fill")
+    addr_a = send_unit(slot_a, 1)
+    env.host.hold_w = True
+    env.avail.send(slot_a)
+    await env.bench.wait_until(lambda: len(writes_in(slot_a)) > 0, 2000, "slot A bursts")
+    await env.bench.wait(20)
+    env.cancel.send(slot_a)
+    await env.bench.wait(300)
+    assert not env.sent.items, "sent reported while the unit's beats were held"
+    env.host.hold_w = False
+    await env.bench.wait_until(lambda: len(env.sent.items) == 1, 5000, "slot A sent")
+    sent_cycle = env.sent.items[0]["cycle"]
+    last_w = max(entry[0] for entry in env.host.w_log)
+    assert sent_cycle >= last_w, f"sent at {sent_cycle} before the last W beat at {last_w}"
+    assert env.mem.read(addr_a, 4096) == content_a, "slot A data"
+    log(dut, f"cancel: held unit reported sent at cycle {sent_cycle}, after its last W beat "
+             f"at {last_w}")
+
+    # B: segments parked, cancelled before data, then late data for the slot
+    send_unit(slot_b, 2)
+    await env.bench.wait_until(lambda: env.seg.idle(), 2000, "slot B segments")
+    env.cancel.send(slot_b)
+    await env.bench.wait_until(lambda: len(env.sent.items) == 2, 2000, "slot B sent")
+    await env.fill_slot(slot_b, bytes(4096), list(range(128)))
+    env.avail.send(slot_b)
+    await env.bench.wait(400)
+    assert not writes_in(slot_b), "a cancelled parked unit wrote to the host"
+
+    # C: cancel before the segments arrive
+    env.cancel.send(slot_c)
+    await env.bench.wait(5)
+    send_unit(slot_c, 3)
+    await env.bench.wait_until(lambda: len(env.sent.items) == 3, 2000, "slot C sent")
+    await env.bench.wait(200)
+    assert not writes_in(slot_c), "a unit cancelled ahead of its segments wrote to the host"
+    assert [(e["slot"], e["tag"]) for e in env.sent.items] == [(slot_a, 1), (slot_b, 2),
+                                                              (slot_c, 3)], "sent events"
+    log(dut, "cancel: parked and not yet arrived units dropped, one sent event each")
+
+    # Free B and take it again: its next unit parks until its own data
+    env.slots.free_queue.append(slot_b)
+    await env.bench.wait(5)
+    again = await env.alloc(126)
+    assert slot_b in again, f"slot {slot_b} not handed out again"
+    before = len(env.host.aw_log)
+    addr_b = send_unit(slot_b, 4)
+    await env.bench.wait(400)
+    assert len(env.host.aw_log) == before, "a unit on a freed slot left before its data"
+    content_b = bytes(rng.getrandbits(8) for _ in range(4096))
+    env.avail.send(slot_b)
+    await env.fill_slot(slot_b, content_b, list(range(128)))
+    await env.bench.wait_until(lambda: len(env.sent.items) == 4, 5000, "slot B sent again")
+    await env.drain()
+    assert env.mem.read(addr_b, 4096) == content_b, "slot B data after reuse"
+    assert env.mem.read(addr_a, 4096) == content_a, "slot A data overwritten"
+    allowed = set(range(addr_a, addr_a + 4096)) | set(range(addr_b, addr_b + 4096))
+    stray = env.host.written - allowed
+    assert not stray, f"{len(stray)} host bytes written by cancelled units"
+    log(dut, "cancel: freed slot reused, its next unit waited for its own data")
+
+
+@cocotb.test()
+async def test_merge_stress(dut):
+    """Many interleaved unaligned and extended-LBA units with reordered reads all place."""
+    env = Env(dut, seed() * 59 + 13, busy=0.05, latency=(400, 800))
+    await env.start()
+    rng = env.rng
+    total = 0
+    for round_index in range(3):
+        units = []
+        for index in range(64):
+            style = ["prp", "ext"][index % 2]
+            units.append(make_h2c_unit(rng, style, 0x76_0000_0000 +
+                                       (round_index * 64 + index) * 0x10000))
+        # Keep short fetch and list reads in flight too, so the read tags run out
+        for k in range(96):
+            env.fetch.send({"addr": 0x77_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
+            env.list.send({"addr": 0x78_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
+        slots, expect, _ = await run_h2c(env, units, seed_tag=0x400 + round_index * 64)
+        await check_slots(env, expect)
+        for slot in slots:
+            env.slots.free_queue.append(slot)
+        await env.bench.wait(10)
+        total += len(units)
+        log(dut, f"merge: round {round_index} placed {len(units)} units, {total} so far, "
+                 f"{env.host.max_outstanding_reads} reads outstanding at most, "
+                 f"{env.host.reordered} returned out of order")
+    await env.drain()
+    # Placement reads hold landing space for all their beats (512 in total) and the
+    # clients hold at most 48 reads, so 128 at once needs placement reads of six beats
+    # on average. These units mostly use 16- and 17-beat reads, so 112 is the floor.
+    assert env.host.max_outstanding_reads >= 112, \
+        f"only {env.host.max_outstanding_reads} reads outstanding at once"
+    assert env.events.stale == 0
 
 
 def test_dma():
@@ -772,5 +1014,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 10
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 13
     assert tests >= expected and failed == 0
