@@ -293,7 +293,10 @@ directions with a 400-cycle host and no back-pressure.
 Verification
 ------------
 
-The engine's own testbench is in ``dv/unit/dma``. A small wrapper
+The engine's own testbench is in ``dv/unit/dma``. It is built from pyuvm
+classes: each test is a ``uvm_test`` that places its seed and host model
+settings in ``ConfigDB``, and a ``uvm_env`` builds the cycle agents from them.
+A small wrapper
 (``tb_dma.sv``) connects the engine to the data buffer, and a Python AXI
 slave stands for host memory, with random latency, R beats reordered and
 interleaved across IDs, random back-pressure on every channel and error and
@@ -306,49 +309,49 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
 
    * - Test
      - What it checks
-   * - ``test_fetch_in_order``
+   * - ``FetchInOrderTest``
      - 120 SQE-like fetches and 60 list reads, including unaligned 512-byte
        list reads that need two bursts, return in order with correct data
-   * - ``test_h2c_placement``
+   * - ``H2cPlacementTest``
      - 36 units of PRP-like pieces with offsets that are not multiples of
        32 and page boundaries inside slot words, extended-LBA pieces of 512
        and 8 bytes, and random SGL-like pieces, placed beside back-end writes
        to the other slot of each RAM. Each unit is read back as soon as
        ``o_placed`` reports it
-   * - ``test_ext_lba_page_in_word``
+   * - ``ExtLbaPageInWordTest``
      - Two extended-LBA blocks of 4,096 + 8 bytes from consecutive pages,
        so that a page boundary falls inside slot word 127 of the second unit
-   * - ``test_h2c_bucket_last``
+   * - ``H2cBucketLastTest``
      - A host-to-slot unit whose last segment is a bit bucket is placed
        after one read, with the uncovered bytes of its last word zero
-   * - ``test_c2h_and_posted``
+   * - ``C2hAndPostedTest``
      - Slot-to-host segments with partial strobes and bit buckets, slots
        written by the back end after the segments arrive, posted writes
        interleaved, burst order against acceptance order, no stray byte
-   * - ``test_errors``
+   * - ``ErrorsTest``
      - Read error on a fetch and on a placement read, B error on a posted
        write
-   * - ``test_stale_response``
+   * - ``StaleResponseTest``
      - R and B responses with nothing outstanding are dropped and reported
-   * - ``test_reset_mid_traffic``
+   * - ``ResetMidTrafficTest``
      - Hard reset with reads, placement and writes in flight, no ready
        during reset, a fetch taken in the first cycle after
-   * - ``test_stop_drain``
+   * - ``StopDrainTest``
      - Stop in mid-traffic, drain to idle, clear of a half-sent unit and
        placement afterwards
-   * - ``test_throughput``
+   * - ``ThroughputTest``
      - The performance figures above
-   * - ``test_c2h_data_order_rate``
+   * - ``C2hDataOrderRateTest``
      - Units whose data becomes ready in random order, the oldest last, are
        written in data order with a CQE and message after each unit's
        ``o_sent``. No data burst follows its unit's CQE, and the W channel
        use meets the bounds above
-   * - ``test_cancel_fence``
+   * - ``CancelFenceTest``
      - A cancel while the host holds W reports ``o_sent`` only after the
        last W beat. Cancelled parked units and units cancelled before their
        segments arrive write nothing. A freed and reused slot waits for its
        own ``i_avail``
-   * - ``test_merge_stress``
+   * - ``MergeStressTest``
      - 192 unaligned PRP and extended-LBA units in rounds of 64 with short
        fetch and list reads beside them, reads returned in random order after
        400 to 800 cycles, every unit placed and checked. At least 112 reads
@@ -359,4 +362,4 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
 Run it from the repository root with
 ``PATH=/opt/bnv-venv/bin:$PATH python -m pytest dv/unit/dma/test_dma.py``.
 It builds with Verilator into ``build/dma``. ``BNV_TESTCASE`` selects one
-test.
+test by its class name (for example ``CancelFenceTest``).

@@ -5,8 +5,10 @@ import random
 from pathlib import Path
 
 import cocotb
+import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from pyuvm import ConfigDB, uvm_env, uvm_test
 
 from dma_env import BEAT, AxiHost, Bench, HostMemory, Pulser, Sink, Source
 
@@ -67,15 +69,28 @@ class ReadBack:
         self.source.drive()
 
 
-class Env:
-    def __init__(self, dut, seed, busy=0.25, latency=(20, 120)):
+class DmaConfig:
+    """Seed and partner-model settings of one test."""
+
+    def __init__(self, seed_value, busy=0.25, latency=(20, 120)):
+        self.seed = seed_value
+        self.busy = busy
+        self.latency = latency
+
+
+class DmaEnv(uvm_env):
+    """Host memory, clients, slot port and back-end side around the engine."""
+
+    def build_phase(self):
+        cfg = ConfigDB().get(self, "", "CFG")
+        dut = cocotb.top
         self.dut = dut
-        self.rng = random.Random(seed)
+        self.rng = random.Random(cfg.seed)
         self.bench = Bench(dut)
-        self.mem = HostMemory(seed)
-        b, r = self.bench, self.rng
+        self.mem = HostMemory(cfg.seed)
+        b, r, busy = self.bench, self.rng, cfg.busy
         self.host = b.add(AxiHost(b, dut, random.Random(r.random()), self.mem, busy=busy,
-                                      latency=latency))
+                                  latency=cfg.latency))
         self.fetch = b.add(Source(b, dut.i_fetch_rd_valid, dut.o_fetch_rd_ready,
                                   {"addr": dut.i_fetch_rd_addr, "len": dut.i_fetch_rd_len},
                                   random.Random(r.random()), busy))
@@ -354,401 +369,459 @@ def seed():
     return int(os.environ.get("BNV_SEED", "1"))
 
 
-@cocotb.test()
-async def test_fetch_in_order(dut):
+class DmaTest(uvm_test):
+    """Builds the environment from the test's seed and options, then runs its body."""
+
+    seed_scale = (1, 0)
+    options = {}
+
+    def build_phase(self):
+        scale, offset = self.seed_scale
+        ConfigDB().set(None, "*", "CFG", DmaConfig(seed() * scale + offset, **self.options))
+        self.env = DmaEnv("env", self)
+
+    @property
+    def dut(self):
+        return cocotb.top
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            await self.env.start()
+            await self.body()
+        finally:
+            self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+
+@pyuvm.test()
+class FetchInOrderTest(DmaTest):
     """SQE fetch and list reads return in request order with random reordering."""
-    env = Env(dut, seed() * 11 + 1)
-    await env.start()
-    rng = env.rng
-    fetches, lists = [], []
-    for _ in range(120):
-        addr = 0x10_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 64) * 64
-        length = min(64 * rng.randint(1, 8), 4096 - (addr & 0xFFF))
-        fetches.append((addr, length))
-        env.fetch.send({"addr": addr, "len": length})
-    for _ in range(60):
-        addr = 0x20_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 512) * 8
-        length = min(8 * rng.randint(1, 64), 4096 - (addr & 0xFFF))
-        lists.append((addr, length))
-        env.list.send({"addr": addr, "len": length})
-    log(dut, f"fetch: {len(fetches)} fetch and {len(lists)} list requests queued")
-    await env.drain()
-    check_client(dut, "fetch", fetches, env.fetch_beats.items, env.mem)
-    check_client(dut, "list", lists, env.list_beats.items, env.mem)
-    assert env.events.stale == 0
-    assert env.host.reordered > len(env.host.ar_log) // 4, "host returned too few reads out of order"
-    log(dut, f"fetch: {env.host.reordered} of {len(env.host.ar_log)} reads completed out of issue order")
-    log(dut, f"fetch: {len(env.fetch_beats.items)} fetch beats and "
-             f"{len(env.list_beats.items)} list beats checked")
+
+    seed_scale = (11, 1)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        fetches, lists = [], []
+        for _ in range(120):
+            addr = 0x10_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 64) * 64
+            length = min(64 * rng.randint(1, 8), 4096 - (addr & 0xFFF))
+            fetches.append((addr, length))
+            env.fetch.send({"addr": addr, "len": length})
+        for _ in range(60):
+            addr = 0x20_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 512) * 8
+            length = min(8 * rng.randint(1, 64), 4096 - (addr & 0xFFF))
+            lists.append((addr, length))
+            env.list.send({"addr": addr, "len": length})
+        log(dut, f"fetch: {len(fetches)} fetch and {len(lists)} list requests queued")
+        await env.drain()
+        check_client(dut, "fetch", fetches, env.fetch_beats.items, env.mem)
+        check_client(dut, "list", lists, env.list_beats.items, env.mem)
+        assert env.events.stale == 0
+        assert env.host.reordered > len(env.host.ar_log) // 4, "host returned too few reads out of order"
+        log(dut, f"fetch: {env.host.reordered} of {len(env.host.ar_log)} reads completed out of issue order")
+        log(dut, f"fetch: {len(env.fetch_beats.items)} fetch beats and "
+                 f"{len(env.list_beats.items)} list beats checked")
 
 
-@cocotb.test()
-async def test_h2c_placement(dut):
+@pyuvm.test()
+class H2cPlacementTest(DmaTest):
     """Host-to-slot segments with odd offsets, page splits and extended-LBA pieces."""
-    env = Env(dut, seed() * 13 + 2)
-    await env.start()
-    rng = env.rng
-    total = 0
-    for batch in range(6):
-        # Place into even slots while the back end writes the odd slot of each RAM
-        pairs = await env.alloc(16)
-        place = [slot for slot in pairs if slot % 2 == 0][:6]
-        backend = [slot ^ 1 for slot in place if slot ^ 1 in pairs]
-        units = []
-        for index in range(len(place)):
-            style = ["prp", "ext", "sgl"][(batch + index) % 3]
-            units.append(make_h2c_unit(rng, style, 0x40_0000_0000 + (batch * 8 + index) * 0x10000))
-        backend_data = {}
-        for slot in backend:
-            backend_data[slot] = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
-            await env.fill_slot(slot, backend_data[slot], list(range(130)))
-        _, expect, _ = await run_h2c(env, units, slots=place)
-        await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "back-end writes")
-        await check_slots(env, expect)
-        for slot in backend:
-            got = await env.read_slot(slot, list(range(130)))
-            assert got == backend_data[slot], f"back-end slot {slot} corrupted"
-        for slot in pairs:
-            env.slots.free_queue.append(slot)
-        await env.bench.wait(20)
-        total += len(units)
-        log(dut, f"h2c: batch {batch} placed and checked beside {len(backend)} back-end slots, "
-                 f"{total} units so far")
-    await env.drain()
-    assert env.events.stale == 0
+
+    seed_scale = (13, 2)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        total = 0
+        for batch in range(6):
+            # Place into even slots while the back end writes the odd slot of each RAM
+            pairs = await env.alloc(16)
+            place = [slot for slot in pairs if slot % 2 == 0][:6]
+            backend = [slot ^ 1 for slot in place if slot ^ 1 in pairs]
+            units = []
+            for index in range(len(place)):
+                style = ["prp", "ext", "sgl"][(batch + index) % 3]
+                units.append(make_h2c_unit(rng, style, 0x40_0000_0000 + (batch * 8 + index) * 0x10000))
+            backend_data = {}
+            for slot in backend:
+                backend_data[slot] = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
+                await env.fill_slot(slot, backend_data[slot], list(range(130)))
+            _, expect, _ = await run_h2c(env, units, slots=place)
+            await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "back-end writes")
+            await check_slots(env, expect)
+            for slot in backend:
+                got = await env.read_slot(slot, list(range(130)))
+                assert got == backend_data[slot], f"back-end slot {slot} corrupted"
+            for slot in pairs:
+                env.slots.free_queue.append(slot)
+            await env.bench.wait(20)
+            total += len(units)
+            log(dut, f"h2c: batch {batch} placed and checked beside {len(backend)} back-end slots, "
+                     f"{total} units so far")
+        await env.drain()
+        assert env.events.stale == 0
 
 
-@cocotb.test()
-async def test_ext_lba_page_in_word(dut):
+@pyuvm.test()
+class ExtLbaPageInWordTest(DmaTest):
     """Two 4096+8 extended-LBA blocks from PRP pages: a page boundary inside slot word 127."""
-    env = Env(dut, seed() * 41 + 9)
-    await env.start()
-    base = 0x45_0000_0000
-    units = []
-    for block in range(2):
-        start = base + block * 4104
-        pieces = []
-        for addr, length in page_split(start, 4096):
-            pieces.append((addr, length, addr - start))
-        for addr, length in page_split(start + 4096, 8):
-            pieces.append((addr, length, META_BASE + addr - start - 4096))
-        units.append(pieces)
-    assert (units[1][0][1] % BEAT) != 0, "the second block must split inside a slot word"
-    for round_index in range(4):
-        slots, expect, _ = await run_h2c(env, units, seed_tag=0x300 + round_index)
+
+    seed_scale = (41, 9)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        base = 0x45_0000_0000
+        units = []
+        for block in range(2):
+            start = base + block * 4104
+            pieces = []
+            for addr, length in page_split(start, 4096):
+                pieces.append((addr, length, addr - start))
+            for addr, length in page_split(start + 4096, 8):
+                pieces.append((addr, length, META_BASE + addr - start - 4096))
+            units.append(pieces)
+        assert (units[1][0][1] % BEAT) != 0, "the second block must split inside a slot word"
+        for round_index in range(4):
+            slots, expect, _ = await run_h2c(env, units, seed_tag=0x300 + round_index)
+            await check_slots(env, expect)
+            for slot in slots:
+                env.slots.free_queue.append(slot)
+            await env.bench.wait(10)
+            log(dut, f"ext-lba: round {round_index} placed both blocks, word 127 fed by two reads")
+        await env.drain()
+
+
+@pyuvm.test()
+class H2cBucketLastTest(DmaTest):
+    """A host-to-slot unit that ends with a bit bucket is still placed and zero-filled."""
+
+    seed_scale = (43, 10)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        slots = await env.alloc(1)
+        slot = slots[0]
+        data = (0x46_0000_0000 + 12, 100, 0)
+        env.seg.send({"c2h": 0, "bucket": 0, "addr": data[0], "len": data[1], "slot": slot,
+                      "slot_off": data[2], "tag": 0x77, "last": 0})
+        env.seg.send({"c2h": 0, "bucket": 1, "addr": 0, "len": 100, "slot": slot,
+                      "slot_off": 100, "tag": 0x77, "last": 1})
+        await env.bench.wait_until(lambda: len(env.placed.items) == 1, 5000, "placed")
+        event = env.placed.items[0]
+        assert (event["slot"], event["tag"], event["err"]) == (slot, 0x77, 0), f"placed {event}"
+        await check_slots(env, {slot: (0x77, [data])})
+        await env.drain()
+        assert len(env.host.ar_log) == 1, f"{len(env.host.ar_log)} reads for one data segment"
+        log(dut, "bucket: unit ending with a bit bucket placed after one read")
+
+
+@pyuvm.test()
+class C2hAndPostedTest(DmaTest):
+    """Slot-to-host segments with partial strobes, buckets and interleaved posted writes."""
+
+    seed_scale = (17, 3)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        units = 10
+        slots = await env.alloc(units)
+        plan = []
+        expected_mem = {}
+        posted = []
+        unit_beats = {}
+        for index, slot in enumerate(slots):
+            content = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
+            total = rng.choice([512, 2048, 4096, 4160])
+            pos = 0
+            pieces = []
+            while pos < total:
+                take = min(total - pos, rng.choice([4096, 520, 512, 8, 33, rng.randrange(1, 700)]))
+                bucket = int(rng.random() < 0.15)
+                addr = 0x80_0000_0000 + index * 0x100000 + rng.randrange(0, 16 * 4096)
+                for piece_addr, piece in page_split(addr, take):
+                    pieces.append((piece_addr, piece, pos + piece_addr - addr, bucket))
+                pos += take
+            plan.append((slot, content, pieces, 0x200 + index))
+            for k, (addr, length, offset, bucket) in enumerate(pieces):
+                env.seg.send({"c2h": 1, "bucket": bucket, "addr": addr, "len": length, "slot": slot,
+                              "slot_off": offset, "tag": 0x200 + index,
+                              "last": int(k == len(pieces) - 1)})
+                if not bucket:
+                    for j in range(length):
+                        expected_mem[addr + j] = content[offset + j]
+                if rng.random() < 0.3:
+                    cq_addr = 0x90_0000_0000 + len(posted) * 16
+                    msix = int(rng.random() < 0.3)
+                    data = rng.getrandbits(128)
+                    if msix:
+                        cq_addr = 0xFEE0_0000 + len(posted) * 4
+                    posted.append((cq_addr, data, msix))
+                    env.cplwr.send({"addr": cq_addr, "data": data, "msix": msix})
+            unit_beats[slot] = sum(((a % BEAT + n - 1) >> 5) + 1 for a, n, _, b in pieces if not b)
+        log(dut, f"c2h: {sum(len(p[2]) for p in plan)} segments and {len(posted)} posted writes queued")
+
+        # Fill the slots from the back-end side afterwards in random order, with each slot's
+        # data announced on its first beat, so the segments wait parked and then cut through
+        await env.bench.wait_until(lambda: env.seg.idle(), 20000, "segments parked")
+        await env.bench.wait(50)
+        early = [addr for _, addr, _ in env.host.aw_log if 0x80_0000_0000 <= addr < 0x90_0000_0000]
+        assert not early, f"data written at {early[0]:#x} before its slot had data"
+        fill_order = list(plan)
+        rng.shuffle(fill_order)
+        for slot, content, pieces, _ in fill_order:
+            top = max(offset + length for _, length, offset, _ in pieces)
+            words = list(range(min(128, (top + 31) // 32)))
+            if top > META_BASE:
+                words += [128, 129]
+            env.avail.send(slot)
+            await env.fill_slot(slot, content, words)
+        await env.bench.wait_until(lambda: len(env.sent.items) >= units, 80000, "sent events")
+        await env.drain()
+
+        # Check sent events and host memory
+        assert [e["slot"] for e in env.sent.items] == [p[0] for p in fill_order], \
+            "sent events out of data order"
+        assert [e["tag"] for e in env.sent.items] == [p[3] for p in fill_order], "sent tags"
+        for addr, value in expected_mem.items():
+            got = env.mem.read(addr, 1)[0]
+            assert got == value, f"host byte {addr:#x}: expected {value:#x} got {got:#x}"
+        for index, (addr, data, msix) in enumerate(posted):
+            size = 4 if msix else 16
+            got = env.mem.read(addr, size)
+            assert got == data.to_bytes(16, "little")[:size], f"posted write {index} at {addr:#x}"
+
+        # Every strobed byte belongs to a segment or a posted write
+        allowed = set(expected_mem)
+        for addr, data, msix in posted:
+            allowed.update(range(addr, addr + (4 if msix else 16)))
+        stray = env.host.written - allowed
+        assert not stray, f"{len(stray)} host bytes written outside every segment, first {min(stray):#x}"
+        # Posted writes leave in acceptance order, and data bursts unit by unit in data order
+        posted_aw = [(item["addr"], 0) for _, item in env.cplwr.sent]
+        data_aw = []
+        for slot, _, pieces, _ in fill_order:
+            for addr, length, _, bucket in pieces:
+                if bucket:
+                    continue
+                end = addr + length
+                while addr < end:
+                    stop = min(end, (addr | 511) + 1)
+                    beats = ((addr % BEAT) + (stop - addr) - 1 >> 5) + 1
+                    data_aw.append((addr, beats - 1))
+                    addr = stop
+        posted_set = {addr for addr, _ in posted_aw}
+        got_aw = [(addr, length) for _, addr, length in env.host.aw_log]
+        got_posted = [entry for entry in got_aw if entry[0] in posted_set and entry[1] == 0]
+        got_data = [entry for entry in got_aw if not (entry[0] in posted_set and entry[1] == 0)]
+        assert got_posted == posted_aw, "posted writes differ from acceptance order"
+        assert got_data == data_aw, "data bursts differ from data order"
+        log(dut, f"c2h: {len(got_aw)} bursts in order, {len(expected_mem)} host bytes and "
+                 f"{len(posted)} posted writes checked")
+        assert env.events.stale == 0 and env.events.wr_err == 0
+
+
+@pyuvm.test()
+class ErrorsTest(DmaTest):
+    """AXI read errors on fetch and placement, write errors on B."""
+
+    seed_scale = (19, 4)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        bad_page = 0x30_0000_5000
+        env.host.read_error = lambda addr: (addr & ~0xFFF) == bad_page
+        env.host.write_error = lambda addr: (addr & ~0xFFF) == 0x90_0000_7000
+        requests = [(0x30_0000_4000, 512), (bad_page + 64, 256), (0x30_0000_6000 + 8, 512)]
+        for addr, length in requests:
+            env.fetch.send({"addr": addr, "len": length})
+        await env.drain()
+        check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem,
+                     errors=[lambda a: (a & ~0xFFF) == bad_page])
+        log(dut, "errors: fetch error flagged on every beat of the failing read")
+
+        good = make_h2c_unit(rng, "prp", 0x31_0000_0000)
+        bad = [(bad_page + 100, 300, 0), (0x31_0001_0000 + 7, 212, 300)]
+        slots, expect, events = await run_h2c(env, [good, bad])
+        by_slot = {e["slot"]: e["err"] for e in events}
+        assert by_slot[slots[0]] == 0 and by_slot[slots[1]] == 1, f"placed err flags {by_slot}"
+        await check_slots(env, {slots[0]: expect[slots[0]]})
+        log(dut, "errors: placement error reported on the failing unit only")
+
+        env.cplwr.send({"addr": 0x90_0000_7000, "data": 1, "msix": 0})
+        env.cplwr.send({"addr": 0x90_0000_8000, "data": 2, "msix": 0})
+        await env.drain()
+        assert env.events.wr_err == 1, f"{env.events.wr_err} write error pulses"
+        assert env.events.stale == 0
+        log(dut, "errors: B error pulsed host_wr_err once")
+
+
+@pyuvm.test()
+class StaleResponseTest(DmaTest):
+    """R and B responses with nothing outstanding are dropped and reported."""
+
+    seed_scale = (23, 5)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        # R and B share one event bit, so inject them apart
+        env.host.stale_r.extend([100, 200])
+        await env.bench.wait(30)
+        env.host.stale_b.extend([0, 5])
+        await env.bench.wait(30)
+        assert env.events.stale == 4, f"{env.events.stale} stale pulses"
+        requests = [(0x50_0000_0000 + 64, 448)]
+        env.fetch.send({"addr": requests[0][0], "len": requests[0][1]})
+        await env.drain()
+        check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem)
+        log(dut, "stale: four stale responses dropped, the next fetch is intact")
+
+
+@pyuvm.test()
+class ResetMidTrafficTest(DmaTest):
+    """Hard reset with traffic in flight, then a transfer in the first cycle after."""
+
+    seed_scale = (29, 6)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        for _ in range(40):
+            addr = 0x60_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
+            env.fetch.send({"addr": addr, "len": 512})
+        units = [make_h2c_unit(rng, "sgl", 0x61_0000_0000 + k * 0x10000) for k in range(4)]
+        slots = await env.alloc(len(units))
+        for slot, pieces in zip(slots, units):
+            for k, (addr, length, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                              "slot_off": offset, "tag": 1, "last": int(k == len(pieces) - 1)})
+        for k in range(6):
+            env.cplwr.send({"addr": 0x62_0000_0000 + 16 * k, "data": k, "msix": 0})
+        await env.bench.wait(150)
+        log(dut, "reset: hard reset with traffic in flight")
+        request = (0x63_0000_0000 + 32, 200)
+        first_cycle = await env.hard_reset(then=lambda: (env.fetch.send({"addr": request[0],
+                                                                      "len": request[1]}),
+                                                      setattr(env.slots, "want", 1)))
+        assert not env.events.reset_ready_seen, f"ready during reset: {env.events.reset_ready_seen}"
+
+        # The fetch was offered in the first cycle after reset
+        await env.drain()
+        check_client(dut, "fetch", [request], env.fetch_beats.items, env.mem)
+        assert first_cycle == (1, 1), f"fetch valid and ready in the first cycle: {first_cycle}"
+        assert env.slots.taken[-1][1] == 0, "slot generation not reset"
+        units = [make_h2c_unit(rng, "prp", 0x64_0000_0000)]
+        _, expect, _ = await run_h2c(env, units)
         await check_slots(env, expect)
+        log(dut, "reset: first transfer after reset and a following placement are intact")
+
+
+@pyuvm.test()
+class StopDrainTest(DmaTest):
+    """Stop in mid-traffic refuses new work, drains reads in flight and raises idle."""
+
+    seed_scale = (37, 8)
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        requests = []
+        for _ in range(24):
+            addr = 0x65_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
+            requests.append((addr, 512))
+            env.fetch.send({"addr": addr, "len": 512})
+        units = [make_h2c_unit(rng, "ext", 0x66_0000_0000 + k * 0x10000) for k in range(6)]
+        slots = await env.alloc(len(units))
+        for slot, pieces in zip(slots, units):
+            for k, (addr, length, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                              "slot_off": offset, "tag": 9, "last": int(k == len(pieces) - 1)})
+        await env.bench.wait_until(lambda: env.host.outstanding_reads >= 8, 2000, "reads in flight")
+        dut.i_stop.value = 1
+        await env.bench.wait(1)
+        fetched = len(env.fetch.sent)
+        segments = len(env.seg.sent)
+        log(dut, f"stop: raised with {env.host.outstanding_reads} reads in flight, "
+                 f"{fetched} fetches and {segments} segments accepted")
+        await env.bench.wait_until(lambda: int(dut.o_dma_idle.value) and env.host.idle(), 20000,
+                                   "idle under stop")
+        assert len(env.fetch.sent) == fetched, "a fetch was accepted during stop"
+        assert len(env.seg.sent) == segments, "a segment was accepted during stop"
+        check_client(dut, "fetch", requests[:fetched], env.fetch_beats.items, env.mem)
+
+        # Units whose last segment got in are placed; the rest are dropped by clear
+        done = {e["slot"] for e in env.placed.items}
+        complete = {item["slot"] for _, item in env.seg.sent if item["last"]}
+        assert done == complete, f"placed {sorted(done)} but complete units {sorted(complete)}"
+        await check_slots(env, {s: (9, p) for s, p in zip(slots, units) if s in done})
+        dut.i_clear.value = 1
+        await env.bench.wait(1)
+        dut.i_clear.value = 0
+        env.seg.queue.clear()
+        dut.i_stop.value = 0
         for slot in slots:
             env.slots.free_queue.append(slot)
-        await env.bench.wait(10)
-        log(dut, f"ext-lba: round {round_index} placed both blocks, word 127 fed by two reads")
-    await env.drain()
+        log(dut, f"stop: {fetched} fetches and {len(done)} units drained, idle raised, cleared")
+
+        # Traffic resumes on the same slots after the clear
+        env.fetch.queue.clear()
+        env.fetch_beats.items.clear()
+        units = [make_h2c_unit(rng, "sgl", 0x68_0000_0000 + k * 0x10000) for k in range(6)]
+        _, expect, _ = await run_h2c(env, units)
+        await check_slots(env, expect)
+        await env.drain()
+        log(dut, "stop: placement after the clear is intact")
 
 
-@cocotb.test()
-async def test_h2c_bucket_last(dut):
-    """A host-to-slot unit that ends with a bit bucket is still placed and zero-filled."""
-    env = Env(dut, seed() * 43 + 10)
-    await env.start()
-    slots = await env.alloc(1)
-    slot = slots[0]
-    data = (0x46_0000_0000 + 12, 100, 0)
-    env.seg.send({"c2h": 0, "bucket": 0, "addr": data[0], "len": data[1], "slot": slot,
-                  "slot_off": data[2], "tag": 0x77, "last": 0})
-    env.seg.send({"c2h": 0, "bucket": 1, "addr": 0, "len": 100, "slot": slot,
-                  "slot_off": 100, "tag": 0x77, "last": 1})
-    await env.bench.wait_until(lambda: len(env.placed.items) == 1, 5000, "placed")
-    event = env.placed.items[0]
-    assert (event["slot"], event["tag"], event["err"]) == (slot, 0x77, 0), f"placed {event}"
-    await check_slots(env, {slot: (0x77, [data])})
-    await env.drain()
-    assert len(env.host.ar_log) == 1, f"{len(env.host.ar_log)} reads for one data segment"
-    log(dut, "bucket: unit ending with a bit bucket placed after one read")
-
-
-@cocotb.test()
-async def test_c2h_and_posted(dut):
-    """Slot-to-host segments with partial strobes, buckets and interleaved posted writes."""
-    env = Env(dut, seed() * 17 + 3)
-    await env.start()
-    rng = env.rng
-    units = 10
-    slots = await env.alloc(units)
-    plan = []
-    expected_mem = {}
-    posted = []
-    unit_beats = {}
-    for index, slot in enumerate(slots):
-        content = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
-        total = rng.choice([512, 2048, 4096, 4160])
-        pos = 0
-        pieces = []
-        while pos < total:
-            take = min(total - pos, rng.choice([4096, 520, 512, 8, 33, rng.randrange(1, 700)]))
-            bucket = int(rng.random() < 0.15)
-            addr = 0x80_0000_0000 + index * 0x100000 + rng.randrange(0, 16 * 4096)
-            for piece_addr, piece in page_split(addr, take):
-                pieces.append((piece_addr, piece, pos + piece_addr - addr, bucket))
-            pos += take
-        plan.append((slot, content, pieces, 0x200 + index))
-        for k, (addr, length, offset, bucket) in enumerate(pieces):
-            env.seg.send({"c2h": 1, "bucket": bucket, "addr": addr, "len": length, "slot": slot,
-                          "slot_off": offset, "tag": 0x200 + index,
-                          "last": int(k == len(pieces) - 1)})
-            if not bucket:
-                for j in range(length):
-                    expected_mem[addr + j] = content[offset + j]
-            if rng.random() < 0.3:
-                cq_addr = 0x90_0000_0000 + len(posted) * 16
-                msix = int(rng.random() < 0.3)
-                data = rng.getrandbits(128)
-                if msix:
-                    cq_addr = 0xFEE0_0000 + len(posted) * 4
-                posted.append((cq_addr, data, msix))
-                env.cplwr.send({"addr": cq_addr, "data": data, "msix": msix})
-        unit_beats[slot] = sum(((a % BEAT + n - 1) >> 5) + 1 for a, n, _, b in pieces if not b)
-    log(dut, f"c2h: {sum(len(p[2]) for p in plan)} segments and {len(posted)} posted writes queued")
-
-    # Fill the slots from the back-end side afterwards in random order, with each slot's
-    # data announced on its first beat, so the segments wait parked and then cut through
-    await env.bench.wait_until(lambda: env.seg.idle(), 20000, "segments parked")
-    await env.bench.wait(50)
-    early = [addr for _, addr, _ in env.host.aw_log if 0x80_0000_0000 <= addr < 0x90_0000_0000]
-    assert not early, f"data written at {early[0]:#x} before its slot had data"
-    fill_order = list(plan)
-    rng.shuffle(fill_order)
-    for slot, content, pieces, _ in fill_order:
-        top = max(offset + length for _, length, offset, _ in pieces)
-        words = list(range(min(128, (top + 31) // 32)))
-        if top > META_BASE:
-            words += [128, 129]
-        env.avail.send(slot)
-        await env.fill_slot(slot, content, words)
-    await env.bench.wait_until(lambda: len(env.sent.items) >= units, 80000, "sent events")
-    await env.drain()
-
-    # Check sent events and host memory
-    assert [e["slot"] for e in env.sent.items] == [p[0] for p in fill_order], \
-        "sent events out of data order"
-    assert [e["tag"] for e in env.sent.items] == [p[3] for p in fill_order], "sent tags"
-    for addr, value in expected_mem.items():
-        got = env.mem.read(addr, 1)[0]
-        assert got == value, f"host byte {addr:#x}: expected {value:#x} got {got:#x}"
-    for index, (addr, data, msix) in enumerate(posted):
-        size = 4 if msix else 16
-        got = env.mem.read(addr, size)
-        assert got == data.to_bytes(16, "little")[:size], f"posted write {index} at {addr:#x}"
-
-    # Every strobed byte belongs to a segment or a posted write
-    allowed = set(expected_mem)
-    for addr, data, msix in posted:
-        allowed.update(range(addr, addr + (4 if msix else 16)))
-    stray = env.host.written - allowed
-    assert not stray, f"{len(stray)} host bytes written outside every segment, first {min(stray):#x}"
-    # Posted writes leave in acceptance order, and data bursts unit by unit in data order
-    posted_aw = [(item["addr"], 0) for _, item in env.cplwr.sent]
-    data_aw = []
-    for slot, _, pieces, _ in fill_order:
-        for addr, length, _, bucket in pieces:
-            if bucket:
-                continue
-            end = addr + length
-            while addr < end:
-                stop = min(end, (addr | 511) + 1)
-                beats = ((addr % BEAT) + (stop - addr) - 1 >> 5) + 1
-                data_aw.append((addr, beats - 1))
-                addr = stop
-    posted_set = {addr for addr, _ in posted_aw}
-    got_aw = [(addr, length) for _, addr, length in env.host.aw_log]
-    got_posted = [entry for entry in got_aw if entry[0] in posted_set and entry[1] == 0]
-    got_data = [entry for entry in got_aw if not (entry[0] in posted_set and entry[1] == 0)]
-    assert got_posted == posted_aw, "posted writes differ from acceptance order"
-    assert got_data == data_aw, "data bursts differ from data order"
-    log(dut, f"c2h: {len(got_aw)} bursts in order, {len(expected_mem)} host bytes and "
-             f"{len(posted)} posted writes checked")
-    assert env.events.stale == 0 and env.events.wr_err == 0
-
-
-@cocotb.test()
-async def test_errors(dut):
-    """AXI read errors on fetch and placement, write errors on B."""
-    env = Env(dut, seed() * 19 + 4)
-    await env.start()
-    rng = env.rng
-    bad_page = 0x30_0000_5000
-    env.host.read_error = lambda addr: (addr & ~0xFFF) == bad_page
-    env.host.write_error = lambda addr: (addr & ~0xFFF) == 0x90_0000_7000
-    requests = [(0x30_0000_4000, 512), (bad_page + 64, 256), (0x30_0000_6000 + 8, 512)]
-    for addr, length in requests:
-        env.fetch.send({"addr": addr, "len": length})
-    await env.drain()
-    check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem,
-                 errors=[lambda a: (a & ~0xFFF) == bad_page])
-    log(dut, "errors: fetch error flagged on every beat of the failing read")
-
-    good = make_h2c_unit(rng, "prp", 0x31_0000_0000)
-    bad = [(bad_page + 100, 300, 0), (0x31_0001_0000 + 7, 212, 300)]
-    slots, expect, events = await run_h2c(env, [good, bad])
-    by_slot = {e["slot"]: e["err"] for e in events}
-    assert by_slot[slots[0]] == 0 and by_slot[slots[1]] == 1, f"placed err flags {by_slot}"
-    await check_slots(env, {slots[0]: expect[slots[0]]})
-    log(dut, "errors: placement error reported on the failing unit only")
-
-    env.cplwr.send({"addr": 0x90_0000_7000, "data": 1, "msix": 0})
-    env.cplwr.send({"addr": 0x90_0000_8000, "data": 2, "msix": 0})
-    await env.drain()
-    assert env.events.wr_err == 1, f"{env.events.wr_err} write error pulses"
-    assert env.events.stale == 0
-    log(dut, "errors: B error pulsed host_wr_err once")
-
-
-@cocotb.test()
-async def test_stale_response(dut):
-    """R and B responses with nothing outstanding are dropped and reported."""
-    env = Env(dut, seed() * 23 + 5)
-    await env.start()
-    # R and B share one event bit, so inject them apart
-    env.host.stale_r.extend([100, 200])
-    await env.bench.wait(30)
-    env.host.stale_b.extend([0, 5])
-    await env.bench.wait(30)
-    assert env.events.stale == 4, f"{env.events.stale} stale pulses"
-    requests = [(0x50_0000_0000 + 64, 448)]
-    env.fetch.send({"addr": requests[0][0], "len": requests[0][1]})
-    await env.drain()
-    check_client(dut, "fetch", requests, env.fetch_beats.items, env.mem)
-    log(dut, "stale: four stale responses dropped, the next fetch is intact")
-
-
-@cocotb.test()
-async def test_reset_mid_traffic(dut):
-    """Hard reset with traffic in flight, then a transfer in the first cycle after."""
-    env = Env(dut, seed() * 29 + 6)
-    await env.start()
-    rng = env.rng
-    for _ in range(40):
-        addr = 0x60_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
-        env.fetch.send({"addr": addr, "len": 512})
-    units = [make_h2c_unit(rng, "sgl", 0x61_0000_0000 + k * 0x10000) for k in range(4)]
-    slots = await env.alloc(len(units))
-    for slot, pieces in zip(slots, units):
-        for k, (addr, length, offset) in enumerate(pieces):
-            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
-                          "slot_off": offset, "tag": 1, "last": int(k == len(pieces) - 1)})
-    for k in range(6):
-        env.cplwr.send({"addr": 0x62_0000_0000 + 16 * k, "data": k, "msix": 0})
-    await env.bench.wait(150)
-    log(dut, "reset: hard reset with traffic in flight")
-    request = (0x63_0000_0000 + 32, 200)
-    first_cycle = await env.hard_reset(then=lambda: (env.fetch.send({"addr": request[0],
-                                                                  "len": request[1]}),
-                                                  setattr(env.slots, "want", 1)))
-    assert not env.events.reset_ready_seen, f"ready during reset: {env.events.reset_ready_seen}"
-
-    # The fetch was offered in the first cycle after reset
-    await env.drain()
-    check_client(dut, "fetch", [request], env.fetch_beats.items, env.mem)
-    assert first_cycle == (1, 1), f"fetch valid and ready in the first cycle: {first_cycle}"
-    assert env.slots.taken[-1][1] == 0, "slot generation not reset"
-    units = [make_h2c_unit(rng, "prp", 0x64_0000_0000)]
-    _, expect, _ = await run_h2c(env, units)
-    await check_slots(env, expect)
-    log(dut, "reset: first transfer after reset and a following placement are intact")
-
-
-@cocotb.test()
-async def test_stop_drain(dut):
-    """Stop in mid-traffic refuses new work, drains reads in flight and raises idle."""
-    env = Env(dut, seed() * 37 + 8)
-    await env.start()
-    rng = env.rng
-    requests = []
-    for _ in range(24):
-        addr = 0x65_0000_0000 + rng.randrange(0, 64) * 4096 + rng.randrange(0, 8) * 512
-        requests.append((addr, 512))
-        env.fetch.send({"addr": addr, "len": 512})
-    units = [make_h2c_unit(rng, "ext", 0x66_0000_0000 + k * 0x10000) for k in range(6)]
-    slots = await env.alloc(len(units))
-    for slot, pieces in zip(slots, units):
-        for k, (addr, length, offset) in enumerate(pieces):
-            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
-                          "slot_off": offset, "tag": 9, "last": int(k == len(pieces) - 1)})
-    await env.bench.wait_until(lambda: env.host.outstanding_reads >= 8, 2000, "reads in flight")
-    dut.i_stop.value = 1
-    await env.bench.wait(1)
-    fetched = len(env.fetch.sent)
-    segments = len(env.seg.sent)
-    log(dut, f"stop: raised with {env.host.outstanding_reads} reads in flight, "
-             f"{fetched} fetches and {segments} segments accepted")
-    await env.bench.wait_until(lambda: int(dut.o_dma_idle.value) and env.host.idle(), 20000,
-                               "idle under stop")
-    assert len(env.fetch.sent) == fetched, "a fetch was accepted during stop"
-    assert len(env.seg.sent) == segments, "a segment was accepted during stop"
-    check_client(dut, "fetch", requests[:fetched], env.fetch_beats.items, env.mem)
-
-    # Units whose last segment got in are placed; the rest are dropped by clear
-    done = {e["slot"] for e in env.placed.items}
-    complete = {item["slot"] for _, item in env.seg.sent if item["last"]}
-    assert done == complete, f"placed {sorted(done)} but complete units {sorted(complete)}"
-    await check_slots(env, {s: (9, p) for s, p in zip(slots, units) if s in done})
-    dut.i_clear.value = 1
-    await env.bench.wait(1)
-    dut.i_clear.value = 0
-    env.seg.queue.clear()
-    dut.i_stop.value = 0
-    for slot in slots:
-        env.slots.free_queue.append(slot)
-    log(dut, f"stop: {fetched} fetches and {len(done)} units drained, idle raised, cleared")
-
-    # Traffic resumes on the same slots after the clear
-    env.fetch.queue.clear()
-    env.fetch_beats.items.clear()
-    units = [make_h2c_unit(rng, "sgl", 0x68_0000_0000 + k * 0x10000) for k in range(6)]
-    _, expect, _ = await run_h2c(env, units)
-    await check_slots(env, expect)
-    await env.drain()
-    log(dut, "stop: placement after the clear is intact")
-
-
-@cocotb.test()
-async def test_throughput(dut):
+@pyuvm.test()
+class ThroughputTest(DmaTest):
     """One beat per cycle each way with a 400-cycle host and no backpressure."""
-    env = Env(dut, seed() * 31 + 7, busy=0.0, latency=(400, 400))
-    await env.start()
-    units = [[(0x70_0000_0000 + k * 0x1000 + j * 512, 512, j * 512) for j in range(8)]
-             for k in range(48)]
-    slots = await env.alloc(len(units))
-    for slot, pieces in zip(slots, units):
-        for k, (addr, length, offset) in enumerate(pieces):
-            env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
-                          "slot_off": offset, "tag": 3, "last": int(k == len(pieces) - 1)})
-    await env.bench.wait_until(lambda: len(env.placed.items) == len(units), 20000, "placed")
-    first = env.host.ar_log[0][0] + 400
-    last = env.placed.items[-1]["cycle"]
-    read_rate = 128 * len(units) / (last - first)
-    log(dut, f"throughput: {128 * len(units)} read beats placed in {last - first} cycles "
-             f"after the first return, {read_rate:.3f} beats per cycle")
 
-    # Slot to host, with the slots written from the back-end side first
-    env.bwr.busy = 0.0
-    contents = {}
-    for slot in slots:
-        contents[slot] = bytes(env.rng.getrandbits(8) for _ in range(4096))
-        await env.fill_slot(slot, contents[slot], list(range(128)))
-    await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "slot fill")
-    start = len(env.host.w_log)
-    for slot in slots:
-        env.seg.send({"c2h": 1, "bucket": 0, "addr": 0x71_0000_0000 + slot * 0x1000, "len": 4096,
-                      "slot": slot, "slot_off": 0, "tag": 4, "last": 1})
-        env.avail.send(slot)
-    await env.drain()
-    beats = env.host.w_log[start:]
-    write_rate = len(beats) / (beats[-1][0] - beats[0][0] + 1)
-    log(dut, f"throughput: {len(beats)} write beats in {beats[-1][0] - beats[0][0] + 1} cycles, "
-             f"{write_rate:.3f} beats per cycle")
-    for slot in slots:
-        assert env.mem.read(0x71_0000_0000 + slot * 0x1000, 4096) == contents[slot], f"slot {slot}"
-    assert read_rate >= 0.9, f"read rate {read_rate:.3f}"
-    assert write_rate >= 0.9, f"write rate {write_rate:.3f}"
+    seed_scale = (31, 7)
+    options = dict(busy=0.0, latency=(400, 400))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        units = [[(0x70_0000_0000 + k * 0x1000 + j * 512, 512, j * 512) for j in range(8)]
+                 for k in range(48)]
+        slots = await env.alloc(len(units))
+        for slot, pieces in zip(slots, units):
+            for k, (addr, length, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 0, "bucket": 0, "addr": addr, "len": length, "slot": slot,
+                              "slot_off": offset, "tag": 3, "last": int(k == len(pieces) - 1)})
+        await env.bench.wait_until(lambda: len(env.placed.items) == len(units), 20000, "placed")
+        first = env.host.ar_log[0][0] + 400
+        last = env.placed.items[-1]["cycle"]
+        read_rate = 128 * len(units) / (last - first)
+        log(dut, f"throughput: {128 * len(units)} read beats placed in {last - first} cycles "
+                 f"after the first return, {read_rate:.3f} beats per cycle")
+
+        # Slot to host, with the slots written from the back-end side first
+        env.bwr.busy = 0.0
+        contents = {}
+        for slot in slots:
+            contents[slot] = bytes(env.rng.getrandbits(8) for _ in range(4096))
+            await env.fill_slot(slot, contents[slot], list(range(128)))
+        await env.bench.wait_until(lambda: env.bwr.idle(), 20000, "slot fill")
+        start = len(env.host.w_log)
+        for slot in slots:
+            env.seg.send({"c2h": 1, "bucket": 0, "addr": 0x71_0000_0000 + slot * 0x1000, "len": 4096,
+                          "slot": slot, "slot_off": 0, "tag": 4, "last": 1})
+            env.avail.send(slot)
+        await env.drain()
+        beats = env.host.w_log[start:]
+        write_rate = len(beats) / (beats[-1][0] - beats[0][0] + 1)
+        log(dut, f"throughput: {len(beats)} write beats in {beats[-1][0] - beats[0][0] + 1} cycles, "
+                 f"{write_rate:.3f} beats per cycle")
+        for slot in slots:
+            assert env.mem.read(0x71_0000_0000 + slot * 0x1000, 4096) == contents[slot], f"slot {slot}"
+        assert read_rate >= 0.9, f"read rate {read_rate:.3f}"
+        assert write_rate >= 0.9, f"write rate {write_rate:.3f}"
 
 
 async def c2h_rate_phase(env, label, base, count, landed):
@@ -838,148 +911,160 @@ async def c2h_rate_phase(env, label, base, count, landed):
     return busy, stream
 
 
-@cocotb.test()
-async def test_c2h_data_order_rate(dut):
+@pyuvm.test()
+class C2hDataOrderRateTest(DmaTest):
     """Units whose data becomes ready in random order keep the host write channel busy."""
-    env = Env(dut, seed() * 47 + 11, busy=0.0, latency=(400, 400))
-    env.bwr.busy = 0.0
-    await env.start()
-    # Each unaligned 4 KiB unit needs 129 data beats, its CQE and its message, and may
-    # lose one cycle per segment load, so 131 of 134 cycles (0.977) is the write side's
-    # rate. The top level needs 0.90 of the bus, and 0.95 leaves margin for the gaps
-    # between announcements.
-    busy, _ = await c2h_rate_phase(env, "landed", 0x72_0000_0000, 64, landed=True)
-    assert busy >= 0.95, f"W channel busy {busy:.3f} below 0.95 with landed data"
 
-    # Cut-through: the host read chases the back-end write of the same slot, which shares
-    # its RAM, so the write side can only match the stream
-    busy, stream = await c2h_rate_phase(env, "streamed", 0x7A_0000_0000, 64, landed=False)
-    assert busy >= 0.95 * stream, (f"W channel busy {busy:.3f} below 0.95 of the back-end "
-                                   f"stream {stream:.3f}")
+    seed_scale = (47, 11)
+    options = dict(busy=0.0, latency=(400, 400))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        env.bwr.busy = 0.0
+        # Each unaligned 4 KiB unit needs 129 data beats, its CQE and its message, and may
+        # lose one cycle per segment load, so 131 of 134 cycles (0.977) is the write side's
+        # rate. The top level needs 0.90 of the bus, and 0.95 leaves margin for the gaps
+        # between announcements.
+        busy, _ = await c2h_rate_phase(env, "landed", 0x72_0000_0000, 64, landed=True)
+        assert busy >= 0.95, f"W channel busy {busy:.3f} below 0.95 with landed data"
+
+        # Cut-through: the host read chases the back-end write of the same slot, which shares
+        # its RAM, so the write side can only match the stream
+        busy, stream = await c2h_rate_phase(env, "streamed", 0x7A_0000_0000, 64, landed=False)
+        assert busy >= 0.95 * stream, (f"W channel busy {busy:.3f} below 0.95 of the back-end "
+                                       f"stream {stream:.3f}")
 
 
-@cocotb.test()
-async def test_cancel_fence(dut):
+@pyuvm.test()
+class CancelFenceTest(DmaTest):
     """Cancelled units report sent only after their host writes, and never write later."""
-    env = Env(dut, seed() * 53 + 12, busy=0.0, latency=(50, 50))
-    env.bwr.busy = 0.0
-    await env.start()
-    rng = env.rng
-    slot_a, slot_b, slot_c = await env.alloc(3)
-    base = {slot_a: 0x74_0000_0000, slot_b: 0x74_0001_0000, slot_c: 0x74_0002_0000}
 
-    def send_unit(slot, tag):
-        addr = base[slot] + 100
-        pieces = []
-        pos = 0
-        for piece_addr, take in page_split(addr, 4096):
-            pieces.append((piece_addr, take, pos))
-            pos += take
-        for k, (piece_addr, take, offset) in enumerate(pieces):
-            env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take, "slot": slot,
-                          "slot_off": offset, "tag": tag, "last": int(k == len(pieces) - 1)})
-        return addr
+    seed_scale = (53, 12)
+    options = dict(busy=0.0, latency=(50, 50))
 
-    def writes_in(slot):
-        return [addr for _, addr, _ in env.host.aw_log if base[slot] <= addr < base[slot] + 0x10000]
+    async def body(self):
+        dut, env = self.dut, self.env
+        env.bwr.busy = 0.0
+        rng = env.rng
+        slot_a, slot_b, slot_c = await env.alloc(3)
+        base = {slot_a: 0x74_0000_0000, slot_b: 0x74_0001_0000, slot_c: 0x74_0002_0000}
 
-    # A: data sent, host holds W, cancel arrives while the unit's beats wait
-    content_a = bytes(rng.getrandbits(8) for _ in range(4096))
-    await env.fill_slot(slot_a, content_a, list(range(128)))
-    await env.bench.wait_until(lambda: env.bwr.idle(), 5000, "slot A fill")
-    addr_a = send_unit(slot_a, 1)
-    env.host.hold_w = True
-    env.avail.send(slot_a)
-    await env.bench.wait_until(lambda: len(writes_in(slot_a)) > 0, 2000, "slot A bursts")
-    await env.bench.wait(20)
-    env.cancel.send(slot_a)
-    await env.bench.wait(300)
-    assert not env.sent.items, "sent reported while the unit's beats were held"
-    env.host.hold_w = False
-    await env.bench.wait_until(lambda: len(env.sent.items) == 1, 5000, "slot A sent")
-    sent_cycle = env.sent.items[0]["cycle"]
-    last_w = max(entry[0] for entry in env.host.w_log)
-    assert sent_cycle >= last_w, f"sent at {sent_cycle} before the last W beat at {last_w}"
-    assert env.mem.read(addr_a, 4096) == content_a, "slot A data"
-    log(dut, f"cancel: held unit reported sent at cycle {sent_cycle}, after its last W beat "
-             f"at {last_w}")
+        def send_unit(slot, tag):
+            addr = base[slot] + 100
+            pieces = []
+            pos = 0
+            for piece_addr, take in page_split(addr, 4096):
+                pieces.append((piece_addr, take, pos))
+                pos += take
+            for k, (piece_addr, take, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take, "slot": slot,
+                              "slot_off": offset, "tag": tag, "last": int(k == len(pieces) - 1)})
+            return addr
 
-    # B: segments parked, cancelled before data, then late data for the slot
-    send_unit(slot_b, 2)
-    await env.bench.wait_until(lambda: env.seg.idle(), 2000, "slot B segments")
-    env.cancel.send(slot_b)
-    await env.bench.wait_until(lambda: len(env.sent.items) == 2, 2000, "slot B sent")
-    await env.fill_slot(slot_b, bytes(4096), list(range(128)))
-    env.avail.send(slot_b)
-    await env.bench.wait(400)
-    assert not writes_in(slot_b), "a cancelled parked unit wrote to the host"
+        def writes_in(slot):
+            return [addr for _, addr, _ in env.host.aw_log if base[slot] <= addr < base[slot] + 0x10000]
 
-    # C: cancel before the segments arrive
-    env.cancel.send(slot_c)
-    await env.bench.wait(5)
-    send_unit(slot_c, 3)
-    await env.bench.wait_until(lambda: len(env.sent.items) == 3, 2000, "slot C sent")
-    await env.bench.wait(200)
-    assert not writes_in(slot_c), "a unit cancelled ahead of its segments wrote to the host"
-    assert [(e["slot"], e["tag"]) for e in env.sent.items] == [(slot_a, 1), (slot_b, 2),
-                                                              (slot_c, 3)], "sent events"
-    log(dut, "cancel: parked and not yet arrived units dropped, one sent event each")
+        # A: data sent, host holds W, cancel arrives while the unit's beats wait
+        content_a = bytes(rng.getrandbits(8) for _ in range(4096))
+        await env.fill_slot(slot_a, content_a, list(range(128)))
+        await env.bench.wait_until(lambda: env.bwr.idle(), 5000, "slot A fill")
+        addr_a = send_unit(slot_a, 1)
+        env.host.hold_w = True
+        env.avail.send(slot_a)
+        await env.bench.wait_until(lambda: len(writes_in(slot_a)) > 0, 2000, "slot A bursts")
+        await env.bench.wait(20)
+        env.cancel.send(slot_a)
+        await env.bench.wait(300)
+        assert not env.sent.items, "sent reported while the unit's beats were held"
+        env.host.hold_w = False
+        await env.bench.wait_until(lambda: len(env.sent.items) == 1, 5000, "slot A sent")
+        sent_cycle = env.sent.items[0]["cycle"]
+        last_w = max(entry[0] for entry in env.host.w_log)
+        assert sent_cycle >= last_w, f"sent at {sent_cycle} before the last W beat at {last_w}"
+        assert env.mem.read(addr_a, 4096) == content_a, "slot A data"
+        log(dut, f"cancel: held unit reported sent at cycle {sent_cycle}, after its last W beat "
+                 f"at {last_w}")
 
-    # Free B and take it again: its next unit parks until its own data
-    env.slots.free_queue.append(slot_b)
-    await env.bench.wait(5)
-    again = await env.alloc(126)
-    assert slot_b in again, f"slot {slot_b} not handed out again"
-    before = len(env.host.aw_log)
-    addr_b = send_unit(slot_b, 4)
-    await env.bench.wait(400)
-    assert len(env.host.aw_log) == before, "a unit on a freed slot left before its data"
-    content_b = bytes(rng.getrandbits(8) for _ in range(4096))
-    env.avail.send(slot_b)
-    await env.fill_slot(slot_b, content_b, list(range(128)))
-    await env.bench.wait_until(lambda: len(env.sent.items) == 4, 5000, "slot B sent again")
-    await env.drain()
-    assert env.mem.read(addr_b, 4096) == content_b, "slot B data after reuse"
-    assert env.mem.read(addr_a, 4096) == content_a, "slot A data overwritten"
-    allowed = set(range(addr_a, addr_a + 4096)) | set(range(addr_b, addr_b + 4096))
-    stray = env.host.written - allowed
-    assert not stray, f"{len(stray)} host bytes written by cancelled units"
-    log(dut, "cancel: freed slot reused, its next unit waited for its own data")
+        # B: segments parked, cancelled before data, then late data for the slot
+        send_unit(slot_b, 2)
+        await env.bench.wait_until(lambda: env.seg.idle(), 2000, "slot B segments")
+        env.cancel.send(slot_b)
+        await env.bench.wait_until(lambda: len(env.sent.items) == 2, 2000, "slot B sent")
+        await env.fill_slot(slot_b, bytes(4096), list(range(128)))
+        env.avail.send(slot_b)
+        await env.bench.wait(400)
+        assert not writes_in(slot_b), "a cancelled parked unit wrote to the host"
+
+        # C: cancel before the segments arrive
+        env.cancel.send(slot_c)
+        await env.bench.wait(5)
+        send_unit(slot_c, 3)
+        await env.bench.wait_until(lambda: len(env.sent.items) == 3, 2000, "slot C sent")
+        await env.bench.wait(200)
+        assert not writes_in(slot_c), "a unit cancelled ahead of its segments wrote to the host"
+        assert [(e["slot"], e["tag"]) for e in env.sent.items] == [(slot_a, 1), (slot_b, 2),
+                                                                  (slot_c, 3)], "sent events"
+        log(dut, "cancel: parked and not yet arrived units dropped, one sent event each")
+
+        # Free B and take it again: its next unit parks until its own data
+        env.slots.free_queue.append(slot_b)
+        await env.bench.wait(5)
+        again = await env.alloc(126)
+        assert slot_b in again, f"slot {slot_b} not handed out again"
+        before = len(env.host.aw_log)
+        addr_b = send_unit(slot_b, 4)
+        await env.bench.wait(400)
+        assert len(env.host.aw_log) == before, "a unit on a freed slot left before its data"
+        content_b = bytes(rng.getrandbits(8) for _ in range(4096))
+        env.avail.send(slot_b)
+        await env.fill_slot(slot_b, content_b, list(range(128)))
+        await env.bench.wait_until(lambda: len(env.sent.items) == 4, 5000, "slot B sent again")
+        await env.drain()
+        assert env.mem.read(addr_b, 4096) == content_b, "slot B data after reuse"
+        assert env.mem.read(addr_a, 4096) == content_a, "slot A data overwritten"
+        allowed = set(range(addr_a, addr_a + 4096)) | set(range(addr_b, addr_b + 4096))
+        stray = env.host.written - allowed
+        assert not stray, f"{len(stray)} host bytes written by cancelled units"
+        log(dut, "cancel: freed slot reused, its next unit waited for its own data")
 
 
-@cocotb.test()
-async def test_merge_stress(dut):
+@pyuvm.test()
+class MergeStressTest(DmaTest):
     """Many interleaved unaligned and extended-LBA units with reordered reads all place."""
-    env = Env(dut, seed() * 59 + 13, busy=0.05, latency=(400, 800))
-    await env.start()
-    rng = env.rng
-    total = 0
-    for round_index in range(3):
-        units = []
-        for index in range(64):
-            style = ["prp", "ext"][index % 2]
-            units.append(make_h2c_unit(rng, style, 0x76_0000_0000 +
-                                       (round_index * 64 + index) * 0x10000))
-        # Keep short fetch and list reads in flight too, so the read tags run out
-        for k in range(96):
-            env.fetch.send({"addr": 0x77_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
-            env.list.send({"addr": 0x78_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
-        slots, expect, _ = await run_h2c(env, units, seed_tag=0x400 + round_index * 64)
-        await check_slots(env, expect)
-        for slot in slots:
-            env.slots.free_queue.append(slot)
-        await env.bench.wait(10)
-        total += len(units)
-        log(dut, f"merge: round {round_index} placed {len(units)} units, {total} so far, "
-                 f"{env.host.max_outstanding_reads} reads outstanding at most, "
-                 f"{env.host.reordered} returned out of order")
-    await env.drain()
-    # Placement reads hold landing space for all their beats (512 in total) and the
-    # clients hold at most 48 reads, so 128 at once needs placement reads of six beats
-    # on average. These units mostly use 16- and 17-beat reads, so 112 is the floor.
-    assert env.host.max_outstanding_reads >= 112, \
-        f"only {env.host.max_outstanding_reads} reads outstanding at once"
-    assert env.events.stale == 0
+
+    seed_scale = (59, 13)
+    options = dict(busy=0.05, latency=(400, 800))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        total = 0
+        for round_index in range(3):
+            units = []
+            for index in range(64):
+                style = ["prp", "ext"][index % 2]
+                units.append(make_h2c_unit(rng, style, 0x76_0000_0000 +
+                                           (round_index * 64 + index) * 0x10000))
+            # Keep short fetch and list reads in flight too, so the read tags run out
+            for k in range(96):
+                env.fetch.send({"addr": 0x77_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
+                env.list.send({"addr": 0x78_0000_0000 + (round_index * 96 + k) * 64, "len": 64})
+            slots, expect, _ = await run_h2c(env, units, seed_tag=0x400 + round_index * 64)
+            await check_slots(env, expect)
+            for slot in slots:
+                env.slots.free_queue.append(slot)
+            await env.bench.wait(10)
+            total += len(units)
+            log(dut, f"merge: round {round_index} placed {len(units)} units, {total} so far, "
+                     f"{env.host.max_outstanding_reads} reads outstanding at most, "
+                     f"{env.host.reordered} returned out of order")
+        await env.drain()
+        # Placement reads hold landing space for all their beats (512 in total) and the
+        # clients hold at most 48 reads, so 128 at once needs placement reads of six beats
+        # on average. These units mostly use 16- and 17-beat reads, so 112 is the floor.
+        assert env.host.max_outstanding_reads >= 112, \
+            f"only {env.host.max_outstanding_reads} reads outstanding at once"
+        assert env.events.stale == 0
 
 
 def test_dma():
