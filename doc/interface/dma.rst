@@ -351,6 +351,10 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
        last W beat. Cancelled parked units and units cancelled before their
        segments arrive write nothing. A freed and reused slot waits for its
        own ``i_avail``
+   * - ``ParkFullTest``
+     - 100 units of five or six segments with no slot data fill the park's
+       256 entries, the rest wait at the input, and every unit is written
+       once its data arrives in random order
    * - ``MergeStressTest``
      - 192 unaligned PRP and extended-LBA units in rounds of 64 with short
        fetch and list reads beside them, reads returned in random order after

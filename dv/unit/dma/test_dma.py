@@ -1067,6 +1067,48 @@ class MergeStressTest(DmaTest):
         assert env.events.stale == 0
 
 
+@pyuvm.test()
+class ParkFullTest(DmaTest):
+    """More parked segments than the park holds wait at the input and are all written."""
+
+    seed_scale = (61, 14)
+    options = dict(busy=0.1, latency=(50, 50))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        rng = env.rng
+        count = 100
+        slots = await env.alloc(count)
+        units = []
+        for index, slot in enumerate(slots):
+            content = bytes(rng.getrandbits(8) for _ in range(4096))
+            addr = 0x79_0000_0000 + index * 0x4000 + 100
+            pieces = []
+            for piece_addr, take in page_split(addr, 4096):
+                for start in range(0, take, 1500):
+                    pieces.append((piece_addr + start, min(1500, take - start),
+                                   piece_addr + start - addr))
+            units.append((slot, index, content, pieces))
+            for k, (piece_addr, take, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take,
+                              "slot": slot, "slot_off": offset, "tag": index,
+                              "last": int(k == len(pieces) - 1)})
+        await env.bench.wait(3 * count + 200)
+        parked = len(env.seg.sent)
+        assert parked == 256, f"{parked} segments taken with no slot data, the park holds 256"
+        log(dut, f"park: {parked} segments parked, the rest wait at the input")
+        order = list(units)
+        rng.shuffle(order)
+        for slot, _, content, _ in order:
+            await env.fill_slot(slot, content, list(range(128)))
+            env.avail.send(slot)
+        await env.bench.wait_until(lambda: len(env.sent.items) == count, 100000, "sent events")
+        await env.drain()
+        for slot, index, content, pieces in units:
+            assert env.mem.read(pieces[0][0], 4096) == content, f"host data of unit {index}"
+        log(dut, f"park: all {count} units written after their data, {len(env.host.aw_log)} bursts")
+
+
 def test_dma():
     import cocotb_tools.runner
     from cocotb_tools.check_results import get_results
@@ -1099,5 +1141,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 13
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 14
     assert tests >= expected and failed == 0
