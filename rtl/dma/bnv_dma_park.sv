@@ -92,7 +92,7 @@ module bnv_dma_park
   logic [OUT_CNT_W-1:0] out_count;
   logic out_room;
   logic out_ready;
-  logic [7:0] ready_count_unused;
+  logic [SLOT_W:0] ready_count_unused;
   logic [PTR_W:0] recycle_count_unused;
 
   // Pick an entry, fresh ones first after reset
