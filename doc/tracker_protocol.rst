@@ -1,9 +1,11 @@
 Allocation tracker protocol models
 ==================================
 
-The allocation tracker's protocol is model-checked with Rumur, in two small
+The allocation tracker's protocol is model-checked with Rumur, in three small
 Murphi models under ``model/``. Run them with ``make model`` (outside CI).
-Each model finishes in well under a minute on eight cores.
+The pipeline is checked in two parts, the table pipeline and the cache
+pipeline, because one model of both multiplies their state spaces. Each model
+finishes within about two minutes on a loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -20,6 +22,10 @@ Each model finishes in well under a minute on eight cores.
      - 3 blocks, 2 table entries, compare split over two stages, 5 host
        operations
      - 1,140,966, no error
+   * - ``trk_cache.m``
+     - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, one write-back in
+       flight, 3 operations of one or two lines
+     - 119,598, no error
 
 Message model
 -------------
@@ -108,6 +114,56 @@ of Insert saves an entry rather than being needed for correctness.
 What the pipeline model leaves out: the bitmap cache and its miss replay,
 DRAM, the back-end stream, and resets (covered by the message model).
 
+Cache pipeline model
+--------------------
+
+The cache model is cycle by cycle, with the stages of the RTL: the tag stage
+at the head of the input queue, the replay stage, and the read, update and
+write stages. It has the tag array with a fill flag, a dirty flag and the
+youngest parked operation per way, the parked operations with one
+predecessor per line, the miss IDs, one write-back in flight and the DRAM
+copy. Operations read or write one or two lines. A writer bumps a version
+number per line, and each operation records at arrival the version it must
+see. Every cycle may bring a fill, the landing of the write-back and a bank
+conflict that stalls the read stage. The checks are:
+
+* the read stage only reads present lines that no fill is pending for;
+* every operation sees, at the update stage, the version of each of its
+  lines that the arrival order gives;
+* once everything has drained, the cache or DRAM copy of each line holds its
+  last version;
+* a parked operation's predecessor is a live parked operation;
+* the pipeline never holds work for two cycles while it moves nothing and
+  waits for no fill, write-back or bank.
+
+Each of these changes makes the model fail, which is how the rules of the
+design were settled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Failure
+   * - No stall at the tag stage for a line that an operation in flight
+       writes
+     - A lookup reads a line before the mark ahead of it has written it
+   * - A parked operation does not wait for the operation parked on its
+       line before it
+     - Two operations on one line apply out of order after a fill
+   * - A fill is requested while the write-back of the same line is in
+       flight
+     - The fill returns the DRAM copy from before the write-back
+   * - A park takes the tail of its line from the cycle's end instead of
+       its start, when the operation named there leaves the replay stage in
+       the same cycle
+     - The new operation waits for a predecessor that has already left and
+       never wakes
+
+What the cache model leaves out: the table pipeline (covered by the pipeline
+model), level 3 and the path rule (a line is a version number), DRAM write
+order and hard reset (covered by the message model), answer queues, and
+bank assignment (any bank conflict is a nondeterministic stall).
+
 Tests from the models
 ---------------------
 
@@ -131,3 +187,15 @@ at the top level.
      - Full table, a mark that splits and an insert in flight together
    * - Walker steps squashing each other
      - Full table with a mark waiting while the walker retires entries
+   * - A lookup reading a line before the mark ahead has written it
+     - ``test_line_order``: a lookup right behind a mark of the same line,
+       eight times
+   * - Operations on one line out of order after a fill
+     - ``test_line_order``: marks and lookups queued behind one cold line
+   * - A fill overtaking the write-back of its line
+     - ``test_line_order``: a line made dirty by the walker is evicted by
+       six lines of its set and read again at once
+   * - A park waiting for a predecessor that has left
+     - ``test_random_mix``, ``test_random_mix_wide`` and ``test_races``
+       (timing dependent; a parked operation that never wakes keeps the
+       tracker from going idle, and the tests wait for idle)

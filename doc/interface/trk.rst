@@ -91,7 +91,10 @@ write the bitmap directly only while the tracker is unused, followed by
 ``RELOAD``.
 
 The walker takes the shortest entry found by a background scan of four
-entries a cycle and applies one line operation per step. It first clears the
+entries a cycle (a sweep of the table takes 64 cycles). At the end of every
+sweep it moves to that sweep's shortest entry unless a step is in flight, and
+when its entry retires it takes the last sweep's choice. It applies one line
+operation per step, with one step in flight. It first clears the
 partial level-0 lines at each end of the entry, then the partial level-1 and
 level-2 lines, and then level-3 bits, 256 at a time. An entry of any length
 therefore retires in at most six line operations and sixteen level-3 steps.
@@ -100,31 +103,122 @@ Walker clears are written back when a line is evicted or flushed.
 Cache
 ~~~~~
 
-The cache holds 256 lines from all levels in 64 sets of four ways. Tags are
-in flops and the data sits in one 256 x 256 single-port RAM. Each operation
-walks its path from level 2 down.
+The cache holds 256 lines from all levels in 64 sets of four ways. Level 0
+lines use sets 0 to 31 (set = line bits 4:0), level 1 lines sets 32 to 47 and
+level 2 lines sets 48 to 63 (set = line bits 3:0 plus the level offset). The
+line data sits in four single-port banks of 64 x 256 bits, one per 16 sets,
+so the three lines of one path are always in three different banks and are
+read in one cycle. The tags are kept in flops, because the tag stage compares
+three sets in every cycle.
 
-* A present line is read. A line whose parent bit is known to be 0 is
-  skipped by a lookup, and a mark starts it at zero without a DRAM read.
-  When a parent line is itself missing or held, the bits above are unknown,
-  so the line below is read and the path rule discards it later if needed.
-* A missing line gets a victim way and a DRAM read with its own ID. At most
-  32 misses are outstanding. An operation that finds no free ID or no
-  evictable way goes back to its queue and is tried again after parked work
-  drains.
-* An operation that misses, or touches a line that is being filled or is held
-  by a parked operation, is parked. Up to 32 operations are parked in arrival
-  order, and each keeps its lines from eviction. The oldest parked operation
-  runs again once none of its lines waits for a fill. Operations on other
-  lines go ahead meanwhile.
-* A fill is written into the line array, never into an operation, and a fill
-  is not requested while a write of the same line is outstanding.
+The cache is a pipeline that takes one operation a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Tag
+     - Compares the path lines of the operation at the head of its input
+       queue (a lookup, a mark or a walker step) with the tags. A missing
+       line gets a victim way and a DRAM read, one line a cycle, and the
+       operation is compared again in the next cycle. An operation whose
+       lines are all present and free goes on to the read stage. One that
+       finds a line being filled, or a line held by a parked operation, is
+       parked.
+   * - Replay
+     - Holds a parked operation that is ready, and sends it to the read
+       stage ahead of the tag stage.
+   * - Read
+     - Reads every line the operation uses, one bank each, in one cycle.
+   * - Update
+     - Applies the path rule, sets or clears bits and builds the lookup
+       answer. Level 3 is read and written here, in pipeline order.
+   * - Write
+     - Writes changed lines back to their banks and, for a mark, through to
+       DRAM in the order level 0, 1, 2, 3, one line a cycle, then queues the
+       answer.
+
+A lookup reads no line when its level 3 bit is 0 and its level 2 line is not
+in the cache, because no operation ahead of it can then touch that part of the
+bitmap, and it answers all blocks deallocated. Otherwise a lookup or mark uses
+all three lines of its path. A mark under a level 3 bit of 0 starts its
+missing lines at zero without a DRAM read.
+
+Parked operations and misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At most 32 operations are parked and 32 line reads are outstanding (one DRAM
+read ID each). Each parked operation records, for each of its lines, the
+youngest operation parked on that line before it. An operation is ready when
+none of its lines waits for a fill and every operation ahead of it on its
+lines has left the replay stage. Ready operations replay lowest entry first,
+so operations on one line keep their order and operations on other lines pass
+them. A parked operation keeps its lines from eviction.
+
+These rules keep the pipeline in order where it matters.
+
+* An operation waits at the tag or replay stage while an operation ahead of
+  it in the read, update or write stage may write one of its lines. A lookup
+  or mark also waits while an operation ahead may write its level 3 line.
+  There is no bypass, so a line is read only after the last write to it has
+  reached its bank.
+* A line is never evicted while it is being filled, held by a parked
+  operation, or used by an operation in the replay, read, update or write
+  stage. A clean way is preferred. A dirty victim is first written back to
+  DRAM, which holds the tag stage for a few cycles.
+* A fill is not requested while a write of the same line is outstanding, so
+  a fill never overtakes a write-back.
 * A mark writes its changed lines through in the order level 0, 1, 2, 3 on
   one AXI write ID, so a child line reaches DRAM before its parent bit. Its
-  answer waits until every DRAM write issued up to that point is
+  answer waits until every DRAM write issued up to its last one is
   acknowledged.
-* A DRAM read error fills the line with ones, so the blocks read as written
-  and the back end decides. The error pulses ``o_evt.dram_err``.
+* Walker clears are written back when a line is evicted or flushed.
+
+The tag stage stops taking new operations while it allocates a line, while
+the parked operations fill all 32 entries, while it waits for a victim, and
+while a flush or reload waits for the cache to empty. Parked operations keep
+replaying meanwhile.
+
+Bitmap DRAM errors
+~~~~~~~~~~~~~~~~~~
+
+A read error (SLVERR or DECERR) fills the line with ones. Every block of the
+line then reads as written, which is the safe answer because the back end
+flags a block it holds no data for and the block is filled. Lookups on the
+line answer without ``err``, and a later mark writes the line through as it
+stands. A failed level 3 read during ``RELOAD`` leaves that level 3 line at
+zero.
+
+A write error counts as an acknowledgement, so the mark still answers
+without ``err``. The cache copy of the line stays right, so lookups are not
+affected, but the DRAM copy may be older than the cache until the line is
+written again. After a hard reset a block of that line may then read
+deallocated although it was written, so firmware should rewrite the bitmap
+region or format the namespace.
+
+Every error pulses ``o_evt.dram_err`` and queues an error log record on
+``o_err`` (up to four are queued, and a record that finds the queue full is
+dropped while its event still counts).
+
+.. list-table:: Error log record of a bitmap DRAM error
+   :header-rows: 1
+
+   * - Field
+     - Read error
+     - Write error
+   * - ``sqid``, ``cid``
+     - FFh, FFFFh
+     - FFh, FFFFh
+   * - ``status``
+     - Unrecovered Read Error (SCT 2h, SC 81h)
+     - Write Fault (SCT 2h, SC 80h)
+   * - ``ns``
+     - 0
+     - 0
+   * - ``lba``
+     - DRAM byte address of the line
+     - DRAM byte address of the line
 
 Ports
 -----
@@ -157,6 +251,10 @@ Ports
      - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 31 for
        misses and 32 to 47 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+   * - ``o_err`` / ``o_err_valid``
+     - Error log records of bitmap DRAM errors, valid/ready. At the top
+       level they reach the exception path in the cycles that the command
+       table leaves free.
    * - ``o_idle``
      - Pipeline, cache and DSM engine empty, no DRAM transaction
        outstanding, nothing queued. Pending entries and dirty lines may
@@ -328,7 +426,7 @@ Where requests meet
        never covers a block written by an earlier mark.
    * - Two operations on one bitmap line
      - Applied in pipeline order. Operations on other lines may pass a
-       parked one.
+       parked one, so answers of different lines leave in any order.
    * - Fill and writeback of one line
      - The fill is requested only after the writeback is acknowledged.
    * - Mark answers and DRAM writes
@@ -344,9 +442,10 @@ Errors, resets and modes
    * - Event
      - Effect
    * - DRAM read error
-     - Line filled with ones, ``o_evt.dram_err`` pulses
+     - Line filled with ones, ``o_evt.dram_err`` pulses, error record
    * - DRAM write error
-     - ``o_evt.dram_err`` pulses, the write counts as acknowledged
+     - The write counts as acknowledged, ``o_evt.dram_err`` pulses, error
+       record
    * - Stale DRAM response
      - Dropped, ``o_evt.stale_dram_rsp`` pulses
    * - ``i_ctrl.clear``
@@ -356,7 +455,7 @@ Errors, resets and modes
        that waits for a free entry or a drain. Operations already queued
        finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
    * - Hard reset
-     - Table, cache, parked operations and level 3 are lost. You must write
+     - Table, cache, parked operations, queued error records and level 3 are lost. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -381,7 +480,8 @@ These points are not fixed by the requirements and were settled as follows.
   because ``RELOAD`` runs before enabling and queued operations must finish
   for the controller to go idle.
 * A DRAM read error reads as written and a DRAM write error counts as
-  acknowledged, so the back end's no-data flag decides the block.
+  acknowledged, so the back end's no-data flag decides the block. Both are
+  reported with an error log record that names the line, not a command.
 * Answers on ``o_rsp`` may leave out of order, matched by ``op`` and
   ``uid``.
 * A unit operation must stay within one 256-block line.

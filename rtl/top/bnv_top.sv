@@ -258,6 +258,11 @@ module bnv_top
   logic err_valid;
   logic err_ready;
   err_rec_t err;
+  logic trk_err_valid;
+  logic trk_err_ready;
+  err_rec_t trk_err;
+  logic exc_err_valid;
+  err_rec_t exc_err;
 
   // Walker and DMA
   logic ctx_valid;
@@ -855,6 +860,9 @@ module bnv_top
       .i_dram_rdata    (i_dram_rdata),
       .i_dram_rresp    (i_dram_rresp),
       .i_dram_rlast    (i_dram_rlast),
+      .o_err_valid     (trk_err_valid),
+      .i_err_ready     (trk_err_ready),
+      .o_err           (trk_err),
       .o_evt           (trk_evt),
       .o_idle          (trk_idle)
   );
@@ -900,6 +908,11 @@ module bnv_top
       .o_idle           (cpl_idle)
   );
 
+  // Tracker error records take the cycles the command table leaves free
+  assign exc_err_valid = err_valid || trk_err_valid;
+  assign exc_err = err_valid ? err : trk_err;
+  assign trk_err_ready = err_ready && !err_valid;
+
   bnv_exc u_exc (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -910,9 +923,9 @@ module bnv_top
       .i_cfg_rd_addr     (cfg_rd_addr),
       .o_cfg_rd_valid    (exc_cfg_rd_valid),
       .o_cfg_rd_data     (exc_cfg_rd_data),
-      .i_err_valid       (err_valid),
+      .i_err_valid       (exc_err_valid),
       .o_err_ready       (err_ready),
-      .i_err             (err),
+      .i_err             (exc_err),
       .i_evt             (evt),
       .i_wd_arm_valid    (wd_arm_valid),
       .i_wd_arm_slot     (wd_arm_slot),

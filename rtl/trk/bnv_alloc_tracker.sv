@@ -81,6 +81,11 @@ module bnv_alloc_tracker
     input logic [1:0] i_dram_rresp,
     input logic i_dram_rlast,
 
+    // Error log records of bitmap DRAM errors
+    output logic o_err_valid,
+    input logic i_err_ready,
+    output err_rec_t o_err,
+
     // Status
     output exc_evt_t o_evt,
     output logic o_idle
@@ -244,6 +249,8 @@ module bnv_alloc_tracker
   logic [LINE_BITS-1:0] fill_data;
   logic fill_err;
   logic cache_busy;
+  logic rd_err;
+  logic [DRAM_ADDR_W-1:0] rd_err_addr;
 
   bnv_trk_cache u_cache (
       .clk            (clk),
@@ -277,6 +284,8 @@ module bnv_alloc_tracker
       .i_fill_id      (fill_id),
       .i_fill_data    (fill_data),
       .i_fill_err     (fill_err),
+      .o_rd_err       (rd_err),
+      .o_rd_err_addr  (rd_err_addr),
       .o_busy         (cache_busy)
   );
 
@@ -284,6 +293,8 @@ module bnv_alloc_tracker
   logic dram_err;
   logic stale_rsp;
   logic dram_idle;
+  logic wr_err;
+  logic [DRAM_ADDR_W-1:0] wr_err_addr;
 
   bnv_trk_dram u_dram (
       .clk            (clk),
@@ -334,6 +345,8 @@ module bnv_alloc_tracker
       .i_dram_rdata   (i_dram_rdata),
       .i_dram_rresp   (i_dram_rresp),
       .i_dram_rlast   (i_dram_rlast),
+      .o_wr_err       (wr_err),
+      .o_wr_err_addr  (wr_err_addr),
       .o_dram_err     (dram_err),
       .o_stale_rsp    (stale_rsp),
       .o_idle         (dram_idle)
@@ -363,6 +376,62 @@ module bnv_alloc_tracker
     end
   end
 
+  // Error log records, one a cycle, a read error ahead of a write error in the same cycle
+  localparam int unsigned ERRQ_DEPTH = 4;
+
+  logic errq_push;
+  err_rec_t errq_in;
+  logic errq_room;
+  logic wr_err_held_r;
+  logic [DRAM_ADDR_W-1:0] wr_err_held_addr_r;
+  logic [$clog2(ERRQ_DEPTH+1)-1:0] errq_count;
+
+  always_comb begin
+    errq_in = '0;
+    errq_in.sqid = '1;
+    errq_in.cid = '1;
+    errq_push = 1'b0;
+    if (rd_err) begin
+      errq_push = 1'b1;
+      errq_in.status = ST_UNRECOVERED_READ;
+      errq_in.lba = LBA_W'(rd_err_addr);
+    end else if (wr_err || wr_err_held_r) begin
+      errq_push = 1'b1;
+      errq_in.status = ST_WRITE_FAULT;
+      errq_in.lba = LBA_W'(wr_err_held_r ? wr_err_held_addr_r : wr_err_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_err_held_r <= 1'b0;
+      wr_err_held_addr_r <= '0;
+    end else if (rd_err && wr_err) begin
+      wr_err_held_r <= 1'b1;
+      wr_err_held_addr_r <= wr_err_addr;
+    end else if (errq_push && !rd_err) begin
+      wr_err_held_r <= wr_err && wr_err_held_r;
+      wr_err_held_addr_r <= wr_err_addr;
+    end
+  end
+
+  // A record that finds the queue full is dropped, and its event still counts
+  bnv_fifo #(
+      .WIDTH($bits(err_rec_t)),
+      .DEPTH(ERRQ_DEPTH)
+  ) u_errq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(errq_push && errq_room),
+      .o_ready(errq_room),
+      .i_data (errq_in),
+      .o_valid(o_err_valid),
+      .i_ready(i_err_ready),
+      .o_data (o_err),
+      .o_count(errq_count)
+  );
+
   // Events and idle
   always_comb begin
     o_evt = '0;
@@ -370,7 +439,8 @@ module bnv_alloc_tracker
     o_evt.stale_dram_rsp = stale_rsp;
   end
 
-  assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !o_rsp_valid;
+  assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !o_rsp_valid &&
+      (errq_count == '0);
 
 `ifndef SYNTHESIS
   a_rsp_hold :

@@ -47,34 +47,82 @@ module bnv_trk_cache
     input  logic [  LINE_BITS-1:0] i_fill_data,
     input  logic                   i_fill_err,
 
+    // Failed line read
+    output logic                   o_rd_err,
+    output logic [DRAM_ADDR_W-1:0] o_rd_err_addr,
+
     output logic o_busy
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
   localparam int unsigned PARK_DEPTH = 32;
+  localparam int unsigned PARK_W = 5;
   localparam int unsigned MISS_IDS = 32;
   localparam int unsigned MISS_ID_W = 5;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned BANK_DEPTH = CACHE_LINES / BANKS;
+  localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
   localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
 
-  typedef enum logic [3:0] {
-    S_IDLE,
-    S_LOAD,
-    S_PROBE,
-    S_HIT_CAPTURE,
-    S_ALLOC,
-    S_VICTIM_WRITE,
-    S_DECIDE,
-    S_EXEC,
-    S_WRITE,
-    S_TOP,
-    S_ACK,
-    S_SCAN,
-    S_SCAN_WRITE,
-    S_RELOAD,
-    S_RELOAD_WAIT
-  } state_e;
+  typedef enum logic [1:0] {
+    F_IDLE,
+    F_SCAN,
+    F_RELOAD
+  } fw_state_e;
 
-  // Operation queue
+  // Helpers read only some fields of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Cache line number {set, way}, and the bank that holds it
+  function automatic logic [BANK_W-1:0] bank_of(input logic [CLINE_W-1:0] cline);
+    return cline[CLINE_W-1-:BANK_W];
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr(input logic [CLINE_W-1:0] cline);
+    return cline[BANK_ADDR_W-1:0];
+  endfunction
+
+  // Level 0 takes sets 0 to 31, level 1 sets 32 to 47 and level 2 sets 48 to 63, so the three
+  // lines of one path always sit in different banks and are read in the same cycle.
+  function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
+                                              input logic [LINE_IDX_W-1:0] line);
+    case (level)
+      2'd0: return {1'b0, line[4:0]};
+      2'd1: return {2'b10, line[3:0]};
+      default: return {2'b11, line[3:0]};
+    endcase
+  endfunction
+
+  function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,
+                                                      input logic [1:0] level);
+    case (level)
+      2'd0: return LINE_IDX_W'(glba >> 8);
+      2'd1: return LINE_IDX_W'(glba >> 16);
+      default: return LINE_IDX_W'(glba >> 24);
+    endcase
+  endfunction
+
+  // Line of each level an operation uses
+  function automatic logic [LINE_IDX_W-1:0] op_line(input cop_t op, input logic [1:0] level);
+    return (op.kind == POP_STEP) ? op.line : path_line(op.glba, level);
+  endfunction
+
+  // Level 3 line an operation reads or writes
+  function automatic logic [3:0] op_top_line(input cop_t op);
+    return (op.kind == POP_STEP) ? op.line[3:0] : op.glba[35:32];
+  endfunction
+
+  function automatic logic op_writes_top(input cop_t op);
+    return (op.kind == POP_MARK) || ((op.kind == POP_STEP) && (op.level == 2'd3));
+  endfunction
+
+  function automatic logic op_writes_lines(input cop_t op);
+    return (op.kind == POP_MARK) || (op.kind == POP_STEP);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operation queue, whose head is the tag stage
   logic opq_valid;
   cop_t opq_head;
   logic opq_pop;
@@ -96,17 +144,21 @@ module bnv_trk_cache
       .o_count(opq_count)
   );
 
-  // Tags in flops
+  // Tags in flops, because the tag stage compares three sets in every cycle
   logic [CACHE_LINES-1:0] tag_valid_r;
   logic [CACHE_LINES-1:0] tag_dirty_r;
   logic [CACHE_LINES-1:0] fill_out_r;
-  logic [1:0] tag_level_r[CACHE_LINES];
-  logic [LINE_IDX_W-1:0] tag_line_r[CACHE_LINES];
-  logic [WAY_W-1:0] victim_ptr_r[CACHE_SETS];
+  logic [CACHE_LINES-1:0][1:0] tag_level_r;
+  logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] tag_line_r;
+  logic [CACHE_SETS-1:0][WAY_W-1:0] victim_ptr_r;
+
+  // Youngest parked operation on each line
+  logic [CACHE_LINES-1:0] tail_valid_r;
+  logic [CACHE_LINES-1:0][PARK_W-1:0] tail_r;
 
   // Miss identifiers, one DRAM read ID each
   logic [MISS_IDS-1:0] id_busy_r;
-  logic [CLINE_W-1:0] id_cline_r[MISS_IDS];
+  logic [MISS_IDS-1:0][CLINE_W-1:0] id_cline_r;
   logic id_free;
   logic [MISS_ID_W-1:0] free_id;
 
@@ -122,150 +174,268 @@ module bnv_trk_cache
   end
 
   // Level 3 in flops
-  logic [LINE_BITS-1:0] top_r[L3_LINES];
+  logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
 
-  // Line data
-  logic ram_en;
-  logic ram_we;
-  logic [CLINE_W-1:0] ram_addr;
-  logic [LINE_BITS-1:0] ram_wdata;
-  logic [LINE_BITS-1:0] ram_rdata;
+  // Line banks
+  logic [BANKS-1:0] bank_en;
+  logic [BANKS-1:0] bank_we;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr_w;
+  logic [BANKS-1:0][LINE_BITS-1:0] bank_wdata;
+  logic [BANKS-1:0][LINE_BITS-1:0] bank_rdata;
 
-  bnv_ram_sp #(
-      .DEPTH(CACHE_LINES),
-      .WIDTH(LINE_BITS)
-  ) u_lines (
-      .clk    (clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
-  );
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    bnv_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(LINE_BITS)
+    ) u_lines (
+        .clk    (clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr_w[b]),
+        .i_wdata(bank_wdata[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
 
-  // Operation state
-  state_e state_r;
-  // Drain and level are used before an operation is latched here
-  /* verilator lint_off UNUSEDSIGNAL */
-  cop_t cur_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic replay_r;
-  logic park_r;
-  logic [1:0] level_r;
-  logic [2:0] use_r;
-  logic [2:0] zero_r;
-  logic [2:0] ram_write_r;
-  logic [2:0] dram_write_r;
-  logic top_write_r;
-  logic path_zero_r;
-  logic path_unknown_r;
-  logic [2:0][LINE_BITS-1:0] line_r;
-  logic [2:0][CLINE_W-1:0] cline_r;
-  logic [2:0] lock_r;
-  logic [CLINE_W:0] scan_r;
-  logic [4:0] reload_issue_r;
-  logic [4:0] reload_fill_r;
+  // Stage registers
+  logic rp_valid_r;
+  logic [PARK_W-1:0] rp_slot_r;
+  logic [2:0] rp_use_r;
+  logic [2:0][CLINE_W-1:0] rp_cline_r;
+  cop_t rp_op;
+
+  logic r_valid_r;
+  cop_t r_op_r;
+  logic [2:0] r_use_r;
+  logic [2:0][CLINE_W-1:0] r_cline_r;
+
+  logic u_valid_r;
+  logic u_first_r;
+  cop_t u_op_r;
+  logic [2:0] u_use_r;
+  logic [2:0][CLINE_W-1:0] u_cline_r;
+  logic [2:0][LINE_BITS-1:0] u_line_r;
+
+  logic w_valid_r;
+  cop_t w_op_r;
+  logic [2:0][CLINE_W-1:0] w_cline_r;
+  logic [2:0][LINE_BITS-1:0] w_line_r;
+  logic [2:0] w_ram_r;
+  logic [2:0] w_dram_r;
+  logic [2:0] w_dirty_r;
+  logic w_top_r;
+  logic [LINE_BITS-1:0] w_top_data_r;
+  logic w_answer_r;
+  logic [UNIT_MASK_W-1:0] w_mask_r;
+
+  // Operations in flight may write these lines and level 3 lines
+  logic [CACHE_LINES-1:0] busy_lines;
+  logic [L3_LINES-1:0] busy_top;
+
+  always_comb begin
+    busy_lines = '0;
+    busy_top   = '0;
+    for (int l = 0; l < 3; l++) begin
+      if (r_valid_r && r_use_r[l]) begin
+        busy_lines[r_cline_r[l]] = 1'b1;
+      end
+      if (u_valid_r && u_use_r[l]) begin
+        busy_lines[u_cline_r[l]] = 1'b1;
+      end
+      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
+        busy_lines[w_cline_r[l]] = 1'b1;
+      end
+    end
+    if (r_valid_r && op_writes_top(r_op_r)) begin
+      busy_top[op_top_line(r_op_r)] = 1'b1;
+    end
+    if (u_valid_r && op_writes_top(u_op_r)) begin
+      busy_top[op_top_line(u_op_r)] = 1'b1;
+    end
+    if (w_valid_r && w_top_r) begin
+      busy_top[op_top_line(w_op_r)] = 1'b1;
+    end
+  end
+
+  // Lines that an operation in flight writes must not be read before the write lands
+  logic [CACHE_LINES-1:0] write_lines;
+
+  always_comb begin
+    write_lines = '0;
+    for (int l = 0; l < 3; l++) begin
+      if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
+        write_lines[r_cline_r[l]] = 1'b1;
+      end
+      if (u_valid_r && u_use_r[l] && op_writes_lines(u_op_r)) begin
+        write_lines[u_cline_r[l]] = 1'b1;
+      end
+      if (w_valid_r && w_ram_r[l]) begin
+        write_lines[w_cline_r[l]] = 1'b1;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Tag stage
+  //--------------------------------------------------------------------------------------------
 
   // Parked operations
   logic park_push;
   logic park_full;
+  logic [PARK_W-1:0] park_slot;
   logic park_empty;
-  logic head_ready;
-  logic head_read;
-  cop_t head_op;
-  logic head_done;
-  logic [CACHE_LINES-1:0] pinned;
+  logic [2:0] park_use;
+  logic [2:0][CLINE_W-1:0] park_cline;
+  logic [2:0] park_pred_valid;
+  logic [2:0][PARK_W-1:0] park_pred;
+  logic ready_valid;
+  logic [PARK_W-1:0] ready_slot;
+  logic [2:0] ready_use;
+  logic [2:0][CLINE_W-1:0] ready_cline;
+  logic rp_take;
+  logic rp_done;
 
   bnv_trk_park #(
       .DEPTH(PARK_DEPTH)
   ) u_park (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_park      (park_push),
-      .i_park_op   (cur_r),
-      .i_park_use  (use_r),
-      .i_park_cline(cline_r),
-      .o_full      (park_full),
-      .o_empty     (park_empty),
-      .i_fill_out  (fill_out_r),
-      .o_head_ready(head_ready),
-      .i_head_read (head_read),
-      .o_head_op   (head_op),
-      .i_head_done (head_done),
-      .o_pinned    (pinned)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_park           (park_push),
+      .i_park_op        (opq_head),
+      .i_park_use       (park_use),
+      .i_park_cline     (park_cline),
+      .i_park_pred_valid(park_pred_valid),
+      .i_park_pred      (park_pred),
+      .o_full           (park_full),
+      .o_free_slot      (park_slot),
+      .o_empty          (park_empty),
+      .i_fill_out       (fill_out_r),
+      .o_ready          (ready_valid),
+      .o_ready_slot     (ready_slot),
+      .o_ready_use      (ready_use),
+      .o_ready_cline    (ready_cline),
+      .i_take           (rp_take),
+      .o_take_op        (rp_op),
+      .i_done           (rp_done),
+      .i_done_slot      (rp_slot_r)
   );
 
-  // Line of each level on the path of a block
-  function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,
-                                                      input logic [1:0] level);
-    case (level)
-      2'd0: return LINE_IDX_W'(glba >> 8);
-      2'd1: return LINE_IDX_W'(glba >> 16);
-      default: return LINE_IDX_W'(glba >> 24);
-    endcase
-  endfunction
+  // Lines of the operation at the tag stage
+  logic top_bit;
+  logic [2:0] t_use;
+  logic [2:0][LINE_IDX_W-1:0] t_line;
+  logic [2:0][SET_W-1:0] t_set;
+  logic [2:0] t_hit;
+  logic [2:0][CLINE_W-1:0] t_cline;
+  logic [2:0] t_miss;
+  logic [2:0] t_wait;
+  logic t_hazard;
 
-  function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
-                                              input logic [SET_W-1:0] line_low);
-    return line_low ^ {level, 4'b0};
-  endfunction
-
-  // Tag match and victim for the level under probe
-  logic [1:0] probe_level;
-  logic [LINE_IDX_W-1:0] probe_line;
-  logic [SET_W-1:0] probe_set;
-  logic probe_hit;
-  logic [WAY_W-1:0] probe_hit_way;
-  logic [CLINE_W-1:0] hit_cline;
-  logic probe_blocked;
-  logic victim_found;
-  logic [WAY_W-1:0] victim_way;
-  logic [CLINE_W-1:0] victim_cline;
-
-  assign probe_level = level_r;
-  assign probe_line = (cur_r.kind == POP_STEP) ? cur_r.line : path_line(cur_r.glba, level_r);
-  assign probe_set = set_of(probe_level, probe_line[SET_W-1:0]);
-  assign hit_cline = {probe_set, probe_hit_way};
-
-  // A replay holds its own lines, so only pending fills block it
-  assign probe_blocked = fill_out_r[hit_cline] || (pinned[hit_cline] && !replay_r);
+  assign top_bit = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
 
   always_comb begin
-    logic [CACHE_WAYS-1:0] usable;
-    probe_hit = 1'b0;
-    probe_hit_way = '0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic [CLINE_W-1:0] idx;
-      idx = {probe_set, WAY_W'(w)};
-      if (tag_valid_r[idx] && (tag_level_r[idx] == probe_level) &&
-          (tag_line_r[idx] == probe_line)) begin
-        probe_hit = 1'b1;
-        probe_hit_way = WAY_W'(w);
-      end
-    end
+    case (opq_head.kind)
+      POP_LOOKUP: t_use = (top_bit || t_hit[2]) ? 3'b111 : 3'b000;
+      POP_MARK: t_use = 3'b111;
+      POP_STEP: t_use = (opq_head.level == 2'd3) ? 3'b000 : (3'b001 << opq_head.level);
+      default: t_use = 3'b000;
+    endcase
+  end
 
-    // Never evict a line that this or a parked operation holds, or a line being filled
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic [CLINE_W-1:0] idx;
-      idx = {probe_set, WAY_W'(w)};
-      usable[w] = !fill_out_r[idx] && !pinned[idx];
-      for (int l = 0; l < 3; l++) begin
-        if (lock_r[l] && (cline_r[l] == idx)) begin
-          usable[w] = 1'b0;
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      t_line[l]  = op_line(opq_head, 2'(l));
+      t_set[l]   = set_of(2'(l), t_line[l]);
+      t_hit[l]   = 1'b0;
+      t_cline[l] = {t_set[l], WAY_W'(0)};
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        logic [CLINE_W-1:0] idx;
+        idx = {t_set[l], WAY_W'(w)};
+        if (tag_valid_r[idx] && (tag_level_r[idx] == 2'(l)) && (tag_line_r[idx] == t_line[l])) begin
+          t_hit[l]   = 1'b1;
+          t_cline[l] = idx;
         end
       end
     end
-    victim_found = 1'b0;
-    victim_way   = victim_ptr_r[probe_set];
+  end
+
+  always_comb begin
+    t_hazard = 1'b0;
+    for (int l = 0; l < 3; l++) begin
+      t_miss[l] = t_use[l] && !t_hit[l];
+      t_wait[l] = t_use[l] && t_hit[l] && (fill_out_r[t_cline[l]] || tail_valid_r[t_cline[l]]);
+      if (t_use[l] && t_hit[l] && write_lines[t_cline[l]]) begin
+        t_hazard = 1'b1;
+      end
+    end
+    // Level 3 decides which lines a lookup reads and whether a mark reads DRAM
+    if (((opq_head.kind == POP_LOOKUP) || (opq_head.kind == POP_MARK)) &&
+        busy_top[opq_head.glba[35:32]]) begin
+      t_hazard = 1'b1;
+    end
+  end
+
+  // Allocate one missing line a cycle
+  logic [1:0] alloc_level;
+  logic alloc_need;
+  logic [SET_W-1:0] alloc_set;
+  logic [LINE_IDX_W-1:0] alloc_line;
+  logic alloc_zero;
+  logic [DRAM_ADDR_W-1:0] alloc_addr;
+  logic victim_found;
+  logic [WAY_W-1:0] victim_way;
+  logic [CLINE_W-1:0] victim_cline;
+  logic victim_dirty;
+
+  always_comb begin
+    alloc_level = 2'd0;
+    alloc_need  = 1'b0;
+    for (int l = 2; l >= 0; l--) begin
+      if (t_miss[l]) begin
+        alloc_level = 2'(l);
+        alloc_need  = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_set  = t_set[alloc_level];
+  assign alloc_line = t_line[alloc_level];
+  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
+  assign alloc_zero = (opq_head.kind == POP_MARK) && !top_bit;
+  assign alloc_addr = line_addr(i_base, alloc_level, alloc_line);
+
+  // Never evict a line being filled, held by a parked operation or used in flight
+  always_comb begin
+    logic [CACHE_WAYS-1:0] usable;
+    logic [CACHE_WAYS-1:0] clean;
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      if (!victim_found && usable[w] && !tag_valid_r[{probe_set, WAY_W'(w)}]) begin
+      logic [CLINE_W-1:0] idx;
+      idx = {alloc_set, WAY_W'(w)};
+      usable[w] = !fill_out_r[idx] && !tail_valid_r[idx] && !busy_lines[idx] &&
+          !(rp_valid_r && ((rp_use_r[0] && rp_cline_r[0] == idx) ||
+                           (rp_use_r[1] && rp_cline_r[1] == idx) ||
+                           (rp_use_r[2] && rp_cline_r[2] == idx)));
+      clean[w] = !tag_valid_r[idx] || !tag_dirty_r[idx];
+    end
+    victim_found = 1'b0;
+    victim_way   = victim_ptr_r[alloc_set];
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (!victim_found && usable[w] && !tag_valid_r[{alloc_set, WAY_W'(w)}]) begin
         victim_found = 1'b1;
         victim_way   = WAY_W'(w);
       end
     end
     for (int i = 0; i < CACHE_WAYS; i++) begin
       logic [WAY_W-1:0] w;
-      w = victim_ptr_r[probe_set] + WAY_W'(i);
+      w = victim_ptr_r[alloc_set] + WAY_W'(i);
+      if (!victim_found && usable[w] && clean[w]) begin
+        victim_found = 1'b1;
+        victim_way   = w;
+      end
+    end
+    for (int i = 0; i < CACHE_WAYS; i++) begin
+      logic [WAY_W-1:0] w;
+      w = victim_ptr_r[alloc_set] + WAY_W'(i);
       if (!victim_found && usable[w]) begin
         victim_found = 1'b1;
         victim_way   = w;
@@ -273,46 +443,290 @@ module bnv_trk_cache
     end
   end
 
-  assign victim_cline = {probe_set, victim_way};
+  assign victim_cline = {alloc_set, victim_way};
+  assign victim_dirty = tag_valid_r[victim_cline] && tag_dirty_r[victim_cline];
 
-  // Path bits of the operation block
-  logic [BIT_W-1:0] bit_l2;
-  logic [BIT_W-1:0] bit_l1;
-  logic [11:0] top_bit;
-  logic top_set;
+  // Zero fills wait here for a bank write port
+  logic zq_valid_r;
+  logic [CLINE_W-1:0] zq_cline_r;
+  logic zq_take;
 
-  assign bit_l2  = cur_r.glba[23:16];
-  assign bit_l1  = cur_r.glba[15:8];
-  assign top_bit = cur_r.glba[35:24];
-  assign top_set = top_r[top_bit[11:8]][top_bit[7:0]];
+  // Write-back engine for evictions and drains
+  logic wb_busy_r;
+  logic wb_read_r;
+  logic wb_data_r;
+  logic [CLINE_W-1:0] wb_cline_r;
+  logic [LINE_BITS-1:0] wb_line_r;
+  logic wb_start;
+  logic [CLINE_W-1:0] wb_start_cline;
+  logic wb_grant;
 
-  // Level 3 line written through by a mark or a walker step
-  logic [3:0] top_line;
+  // Firmware command engine
+  fw_state_e fw_state_r;
+  logic [CLINE_W:0] scan_r;
+  logic scan_done_r;
+  logic [4:0] reload_issue_r;
+  logic [4:0] reload_fill_r;
+  logic reload_done_r;
 
-  assign top_line = (cur_r.kind == POP_STEP) ? cur_r.line[3:0] : top_bit[11:8];
+  logic quiet;
+  logic fw_op;
 
-  // Bitmap update of the whole path
+  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && !r_valid_r && !u_valid_r &&
+      !w_valid_r && !zq_valid_r && !wb_busy_r;
+  assign fw_op = (opq_head.kind == POP_FLUSH) || (opq_head.kind == POP_FWFLUSH) ||
+      (opq_head.kind == POP_RELOAD);
+
+  // Tag stage decision
+  logic r_take_rp;
+  logic r_take_t;
+  logic r_free;
+  logic alloc_go;
+  logic alloc_fill;
+  logic fw_ready;
+
+  always_comb begin
+    case (opq_head.kind)
+      POP_RELOAD: fw_ready = reload_done_r;
+      POP_FWFLUSH: fw_ready = scan_done_r;
+      POP_FLUSH: fw_ready = opq_head.drain ? scan_done_r : quiet;
+      default: fw_ready = 1'b1;
+    endcase
+  end
+
+  assign alloc_fill = alloc_need && !alloc_zero;
+  assign alloc_go = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
+      !victim_dirty && (alloc_zero ? !zq_valid_r : (id_free && i_rd_ready && !i_query_pending));
+  assign wb_start = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
+      victim_dirty && !wb_busy_r;
+  assign wb_start_cline = victim_cline;
+  assign park_push = opq_valid && !fw_op && !t_hazard && !alloc_need && (t_wait != '0) &&
+      !park_full;
+  assign r_take_t = opq_valid && (opq_head.kind != POP_RELOAD) && !t_hazard && !alloc_need &&
+      (t_wait == '0) && r_free && !r_take_rp && fw_ready && (fw_state_r == F_IDLE);
+  assign opq_pop = park_push || r_take_t ||
+      (opq_valid && (opq_head.kind == POP_RELOAD) && reload_done_r);
+  assign o_query_addr = (fw_state_r == F_RELOAD) ? line_addr(
+      i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0])
+  ) : alloc_addr;
+
+  // Parked lines and the operations ahead on them
+  always_comb begin
+    park_use = t_use;
+    for (int l = 0; l < 3; l++) begin
+      park_cline[l] = t_cline[l];
+      park_pred_valid[l] = tail_valid_r[t_cline[l]];
+      park_pred[l] = tail_r[t_cline[l]];
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Replay stage
+  //--------------------------------------------------------------------------------------------
+
+  logic rp_hazard;
+
+  always_comb begin
+    rp_hazard = 1'b0;
+    for (int l = 0; l < 3; l++) begin
+      if (rp_use_r[l] && write_lines[rp_cline_r[l]]) begin
+        rp_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign r_take_rp = rp_valid_r && !rp_hazard && r_free;
+  assign rp_done   = r_take_rp;
+  assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
+
+  //--------------------------------------------------------------------------------------------
+  // Read stage
+  //--------------------------------------------------------------------------------------------
+
+  // Bank use by the write stage, fills and the write-back engine
+  logic w_move;
+  logic u_move;
+  logic [1:0] w_level;
+  logic w_level_ram;
+  logic w_level_dram;
+  logic w_level_go;
+  logic w_on_top;
+  logic w_on_answer;
+  logic w_answer_ok;
+  logic [BANKS-1:0] bank_taken;
+  logic fill_take;
+  logic fill_bank_free;
+  logic [CLINE_W-1:0] fill_cline;
+  logic [LINE_BITS-1:0] fill_data;
+  logic fill_dram;
+  logic r_issue;
+
+  // Write stage order: levels 0 to 2, then level 3, then the answer
+  always_comb begin
+    w_level = 2'd0;
+    w_level_ram = 1'b0;
+    w_level_dram = 1'b0;
+    for (int l = 2; l >= 0; l--) begin
+      if (w_ram_r[l] || w_dram_r[l]) begin
+        w_level = 2'(l);
+        w_level_ram = w_ram_r[l];
+        w_level_dram = w_dram_r[l];
+      end
+    end
+  end
+
+  assign w_on_top = w_valid_r && !(w_ram_r != '0 || w_dram_r != '0) && w_top_r;
+  assign w_on_answer = w_valid_r && (w_ram_r == '0) && (w_dram_r == '0) && !w_top_r;
+  assign w_level_go = w_valid_r && (w_level_ram || w_level_dram) && (!w_level_dram || i_wr_ready);
+
+  always_comb begin
+    if (!w_answer_r) begin
+      w_answer_ok = 1'b1;
+    end else if (w_op_r.kind == POP_LOOKUP) begin
+      w_answer_ok = lrsp_room;
+    end else begin
+      w_answer_ok = ackq_room;
+    end
+  end
+
+  assign w_move = w_on_answer && w_answer_ok;
+  assign u_move = u_valid_r && (!w_valid_r || w_move);
+
+  always_comb begin
+    bank_taken = '0;
+    if (w_level_go && w_level_ram) begin
+      bank_taken[bank_of(w_cline_r[w_level])] = 1'b1;
+    end
+  end
+
+  // Zero fills go ahead of DRAM fills
+  assign fill_dram = !zq_valid_r && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
+  assign fill_cline = zq_valid_r ? zq_cline_r : id_cline_r[i_fill_id[MISS_ID_W-1:0]];
+  assign fill_data = zq_valid_r ? '0 : (i_fill_err ? '1 : i_fill_data);
+  assign fill_bank_free = !bank_taken[bank_of(fill_cline)];
+  assign zq_take = zq_valid_r && fill_bank_free;
+  assign fill_take = fill_dram && fill_bank_free;
+  assign o_fill_ready = fill_take || ((fw_state_r == F_RELOAD) && (i_fill_id >= RELOAD_ID_BASE));
+
+  // Write-back read
+  logic [BANKS-1:0] bank_taken2;
+
+  always_comb begin
+    bank_taken2 = bank_taken;
+    if (zq_take || fill_take) begin
+      bank_taken2[bank_of(fill_cline)] = 1'b1;
+    end
+  end
+
+  assign wb_grant = wb_busy_r && !wb_read_r && !wb_data_r && !bank_taken2[bank_of(wb_cline_r)];
+
+  // The read stage issues all its reads in one cycle, and only when the update stage moves
+  logic [BANKS-1:0] bank_taken3;
+  logic r_banks_free;
+
+  always_comb begin
+    bank_taken3 = bank_taken2;
+    if (wb_grant) begin
+      bank_taken3[bank_of(wb_cline_r)] = 1'b1;
+    end
+    r_banks_free = 1'b1;
+    for (int l = 0; l < 3; l++) begin
+      if (r_use_r[l] && bank_taken3[bank_of(r_cline_r[l])]) begin
+        r_banks_free = 1'b0;
+      end
+    end
+  end
+
+  assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
+  assign r_free  = !r_valid_r || r_issue;
+
+  // Bank ports
+  always_comb begin
+    bank_en = '0;
+    bank_we = '0;
+    bank_addr_w = '0;
+    bank_wdata = '0;
+    for (int l = 0; l < 3; l++) begin
+      if (r_issue && r_use_r[l]) begin
+        bank_en[bank_of(r_cline_r[l])] = 1'b1;
+        bank_addr_w[bank_of(r_cline_r[l])] = bank_addr(r_cline_r[l]);
+      end
+    end
+    if (wb_grant) begin
+      bank_en[bank_of(wb_cline_r)] = 1'b1;
+      bank_we[bank_of(wb_cline_r)] = 1'b0;
+      bank_addr_w[bank_of(wb_cline_r)] = bank_addr(wb_cline_r);
+    end
+    if (zq_take || fill_take) begin
+      bank_en[bank_of(fill_cline)] = 1'b1;
+      bank_we[bank_of(fill_cline)] = 1'b1;
+      bank_addr_w[bank_of(fill_cline)] = bank_addr(fill_cline);
+      bank_wdata[bank_of(fill_cline)] = fill_data;
+    end
+    if (w_level_go && w_level_ram) begin
+      bank_en[bank_of(w_cline_r[w_level])] = 1'b1;
+      bank_we[bank_of(w_cline_r[w_level])] = 1'b1;
+      bank_addr_w[bank_of(w_cline_r[w_level])] = bank_addr(w_cline_r[w_level]);
+      bank_wdata[bank_of(w_cline_r[w_level])] = w_line_r[w_level];
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Update stage
+  //--------------------------------------------------------------------------------------------
+
+  logic [2:0][LINE_BITS-1:0] u_lines;
+  logic [11:0] u_top_bit;
+  logic u_top_set;
   logic [2:0][LINE_BITS-1:0] upd;
   logic [UNIT_MASK_W-1:0] written_mask;
   logic [2:0] parent_set;
   logic [2:0] changed;
 
+  // Read data is used in the cycle after the read and held while the stage waits
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      u_lines[l] = u_first_r ? bank_rdata[bank_of(u_cline_r[l])] : u_line_r[l];
+    end
+  end
+
+  assign u_top_bit = u_op_r.glba[35:24];
+  assign u_top_set = top_r[u_top_bit[11:8]][u_top_bit[7:0]];
+
   bnv_trk_path u_path (
-      .i_kind        (cur_r.kind),
-      .i_glba        (cur_r.glba[23:0]),
-      .i_nblocks     (cur_r.nblocks),
-      .i_lo          (cur_r.lo),
-      .i_hi          (cur_r.hi),
-      .i_lines       (line_r),
-      .i_use         (use_r),
-      .i_top_set     (top_set),
+      .i_kind        (u_op_r.kind),
+      .i_glba        (u_op_r.glba[23:0]),
+      .i_nblocks     (u_op_r.nblocks),
+      .i_lo          (u_op_r.lo),
+      .i_hi          (u_op_r.hi),
+      .i_lines       (u_lines),
+      .i_use         (u_use_r),
+      .i_top_set     (u_top_set),
       .o_upd         (upd),
       .o_changed     (changed),
       .o_parent_set  (parent_set),
       .o_written_mask(written_mask)
   );
 
-  // Answer queues
+  // Level 3 after this operation
+  logic [LINE_BITS-1:0] u_top_new;
+  logic [3:0] u_top_line;
+
+  assign u_top_line = op_top_line(u_op_r);
+
+  always_comb begin
+    u_top_new = top_r[u_top_line];
+    if (u_op_r.kind == POP_MARK) begin
+      u_top_new[u_top_bit[7:0]] = 1'b1;
+    end else if ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3)) begin
+      u_top_new = u_top_new & ~range_bits(u_op_r.lo, u_op_r.hi);
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Answers
+  //--------------------------------------------------------------------------------------------
+
   logic lrsp_push;
   trk_rsp_t lrsp_in;
   logic lrsp_room;
@@ -341,471 +755,341 @@ module bnv_trk_cache
       .o_empty       (answers_empty)
   );
 
-  // Start conditions
-  logic quiet;
-  logic new_ok;
-  logic replay_ok;
-  logic fill_take;
-  logic probe_kind;
-
-  assign quiet = park_empty && (fill_out_r == '0);
-  assign probe_kind = (opq_head.kind == POP_LOOKUP) || (opq_head.kind == POP_MARK) ||
-      ((opq_head.kind == POP_STEP) && (opq_head.level != 2'd3));
-
   always_comb begin
-    case (opq_head.kind)
-      POP_LOOKUP: new_ok = lrsp_room && !park_full;
-      POP_MARK: new_ok = ackq_room && !park_full;
-      POP_STEP: new_ok = !park_full;
-      POP_FLUSH, POP_FWFLUSH: new_ok = ackq_room && quiet;
-      default: new_ok = quiet;
-    endcase
+    lrsp_push = w_move && w_answer_r && (w_op_r.kind == POP_LOOKUP);
+    lrsp_in = '0;
+    lrsp_in.op = TRK_LOOKUP;
+    lrsp_in.uid = w_op_r.uid;
+    lrsp_in.slot = w_op_r.slot;
+    lrsp_in.dealloc = w_mask_r;
+    ackq_push = w_move && w_answer_r && (w_op_r.kind != POP_LOOKUP);
+    ackq_in = '0;
+    ackq_in.uid = w_op_r.uid;
+    ackq_in.slot = w_op_r.slot;
+    ackq_in.respond = w_op_r.respond;
+    ackq_in.mark = (w_op_r.kind == POP_MARK);
+    ackq_in.seq = i_wr_count;
   end
 
-  assign replay_ok = head_ready && lrsp_room && ackq_room;
-  assign fill_take = (state_r == S_IDLE) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
-  assign o_fill_ready = fill_take || (((state_r == S_RELOAD) || (state_r == S_RELOAD_WAIT)) &&
-                                      (i_fill_id >= RELOAD_ID_BASE));
-  assign head_read = (state_r == S_IDLE) && !fill_take && replay_ok;
-  assign head_done = (state_r == S_DECIDE) && replay_r;
-  assign park_push = (state_r == S_DECIDE) && park_r;
-
-  // Level write order
-  logic [1:0] write_level;
-  logic write_any;
+  //--------------------------------------------------------------------------------------------
+  // DRAM requests
+  //--------------------------------------------------------------------------------------------
 
   always_comb begin
-    write_level = 2'd0;
-    write_any   = 1'b0;
-    for (int l = 2; l >= 0; l--) begin
-      if (ram_write_r[l]) begin
-        write_level = 2'(l);
-        write_any   = 1'b1;
-      end
+    o_wr_valid = 1'b0;
+    o_wr_addr  = '0;
+    o_wr_data  = '0;
+    if (w_valid_r && w_level_dram) begin
+      o_wr_valid = 1'b1;
+      o_wr_addr  = line_addr(i_base, w_level, op_line(w_op_r, w_level));
+      o_wr_data  = w_line_r[w_level];
+    end else if (w_on_top) begin
+      o_wr_valid = 1'b1;
+      o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
+      o_wr_data  = w_top_data_r;
+    end else if (wb_data_r) begin
+      o_wr_valid = 1'b1;
+      o_wr_addr  = line_addr(i_base, tag_level_r[wb_cline_r], tag_line_r[wb_cline_r]);
+      o_wr_data  = wb_line_r;
     end
   end
 
-  // Datapath requests of each state
-  logic [DRAM_ADDR_W-1:0] probe_addr;
-  logic [DRAM_ADDR_W-1:0] victim_addr;
-  logic [CLINE_W-1:0] scan_cline;
-  logic victim_dirty;
-  logic fetch_go;
+  logic wb_write_done;
 
-  assign probe_addr = line_addr(i_base, probe_level, probe_line);
-  assign victim_addr = line_addr(i_base, tag_level_r[victim_cline], tag_line_r[victim_cline]);
-  assign scan_cline = scan_r[CLINE_W-1:0];
-  // A reload must not read a level 3 line ahead of its write-through
-  assign o_query_addr = (state_r == S_RELOAD) ? line_addr(
-      i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0])
-  ) : probe_addr;
-  assign victim_dirty = tag_valid_r[victim_cline] && tag_dirty_r[victim_cline];
-  assign fetch_go = !path_zero_r && victim_found && !victim_dirty && id_free && i_rd_ready &&
-      !i_query_pending;
+  assign wb_write_done = wb_data_r && i_wr_ready && !(w_valid_r && w_level_dram) && !w_on_top;
 
   always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = '0;
-    ram_wdata = '0;
-    o_wr_valid = 1'b0;
-    o_wr_addr = '0;
-    o_wr_data = '0;
     o_rd_valid = 1'b0;
     o_rd_id = '0;
     o_rd_addr = '0;
-    opq_pop = 1'b0;
-    lrsp_push = 1'b0;
-    lrsp_in = '0;
-    ackq_push = 1'b0;
-    ackq_in = '0;
-    case (state_r)
-      S_IDLE: begin
-        if (fill_take) begin
-          ram_en = 1'b1;
-          ram_we = 1'b1;
-          ram_addr = id_cline_r[i_fill_id[MISS_ID_W-1:0]];
-          ram_wdata = i_fill_err ? '1 : i_fill_data;
-        end else if (!replay_ok && opq_valid && new_ok && !probe_kind) begin
-          opq_pop = 1'b1;
-        end
-      end
-      S_PROBE: begin
-        if (use_r[level_r] && probe_hit && !probe_blocked && !path_zero_r) begin
-          ram_en   = 1'b1;
-          ram_addr = hit_cline;
-        end
-      end
-      S_ALLOC: begin
-        if (victim_found && victim_dirty) begin
-          ram_en   = 1'b1;
-          ram_addr = victim_cline;
-        end else if (victim_found && path_zero_r) begin
-          ram_en   = 1'b1;
-          ram_we   = 1'b1;
-          ram_addr = victim_cline;
-        end
-        o_rd_valid = fetch_go;
-        o_rd_id = DRAM_ID_W'(free_id);
-        o_rd_addr = probe_addr;
-      end
-      S_VICTIM_WRITE: begin
-        o_wr_valid = 1'b1;
-        o_wr_addr  = victim_addr;
-        o_wr_data  = ram_rdata;
-      end
-      S_DECIDE: begin
-        opq_pop = !replay_r;
-      end
-      S_EXEC: begin
-        if (cur_r.kind == POP_LOOKUP) begin
-          lrsp_push = 1'b1;
-          lrsp_in.op = TRK_LOOKUP;
-          lrsp_in.uid = cur_r.uid;
-          lrsp_in.slot = cur_r.slot;
-          lrsp_in.dealloc = cur_r.tmask |
-              (~written_mask & UNIT_MASK_W'((9'd1 << cur_r.nblocks) - 9'd1));
-        end
-      end
-      S_WRITE: begin
-        if (write_any) begin
-          ram_en = 1'b1;
-          ram_we = !dram_write_r[write_level] || i_wr_ready;
-          ram_addr = cline_r[write_level];
-          ram_wdata = line_r[write_level];
-          o_wr_valid = dram_write_r[write_level];
-          o_wr_addr = line_addr(i_base, write_level, path_line(cur_r.glba, write_level));
-          o_wr_data = line_r[write_level];
-        end
-      end
-      S_TOP: begin
-        o_wr_valid = 1'b1;
-        o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(top_line));
-        o_wr_data  = top_r[top_line];
-      end
-      S_ACK: begin
-        ackq_push = 1'b1;
-        ackq_in.uid = cur_r.uid;
-        ackq_in.slot = cur_r.slot;
-        ackq_in.respond = cur_r.respond;
-        ackq_in.mark = (cur_r.kind == POP_MARK);
-        ackq_in.seq = i_wr_count;
-      end
-      S_SCAN: begin
-        if (!scan_r[CLINE_W] && tag_valid_r[scan_cline] && tag_dirty_r[scan_cline]) begin
-          ram_en   = 1'b1;
-          ram_addr = scan_cline;
-        end
-      end
-      S_SCAN_WRITE: begin
-        o_wr_valid = 1'b1;
-        o_wr_addr  = line_addr(i_base, tag_level_r[scan_cline], tag_line_r[scan_cline]);
-        o_wr_data  = ram_rdata;
-      end
-      S_RELOAD: begin
-        o_rd_valid = !i_query_pending;
-        o_rd_id = RELOAD_ID_BASE + DRAM_ID_W'(reload_issue_r[3:0]);
-        o_rd_addr = line_addr(i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0]));
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Next step after one level of a path walk
-  state_e after_level;
-
-  always_comb begin
-    if ((cur_r.kind == POP_STEP) || (level_r == 2'd0)) begin
-      after_level = S_DECIDE;
-    end else begin
-      after_level = S_PROBE;
+    if (fw_state_r == F_RELOAD) begin
+      o_rd_valid = !reload_issue_r[4] && !i_query_pending;
+      o_rd_id = RELOAD_ID_BASE + DRAM_ID_W'(reload_issue_r[3:0]);
+      o_rd_addr = line_addr(i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0]));
+    end else if (alloc_go && alloc_fill) begin
+      o_rd_valid = 1'b1;
+      o_rd_id = DRAM_ID_W'(free_id);
+      o_rd_addr = alloc_addr;
     end
   end
 
-  // Operation that starts a path walk this cycle
-  logic walk_start;
-  cop_t walk_op;
+  //--------------------------------------------------------------------------------------------
+  // State
+  //--------------------------------------------------------------------------------------------
 
-  assign walk_start = ((state_r == S_LOAD) ||
-                       ((state_r == S_IDLE) && !fill_take && !replay_ok && opq_valid && new_ok &&
-                        probe_kind));
-  assign walk_op = (state_r == S_LOAD) ? head_op : opq_head;
-
+  // Stage movement
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_r <= S_IDLE;
-      cur_r <= '0;
-      replay_r <= 1'b0;
-      park_r <= 1'b0;
-      level_r <= '0;
-      use_r <= '0;
-      zero_r <= '0;
-      ram_write_r <= '0;
-      dram_write_r <= '0;
-      top_write_r <= 1'b0;
-      path_zero_r <= 1'b0;
-      path_unknown_r <= 1'b0;
-      lock_r <= '0;
-      cline_r <= '0;
-      scan_r <= '0;
-      reload_issue_r <= '0;
-      reload_fill_r <= '0;
+      rp_valid_r <= 1'b0;
+      r_valid_r <= 1'b0;
+      u_valid_r <= 1'b0;
+      u_first_r <= 1'b0;
+      w_valid_r <= 1'b0;
+      w_ram_r <= '0;
+      w_dram_r <= '0;
+      w_top_r <= 1'b0;
+    end else begin
+      if (rp_take) begin
+        rp_valid_r <= 1'b1;
+      end else if (rp_done) begin
+        rp_valid_r <= 1'b0;
+      end
+
+      if (r_take_rp || r_take_t) begin
+        r_valid_r <= 1'b1;
+      end else if (r_issue) begin
+        r_valid_r <= 1'b0;
+      end
+
+      u_first_r <= r_issue;
+      if (r_issue) begin
+        u_valid_r <= 1'b1;
+      end else if (u_move) begin
+        u_valid_r <= 1'b0;
+      end
+
+      if (u_move) begin
+        w_valid_r <= 1'b1;
+        for (int l = 0; l < 3; l++) begin
+          w_ram_r[l]  <= op_writes_lines(u_op_r) && u_use_r[l] && changed[l];
+          w_dram_r[l] <= (u_op_r.kind == POP_MARK) && u_use_r[l] && (changed[l] || !parent_set[l]);
+        end
+        w_top_r <= ((u_op_r.kind == POP_MARK) && !u_top_set) ||
+            ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3));
+      end else begin
+        if (w_move) begin
+          w_valid_r <= 1'b0;
+        end
+        if (w_level_go) begin
+          w_ram_r[w_level]  <= 1'b0;
+          w_dram_r[w_level] <= 1'b0;
+        end
+        if (w_on_top && i_wr_ready) begin
+          w_top_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rp_take) begin
+      rp_slot_r  <= ready_slot;
+      rp_use_r   <= ready_use;
+      rp_cline_r <= ready_cline;
+    end
+    if (r_take_rp) begin
+      r_op_r <= rp_op;
+      r_use_r <= rp_use_r;
+      r_cline_r <= rp_cline_r;
+    end else if (r_take_t) begin
+      r_op_r <= opq_head;
+      r_use_r <= t_use;
+      r_cline_r <= t_cline;
+    end
+    if (r_issue) begin
+      u_op_r <= r_op_r;
+      u_use_r <= r_use_r;
+      u_cline_r <= r_cline_r;
+    end
+    if (u_valid_r) begin
+      u_line_r <= u_lines;
+    end
+    if (u_move) begin
+      w_op_r <= u_op_r;
+      w_cline_r <= u_cline_r;
+      w_line_r <= upd;
+      w_dirty_r <= changed & u_use_r & {3{u_op_r.kind == POP_STEP}};
+      w_top_data_r <= u_top_new;
+      w_answer_r <= (u_op_r.kind == POP_LOOKUP) || (u_op_r.kind == POP_MARK) ||
+          (u_op_r.kind == POP_FLUSH) || (u_op_r.kind == POP_FWFLUSH);
+      w_mask_r <= u_op_r.tmask | (~written_mask & UNIT_MASK_W'((9'd1 << u_op_r.nblocks) - 9'd1));
+    end
+  end
+
+  // Tags, fills, parked lines and level 3
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       tag_valid_r <= '0;
       tag_dirty_r <= '0;
       fill_out_r <= '0;
+      tail_valid_r <= '0;
       id_busy_r <= '0;
-      o_reload_done <= 1'b0;
-      for (int s = 0; s < CACHE_SETS; s++) begin
-        victim_ptr_r[s] <= '0;
-      end
-      for (int l = 0; l < L3_LINES; l++) begin
-        top_r[l] <= '0;
-      end
+      victim_ptr_r <= '0;
+      top_r <= '0;
+      zq_valid_r <= 1'b0;
     end else begin
-      o_reload_done <= 1'b0;
+      // Fills land in the line banks, never in an operation
+      if (zq_take) begin
+        fill_out_r[zq_cline_r] <= 1'b0;
+        zq_valid_r <= 1'b0;
+      end
+      if (fill_take) begin
+        fill_out_r[fill_cline] <= 1'b0;
+        id_busy_r[i_fill_id[MISS_ID_W-1:0]] <= 1'b0;
+      end
 
-      case (state_r)
-        S_IDLE: begin
-          if (fill_take) begin
-            // Fills land in the line array, never in an operation
-            fill_out_r[id_cline_r[i_fill_id[MISS_ID_W-1:0]]] <= 1'b0;
-            id_busy_r[i_fill_id[MISS_ID_W-1:0]] <= 1'b0;
-          end else if (replay_ok) begin
-            state_r <= S_LOAD;
-          end else if (opq_valid && new_ok) begin
-            replay_r <= 1'b0;
-            case (opq_head.kind)
-              POP_LOOKUP, POP_MARK: begin
-              end
-              POP_STEP: begin
-                if (opq_head.level == 2'd3) begin
-                  cur_r <= opq_head;
-                  top_r[opq_head.line[3:0]] <= top_r[opq_head.line[3:0]] & ~range_bits(
-                      opq_head.lo, opq_head.hi
-                  );
-                  state_r <= S_TOP;
-                end
-              end
-              POP_RELOAD: begin
-                cur_r <= opq_head;
-                reload_issue_r <= '0;
-                reload_fill_r <= '0;
-                state_r <= S_RELOAD;
-              end
-              default: begin
-                cur_r   <= opq_head;
-                scan_r  <= '0;
-                state_r <= (opq_head.drain || (opq_head.kind == POP_FWFLUSH)) ? S_SCAN : S_ACK;
-              end
-            endcase
-          end
-        end
-
-        S_LOAD: begin
-          replay_r <= 1'b1;
-        end
-
-        S_PROBE: begin
-          if (!use_r[level_r]) begin
-            state_r <= after_level;
-            level_r <= level_r - 1'b1;
-          end else if (path_zero_r && (cur_r.kind == POP_LOOKUP) && !park_r) begin
-            // Skip lines under a cleared parent
-            use_r[level_r] <= 1'b0;
-            state_r <= after_level;
-            level_r <= level_r - 1'b1;
-          end else if (probe_hit) begin
-            cline_r[level_r] <= hit_cline;
-            lock_r[level_r]  <= 1'b1;
-            if (probe_blocked) begin
-              park_r <= 1'b1;
-              path_unknown_r <= 1'b1;
-              state_r <= after_level;
-              level_r <= level_r - 1'b1;
-            end else if (path_zero_r) begin
-              // Start over a stale copy
-              line_r[level_r] <= '0;
-              zero_r[level_r] <= 1'b1;
-              state_r <= after_level;
-              level_r <= level_r - 1'b1;
-            end else begin
-              state_r <= S_HIT_CAPTURE;
-            end
-          end else begin
-            state_r <= S_ALLOC;
-          end
-        end
-
-        S_HIT_CAPTURE: begin
-          line_r[level_r] <= ram_rdata;
-          if (!path_unknown_r && (level_r != 2'd0)) begin
-            path_zero_r <= !ram_rdata[(level_r==2'd2)?bit_l2 : bit_l1];
-          end
-          state_r <= after_level;
-          level_r <= level_r - 1'b1;
-        end
-
-        S_ALLOC: begin
-          if (!victim_found || (!path_zero_r && !id_free)) begin
-            // Give the operation back to its queue and retry after parked work drains
-            state_r <= S_IDLE;
-          end else if (victim_dirty) begin
-            state_r <= S_VICTIM_WRITE;
-          end else if (path_zero_r || fetch_go) begin
-            tag_valid_r[victim_cline] <= 1'b1;
-            tag_dirty_r[victim_cline] <= 1'b0;
-            tag_level_r[victim_cline] <= probe_level;
-            tag_line_r[victim_cline] <= probe_line;
-            victim_ptr_r[probe_set] <= victim_way + 1'b1;
-            cline_r[level_r] <= victim_cline;
-            lock_r[level_r] <= 1'b1;
-            state_r <= after_level;
-            level_r <= level_r - 1'b1;
-            if (path_zero_r) begin
-              // Materialize a line under a cleared parent without reading it
-              line_r[level_r] <= '0;
-              zero_r[level_r] <= 1'b1;
-            end else begin
-              fill_out_r[victim_cline] <= 1'b1;
-              id_busy_r[free_id] <= 1'b1;
-              id_cline_r[free_id] <= victim_cline;
-              park_r <= 1'b1;
-              path_unknown_r <= 1'b1;
-            end
-          end
-        end
-
-        S_VICTIM_WRITE: begin
-          if (i_wr_ready) begin
-            tag_dirty_r[victim_cline] <= 1'b0;
-            state_r <= S_ALLOC;
-          end
-        end
-
-        S_DECIDE: begin
-          state_r <= park_r ? S_IDLE : S_EXEC;
-        end
-
-        S_EXEC: begin
-          // Compute the new lines and which of them must be written
-          for (int l = 0; l < 3; l++) begin
-            if (cur_r.kind != POP_LOOKUP) begin
-              if (use_r[l]) begin
-                line_r[l] <= upd[l];
-              end
-              ram_write_r[l] <= use_r[l];
-              dram_write_r[l] <= (cur_r.kind == POP_MARK) && use_r[l] &&
-                  (changed[l] || zero_r[l] || !parent_set[l]);
-              if ((cur_r.kind == POP_STEP) && changed[l]) begin
-                tag_dirty_r[cline_r[l]] <= 1'b1;
-              end
-            end
-          end
-          top_write_r <= (cur_r.kind == POP_MARK) && !top_set;
-          if (cur_r.kind == POP_MARK) begin
-            top_r[top_bit[11:8]][top_bit[7:0]] <= 1'b1;
-          end
-          state_r <= S_WRITE;
-        end
-
-        S_WRITE: begin
-          if (!write_any) begin
-            if (top_write_r) begin
-              state_r <= S_TOP;
-            end else if (cur_r.kind == POP_MARK) begin
-              state_r <= S_ACK;
-            end else begin
-              state_r <= S_IDLE;
-            end
-          end else if (!dram_write_r[write_level] || i_wr_ready) begin
-            ram_write_r[write_level]  <= 1'b0;
-            dram_write_r[write_level] <= 1'b0;
-            if (dram_write_r[write_level]) begin
-              tag_dirty_r[cline_r[write_level]] <= 1'b0;
-            end
-          end
-        end
-
-        S_TOP: begin
-          if (i_wr_ready) begin
-            state_r <= (cur_r.kind == POP_MARK) ? S_ACK : S_IDLE;
-          end
-        end
-
-        S_ACK: begin
-          state_r <= S_IDLE;
-        end
-
-        S_SCAN: begin
-          if (scan_r[CLINE_W]) begin
-            state_r <= S_ACK;
-          end else if (tag_valid_r[scan_cline] && tag_dirty_r[scan_cline]) begin
-            state_r <= S_SCAN_WRITE;
-          end else begin
-            scan_r <= scan_r + 1'b1;
-          end
-        end
-
-        S_SCAN_WRITE: begin
-          if (i_wr_ready) begin
-            tag_dirty_r[scan_cline] <= 1'b0;
-            scan_r <= scan_r + 1'b1;
-            state_r <= S_SCAN;
-          end
-        end
-
-        S_RELOAD: begin
-          if (i_rd_ready && !i_query_pending) begin
-            reload_issue_r <= reload_issue_r + 1'b1;
-            if (reload_issue_r == 5'(L3_LINES - 1)) begin
-              state_r <= S_RELOAD_WAIT;
-            end
-          end
-        end
-
-        S_RELOAD_WAIT: begin
-          if (reload_fill_r == 5'(L3_LINES)) begin
-            o_reload_done <= 1'b1;
-            state_r <= S_IDLE;
-          end
-        end
-
-        default: state_r <= S_IDLE;
-      endcase
-
-      // Set up a path walk
-      if (walk_start) begin
-        cur_r <= walk_op;
-        park_r <= 1'b0;
-        lock_r <= '0;
-        zero_r <= '0;
-        ram_write_r <= '0;
-        dram_write_r <= '0;
-        top_write_r <= 1'b0;
-        path_unknown_r <= 1'b0;
-        state_r <= S_PROBE;
-        if (walk_op.kind == POP_STEP) begin
-          level_r <= walk_op.level;
-          use_r <= 3'b001 << walk_op.level;
-          path_zero_r <= 1'b0;
+      // Allocate a line for a miss
+      if (alloc_go) begin
+        tag_valid_r[victim_cline] <= 1'b1;
+        tag_dirty_r[victim_cline] <= 1'b0;
+        tag_level_r[victim_cline] <= alloc_level;
+        tag_line_r[victim_cline]  <= alloc_line;
+        fill_out_r[victim_cline]  <= 1'b1;
+        victim_ptr_r[alloc_set]   <= victim_way + 1'b1;
+        if (alloc_zero) begin
+          zq_valid_r <= 1'b1;
+          zq_cline_r <= victim_cline;
         end else begin
-          level_r <= 2'd2;
-          use_r <= 3'b111;
-          path_zero_r <= !top_r[walk_op.glba[35:32]][walk_op.glba[31:24]];
+          id_busy_r[free_id]  <= 1'b1;
+          id_cline_r[free_id] <= victim_cline;
         end
       end
 
-      // Level 3 lines arrive in any order during a reload
+      // A replay that leaves drops its hold, then a new park takes the lines
+      if (rp_done) begin
+        for (int l = 0; l < 3; l++) begin
+          if (rp_use_r[l] && (tail_r[rp_cline_r[l]] == rp_slot_r)) begin
+            tail_valid_r[rp_cline_r[l]] <= 1'b0;
+          end
+        end
+      end
+      if (park_push) begin
+        for (int l = 0; l < 3; l++) begin
+          if (t_use[l]) begin
+            tail_valid_r[t_cline[l]] <= 1'b1;
+            tail_r[t_cline[l]] <= park_slot;
+          end
+        end
+      end
+
+      // Write stage lines
+      if (w_level_go) begin
+        if (w_level_dram) begin
+          tag_dirty_r[w_cline_r[w_level]] <= 1'b0;
+        end else if (w_dirty_r[w_level]) begin
+          tag_dirty_r[w_cline_r[w_level]] <= 1'b1;
+        end
+      end
+      if (wb_write_done) begin
+        tag_dirty_r[wb_cline_r] <= 1'b0;
+      end
+
+      // Level 3 changes in pipeline order at the update stage
+      if (u_move && op_writes_top(u_op_r)) begin
+        top_r[u_top_line] <= u_top_new;
+      end
       if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
         top_r[i_fill_id[3:0]] <= i_fill_err ? '0 : i_fill_data;
-        reload_fill_r <= reload_fill_r + 1'b1;
       end
     end
   end
 
-  assign o_busy = (state_r != S_IDLE) || (opq_count != '0) || !answers_empty || !park_empty ||
-      (fill_out_r != '0);
+  // Report a failed fill with the address of its line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_rd_err <= 1'b0;
+      o_rd_err_addr <= '0;
+    end else begin
+      o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
+      if (fill_take) begin
+        o_rd_err_addr <= line_addr(i_base, tag_level_r[fill_cline], tag_line_r[fill_cline]);
+      end else begin
+        o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));
+      end
+    end
+  end
+
+  // Write-back engine
+  logic scan_hit;
+  logic [CLINE_W-1:0] scan_cline;
+
+  assign scan_cline = scan_r[CLINE_W-1:0];
+  assign scan_hit = (fw_state_r == F_SCAN) && !scan_r[CLINE_W] && !wb_busy_r &&
+      tag_valid_r[scan_cline] && tag_dirty_r[scan_cline];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_busy_r <= 1'b0;
+      wb_read_r <= 1'b0;
+      wb_data_r <= 1'b0;
+    end else begin
+      if (wb_start || scan_hit) begin
+        wb_busy_r  <= 1'b1;
+        wb_cline_r <= wb_start ? wb_start_cline : scan_cline;
+      end
+      wb_read_r <= wb_grant;
+      if (wb_read_r) begin
+        wb_data_r <= 1'b1;
+        wb_line_r <= bank_rdata[bank_of(wb_cline_r)];
+      end
+      if (wb_write_done) begin
+        wb_data_r <= 1'b0;
+        wb_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  // Drain scan and reload
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fw_state_r <= F_IDLE;
+      scan_r <= '0;
+      scan_done_r <= 1'b0;
+      reload_issue_r <= '0;
+      reload_fill_r <= '0;
+      reload_done_r <= 1'b0;
+      o_reload_done <= 1'b0;
+    end else begin
+      o_reload_done <= 1'b0;
+      case (fw_state_r)
+        F_IDLE: begin
+          if (opq_valid && quiet && !scan_done_r && !reload_done_r) begin
+            if ((opq_head.kind == POP_FWFLUSH) ||
+                ((opq_head.kind == POP_FLUSH) && opq_head.drain)) begin
+              scan_r <= '0;
+              fw_state_r <= F_SCAN;
+            end else if (opq_head.kind == POP_RELOAD) begin
+              reload_issue_r <= '0;
+              reload_fill_r <= '0;
+              fw_state_r <= F_RELOAD;
+            end
+          end
+          if (r_take_t) begin
+            scan_done_r <= 1'b0;
+          end
+          if (opq_pop && (opq_head.kind == POP_RELOAD)) begin
+            reload_done_r <= 1'b0;
+          end
+        end
+        F_SCAN: begin
+          if (scan_r[CLINE_W] && !wb_busy_r) begin
+            scan_done_r <= 1'b1;
+            fw_state_r  <= F_IDLE;
+          end else if (!wb_busy_r && !scan_hit) begin
+            scan_r <= scan_r + 1'b1;
+          end else if (scan_hit) begin
+            scan_r <= scan_r + 1'b1;
+          end
+        end
+        F_RELOAD: begin
+          if (o_rd_valid && i_rd_ready) begin
+            reload_issue_r <= reload_issue_r + 1'b1;
+          end
+          if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
+            reload_fill_r <= reload_fill_r + 1'b1;
+          end
+          if (reload_fill_r == 5'(L3_LINES)) begin
+            o_reload_done <= 1'b1;
+            reload_done_r <= 1'b1;
+            fw_state_r <= F_IDLE;
+          end
+        end
+        default: fw_state_r <= F_IDLE;
+      endcase
+    end
+  end
+
+  assign o_busy = (opq_count != '0) || !answers_empty || !quiet || (fw_state_r != F_IDLE);
 
 `ifndef SYNTHESIS
   a_cop_hold :
@@ -817,11 +1101,21 @@ module bnv_trk_cache
   a_fill_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fill_take |-> id_busy_r[i_fill_id[MISS_ID_W-1:0]]);
-  // A replay finds every line it holds, so it never gives up or parks again
-  a_replay_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) !(replay_r && (state_r == S_ALLOC)));
-  a_replay_no_park :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_r |-> !park_push);
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_take_rp && r_take_t));
+  // A line read by the read stage is present and no fill is pending for it
+  a_read_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_issue |-> ((r_use_r & {fill_out_r[r_cline_r[2]], fill_out_r[r_cline_r[1]],
+                                            fill_out_r[r_cline_r[0]]}) == '0));
+  a_replay_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rp_valid_r |-> ((rp_use_r & {!tag_valid_r[rp_cline_r[2]],
+                                                !tag_valid_r[rp_cline_r[1]],
+                                                !tag_valid_r[rp_cline_r[0]]}) == '0));
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_go |-> !fill_out_r[victim_cline] && !tail_valid_r[victim_cline]);
 `endif
 
 endmodule

@@ -65,6 +65,8 @@ module bnv_trk_dram
     input logic i_dram_rlast,
 
     // Events
+    output logic o_wr_err,
+    output logic [DRAM_ADDR_W-1:0] o_wr_err_addr,
     output logic o_dram_err,
     output logic o_stale_rsp,
     output logic o_idle
@@ -243,6 +245,21 @@ module bnv_trk_dram
       o_dram_err <= (i_dram_rvalid && r_known && i_fill_ready && (i_dram_rresp != 2'b00)) ||
           (i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00));
       o_stale_rsp <= (i_dram_rvalid && !r_known) || (i_dram_bvalid && !b_expected);
+    end
+  end
+
+  // Failed line write, with the address recorded when it was queued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_wr_err <= 1'b0;
+    end else begin
+      o_wr_err <= i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_dram_bvalid) begin
+      o_wr_err_addr <= pend_addr_r[pend_head_r[PEND_PTR_W-2:0]];
     end
   end
 

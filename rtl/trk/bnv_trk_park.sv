@@ -10,39 +10,38 @@ module bnv_trk_park
     input logic clk,
     input logic rst_n,
 
-    // Park an operation with the lines it holds
-    input  logic                    i_park,
-    input  cop_t                    i_park_op,
-    input  logic [2:0]              i_park_use,
-    input  logic [2:0][CLINE_W-1:0] i_park_cline,
-    output logic                    o_full,
-    output logic                    o_empty,
+    // Park an operation behind its lines
+    input  logic                          i_park,
+    input  cop_t                          i_park_op,
+    input  logic [      2:0]              i_park_use,
+    input  logic [      2:0][CLINE_W-1:0] i_park_cline,
+    input  logic [      2:0]              i_park_pred_valid,
+    input  logic [      2:0][  PTR_W-1:0] i_park_pred,
+    output logic                          o_full,
+    output logic [PTR_W-1:0]              o_free_slot,
+    output logic                          o_empty,
 
-    // Head of the queue
-    input  logic [CACHE_LINES-1:0] i_fill_out,
-    output logic                   o_head_ready,
-    input  logic                   i_head_read,
-    output cop_t                   o_head_op,
-    input  logic                   i_head_done,
+    // Pick a ready operation for replay
+    input  logic [CACHE_LINES-1:0]              i_fill_out,
+    output logic                                o_ready,
+    output logic [      PTR_W-1:0]              o_ready_slot,
+    output logic [            2:0]              o_ready_use,
+    output logic [            2:0][CLINE_W-1:0] o_ready_cline,
+    input  logic                                i_take,
+    output cop_t                                o_take_op,
 
-    // Lines held by parked operations
-    output logic [CACHE_LINES-1:0] o_pinned
+    // Replay leaves for the line read
+    input logic             i_done,
+    input logic [PTR_W-1:0] i_done_slot
 );
 
-  localparam int unsigned CNT_W = PTR_W + 1;
-
-  logic [PTR_W:0] head_r;
-  logic [PTR_W:0] tail_r;
-  logic [2:0] use_r[DEPTH];
-  logic [2:0][CLINE_W-1:0] cline_r[DEPTH];
-  logic [CNT_W-1:0] pin_r[CACHE_LINES];
-  logic [PTR_W-1:0] head_idx;
-  logic [PTR_W-1:0] tail_idx;
-
-  assign head_idx = head_r[PTR_W-1:0];
-  assign tail_idx = tail_r[PTR_W-1:0];
-  assign o_empty  = (head_r == tail_r);
-  assign o_full   = (head_r[PTR_W] != tail_r[PTR_W]) && (head_idx == tail_idx);
+  // Entries
+  logic [DEPTH-1:0] valid_r;
+  logic [DEPTH-1:0] taken_r;
+  logic [DEPTH-1:0][2:0] use_r;
+  logic [DEPTH-1:0][2:0][CLINE_W-1:0] cline_r;
+  logic [DEPTH-1:0][2:0] pred_valid_r;
+  logic [DEPTH-1:0][2:0][PTR_W-1:0] pred_r;
 
   // Operation payloads
   bnv_ram_1r1w #(
@@ -51,90 +50,105 @@ module bnv_trk_park
   ) u_ops (
       .clk    (clk),
       .i_we   (i_park),
-      .i_waddr(tail_idx),
+      .i_waddr(o_free_slot),
       .i_wdata(i_park_op),
-      .i_re   (i_head_read),
-      .i_raddr(head_idx),
-      .o_rdata(o_head_op)
+      .i_re   (i_take),
+      .i_raddr(o_ready_slot),
+      .o_rdata(o_take_op)
   );
 
-  // The head may run once none of its lines waits for a fill
+  // Lowest free entry
   always_comb begin
-    o_head_ready = !o_empty;
-    for (int l = 0; l < 3; l++) begin
-      if (use_r[head_idx][l] && i_fill_out[cline_r[head_idx][l]]) begin
-        o_head_ready = 1'b0;
+    o_free_slot = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_r[i]) begin
+        o_free_slot = PTR_W'(i);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (i_park) begin
-      use_r[tail_idx]   <= i_park_use;
-      cline_r[tail_idx] <= i_park_cline;
-    end
-  end
+  assign o_full  = &valid_r;
+  assign o_empty = (valid_r == '0);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-    end else begin
-      if (i_park) begin
-        tail_r <= tail_r + 1'b1;
-      end
-      if (i_head_done) begin
-        head_r <= head_r + 1'b1;
-      end
-    end
-  end
-
-  // Count the parked operations that hold each line
-  logic [CACHE_LINES-1:0] pin_add;
-  logic [CACHE_LINES-1:0] pin_drop;
+  // An entry is ready once its lines are filled and every operation ahead on them has left
+  logic [DEPTH-1:0] ready;
 
   always_comb begin
-    pin_add  = '0;
-    pin_drop = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (i_park && i_park_use[l]) begin
-        pin_add[i_park_cline[l]] = 1'b1;
-      end
-      if (i_head_done && use_r[head_idx][l]) begin
-        pin_drop[cline_r[head_idx][l]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CACHE_LINES; c++) begin
-        pin_r[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < CACHE_LINES; c++) begin
-        if (pin_add[c] && !pin_drop[c]) begin
-          pin_r[c] <= pin_r[c] + 1'b1;
-        end else if (pin_drop[c] && !pin_add[c]) begin
-          pin_r[c] <= pin_r[c] - 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      ready[i] = valid_r[i] && !taken_r[i];
+      for (int l = 0; l < 3; l++) begin
+        if (use_r[i][l] && (i_fill_out[cline_r[i][l]] || pred_valid_r[i][l])) begin
+          ready[i] = 1'b0;
         end
       end
     end
   end
 
   always_comb begin
-    for (int c = 0; c < CACHE_LINES; c++) begin
-      o_pinned[c] = (pin_r[c] != '0);
+    o_ready = 1'b0;
+    o_ready_slot = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (ready[i]) begin
+        o_ready = 1'b1;
+        o_ready_slot = PTR_W'(i);
+      end
+    end
+  end
+
+  assign o_ready_use   = use_r[o_ready_slot];
+  assign o_ready_cline = cline_r[o_ready_slot];
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_r <= '0;
+      taken_r <= '0;
+      pred_valid_r <= '0;
+    end else begin
+      // Release the successors of a finished replay
+      if (i_done) begin
+        valid_r[i_done_slot] <= 1'b0;
+        taken_r[i_done_slot] <= 1'b0;
+        for (int i = 0; i < DEPTH; i++) begin
+          for (int l = 0; l < 3; l++) begin
+            if (pred_r[i][l] == i_done_slot) begin
+              pred_valid_r[i][l] <= 1'b0;
+            end
+          end
+        end
+      end
+      if (i_take) begin
+        taken_r[o_ready_slot] <= 1'b1;
+      end
+
+      // A predecessor that leaves in this cycle is never waited for
+      if (i_park) begin
+        valid_r[o_free_slot] <= 1'b1;
+        taken_r[o_free_slot] <= 1'b0;
+        for (int l = 0; l < 3; l++) begin
+          pred_valid_r[o_free_slot][l] <= i_park_use[l] && i_park_pred_valid[l] &&
+              !(i_done && (i_park_pred[l] == i_done_slot));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_park) begin
+      use_r[o_free_slot]   <= i_park_use;
+      cline_r[o_free_slot] <= i_park_cline;
+      pred_r[o_free_slot]  <= i_park_pred;
     end
   end
 
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) i_park |-> !o_full);
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) i_head_done |-> !o_empty);
-  a_head_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) i_head_read |-> o_head_ready);
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) i_take |-> o_ready);
+  a_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_done |-> valid_r[i_done_slot] && taken_r[i_done_slot]);
 `endif
 
 endmodule

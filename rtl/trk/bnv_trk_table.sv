@@ -53,10 +53,10 @@ module bnv_trk_table
   localparam int unsigned MAX_CYCLES = (END_W + MAX_BITS_PER_CYCLE - 1) / MAX_BITS_PER_CYCLE;
   localparam int unsigned MAX_CNT_W = $clog2(MAX_CYCLES + 1);
 
-  // Entries
+  // Entries, in packed vectors so that synthesis keeps them in flops for the parallel compare
   logic [ENTRIES-1:0] valid_r;
-  logic [GLBA_W-1:0] start_r[ENTRIES];
-  logic [END_W-1:0] end_r[ENTRIES];
+  logic [ENTRIES-1:0][GLBA_W-1:0] start_r;
+  logic [ENTRIES-1:0][END_W-1:0] end_r;
 
   // Compare stage 2 registers
   logic [ENTRIES-1:0] c2_valid_r;

@@ -155,10 +155,19 @@ module bnv_trk_walker
     end
   end
 
-  // Stay on one entry until it retires
+  // Follow the shortest entry of each sweep
   logic target_valid_r;
   logic [ENTRY_W-1:0] target_r;
   logic inflight_r;
+  logic sweep_end_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_end_r <= 1'b0;
+    end else begin
+      sweep_end_r <= scan_c_valid_r && (scan_c_group_r == '1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,8 +175,13 @@ module bnv_trk_walker
       target_r <= '0;
       inflight_r <= 1'b0;
     end else begin
-      // Take the last sweep's choice, or the best of the running sweep when that one is spent
-      if (!inflight_r && (!target_valid_r || !i_probe_valid)) begin
+      // Move to a shorter entry found by the sweep that just closed, so that a target picked
+      // while the table filled does not keep the walker off the shortest entry
+      if (!inflight_r && sweep_end_r && cand_valid_r) begin
+        target_valid_r <= 1'b1;
+        target_r <= cand_entry_r;
+      end else if (!inflight_r && (!target_valid_r || !i_probe_valid)) begin
+        // Take the last sweep's choice, or the best of the running sweep when that one is spent
         if (cand_valid_r && (cand_entry_r != target_r)) begin
           target_valid_r <= 1'b1;
           target_r <= cand_entry_r;

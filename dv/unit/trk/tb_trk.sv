@@ -64,6 +64,9 @@ module tb_trk
     input logic [DRAM_DATA_W-1:0] dram_rdata,
     input logic [1:0] dram_rresp,
     input logic dram_rlast,
+    output logic o_err_valid,
+    input logic i_err_ready,
+    output err_rec_t o_err,
     output exc_evt_t o_evt,
     output logic o_idle
 );
@@ -130,6 +133,9 @@ module tb_trk
       .i_dram_rdata(dram_rdata),
       .i_dram_rresp(dram_rresp),
       .i_dram_rlast(dram_rlast),
+      .o_err_valid(o_err_valid),
+      .i_err_ready(i_err_ready),
+      .o_err(o_err),
       .o_evt(o_evt),
       .o_idle(o_idle)
   );

@@ -350,6 +350,7 @@ async def test_lookup_burst(dut):
         assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
     log(dut, f"128 lookups drained in {drain} cycles, DRAM reads outstanding at most "
              f"{env.dram.max_outstanding}")
+    assert drain <= BURST_BOUND, f"burst drained in {drain} cycles, bound {BURST_BOUND}"
 
 
 @cocotb.test()
@@ -453,7 +454,7 @@ async def test_hard_reset(dut):
 
 @cocotb.test()
 async def test_dram_events(dut):
-    """A stale DRAM response is dropped and a read error is reported."""
+    """Stale responses are dropped, and bitmap DRAM errors are reported with a record."""
     env = await start_env(dut, 21)
     env.dram.inject_stale_read(33)
     await env.wait(20)
@@ -461,12 +462,48 @@ async def test_dram_events(dut):
     model = AllocModel()
     await write_blocks(env, model, 1 << 20, (1 << 20) + 16)
     await cold_restart(env)
-    env.dram.error_lines.add(0x0400_0000 + ((1 << 20) >> 8) * 32)
+
+    # A failed line read makes the line read as written, so the back end decides
+    line0 = 0x0400_0000 + ((1 << 20) >> 8) * 32
+    env.dram.error_lines.add(line0)
     answer = await env.op(TRK_LOOKUP, (1 << 20) + 8, 8)
     assert env.events["dram_err"] == 1, f"events {env.events}"
-    # A failed fill reads as written, so the back end decides
-    assert answer["dealloc"] == 0
-    log(dut, f"events {env.events}")
+    assert answer["dealloc"] == 0 and answer["err"] == 0
+    await env.wait(20)
+    assert len(env.err_records) == 1, f"records {env.err_records}"
+    record = env.err_records[0]
+    assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x81)
+    assert record["lba"] == line0 and record["sqid"] == 0xFF and record["cid"] == 0xFFFF
+    env.dram.error_lines.clear()
+
+    # A failed write-through still answers the mark, with a write fault record
+    glba = (1 << 21) + 40
+    line1 = 0x0400_0000 + (glba >> 8) * 32
+    env.dram.write_error_lines.add(line1)
+    answer = await env.op(TRK_MARK, glba, 4)
+    model.mark(glba, 4)
+    assert answer["op"] == TRK_MARK and answer["err"] == 0
+    await env.wait(20)
+    assert env.events["dram_err"] == 2, f"events {env.events}"
+    assert len(env.err_records) == 2, f"records {env.err_records}"
+    record = env.err_records[1]
+    assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x80)
+    assert record["lba"] == line1
+    env.dram.write_error_lines.clear()
+    # The cache copy still holds the write
+    assert (await env.op(TRK_LOOKUP, glba, 8))["dealloc"] == model.lookup(glba, 8)
+
+    # Several lookups on a failed line all answer written
+    await cold_restart(env)
+    env.dram.error_lines.add(line0)
+    pending = [env.send_op(TRK_LOOKUP, (1 << 20) + 8 * k, 8) for k in range(16)]
+    for event, answer in pending:
+        await event.wait()
+        assert answer["dealloc"] == 0
+    env.dram.error_lines.clear()
+    await env.wait(20)
+    assert env.err_records[-1]["lba"] == line0
+    log(dut, f"events {env.events}, {len(env.err_records)} error records")
 
 
 @cocotb.test()
@@ -626,6 +663,159 @@ async def test_firmware_flush(dut):
     while (await env.cfg_read(TRK_STATUS)) & 1:
         await env.wait(10)
     await check_lookups(env, model, [(9 << 24) + 64, (11 << 24) + 128], "after reload")
+
+
+# Cache figures. A cold lookup costs one DRAM read per missing line, and 32 reads can be
+# outstanding. A read takes 60 cycles in the DRAM model plus about 12 cycles through the AR
+# register, the R stream, the fill write, the replay and the answer, so 32 misses complete every
+# 72 cycles at best (0.44 lookups a cycle with one miss each). The bounds below allow for the
+# level 1 misses of the first pass and the set conflicts of random lines.
+# A lookup that hits crosses the three table-pipeline stages, the four cache stages and two
+# answer registers, so a run of hits ends within 40 cycles of one a cycle.
+HIT_LATENCY = 40
+RATE_LOOKUPS = 2000
+RATE_MIN = 0.25
+BURST_BOUND = 700
+
+
+async def warm_bitmap(env, model, lines):
+    """Mark one block in every given level-0 line, then restart cold."""
+    pending = []
+    for line in lines:
+        pending.append(env.send_op(TRK_MARK, line * 256 + 255, 1))
+        model.mark(line * 256 + 255, 1)
+        if len(pending) == 16:
+            for event, _ in pending:
+                await event.wait()
+            pending = []
+    for event, _ in pending:
+        await event.wait()
+    await cold_restart(env)
+
+
+@cocotb.test()
+async def test_cache_rate(dut):
+    """Sustained rate of random cold lookups with 60-cycle DRAM reads."""
+    env = await start_env(dut, 27, busy=0)
+    rng = random.Random(27)
+    model = AllocModel()
+    # Level 1 and level 2 lines of the region are written, level 0 lines stay cold
+    await warm_bitmap(env, model, [i * 256 for i in range(16)])
+    env.dram.extra = 0
+    env.dram.max_outstanding = 0
+    lines = rng.sample(range(4096), RATE_LOOKUPS)
+    start = env.cycle
+    glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
+    # Unit IDs are 10 bits, so at most 256 lookups are kept outstanding
+    pending = []
+    for i, glba in enumerate(glbas):
+        if i >= 256:
+            await pending[i - 256][1][0].wait()
+        pending.append((glba, env.send_op(TRK_LOOKUP, glba, 8)))
+    for glba, (event, answer) in pending:
+        await event.wait()
+    cycles = env.cycle - start
+    rate = RATE_LOOKUPS / cycles
+    log(dut, f"{RATE_LOOKUPS} random cold lookups in {cycles} cycles: {rate:.3f} lookups a cycle, "
+             f"DRAM reads {env.dram.reads}, outstanding at most {env.dram.max_outstanding}")
+    for glba, (event, answer) in pending:
+        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup at {glba}"
+    assert rate >= RATE_MIN, f"{rate:.3f} lookups a cycle, bound {RATE_MIN}"
+
+    # Lookups that hit: the tag stage takes one a cycle
+    for line in lines[-8:]:
+        await env.op(TRK_LOOKUP, line * 256, 8)
+    start = env.cycle
+    pending = [env.send_op(TRK_LOOKUP, line * 256 + 8 * k, 8) for k in range(8)
+               for line in lines[-8:]]
+    for event, answer in pending:
+        await event.wait()
+    hits = env.cycle - start
+    log(dut, f"64 lookups that hit: {hits} cycles")
+    assert hits <= 64 + HIT_LATENCY, f"64 hits took {hits} cycles"
+
+
+@cocotb.test()
+async def test_walker_smallest_first(dut):
+    """With the table full, the walker retires the shortest entry first."""
+    env = await start_env(dut, 28, busy=0)
+    model = AllocModel()
+    env.enable = 0
+    lengths = [300 + (i * 37) % 200 for i in range(256)]
+    smallest = 201
+    lengths[smallest] = 17
+    ranges = [Range(0, n, i * 1024 + 3) for i, n in enumerate(lengths)]
+    await run_dsm(env, model, 50, ranges, Limits())
+    assert await env.table_used() == 256
+    # Two full sweeps of the table scan before the walker may step
+    await env.wait(200)
+    table = dut.u_dut.u_pipe.u_table
+    full = (1 << 256) - 1
+    assert int(table.valid_r.value) == full
+    expect = min(range(256), key=lambda i: (lengths[i], i))
+    env.enable = 1
+    start = env.cycle
+    while int(table.valid_r.value) == full:
+        await env.wait(1)
+        assert env.cycle - start < 5000, "walker retired nothing"
+    valid = int(table.valid_r.value)
+    retired = [i for i in range(256) if not (valid >> i) & 1]
+    env.enable = 0
+    log(dut, f"first retired entry {retired} after {env.cycle - start} cycles, model {expect}")
+    assert retired == [expect], f"walker retired {retired} first, shortest is {expect}"
+    env.enable = 1
+    await env.drain_table()
+    await check_lookups(env, model, [r.slba for r in ranges[:8]] + [ranges[smallest].slba],
+                        "after the walker")
+
+
+@cocotb.test()
+async def test_line_order(dut):
+    """Operations meeting on one line: read after write, chains behind a miss, eviction."""
+    env = await start_env(dut, 29, busy=0)
+    model = AllocModel()
+    base = 1 << 22
+    await warm_bitmap(env, model, [base // 256])
+
+    # A lookup right behind a mark of the same line sees the mark
+    for k in range(8):
+        glba = base + 16 * k
+        env.send_op(TRK_MARK, glba, 4)
+        model.mark(glba, 4)
+        event, answer = env.send_op(TRK_LOOKUP, glba, 8)
+        await event.wait()
+        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup behind mark at {glba}"
+
+    # Marks and lookups queued behind one cold line apply in order
+    await cold_restart(env)
+    pending = []
+    for k in range(12):
+        glba = base + 128 + 8 * (k % 4)
+        if k % 3 == 2:
+            pending.append((glba, model.lookup(glba, 8), env.send_op(TRK_LOOKUP, glba, 8)))
+        else:
+            env.send_op(TRK_MARK, glba + (k % 8), 1)
+            model.mark(glba + (k % 8), 1)
+            pending.append((glba, model.lookup(glba, 8), None))
+    for glba, expect, sent in pending:
+        if sent is not None:
+            event, answer = sent
+            await event.wait()
+            assert answer["dealloc"] == expect, \
+                f"chained lookup at {glba}: {answer['dealloc']:08b}, model {expect:08b}"
+
+    # A dirty line evicted and read again comes back with its walker clears
+    await env.idle()
+    await run_dsm(env, model, 51, [Range(0, 64, base + 128)], Limits())
+    await env.drain_table()
+    same_set = [base // 256 + 32 * j for j in range(1, 7)]
+    for line in same_set:
+        env.send_op(TRK_LOOKUP, line * 256, 8)
+    event, answer = env.send_op(TRK_LOOKUP, base + 128, 8)
+    await event.wait()
+    assert answer["dealloc"] == model.lookup(base + 128, 8), "line read back after eviction"
+    await check_lookups(env, model, range(base, base + 256, 8), "after eviction")
+    log(dut, "read after write, chained misses and eviction agree with the model")
 
 
 def test_trk():

@@ -12,7 +12,7 @@ from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
                                         AxiBTransaction, AxiRSource,
                                         AxiRTransaction, AxiWSink)
 
-from trk_model import (BE_DEALLOC, BUF_RD, CFG_WR, CTRL, DSM_DONE, DSM_JOB, HINT,
+from trk_model import (BE_DEALLOC, BUF_RD, CFG_WR, CTRL, DSM_DONE, DSM_JOB, ERR_REC, HINT,
                        NS_INFO, STATUS, TRK_OP, TRK_RSP, BE_REQ, FtlModel)
 
 LINE_BYTES = 32
@@ -41,6 +41,7 @@ class DramModel:
                 channel.set_pause_generator(self._pauses(busy))
         self.clock = clock
         self.error_lines = set()
+        self.write_error_lines = set()
         self.reads = 0
         self.writes = 0
         self.max_outstanding = 0
@@ -92,7 +93,8 @@ class DramModel:
             self.writes += 1
             self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
             self.write_log.append(addr)
-            await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=0))
+            error = addr in self.write_error_lines
+            await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0))
 
     def inject_stale_read(self, arid):
         self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=0, rlast=1))
@@ -136,6 +138,7 @@ class TrkEnv:
         self.hints = []
         self.be_log = []
         self.events = {"dram_err": 0, "stale_dram_rsp": 0}
+        self.err_records = []
         self.cfg_writes = deque()
         self.cfg_read_wait = None
         self.cfg_read_data = None
@@ -178,6 +181,7 @@ class TrkEnv:
         dut.i_drd_rdata.value = 0
         dut.i_be_req_ready.value = 0
         dut.i_hint_ready.value = 0
+        dut.i_err_ready.value = 0
 
     async def hard_reset(self, cycles=5):
         """Reset the tracker together with its DRAM port; DRAM contents survive."""
@@ -219,6 +223,7 @@ class TrkEnv:
             self._be_cycle()
             self._hint_cycle()
             self._evt_cycle()
+            self._err_cycle()
             dut.i_ctrl.value = CTRL.pack(enable=self.enable, ready=self.enable)
 
     def _cfg_cycle(self):
@@ -325,6 +330,15 @@ class TrkEnv:
         if (evt >> 4) & 1:
             self.events["stale_dram_rsp"] += 1
 
+    def _err_cycle(self):
+        dut = self.dut
+        ready = int(self._chance())
+        if int(dut.o_err_valid.value) and ready:
+            record = ERR_REC.unpack(int(dut.o_err.value))
+            record["status"] = STATUS.unpack(record["status"])
+            self.err_records.append(record)
+        dut.i_err_ready.value = ready
+
     # Firmware port
     async def cfg_write(self, addr, data):
         self.cfg_writes.append(("w", addr, data))
@@ -390,7 +404,7 @@ class TrkEnv:
             if self.cycle - start >= limit:
                 cache = self.dut.u_dut.u_cache
                 raise AssertionError(
-                    f"tracker never went idle: cache state {int(cache.state_r.value)}, "
+                    f"tracker never went idle: firmware state {int(cache.fw_state_r.value)}, "
                     f"fills {int(cache.fill_out_r.value):x}, ids {int(cache.id_busy_r.value):x}, "
                     f"parked empty {int(cache.park_empty.value)}, "
                     f"pipe {int(self.dut.u_dut.pipe_busy.value)}, "

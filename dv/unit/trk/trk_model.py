@@ -38,6 +38,7 @@ BE_REQ = Struct(("op", 2), ("slot", 7), ("gen", 4), ("ns", 5), ("glba", 36), ("n
                 ("lbads4k", 1), ("meta8", 1), ("fua", 1), ("deac", 1))
 HINT = Struct(("ns", 5), ("slba", 64), ("nlb", 32), ("cattr", 32), ("ad", 1), ("idr", 1),
               ("idw", 1))
+ERR_REC = Struct(("sqid", 8), ("cid", 16), ("status", STATUS.width), ("ns", 5), ("lba", 64))
 CFG_WR = Struct(("addr", 16), ("data", 32))
 BUF_RD = Struct(("slot", 7), ("word", 8))
 CTRL = Struct(("enable", 1), ("stop", 1), ("clear", 1), ("shutdown", 1), ("flush", 1),
