@@ -495,43 +495,64 @@ deallocated mask of every lookup, the DSM status, hint records and
 deallocate requests, and a back end that applies the request stream per
 block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
-Reads return after 60 cycles plus up to 20 random cycles, and every stream has
-random backpressure. All sixteen tests pass with fixed seeds. The build
-directory is ``build/trk``, ``TRK_TESTCASE`` selects tests, and ``TRK_SEED``
-offsets the seeds of the random mixes and races, which also passed with the
-offsets 101, 202, 303 and 404.
+Reads return after 60 cycles plus up to 20 random cycles, read and write
+errors can be injected per line, and every stream has random backpressure.
+All nineteen tests pass with fixed seeds. The build directory is
+``build/trk``, ``TRK_TESTCASE`` selects tests, and ``TRK_SEED`` offsets the
+seeds of the random mixes and races.
 
 .. list-table:: Measured results
    :header-rows: 1
 
    * - Case
      - Result
-   * - 256-range deallocate at maximum lengths, empty table, no backpressure
-     - 537 cycles from job to done (target 800)
-   * - A second such deallocate right behind the first
-     - 16,444 cycles from job to done, while the walker frees entries
+     - Bound in the test
+   * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
+     - 0.45 lookups a cycle (4,447 cycles), 32 DRAM reads outstanding
+     - at least 0.25
+   * - 64 lookups that hit
+     - 89 cycles
+     - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 1,494 cycles to drain, 25 DRAM reads outstanding at most
+     - 560 cycles to drain, 32 DRAM reads outstanding
+     - 700 cycles
    * - 32 lookups over cold lines
-     - 671 cycles, 22 DRAM reads outstanding at most
+     - 232 cycles, 32 DRAM reads outstanding
+     -
    * - 48 cold level-0 lines with 300-cycle DRAM reads
-     - 1,198 cycles, all 32 miss IDs in use
+     - 690 cycles, all 32 miss IDs in use
+     - all 32 IDs in use
+   * - 256-range deallocate at maximum lengths, empty table, no backpressure
+     - 537 cycles from job to done
+     - 800 cycles
+   * - A second such deallocate right behind the first
+     - 5,711 cycles from job to done, while the walker frees entries
+     -
    * - Write into a pending range with the table full
-     - 36 cycles to its answer
+     - 28 cycles to its answer
+     -
    * - Insert into a full table
-     - 44 cycles from job to done for a four-range DSM
+     - 45 cycles from job to done for a four-range DSM
+     -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 876 cycles
+     - 928 cycles
+     -
+
+The sustained rate is limited by the 32 miss IDs. A cold lookup needs one
+DRAM read, which takes 60 cycles in the model and about 12 more through the
+AR register, the R stream, the fill write, the replay and the answer stages,
+so 32 lookups complete every 72 cycles at best (0.44 a cycle). The bound of
+0.25 leaves room for the level 1 misses of the first lookups and for set
+conflicts. The back-to-back deallocate costs about 22 cycles a retired entry,
+which is the walker's one step in flight through the three table-pipeline
+stages for each of the entry's line operations.
 
 The random mixes check every lookup against the model while the walker runs,
 then retire the whole table, compare the back end's per-block state with the
 model, and, after a drain flush, compare the DRAM bitmap block by block.
+``test_walker_smallest_first`` fills the table, enables the walker and checks
+that the first entry to leave is the shortest one. ``test_line_order`` covers
+the cache model's counterexamples, and ``test_dram_events`` injects read and
+write errors and checks the answers, events and error records.
 
-Six one-line faults were each applied to a copy of the RTL and caught by at
-least one test: no split entry, a walker step that clears one bit too many, no
-squash, no write-through of parent lines, 83h ignoring clipped blocks, and no
-parking behind held lines. The missing squash is caught only by
-``test_races`` and the missing park only by ``test_miss_concurrency``.
-
-Not run: formal proofs, Murphi models of the cache protocol, coverage, and
-synthesis timing at 575 MHz.
+Not run: coverage and synthesis timing at 575 MHz.

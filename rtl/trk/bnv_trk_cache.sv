@@ -65,11 +65,6 @@ module bnv_trk_cache
   localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
   localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
 
-  typedef enum logic [1:0] {
-    F_IDLE,
-    F_SCAN,
-    F_RELOAD
-  } fw_state_e;
 
   // Helpers read only some fields of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,43 +78,6 @@ module bnv_trk_cache
     return cline[BANK_ADDR_W-1:0];
   endfunction
 
-  // Level 0 takes sets 0 to 31, level 1 sets 32 to 47 and level 2 sets 48 to 63, so the three
-  // lines of one path always sit in different banks and are read in the same cycle.
-  function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
-                                              input logic [LINE_IDX_W-1:0] line);
-    case (level)
-      2'd0: return {1'b0, line[4:0]};
-      2'd1: return {2'b10, line[3:0]};
-      default: return {2'b11, line[3:0]};
-    endcase
-  endfunction
-
-  function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,
-                                                      input logic [1:0] level);
-    case (level)
-      2'd0: return LINE_IDX_W'(glba >> 8);
-      2'd1: return LINE_IDX_W'(glba >> 16);
-      default: return LINE_IDX_W'(glba >> 24);
-    endcase
-  endfunction
-
-  // Line of each level an operation uses
-  function automatic logic [LINE_IDX_W-1:0] op_line(input cop_t op, input logic [1:0] level);
-    return (op.kind == POP_STEP) ? op.line : path_line(op.glba, level);
-  endfunction
-
-  // Level 3 line an operation reads or writes
-  function automatic logic [3:0] op_top_line(input cop_t op);
-    return (op.kind == POP_STEP) ? op.line[3:0] : op.glba[35:32];
-  endfunction
-
-  function automatic logic op_writes_top(input cop_t op);
-    return (op.kind == POP_MARK) || ((op.kind == POP_STEP) && (op.level == 2'd3));
-  endfunction
-
-  function automatic logic op_writes_lines(input cop_t op);
-    return (op.kind == POP_MARK) || (op.kind == POP_STEP);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Operation queue, whose head is the tag stage
@@ -196,6 +154,15 @@ module bnv_trk_cache
         .o_rdata(bank_rdata[b])
     );
   end
+
+  // Answer queues
+  logic lrsp_push;
+  trk_rsp_t lrsp_in;
+  logic lrsp_room;
+  logic ackq_push;
+  ack_t ackq_in;
+  logic ackq_room;
+  logic answers_empty;
 
   // Stage registers
   logic rp_valid_r;
@@ -320,62 +287,12 @@ module bnv_trk_cache
       .i_done_slot      (rp_slot_r)
   );
 
-  // Lines of the operation at the tag stage
+  // Tag compare, hazards and victim choice
   logic top_bit;
   logic [2:0] t_use;
-  logic [2:0][LINE_IDX_W-1:0] t_line;
-  logic [2:0][SET_W-1:0] t_set;
-  logic [2:0] t_hit;
   logic [2:0][CLINE_W-1:0] t_cline;
-  logic [2:0] t_miss;
   logic [2:0] t_wait;
   logic t_hazard;
-
-  assign top_bit = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
-
-  always_comb begin
-    case (opq_head.kind)
-      POP_LOOKUP: t_use = (top_bit || t_hit[2]) ? 3'b111 : 3'b000;
-      POP_MARK: t_use = 3'b111;
-      POP_STEP: t_use = (opq_head.level == 2'd3) ? 3'b000 : (3'b001 << opq_head.level);
-      default: t_use = 3'b000;
-    endcase
-  end
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      t_line[l]  = op_line(opq_head, 2'(l));
-      t_set[l]   = set_of(2'(l), t_line[l]);
-      t_hit[l]   = 1'b0;
-      t_cline[l] = {t_set[l], WAY_W'(0)};
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        logic [CLINE_W-1:0] idx;
-        idx = {t_set[l], WAY_W'(w)};
-        if (tag_valid_r[idx] && (tag_level_r[idx] == 2'(l)) && (tag_line_r[idx] == t_line[l])) begin
-          t_hit[l]   = 1'b1;
-          t_cline[l] = idx;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    t_hazard = 1'b0;
-    for (int l = 0; l < 3; l++) begin
-      t_miss[l] = t_use[l] && !t_hit[l];
-      t_wait[l] = t_use[l] && t_hit[l] && (fill_out_r[t_cline[l]] || tail_valid_r[t_cline[l]]);
-      if (t_use[l] && t_hit[l] && write_lines[t_cline[l]]) begin
-        t_hazard = 1'b1;
-      end
-    end
-    // Level 3 decides which lines a lookup reads and whether a mark reads DRAM
-    if (((opq_head.kind == POP_LOOKUP) || (opq_head.kind == POP_MARK)) &&
-        busy_top[opq_head.glba[35:32]]) begin
-      t_hazard = 1'b1;
-    end
-  end
-
-  // Allocate one missing line a cycle
   logic [1:0] alloc_level;
   logic alloc_need;
   logic [SET_W-1:0] alloc_set;
@@ -386,94 +303,80 @@ module bnv_trk_cache
   logic [WAY_W-1:0] victim_way;
   logic [CLINE_W-1:0] victim_cline;
   logic victim_dirty;
+  logic [CACHE_LINES-1:0] no_evict;
+
+  assign top_bit = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
 
   always_comb begin
-    alloc_level = 2'd0;
-    alloc_need  = 1'b0;
-    for (int l = 2; l >= 0; l--) begin
-      if (t_miss[l]) begin
-        alloc_level = 2'(l);
-        alloc_need  = 1'b1;
+    no_evict = busy_lines;
+    for (int l = 0; l < 3; l++) begin
+      if (rp_valid_r && rp_use_r[l]) begin
+        no_evict[rp_cline_r[l]] = 1'b1;
       end
     end
   end
 
-  assign alloc_set  = t_set[alloc_level];
-  assign alloc_line = t_line[alloc_level];
-  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
-  assign alloc_zero = (opq_head.kind == POP_MARK) && !top_bit;
-  assign alloc_addr = line_addr(i_base, alloc_level, alloc_line);
-
-  // Never evict a line being filled, held by a parked operation or used in flight
-  always_comb begin
-    logic [CACHE_WAYS-1:0] usable;
-    logic [CACHE_WAYS-1:0] clean;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      logic [CLINE_W-1:0] idx;
-      idx = {alloc_set, WAY_W'(w)};
-      usable[w] = !fill_out_r[idx] && !tail_valid_r[idx] && !busy_lines[idx] &&
-          !(rp_valid_r && ((rp_use_r[0] && rp_cline_r[0] == idx) ||
-                           (rp_use_r[1] && rp_cline_r[1] == idx) ||
-                           (rp_use_r[2] && rp_cline_r[2] == idx)));
-      clean[w] = !tag_valid_r[idx] || !tag_dirty_r[idx];
-    end
-    victim_found = 1'b0;
-    victim_way   = victim_ptr_r[alloc_set];
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      if (!victim_found && usable[w] && !tag_valid_r[{alloc_set, WAY_W'(w)}]) begin
-        victim_found = 1'b1;
-        victim_way   = WAY_W'(w);
-      end
-    end
-    for (int i = 0; i < CACHE_WAYS; i++) begin
-      logic [WAY_W-1:0] w;
-      w = victim_ptr_r[alloc_set] + WAY_W'(i);
-      if (!victim_found && usable[w] && clean[w]) begin
-        victim_found = 1'b1;
-        victim_way   = w;
-      end
-    end
-    for (int i = 0; i < CACHE_WAYS; i++) begin
-      logic [WAY_W-1:0] w;
-      w = victim_ptr_r[alloc_set] + WAY_W'(i);
-      if (!victim_found && usable[w]) begin
-        victim_found = 1'b1;
-        victim_way   = w;
-      end
-    end
-  end
+  bnv_trk_probe u_probe (
+      .i_op          (opq_head),
+      .i_top_bit     (top_bit),
+      .i_top_busy    (busy_top[opq_head.glba[35:32]]),
+      .i_tag_valid   (tag_valid_r),
+      .i_tag_dirty   (tag_dirty_r),
+      .i_tag_level   (tag_level_r),
+      .i_tag_line    (tag_line_r),
+      .i_victim_ptr  (victim_ptr_r),
+      .i_fill_out    (fill_out_r),
+      .i_held        (tail_valid_r),
+      .i_write_lines (write_lines),
+      .i_no_evict    (no_evict),
+      .o_use         (t_use),
+      .o_cline       (t_cline),
+      .o_wait        (t_wait),
+      .o_hazard      (t_hazard),
+      .o_alloc_need  (alloc_need),
+      .o_alloc_level (alloc_level),
+      .o_alloc_set   (alloc_set),
+      .o_alloc_line  (alloc_line),
+      .o_victim_found(victim_found),
+      .o_victim_way  (victim_way),
+      .o_victim_dirty(victim_dirty)
+  );
 
   assign victim_cline = {alloc_set, victim_way};
-  assign victim_dirty = tag_valid_r[victim_cline] && tag_dirty_r[victim_cline];
+  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
+  assign alloc_zero   = (opq_head.kind == POP_MARK) && !top_bit;
+  assign alloc_addr   = line_addr(i_base, alloc_level, alloc_line);
 
   // Zero fills wait here for a bank write port
   logic zq_valid_r;
   logic [CLINE_W-1:0] zq_cline_r;
   logic zq_take;
 
-  // Write-back engine for evictions and drains
-  logic wb_busy_r;
-  logic wb_read_r;
-  logic wb_data_r;
-  logic [CLINE_W-1:0] wb_cline_r;
-  logic [LINE_BITS-1:0] wb_line_r;
+  // Write-back, drain and reload
+  logic wb_busy;
   logic wb_start;
-  logic [CLINE_W-1:0] wb_start_cline;
   logic wb_grant;
-
-  // Firmware command engine
-  fw_state_e fw_state_r;
-  logic [CLINE_W:0] scan_r;
-  logic scan_done_r;
-  logic [4:0] reload_issue_r;
-  logic [4:0] reload_fill_r;
-  logic reload_done_r;
+  logic [CLINE_W-1:0] wb_cline;
+  logic wb_bank_free;
+  logic wb_wr_valid;
+  logic [DRAM_ADDR_W-1:0] wb_wr_addr;
+  logic [LINE_BITS-1:0] wb_wr_data;
+  logic wb_write_done;
+  logic wr_free;
+  logic fw_rd_valid;
+  logic [DRAM_ID_W-1:0] fw_rd_id;
+  logic [DRAM_ADDR_W-1:0] fw_rd_addr;
+  logic reload_fill;
+  logic reloading;
+  logic fw_idle;
+  logic scan_done;
+  logic reload_ready;
 
   logic quiet;
   logic fw_op;
 
   assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && !r_valid_r && !u_valid_r &&
-      !w_valid_r && !zq_valid_r && !wb_busy_r;
+      !w_valid_r && !zq_valid_r && !wb_busy;
   assign fw_op = (opq_head.kind == POP_FLUSH) || (opq_head.kind == POP_FWFLUSH) ||
       (opq_head.kind == POP_RELOAD);
 
@@ -487,9 +390,9 @@ module bnv_trk_cache
 
   always_comb begin
     case (opq_head.kind)
-      POP_RELOAD: fw_ready = reload_done_r;
-      POP_FWFLUSH: fw_ready = scan_done_r;
-      POP_FLUSH: fw_ready = opq_head.drain ? scan_done_r : quiet;
+      POP_RELOAD: fw_ready = reload_ready;
+      POP_FWFLUSH: fw_ready = scan_done;
+      POP_FLUSH: fw_ready = opq_head.drain ? scan_done : quiet;
       default: fw_ready = 1'b1;
     endcase
   end
@@ -498,17 +401,14 @@ module bnv_trk_cache
   assign alloc_go = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
       !victim_dirty && (alloc_zero ? !zq_valid_r : (id_free && i_rd_ready && !i_query_pending));
   assign wb_start = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
-      victim_dirty && !wb_busy_r;
-  assign wb_start_cline = victim_cline;
+      victim_dirty && !wb_busy;
   assign park_push = opq_valid && !fw_op && !t_hazard && !alloc_need && (t_wait != '0) &&
       !park_full;
   assign r_take_t = opq_valid && (opq_head.kind != POP_RELOAD) && !t_hazard && !alloc_need &&
-      (t_wait == '0) && r_free && !r_take_rp && fw_ready && (fw_state_r == F_IDLE);
+      (t_wait == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
   assign opq_pop = park_push || r_take_t ||
-      (opq_valid && (opq_head.kind == POP_RELOAD) && reload_done_r);
-  assign o_query_addr = (fw_state_r == F_RELOAD) ? line_addr(
-      i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0])
-  ) : alloc_addr;
+      (opq_valid && (opq_head.kind == POP_RELOAD) && reload_ready);
+  assign o_query_addr = reloading ? fw_rd_addr : alloc_addr;
 
   // Parked lines and the operations ahead on them
   always_comb begin
@@ -606,7 +506,7 @@ module bnv_trk_cache
   assign fill_bank_free = !bank_taken[bank_of(fill_cline)];
   assign zq_take = zq_valid_r && fill_bank_free;
   assign fill_take = fill_dram && fill_bank_free;
-  assign o_fill_ready = fill_take || ((fw_state_r == F_RELOAD) && (i_fill_id >= RELOAD_ID_BASE));
+  assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
 
   // Write-back read
   logic [BANKS-1:0] bank_taken2;
@@ -618,7 +518,7 @@ module bnv_trk_cache
     end
   end
 
-  assign wb_grant = wb_busy_r && !wb_read_r && !wb_data_r && !bank_taken2[bank_of(wb_cline_r)];
+  assign wb_bank_free = !bank_taken2[bank_of(wb_cline)];
 
   // The read stage issues all its reads in one cycle, and only when the update stage moves
   logic [BANKS-1:0] bank_taken3;
@@ -627,7 +527,7 @@ module bnv_trk_cache
   always_comb begin
     bank_taken3 = bank_taken2;
     if (wb_grant) begin
-      bank_taken3[bank_of(wb_cline_r)] = 1'b1;
+      bank_taken3[bank_of(wb_cline)] = 1'b1;
     end
     r_banks_free = 1'b1;
     for (int l = 0; l < 3; l++) begin
@@ -653,9 +553,9 @@ module bnv_trk_cache
       end
     end
     if (wb_grant) begin
-      bank_en[bank_of(wb_cline_r)] = 1'b1;
-      bank_we[bank_of(wb_cline_r)] = 1'b0;
-      bank_addr_w[bank_of(wb_cline_r)] = bank_addr(wb_cline_r);
+      bank_en[bank_of(wb_cline)] = 1'b1;
+      bank_we[bank_of(wb_cline)] = 1'b0;
+      bank_addr_w[bank_of(wb_cline)] = bank_addr(wb_cline);
     end
     if (zq_take || fill_take) begin
       bank_en[bank_of(fill_cline)] = 1'b1;
@@ -727,13 +627,6 @@ module bnv_trk_cache
   // Answers
   //--------------------------------------------------------------------------------------------
 
-  logic lrsp_push;
-  trk_rsp_t lrsp_in;
-  logic lrsp_room;
-  logic ackq_push;
-  ack_t ackq_in;
-  logic ackq_room;
-  logic answers_empty;
 
   bnv_trk_answer u_answer (
       .clk           (clk),
@@ -787,25 +680,23 @@ module bnv_trk_cache
       o_wr_valid = 1'b1;
       o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
       o_wr_data  = w_top_data_r;
-    end else if (wb_data_r) begin
+    end else if (wb_wr_valid) begin
       o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, tag_level_r[wb_cline_r], tag_line_r[wb_cline_r]);
-      o_wr_data  = wb_line_r;
+      o_wr_addr  = wb_wr_addr;
+      o_wr_data  = wb_wr_data;
     end
   end
 
-  logic wb_write_done;
-
-  assign wb_write_done = wb_data_r && i_wr_ready && !(w_valid_r && w_level_dram) && !w_on_top;
+  assign wr_free = !(w_valid_r && w_level_dram) && !w_on_top;
 
   always_comb begin
     o_rd_valid = 1'b0;
     o_rd_id = '0;
     o_rd_addr = '0;
-    if (fw_state_r == F_RELOAD) begin
-      o_rd_valid = !reload_issue_r[4] && !i_query_pending;
-      o_rd_id = RELOAD_ID_BASE + DRAM_ID_W'(reload_issue_r[3:0]);
-      o_rd_addr = line_addr(i_base, 2'd3, LINE_IDX_W'(reload_issue_r[3:0]));
+    if (reloading) begin
+      o_rd_valid = fw_rd_valid;
+      o_rd_id = fw_rd_id;
+      o_rd_addr = fw_rd_addr;
     end else if (alloc_go && alloc_fill) begin
       o_rd_valid = 1'b1;
       o_rd_id = DRAM_ID_W'(free_id);
@@ -971,7 +862,7 @@ module bnv_trk_cache
         end
       end
       if (wb_write_done) begin
-        tag_dirty_r[wb_cline_r] <= 1'b0;
+        tag_dirty_r[wb_cline] <= 1'b0;
       end
 
       // Level 3 changes in pipeline order at the update stage
@@ -999,97 +890,49 @@ module bnv_trk_cache
     end
   end
 
-  // Write-back engine
-  logic scan_hit;
-  logic [CLINE_W-1:0] scan_cline;
+  assign reload_fill = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
 
-  assign scan_cline = scan_r[CLINE_W-1:0];
-  assign scan_hit = (fw_state_r == F_SCAN) && !scan_r[CLINE_W] && !wb_busy_r &&
-      tag_valid_r[scan_cline] && tag_dirty_r[scan_cline];
+  bnv_trk_flush u_flush (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_base         (i_base),
+      .i_op_valid     (opq_valid),
+      .i_op_kind      (opq_head.kind),
+      .i_op_drain     (opq_head.drain),
+      .i_quiet        (quiet),
+      .i_pass         (r_take_t),
+      .i_pop          (opq_pop),
+      .i_evict        (wb_start),
+      .i_evict_cline  (victim_cline),
+      .i_tag_valid    (tag_valid_r),
+      .i_tag_dirty    (tag_dirty_r),
+      .i_tag_level    (tag_level_r),
+      .i_tag_line     (tag_line_r),
+      .o_cline        (wb_cline),
+      .i_bank_free    (wb_bank_free),
+      .o_read         (wb_grant),
+      .i_rdata        (bank_rdata[bank_of(wb_cline)]),
+      .i_wr_free      (wr_free),
+      .i_wr_ready     (i_wr_ready),
+      .o_wr_valid     (wb_wr_valid),
+      .o_wr_addr      (wb_wr_addr),
+      .o_wr_data      (wb_wr_data),
+      .o_wr_done      (wb_write_done),
+      .o_rd_valid     (fw_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_id        (fw_rd_id),
+      .o_rd_addr      (fw_rd_addr),
+      .i_query_pending(i_query_pending),
+      .i_fill_taken   (reload_fill),
+      .o_reloading    (reloading),
+      .o_idle         (fw_idle),
+      .o_wb_busy      (wb_busy),
+      .o_scan_done    (scan_done),
+      .o_reload_ready (reload_ready),
+      .o_reload_done  (o_reload_done)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_busy_r <= 1'b0;
-      wb_read_r <= 1'b0;
-      wb_data_r <= 1'b0;
-    end else begin
-      if (wb_start || scan_hit) begin
-        wb_busy_r  <= 1'b1;
-        wb_cline_r <= wb_start ? wb_start_cline : scan_cline;
-      end
-      wb_read_r <= wb_grant;
-      if (wb_read_r) begin
-        wb_data_r <= 1'b1;
-        wb_line_r <= bank_rdata[bank_of(wb_cline_r)];
-      end
-      if (wb_write_done) begin
-        wb_data_r <= 1'b0;
-        wb_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  // Drain scan and reload
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fw_state_r <= F_IDLE;
-      scan_r <= '0;
-      scan_done_r <= 1'b0;
-      reload_issue_r <= '0;
-      reload_fill_r <= '0;
-      reload_done_r <= 1'b0;
-      o_reload_done <= 1'b0;
-    end else begin
-      o_reload_done <= 1'b0;
-      case (fw_state_r)
-        F_IDLE: begin
-          if (opq_valid && quiet && !scan_done_r && !reload_done_r) begin
-            if ((opq_head.kind == POP_FWFLUSH) ||
-                ((opq_head.kind == POP_FLUSH) && opq_head.drain)) begin
-              scan_r <= '0;
-              fw_state_r <= F_SCAN;
-            end else if (opq_head.kind == POP_RELOAD) begin
-              reload_issue_r <= '0;
-              reload_fill_r <= '0;
-              fw_state_r <= F_RELOAD;
-            end
-          end
-          if (r_take_t) begin
-            scan_done_r <= 1'b0;
-          end
-          if (opq_pop && (opq_head.kind == POP_RELOAD)) begin
-            reload_done_r <= 1'b0;
-          end
-        end
-        F_SCAN: begin
-          if (scan_r[CLINE_W] && !wb_busy_r) begin
-            scan_done_r <= 1'b1;
-            fw_state_r  <= F_IDLE;
-          end else if (!wb_busy_r && !scan_hit) begin
-            scan_r <= scan_r + 1'b1;
-          end else if (scan_hit) begin
-            scan_r <= scan_r + 1'b1;
-          end
-        end
-        F_RELOAD: begin
-          if (o_rd_valid && i_rd_ready) begin
-            reload_issue_r <= reload_issue_r + 1'b1;
-          end
-          if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
-            reload_fill_r <= reload_fill_r + 1'b1;
-          end
-          if (reload_fill_r == 5'(L3_LINES)) begin
-            o_reload_done <= 1'b1;
-            reload_done_r <= 1'b1;
-            fw_state_r <= F_IDLE;
-          end
-        end
-        default: fw_state_r <= F_IDLE;
-      endcase
-    end
-  end
-
-  assign o_busy = (opq_count != '0) || !answers_empty || !quiet || (fw_state_r != F_IDLE);
+  assign o_busy = (opq_count != '0) || !answers_empty || !quiet || !fw_idle;
 
 `ifndef SYNTHESIS
   a_cop_hold :

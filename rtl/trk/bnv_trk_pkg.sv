@@ -128,4 +128,46 @@ package bnv_trk_pkg;
     return result;
   endfunction
 
+  // Helpers read only some fields of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Level 0 takes sets 0 to 31, level 1 sets 32 to 47 and level 2 sets 48 to 63, so the three
+  // lines of one path always sit in different banks and are read in the same cycle.
+  function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
+                                              input logic [LINE_IDX_W-1:0] line);
+    case (level)
+      2'd0: return {1'b0, line[4:0]};
+      2'd1: return {2'b10, line[3:0]};
+      default: return {2'b11, line[3:0]};
+    endcase
+  endfunction
+
+  function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,
+                                                      input logic [1:0] level);
+    case (level)
+      2'd0: return LINE_IDX_W'(glba >> 8);
+      2'd1: return LINE_IDX_W'(glba >> 16);
+      default: return LINE_IDX_W'(glba >> 24);
+    endcase
+  endfunction
+
+  // Line of each level an operation uses
+  function automatic logic [LINE_IDX_W-1:0] op_line(input cop_t op, input logic [1:0] level);
+    return (op.kind == POP_STEP) ? op.line : path_line(op.glba, level);
+  endfunction
+
+  // Level 3 line an operation reads or writes
+  function automatic logic [3:0] op_top_line(input cop_t op);
+    return (op.kind == POP_STEP) ? op.line[3:0] : op.glba[35:32];
+  endfunction
+
+  function automatic logic op_writes_top(input cop_t op);
+    return (op.kind == POP_MARK) || ((op.kind == POP_STEP) && (op.level == 2'd3));
+  endfunction
+
+  function automatic logic op_writes_lines(input cop_t op);
+    return (op.kind == POP_MARK) || (op.kind == POP_STEP);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

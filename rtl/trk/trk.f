@@ -7,6 +7,8 @@ rtl/trk/bnv_trk_breq.sv
 rtl/trk/bnv_trk_dram.sv
 rtl/trk/bnv_trk_park.sv
 rtl/trk/bnv_trk_path.sv
+rtl/trk/bnv_trk_probe.sv
+rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
 rtl/trk/bnv_trk_cache.sv
 rtl/trk/bnv_trk_dsm.sv
