@@ -159,6 +159,10 @@ design were settled.
      - The new operation waits for a predecessor that has already left and
        never wakes
 
+With four operations the cache model ran past five minutes, so it stops at
+three. Three operations are enough for two of them to wait behind a third on
+one line, and three lines in two ways are enough to force an eviction.
+
 What the cache model leaves out: the table pipeline (covered by the pipeline
 model), level 3 and the path rule (a line is a version number), DRAM write
 order and hard reset (covered by the message model), answer queues, and

@@ -529,13 +529,13 @@ seeds of the random mixes and races.
      - 5,711 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 28 cycles to its answer
+     - 25 cycles to its answer
      -
    * - Insert into a full table
-     - 45 cycles from job to done for a four-range DSM
+     - 38 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 928 cycles
+     - 915 cycles
      -
 
 The sustained rate is limited by the 32 miss IDs. A cold lookup needs one
