@@ -192,14 +192,14 @@ at the top level.
    * - Walker steps squashing each other
      - Full table with a mark waiting while the walker retires entries
    * - A lookup reading a line before the mark ahead has written it
-     - ``test_line_order``: a lookup right behind a mark of the same line,
+     - ``LineOrderTest``: a lookup right behind a mark of the same line,
        eight times
    * - Operations on one line out of order after a fill
-     - ``test_line_order``: marks and lookups queued behind one cold line
+     - ``LineOrderTest``: marks and lookups queued behind one cold line
    * - A fill overtaking the write-back of its line
-     - ``test_line_order``: a line made dirty by the walker is evicted by
+     - ``LineOrderTest``: a line made dirty by the walker is evicted by
        six lines of its set and read again at once
    * - A park waiting for a predecessor that has left
-     - ``test_random_mix``, ``test_random_mix_wide`` and ``test_races``
+     - ``RandomMixTest``, ``RandomMixWideTest`` and ``RacesTest``
        (timing dependent; a parked operation that never wakes keeps the
        tracker from going idle, and the tests wait for idle)

@@ -489,8 +489,10 @@ These points are not fixed by the requirements and were settled as follows.
 Verification
 ------------
 
-The testbench in ``dv/unit/trk`` drives the tracker with cocotb and Verilator
-(``pytest dv/unit/trk/test_trk.py``). Its model in ``trk_model.py`` gives the
+The testbench in ``dv/unit/trk`` drives the tracker with cocotb, pyuvm and
+Verilator (``pytest dv/unit/trk/test_trk.py``). Each test is a ``uvm_test``
+that puts its seed and backpressure settings in the configuration database,
+and the ``uvm_env`` builds the harness component from them. Its model in ``trk_model.py`` gives the
 deallocated mask of every lookup, the DSM status, hint records and
 deallocate requests, and a back end that applies the request stream per
 block in order. DRAM is modelled with the AXI channel classes and sparse
@@ -498,8 +500,9 @@ memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
 All nineteen tests pass with fixed seeds. The build directory is
-``build/trk``, ``TRK_TESTCASE`` selects tests, and ``TRK_SEED`` offsets the
-seeds of the random mixes and races.
+``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
+for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
+races, which also passed with the offsets 101 and 202.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -550,9 +553,9 @@ stages for each of the entry's line operations.
 The random mixes check every lookup against the model while the walker runs,
 then retire the whole table, compare the back end's per-block state with the
 model, and, after a drain flush, compare the DRAM bitmap block by block.
-``test_walker_smallest_first`` fills the table, enables the walker and checks
-that the first entry to leave is the shortest one. ``test_line_order`` covers
-the cache model's counterexamples, and ``test_dram_events`` injects read and
+``WalkerSmallestFirstTest`` fills the table, enables the walker and checks
+that the first entry to leave is the shortest one. ``LineOrderTest`` covers
+the cache model's counterexamples, and ``DramEventsTest`` injects read and
 write errors and checks the answers, events and error records.
 
 Not run: coverage and synthesis timing at 575 MHz.

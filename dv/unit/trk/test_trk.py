@@ -5,9 +5,10 @@ import random
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import Combine
+import pyuvm
+from pyuvm import ConfigDB, uvm_test
 
-from trk_env import TrkEnv
+from trk_env import TrkConfig, TrkUvmEnv
 from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMSL_HI,
                        DMSL_LO, DSM_CONFLICT, DSM_CTRL, DSM_READ_ONLY, DSM_SIZE_LIMIT,
                        LBA_RANGE, SUCCESS, TRK_CTRL, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
@@ -107,129 +108,165 @@ async def run_dsm(env, model, tag, ranges, limits, ad=1, base=0, nsze=NSZE_MAX, 
     return result, processed
 
 
-async def start_env(dut, seed, **kwargs):
-    env = TrkEnv(dut, seed, **kwargs)
-    await env.start()
-    await env.cfg_write(0x200, 0)
-    await env.cfg_write(0x204, 0)
-    await program_limits(env, Limits())
-    return env
+class TrkTest(uvm_test):
+    """Tracker harness from the configuration database, base registers, then the body."""
+
+    config = {}
+
+    def build_phase(self):
+        ConfigDB().set(None, "*", "TRK_CFG", TrkConfig(**self.config))
+        self.env = TrkUvmEnv("env", self)
+        self.failure = None
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            env = self.env.harness
+            await env.start()
+            await env.cfg_write(0x200, 0)
+            await env.cfg_write(0x204, 0)
+            await program_limits(env, Limits())
+            await self.body(cocotb.top, env)
+        except Exception as error:
+            self.failure = error
+            self.logger.exception("test body failed")
+        finally:
+            self.drop_objection()
+
+    async def body(self, dut, env):
+        raise NotImplementedError
+
+    def check_phase(self):
+        if self.failure is not None:
+            raise self.failure
 
 
-@cocotb.test()
-async def test_registers(dut):
+@pyuvm.test()
+class RegistersTest(TrkTest):
     """Every register reads back what was written."""
-    env = await start_env(dut, 11)
-    rng = random.Random(11)
-    regs = [0x200, 0x204, 0x208, 0x20C, 0x210, 0x214, 0x218]
-    regs += [0x240 + 4 * i for i in range(32)] + [0x300 + 4 * i for i in range(32)]
-    widths = {0x204: 8, 0x208: 8, 0x218: 1}
-    for addr in regs:
-        if addr >= 0x300:
-            width = 32 if addr % 8 == 0 else 4
-        else:
-            width = widths.get(addr, 32)
-        value = rng.getrandbits(width)
-        await env.cfg_write(addr, value)
-        got = await env.cfg_read(addr)
-        assert got == value, f"register {addr:#x}: wrote {value:#x}, read {got:#x}"
-    status = await env.cfg_read(TRK_STATUS)
-    assert status == 0, f"TRK_STATUS {status:#x} after reset"
-    log(dut, f"{len(regs)} registers checked")
+
+    config = dict(seed=11)
+
+    async def body(self, dut, env):
+        rng = random.Random(11)
+        regs = [0x200, 0x204, 0x208, 0x20C, 0x210, 0x214, 0x218]
+        regs += [0x240 + 4 * i for i in range(32)] + [0x300 + 4 * i for i in range(32)]
+        widths = {0x204: 8, 0x208: 8, 0x218: 1}
+        for addr in regs:
+            if addr >= 0x300:
+                width = 32 if addr % 8 == 0 else 4
+            else:
+                width = widths.get(addr, 32)
+            value = rng.getrandbits(width)
+            await env.cfg_write(addr, value)
+            got = await env.cfg_read(addr)
+            assert got == value, f"register {addr:#x}: wrote {value:#x}, read {got:#x}"
+        status = await env.cfg_read(TRK_STATUS)
+        assert status == 0, f"TRK_STATUS {status:#x} after reset"
+        log(dut, f"{len(regs)} registers checked")
 
 
-@cocotb.test()
-async def test_lookup_mark(dut):
+@pyuvm.test()
+class LookupMarkTest(TrkTest):
     """Unwritten blocks read deallocated, marked blocks read written."""
-    env = await start_env(dut, 12)
-    model = AllocModel()
-    await check_lookups(env, model, [0, 8, 1000], "cold")
-    for glba, n in [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]:
-        answer = await env.op(TRK_MARK, glba, n)
-        assert answer["op"] == TRK_MARK
-        model.mark(glba, n)
-        log(dut, f"mark {glba}+{n} answered in {answer['cycle'] - answer['sent']} cycles")
-    await check_lookups(env, model, [0, 8, 10, 1000, 70000, 1 << 30], "after marks")
-    answer = await env.op(TRK_FLUSH, 0, 0, slot=5)
-    assert answer["op"] == TRK_FLUSH and env.be_log[-1]["op"] == BE_FLUSH
-    assert env.be_log[-1]["slot"] == 5
-    answer = await env.op(TRK_READ, 16, 8, slot=9)
-    assert answer["slot"] == 9
-    reads = [r for r in env.be_log if r["op"] == BE_READ]
-    assert len(reads) == 1 and reads[0]["glba"] == 16 and reads[0]["slot"] == 9
-    writes = [(r["glba"], r["nblocks"]) for r in env.be_log if r["op"] == BE_WRITE]
-    assert writes == [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]
-    for glba in [0, 10, 1000, 70000, 1 << 30]:
-        assert env.dram.block_written(0, glba), f"block {glba} not written through to DRAM"
+
+    config = dict(seed=12)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        await check_lookups(env, model, [0, 8, 1000], "cold")
+        for glba, n in [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]:
+            answer = await env.op(TRK_MARK, glba, n)
+            assert answer["op"] == TRK_MARK
+            model.mark(glba, n)
+            log(dut, f"mark {glba}+{n} answered in {answer['cycle'] - answer['sent']} cycles")
+        await check_lookups(env, model, [0, 8, 10, 1000, 70000, 1 << 30], "after marks")
+        answer = await env.op(TRK_FLUSH, 0, 0, slot=5)
+        assert answer["op"] == TRK_FLUSH and env.be_log[-1]["op"] == BE_FLUSH
+        assert env.be_log[-1]["slot"] == 5
+        answer = await env.op(TRK_READ, 16, 8, slot=9)
+        assert answer["slot"] == 9
+        reads = [r for r in env.be_log if r["op"] == BE_READ]
+        assert len(reads) == 1 and reads[0]["glba"] == 16 and reads[0]["slot"] == 9
+        writes = [(r["glba"], r["nblocks"]) for r in env.be_log if r["op"] == BE_WRITE]
+        assert writes == [(0, 8), (10, 3), (1000, 2), (70000, 8), (1 << 30, 5)]
+        for glba in [0, 10, 1000, 70000, 1 << 30]:
+            assert env.dram.block_written(0, glba), f"block {glba} not written through to DRAM"
 
 
-@cocotb.test()
-async def test_dsm_worked_examples(dut):
+@pyuvm.test()
+class DsmWorkedExamplesTest(TrkTest):
     """DMRL 5, DMRSL 100 and DMSL 200 with the support-variants bit set and clear."""
-    env = await start_env(dut, 13)
-    model = AllocModel()
-    tag = 1
-    cases = [
-        ("DMRL 5", Limits(dmrl=5), [Range(0, 10, 100 * i) for i in range(7)]),
-        ("DMRSL 100", Limits(dmrsl=100), [Range(0, 150, 200)]),
-        ("DMSL 200", Limits(dmsl=200), [Range(0, 120, 1000), Range(0, 100, 2000)]),
-    ]
-    for name, limits, ranges in cases:
-        for variants in (True, False):
-            limits.variants = variants
-            await program_limits(env, limits)
-            for r in ranges:
-                for b in range(r.slba, r.slba + r.nlb, 8):
-                    await env.op(TRK_MARK, b, min(8, r.slba + r.nlb - b))
-                    model.mark(b, min(8, r.slba + r.nlb - b))
-            result, processed = await run_dsm(env, model, tag, ranges, limits)
-            tag += 1
-            clipped = [(i, clip) for i, _, clip, _ in processed]
-            log(dut, f"{name} variants={int(variants)}: status {result['status']}, "
-                     f"processed {clipped}")
-            blocks = [b for r in ranges for b in range(r.slba, r.slba + r.nlb)]
-            await check_lookups(env, model, blocks, name)
-    # The reference's figures
-    _, processed = dsm_evaluate([Range(0, 150, 200)], Limits(dmrsl=100, variants=True), NSZE_MAX,
-                                0, 1)
-    assert processed[0][2] == 100
-    _, processed = dsm_evaluate([Range(0, 120, 0), Range(0, 100, 500)],
-                                Limits(dmsl=200, variants=True), NSZE_MAX, 0, 1)
-    assert [p[2] for p in processed] == [120, 80]
+
+    config = dict(seed=13)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        tag = 1
+        cases = [
+            ("DMRL 5", Limits(dmrl=5), [Range(0, 10, 100 * i) for i in range(7)]),
+            ("DMRSL 100", Limits(dmrsl=100), [Range(0, 150, 200)]),
+            ("DMSL 200", Limits(dmsl=200), [Range(0, 120, 1000), Range(0, 100, 2000)]),
+        ]
+        for name, limits, ranges in cases:
+            for variants in (True, False):
+                limits.variants = variants
+                await program_limits(env, limits)
+                for r in ranges:
+                    for b in range(r.slba, r.slba + r.nlb, 8):
+                        await env.op(TRK_MARK, b, min(8, r.slba + r.nlb - b))
+                        model.mark(b, min(8, r.slba + r.nlb - b))
+                result, processed = await run_dsm(env, model, tag, ranges, limits)
+                tag += 1
+                clipped = [(i, clip) for i, _, clip, _ in processed]
+                log(dut, f"{name} variants={int(variants)}: status {result['status']}, "
+                         f"processed {clipped}")
+                blocks = [b for r in ranges for b in range(r.slba, r.slba + r.nlb)]
+                await check_lookups(env, model, blocks, name)
+        # The reference's figures
+        _, processed = dsm_evaluate([Range(0, 150, 200)], Limits(dmrsl=100, variants=True), NSZE_MAX,
+                                    0, 1)
+        assert processed[0][2] == 100
+        _, processed = dsm_evaluate([Range(0, 120, 0), Range(0, 100, 500)],
+                                    Limits(dmsl=200, variants=True), NSZE_MAX, 0, 1)
+        assert [p[2] for p in processed] == [120, 80]
 
 
-@cocotb.test()
-async def test_dsm_failures(dut):
+@pyuvm.test()
+class DsmFailuresTest(TrkTest):
     """83h, LBA Out of Range, 80h and 82h fail the command and touch no range."""
-    env = await start_env(dut, 14)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 4096)
-    deallocs_before = len(env.dealloc_requests())
-    hints_before = len(env.hints)
-    cases = [
-        ("83h", Limits(dmrsl=16), [Range(0, 8, 0), Range(0, 40, 100)], 1, NSZE_MAX),
-        ("LBA range", Limits(), [Range(0, 8, 0), Range(0, 40, 4090)], 1, 4096),
-        ("80h", Limits(rules=[(0x0F, 0x03)]), [Range(0, 8, 0), Range(0x13, 8, 64)], 1, NSZE_MAX),
-        ("82h", Limits(read_only=[(1000, 1010)]), [Range(0, 8, 0), Range(0, 8, 1005)], 1,
-         NSZE_MAX),
-    ]
-    tag = 20
-    for name, limits, ranges, ad, nsze in cases:
+
+    config = dict(seed=14)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        await write_blocks(env, model, 0, 4096)
+        deallocs_before = len(env.dealloc_requests())
+        hints_before = len(env.hints)
+        cases = [
+            ("83h", Limits(dmrsl=16), [Range(0, 8, 0), Range(0, 40, 100)], 1, NSZE_MAX),
+            ("LBA range", Limits(), [Range(0, 8, 0), Range(0, 40, 4090)], 1, 4096),
+            ("80h", Limits(rules=[(0x0F, 0x03)]), [Range(0, 8, 0), Range(0x13, 8, 64)], 1, NSZE_MAX),
+            ("82h", Limits(read_only=[(1000, 1010)]), [Range(0, 8, 0), Range(0, 8, 1005)], 1,
+             NSZE_MAX),
+        ]
+        tag = 20
+        for name, limits, ranges, ad, nsze in cases:
+            await program_limits(env, limits)
+            result, _ = await run_dsm(env, model, tag, ranges, limits, ad=ad, nsze=nsze)
+            tag += 1
+            log(dut, f"{name}: status {result['status']}")
+            assert result["status"] != SUCCESS
+        assert len(env.dealloc_requests()) == deallocs_before, "a failed DSM touched a range"
+        assert len(env.hints) == hints_before, "a failed DSM wrote hint records"
+        assert await env.table_used() == 0
+        await check_lookups(env, model, list(range(0, 4096, 8)), "after failed DSMs")
+        # 82h applies only with AD set
+        limits = Limits(read_only=[(1000, 1010)])
         await program_limits(env, limits)
-        result, _ = await run_dsm(env, model, tag, ranges, limits, ad=ad, nsze=nsze)
-        tag += 1
-        log(dut, f"{name}: status {result['status']}")
-        assert result["status"] != SUCCESS
-    assert len(env.dealloc_requests()) == deallocs_before, "a failed DSM touched a range"
-    assert len(env.hints) == hints_before, "a failed DSM wrote hint records"
-    assert await env.table_used() == 0
-    await check_lookups(env, model, list(range(0, 4096, 8)), "after failed DSMs")
-    # 82h applies only with AD set
-    limits = Limits(read_only=[(1000, 1010)])
-    await program_limits(env, limits)
-    result, _ = await run_dsm(env, model, tag, [Range(0, 8, 1005)], limits, ad=0)
-    assert result["status"] == SUCCESS
-    assert env.hints[-1]["ad"] == 0
+        result, _ = await run_dsm(env, model, tag, [Range(0, 8, 1005)], limits, ad=0)
+        assert result["status"] == SUCCESS
+        assert env.hints[-1]["ad"] == 0
 
 
 async def random_mix(dut, env, rng, pick_start, batches, label):
@@ -308,361 +345,397 @@ async def random_mix(dut, env, rng, pick_start, batches, label):
              f"writes {env.dram.writes}, reads outstanding at most {env.dram.max_outstanding}")
 
 
-@cocotb.test()
-async def test_random_mix(dut):
+@pyuvm.test()
+class RandomMixTest(TrkTest):
     """Random inserts, lookups, marks and walker steps on a small index space."""
-    env = await start_env(dut, 15 + SEED_OFFSET)
-    rng = random.Random(15 + SEED_OFFSET)
-    await random_mix(dut, env, rng, lambda: rng.randrange(4096 - 64), 60, "narrow")
+
+    config = dict(seed=15 + SEED_OFFSET)
+
+    async def body(self, dut, env):
+        rng = random.Random(15 + SEED_OFFSET)
+        await random_mix(dut, env, rng, lambda: rng.randrange(4096 - 64), 60, "narrow")
 
 
-@cocotb.test()
-async def test_random_mix_wide(dut):
+@pyuvm.test()
+class RandomMixWideTest(TrkTest):
     """The same mix over 600 lines spread across the index, so lines are evicted."""
-    env = await start_env(dut, 24 + SEED_OFFSET, dram_busy=20)
-    rng = random.Random(24 + SEED_OFFSET)
-    lines = [rng.randrange(1 << 27) for _ in range(600)]
-    await random_mix(dut, env, rng, lambda: rng.choice(lines) * 256 + rng.randrange(192), 80,
-                     "wide")
+
+    config = dict(seed=24 + SEED_OFFSET, dram_busy=20)
+
+    async def body(self, dut, env):
+        rng = random.Random(24 + SEED_OFFSET)
+        lines = [rng.randrange(1 << 27) for _ in range(600)]
+        await random_mix(dut, env, rng, lambda: rng.choice(lines) * 256 + rng.randrange(192), 80,
+                         "wide")
 
 
-@cocotb.test()
-async def test_lookup_burst(dut):
+@pyuvm.test()
+class LookupBurstTest(TrkTest):
     """A burst of 128 lookups over cold lines, with its drain time."""
-    env = await start_env(dut, 16, busy=0)
-    rng = random.Random(16)
-    model = AllocModel()
-    targets = [rng.randrange(1 << 20) * 256 for _ in range(64)]
-    for t in targets[:32]:
-        await env.op(TRK_MARK, t, 8)
-        model.mark(t, 8)
-    # Start from a cold cache with level 3 reloaded
-    await cold_restart(env)
-    env.dram.max_outstanding = 0
-    start = env.cycle
-    pending = [(t, env.send_op(TRK_LOOKUP, t + 8 * (i % 2), 8))
-               for i, t in enumerate(targets + targets)]
-    for t, (event, answer) in pending:
-        await event.wait()
-    drain = env.cycle - start
-    for i, (t, (event, answer)) in enumerate(pending):
-        glba = t + 8 * (i % 2)
-        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
-    log(dut, f"128 lookups drained in {drain} cycles, DRAM reads outstanding at most "
-             f"{env.dram.max_outstanding}")
-    assert drain <= BURST_BOUND, f"burst drained in {drain} cycles, bound {BURST_BOUND}"
 
+    config = dict(seed=16, busy=0)
 
-@cocotb.test()
-async def test_dsm_256_max(dut):
-    """A 256-range deallocate at maximum lengths on an empty table."""
-    env = await start_env(dut, 17, busy=0)
-    model = AllocModel()
-    env.enable = 0
-    ranges = [Range(0, 0xFFFFFFFF, i << 32) for i in range(15)]
-    ranges += [Range(0, 0xFFFFFF, (15 << 32) + (i << 24)) for i in range(241)]
-    result, processed = await run_dsm(env, model, 7, ranges, Limits(), nsze=1 << 36)
-    cycles = result["cycle"] - result["sent"]
-    log(dut, f"256-range deallocate: {cycles} cycles from job to done, "
-             f"{await env.table_used()} entries")
-    assert len(processed) == 256
-    assert cycles <= 800, f"256-range deallocate took {cycles} cycles"
-    answer = await env.op(TRK_LOOKUP, 5 << 32, 8)
-    assert answer["dealloc"] == 0xFF
-
-    # A second job right behind waits for the walker to free entries
-    env.enable = 1
-    ranges2 = [Range(0, 0xFFFFFFFF - 7 * i, (i << 32) + 3 + i) for i in range(15)]
-    ranges2 += [Range(0, 0xFFFFF0, (15 << 32) + (i << 24) + 5) for i in range(241)]
-    result2, _ = await run_dsm(env, model, 8, ranges2, Limits(), nsze=1 << 36)
-    log(dut, f"second 256-range deallocate behind a full table: "
-             f"{result2['cycle'] - result2['sent']} cycles from job to done")
-    answer = await env.op(TRK_LOOKUP, (3 << 32) + 64, 8)
-    assert answer["dealloc"] == 0xFF
-
-
-@cocotb.test()
-async def test_full_table_write(dut):
-    """A write into the middle of a pending range waits for one retirement."""
-    env = await start_env(dut, 18)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 256 * 64)
-    env.enable = 0
-    ranges = [Range(0, 40 + (i % 7), i * 64) for i in range(256)]
-    await run_dsm(env, model, 8, ranges, Limits())
-    used = await env.table_used()
-    assert used == 256, f"table holds {used} entries"
-    env.enable = 1
-    start = env.cycle
-    answer = await env.op(TRK_MARK, 100 * 64 + 16, 4)
-    model.mark(100 * 64 + 16, 4)
-    log(dut, f"write into a pending range with the table full: {env.cycle - start} cycles")
-    # A second DSM needs the walker as well
-    ranges2 = [Range(0, 8, 256 * 64 + i * 16) for i in range(4)]
-    result, _ = await run_dsm(env, model, 9, ranges2, Limits())
-    log(dut, f"insert into a full table: {result['cycle'] - result['sent']} cycles")
-    await check_lookups(env, model, range(0, 256 * 64 + 64, 8), "full table")
-    assert answer["op"] == TRK_MARK
-
-
-@cocotb.test()
-async def test_overlap_one_free(dut):
-    """255 nested entries, one free entry, and a write inside all of them."""
-    env = await start_env(dut, 19)
-    model = AllocModel()
-    center = 4096
-    await write_blocks(env, model, center - 256, center + 256)
-    env.enable = 0
-    ranges = [Range(0, 2 * k, center - k) for k in range(1, 256)]
-    await run_dsm(env, model, 10, ranges, Limits())
-    assert await env.table_used() == 255
-    answer = await env.op(TRK_MARK, center, 1)
-    model.mark(center, 1)
-    assert answer["op"] == TRK_MARK
-    assert await env.table_used() == 256
-    await check_lookups(env, model, range(center - 256, center + 256, 8), "nested split")
-    env.enable = 1
-    await env.drain_table()
-    await check_lookups(env, model, range(center - 256, center + 256, 8), "nested after walker")
-
-
-@cocotb.test()
-async def test_hard_reset(dut):
-    """Hard reset after a deallocate and a write into its range, then RELOAD."""
-    env = await start_env(dut, 20)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 1024)
-    env.enable = 0
-    await run_dsm(env, model, 11, [Range(0, 512, 256)], Limits())
-    await env.op(TRK_MARK, 500, 4)
-    model.mark(500, 4)
-    await cold_restart(env)
-    env.enable = 1
-    units = list(range(0, 2048, 8))
-    pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in units]
-    for u, (event, answer) in pending:
-        await event.wait()
-        for i in range(8):
-            block = u + i
-            dealloc = (answer["dealloc"] >> i) & 1
-            if block in model.written:
-                assert not dealloc, f"written block {block} reads deallocated after reset"
-            if block >= 1024:
-                assert dealloc, f"never written block {block} reads written after reset"
-    log(dut, "written blocks survive the hard reset, unwritten blocks read deallocated")
-
-
-@cocotb.test()
-async def test_dram_events(dut):
-    """Stale responses are dropped, and bitmap DRAM errors are reported with a record."""
-    env = await start_env(dut, 21)
-    env.dram.inject_stale_read(33)
-    await env.wait(20)
-    assert env.events["stale_dram_rsp"] == 1
-    model = AllocModel()
-    await write_blocks(env, model, 1 << 20, (1 << 20) + 16)
-    await cold_restart(env)
-
-    # A failed line read makes the line read as written, so the back end decides
-    line0 = 0x0400_0000 + ((1 << 20) >> 8) * 32
-    env.dram.error_lines.add(line0)
-    answer = await env.op(TRK_LOOKUP, (1 << 20) + 8, 8)
-    assert env.events["dram_err"] == 1, f"events {env.events}"
-    assert answer["dealloc"] == 0 and answer["err"] == 0
-    await env.wait(20)
-    assert len(env.err_records) == 1, f"records {env.err_records}"
-    record = env.err_records[0]
-    assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x81)
-    assert record["lba"] == line0 and record["sqid"] == 0xFF and record["cid"] == 0xFFFF
-    env.dram.error_lines.clear()
-
-    # A failed write-through still answers the mark, with a write fault record
-    glba = (1 << 21) + 40
-    line1 = 0x0400_0000 + (glba >> 8) * 32
-    env.dram.write_error_lines.add(line1)
-    answer = await env.op(TRK_MARK, glba, 4)
-    model.mark(glba, 4)
-    assert answer["op"] == TRK_MARK and answer["err"] == 0
-    await env.wait(20)
-    assert env.events["dram_err"] == 2, f"events {env.events}"
-    assert len(env.err_records) == 2, f"records {env.err_records}"
-    record = env.err_records[1]
-    assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x80)
-    assert record["lba"] == line1
-    env.dram.write_error_lines.clear()
-    # The cache copy still holds the write
-    assert (await env.op(TRK_LOOKUP, glba, 8))["dealloc"] == model.lookup(glba, 8)
-
-    # Several lookups on a failed line all answer written
-    await cold_restart(env)
-    env.dram.error_lines.add(line0)
-    pending = [env.send_op(TRK_LOOKUP, (1 << 20) + 8 * k, 8) for k in range(16)]
-    for event, answer in pending:
-        await event.wait()
-        assert answer["dealloc"] == 0
-    env.dram.error_lines.clear()
-    await env.wait(20)
-    assert env.err_records[-1]["lba"] == line0
-    log(dut, f"events {env.events}, {len(env.err_records)} error records")
-
-
-@cocotb.test()
-async def test_reset_mid_traffic(dut):
-    """Hard reset with operations and a DSM in flight, then traffic in the first cycle."""
-    env = await start_env(dut, 22)
-    rng = random.Random(22)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 512)
-    acked = set(model.written)
-    env.send_dsm(30, 4, [Range(0, 64, 1000 + 128 * i) for i in range(40)])
-    for _ in range(24):
-        env.send_op(rng.choice([TRK_LOOKUP, TRK_MARK, TRK_READ]), 2048 + 8 * rng.randrange(64), 8)
-    await env.wait(150)
-    env.rsp_wait.clear()
-    env.dsm_wait.clear()
-    env.dut.rst_n.value = 0
-    env.dram.stop()
-    env.ops.clear()
-    env.cur_op = None
-    env.cur_dsm = None
-    env.op_sent = False
-    env.dsm_sent = False
-    env.drd_returns.clear()
-    await env.wait(3)
-    env.dram.start()
-    env.dut.rst_n.value = 1
-    # Every port accepts in the first cycle after reset
-    await env.wait(1)
-    assert int(dut.o_op_ready.value) == 1 and int(dut.o_dsm_ready.value) == 1
-    assert int(dut.o_be_req_valid.value) == 0 and int(dut.o_rsp_valid.value) == 0
-    await env.cfg_write(0x200, 0)
-    await env.cfg_write(TRK_CTRL, 1)
-    while await env.cfg_read(TRK_STATUS) & 1:
-        await env.wait(20)
-    pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in range(0, 512, 8)]
-    for u, (event, answer) in pending:
-        await event.wait()
-        assert answer["dealloc"] == 0, f"acknowledged write at {u} lost in the reset"
-    assert all(b in acked for b in range(512))
-    await env.idle()
-    log(dut, "acknowledged writes survive a reset in mid-traffic")
-
-
-@cocotb.test()
-async def test_miss_concurrency(dut):
-    """Lookups over 32 cold lines, reporting how many DRAM reads overlap."""
-    env = await start_env(dut, 23, busy=0)
-    model = AllocModel()
-    lines = [(i * 977 + 13) * 256 for i in range(32)]
-    for glba in lines:
-        await env.op(TRK_MARK, glba, 8)
-        model.mark(glba, 8)
-    await cold_restart(env)
-    env.dram.max_outstanding = 0
-    start = env.cycle
-    pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
-    for glba, (event, answer) in pending:
-        await event.wait()
-        assert answer["dealloc"] == model.lookup(glba, 8)
-    log(dut, f"32 cold lookups took {env.cycle - start} cycles, DRAM reads outstanding at most "
-             f"{env.dram.max_outstanding}")
-
-    # Slow DRAM so that every miss identifier is in use at once
-    lines = [(1 << 16) + i * 256 for i in range(48)]
-    for glba in lines[::2]:
-        await env.op(TRK_MARK, glba, 4)
-        model.mark(glba, 4)
-    await cold_restart(env)
-    await env.op(TRK_LOOKUP, (1 << 16) + 200 * 256, 8)
-    env.dram.latency = 300
-    env.dram.max_outstanding = 0
-    start = env.cycle
-    pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
-    for glba, (event, answer) in pending:
-        await event.wait()
-        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
-    log(dut, f"48 lookups with 300-cycle DRAM took {env.cycle - start} cycles, DRAM reads "
-             f"outstanding at most {env.dram.max_outstanding}")
-    assert env.dram.max_outstanding == 32
-
-
-@cocotb.test()
-async def test_races(dut):
-    """Marks, lookups and deallocates racing on the same blocks follow the stream order."""
-    env = await start_env(dut, 25 + SEED_OFFSET)
-    rng = random.Random(25 + SEED_OFFSET)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 2048)
-    tag = 200
-    for round_index in range(25):
-        ranges = [Range(0, rng.randint(1, 120), rng.randrange(1900)) for _ in range(3)]
-        touched = {b for r in ranges for b in range(r.slba, r.slba + r.nlb)}
-        dsm_event, dsm_result = env.send_dsm(tag, 6, ranges)
-        tag += 1
-        pending = []
-        for _ in range(12):
-            unit = rng.choice(sorted(touched)) // 8 * 8
-            kind = rng.choice([TRK_MARK, TRK_LOOKUP])
-            n = rng.randint(1, 8)
-            before = model.lookup(unit, n)
-            pending.append((kind, unit, n, before, env.send_op(kind, unit, n)))
-            touched.update(range(unit, unit + n))
-            await env.wait(rng.randrange(40))
-        await dsm_event.wait()
-        assert dsm_result["status"] == SUCCESS
-        for kind, unit, n, before, (event, answer) in pending:
+    async def body(self, dut, env):
+        rng = random.Random(16)
+        model = AllocModel()
+        targets = [rng.randrange(1 << 20) * 256 for _ in range(64)]
+        for t in targets[:32]:
+            await env.op(TRK_MARK, t, 8)
+            model.mark(t, 8)
+        # Start from a cold cache with level 3 reloaded
+        await cold_restart(env)
+        env.dram.max_outstanding = 0
+        start = env.cycle
+        pending = [(t, env.send_op(TRK_LOOKUP, t + 8 * (i % 2), 8))
+                   for i, t in enumerate(targets + targets)]
+        for t, (event, answer) in pending:
             await event.wait()
-            if kind == TRK_LOOKUP:
-                # Each block reads its state from before or after a racing request
-                for i in range(n):
-                    old = (before >> i) & 1
-                    now = (answer["dealloc"] >> i) & 1
-                    assert now == old or now == 1 or any(
-                        k == TRK_MARK and u <= unit + i < u + m for k, u, m, _, _ in pending), \
-                        f"round {round_index}: block {unit + i} reads {now}"
+        drain = env.cycle - start
+        for i, (t, (event, answer)) in enumerate(pending):
+            glba = t + 8 * (i % 2)
+            assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
+        log(dut, f"128 lookups drained in {drain} cycles, DRAM reads outstanding at most "
+                 f"{env.dram.max_outstanding}")
+        assert drain <= BURST_BOUND, f"burst drained in {drain} cycles, bound {BURST_BOUND}"
+
+
+@pyuvm.test()
+class Dsm256MaxTest(TrkTest):
+    """A 256-range deallocate at maximum lengths on an empty table."""
+
+    config = dict(seed=17, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        env.enable = 0
+        ranges = [Range(0, 0xFFFFFFFF, i << 32) for i in range(15)]
+        ranges += [Range(0, 0xFFFFFF, (15 << 32) + (i << 24)) for i in range(241)]
+        result, processed = await run_dsm(env, model, 7, ranges, Limits(), nsze=1 << 36)
+        cycles = result["cycle"] - result["sent"]
+        log(dut, f"256-range deallocate: {cycles} cycles from job to done, "
+                 f"{await env.table_used()} entries")
+        assert len(processed) == 256
+        assert cycles <= 800, f"256-range deallocate took {cycles} cycles"
+        answer = await env.op(TRK_LOOKUP, 5 << 32, 8)
+        assert answer["dealloc"] == 0xFF
+
+        # A second job right behind waits for the walker to free entries
+        env.enable = 1
+        ranges2 = [Range(0, 0xFFFFFFFF - 7 * i, (i << 32) + 3 + i) for i in range(15)]
+        ranges2 += [Range(0, 0xFFFFF0, (15 << 32) + (i << 24) + 5) for i in range(241)]
+        result2, _ = await run_dsm(env, model, 8, ranges2, Limits(), nsze=1 << 36)
+        log(dut, f"second 256-range deallocate behind a full table: "
+                 f"{result2['cycle'] - result2['sent']} cycles from job to done")
+        answer = await env.op(TRK_LOOKUP, (3 << 32) + 64, 8)
+        assert answer["dealloc"] == 0xFF
+
+
+@pyuvm.test()
+class FullTableWriteTest(TrkTest):
+    """A write into the middle of a pending range waits for one retirement."""
+
+    config = dict(seed=18)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        await write_blocks(env, model, 0, 256 * 64)
+        env.enable = 0
+        ranges = [Range(0, 40 + (i % 7), i * 64) for i in range(256)]
+        await run_dsm(env, model, 8, ranges, Limits())
+        used = await env.table_used()
+        assert used == 256, f"table holds {used} entries"
+        env.enable = 1
+        start = env.cycle
+        answer = await env.op(TRK_MARK, 100 * 64 + 16, 4)
+        model.mark(100 * 64 + 16, 4)
+        log(dut, f"write into a pending range with the table full: {env.cycle - start} cycles")
+        # A second DSM needs the walker as well
+        ranges2 = [Range(0, 8, 256 * 64 + i * 16) for i in range(4)]
+        result, _ = await run_dsm(env, model, 9, ranges2, Limits())
+        log(dut, f"insert into a full table: {result['cycle'] - result['sent']} cycles")
+        await check_lookups(env, model, range(0, 256 * 64 + 64, 8), "full table")
+        assert answer["op"] == TRK_MARK
+
+
+@pyuvm.test()
+class OverlapOneFreeTest(TrkTest):
+    """255 nested entries, one free entry, and a write inside all of them."""
+
+    config = dict(seed=19)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        center = 4096
+        await write_blocks(env, model, center - 256, center + 256)
+        env.enable = 0
+        ranges = [Range(0, 2 * k, center - k) for k in range(1, 256)]
+        await run_dsm(env, model, 10, ranges, Limits())
+        assert await env.table_used() == 255
+        answer = await env.op(TRK_MARK, center, 1)
+        model.mark(center, 1)
+        assert answer["op"] == TRK_MARK
+        assert await env.table_used() == 256
+        await check_lookups(env, model, range(center - 256, center + 256, 8), "nested split")
+        env.enable = 1
+        await env.drain_table()
+        await check_lookups(env, model, range(center - 256, center + 256, 8), "nested after walker")
+
+
+@pyuvm.test()
+class HardResetTest(TrkTest):
+    """Hard reset after a deallocate and a write into its range, then RELOAD."""
+
+    config = dict(seed=20)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        await write_blocks(env, model, 0, 1024)
+        env.enable = 0
+        await run_dsm(env, model, 11, [Range(0, 512, 256)], Limits())
+        await env.op(TRK_MARK, 500, 4)
+        model.mark(500, 4)
+        await cold_restart(env)
+        env.enable = 1
+        units = list(range(0, 2048, 8))
+        pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in units]
+        for u, (event, answer) in pending:
+            await event.wait()
+            for i in range(8):
+                block = u + i
+                dealloc = (answer["dealloc"] >> i) & 1
+                if block in model.written:
+                    assert not dealloc, f"written block {block} reads deallocated after reset"
+                if block >= 1024:
+                    assert dealloc, f"never written block {block} reads written after reset"
+        log(dut, "written blocks survive the hard reset, unwritten blocks read deallocated")
+
+
+@pyuvm.test()
+class DramEventsTest(TrkTest):
+    """Stale responses are dropped, and bitmap DRAM errors are reported with a record."""
+
+    config = dict(seed=21)
+
+    async def body(self, dut, env):
+        env.dram.inject_stale_read(33)
+        await env.wait(20)
+        assert env.events["stale_dram_rsp"] == 1
+        model = AllocModel()
+        await write_blocks(env, model, 1 << 20, (1 << 20) + 16)
+        await cold_restart(env)
+
+        # A failed line read makes the line read as written, so the back end decides
+        line0 = 0x0400_0000 + ((1 << 20) >> 8) * 32
+        env.dram.error_lines.add(line0)
+        answer = await env.op(TRK_LOOKUP, (1 << 20) + 8, 8)
+        assert env.events["dram_err"] == 1, f"events {env.events}"
+        assert answer["dealloc"] == 0 and answer["err"] == 0
+        await env.wait(20)
+        assert len(env.err_records) == 1, f"records {env.err_records}"
+        record = env.err_records[0]
+        assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x81)
+        assert record["lba"] == line0 and record["sqid"] == 0xFF and record["cid"] == 0xFFFF
+        env.dram.error_lines.clear()
+
+        # A failed write-through still answers the mark, with a write fault record
+        glba = (1 << 21) + 40
+        line1 = 0x0400_0000 + (glba >> 8) * 32
+        env.dram.write_error_lines.add(line1)
+        answer = await env.op(TRK_MARK, glba, 4)
+        model.mark(glba, 4)
+        assert answer["op"] == TRK_MARK and answer["err"] == 0
+        await env.wait(20)
+        assert env.events["dram_err"] == 2, f"events {env.events}"
+        assert len(env.err_records) == 2, f"records {env.err_records}"
+        record = env.err_records[1]
+        assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x80)
+        assert record["lba"] == line1
+        env.dram.write_error_lines.clear()
+        # The cache copy still holds the write
+        assert (await env.op(TRK_LOOKUP, glba, 8))["dealloc"] == model.lookup(glba, 8)
+
+        # Several lookups on a failed line all answer written
+        await cold_restart(env)
+        env.dram.error_lines.add(line0)
+        pending = [env.send_op(TRK_LOOKUP, (1 << 20) + 8 * k, 8) for k in range(16)]
+        for event, answer in pending:
+            await event.wait()
+            assert answer["dealloc"] == 0
+        env.dram.error_lines.clear()
+        await env.wait(20)
+        assert env.err_records[-1]["lba"] == line0
+        log(dut, f"events {env.events}, {len(env.err_records)} error records")
+
+
+@pyuvm.test()
+class ResetMidTrafficTest(TrkTest):
+    """Hard reset with operations and a DSM in flight, then traffic in the first cycle."""
+
+    config = dict(seed=22)
+
+    async def body(self, dut, env):
+        rng = random.Random(22)
+        model = AllocModel()
+        await write_blocks(env, model, 0, 512)
+        acked = set(model.written)
+        env.send_dsm(30, 4, [Range(0, 64, 1000 + 128 * i) for i in range(40)])
+        for _ in range(24):
+            env.send_op(rng.choice([TRK_LOOKUP, TRK_MARK, TRK_READ]), 2048 + 8 * rng.randrange(64), 8)
+        await env.wait(150)
+        env.rsp_wait.clear()
+        env.dsm_wait.clear()
+        env.dut.rst_n.value = 0
+        env.dram.stop()
+        env.ops.clear()
+        env.cur_op = None
+        env.cur_dsm = None
+        env.op_sent = False
+        env.dsm_sent = False
+        env.drd_returns.clear()
+        await env.wait(3)
+        env.dram.start()
+        env.dut.rst_n.value = 1
+        # Every port accepts in the first cycle after reset
+        await env.wait(1)
+        assert int(dut.o_op_ready.value) == 1 and int(dut.o_dsm_ready.value) == 1
+        assert int(dut.o_be_req_valid.value) == 0 and int(dut.o_rsp_valid.value) == 0
+        await env.cfg_write(0x200, 0)
+        await env.cfg_write(TRK_CTRL, 1)
+        while await env.cfg_read(TRK_STATUS) & 1:
+            await env.wait(20)
+        pending = [(u, env.send_op(TRK_LOOKUP, u, 8)) for u in range(0, 512, 8)]
+        for u, (event, answer) in pending:
+            await event.wait()
+            assert answer["dealloc"] == 0, f"acknowledged write at {u} lost in the reset"
+        assert all(b in acked for b in range(512))
         await env.idle()
-        # The request stream decides the final state of every block
-        model.written = set(env.ftl.has_data)
-        units = sorted({b - b % 8 for b in touched})
-        await check_lookups(env, model, units, f"race round {round_index}")
-        if round_index % 5 == 4:
-            log(dut, f"race round {round_index + 1}: {len(touched)} blocks checked against "
-                     f"the stream, {await env.table_used()} entries pending")
-    await env.drain_table()
-    await check_lookups(env, model, range(0, 2048, 8), "races after walker")
+        log(dut, "acknowledged writes survive a reset in mid-traffic")
 
 
-@cocotb.test()
-async def test_firmware_flush(dut):
+@pyuvm.test()
+class MissConcurrencyTest(TrkTest):
+    """Lookups over 32 cold lines, reporting how many DRAM reads overlap."""
+
+    config = dict(seed=23, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        lines = [(i * 977 + 13) * 256 for i in range(32)]
+        for glba in lines:
+            await env.op(TRK_MARK, glba, 8)
+            model.mark(glba, 8)
+        await cold_restart(env)
+        env.dram.max_outstanding = 0
+        start = env.cycle
+        pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
+        for glba, (event, answer) in pending:
+            await event.wait()
+            assert answer["dealloc"] == model.lookup(glba, 8)
+        log(dut, f"32 cold lookups took {env.cycle - start} cycles, DRAM reads outstanding at most "
+                 f"{env.dram.max_outstanding}")
+
+        # Slow DRAM so that every miss identifier is in use at once
+        lines = [(1 << 16) + i * 256 for i in range(48)]
+        for glba in lines[::2]:
+            await env.op(TRK_MARK, glba, 4)
+            model.mark(glba, 4)
+        await cold_restart(env)
+        await env.op(TRK_LOOKUP, (1 << 16) + 200 * 256, 8)
+        env.dram.latency = 300
+        env.dram.max_outstanding = 0
+        start = env.cycle
+        pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in lines]
+        for glba, (event, answer) in pending:
+            await event.wait()
+            assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
+        log(dut, f"48 lookups with 300-cycle DRAM took {env.cycle - start} cycles, DRAM reads "
+                 f"outstanding at most {env.dram.max_outstanding}")
+        assert env.dram.max_outstanding == 32
+
+
+@pyuvm.test()
+class RacesTest(TrkTest):
+    """Marks, lookups and deallocates racing on the same blocks follow the stream order."""
+
+    config = dict(seed=25 + SEED_OFFSET)
+
+    async def body(self, dut, env):
+        rng = random.Random(25 + SEED_OFFSET)
+        model = AllocModel()
+        await write_blocks(env, model, 0, 2048)
+        tag = 200
+        for round_index in range(25):
+            ranges = [Range(0, rng.randint(1, 120), rng.randrange(1900)) for _ in range(3)]
+            touched = {b for r in ranges for b in range(r.slba, r.slba + r.nlb)}
+            dsm_event, dsm_result = env.send_dsm(tag, 6, ranges)
+            tag += 1
+            pending = []
+            for _ in range(12):
+                unit = rng.choice(sorted(touched)) // 8 * 8
+                kind = rng.choice([TRK_MARK, TRK_LOOKUP])
+                n = rng.randint(1, 8)
+                before = model.lookup(unit, n)
+                pending.append((kind, unit, n, before, env.send_op(kind, unit, n)))
+                touched.update(range(unit, unit + n))
+                await env.wait(rng.randrange(40))
+            await dsm_event.wait()
+            assert dsm_result["status"] == SUCCESS
+            for kind, unit, n, before, (event, answer) in pending:
+                await event.wait()
+                if kind == TRK_LOOKUP:
+                    # Each block reads its state from before or after a racing request
+                    for i in range(n):
+                        old = (before >> i) & 1
+                        now = (answer["dealloc"] >> i) & 1
+                        assert now == old or now == 1 or any(
+                            k == TRK_MARK and u <= unit + i < u + m for k, u, m, _, _ in pending), \
+                            f"round {round_index}: block {unit + i} reads {now}"
+            await env.idle()
+            # The request stream decides the final state of every block
+            model.written = set(env.ftl.has_data)
+            units = sorted({b - b % 8 for b in touched})
+            await check_lookups(env, model, units, f"race round {round_index}")
+            if round_index % 5 == 4:
+                log(dut, f"race round {round_index + 1}: {len(touched)} blocks checked against "
+                         f"the stream, {await env.table_used()} entries pending")
+        await env.drain_table()
+        await check_lookups(env, model, range(0, 2048, 8), "races after walker")
+
+
+@pyuvm.test()
+class FirmwareFlushTest(TrkTest):
     """TRK_CTRL.FLUSH retires every entry and writes back every dirty line."""
-    env = await start_env(dut, 26)
-    model = AllocModel()
-    await write_blocks(env, model, 0, 3000)
-    env.enable = 0
-    ranges = [Range(0, 37 * (i + 1), 300 * i + 5) for i in range(9)]
-    await run_dsm(env, model, 40, ranges, Limits())
-    assert await env.table_used() == 9
-    start = env.cycle
-    await env.cfg_write(TRK_CTRL, 2)
-    while (await env.cfg_read(TRK_STATUS)) & 2:
-        await env.wait(10)
-    log(dut, f"firmware flush took {env.cycle - start} cycles with the controller disabled")
-    assert await env.table_used() == 0
-    for block in range(3000):
-        assert env.dram.block_written(0, block) == (block in model.written), \
-            f"DRAM bitmap disagrees at block {block} after the firmware flush"
-    await check_lookups(env, model, range(0, 3000, 8), "after firmware flush")
 
-    # A reload right behind marks sees their level 3 write-through
-    env.enable = 1
-    for glba in [(9 << 24) + 64, (11 << 24) + 128]:
-        env.send_op(TRK_MARK, glba, 8)
-        model.mark(glba, 8)
-    await env.cfg_write(TRK_CTRL, 1)
-    await env.idle()
-    while (await env.cfg_read(TRK_STATUS)) & 1:
-        await env.wait(10)
-    await check_lookups(env, model, [(9 << 24) + 64, (11 << 24) + 128], "after reload")
+    config = dict(seed=26)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        await write_blocks(env, model, 0, 3000)
+        env.enable = 0
+        ranges = [Range(0, 37 * (i + 1), 300 * i + 5) for i in range(9)]
+        await run_dsm(env, model, 40, ranges, Limits())
+        assert await env.table_used() == 9
+        start = env.cycle
+        await env.cfg_write(TRK_CTRL, 2)
+        while (await env.cfg_read(TRK_STATUS)) & 2:
+            await env.wait(10)
+        log(dut, f"firmware flush took {env.cycle - start} cycles with the controller disabled")
+        assert await env.table_used() == 0
+        for block in range(3000):
+            assert env.dram.block_written(0, block) == (block in model.written), \
+                f"DRAM bitmap disagrees at block {block} after the firmware flush"
+        await check_lookups(env, model, range(0, 3000, 8), "after firmware flush")
+
+        # A reload right behind marks sees their level 3 write-through
+        env.enable = 1
+        for glba in [(9 << 24) + 64, (11 << 24) + 128]:
+            env.send_op(TRK_MARK, glba, 8)
+            model.mark(glba, 8)
+        await env.cfg_write(TRK_CTRL, 1)
+        await env.idle()
+        while (await env.cfg_read(TRK_STATUS)) & 1:
+            await env.wait(10)
+        await check_lookups(env, model, [(9 << 24) + 64, (11 << 24) + 128], "after reload")
 
 
 # Cache figures. A cold lookup costs one DRAM read per missing line, and 32 reads can be
@@ -693,129 +766,138 @@ async def warm_bitmap(env, model, lines):
     await cold_restart(env)
 
 
-@cocotb.test()
-async def test_cache_rate(dut):
+@pyuvm.test()
+class CacheRateTest(TrkTest):
     """Sustained rate of random cold lookups with 60-cycle DRAM reads."""
-    env = await start_env(dut, 27, busy=0)
-    rng = random.Random(27)
-    model = AllocModel()
-    # Level 1 and level 2 lines of the region are written, level 0 lines stay cold
-    await warm_bitmap(env, model, [i * 256 for i in range(16)])
-    env.dram.extra = 0
-    env.dram.max_outstanding = 0
-    lines = rng.sample(range(4096), RATE_LOOKUPS)
-    start = env.cycle
-    glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
-    # Unit IDs are 10 bits, so at most 256 lookups are kept outstanding
-    pending = []
-    for i, glba in enumerate(glbas):
-        if i >= 256:
-            await pending[i - 256][1][0].wait()
-        pending.append((glba, env.send_op(TRK_LOOKUP, glba, 8)))
-    for glba, (event, answer) in pending:
-        await event.wait()
-    cycles = env.cycle - start
-    rate = RATE_LOOKUPS / cycles
-    log(dut, f"{RATE_LOOKUPS} random cold lookups in {cycles} cycles: {rate:.3f} lookups a cycle, "
-             f"DRAM reads {env.dram.reads}, outstanding at most {env.dram.max_outstanding}")
-    for glba, (event, answer) in pending:
-        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup at {glba}"
-    assert rate >= RATE_MIN, f"{rate:.3f} lookups a cycle, bound {RATE_MIN}"
 
-    # Lookups that hit: the tag stage takes one a cycle
-    for line in lines[-8:]:
-        await env.op(TRK_LOOKUP, line * 256, 8)
-    start = env.cycle
-    pending = [env.send_op(TRK_LOOKUP, line * 256 + 8 * k, 8) for k in range(8)
-               for line in lines[-8:]]
-    for event, answer in pending:
-        await event.wait()
-    hits = env.cycle - start
-    log(dut, f"64 lookups that hit: {hits} cycles")
-    assert hits <= 64 + HIT_LATENCY, f"64 hits took {hits} cycles"
+    config = dict(seed=27, busy=0)
 
-
-@cocotb.test()
-async def test_walker_smallest_first(dut):
-    """With the table full, the walker retires the shortest entry first."""
-    env = await start_env(dut, 28, busy=0)
-    model = AllocModel()
-    env.enable = 0
-    lengths = [300 + (i * 37) % 200 for i in range(256)]
-    smallest = 201
-    lengths[smallest] = 17
-    ranges = [Range(0, n, i * 1024 + 3) for i, n in enumerate(lengths)]
-    await run_dsm(env, model, 50, ranges, Limits())
-    assert await env.table_used() == 256
-    # Two full sweeps of the table scan before the walker may step
-    await env.wait(200)
-    table = dut.u_dut.u_pipe.u_table
-    full = (1 << 256) - 1
-    assert int(table.valid_r.value) == full
-    expect = min(range(256), key=lambda i: (lengths[i], i))
-    env.enable = 1
-    start = env.cycle
-    while int(table.valid_r.value) == full:
-        await env.wait(1)
-        assert env.cycle - start < 5000, "walker retired nothing"
-    valid = int(table.valid_r.value)
-    retired = [i for i in range(256) if not (valid >> i) & 1]
-    env.enable = 0
-    log(dut, f"first retired entry {retired} after {env.cycle - start} cycles, model {expect}")
-    assert retired == [expect], f"walker retired {retired} first, shortest is {expect}"
-    env.enable = 1
-    await env.drain_table()
-    await check_lookups(env, model, [r.slba for r in ranges[:8]] + [ranges[smallest].slba],
-                        "after the walker")
-
-
-@cocotb.test()
-async def test_line_order(dut):
-    """Operations meeting on one line: read after write, chains behind a miss, eviction."""
-    env = await start_env(dut, 29, busy=0)
-    model = AllocModel()
-    base = 1 << 22
-    await warm_bitmap(env, model, [base // 256])
-
-    # A lookup right behind a mark of the same line sees the mark
-    for k in range(8):
-        glba = base + 16 * k
-        env.send_op(TRK_MARK, glba, 4)
-        model.mark(glba, 4)
-        event, answer = env.send_op(TRK_LOOKUP, glba, 8)
-        await event.wait()
-        assert answer["dealloc"] == model.lookup(glba, 8), f"lookup behind mark at {glba}"
-
-    # Marks and lookups queued behind one cold line apply in order
-    await cold_restart(env)
-    pending = []
-    for k in range(12):
-        glba = base + 128 + 8 * (k % 4)
-        if k % 3 == 2:
-            pending.append((glba, model.lookup(glba, 8), env.send_op(TRK_LOOKUP, glba, 8)))
-        else:
-            env.send_op(TRK_MARK, glba + (k % 8), 1)
-            model.mark(glba + (k % 8), 1)
-            pending.append((glba, model.lookup(glba, 8), None))
-    for glba, expect, sent in pending:
-        if sent is not None:
-            event, answer = sent
+    async def body(self, dut, env):
+        rng = random.Random(27)
+        model = AllocModel()
+        # Level 1 and level 2 lines of the region are written, level 0 lines stay cold
+        await warm_bitmap(env, model, [i * 256 for i in range(16)])
+        env.dram.extra = 0
+        env.dram.max_outstanding = 0
+        lines = rng.sample(range(4096), RATE_LOOKUPS)
+        start = env.cycle
+        glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
+        # Unit IDs are 10 bits, so at most 256 lookups are kept outstanding
+        pending = []
+        for i, glba in enumerate(glbas):
+            if i >= 256:
+                await pending[i - 256][1][0].wait()
+            pending.append((glba, env.send_op(TRK_LOOKUP, glba, 8)))
+        for glba, (event, answer) in pending:
             await event.wait()
-            assert answer["dealloc"] == expect, \
-                f"chained lookup at {glba}: {answer['dealloc']:08b}, model {expect:08b}"
+        cycles = env.cycle - start
+        rate = RATE_LOOKUPS / cycles
+        log(dut, f"{RATE_LOOKUPS} random cold lookups in {cycles} cycles: {rate:.3f} lookups a cycle, "
+                 f"DRAM reads {env.dram.reads}, outstanding at most {env.dram.max_outstanding}")
+        for glba, (event, answer) in pending:
+            assert answer["dealloc"] == model.lookup(glba, 8), f"lookup at {glba}"
+        assert rate >= RATE_MIN, f"{rate:.3f} lookups a cycle, bound {RATE_MIN}"
 
-    # A dirty line evicted and read again comes back with its walker clears
-    await env.idle()
-    await run_dsm(env, model, 51, [Range(0, 64, base + 128)], Limits())
-    await env.drain_table()
-    same_set = [base // 256 + 32 * j for j in range(1, 7)]
-    for line in same_set:
-        env.send_op(TRK_LOOKUP, line * 256, 8)
-    event, answer = env.send_op(TRK_LOOKUP, base + 128, 8)
-    await event.wait()
-    assert answer["dealloc"] == model.lookup(base + 128, 8), "line read back after eviction"
-    await check_lookups(env, model, range(base, base + 256, 8), "after eviction")
-    log(dut, "read after write, chained misses and eviction agree with the model")
+        # Lookups that hit: the tag stage takes one a cycle
+        for line in lines[-8:]:
+            await env.op(TRK_LOOKUP, line * 256, 8)
+        start = env.cycle
+        pending = [env.send_op(TRK_LOOKUP, line * 256 + 8 * k, 8) for k in range(8)
+                   for line in lines[-8:]]
+        for event, answer in pending:
+            await event.wait()
+        hits = env.cycle - start
+        log(dut, f"64 lookups that hit: {hits} cycles")
+        assert hits <= 64 + HIT_LATENCY, f"64 hits took {hits} cycles"
+
+
+@pyuvm.test()
+class WalkerSmallestFirstTest(TrkTest):
+    """With the table full, the walker retires the shortest entry first."""
+
+    config = dict(seed=28, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        env.enable = 0
+        lengths = [300 + (i * 37) % 200 for i in range(256)]
+        smallest = 201
+        lengths[smallest] = 17
+        ranges = [Range(0, n, i * 1024 + 3) for i, n in enumerate(lengths)]
+        await run_dsm(env, model, 50, ranges, Limits())
+        assert await env.table_used() == 256
+        # Two full sweeps of the table scan before the walker may step
+        await env.wait(200)
+        table = dut.u_dut.u_pipe.u_table
+        full = (1 << 256) - 1
+        assert int(table.valid_r.value) == full
+        expect = min(range(256), key=lambda i: (lengths[i], i))
+        env.enable = 1
+        start = env.cycle
+        while int(table.valid_r.value) == full:
+            await env.wait(1)
+            assert env.cycle - start < 5000, "walker retired nothing"
+        valid = int(table.valid_r.value)
+        retired = [i for i in range(256) if not (valid >> i) & 1]
+        env.enable = 0
+        log(dut, f"first retired entry {retired} after {env.cycle - start} cycles, model {expect}")
+        assert retired == [expect], f"walker retired {retired} first, shortest is {expect}"
+        env.enable = 1
+        await env.drain_table()
+        await check_lookups(env, model, [r.slba for r in ranges[:8]] + [ranges[smallest].slba],
+                            "after the walker")
+
+
+@pyuvm.test()
+class LineOrderTest(TrkTest):
+    """Operations meeting on one line: read after write, chains behind a miss, eviction."""
+
+    config = dict(seed=29, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 22
+        await warm_bitmap(env, model, [base // 256])
+
+        # A lookup right behind a mark of the same line sees the mark
+        for k in range(8):
+            glba = base + 16 * k
+            env.send_op(TRK_MARK, glba, 4)
+            model.mark(glba, 4)
+            event, answer = env.send_op(TRK_LOOKUP, glba, 8)
+            await event.wait()
+            assert answer["dealloc"] == model.lookup(glba, 8), f"lookup behind mark at {glba}"
+
+        # Marks and lookups queued behind one cold line apply in order
+        await cold_restart(env)
+        pending = []
+        for k in range(12):
+            glba = base + 128 + 8 * (k % 4)
+            if k % 3 == 2:
+                pending.append((glba, model.lookup(glba, 8), env.send_op(TRK_LOOKUP, glba, 8)))
+            else:
+                env.send_op(TRK_MARK, glba + (k % 8), 1)
+                model.mark(glba + (k % 8), 1)
+                pending.append((glba, model.lookup(glba, 8), None))
+        for glba, expect, sent in pending:
+            if sent is not None:
+                event, answer = sent
+                await event.wait()
+                assert answer["dealloc"] == expect, \
+                    f"chained lookup at {glba}: {answer['dealloc']:08b}, model {expect:08b}"
+
+        # A dirty line evicted and read again comes back with its walker clears
+        await env.idle()
+        await run_dsm(env, model, 51, [Range(0, 64, base + 128)], Limits())
+        await env.drain_table()
+        same_set = [base // 256 + 32 * j for j in range(1, 7)]
+        for line in same_set:
+            env.send_op(TRK_LOOKUP, line * 256, 8)
+        event, answer = env.send_op(TRK_LOOKUP, base + 128, 8)
+        await event.wait()
+        assert answer["dealloc"] == model.lookup(base + 128, 8), "line read back after eviction"
+        await check_lookups(env, model, range(base, base + 256, 8), "after eviction")
+        log(dut, "read after write, chained misses and eviction agree with the model")
 
 
 def test_trk():

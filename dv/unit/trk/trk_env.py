@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+from pyuvm import ConfigDB, uvm_component, uvm_env
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus
@@ -117,10 +118,31 @@ class DramModel:
         return bool((self.line(base, 0, glba >> 8) >> (glba & 0xFF)) & 1)
 
 
-class TrkEnv:
+class TrkConfig:
+    """Seed and partner settings of one tracker test."""
+
+    def __init__(self, seed, busy=30, dram_busy=0, drd_latency=3):
+        self.seed = seed
+        self.busy = busy
+        self.dram_busy = dram_busy
+        self.drd_latency = drd_latency
+
+
+class TrkUvmEnv(uvm_env):
+    """The tracker harness under one test."""
+
+    def build_phase(self):
+        self.harness = TrkHarness("harness", self)
+
+
+class TrkHarness(uvm_component):
     """Drives every stream of the tracker once a cycle on the falling edge."""
 
-    def __init__(self, dut, seed, busy=30, dram_busy=0, drd_latency=3):
+    def build_phase(self):
+        cfg = ConfigDB().get(self, "", "TRK_CFG")
+        self.setup(cocotb.top, cfg.seed, cfg.busy, cfg.dram_busy, cfg.drd_latency)
+
+    def setup(self, dut, seed, busy, dram_busy, drd_latency):
         self.dut = dut
         self.rng = random.Random(seed)
         self.busy = busy
