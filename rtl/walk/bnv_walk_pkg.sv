@@ -15,6 +15,8 @@ package bnv_walk_pkg;
   localparam int unsigned DESC_W = 128;
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned META_LEN_W = 7;
+  localparam int unsigned SGL_BLOCK_BEATS = 16;
+
 
   // Per-tag walk state, written at dispatch and updated as units are walked
   typedef struct packed {
@@ -66,6 +68,7 @@ package bnv_walk_pkg;
     logic [ENT_CNT_W-1:0]  read2_entries;
     logic [ADDR_W-1:0]     meta_addr;
     logic [META_LEN_W-1:0] meta_len;
+    logic [EXT_CNT_W-1:0]  reserve;
   } walk_unit_t;
 
   // Host extent of one unit, in data space order

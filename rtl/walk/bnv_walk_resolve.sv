@@ -7,6 +7,7 @@ module bnv_walk_resolve
     input logic clk,
     input logic rst_n,
     input logic i_drop,
+    input logic i_new_cmd,
 
     // Units from the front end
     input logic i_unit_valid,
@@ -35,6 +36,8 @@ module bnv_walk_resolve
     output logic o_done_valid,
     input logic i_done_ready,
     output walk_done_t o_done,
+    output logic [EXT_CNT_W-1:0] o_done_reserve,
+    output logic o_unit_sgl,
 
     output logic o_busy
 );
@@ -44,8 +47,10 @@ module bnv_walk_resolve
   localparam logic [3:0] SGL_BUCKET = 4'h1;
   localparam logic [3:0] SGL_SEGMENT = 4'h2;
   localparam logic [3:0] SGL_LAST_SEGMENT = 4'h3;
-  localparam logic [RD_LEN_W-1:0] DESC_BYTES = RD_LEN_W'(16);
   localparam logic [EXT_CNT_W-1:0] SGL_EXT_MAX = EXT_CNT_W'(EXT_DEPTH - 1);
+  localparam int unsigned BLOCK_W = $clog2(SGL_BLOCK_BEATS);
+  localparam int unsigned BUF_POS_W = BLOCK_W + 2;
+  localparam logic [BUF_POS_W-1:0] BLOCK_DESCS = BUF_POS_W'(2 * SGL_BLOCK_BEATS);
 
   typedef enum logic [3:0] {
     R_IDLE,
@@ -60,6 +65,7 @@ module bnv_walk_resolve
     R_SGL_TAKE,
     R_SGL_NEXT,
     R_SGL_WAIT,
+    R_SGL_POP,
     R_SGL_END
   } state_e;
 
@@ -87,6 +93,16 @@ module bnv_walk_resolve
   logic [ADDR_W-1:0] desc_addr;
   logic [31:0] desc_len;
   logic [3:0] desc_type;
+
+  // Descriptor block buffer, kept across units of one command
+  logic [BUF_POS_W-1:0] buf_count_r;
+  logic [BUF_POS_W-1:0] buf_pos_r;
+  logic [BLOCK_W-1:0] buf_beat_r;
+  logic buf_err_r;
+  logic [BUF_POS_W-1:0] block_descs;
+  logic [QWORD_W*2-1:0] buf_desc;
+  logic [HOST_DATA_W-1:0] buf_rdata;
+  logic buf_re;
 
   // PRP entry to extent
   logic [ADDR_W-1:0] entry;
@@ -163,8 +179,36 @@ module bnv_walk_resolve
       (state_r == R_SGL_WAIT && i_beat_valid);
 
   assign o_unit_ready = (state_r == R_IDLE) && !i_drop;
-  assign o_rd_valid = (state_r == R_SGL_NEXT) && (remaining_r != '0);
-  assign o_rd = '{addr: next_r, len: DESC_BYTES};
+
+  // Read up to the end of the list or of its aligned block, whichever comes first
+  // Aligned blocks make the read that covers a descriptor the same whatever
+  // the unit boundaries, so a failed read always fails the same unit.
+  always_comb begin
+    block_descs = BLOCK_DESCS - BUF_POS_W'(next_r[BLOCK_W+4:4]);
+    if (remaining_r < AUX_CNT_W'(block_descs)) begin
+      block_descs = BUF_POS_W'(remaining_r);
+    end
+  end
+
+  assign o_rd_valid = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r == '0);
+  assign o_rd = '{addr: next_r, len: RD_LEN_W'({block_descs, 4'd0})};
+
+  // Hold the block in beats, one descriptor per half beat
+  assign buf_re = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r != '0);
+  assign buf_desc = buf_pos_r[0] ? buf_rdata[2*QWORD_W+:DESC_W] : buf_rdata[0+:DESC_W];
+
+  bnv_ram_1r1w #(
+      .DEPTH(SGL_BLOCK_BEATS),
+      .WIDTH(HOST_DATA_W)
+  ) u_block_ram (
+      .clk    (clk),
+      .i_we   (state_r == R_SGL_WAIT && i_beat_valid),
+      .i_waddr(buf_beat_r),
+      .i_wdata(i_beat.data),
+      .i_re   (buf_re),
+      .i_raddr(buf_pos_r[BLOCK_W:1]),
+      .o_rdata(buf_rdata)
+  );
 
   // Report transfer errors ahead of descriptor errors
   always_comb begin
@@ -185,6 +229,9 @@ module bnv_walk_resolve
           status: unit_status,
           ext_count: ext_count_r
       };
+
+  assign o_done_reserve = unit_r.reserve;
+  assign o_unit_sgl = unit_r.sgl;
 
   assign o_ptr_valid = list_step && is_ptr;
   assign o_ptr_page = qword[ADDR_W-1:PAGE_W];
@@ -325,24 +372,27 @@ module bnv_walk_resolve
         R_SGL_NEXT: begin
           if (flag_valid) begin
             state_r <= R_SGL_END;
+          end else if (buf_re) begin
+            state_r <= R_SGL_POP;
           end else if (i_rd_ready) begin
             state_r <= R_SGL_WAIT;
           end
         end
         R_SGL_WAIT: begin
-          if (i_beat_valid) begin
-            if (i_beat.err) begin
+          if (i_beat_valid && i_beat.last) begin
+            if (i_beat.err || buf_err_r) begin
               err_xfer_r <= 1'b1;
               state_r <= R_SGL_END;
             end else begin
-              state_r <= R_SGL_EVAL;
+              state_r <= R_SGL_NEXT;
             end
           end
         end
+        R_SGL_POP: state_r <= R_SGL_EVAL;
         R_SGL_END: begin
           state_r <= (err_xfer_r || err_other_r) ? R_DONE : R_META;
         end
-        default: state_r <= R_IDLE;
+        default:   state_r <= R_IDLE;
       endcase
     end
   end
@@ -393,10 +443,41 @@ module bnv_walk_resolve
       desc_r[95:64] <= desc_len - 32'(take_r);
       need_r <= need_r - take_r;
     end
-    if (state_r == R_SGL_WAIT && i_beat_valid) begin
-      desc_r <= next_r[4] ? i_beat.data[2*QWORD_W+:DESC_W] : i_beat.data[0+:DESC_W];
-      next_r <= next_r + ADDR_W'(DESC_BYTES);
+    if (state_r == R_SGL_POP) begin
+      desc_r <= buf_desc;
+      next_r <= next_r + ADDR_W'(16);
       remaining_r <= remaining_r - 1'b1;
+    end
+  end
+
+  // Fill and drain the descriptor block
+  // A failed block is dropped whole and fails the unit that read it, because
+  // the read returns err on every beat and no descriptor of it can be trusted.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_drop || i_new_cmd) begin
+      buf_count_r <= '0;
+      buf_beat_r  <= '0;
+      buf_err_r   <= 1'b0;
+    end else begin
+      if (state_r == R_SGL_NEXT && o_rd_valid && i_rd_ready && !flag_valid) begin
+        buf_count_r <= block_descs;
+        buf_pos_r   <= BUF_POS_W'(next_r[4]);
+        buf_beat_r  <= '0;
+        buf_err_r   <= 1'b0;
+      end
+      if (state_r == R_SGL_WAIT && i_beat_valid) begin
+        buf_beat_r <= buf_beat_r + 1'b1;
+        if (i_beat.err) begin
+          buf_err_r <= 1'b1;
+        end
+        if (i_beat.last && (i_beat.err || buf_err_r)) begin
+          buf_count_r <= '0;
+        end
+      end
+      if (state_r == R_SGL_POP) begin
+        buf_count_r <= buf_count_r - 1'b1;
+        buf_pos_r   <= buf_pos_r + 1'b1;
+      end
     end
   end
 
@@ -419,8 +500,17 @@ module bnv_walk_resolve
   assert property (@(posedge clk) disable iff (!rst_n) o_rd_valid |-> o_rd.addr[3:0] == '0);
   a_read_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   o_beat_ready |->
-                   i_beat.last == ((state_r == R_SGL_WAIT) || (left_r == ENT_CNT_W'(1))));
+                   o_beat_ready && list_state |-> i_beat.last == (left_r == ENT_CNT_W'(1)));
+  a_block_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_rd_valid |-> block_descs != '0 && 32'(block_descs) <= remaining_r &&
+                   ({1'b0, next_r[PAGE_W-1:0]} + (PAGE_W + 1)'({block_descs, 4'd0})) <= PAGE_BYTES &&
+                   ({1'b0, next_r[BLOCK_W+4:0]} + {block_descs, 4'd0}) <=
+                   (BLOCK_W + 6)'(SGL_BLOCK_BEATS * 32));
+  a_block_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_r == R_SGL_WAIT && i_beat_valid && !i_beat.last |->
+                   buf_beat_r != BLOCK_W'(SGL_BLOCK_BEATS - 1));
   a_no_stray_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_beat_ready |-> list_state || state_r == R_SGL_WAIT);

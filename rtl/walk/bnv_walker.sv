@@ -4,7 +4,8 @@ module bnv_walker
   import bnv_pkg::*;
   import bnv_walk_pkg::*;
 #(
-    parameter bit SGL_EN = 1'b1
+    parameter bit SGL_EN = 1'b1,
+    parameter int unsigned LANES = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,129 +43,111 @@ module bnv_walker
     output logic o_idle
 );
 
-  localparam int unsigned PG_W = OFF_W - PAGE_W;
-  localparam int unsigned SLOT_IDX_W = 10;
-  localparam int unsigned UQ_DEPTH = 8;
-  localparam int unsigned DONE_DEPTH = 4;
-  localparam int unsigned OUTSTANDING_W = 6;
+  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned LIST_READS = 16;
+  localparam int unsigned READ_CNT_W = $clog2(LIST_READS + 1);
+  localparam int unsigned ORDER_DEPTH = 64;
+  localparam int unsigned OUTSTANDING_W = 9;
   localparam logic [PAGE_W:0] PAGE_BYTES = (PAGE_W + 1)'(HOST_PAGE_BYTES);
-  localparam logic [SLOT_IDX_W-1:0] LIST_SLOTS = SLOT_IDX_W'(HOST_PAGE_BYTES / 8);
 
-  typedef enum logic [3:0] {
-    F_IDLE,
-    F_LOAD,
-    F_CALC1,
-    F_CALC2,
-    F_CALC3,
-    F_CALC4,
-    F_CALC5,
-    F_PUSH,
-    F_READ1,
-    F_WAIT_PTR,
-    F_CHAIN,
-    F_READ2,
-    F_WAIT_SGL,
-    F_SAVE,
-    F_ADVANCE
-  } fe_state_e;
+  typedef enum logic [1:0] {
+    D_IDLE,
+    D_HELD,
+    D_LOAD
+  } disp_state_e;
 
   logic drop;
-  fe_state_e state_r;
-  xfer_req_t xfer_r;
-  walk_state_t ctx_r;
-  logic xfer_accept;
   logic ctx_push;
 
   // Context RAM ports
   logic ram_we;
   logic [TAG_W-1:0] ram_waddr;
   walk_state_t ram_wdata;
+  logic ram_re;
   walk_state_t ram_rdata;
   walk_state_t ctx_init;
-  logic bypass_r;
-  walk_state_t bypass_data_r;
 
-  // Unit geometry
-  logic sgl;
-  logic ext;
-  logic sep_meta;
-  logic [OFF_W-1:0] first_r;
-  logic [ULEN_W-1:0] len_r;
-  logic [NLB_W:0] blocks_r;
-  logic [OFF_W-1:0] total_r;
-  logic [OFF_W-1:0] start_r;
-  logic [OFF_W-1:0] span_r;
-  logic [OFF_W:0] meta_low_r;
-  logic [ADDR_W-1:0] meta_addr_r;
-  logic [PG_W-1:0] entries_r;
-  logic one_page_r;
-  logic two_page_r;
-  logic [PG_W-1:0] page_first_r;
-  logic [PG_W-1:0] page_last_r;
+  // Dispatch
+  disp_state_e disp_r;
+  xfer_req_t xfer_r;
+  logic [LANE_W-1:0] disp_lane_r;
+  logic [LANES-1:0] lane_valid_r;
+  logic [TAG_W-1:0] lane_tag_r[LANES];
+  logic [LANES-1:0] hit;
+  logic [LANES-1:0] free;
+  logic [LANE_W-1:0] hit_lane;
+  logic [LANE_W-1:0] free_lane;
+  logic any_free;
+  logic disp_hit;
+  logic disp_miss;
+  logic order_ready;
 
-  // PRP list position of the unit
-  logic [PG_W-1:0] entry_base;
-  logic [SLOT_IDX_W-1:0] room_r;
-  logic last_list_page_r;
-  logic [PG_W-1:0] rel_first_r;
-  logic [PG_W-1:0] rel_last_r;
-  logic [SLOT_IDX_W-1:0] data_slots;
-  logic need_list;
-  logic chain;
-  logic [ENT_CNT_W-1:0] read1_entries;
-  logic [ENT_CNT_W-1:0] read2_entries;
-  logic [ADDR_W-1:0] read1_addr;
-  logic [ADDR_W-1:0] read2_addr;
-  walk_unit_t unit_r;
-  logic [ADDR_W-1:PAGE_W] ptr_page_r;
-  sgl_pos_t sgl_pos_r;
+  // Write-back of lane state
+  logic [LANES-1:0] wb_want;
+  logic [LANE_W-1:0] wb_lane;
+  logic wb_any;
 
-  // SGL units that the current data block covers
-  logic [3:0] desc_type;
-  logic [31:0] desc_len;
-  logic direct_r;
-  logic [ADDR_W-1:0] desc_addr_nxt_r;
-  logic [31:0] desc_len_nxt_r;
+  // Lane ports
+  logic [LANES-1:0] lane_load;
+  walk_state_t lane_state[LANES];
+  logic [LANES-1:0] lane_dirty;
+  logic [LANES-1:0] lane_clean;
+  logic [LANES-1:0] lane_free;
+  logic [LANES-1:0] lane_idle;
+  logic [LANES-1:0] lane_xfer_valid;
+  logic [LANES-1:0] lane_xfer_ready;
+  logic [LANES-1:0] lane_rd_valid;
+  logic [LANES-1:0] lane_rd_ack;
+  host_rd_req_t lane_rd[LANES];
+  logic [LANES-1:0] lane_beat_valid;
+  logic [LANES-1:0] lane_beat_ready;
+  logic [LANES-1:0] lane_done_valid;
+  logic [LANES-1:0] lane_done_ready;
+  walk_done_t lane_done[LANES];
+  logic [LANES-1:0] lane_ext_valid;
+  logic [LANES-1:0] lane_ext_ready;
+  walk_ext_t lane_ext[LANES];
 
-  // Internal streams
-  logic uq_push;
-  logic uq_ready;
-  logic uq_valid;
-  logic uq_pop;
-  walk_unit_t uq_data;
-  logic fe_rd_valid;
-  host_rd_req_t fe_rd;
-  logic res_rd_valid;
-  host_rd_req_t res_rd;
-  logic res_beat_ready;
-  logic ptr_valid;
-  logic [ADDR_W-1:PAGE_W] ptr_page;
-  logic sgl_done;
-  sgl_pos_t sgl_pos;
-  logic ext_valid;
-  logic ext_ready;
-  walk_ext_t ext_in;
-  logic ext_out_valid;
-  logic ext_out_ready;
-  walk_ext_t ext_out;
-  logic done_valid;
-  logic done_ready;
-  walk_done_t done_in;
-  logic done_out_valid;
-  logic done_out_ready;
-  walk_done_t done_out;
-  logic res_busy;
-  logic seg_busy;
+  // List read issue and return
+  logic rd_valid_r;
+  host_rd_req_t rd_r;
+  logic [LANE_W-1:0] rd_lane_r;
+  logic [LANE_W-1:0] rd_rr_r;
+  logic rd_load;
+  logic rd_pick_valid;
+  logic [LANE_W-1:0] rd_pick;
+  logic [READ_CNT_W-1:0] reads_r;
+  logic rd_accept;
+  logic owner_valid;
+  logic [LANE_W-1:0] owner;
+  logic owner_pop;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [OUTSTANDING_W-1:0] rd_beats;
-  logic rd_accept;
   logic beat_accept;
+
+  // Unit order toward the segmenter
+  logic order_valid;
+  logic [LANE_W-1:0] order_lane;
+  logic order_push;
+  logic order_pop;
+  logic [LANE_W-1:0] seg_lane_r;
+  logic done_valid;
+  logic done_ready;
+  walk_done_t done_data;
+  logic ext_valid;
+  logic ext_ready;
+  walk_ext_t ext_data;
+  logic seg_busy;
+
+  // Lane numbers wrap in the round robin, so the count must be a power of two
+  if (LANES < 2 || LANES != (1 << LANE_W)) begin : g_lanes_check
+    $error("LANES must be a power of two of at least 2");
+  end
 
   assign drop = i_ctrl.stop || i_ctrl.clear;
 
-  // Store each command's context
-  assign o_ctx_ready = rst_n && (state_r != F_CHAIN) && (state_r != F_SAVE) &&
-      (state_r != F_ADVANCE);
+  // Store each command's context, giving lane write-backs the port first
+  assign o_ctx_ready = rst_n && !wb_any;
   assign ctx_push = i_ctx_valid && o_ctx_ready;
 
   always_comb begin
@@ -185,27 +168,10 @@ module bnv_walker
     ram_we = ctx_push;
     ram_waddr = i_ctx.tag;
     ram_wdata = ctx_init;
-    if (state_r == F_CHAIN) begin
+    if (wb_any) begin
       ram_we = 1'b1;
-      ram_waddr = xfer_r.tag;
-      ram_wdata = ctx_r;
-      ram_wdata.dptr2 = {ptr_page_r, {PAGE_W{1'b0}}};
-      ram_wdata.aux_count = ctx_r.aux_count + AUX_CNT_W'(data_slots);
-    end else if (state_r == F_SAVE) begin
-      ram_we = 1'b1;
-      ram_waddr = xfer_r.tag;
-      ram_wdata = ctx_r;
-      ram_wdata.dptr1 = sgl_pos_r.desc[63:0];
-      ram_wdata.dptr2 = sgl_pos_r.desc[127:64];
-      ram_wdata.aux_addr = sgl_pos_r.next_addr;
-      ram_wdata.aux_count = sgl_pos_r.remaining;
-      ram_wdata.aux_flag = sgl_pos_r.seg_last;
-    end else if (state_r == F_ADVANCE) begin
-      ram_we = 1'b1;
-      ram_waddr = xfer_r.tag;
-      ram_wdata = ctx_r;
-      ram_wdata.dptr1 = desc_addr_nxt_r;
-      ram_wdata.dptr2[31:0] = desc_len_nxt_r;
+      ram_waddr = lane_tag_r[wb_lane];
+      ram_wdata = lane_state[wb_lane];
     end
   end
 
@@ -217,289 +183,252 @@ module bnv_walker
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
-      .i_re   (xfer_accept),
-      .i_raddr(i_xfer.tag),
+      .i_re   (ram_re),
+      .i_raddr(xfer_r.tag),
       .o_rdata(ram_rdata)
   );
 
-  // Take the context written in the read cycle, because the RAM returns old data then
+  // Accept unit requests into one holding register
+  assign o_xfer_ready = rst_n && ((disp_r == D_IDLE) || drop);
+
   always_ff @(posedge clk) begin
-    if (xfer_accept) begin
-      bypass_r <= ctx_push && (i_ctx.tag == i_xfer.tag);
-      bypass_data_r <= ctx_init;
+    if (o_xfer_ready && i_xfer_valid && !drop) begin
+      xfer_r <= i_xfer;
     end
   end
 
-  // Accept unit requests
-  assign o_xfer_ready = rst_n && ((state_r == F_IDLE) || drop);
-  assign xfer_accept = i_xfer_valid && o_xfer_ready && !drop;
-
-  // Locate the unit in the PRP list
-  assign sgl = SGL_EN && (ctx_r.psdt == 2'b01);
-  assign desc_type = ctx_r.dptr2[63:60];
-  assign desc_len = ctx_r.dptr2[31:0];
-  assign ext = ctx_r.host_meta && ctx_r.ext_lba;
-  assign sep_meta = ctx_r.host_meta && !ctx_r.ext_lba && !ctx_r.dsm;
-  assign entry_base = ctx_r.aux_count[PG_W-1:0];
-  assign data_slots = last_list_page_r ? room_r : (room_r - 1'b1);
-  assign need_list = !sgl && !one_page_r && !two_page_r && (page_last_r != '0);
-  assign chain = need_list && !last_list_page_r && (rel_last_r >= PG_W'(data_slots));
-  assign read1_addr = {
-    ctx_r.dptr2[ADDR_W-1:PAGE_W], ctx_r.dptr2[PAGE_W-1:0] + {rel_first_r[PAGE_W-4:0], 3'b000}
-  };
-  assign read2_addr = {ptr_page_r, {PAGE_W{1'b0}}};
+  // Find the lane that holds the unit's command, or a lane to load it into
+  always_comb begin
+    hit = '0;
+    free = '0;
+    wb_want = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      hit[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag);
+      free[lane] = !lane_valid_r[lane] || (lane_free[lane] && !lane_dirty[lane]);
+      wb_want[lane] = lane_valid_r[lane] && lane_free[lane] && lane_dirty[lane];
+    end
+  end
 
   always_comb begin
-    if (chain) begin
-      read1_entries = ENT_CNT_W'(PG_W'(data_slots) - rel_first_r + 1'b1);
-    end else begin
-      read1_entries = ENT_CNT_W'(rel_last_r - rel_first_r + 1'b1);
-    end
-    read2_entries = ENT_CNT_W'(rel_last_r - PG_W'(data_slots) + 1'b1);
-  end
-
-  always_ff @(posedge clk) begin
-    case (state_r)
-      F_IDLE: begin
-        if (xfer_accept) begin
-          xfer_r <= i_xfer;
-        end
+    hit_lane  = '0;
+    free_lane = '0;
+    wb_lane   = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (hit[lane]) begin
+        hit_lane = LANE_W'(lane);
       end
-      F_LOAD: begin
-        ctx_r <= bypass_r ? bypass_data_r : ram_rdata;
-        blocks_r <= (NLB_W + 1)'(bypass_r ? bypass_data_r.nlb : ram_rdata.nlb) + 1'b1;
+      if (free[lane]) begin
+        free_lane = LANE_W'(lane);
       end
-      F_CALC1: begin
-        // Place the unit and the command in the data space
-        if (ctx_r.dsm) begin
-          first_r <= '0;
-          len_r   <= ULEN_W'({ctx_r.dsm_nr, 4'd0}) + ULEN_W'(16);
-          total_r <= OFF_W'({ctx_r.dsm_nr, 4'd0}) + OFF_W'(16);
-        end else begin
-          first_r <= (ctx_r.lbads4k ? (OFF_W'(xfer_r.first_block) << 12) :
-                      (OFF_W'(xfer_r.first_block) << 9)) +
-              (ext ? (OFF_W'(xfer_r.first_block) << 3) : '0);
-          len_r <= (ctx_r.lbads4k ? (ULEN_W'(xfer_r.nblocks) << 12) :
-                    (ULEN_W'(xfer_r.nblocks) << 9)) + (ext ? (ULEN_W'(xfer_r.nblocks) << 3) : '0);
-          total_r <= (ctx_r.lbads4k ? (OFF_W'(blocks_r) << 12) : (OFF_W'(blocks_r) << 9)) +
-              (ext ? (OFF_W'(blocks_r) << 3) : '0);
-        end
-        meta_low_r <= {1'b0, ctx_r.mptr[OFF_W-1:0]} + ((OFF_W + 1)'(xfer_r.first_block) << 3);
+      if (wb_want[lane]) begin
+        wb_lane = LANE_W'(lane);
       end
-      F_CALC2: begin
-        // Walk an SGL unit here when its current data block covers it, so it needs no read
-        direct_r <= sgl && (desc_type == 4'h0 || (desc_type == 4'h1 && xfer_r.c2h)) &&
-            (desc_len >= 32'(len_r));
-        start_r <= first_r + OFF_W'(ctx_r.dptr1[PAGE_W-1:0]);
-        span_r <= total_r + OFF_W'(ctx_r.dptr1[PAGE_W-1:0]);
-        meta_addr_r <= {
-          ctx_r.mptr[ADDR_W-1:OFF_W] + (ADDR_W - OFF_W)'(meta_low_r[OFF_W]), meta_low_r[OFF_W-1:0]
-        };
-        room_r <= LIST_SLOTS - SLOT_IDX_W'(ctx_r.dptr2[PAGE_W-1:3]);
-      end
-      F_CALC3: begin
-        desc_addr_nxt_r <= ctx_r.dptr1 + ADDR_W'(len_r);
-        desc_len_nxt_r <= desc_len - 32'(len_r);
-        page_last_r <= PG_W'((start_r + OFF_W'(len_r) - 1'b1) >> PAGE_W);
-        entries_r <= PG_W'((span_r - 1'b1) >> PAGE_W);
-        one_page_r <= span_r <= OFF_W'(HOST_PAGE_BYTES);
-        two_page_r <= span_r <= OFF_W'(2 * HOST_PAGE_BYTES);
-        page_first_r <= start_r[OFF_W-1:PAGE_W];
-      end
-      F_CALC4: begin
-        // Subtract one and the base in one add, since a - 1 - b = a + ~b
-        rel_first_r <= (page_first_r == '0) ? (~entry_base + 1'b1) : (page_first_r + ~entry_base);
-        last_list_page_r <= (entries_r - entry_base) <= PG_W'(room_r);
-      end
-      F_CALC5: begin
-        rel_last_r <= page_last_r + ~entry_base;
-      end
-      F_WAIT_PTR: begin
-        if (ptr_valid) begin
-          ptr_page_r <= ptr_page;
-        end
-      end
-      F_WAIT_SGL: begin
-        if (sgl_done) begin
-          sgl_pos_r <= sgl_pos;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  // Build the unit for the resolver
-  always_comb begin
-    unit_r = '0;
-    unit_r.tag = xfer_r.tag;
-    unit_r.slot = xfer_r.slot;
-    unit_r.c2h = xfer_r.c2h;
-    unit_r.lbads4k = ctx_r.lbads4k;
-    unit_r.ext = ext && !ctx_r.dsm;
-    unit_r.sep_meta = sep_meta;
-    unit_r.sgl = sgl && !direct_r;
-    unit_r.direct = direct_r;
-    unit_r.bucket = (desc_type == 4'h1);
-    unit_r.len = len_r;
-    unit_r.page_off = start_r[PAGE_W-1:0];
-    unit_r.prp1 = ctx_r.dptr1;
-    unit_r.prp2 = ctx_r.dptr2;
-    unit_r.use_prp1 = (page_first_r == '0);
-    unit_r.use_prp2 = two_page_r && !one_page_r && (page_last_r != '0);
-    unit_r.first_qword = read1_addr[4:3];
-    unit_r.read1_entries = need_list ? read1_entries : '0;
-    unit_r.chain = chain;
-    unit_r.read2_entries = read2_entries;
-    unit_r.meta_addr = meta_addr_r;
-    unit_r.meta_len = META_LEN_W'({xfer_r.nblocks, 3'b000});
-    if (SGL_EN && ctx_r.psdt[1]) begin
-      unit_r.err = 1'b1;
-      unit_r.status = ST_INVALID_FIELD;
-    end else if (!sgl && ctx_r.dptr1[1:0] != '0) begin
-      unit_r.err = 1'b1;
-      unit_r.status = ST_INVALID_PRP_OFFSET;
-    end else if (!sgl && need_list && ctx_r.dptr2[2:0] != '0) begin
-      unit_r.err = 1'b1;
-      unit_r.status = ST_INVALID_PRP_OFFSET;
-    end
-    if (unit_r.err || sgl || direct_r) begin
-      unit_r.read1_entries = '0;
-      unit_r.chain = 1'b0;
     end
   end
 
-  assign uq_push = (state_r == F_PUSH) && uq_ready;
-  assign fe_rd_valid = (state_r == F_READ1) || (state_r == F_READ2);
+  assign any_free = |free;
+  assign wb_any = |wb_want;
+  assign disp_hit = (disp_r == D_HELD) && !drop && (|hit) && order_ready &&
+      lane_xfer_ready[hit_lane];
+  assign disp_miss = (disp_r == D_HELD) && !drop && !(|hit) && order_ready && any_free;
+  assign ram_re = disp_miss;
+  assign order_push = disp_hit || disp_miss;
 
-  always_ff @(posedge clk) begin
-    if (state_r == F_PUSH) begin
-      fe_rd <= '{addr: read1_addr, len: RD_LEN_W'({read1_entries, 3'b000})};
-    end else if (state_r == F_CHAIN) begin
-      fe_rd <= '{addr: read2_addr, len: RD_LEN_W'({read2_entries, 3'b000})};
-    end
-  end
-
-  // Sequence the front end
-  // A stop withdraws a list read that is still offered, because the DMA takes no
-  // request during stop. A read taken in the same cycle is counted and drained.
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
-      state_r <= F_IDLE;
+      disp_r <= D_IDLE;
     end else begin
-      case (state_r)
-        F_IDLE: begin
-          if (xfer_accept) begin
-            state_r <= F_LOAD;
+      case (disp_r)
+        D_IDLE: begin
+          if (i_xfer_valid) begin
+            disp_r <= D_HELD;
           end
         end
-        F_LOAD: state_r <= F_CALC1;
-        F_CALC1: state_r <= F_CALC2;
-        F_CALC2: state_r <= F_CALC3;
-        F_CALC3: state_r <= F_CALC4;
-        F_CALC4: state_r <= F_CALC5;
-        F_CALC5: state_r <= F_PUSH;
-        F_PUSH: begin
-          if (uq_ready) begin
-            if (unit_r.direct && !unit_r.err) begin
-              state_r <= F_ADVANCE;
-            end else if (unit_r.sgl && !unit_r.err) begin
-              state_r <= F_WAIT_SGL;
-            end else if (unit_r.read1_entries != '0) begin
-              state_r <= F_READ1;
-            end else begin
-              state_r <= F_IDLE;
-            end
+        D_HELD: begin
+          if (disp_hit) begin
+            disp_r <= D_IDLE;
+          end else if (disp_miss) begin
+            disp_r <= D_LOAD;
           end
         end
-        F_READ1: begin
-          if (i_list_rd_ready) begin
-            state_r <= unit_r.chain ? F_WAIT_PTR : F_IDLE;
-          end
-        end
-        F_WAIT_PTR: begin
-          if (ptr_valid) begin
-            state_r <= F_CHAIN;
-          end
-        end
-        F_CHAIN: state_r <= F_READ2;
-        F_READ2: begin
-          if (i_list_rd_ready) begin
-            state_r <= F_IDLE;
-          end
-        end
-        F_WAIT_SGL: begin
-          if (sgl_done) begin
-            state_r <= F_SAVE;
-          end
-        end
-        F_SAVE: state_r <= F_IDLE;
-        F_ADVANCE: state_r <= F_IDLE;
-        default: state_r <= F_IDLE;
+        D_LOAD:  disp_r <= D_IDLE;
+        default: disp_r <= D_IDLE;
       endcase
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (disp_miss) begin
+      disp_lane_r <= free_lane;
+    end
+  end
+
+  // Track which command each lane holds
+  // A new context for a held tag drops the lane's copy, because the old
+  // command has finished and its state must not be written back.
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      lane_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ctx_push && lane_valid_r[lane] && lane_tag_r[lane] == i_ctx.tag) begin
+          lane_valid_r[lane] <= 1'b0;
+        end
+      end
+      if (disp_miss) begin
+        lane_valid_r[free_lane] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_miss) begin
+      lane_tag_r[free_lane] <= xfer_r.tag;
+    end
+  end
+
+  always_comb begin
+    lane_load = '0;
+    lane_xfer_valid = '0;
+    lane_clean = '0;
+    if (disp_r == D_LOAD && !drop) begin
+      lane_load[disp_lane_r] = 1'b1;
+      lane_xfer_valid[disp_lane_r] = 1'b1;
+    end
+    if (disp_hit) begin
+      lane_xfer_valid[hit_lane] = 1'b1;
+    end
+    if (wb_any) begin
+      lane_clean[wb_lane] = 1'b1;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (ctx_push && lane_tag_r[lane] == i_ctx.tag) begin
+        lane_clean[lane] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    bnv_walk_lane #(
+        .SGL_EN(SGL_EN)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .i_drop      (drop),
+        .i_load      (lane_load[lane]),
+        .i_load_state(ram_rdata),
+        .o_state     (lane_state[lane]),
+        .o_dirty     (lane_dirty[lane]),
+        .i_clean     (lane_clean[lane]),
+        .o_free      (lane_free[lane]),
+        .o_idle      (lane_idle[lane]),
+        .i_xfer_valid(lane_xfer_valid[lane]),
+        .o_xfer_ready(lane_xfer_ready[lane]),
+        .i_xfer      (xfer_r),
+        .o_rd_valid  (lane_rd_valid[lane]),
+        .i_rd_ack    (lane_rd_ack[lane]),
+        .o_rd        (lane_rd[lane]),
+        .i_beat_valid(lane_beat_valid[lane]),
+        .o_beat_ready(lane_beat_ready[lane]),
+        .i_beat      (i_list_beat),
+        .o_done_valid(lane_done_valid[lane]),
+        .i_done_ready(lane_done_ready[lane]),
+        .o_done      (lane_done[lane]),
+        .o_ext_valid (lane_ext_valid[lane]),
+        .i_ext_ready (lane_ext_ready[lane]),
+        .o_ext       (lane_ext[lane])
+    );
+  end
+
+  // Pick the next lane's list read in round robin
+  always_comb begin
+    rd_pick_valid = 1'b0;
+    rd_pick = '0;
+    for (int step = LANES; step >= 1; step--) begin
+      if (lane_rd_valid[rd_rr_r+LANE_W'(step)]) begin
+        rd_pick_valid = 1'b1;
+        rd_pick = rd_rr_r + LANE_W'(step);
+      end
+    end
+  end
+
+  // Hold at most the DMA's list reads outstanding, counting the one offered
+  assign rd_load = (!rd_valid_r || i_list_rd_ready) && rd_pick_valid && !drop &&
+      (reads_r < READ_CNT_W'(LIST_READS));
+  assign rd_accept = rd_valid_r && i_list_rd_ready;
+
+  always_comb begin
+    lane_rd_ack = '0;
+    if (rd_load) begin
+      lane_rd_ack[rd_pick] = 1'b1;
+    end
+  end
+
+  // A stop withdraws a list read that is still offered, because the DMA takes no
+  // request during stop. A read taken in the same cycle is counted and drained.
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      rd_valid_r <= 1'b0;
+      rd_rr_r <= '0;
+    end else if (rd_load) begin
+      rd_valid_r <= 1'b1;
+      rd_rr_r <= rd_pick;
+    end else if (i_list_rd_ready) begin
+      rd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_load) begin
+      rd_r <= lane_rd[rd_pick];
+      rd_lane_r <= rd_pick;
+    end
+  end
+
+  assign o_list_rd_valid = rd_valid_r;
+  assign o_list_rd = rd_r;
+
+  // Count reads from offer to last beat
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      reads_r <= '0;
+    end else begin
+      reads_r <= reads_r + READ_CNT_W'(rd_load) - READ_CNT_W'(owner_pop);
+    end
+  end
+
+  // Route returned beats to the lane of the oldest read, since they come back in order
   /* verilator lint_off PINCONNECTEMPTY */
-  // Occupancy is not needed, o_ready and o_valid are enough
   bnv_fifo #(
-      .WIDTH($bits(walk_unit_t)),
-      .DEPTH(UQ_DEPTH)
-  ) u_unit_fifo (
+      .WIDTH(LANE_W),
+      .DEPTH(LIST_READS)
+  ) u_owner_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .i_clear(drop),
-      .i_valid(uq_push),
-      .o_ready(uq_ready),
-      .i_data (unit_r),
-      .o_valid(uq_valid),
-      .i_ready(uq_pop),
-      .o_data (uq_data),
+      .i_valid(rd_accept && !drop),
+      .o_ready(),
+      .i_data (rd_lane_r),
+      .o_valid(owner_valid),
+      .i_ready(owner_pop),
+      .o_data (owner),
       .o_count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  bnv_walk_resolve u_resolve (
-      .clk(clk),
-      .rst_n(rst_n),
-      .i_drop(drop),
-      .i_unit_valid(uq_valid),
-      .o_unit_ready(uq_pop),
-      .i_unit(uq_data),
-      .o_ptr_valid(ptr_valid),
-      .o_ptr_page(ptr_page),
-      .i_sgl_pos(
-      '{
-          desc: {ctx_r.dptr2, ctx_r.dptr1},
-          next_addr: ctx_r.aux_addr,
-          remaining: ctx_r.aux_count,
-          seg_last: ctx_r.aux_flag
-      }
-      ),
-      .o_sgl_done(sgl_done),
-      .o_sgl_pos(sgl_pos),
-      .o_rd_valid(res_rd_valid),
-      .i_rd_ready(i_list_rd_ready && !fe_rd_valid),
-      .o_rd(res_rd),
-      .i_beat_valid(i_list_beat_valid && !drop),
-      .o_beat_ready(res_beat_ready),
-      .i_beat(i_list_beat),
-      .o_ext_valid(ext_valid),
-      .i_ext_ready(ext_ready),
-      .o_ext(ext_in),
-      .o_done_valid(done_valid),
-      .i_done_ready(done_ready),
-      .o_done(done_in),
-      .o_busy(res_busy)
-  );
+  always_comb begin
+    lane_beat_valid = '0;
+    if (i_list_beat_valid && owner_valid && !drop) begin
+      lane_beat_valid[owner] = 1'b1;
+    end
+  end
 
-  // Share the list read port with SGL descriptor reads
-  assign o_list_rd_valid = fe_rd_valid || res_rd_valid;
-  assign o_list_rd = fe_rd_valid ? fe_rd : res_rd;
-  assign rd_accept = o_list_rd_valid && i_list_rd_ready;
-  assign rd_beats = OUTSTANDING_W'(({1'b0, o_list_rd.addr[4:0]} + o_list_rd.len[5:0] - 1'b1) >> 5) +
-      1'b1;
-  assign o_list_beat_ready = rst_n && (drop ? (outstanding_r != '0) : res_beat_ready);
+  assign o_list_beat_ready = rst_n &&
+      (drop ? (outstanding_r != '0) : (owner_valid && lane_beat_ready[owner]));
   assign beat_accept = i_list_beat_valid && o_list_beat_ready;
+  assign owner_pop = beat_accept && !drop && i_list_beat.last;
+  assign rd_beats = OUTSTANDING_W'((RD_LEN_W'(o_list_rd.addr[4:0]) + o_list_rd.len - 1'b1) >> 5) +
+      1'b1;
 
   // Count beats still to come, so a stop can drain them
   always_ff @(posedge clk) begin
@@ -510,50 +439,57 @@ module bnv_walker
     end
   end
 
+  // Keep the units in acceptance order toward the segmenter
   /* verilator lint_off PINCONNECTEMPTY */
   bnv_fifo #(
-      .WIDTH($bits(walk_ext_t)),
-      .DEPTH(EXT_DEPTH)
-  ) u_ext_fifo (
+      .WIDTH(LANE_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .i_clear(drop),
-      .i_valid(ext_valid),
-      .o_ready(ext_ready),
-      .i_data (ext_in),
-      .o_valid(ext_out_valid),
-      .i_ready(ext_out_ready),
-      .o_data (ext_out),
-      .o_count()
-  );
-
-  bnv_fifo #(
-      .WIDTH($bits(walk_done_t)),
-      .DEPTH(DONE_DEPTH)
-  ) u_done_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(drop),
-      .i_valid(done_valid),
-      .o_ready(done_ready),
-      .i_data (done_in),
-      .o_valid(done_out_valid),
-      .i_ready(done_out_ready),
-      .o_data (done_out),
+      .i_valid(order_push),
+      .o_ready(order_ready),
+      .i_data (disp_hit ? hit_lane : free_lane),
+      .o_valid(order_valid),
+      .i_ready(order_pop),
+      .o_data (order_lane),
       .o_count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign done_valid = order_valid && lane_done_valid[order_lane];
+  assign done_data  = lane_done[order_lane];
+  assign order_pop  = done_valid && done_ready;
+
+  always_ff @(posedge clk) begin
+    if (order_pop) begin
+      seg_lane_r <= order_lane;
+    end
+  end
+
+  assign ext_valid = lane_ext_valid[seg_lane_r];
+  assign ext_data  = lane_ext[seg_lane_r];
+
+  always_comb begin
+    lane_done_ready = '0;
+    lane_ext_ready  = '0;
+    if (order_valid) begin
+      lane_done_ready[order_lane] = done_ready;
+    end
+    lane_ext_ready[seg_lane_r] = ext_ready;
+  end
 
   bnv_walk_seg u_seg (
       .clk         (clk),
       .rst_n       (rst_n),
       .i_drop      (drop),
-      .i_done_valid(done_out_valid),
-      .o_done_ready(done_out_ready),
-      .i_done      (done_out),
-      .i_ext_valid (ext_out_valid),
-      .o_ext_ready (ext_out_ready),
-      .i_ext       (ext_out),
+      .i_done_valid(done_valid),
+      .o_done_ready(done_ready),
+      .i_done      (done_data),
+      .i_ext_valid (ext_valid),
+      .o_ext_ready (ext_ready),
+      .i_ext       (ext_data),
       .o_seg_valid (o_seg_valid),
       .i_seg_ready (i_seg_ready),
       .o_seg       (o_seg),
@@ -563,8 +499,9 @@ module bnv_walker
       .o_busy      (seg_busy)
   );
 
-  assign o_idle = (state_r == F_IDLE) && !res_busy && !seg_busy && !uq_valid && !ext_out_valid &&
-      !done_out_valid && (outstanding_r == '0);
+  assign o_idle = (disp_r == D_IDLE) && (&lane_idle) && !(|lane_done_valid) &&
+      !(|lane_ext_valid) && !wb_any && !seg_busy && !order_valid && !rd_valid_r &&
+      (outstanding_r == '0);
 
 `ifndef SYNTHESIS
   a_ctx_hold :
@@ -577,26 +514,20 @@ module bnv_walker
                    o_list_rd_valid && !i_list_rd_ready |=> o_list_rd_valid && $stable(
       o_list_rd
   ));
-  a_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fe_rd_valid && res_rd_valid));
   a_list_rd_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   o_list_rd_valid |-> o_list_rd.len != '0 && o_list_rd.len <= RD_LEN_W'(32) &&
+                   o_list_rd_valid |-> o_list_rd.len != '0 &&
+                   o_list_rd.len <= RD_LEN_W'(HOST_RD_MAX_BYTES) &&
                    ({1'b0, o_list_rd.addr[PAGE_W-1:0]} + (PAGE_W + 1)'(o_list_rd.len)) <=
                    PAGE_BYTES);
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) beat_accept |-> outstanding_r != '0);
-  a_list_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   uq_push && unit_r.read1_entries != '0 |->
-                   unit_r.read1_entries <= 3'd4 && (!unit_r.chain || unit_r.read2_entries <= 3'd3));
-  a_cursor_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   uq_push && need_list && !unit_r.err |-> rel_first_r <= PG_W'(data_slots));
-  a_sgl_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) sgl_done |-> state_r == F_WAIT_SGL);
-  a_ptr_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || drop) ptr_valid |-> state_r == F_WAIT_PTR);
+  a_beat_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || drop) i_list_beat_valid |-> owner_valid);
+  a_one_lane_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+  a_reads_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_r <= READ_CNT_W'(LIST_READS));
 `endif
 
 endmodule

@@ -35,6 +35,11 @@ class HostModel:
         self.pending = []
         self.reads = 0
         self.latency = (4, 60)
+        # Each read arrives after its own latency, so returns from the host come in
+        # any order. Reads are delivered in request order, as the DMA's reorder buffer
+        # delivers them, once every earlier read has arrived.
+        self.out_of_order = 0
+        self.max_outstanding = 0
 
     def start(self):
         cocotb.start_soon(self.requests.run())
@@ -52,11 +57,15 @@ class HostModel:
                 addr, length = req["addr"], req["len"]
                 assert 0 < length <= 512, f"list read of {length} bytes"
                 assert (addr % PAGE) + length <= PAGE, f"list read {addr:#x}+{length} crosses a page"
-                ready_at = max(ready_at, cycle + self.rng.randint(*self.latency))
-                self.pending.append((ready_at, addr, length))
+                arrival = cycle + self.rng.randint(*self.latency)
+                if self.pending and arrival < self.pending[-1][3]:
+                    self.out_of_order += 1
+                ready_at = max(ready_at, arrival)
+                self.pending.append((ready_at, addr, length, arrival))
                 self.reads += 1
+                self.max_outstanding = max(self.max_outstanding, len(self.pending))
             while self.pending and self.pending[0][0] <= cycle:
-                _, addr, length = self.pending.pop(0)
+                _, addr, length, _ = self.pending.pop(0)
                 err = int(self.mem.range_bad(addr, length))
                 first = addr & ~31
                 last = (addr + length - 1) & ~31
@@ -741,6 +750,146 @@ async def reset_under_traffic(dut):
     task = cocotb.start_soon(tb.run_command(first, 0, True, sent))
     cmds = [(tb.command(tag=tag), 0, True) for tag in unique_tags(rng, 16) if tag != first.tag]
     await tb.run_all(cmds, tasks=[task])
+
+
+def write_sgl_lists(tb, lists, list_addrs):
+    """Write descriptor lists chained by Segment and Last Segment descriptors.
+
+    Each list is a sequence of (kind, length, address). Returns DPTR as (dptr1, dptr2).
+    """
+    for index, descs in enumerate(lists):
+        addr = list_addrs[index]
+        for kind, length, target in descs:
+            tb.write_desc(addr, kind, length, target)
+            addr += 16
+        if index + 1 < len(lists):
+            kind = SGL_LAST if index + 2 == len(lists) else SGL_SEGMENT
+            count = len(lists[index + 1]) + (0 if kind == SGL_LAST else 1)
+            tb.write_desc(addr, kind, 16 * count, list_addrs[index + 1])
+    kind = SGL_LAST if len(lists) == 1 else SGL_SEGMENT
+    count = len(lists[0]) + (0 if kind == SGL_LAST else 1)
+    return list_addrs[0], (16 * count) | (kind << 60)
+
+
+def sgl_command(tb, tag, lengths, per_list, c2h=False, lbads4k=False, nlb=None):
+    """SGL command of data blocks with the given lengths, per_list descriptors to a list."""
+    total = sum(lengths)
+    block = 4096 if lbads4k else 512
+    nlb = total // block - 1 if nlb is None else nlb
+    cmd = Command(tag, 1, 0, 0, 0, lbads4k, False, False, nlb, c2h)
+    blocks = [(SGL_DATA, length, tb.rng.getrandbits(48)) for length in lengths]
+    lists = [blocks[i:i + per_list] for i in range(0, len(blocks), per_list)]
+    addrs = [tb.new_page() + 16 * tb.rng.randrange(256 - per_list - 1) for _ in lists]
+    cmd.dptr1, cmd.dptr2 = write_sgl_lists(tb, lists, addrs)
+    return cmd
+
+
+@cocotb.test()
+async def many_commands_random_return(dut):
+    """Chained PRP lists and SGL segments of many commands in flight, host returns in any order."""
+    tb = await make_tb(dut, 120, busy=0.2)
+    rng = tb.rng
+    tb.host.latency = (20, 900)
+    cmds = []
+    for index, tag in enumerate(unique_tags(rng, 48)):
+        if index % 3 == 0:
+            cmd = tb.command(tag=tag, lbads4k=True, host_meta=rng.random() < 0.3,
+                             nlb=rng.randint(6, 40), list_offset=PAGE - 8 * rng.randint(1, 6))
+        elif index % 3 == 1:
+            cmd = tb.command(tag=tag, lbads4k=False, host_meta=False, nlb=rng.randint(40, 200),
+                             list_offset=PAGE - 8 * rng.randint(1, 12))
+        else:
+            cmd = tb.command(tag=tag, sgl=True, lbads4k=rng.random() < 0.5, host_meta=False,
+                             nlb=rng.randint(8, 60), max_list=rng.choice([2, 6, 40]),
+                             odd=rng.random() < 0.5)
+        cmds.append((cmd, rng.randrange(8), True))
+    dut._log.info("running %d commands at once with host latency %d to %d cycles", len(cmds),
+                  *tb.host.latency)
+    await tb.run_all(cmds)
+    dut._log.info("%d reads returned ahead of an earlier read, at most %d outstanding",
+                  tb.host.out_of_order, tb.host.max_outstanding)
+    assert tb.host.out_of_order > 50, "host returns were not reordered"
+    assert tb.host.max_outstanding >= 8, "list reads of different commands did not overlap"
+
+
+@cocotb.test()
+async def list_read_rate(dut):
+    """Outstanding list reads and segment rate of PRP and SGL commands at 400-cycle host reads."""
+    tb = await make_tb(dut, 121, busy=0.0)
+    rng = tb.rng
+    tb.host.latency = (400, 400)
+    units_per_cmd = 32
+    cmds = []
+    tags = unique_tags(rng, 16)
+    for index, tag in enumerate(tags):
+        if index % 2 == 0:
+            # 128 KiB with a PRP list that chains part way through
+            cmd = tb.command(tag=tag, lbads4k=True, host_meta=False, nlb=units_per_cmd - 1,
+                             offset=0, list_offset=PAGE - 8 * rng.randint(2, 30))
+        else:
+            # 128 KiB of 4 KiB data blocks in segment lists of eight
+            cmd = sgl_command(tb, tag, [PAGE] * units_per_cmd, 8, c2h=index % 4 == 1,
+                              lbads4k=True)
+        cmds.append(cmd)
+    for cmd in cmds:
+        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()))
+    start = cocotb.utils.get_sim_time("ns")
+    waits = []
+    # Interleave units of all commands, as the scheduler issues them
+    for block in range(units_per_cmd):
+        for cmd in cmds:
+            status, segments, _ = expect_unit(cmd, tb.mem, block, 1, set())
+            slot = await tb.alloc_slot()
+            done = Event()
+            tb.expected[slot] = dict(cmd=cmd, status=status, segments=segments, got=[], done=done,
+                                     first_block=block)
+            tb.xfer.send(XFER_REQ.pack(tag=cmd.tag, slot=slot, c2h=int(cmd.c2h),
+                                       first_block=block, nblocks=1))
+            waits.append(done)
+    for done in waits:
+        await with_timeout(done.wait(), 2000000, "ns")
+    cycles = (cocotb.utils.get_sim_time("ns") - start) / CLOCK_NS
+    units = len(waits)
+    per_unit = cycles / units
+    dut._log.info("%d units of 4 KiB (%d segments) in %d cycles: %.1f cycles per unit, "
+                  "%.0f bytes per cycle, %d list reads, at most %d outstanding", units,
+                  tb.segments_checked, cycles, per_unit, 4096 / per_unit, tb.host.reads,
+                  tb.host.max_outstanding)
+    assert not tb.failures, tb.failures[0]
+    assert tb.units_checked == units and tb.errors_checked == 0
+    # A 4 KiB unit holds the host data path for 128 beats. Half of that per unit
+    # keeps the walker out of the way of a 256-bit bus even with 400-cycle reads.
+    assert per_unit <= 64, f"{per_unit:.1f} cycles per unit"
+    # Every 400-cycle round trip must be shared by the reads of many commands
+    assert tb.host.max_outstanding >= 12, "list reads did not overlap"
+
+
+@cocotb.test()
+async def sgl_descriptor_limit(dut):
+    """A unit may use 31 data descriptors; the 32nd answers Invalid SGL Descriptor."""
+    tb = await make_tb(dut, 122)
+    rng = tb.rng
+    tags = iter(unique_tags(rng, 40))
+    cmds = []
+    expect_errors = 0
+    for _ in range(4):
+        # One 4 KiB unit over 31 descriptors, within limit
+        lengths = [128] * 30 + [256]
+        rng.shuffle(lengths)
+        cmds.append((sgl_command(tb, next(tags), lengths, rng.choice([31, 8, 5])), 0, True))
+        # One 4 KiB unit over 32 descriptors
+        cmds.append((sgl_command(tb, next(tags), [128] * 32, rng.choice([32, 7, 40])), 0, True))
+        expect_errors += 1
+        # Eight units of 16 descriptors each from lists that cross block boundaries
+        cmds.append((sgl_command(tb, next(tags), [256] * 128, rng.choice([128, 50, 33])), 0, True))
+        # A later unit that needs 32 descriptors fails after earlier units pass
+        lengths = [512] * 16 + [64] * 64
+        cmds.append((sgl_command(tb, next(tags), lengths, rng.choice([80, 20])), 0, True))
+        expect_errors += 1
+    await tb.run_all(cmds)
+    dut._log.info("%d units within the descriptor limit, %d over it", tb.units_checked -
+                  tb.errors_checked, tb.errors_checked)
+    assert tb.errors_checked == expect_errors, "descriptor limit not reached as planned"
 
 
 def run_walker(name, sgl_en, testcase=None):

@@ -12,6 +12,7 @@ from bnv_types import (ST_DATA_SGL_LEN, ST_DATA_XFER_ERROR, ST_INVALID_PRP_OFFSE
 PAGE = 4096
 META_BASE = 4096
 SGL_EXTENT_LIMIT = 31
+SGL_BLOCK_BYTES = 512
 ST_INVALID_FIELD = status(0, 0x02, 1)
 
 SGL_DATA, SGL_BUCKET, SGL_SEGMENT, SGL_LAST = 0, 1, 2, 3
@@ -190,9 +191,16 @@ def prp_unit(cmd, mem, first_block, nblocks, prev_pages):
 # SGL ----------------------------------------------------------------------
 
 def sgl_extents(cmd, mem):
-    """Yield (length, address, bucket) in data space order, reading lazily."""
+    """Yield (length, address, bucket) in data space order, reading lazily.
+
+    Descriptors are fetched in blocks that run from the next descriptor needed
+    to the end of its list or of its aligned 512-byte block, whichever comes
+    first. A block read fails as a whole, so a bad descriptor fails the first
+    unit that needs any descriptor of its block.
+    """
     desc = (cmd.dptr2 << 64) | cmd.dptr1
     next_addr, remaining, last_list = 0, 0, False
+    fetched_until = 0
     while True:
         addr = desc & ((1 << 64) - 1)
         length = (desc >> 64) & 0xFFFFFFFF
@@ -208,14 +216,18 @@ def sgl_extents(cmd, mem):
             if remaining or last_list or length == 0 or length % 16 or addr % 16:
                 raise UnitError(ST_INVALID_SGL_DESC)
             next_addr, remaining, last_list = addr, length // 16, kind == SGL_LAST
+            fetched_until = 0
             advance = True
         else:
             raise UnitError(ST_SGL_TYPE)
         if advance:
             if remaining == 0:
                 raise UnitError(ST_DATA_SGL_LEN)
-            if mem.range_bad(next_addr, 16):
-                raise UnitError(ST_DATA_XFER_ERROR)
+            if next_addr >= fetched_until:
+                block = min(remaining, (SGL_BLOCK_BYTES - next_addr % SGL_BLOCK_BYTES) // 16)
+                if mem.range_bad(next_addr, 16 * block):
+                    raise UnitError(ST_DATA_XFER_ERROR)
+                fetched_until = next_addr + 16 * block
             raw = mem.read_bytes(next_addr, 16)
             desc = int.from_bytes(raw, "little")
             next_addr += 16
