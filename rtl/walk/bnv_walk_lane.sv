@@ -38,7 +38,15 @@ module bnv_walk_lane
     output walk_done_t o_done,
     output logic o_ext_valid,
     input logic i_ext_ready,
-    output walk_ext_t o_ext
+    output walk_ext_t o_ext,
+
+    // Descriptor block buffer
+    output logic o_buf_we,
+    output logic [SGL_BLOCK_W-1:0] o_buf_waddr,
+    output logic o_buf_req,
+    input logic i_buf_grant,
+    output logic [SGL_BLOCK_W-1:0] o_buf_raddr,
+    input logic [HOST_DATA_W-1:0] i_buf_rdata
 );
 
   localparam int unsigned PG_W = OFF_W - PAGE_W;
@@ -483,6 +491,12 @@ module bnv_walk_lane
       .o_done(done_in),
       .o_done_reserve(done_reserve),
       .o_unit_sgl(res_sgl),
+      .o_buf_we(o_buf_we),
+      .o_buf_waddr(o_buf_waddr),
+      .o_buf_req(o_buf_req),
+      .i_buf_grant(i_buf_grant),
+      .o_buf_raddr(o_buf_raddr),
+      .i_buf_rdata(i_buf_rdata),
       .o_busy(res_busy)
   );
 

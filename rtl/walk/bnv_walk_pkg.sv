@@ -16,6 +16,7 @@ package bnv_walk_pkg;
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned META_LEN_W = 7;
   localparam int unsigned SGL_BLOCK_BEATS = 16;
+  localparam int unsigned SGL_BLOCK_W = $clog2(SGL_BLOCK_BEATS);
 
 
   // Per-tag walk state, written at dispatch and updated as units are walked

@@ -39,6 +39,14 @@ module bnv_walk_resolve
     output logic [EXT_CNT_W-1:0] o_done_reserve,
     output logic o_unit_sgl,
 
+    // Descriptor block buffer, in the walker's shared block RAM
+    output logic o_buf_we,
+    output logic [SGL_BLOCK_W-1:0] o_buf_waddr,
+    output logic o_buf_req,
+    input logic i_buf_grant,
+    output logic [SGL_BLOCK_W-1:0] o_buf_raddr,
+    input logic [HOST_DATA_W-1:0] i_buf_rdata,
+
     output logic o_busy
 );
 
@@ -48,7 +56,7 @@ module bnv_walk_resolve
   localparam logic [3:0] SGL_SEGMENT = 4'h2;
   localparam logic [3:0] SGL_LAST_SEGMENT = 4'h3;
   localparam logic [EXT_CNT_W-1:0] SGL_EXT_MAX = EXT_CNT_W'(EXT_DEPTH - 1);
-  localparam int unsigned BLOCK_W = $clog2(SGL_BLOCK_BEATS);
+  localparam int unsigned BLOCK_W = SGL_BLOCK_W;
   localparam int unsigned BUF_POS_W = BLOCK_W + 2;
   localparam logic [BUF_POS_W-1:0] BLOCK_DESCS = BUF_POS_W'(2 * SGL_BLOCK_BEATS);
 
@@ -101,8 +109,6 @@ module bnv_walk_resolve
   logic buf_err_r;
   logic [BUF_POS_W-1:0] block_descs;
   logic [QWORD_W*2-1:0] buf_desc;
-  logic [HOST_DATA_W-1:0] buf_rdata;
-  logic buf_re;
 
   // PRP entry to extent
   logic [ADDR_W-1:0] entry;
@@ -194,21 +200,11 @@ module bnv_walk_resolve
   assign o_rd = '{addr: next_r, len: RD_LEN_W'({block_descs, 4'd0})};
 
   // Hold the block in beats, one descriptor per half beat
-  assign buf_re = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r != '0);
-  assign buf_desc = buf_pos_r[0] ? buf_rdata[2*QWORD_W+:DESC_W] : buf_rdata[0+:DESC_W];
-
-  bnv_ram_1r1w #(
-      .DEPTH(SGL_BLOCK_BEATS),
-      .WIDTH(HOST_DATA_W)
-  ) u_block_ram (
-      .clk    (clk),
-      .i_we   (state_r == R_SGL_WAIT && i_beat_valid),
-      .i_waddr(buf_beat_r),
-      .i_wdata(i_beat.data),
-      .i_re   (buf_re),
-      .i_raddr(buf_pos_r[BLOCK_W:1]),
-      .o_rdata(buf_rdata)
-  );
+  assign o_buf_we = (state_r == R_SGL_WAIT) && i_beat_valid;
+  assign o_buf_waddr = buf_beat_r;
+  assign o_buf_req = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r != '0);
+  assign o_buf_raddr = buf_pos_r[BLOCK_W:1];
+  assign buf_desc = buf_pos_r[0] ? i_buf_rdata[2*QWORD_W+:DESC_W] : i_buf_rdata[0+:DESC_W];
 
   // Report transfer errors ahead of descriptor errors
   always_comb begin
@@ -372,8 +368,10 @@ module bnv_walk_resolve
         R_SGL_NEXT: begin
           if (flag_valid) begin
             state_r <= R_SGL_END;
-          end else if (buf_re) begin
-            state_r <= R_SGL_POP;
+          end else if (o_buf_req) begin
+            if (i_buf_grant) begin
+              state_r <= R_SGL_POP;
+            end
           end else if (i_rd_ready) begin
             state_r <= R_SGL_WAIT;
           end

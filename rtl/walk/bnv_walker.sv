@@ -107,6 +107,17 @@ module bnv_walker
   logic [LANES-1:0] lane_ext_valid;
   logic [LANES-1:0] lane_ext_ready;
   walk_ext_t lane_ext[LANES];
+  logic [LANES-1:0] lane_buf_we;
+  logic [SGL_BLOCK_W-1:0] lane_buf_waddr[LANES];
+  logic [LANES-1:0] lane_buf_req;
+  logic [LANES-1:0] lane_buf_grant;
+  logic [SGL_BLOCK_W-1:0] lane_buf_raddr[LANES];
+
+  // Shared descriptor block RAM, one block per lane
+  logic [LANE_W-1:0] buf_rr_r;
+  logic buf_pick_valid;
+  logic [LANE_W-1:0] buf_pick;
+  logic [HOST_DATA_W-1:0] buf_rdata;
 
   // List read issue and return
   logic rd_valid_r;
@@ -336,9 +347,56 @@ module bnv_walker
         .o_done      (lane_done[lane]),
         .o_ext_valid (lane_ext_valid[lane]),
         .i_ext_ready (lane_ext_ready[lane]),
-        .o_ext       (lane_ext[lane])
+        .o_ext       (lane_ext[lane]),
+        .o_buf_we    (lane_buf_we[lane]),
+        .o_buf_waddr (lane_buf_waddr[lane]),
+        .o_buf_req   (lane_buf_req[lane]),
+        .i_buf_grant (lane_buf_grant[lane]),
+        .o_buf_raddr (lane_buf_raddr[lane]),
+        .i_buf_rdata (buf_rdata)
     );
   end
+
+  // Grant one lane's descriptor read per cycle in round robin
+  always_comb begin
+    buf_pick_valid = 1'b0;
+    buf_pick = '0;
+    for (int step = LANES; step >= 1; step--) begin
+      if (lane_buf_req[buf_rr_r+LANE_W'(step)]) begin
+        buf_pick_valid = 1'b1;
+        buf_pick = buf_rr_r + LANE_W'(step);
+      end
+    end
+  end
+
+  always_comb begin
+    lane_buf_grant = '0;
+    if (buf_pick_valid) begin
+      lane_buf_grant[buf_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_rr_r <= '0;
+    end else if (buf_pick_valid) begin
+      buf_rr_r <= buf_pick;
+    end
+  end
+
+  // Write the beats of a block read into the block of the lane that owns it
+  bnv_ram_1r1w #(
+      .DEPTH(LANES * SGL_BLOCK_BEATS),
+      .WIDTH(HOST_DATA_W)
+  ) u_block_ram (
+      .clk    (clk),
+      .i_we   (|lane_buf_we),
+      .i_waddr({owner, lane_buf_waddr[owner]}),
+      .i_wdata(i_list_beat.data),
+      .i_re   (buf_pick_valid),
+      .i_raddr({buf_pick, lane_buf_raddr[buf_pick]}),
+      .o_rdata(buf_rdata)
+  );
 
   // Pick the next lane's list read in round robin
   always_comb begin
@@ -526,6 +584,9 @@ module bnv_walker
   assert property (@(posedge clk) disable iff (!rst_n || drop) i_list_beat_valid |-> owner_valid);
   a_one_lane_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
+  a_block_write_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |lane_buf_we |-> lane_buf_we == (LANES'(1) << owner));
   a_reads_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reads_r <= READ_CNT_W'(LIST_READS));
 `endif
