@@ -7,16 +7,37 @@ memory and its slot. It keeps one walk state per tag in a 4,096-entry RAM,
 written at dispatch and updated as the command's PRP list or SGL is
 followed.
 
-A unit passes through four stages. The front end reads the tag's walk state,
-computes where the unit lies in the command's host buffer and issues the
-PRP list read that the unit needs. An eight-entry unit queue lets the front
-end run ahead of the returns, so list reads of up to eight units are
-outstanding at once. The resolver takes the returned entries or SGL
-descriptors and writes the unit's host extents into a 32-entry extent FIFO.
-The segmenter cuts the extents into segments. Because the resolver finishes
-a unit before the segmenter starts it, every error is known before the
-first segment, and a unit is answered either with segments or with one
-error.
+Units are walked in ``LANES`` lanes (eight by default). A dispatcher takes
+each unit request and sends it to the lane that already holds its command,
+or loads the command's walk state from the RAM into a free lane. A lane
+keeps the walk state in registers while it holds the command and writes it
+back to the RAM when its front end has no unit left. A unit that waits for a
+host read stays parked in its lane, and the other lanes go on with other
+commands, so list and descriptor reads of up to eight commands overlap.
+
+A lane has three stages. The front end computes where the unit lies in the
+command's host buffer and issues the PRP list read that the unit needs. An
+eight-entry unit queue lets the front end run ahead of the returns, so one
+lane can have list reads of up to eight units outstanding. The resolver
+takes the returned entries or SGL descriptors and writes the unit's host
+extents into the lane's 32-entry extent FIFO. One segmenter, shared by the
+lanes, takes resolved units in the order in which they were accepted and
+cuts their extents into segments. Because the resolver finishes a unit
+before the segmenter starts it, every error is known before the first
+segment, and a unit is answered either with segments or with one error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SGL_EN``
+     - 1
+     - SGL support. When clear, every command is walked as PRPs.
+   * - ``LANES``
+     - 8
+     - Number of lanes, a power of two of at least 2
 
 Ports
 -----
@@ -55,8 +76,10 @@ Ports
 
 ``o_ctx_ready``, ``o_xfer_ready`` and ``o_list_beat_ready`` are low while
 ``rst_n`` is low. All three can be high in the first cycle after reset.
-``o_ctx_ready`` is also low for one cycle whenever the walker writes back a
-command's walk state. The walker has no registers on the configuration bus.
+``o_ctx_ready`` is also low in every cycle in which a lane writes a
+command's walk state back to the RAM. ``o_xfer_ready`` is high every other
+cycle at most, and stays low while the held request waits for a lane or for
+room in its lane. The walker has no registers on the configuration bus.
 
 Data space and slot layout
 --------------------------
@@ -119,14 +142,14 @@ qword aligned. When the entries do not fit in the rest of a list page, the
 last qword of that page points to the next list page. Every entry after
 PRP1, including each chain pointer, must have a zero page offset.
 
-The walker reads only the entries that a unit needs, at most three entries
-and a chain pointer in one read of at most 32 bytes, never across a page.
-The position of the current list page is kept in the walk state, so units of
-a command must arrive in order. When a unit needs entries past a chain
-pointer, the front end waits for the pointer to return before it issues the
-read of the next list page. During that wait, about one host round trip,
-the front end takes no new unit. This happens once for each 511 entries of
-a command (about 2 MiB of data).
+The walker reads the entries that a unit needs in one read, at most three
+entries and a chain pointer in at most 32 bytes, never across a page. The
+position of the current list page is kept in the walk state, so units of a
+command must arrive in order. When a unit needs entries past a chain
+pointer, its lane waits for the pointer to return before it issues the read
+of the next list page. During that wait, about one host round trip, the lane
+takes no further unit of that command, and the other lanes go on. This
+happens once for each 511 entries of a command (about 2 MiB of data).
 
 SGL
 ---
@@ -153,23 +176,34 @@ types:
      - As Segment, and the list it points to is the final one.
 
 A Segment or Last Segment length must be a non-zero multiple of 16 and its
-address a multiple of 16. The walker reads one 16-byte descriptor at a time
-and only when the unit needs more data space, so a unit that ends exactly on
-a descriptor boundary does not read the next descriptor. The walk state
-keeps the current descriptor, already shortened by what earlier units used,
-so each unit continues where the previous unit of the command stopped.
+address a multiple of 16. The walker takes the next descriptor only when the
+unit needs more data space, so a unit that ends exactly on a descriptor
+boundary does not take the next descriptor. The walk state keeps the
+current descriptor, already shortened by what earlier units used, so each
+unit continues where the previous unit of the command stopped.
+
+Descriptors are read in blocks. When the lane has no descriptor of the
+current list buffered, it reads from the next descriptor to the end of the
+list or to the end of the 512-byte aligned block that holds it, whichever
+comes first. A block read is therefore at most 512 bytes (32 descriptors)
+and never crosses a page. The lane keeps the block in the shared block RAM
+and takes the following descriptors from it, also for later units of the
+same command, until the block is used up. A block that a lane drops, because
+the lane was given to another command, is read again from the next
+descriptor when the command returns.
 
 When the current descriptor is a Data Block, or a Bit Bucket on a read, and
 covers the whole unit, the front end maps the unit itself and goes on to
 the next request at once. Any other SGL unit is walked by the resolver,
-which reads the descriptors it needs. While such a unit is in progress the
-front end issues no read of its own, so it holds back the units behind it
-by one host round trip for each descriptor it reads.
+which reads the blocks it needs. The lane takes no further unit until such
+a unit is walked, because the next unit starts where this one ends.
 
 A unit may use at most 31 data block or bit bucket descriptors, because
-its extents must fit in the extent FIFO before the first segment is sent.
-A unit that needs more is answered with Invalid SGL Descriptor. Metadata
-with an SGL uses MPTR as a contiguous pointer, as with PRPs.
+its extents must fit in the lane's extent FIFO before the first segment is
+sent. A unit that needs more is answered with Invalid SGL Descriptor (0Dh).
+Units before it are answered as usual. Segment and Last Segment
+descriptors, and zero-length data blocks, do not count. Metadata with an
+SGL uses MPTR as a contiguous pointer, as with PRPs.
 
 Errors
 ------
@@ -193,7 +227,7 @@ failing point is not defined.
    * - PRP2 page, list entry or chain pointer used by the unit with a
        non-zero page offset
      - Invalid PRP Offset (13h)
-   * - A list or descriptor read of the unit returned ``err``
+   * - A list or descriptor block read issued for the unit returned ``err``
      - Data Transfer Error (04h)
    * - Bit bucket on a write, bad Segment or Last Segment descriptor, more
        than 31 descriptors in a unit
@@ -204,7 +238,12 @@ failing point is not defined.
      - SGL Descriptor Type Invalid (11h)
 
 A read error takes priority over an offset error of the same unit. For an
-SGL the first error met along the walk is reported.
+SGL the first error met along the walk is reported. A failed block read
+fails the unit that issued it, even when the bad bytes hold descriptors
+that only a later unit would use. Because blocks end on 512-byte aligned
+boundaries, the unit that issues the read covering a given descriptor is
+the first unit that needs a descriptor of that block, whatever the lane
+does between units.
 
 Ordering
 --------
@@ -212,16 +251,25 @@ Ordering
 Units are answered in the order they were accepted, whatever their
 commands. A context written in the same cycle as a unit request for the
 same tag is seen by that request. A context must not be rewritten while
-its command still has units in the walker. List reads are issued in unit
-order and their returns must come back in request order.
+its command still has units in the walker. A new context for a tag that a
+lane still holds replaces the lane's copy, which is then never written
+back.
+
+List reads of different lanes are issued in any order, at most 16 at once
+(the list client's reads in the DMA engine). Their returns must come back
+in request order, as the DMA engine delivers them, and the walker routes
+each read's beats to the lane that issued it. A lane's resolver never
+holds the beat stream waiting for room. A lane pushes a PRP unit only when
+its extent FIFO has room for every extent the unit can produce, and a
+walked SGL unit buffers its whole block before it writes an extent.
 
 Throughput
 ----------
 
-The front end takes about nine cycles for each unit and the segmenter sends
-one segment per cycle, with one idle cycle for each extent. The unit
-testbench measures the rate with a host that answers every list read after
-exactly 400 cycles and with no backpressure.
+A lane's front end takes about eight cycles for each unit and the
+segmenter sends one segment per cycle, with one idle cycle for each extent.
+The unit testbench measures the rate with a host that answers every list
+read after exactly 400 cycles and with no backpressure.
 
 .. list-table::
    :header-rows: 1
@@ -229,22 +277,27 @@ exactly 400 cycles and with no backpressure.
    * - Case
      - Measured
    * - One PRP-list command of 64 units of 4 KiB
-     - 2,963 cycles, 46 cycles per unit (88 bytes per cycle)
+     - 3,355 cycles, 52 cycles per unit (78 bytes per cycle)
    * - Two PRP-list commands and one single-Data-Block SGL command, six
        units of 4 KiB each, interleaved
-     - 894 cycles for the 18 units
+     - 470 cycles for the 18 units
+   * - Eight PRP-list and eight SGL commands of 128 KiB (SGL lists of eight
+       4 KiB data blocks), units interleaved
+     - 13,340 cycles for 512 units, 26 cycles per unit (157 bytes per
+       cycle), 16 list reads outstanding at most
 
-A unit moves 128 beats on the host side, so PRP-list commands keep the
-host path busy. SGL units that read descriptors do not reach this rate,
-because each descriptor read is one round trip and such units are walked
-one at a time.
+A unit moves 128 beats on the host side, so both PRP and SGL commands keep
+the host path busy. One command alone is limited by the eight units that
+its lane can hold. More SGL commands than lanes read their blocks again
+each time they return to a lane.
 
 Stop, clear and reset
 ---------------------
 
 While ``i_ctrl.stop`` or ``i_ctrl.clear`` is high the walker drops every
-unit in progress without an answer, accepts and discards new unit requests,
-and drains the beats of list reads already issued. A list read, segment or
+unit in progress without an answer, empties every lane without writing its
+walk state back, accepts and discards new unit requests, and drains the
+beats of list reads already issued. A list read, segment or
 unit error that is presented but not taken is withdrawn in the next cycle,
 because the DMA takes no segment and no list read during stop. A list read
 taken in the cycle that stop rises is counted, and its beats are drained.
