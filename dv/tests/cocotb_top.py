@@ -1096,3 +1096,74 @@ class ReducedBuildTest(NvmeTest):
             await self.rw(1, "w", 3, 10, 4, data=data, meta=b"\x11" * 32, prchk=7)
             await self.rw(1, "r", 3, 10, 4, prchk=7)
         self.sb.final_check()
+
+
+# Large transfers
+@pyuvm.test()
+class LargeTransferTest(NvmeTest):
+    """128 KiB reads and writes on 8 queues, with PRP lists and with SGLs.
+
+    Four commands per queue already hold 1,024 units against the 128 slots,
+    so the buffer stays full and the figures are those of a deeper queue.
+    """
+
+    config = dict(watchdog=3_000_000)
+    depth = 4
+
+    def large_cmd(self, qid, opcode, slba, sgl):
+        ns = self.namespaces[1]
+        nblocks = 128 * 1024 // ns.block_bytes
+        length = nblocks * ns.block_bytes
+        if sgl:
+            prp1, prp2, buffers = self.host.build_sgl([(4096, False)] * (length // 4096))
+            for addr, size, _ in buffers:
+                self.host.fill(addr, self.rng.randbytes(size) if opcode == OP_WRITE else b"\x5a" * size)
+            return rw_sqe(opcode, self.cid(qid), 1, slba, nblocks, prp1, prp2, psdt=1), []
+        buf, _, prp2, lists = self.host.build_prp(length, 0)
+        self.host.fill(buf, self.rng.randbytes(length) if opcode == OP_WRITE else b"\x5a" * length)
+        return rw_sqe(opcode, self.cid(qid), 1, slba, nblocks, buf, prp2), lists
+
+    async def batch(self, label, opcode, sgl, queues):
+        exps = []
+        for qid in queues:
+            for index in range(self.depth):
+                slba = ((qid - 1) * self.depth + index) * 256
+                sqe, lists = self.large_cmd(qid, opcode, slba, sgl)
+                exps.append(self.issue(qid, sqe, lists))
+        reads_before = len(self.env.latency.host_reads)
+        bursts_before = len(self.env.latency.data_bursts)
+        for qid in queues:
+            await self.ring(qid)
+        start = self.now
+        while self.now - start < 600_000 and not all(e.completed is not None for e in exps):
+            await self.cycles(50_000)
+            self.info("%s: %d of %d commands completed", label, sum(e.completed is not None for e in exps),
+                      len(exps))
+        done = [e for e in exps if e.completed is not None]
+        if not self.check(len(done) == len(exps), f"{label}: {len(exps) - len(done)} commands not done"):
+            self.sb.drop_outstanding()
+            return
+        span_lo = min(e.doorbell for e in done)
+        span_hi = max(e.completed for e in done)
+        span = max(1, span_hi - span_lo)
+        if opcode == OP_WRITE:
+            reads = self.env.latency.host_reads[reads_before:]
+            beats = sum((hi - (lo - lo % 32) + 31) // 32 for _, _, lo, hi in reads)
+            channel = "host-read"
+        else:
+            bursts = self.env.latency.data_bursts[bursts_before:]
+            beats = sum(e - s for s, e, _, _ in bursts)
+            channel = "host-write"
+        self.info("%s: %d commands of 128 KiB in %d cycles, %.1f bytes per cycle, %s utilization %.1f%%",
+                  label, len(done), span, len(done) * 131072 / span, channel, 100 * beats / span)
+
+    async def body(self):
+        queues = tuple(range(1, 9))
+        await self.bring_up(queues=queues, depth=32, mdts=5)
+        self.env.latency.start_trace(self.dut, self.dut.clk)
+        await self.batch("PRP writes", OP_WRITE, False, queues)
+        await self.batch("PRP reads", OP_READ, False, queues)
+        if self.cfg.sgl_en:
+            await self.batch("SGL writes", OP_WRITE, True, queues)
+            await self.batch("SGL reads", OP_READ, True, queues)
+        self.sb.final_check()

@@ -124,6 +124,7 @@ def case(name, config="default"):
 # The longest tests come first so that parallel workers finish together
 ORDER = [
     "LoadedReadTest",
+    "LargeTransferTest",
     "DeepQueueTest",
     "EnableTest",
     "ErrorCompletionTest",

@@ -215,7 +215,7 @@ module bnv_walker
     wb_want = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       hit[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag);
-      free[lane] = !lane_valid_r[lane] || (lane_free[lane] && !lane_dirty[lane]);
+      free[lane] = lane_free[lane] && (!lane_valid_r[lane] || !lane_dirty[lane]);
       wb_want[lane] = lane_valid_r[lane] && lane_free[lane] && lane_dirty[lane];
     end
   end
