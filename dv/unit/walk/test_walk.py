@@ -341,6 +341,16 @@ def unique_tags(rng, count):
     return rng.sample(range(4096), count)
 
 
+async def send_units_after_context(tb, cmd, slots):
+    """Queue a command's units once its context is taken, as the scheduler does."""
+    sent = Event()
+    tb.ctx.send(WALK_CTX.pack(**cmd.ctx()), sent)
+    await sent.wait()
+    for first_block, nblocks in cmd.units():
+        tb.xfer.send(XFER_REQ.pack(tag=cmd.tag, slot=slots.randrange(NUM_SLOTS), c2h=int(cmd.c2h),
+                                   first_block=first_block, nblocks=nblocks))
+
+
 async def make_tb(dut, seed, busy=0.3):
     tb = WalkerTb(dut, seed, busy, sgl_enabled=os.environ.get("BNV_SGL_EN", "1") == "1")
     await tb.start()
@@ -583,11 +593,13 @@ async def stop_under_traffic(dut):
     tb.monitor_off = True
     for tag in unique_tags(rng, 16):
         cmd = tb.command(tag=tag, sgl=rng.random() < 0.3, lbads4k=True, nlb=rng.randint(4, 12))
-        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()))
-        for first_block, nblocks in cmd.units():
-            tb.xfer.send(XFER_REQ.pack(tag=tag, slot=rng.randrange(NUM_SLOTS), c2h=int(cmd.c2h),
-                                       first_block=first_block, nblocks=nblocks))
-    await ClockCycles(dut.clk, 150)
+        cocotb.start_soon(send_units_after_context(tb, cmd, rng))
+    # Raise stop in mid-traffic, at the first cycle after 100 with a list read outstanding
+    await ClockCycles(dut.clk, 100)
+    for _ in range(2000):
+        if tb.host.pending or tb.host.beats.queue or tb.host.beats.current:
+            break
+        await RisingEdge(dut.clk)
     assert tb.host.pending or tb.host.beats.queue or tb.host.beats.current, \
         "no list read outstanding when stop is raised"
     tb.expected = {}
@@ -674,7 +686,9 @@ async def sgl_data_block_no_stall(dut):
     last = tb.command(tag=tags[2], lbads4k=True, host_meta=False, nlb=5, offset=0)
     cmds = (first, inline, last)
     for cmd in cmds:
-        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()))
+        sent = Event()
+        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()), sent)
+    await sent.wait()
     start = cocotb.utils.get_sim_time("ns")
     waits = []
     # Interleave the units so that every SGL unit sits between two list reads
@@ -722,10 +736,7 @@ async def reset_under_traffic(dut):
     tb.monitor_off = True
     for tag in unique_tags(rng, 12):
         cmd = tb.command(tag=tag, sgl=rng.random() < 0.3, lbads4k=True, nlb=rng.randint(4, 12))
-        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()))
-        for first_block, nblocks in cmd.units():
-            tb.xfer.send(XFER_REQ.pack(tag=tag, slot=rng.randrange(NUM_SLOTS), c2h=int(cmd.c2h),
-                                       first_block=first_block, nblocks=nblocks))
+        cocotb.start_soon(send_units_after_context(tb, cmd, rng))
     await ClockCycles(dut.clk, 120)
     dut._log.info("reset asserted in mid-traffic")
     dut.rst_n.value = 0
@@ -832,7 +843,9 @@ async def list_read_rate(dut):
                               lbads4k=True)
         cmds.append(cmd)
     for cmd in cmds:
-        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()))
+        sent = Event()
+        tb.ctx.send(WALK_CTX.pack(**cmd.ctx()), sent)
+    await sent.wait()
     start = cocotb.utils.get_sim_time("ns")
     waits = []
     # Interleave units of all commands, as the scheduler issues them
