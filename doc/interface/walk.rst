@@ -280,10 +280,10 @@ read after exactly 400 cycles and with no backpressure.
      - 3,355 cycles, 52 cycles per unit (78 bytes per cycle)
    * - Two PRP-list commands and one single-Data-Block SGL command, six
        units of 4 KiB each, interleaved
-     - 470 cycles for the 18 units
+     - 471 cycles for the 18 units
    * - Eight PRP-list and eight SGL commands of 128 KiB (SGL lists of eight
        4 KiB data blocks), units interleaved
-     - 13,340 cycles for 512 units, 26 cycles per unit (157 bytes per
+     - 13,341 cycles for 512 units, 26 cycles per unit (157 bytes per
        cycle), 16 list reads outstanding at most
 
 A unit moves 128 beats on the host side, so both PRP and SGL commands keep
