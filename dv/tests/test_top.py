@@ -151,6 +151,7 @@ def case(name, config="default", module="cocotb_top"):
 # The longest tests come first so that parallel workers finish together
 ORDER = [
     "LoadedReadTest",
+    "LargeTransferTest",
     "DeepQueueTest",
     "EnableTest",
     "ErrorCompletionTest",
