@@ -51,9 +51,11 @@ module bnv_data_buf
 );
 
   localparam int unsigned NUM_PORTS = 6;
+  localparam int unsigned NUM_WRITE_PORTS = 2;
   localparam int unsigned NUM_READ_PORTS = 4;
-  localparam int unsigned NUM_DATA_BANKS = NUM_SLOTS / 2;
+  localparam int unsigned NUM_DATA_BANKS = 64;
   localparam int unsigned NUM_BANKS = NUM_DATA_BANKS + 1;
+  localparam int unsigned DATA_BANK_W = $clog2(NUM_DATA_BANKS);
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned BANK_DEPTH = 256;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
@@ -61,7 +63,7 @@ module bnv_data_buf
   localparam int unsigned FILL_W = $clog2(SLOT_DATA_WORDS + 1);
   localparam int unsigned WAIT_W = 3;
 
-  // Port numbering
+  // Port numbering, write ports first
   localparam int unsigned P_HWR = 0;
   localparam int unsigned P_BWR = 1;
   localparam int unsigned P_HRD = 2;
@@ -71,12 +73,12 @@ module bnv_data_buf
 
   // Port requests
   logic [NUM_PORTS-1:0] port_valid;
-  logic [NUM_PORTS-1:0] port_write;
   logic [SLOT_W-1:0] port_slot[NUM_PORTS];
   logic [WORD_W-1:0] port_word[NUM_PORTS];
-  logic [DATA_W-1:0] port_wdata[NUM_PORTS];
+  logic [DATA_W-1:0] port_wdata[NUM_WRITE_PORTS];
   logic [BANK_W-1:0] port_bank[NUM_PORTS];
   logic [BANK_ADDR_W-1:0] port_addr[NUM_PORTS];
+  logic [DATA_BANK_W-1:0] data_bank;
   logic [NUM_PORTS-1:0] port_grant;
   logic [WAIT_W-1:0] wait_r[NUM_PORTS];
 
@@ -85,35 +87,14 @@ module bnv_data_buf
   logic [NUM_SLOTS-1:0] filled_r;
   logic hrd_allowed;
 
-  // Free list
-  logic [NUM_SLOTS-1:0] free_r;
-  logic [GEN_W-1:0] gen_r[NUM_SLOTS];
-  logic offer_valid_r;
-  logic [SLOT_W-1:0] offer_slot_r;
-  logic [NUM_SLOTS-1:0] candidates;
-  logic candidate_found;
-  logic [SLOT_W-1:0] candidate_slot;
-  logic alloc_fire;
-
-  // Banks
-  logic [NUM_BANKS-1:0] bank_en;
-  logic [NUM_BANKS-1:0] bank_we;
-  logic [BANK_ADDR_W-1:0] bank_addr[NUM_BANKS];
-  logic [DATA_W-1:0] bank_wdata[NUM_BANKS];
-  logic [DATA_W-1:0] bank_rdata[NUM_BANKS];
-
   // Read returns
-  logic [NUM_READ_PORTS-1:0] read_pend_r;
-  logic [BANK_W-1:0] read_bank_r[NUM_READ_PORTS];
-  logic [NUM_READ_PORTS-1:0] read_valid_r;
-  logic [DATA_W-1:0] read_data_r[NUM_READ_PORTS];
-  logic [DATA_W-1:0] read_mux[NUM_READ_PORTS];
+  logic [NUM_READ_PORTS-1:0] read_valid;
+  logic [DATA_W-1:0] read_data[NUM_READ_PORTS];
 
   // Gather port requests
   always_comb begin
     port_valid = {i_drd_valid, i_crd_valid, i_brd_valid, i_hrd_valid && hrd_allowed,
                   i_bwr_valid, i_hwr_valid} & {NUM_PORTS{rst_n}};
-    port_write = 6'b000011;
     port_slot[P_HWR] = i_hwr.slot;
     port_word[P_HWR] = i_hwr.word;
     port_slot[P_BWR] = i_bwr.slot;
@@ -128,20 +109,28 @@ module bnv_data_buf
     port_word[P_DRD] = i_drd.word;
     port_wdata[P_HWR] = i_hwr.data;
     port_wdata[P_BWR] = i_bwr.data;
-    for (int p = P_HRD; p < NUM_PORTS; p++) begin
-      port_wdata[p] = '0;
-    end
   end
 
   // Map slot words to banks
+  // Data word w of slot s sits in bank (w + stagger(s)) mod 64, where the
+  // stagger is s[5:0] bit-reversed, so that streams that start units at the
+  // same time on nearby slots begin on banks far apart.
+  function automatic logic [DATA_BANK_W-1:0] stagger(input logic [SLOT_W-1:0] slot);
+    for (int i = 0; i < DATA_BANK_W; i++) begin
+      stagger[i] = slot[DATA_BANK_W-1-i];
+    end
+  endfunction
+
   always_comb begin
+    data_bank = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_word[p] >= WORD_W'(META_WORD_BASE)) begin
         port_bank[p] = BANK_W'(META_BANK);
         port_addr[p] = {port_slot[p], port_word[p][0]};
       end else begin
-        port_bank[p] = BANK_W'(port_slot[p] >> 1);
-        port_addr[p] = {port_slot[p][0], port_word[p][6:0]};
+        data_bank = DATA_BANK_W'(port_word[p]) + stagger(port_slot[p]);
+        port_bank[p] = {1'b0, data_bank};
+        port_addr[p] = {port_slot[p], port_word[p][DATA_BANK_W]};
       end
     end
   end
@@ -199,78 +188,31 @@ module bnv_data_buf
   assign o_crd_ready = port_grant[P_CRD];
   assign o_drd_ready = port_grant[P_DRD];
 
-  // Drive bank inputs
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_en[b] = 1'b0;
-      bank_we[b] = 1'b0;
-      bank_addr[b] = '0;
-      bank_wdata[b] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (port_grant[p] && port_bank[p] == BANK_W'(b)) begin
-          bank_en[b] = 1'b1;
-          bank_we[b] = port_write[p];
-          bank_addr[b] = port_addr[p];
-          bank_wdata[b] = port_wdata[p];
-        end
-      end
-    end
-  end
+  // Bank array and read return
+  bnv_buf_banks #(
+      .NUM_BANKS      (NUM_BANKS),
+      .BANK_DEPTH     (BANK_DEPTH),
+      .NUM_WRITE_PORTS(NUM_WRITE_PORTS),
+      .NUM_READ_PORTS (NUM_READ_PORTS)
+  ) u_banks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_grant (port_grant),
+      .i_bank  (port_bank),
+      .i_addr  (port_addr),
+      .i_wdata (port_wdata),
+      .o_rvalid(read_valid),
+      .o_rdata (read_data)
+  );
 
-  // Data and metadata RAMs
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    bnv_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(DATA_W)
-    ) u_ram (
-        .clk    (clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_addr[b]),
-        .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
-    );
-  end
-
-  // Return read data two cycles after the grant
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_pend_r  <= '0;
-      read_valid_r <= '0;
-    end else begin
-      read_pend_r  <= port_grant[NUM_PORTS-1:P_HRD];
-      read_valid_r <= read_pend_r;
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_READ_PORTS; r++) begin
-      read_mux[r] = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (read_bank_r[r] == BANK_W'(b)) begin
-          read_mux[r] = bank_rdata[b];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < NUM_READ_PORTS; r++) begin
-      read_bank_r[r] <= port_bank[P_HRD+r];
-      if (read_pend_r[r]) begin
-        read_data_r[r] <= read_mux[r];
-      end
-    end
-  end
-
-  assign o_hrd_rvalid = read_valid_r[0];
-  assign o_hrd_rdata  = read_data_r[0];
-  assign o_brd_rvalid = read_valid_r[1];
-  assign o_brd_rdata  = read_data_r[1];
-  assign o_crd_rvalid = read_valid_r[2];
-  assign o_crd_rdata  = read_data_r[2];
-  assign o_drd_rvalid = read_valid_r[3];
-  assign o_drd_rdata  = read_data_r[3];
+  assign o_hrd_rvalid = read_valid[P_HRD-NUM_WRITE_PORTS];
+  assign o_hrd_rdata  = read_data[P_HRD-NUM_WRITE_PORTS];
+  assign o_brd_rvalid = read_valid[P_BRD-NUM_WRITE_PORTS];
+  assign o_brd_rdata  = read_data[P_BRD-NUM_WRITE_PORTS];
+  assign o_crd_rvalid = read_valid[P_CRD-NUM_WRITE_PORTS];
+  assign o_crd_rdata  = read_data[P_CRD-NUM_WRITE_PORTS];
+  assign o_drd_rvalid = read_valid[P_DRD-NUM_WRITE_PORTS];
+  assign o_drd_rdata  = read_data[P_DRD-NUM_WRITE_PORTS];
 
   // Count back-end writes per slot
   always_ff @(posedge clk) begin
@@ -296,72 +238,35 @@ module bnv_data_buf
     end
   end
 
-  // Pick the next slot to offer, skipping the one on offer
-  always_comb begin
-    candidates = free_r;
-    if (offer_valid_r) begin
-      candidates[offer_slot_r] = 1'b0;
-    end
-    candidate_found = 1'b0;
-    candidate_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (candidates[s]) begin
-        candidate_found = 1'b1;
-        candidate_slot  = SLOT_W'(s);
-      end
-    end
-  end
-
-  assign alloc_fire = offer_valid_r && i_alloc_ready;
-
-  // Offer and return slots
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_r <= '1;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        gen_r[s] <= '0;
-      end
-      offer_valid_r <= 1'b0;
-      offer_slot_r  <= '0;
-    end else begin
-      if (!offer_valid_r || alloc_fire) begin
-        offer_valid_r <= candidate_found;
-        offer_slot_r  <= candidate_slot;
-      end
-      if (alloc_fire) begin
-        free_r[offer_slot_r] <= 1'b0;
-      end
-      if (i_free_valid) begin
-        free_r[i_free_slot] <= 1'b1;
-        gen_r[i_free_slot]  <= gen_r[i_free_slot] + 1'b1;
-      end
-    end
-  end
-
-  assign o_alloc_valid = offer_valid_r;
-  assign o_alloc.slot = offer_slot_r;
-  assign o_alloc.gen = gen_r[offer_slot_r];
-  assign o_idle = &free_r;
+  // Slot free list
+  bnv_buf_alloc #(
+      .SLOTS(NUM_SLOTS)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .o_alloc_valid(o_alloc_valid),
+      .i_alloc_ready(i_alloc_ready),
+      .o_alloc_slot (o_alloc.slot),
+      .o_alloc_gen  (o_alloc.gen),
+      .i_free_valid (i_free_valid),
+      .i_free_slot  (i_free_slot),
+      .o_idle       (o_idle)
+  );
 
   logic unused_ctrl;
   assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.clear, i_ctrl.shutdown, i_ctrl.flush, i_ctrl.ready};
 
 `ifndef SYNTHESIS
-  a_no_double_free :
-  assert property (@(posedge clk) disable iff (!rst_n) i_free_valid |-> !free_r[i_free_slot]);
-  a_offer_is_free :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_valid_r |-> free_r[offer_slot_r]);
-  a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   offer_valid_r && !i_alloc_ready |=> offer_valid_r && $stable(
-      offer_slot_r
-  ));
+  logic [NUM_SLOTS-1:0] allocated;
+
+  assign allocated = ~u_alloc.free_r;
+
   a_write_to_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_grant[P_BWR] |->
-                   !free_r[i_bwr.slot] && !(i_free_valid && i_free_slot == i_bwr.slot));
+                   allocated[i_bwr.slot] && !(i_free_valid && i_free_slot == i_bwr.slot));
   a_host_write_to_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) port_grant[P_HWR] |-> !free_r[i_hwr.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) port_grant[P_HWR] |-> allocated[i_hwr.slot]);
   a_hwr_word_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_hwr_valid |-> i_hwr.word < WORD_W'(SLOT_WORDS));
@@ -371,19 +276,6 @@ module bnv_data_buf
   a_hrd_word_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_hrd_valid |-> i_hrd.word < WORD_W'(SLOT_WORDS));
-  logic bank_clash;
-  always_comb begin
-    bank_clash = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = p + 1; q < NUM_PORTS; q++) begin
-        if (port_grant[p] && port_grant[q] && port_bank[p] == port_bank[q]) begin
-          bank_clash = 1'b1;
-        end
-      end
-    end
-  end
-  a_one_grant_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
   logic wait_over;
   always_comb begin
     wait_over = 1'b0;

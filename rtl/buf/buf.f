@@ -1,1 +1,3 @@
+rtl/buf/bnv_buf_alloc.sv
+rtl/buf/bnv_buf_banks.sv
 rtl/buf/bnv_data_buf.sv
