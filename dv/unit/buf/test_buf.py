@@ -1,0 +1,44 @@
+"""Data buffer testbench: pytest entry point"""
+
+import os
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+TESTS = ("RateTest", "MixedTest", "CollisionTest", "AllocTest", "ResetTest", "StopTest")
+
+
+def seed():
+    return int(os.environ.get("BNV_SEED", "1"))
+
+
+def test_buf():
+    # Share the machine: at most two compile jobs
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+    here = Path(__file__).resolve().parent
+    root = here.parents[2]
+    # A mutant run points these at a patched copy of the sources
+    rtl = Path(os.environ.get("BNV_RTL_ROOT", root))
+    build = Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "buf"
+    sources = [rtl / "rtl/pkg/bnv_pkg.sv", rtl / "rtl/common/bnv_ram_sp_model.sv",
+               rtl / "rtl/common/bnv_ram_sp.sv"]
+    sources += [rtl / line.strip() for line in (rtl / "rtl/buf/buf.f").read_text().splitlines()
+                if line.strip()]
+    sources.append(here / "tb_buf.sv")
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel="tb_buf", build_dir=build,
+                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
+                             "--x-assign", "unique", "--x-initial", "unique"],
+                 always=False)
+    testcase = os.environ.get("BNV_TESTCASE") or None
+    results = runner.test(hdl_toplevel="tb_buf", test_module="cocotb_buf", build_dir=build,
+                          test_dir=build, seed=seed(), testcase=testcase,
+                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed()}"],
+                          extra_env={"PYTHONPATH": str(here), "BNV_SEED": str(seed())})
+    tests, failed = get_results(results)
+    print(f"test_buf: {tests} tests, {failed} failed")
+    expected = 1 if testcase else len(TESTS)
+    assert tests >= expected and failed == 0
