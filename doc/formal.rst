@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-Two blocks are checked with SymbiYosys at small sizes: the command tag pool
-at eight tags and the allocation tracker's pending-deallocate table with its
-walker at four entries. Each proof is a small harness under ``formal/`` that
+Three blocks are checked with SymbiYosys at small sizes: the command tag
+pool at eight tags, the allocation tracker's pending-deallocate table with
+its walker at four entries, and the data buffer's slot free list at eight
+slots. Each proof is a small harness under ``formal/`` that
 instantiates the unit, constrains its inputs with assumptions and keeps
 shadow state of its own. Yosys reads the harness with ``read_slang``, so
 every formal property is written there as an immediate assertion. The same
@@ -89,6 +90,36 @@ Below 64 entries the table counts its entries in one group, and below eight
 entries the walker's scan group wraps, so every entry is scanned twice per
 sweep. The product build is unchanged.
 
+Slot free list
+--------------
+
+``formal/bnv_buf_alloc_fv.sv`` drives ``bnv_buf_alloc`` with ``SLOTS = 8``.
+The environment may take the offered slot in any cycle, frees only a slot
+that it holds, and may reset the free list in any cycle. The harness keeps a
+bitmap of the slots it holds and a shadow generation per slot. The task
+``prove`` runs ``abc pdr``, so the result holds for every depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit assertion
+   * - A slot taken, or offered, is not held already
+     - ``a_offer_is_free``
+   * - Every slot is either free in the free list or held, never both and
+       never neither (nothing lost or duplicated)
+     - (harness only, it needs the held bitmap)
+   * - The generation of a slot steps by one on every free and on nothing
+       else
+     - ``a_free_gen_step``
+   * - ``o_idle`` is high exactly when no slot is held
+     - (harness only)
+   * - A free slot is offered one cycle after a cycle with no offer
+     - ``a_offer_progress``
+
+The unit assertions ``a_no_double_free`` and ``a_offer_stable`` check the
+environment's side and the offer hold in simulation.
+
 Results
 -------
 
@@ -117,6 +148,14 @@ Measured with ``make formal`` on the shared eight-core machine.
      - smtbmc boolector
      - PASS, all four covers reached by step 16 (depth 20)
      - 35 s
+   * - ``buf_alloc prove``
+     - abc pdr
+     - PASS, proved (unbounded)
+     - 4 s
+   * - ``buf_alloc cover``
+     - smtbmc boolector
+     - PASS, all four covers reached by step 10
+     - 2 s
 
 Depth 24 lets the tag pool hand out all eight tags from its counter, hold
 all of them (step 10) and hand one out again from the free list (step 11),
@@ -146,6 +185,9 @@ against the harness.
      - count and one-place assertions fail at step 4
    * - ``bnv_tag_pool``: the free-list read pointer does not advance
      - pointer assertion fails at step 10
+   * - ``bnv_buf_alloc``: the slot on offer is not excluded when the next
+       one is picked
+     - the not-held assertion fails at step 3
    * - ``bnv_trk_pipe``: walker steps in compare stage 2 are not squashed
      - the no-undo assertion fails at step 12 (smtbmc boolector, 15 s, run
        with that assertion alone)
@@ -158,4 +200,6 @@ version of the RAM wrapper and sizes other than eight tags. The tracker
 harness leaves out the bitmap cache, DRAM, the back-end stream after the
 table stage, the DSM engine (its inserts are free inputs) and table sizes
 other than four. It checks the order at the table stage, and the bitmap
-stage is relied on to apply line operations in that order.
+stage is relied on to apply line operations in that order. The free-list
+proof leaves out the bank array and the cut-through counts around it, and
+sizes other than eight slots.

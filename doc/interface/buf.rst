@@ -2,12 +2,20 @@ Data buffer manager
 ===================
 
 The data buffer (``bnv_data_buf``) holds 128 slots of 4 KiB of data and
-64 bytes of metadata in 65 single-port RAMs of 256 words of 256 bits. Data
-word ``w`` (0 to 127) of slot ``s`` is placed in RAM ``s/2`` at address
-``(s%2)*128 + w``. Metadata word ``m`` (slot word ``128 + m``, ``m`` 0 or 1)
-is placed in the metadata RAM at address ``2*s + m``. The RAMs have no write
-mask, so every write replaces a whole 256-bit word. The buffer also keeps the
-free list and a 4-bit generation number for every slot.
+64 bytes of metadata in 65 single-port RAMs of 256 words of 256 bits, which
+map to 65 ``fakeram7_256x256`` macros. Data word ``w`` (0 to 127) of slot
+``s`` is placed in data bank ``(w + r(s)) mod 64`` at address
+``2*s + w/64``, where ``r(s)`` is ``s[5:0]`` with its bit order reversed.
+Metadata word ``m`` (slot word ``128 + m``, ``m`` 0 or 1) is placed in the
+metadata bank (bank 64) at address ``2*s + m``. The RAMs have no write mask,
+so every write replaces a whole 256-bit word. The buffer also keeps the free
+list and a 4-bit generation number for every slot.
+
+Consecutive words of a slot are in consecutive banks, so a stream that walks
+a slot in word order touches a new bank every cycle, and two streams that
+walk at one word per cycle keep a fixed distance in banks. The stagger makes
+slots that are allocated close together start on banks far apart
+(slot 0 on bank 0, slot 1 on bank 32, slot 2 on bank 16).
 
 Access ports
 ------------
@@ -42,7 +50,7 @@ and a word (``buf_rd_t``), plus data and ``last`` on the write ports
      - Dataset Management range reads
 
 A request is accepted in the cycle in which its RAM is granted to it, so
-``ready`` is combinational from the ``valid`` of every port. You should drive
+``ready`` is combinational from the ``valid`` and payload of every port. You should drive
 ``valid`` and the payload from a register. A write is in the RAM once it has
 been accepted, and a read accepted in a later cycle returns the new data.
 
@@ -55,11 +63,39 @@ Arbitration
 -----------
 
 Every port gets one access per cycle unless two ports address the same RAM
-in the same cycle. The RAM then goes to a port that lost the previous cycle
-ahead of one that did not, and among equals to the lower port number in the
-order of the table above. Two ports that keep colliding therefore alternate,
-and a port never waits more than five cycles. A stalled port must hold
-``valid`` and its payload, which the buffer checks with assertions.
+in the same cycle. The RAM then goes to the port that has waited longest,
+and among equals to the lower port number in the order of the table above.
+A port that loses ages by one each cycle and a port that wins starts again
+from zero, so a port that has lost once outranks every port that has not.
+Each of the five other ports can therefore win against a waiting request at
+most once, and no request waits more than five cycles. No pair of ports can
+lock each other out, because the loser of one cycle outranks the winner in
+the next. A stalled port must hold ``valid`` and its payload, which the
+buffer checks with assertions.
+
+Two streams that walk at one word per cycle and meet on one bank collide
+once. The loser falls one word behind, and from then on the two streams are
+one bank apart, so they do not meet again until one of them starts a new
+unit, jumps to the metadata bank or stalls at its source. A host read that
+trails the back-end write of the same slot by 1 to 63 words is always on a
+different bank from it. The expected loss of a stream with no source stalls
+is therefore about one cycle for each collision at a unit start, which has
+a probability of about 1/64 for each other active stream, plus at most one
+cycle per unit for a host read that waits for ``last`` before the metadata
+words. The rate bench in ``dv/unit/buf`` requires at least 0.95 beats a
+cycle on each of ``hwr``, ``bwr``, ``hrd`` and ``brd`` with all four
+running at once, which leaves room for the worst case of one collision with
+each other port at every unit start.
+
+The request path is combinational in the cycle of acceptance. The bank
+number is one 6-bit add of the word and the reversed slot bits. The grant
+drives a one-hot select per bank, so the RAM address and write data pass an
+AND-OR mux with no priority chain, and the same one-hot select is
+registered per read port for the read mux. The read mux after the RAMs is
+one flat AND-OR of 65 inputs per read port, fed by the macro output
+(218 ps clock-to-output in the ``fakeram7_256x256`` library) and captured
+in the output register. No stage was added, so the read latency stays at
+two cycles.
 
 Cut-through of host reads
 -------------------------
@@ -130,8 +166,41 @@ Requests that meet
 Verification
 ------------
 
-The buffer is tested together with the host DMA engine in
-``dv/unit/dma`` (see the host DMA engine chapter). Those tests use the
-``hwr``, ``bwr``, ``hrd`` and ``brd`` ports, allocation and free, and
-collisions between host reads and back-end writes on the same RAM. The
-``crd`` and ``drd`` ports are only exercised at the top level.
+The buffer has its own testbench in ``dv/unit/buf`` (cocotb with pyuvm). A
+Python model of the slot contents is written when a write is accepted and
+predicts every read word, and every read must return exactly two cycles
+after it was accepted. The bench also checks that ``hrd`` never takes a word
+before the back end has written it, that no port is ready and no read data
+returns while ``rst_n`` is low, and that no slot is handed out twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``RateTest``
+     - Runs 80 back-end read units (``bwr`` with ``hrd`` behind it on the
+       same slot) and 80 host write units (``hwr``, then ``brd`` on the same
+       slot) at once on random slots with no source stalls, and requires at
+       least 0.95 beats per requesting cycle on each of the four streams.
+   * - ``MixedTest``
+     - Runs all six ports with 30 % random source stalls, partial host
+       reads, placement in random word order and extra ``crd`` and ``drd``
+       reads, and reports the rates.
+   * - ``CollisionTest``
+     - Two slots read in the same word order on all four read ports at
+       once. Each port may lose at most three cycles over 128 beats.
+   * - ``AllocTest``
+     - Takes all 128 slots (lowest first, one a cycle, generation 0), frees
+       them in random order and takes them again with generation 1.
+   * - ``ResetTest``
+     - Resets in mid-traffic, reads a word in the first cycle after reset
+       and checks that ``hrd`` is held and the first slot is offered in the
+       second cycle.
+   * - ``StopTest``
+     - A host read of a word not yet written is held and released by
+       ``i_ctrl.stop``.
+
+The free list is also proved with SymbiYosys at eight slots (see the formal
+proofs chapter). The host DMA engine's testbench in ``dv/unit/dma`` uses
+the buffer too.
