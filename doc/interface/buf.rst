@@ -50,8 +50,8 @@ and a word (``buf_rd_t``), plus data and ``last`` on the write ports
      - Dataset Management range reads
 
 A request is accepted in the cycle in which its RAM is granted to it, so
-``ready`` is combinational from the ``valid`` and payload of every port. You should drive
-``valid`` and the payload from a register. A write is in the RAM once it has
+``ready`` is combinational from the ``valid`` and payload of every port.
+You should drive ``valid`` and the payload from a register. A write is in the RAM once it has
 been accepted, and a read accepted in a later cycle returns the new data.
 
 Read data returns on ``o_*_rvalid`` and ``o_*_rdata`` exactly two cycles
@@ -137,8 +137,10 @@ Reset and clear
 
 A hard reset frees every slot, sets every generation and cut-through count
 to zero and empties the read return pipeline. No port accepts a request
-while ``rst_n`` is low, and a request offered in the first cycle after reset
-is accepted as usual. The first slot is offered in the second cycle after
+while ``rst_n`` is low, and ``o_alloc_valid`` and every ``o_*_rvalid`` are
+held low from the first cycle of reset. A request offered in the first cycle
+after reset is accepted as usual, and it reads the RAM contents from before
+the reset. The first slot is offered in the second cycle after
 reset. ``i_ctrl.clear`` has no effect, because the scheduler frees the slots
 it holds. ``i_ctrl.stop`` only releases held ``hrd`` requests (see above).
 The RAM contents are not reset.
