@@ -3,6 +3,7 @@
 import random
 from collections import deque
 
+import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import ConfigDB, uvm_component, uvm_env
 
@@ -295,7 +296,6 @@ class BufEnv(uvm_env):
     """Port agents, the slot model and the cycle loop of the buffer bench."""
 
     def build_phase(self):
-        import cocotb
         self.dut = cocotb.top
         self.rng = random.Random(ConfigDB().get(self, "", "SEED"))
         self.mem = SlotMemory()

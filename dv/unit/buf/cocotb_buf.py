@@ -5,7 +5,7 @@ import os
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 from pyuvm import ConfigDB, uvm_test
 
 from buf_env import DATA_WORDS, READ_PORTS, WRITE_PORTS, BufEnv, Traffic
