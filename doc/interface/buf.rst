@@ -92,10 +92,19 @@ number is one 6-bit add of the word and the reversed slot bits. The grant
 drives a one-hot select per bank, so the RAM address and write data pass an
 AND-OR mux with no priority chain, and the same one-hot select is
 registered per read port for the read mux. The read mux after the RAMs is
-one flat AND-OR of 65 inputs per read port, fed by the macro output
-(218 ps clock-to-output in the ``fakeram7_256x256`` library) and captured
-in the output register. No stage was added, so the read latency stays at
-two cycles.
+one flat AND-OR of 65 inputs per read port, captured in the output
+register, so the read latency stays at two cycles.
+
+Synthesis of the buffer alone with the ``make synth`` flow
+(``BNV_TOP=bnv_data_buf``, before placement) maps the banks to 65
+``fakeram7_256x256`` macros and 104,168 cells. At the slow corner the path
+from a RAM output through the read mux has 1,133 ps of slack, and the paths
+from the ports into the RAM inputs have 257 ps. The paths from one port's
+payload to a ``ready`` output fail by up to 114 ps under the 30 % input and
+output budgets of the constraints (``i_bwr`` slot to ``o_bwr_ready``, and
+``i_hrd`` slot through the cut-through count to ``o_drd_ready``,
+``o_brd_ready``, ``o_crd_ready`` and ``o_hwr_ready``). The fast corner has
+293 ps of setup slack and 13.6 ps of hold slack.
 
 Cut-through of host reads
 -------------------------
