@@ -88,10 +88,13 @@ running at once, which leaves room for the worst case of one collision with
 each other port at every unit start.
 
 The request path is combinational in the cycle of acceptance. The bank
-number is one 6-bit add of the word and the reversed slot bits. The grant
-drives a one-hot select per bank, so the RAM address and write data pass an
-AND-OR mux with no priority chain, and the same one-hot select is
-registered per read port for the read mux. The read mux after the RAMs is
+number is one 6-bit add of the word and the reversed slot bits. The ranking
+of the ports is computed from the wait counters alone, before the requests
+settle. Each bank applies the ranking to the requests on its own to pick its
+winner, so the port grants drive only the ``ready`` outputs and a few
+registers, and an assertion checks that the two agree. The winner selects
+the RAM address and write data through a one-hot AND-OR mux, and the same
+one-hot select is registered per read port for the read mux. The read mux after the RAMs is
 one flat AND-OR of 65 inputs per read port, captured in the output
 register, so the read latency stays at two cycles.
 
@@ -115,6 +118,11 @@ slot was last freed, and records a ``bwr`` write with ``last`` set. An
 
 * a data word ``w`` needs at least ``w+1`` counted writes, or ``last`` seen;
 * a metadata word needs ``last`` seen.
+
+A write is counted in the cycle after it is accepted, so a host read of a
+word is accepted two cycles after the ``bwr`` write of that word at the
+earliest. The count is taken from a register so that the ``bwr`` grant does
+not drive the counters of all 128 slots.
 
 The rule assumes that the back end writes the data words of a unit in order
 from word 0. An ``hrd`` request for a slot that is never written on ``bwr``

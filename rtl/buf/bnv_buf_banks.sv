@@ -14,7 +14,9 @@ module bnv_buf_banks
     input logic clk,
     input logic rst_n,
 
-    // Granted accesses, write ports first
+    // Requests and their ranking, write ports first
+    input logic [NUM_PORTS-1:0] i_valid,
+    input logic [NUM_PORTS-1:0] i_beats[NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_grant,
     input logic [BANK_W-1:0] i_bank[NUM_PORTS],
     input logic [BANK_ADDR_W-1:0] i_addr[NUM_PORTS],
@@ -28,6 +30,7 @@ module bnv_buf_banks
   localparam int unsigned WRITE_SEL_W = (NUM_WRITE_PORTS > 1) ? $clog2(NUM_WRITE_PORTS) : 1;
 
   // Port to bank decode
+  logic [NUM_BANKS-1:0] port_want[NUM_PORTS];
   logic [NUM_BANKS-1:0] port_hit[NUM_PORTS];
 
   // Bank inputs
@@ -45,11 +48,22 @@ module bnv_buf_banks
   logic [DATA_W-1:0] read_data_r[NUM_READ_PORTS];
   logic [DATA_W-1:0] read_mux[NUM_READ_PORTS];
 
-  // Decode each granted port to a one-hot bank
+  // Pick the winner of every bank
+  // The arbiter's rule is applied again per bank from the requests, so that
+  // the port grants, which also drive the ready outputs, carry no fanout to
+  // the banks. An assertion checks that both agree.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        port_hit[p][b] = i_grant[p] && (i_bank[p] == BANK_W'(b));
+        port_want[p][b] = i_valid[p] && (i_bank[p] == BANK_W'(b));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_hit[p] = port_want[p];
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (i_beats[q][p]) begin
+          port_hit[p] = port_hit[p] & ~port_want[q];
+        end
       end
     end
   end
@@ -145,6 +159,10 @@ module bnv_buf_banks
 
   a_one_grant_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_assert
+    a_hit_is_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) (port_hit[p] != '0) == i_grant[p]);
+  end
   for (genvar r = 0; r < NUM_READ_PORTS; r++) begin : g_read_assert
     a_read_sel_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) read_pend_r[r] |-> $onehot(read_sel_r[r]));

@@ -80,12 +80,17 @@ module bnv_data_buf
   logic [BANK_ADDR_W-1:0] port_addr[NUM_PORTS];
   logic [DATA_BANK_W-1:0] data_bank;
   logic [NUM_PORTS-1:0] port_grant;
+  logic [NUM_PORTS-1:0] port_beats[NUM_PORTS];
   logic [WAIT_W-1:0] wait_r[NUM_PORTS];
 
   // Cut-through state
   logic [FILL_W-1:0] fill_r[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] filled_r;
   logic hrd_allowed;
+  logic bwr_seen_r;
+  logic bwr_seen_data_r;
+  logic bwr_seen_last_r;
+  logic [SLOT_W-1:0] bwr_seen_slot_r;
 
   // Read returns
   logic [NUM_READ_PORTS-1:0] read_valid;
@@ -148,18 +153,27 @@ module bnv_data_buf
     end
   end
 
+  // Rank the ports by age
+  // The port that has waited longest wins, then the lower port number. The
+  // ranking depends only on registers, so it settles before the requests.
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_beats[q][p] = (q != p) &&
+            ((wait_r[q] > wait_r[p]) || (wait_r[q] == wait_r[p] && q < p));
+      end
+    end
+  end
+
   // Arbitrate per bank
-  // The port that has waited longest wins, then the lower port number. A
-  // loser ages every cycle and a winner starts again from zero, so no port
+  // A loser ages every cycle and a winner starts again from zero, so no port
   // waits more than five cycles.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_grant[p] = port_valid[p];
       for (int q = 0; q < NUM_PORTS; q++) begin
-        if (q != p && port_valid[q] && port_bank[q] == port_bank[p]) begin
-          if ((wait_r[q] > wait_r[p]) || (wait_r[q] == wait_r[p] && q < p)) begin
-            port_grant[p] = 1'b0;
-          end
+        if (port_valid[q] && port_beats[q][p] && port_bank[q] == port_bank[p]) begin
+          port_grant[p] = 1'b0;
         end
       end
     end
@@ -197,6 +211,8 @@ module bnv_data_buf
   ) u_banks (
       .clk     (clk),
       .rst_n   (rst_n),
+      .i_valid (port_valid),
+      .i_beats (port_beats),
       .i_grant (port_grant),
       .i_bank  (port_bank),
       .i_addr  (port_addr),
@@ -214,6 +230,24 @@ module bnv_data_buf
   assign o_drd_rvalid = read_valid[P_DRD-NUM_WRITE_PORTS];
   assign o_drd_rdata  = read_data[P_DRD-NUM_WRITE_PORTS];
 
+  // Note back-end writes a cycle late
+  // The count is updated from a register so that the bwr grant does not fan
+  // out to every slot's counter. A host read then trails its word by two
+  // cycles instead of one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bwr_seen_r <= 1'b0;
+    end else begin
+      bwr_seen_r <= port_grant[P_BWR];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bwr_seen_slot_r <= i_bwr.slot;
+    bwr_seen_data_r <= (i_bwr.word < WORD_W'(META_WORD_BASE));
+    bwr_seen_last_r <= i_bwr.last;
+  end
+
   // Count back-end writes per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,11 +260,11 @@ module bnv_data_buf
         if (i_free_valid && i_free_slot == SLOT_W'(s)) begin
           fill_r[s]   <= '0;
           filled_r[s] <= 1'b0;
-        end else if (port_grant[P_BWR] && i_bwr.slot == SLOT_W'(s)) begin
-          if (i_bwr.word < WORD_W'(META_WORD_BASE) && fill_r[s] != FILL_W'(SLOT_DATA_WORDS)) begin
+        end else if (bwr_seen_r && bwr_seen_slot_r == SLOT_W'(s)) begin
+          if (bwr_seen_data_r && fill_r[s] != FILL_W'(SLOT_DATA_WORDS)) begin
             fill_r[s] <= fill_r[s] + 1'b1;
           end
-          if (i_bwr.last) begin
+          if (bwr_seen_last_r) begin
             filled_r[s] <= 1'b1;
           end
         end
