@@ -100,14 +100,13 @@ register, so the read latency stays at two cycles.
 
 Synthesis of the buffer alone with the ``make synth`` flow
 (``BNV_TOP=bnv_data_buf``, before placement) maps the banks to 65
-``fakeram7_256x256`` macros and 104,168 cells. At the slow corner the path
+``fakeram7_256x256`` macros and 109,745 cells. At the slow corner the path
 from a RAM output through the read mux has 1,133 ps of slack, and the paths
-from the ports into the RAM inputs have 257 ps. The paths from one port's
-payload to a ``ready`` output fail by up to 114 ps under the 30 % input and
-output budgets of the constraints (``i_bwr`` slot to ``o_bwr_ready``, and
-``i_hrd`` slot through the cut-through count to ``o_drd_ready``,
-``o_brd_ready``, ``o_crd_ready`` and ``o_hwr_ready``). The fast corner has
-293 ps of setup slack and 13.6 ps of hold slack.
+from the ports into the RAM inputs have 213 ps. The paths from the ``hrd``
+slot to every ``ready`` output fail by up to 60 ps under the 30 % input and
+output budgets of the constraints. They pass the cut-through count lookup,
+whose select is the ``hrd`` slot and drives the counters of all 128 slots.
+The fast corner has 320 ps of setup slack and 13.6 ps of hold slack.
 
 Cut-through of host reads
 -------------------------
