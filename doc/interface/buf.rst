@@ -118,10 +118,13 @@ slot was last freed, and records a ``bwr`` write with ``last`` set. An
 * a data word ``w`` needs at least ``w+1`` counted writes, or ``last`` seen;
 * a metadata word needs ``last`` seen.
 
-A write is counted in the cycle after it is accepted, so a host read of a
-word is accepted two cycles after the ``bwr`` write of that word at the
-earliest. The count is taken from a register so that the ``bwr`` grant does
-not drive the counters of all 128 slots.
+A write is counted in the cycle after it is accepted, so that the ``bwr``
+grant does not drive the counters of all 128 slots. The rule is applied to
+a copy of the counts of the slot that the ``hrd`` request named in the
+previous cycle, so that the lookup across the slots ends in a register. A
+request for another slot than in the previous cycle therefore waits one
+cycle, and a host read of a word is accepted three cycles after the ``bwr``
+write of that word at the earliest. A free of the slot clears the copy.
 
 The rule assumes that the back end writes the data words of a unit in order
 from word 0. An ``hrd`` request for a slot that is never written on ``bwr``

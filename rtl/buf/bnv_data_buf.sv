@@ -87,6 +87,9 @@ module bnv_data_buf
   logic [FILL_W-1:0] fill_r[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] filled_r;
   logic hrd_allowed;
+  logic [SLOT_W-1:0] hrd_slot_r;
+  logic [FILL_W-1:0] hrd_fill_r;
+  logic hrd_filled_r;
   logic bwr_seen_r;
   logic bwr_seen_data_r;
   logic bwr_seen_last_r;
@@ -140,16 +143,41 @@ module bnv_data_buf
     end
   end
 
+  // Look up the host read's slot a cycle ahead
+  // The count lookup is selected by the hrd slot and reaches every slot's
+  // counter, so it ends in a register instead of on the ready paths. A
+  // request for another slot waits one cycle for its lookup. A free of the
+  // slot clears the copy so that a stale count never releases a new unit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hrd_slot_r   <= '0;
+      hrd_fill_r   <= '0;
+      hrd_filled_r <= 1'b0;
+    end else begin
+      hrd_slot_r <= i_hrd.slot;
+      if ((i_free_valid && i_free_slot == i_hrd.slot) ||
+          (i_free_valid && i_free_slot == hrd_slot_r)) begin
+        hrd_fill_r   <= '0;
+        hrd_filled_r <= 1'b0;
+      end else begin
+        hrd_fill_r   <= fill_r[i_hrd.slot];
+        hrd_filled_r <= filled_r[i_hrd.slot];
+      end
+    end
+  end
+
   // Hold host reads until the back end has written the word
   // A stop releases held reads, because the back-end data they wait for is
   // dropped. The DMA sends what it reads then with no byte strobe set.
   always_comb begin
     if (i_ctrl.stop) begin
       hrd_allowed = 1'b1;
+    end else if (i_hrd.slot != hrd_slot_r) begin
+      hrd_allowed = 1'b0;
     end else if (i_hrd.word >= WORD_W'(META_WORD_BASE)) begin
-      hrd_allowed = filled_r[i_hrd.slot];
+      hrd_allowed = hrd_filled_r;
     end else begin
-      hrd_allowed = filled_r[i_hrd.slot] || (FILL_W'(i_hrd.word) < fill_r[i_hrd.slot]);
+      hrd_allowed = hrd_filled_r || (FILL_W'(i_hrd.word) < hrd_fill_r);
     end
   end
 
