@@ -100,13 +100,27 @@ register, so the read latency stays at two cycles.
 
 Synthesis of the buffer alone with the ``make synth`` flow
 (``BNV_TOP=bnv_data_buf``, before placement) maps the banks to 65
-``fakeram7_256x256`` macros and 109,745 cells. At the slow corner the path
-from a RAM output through the read mux has 1,133 ps of slack, and the paths
-from the ports into the RAM inputs have 213 ps. The paths from the ``hrd``
-slot to every ``ready`` output fail by up to 60 ps under the 30 % input and
-output budgets of the constraints. They pass the cut-through count lookup,
-whose select is the ``hrd`` slot and drives the counters of all 128 slots.
-The fast corner has 320 ps of setup slack and 13.6 ps of hold slack.
+``fakeram7_256x256`` macros and 107,541 cells, and every path meets the
+575 MHz clock at both corners under the 30 % input and output budgets of
+the constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path at the slow corner
+     - Slack
+   * - ``i_hrd`` payload to ``o_hrd_ready`` (worst)
+     - 36.5 ps
+   * - ``i_hrd`` payload to another port's ``ready``
+     - 82.4 ps
+   * - Ports into the RAM inputs
+     - 441 ps
+   * - RAM output through the read mux
+     - 1,133 ps
+
+The fast corner has 367 ps of setup slack, and hold slack is 22.6 ps at the
+slow corner and 13.6 ps at the fast corner. Placement and routing have not
+been run, so wire delay across the 65 macros is not included.
 
 Cut-through of host reads
 -------------------------
