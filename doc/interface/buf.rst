@@ -80,9 +80,9 @@ unit, jumps to the metadata bank or stalls at its source. A host read that
 trails the back-end write of the same slot by 1 to 63 words is always on a
 different bank from it. The expected loss of a stream with no source stalls
 is therefore about one cycle for each collision at a unit start, which has
-a probability of about 1/64 for each other active stream, plus at most one
-cycle per unit for a host read that waits for ``last`` before the metadata
-words. The rate bench in ``dv/unit/buf`` requires at least 0.95 beats a
+a probability of about 1/64 for each other active stream. A host read also
+loses about two cycles per unit, one when it moves to a new slot and one
+when it waits for ``last`` before the metadata words. The rate bench in ``dv/unit/buf`` requires at least 0.95 beats a
 cycle on each of ``hwr``, ``bwr``, ``hrd`` and ``brd`` with all four
 running at once, which leaves room for the worst case of one collision with
 each other port at every unit start.
@@ -94,9 +94,9 @@ settle. Each bank applies the ranking to the requests on its own to pick its
 winner, so the port grants drive only the ``ready`` outputs and a few
 registers, and an assertion checks that the two agree. The winner selects
 the RAM address and write data through a one-hot AND-OR mux, and the same
-one-hot select is registered per read port for the read mux. The read mux after the RAMs is
-one flat AND-OR of 65 inputs per read port, captured in the output
-register, so the read latency stays at two cycles.
+one-hot select is registered per read port for the read mux. The read mux
+after the RAMs is one flat AND-OR of 65 inputs per read port, captured in
+the output register, so the read latency stays at two cycles.
 
 Synthesis of the buffer alone with the ``make synth`` flow
 (``BNV_TOP=bnv_data_buf``, before placement) maps the banks to 65
