@@ -2,12 +2,20 @@ Data buffer manager
 ===================
 
 The data buffer (``bnv_data_buf``) holds 128 slots of 4 KiB of data and
-64 bytes of metadata in 65 single-port RAMs of 256 words of 256 bits. Data
-word ``w`` (0 to 127) of slot ``s`` is placed in RAM ``s/2`` at address
-``(s%2)*128 + w``. Metadata word ``m`` (slot word ``128 + m``, ``m`` 0 or 1)
-is placed in the metadata RAM at address ``2*s + m``. The RAMs have no write
-mask, so every write replaces a whole 256-bit word. The buffer also keeps the
-free list and a 4-bit generation number for every slot.
+64 bytes of metadata in 65 single-port RAMs of 256 words of 256 bits, which
+map to 65 ``fakeram7_256x256`` macros. Data word ``w`` (0 to 127) of slot
+``s`` is placed in data bank ``(w + r(s)) mod 64`` at address
+``2*s + w/64``, where ``r(s)`` is ``s[5:0]`` with its bit order reversed.
+Metadata word ``m`` (slot word ``128 + m``, ``m`` 0 or 1) is placed in the
+metadata bank (bank 64) at address ``2*s + m``. The RAMs have no write mask,
+so every write replaces a whole 256-bit word. The buffer also keeps the free
+list and a 4-bit generation number for every slot.
+
+Consecutive words of a slot are in consecutive banks, so a stream that walks
+a slot in word order touches a new bank every cycle, and two streams that
+walk at one word per cycle keep a fixed distance in banks. The stagger makes
+slots that are allocated close together start on banks far apart
+(slot 0 on bank 0, slot 1 on bank 32, slot 2 on bank 16).
 
 Access ports
 ------------
@@ -42,8 +50,8 @@ and a word (``buf_rd_t``), plus data and ``last`` on the write ports
      - Dataset Management range reads
 
 A request is accepted in the cycle in which its RAM is granted to it, so
-``ready`` is combinational from the ``valid`` of every port. You should drive
-``valid`` and the payload from a register. A write is in the RAM once it has
+``ready`` is combinational from the ``valid`` and payload of every port.
+You should drive ``valid`` and the payload from a register. A write is in the RAM once it has
 been accepted, and a read accepted in a later cycle returns the new data.
 
 Read data returns on ``o_*_rvalid`` and ``o_*_rdata`` exactly two cycles
@@ -55,11 +63,64 @@ Arbitration
 -----------
 
 Every port gets one access per cycle unless two ports address the same RAM
-in the same cycle. The RAM then goes to a port that lost the previous cycle
-ahead of one that did not, and among equals to the lower port number in the
-order of the table above. Two ports that keep colliding therefore alternate,
-and a port never waits more than five cycles. A stalled port must hold
-``valid`` and its payload, which the buffer checks with assertions.
+in the same cycle. The RAM then goes to the port that has waited longest,
+and among equals to the lower port number in the order of the table above.
+A port that loses ages by one each cycle and a port that wins starts again
+from zero, so a port that has lost once outranks every port that has not.
+Each of the five other ports can therefore win against a waiting request at
+most once, and no request waits more than five cycles. No pair of ports can
+lock each other out, because the loser of one cycle outranks the winner in
+the next. A stalled port must hold ``valid`` and its payload, which the
+buffer checks with assertions.
+
+Two streams that walk at one word per cycle and meet on one bank collide
+once. The loser falls one word behind, and from then on the two streams are
+one bank apart, so they do not meet again until one of them starts a new
+unit, jumps to the metadata bank or stalls at its source. A host read that
+trails the back-end write of the same slot by 1 to 63 words is always on a
+different bank from it. The expected loss of a stream with no source stalls
+is therefore about one cycle for each collision at a unit start, which has
+a probability of about 1/64 for each other active stream. A host read also
+loses about two cycles per unit, one when it moves to a new slot and one
+when it waits for ``last`` before the metadata words. The rate bench in ``dv/unit/buf`` requires at least 0.95 beats a
+cycle on each of ``hwr``, ``bwr``, ``hrd`` and ``brd`` with all four
+running at once, which leaves room for the worst case of one collision with
+each other port at every unit start.
+
+The request path is combinational in the cycle of acceptance. The bank
+number is one 6-bit add of the word and the reversed slot bits. The ranking
+of the ports is computed from the wait counters alone, before the requests
+settle. Each bank applies the ranking to the requests on its own to pick its
+winner, so the port grants drive only the ``ready`` outputs and a few
+registers, and an assertion checks that the two agree. The winner selects
+the RAM address and write data through a one-hot AND-OR mux, and the same
+one-hot select is registered per read port for the read mux. The read mux
+after the RAMs is one flat AND-OR of 65 inputs per read port, captured in
+the output register, so the read latency stays at two cycles.
+
+Synthesis of the buffer alone with the ``make synth`` flow
+(``BNV_TOP=bnv_data_buf``, before placement) maps the banks to 65
+``fakeram7_256x256`` macros and 107,541 cells, and every path meets the
+575 MHz clock at both corners under the 30 % input and output budgets of
+the constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path at the slow corner
+     - Slack
+   * - ``i_hrd`` payload to ``o_hrd_ready`` (worst)
+     - 36.5 ps
+   * - ``i_hrd`` payload to another port's ``ready``
+     - 82.4 ps
+   * - Ports into the RAM inputs
+     - 441 ps
+   * - RAM output through the read mux
+     - 1,133 ps
+
+The fast corner has 367 ps of setup slack, and hold slack is 22.6 ps at the
+slow corner and 13.6 ps at the fast corner. Placement and routing have not
+been run, so wire delay across the 65 macros is not included.
 
 Cut-through of host reads
 -------------------------
@@ -70,6 +131,14 @@ slot was last freed, and records a ``bwr`` write with ``last`` set. An
 
 * a data word ``w`` needs at least ``w+1`` counted writes, or ``last`` seen;
 * a metadata word needs ``last`` seen.
+
+A write is counted in the cycle after it is accepted, so that the ``bwr``
+grant does not drive the counters of all 128 slots. The rule is applied to
+a copy of the counts of the slot that the ``hrd`` request named in the
+previous cycle, so that the lookup across the slots ends in a register. A
+request for another slot than in the previous cycle therefore waits one
+cycle, and a host read of a word is accepted three cycles after the ``bwr``
+write of that word at the earliest. A free of the slot clears the copy.
 
 The rule assumes that the back end writes the data words of a unit in order
 from word 0. An ``hrd`` request for a slot that is never written on ``bwr``
@@ -101,8 +170,10 @@ Reset and clear
 
 A hard reset frees every slot, sets every generation and cut-through count
 to zero and empties the read return pipeline. No port accepts a request
-while ``rst_n`` is low, and a request offered in the first cycle after reset
-is accepted as usual. The first slot is offered in the second cycle after
+while ``rst_n`` is low, and ``o_alloc_valid`` and every ``o_*_rvalid`` are
+held low from the first cycle of reset. A request offered in the first cycle
+after reset is accepted as usual, and it reads the RAM contents from before
+the reset. The first slot is offered in the second cycle after
 reset. ``i_ctrl.clear`` has no effect, because the scheduler frees the slots
 it holds. ``i_ctrl.stop`` only releases held ``hrd`` requests (see above).
 The RAM contents are not reset.
@@ -130,8 +201,41 @@ Requests that meet
 Verification
 ------------
 
-The buffer is tested together with the host DMA engine in
-``dv/unit/dma`` (see the host DMA engine chapter). Those tests use the
-``hwr``, ``bwr``, ``hrd`` and ``brd`` ports, allocation and free, and
-collisions between host reads and back-end writes on the same RAM. The
-``crd`` and ``drd`` ports are only exercised at the top level.
+The buffer has its own testbench in ``dv/unit/buf`` (cocotb with pyuvm). A
+Python model of the slot contents is written when a write is accepted and
+predicts every read word, and every read must return exactly two cycles
+after it was accepted. The bench also checks that ``hrd`` never takes a word
+before the back end has written it, that no port is ready and no read data
+returns while ``rst_n`` is low, and that no slot is handed out twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``RateTest``
+     - Runs 80 back-end read units (``bwr`` with ``hrd`` behind it on the
+       same slot) and 80 host write units (``hwr``, then ``brd`` on the same
+       slot) at once on random slots with no source stalls, and requires at
+       least 0.95 beats per requesting cycle on each of the four streams.
+   * - ``MixedTest``
+     - Runs all six ports with 30 % random source stalls, partial host
+       reads, placement in random word order and extra ``crd`` and ``drd``
+       reads, and reports the rates.
+   * - ``CollisionTest``
+     - Two slots read in the same word order on all four read ports at
+       once. Each port may lose at most three cycles over 128 beats.
+   * - ``AllocTest``
+     - Takes all 128 slots (lowest first, one a cycle, generation 0), frees
+       them in random order and takes them again with generation 1.
+   * - ``ResetTest``
+     - Resets in mid-traffic, reads a word in the first cycle after reset
+       and checks that ``hrd`` is held and the first slot is offered in the
+       second cycle.
+   * - ``StopTest``
+     - A host read of a word not yet written is held and released by
+       ``i_ctrl.stop``.
+
+The free list is also proved with SymbiYosys at eight slots (see the formal
+proofs chapter). The host DMA engine's testbench in ``dv/unit/dma`` uses
+the buffer too.
