@@ -5,7 +5,13 @@ PYTHON ?= python3
 VENV ?= build/venv
 VPY := $(VENV)/bin/python
 BUILDS := default nopi nosgl nowrr
-TEST_JOBS ?= 4
+NPROC := $(shell nproc)
+TEST_JOBS ?= $(NPROC)
+
+# Cache compiled simulator objects, so that a mutant build compiles only the
+# few files that its changed line touches
+export OBJCACHE := $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath build/ccache)
 FILELIST := rtl/bnv_top.f
 TOP := bnv_top
 
@@ -14,7 +20,7 @@ params_nopi := PI_EN=0
 params_nosgl := SGL_EN=0
 params_nowrr := WRR_EN=0
 
-.PHONY: all lint elab test venv model mutants mutants-top clean
+.PHONY: all lint elab test venv model mutants mutants-unit mutants-top clean
 
 all: lint elab test
 
@@ -44,14 +50,17 @@ test: venv
 model:
 	scripts/model.sh
 
-# Units whose own testbench catches their mutants; the others need a
-# top-level build per mutant and run with mutants-top
-MUTANT_UNITS := walk,dma,buf,trk,pi
+# Units whose own testbench catches their mutants, and units caught at the
+# top level with one top-level build per mutant
+MUTANT_UNIT_UNITS := walk,dma,buf,trk,pi
 MUTANT_TOP_UNITS := regs,arb,cmd,sched,cpl,exc
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 1 )))
 
 mutants: venv
-	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS),$(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+
+mutants-unit: venv
+	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-top: venv
 	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)

@@ -54,24 +54,69 @@ proc unit_of_path {pins} {
   return "?"
 }
 
+# Count the gates between launch and capture, leaving out the launching flop
+proc logic_levels {pins} {
+  set levels 0
+  foreach pin $pins {
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      incr levels
+    }
+  }
+  if {![get_property [lindex $pins 0] is_port] && $levels > 0} {
+    incr levels -1
+  }
+  return $levels
+}
+
+proc path_pins {path_end} {
+  # Path pins run from the endpoint back to the startpoint
+  set pins [lreverse [[$path_end path] pins]]
+  if {[get_full_name [lindex $pins 0]] eq "clk"} {
+    set pins [lrange $pins 1 end]
+  }
+  return $pins
+}
+
 proc worst_paths {corner delay count file} {
   set channel [open $file w]
-  puts $channel [format "%-10s %-18s %-18s %s" "slack_ps" "start_unit" "end_unit" "startpoint -> endpoint"]
+  puts $channel [format "%-10s %-6s %-18s %-18s %s" "slack_ps" "levels" "start_unit" "end_unit" \
+      "startpoint -> endpoint"]
   foreach path_end [find_timing_paths -corner $corner -path_delay $delay \
       -group_path_count $count -endpoint_path_count 1 -unique_paths_to_endpoint] {
-    # Path pins run from the endpoint back to the startpoint
-    set pins [lreverse [[$path_end path] pins]]
-    if {[get_full_name [lindex $pins 0]] eq "clk"} {
-      set pins [lrange $pins 1 end]
-    }
-    set start [lindex $pins 0]
-    set end [$path_end pin]
-    puts $channel [format "%-10.1f %-18s %-18s %s -> %s" \
-        [expr {[$path_end slack] * 1e12}] \
+    set pins [path_pins $path_end]
+    puts $channel [format "%-10.1f %-6d %-18s %-18s %s -> %s" \
+        [expr {[$path_end slack] * 1e12}] [logic_levels $pins] \
         [unit_of_path $pins] [unit_of_path [lreverse $pins]] \
-        [get_full_name $start] [get_full_name $end]]
+        [get_full_name [lindex $pins 0]] [get_full_name [$path_end pin]]]
   }
   close $channel
+}
+
+# Count failing endpoints by the pair of units that each worst path joins
+proc failing_pairs {corner delay limit file} {
+  set count [dict create]
+  set worst [dict create]
+  foreach path_end [find_timing_paths -corner $corner -path_delay $delay \
+      -group_path_count $limit -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0] {
+    set pins [path_pins $path_end]
+    set pair "[unit_of_path $pins] -> [unit_of_path [lreverse $pins]]"
+    set slack [expr {[$path_end slack] * 1e12}]
+    dict incr count $pair
+    if {![dict exists $worst $pair] || $slack < [dict get $worst $pair]} {
+      dict set worst $pair $slack
+    }
+  }
+  set channel [open $file w]
+  puts $channel [format "%-10s %-9s %s" "worst_ps" "endpoints" "start_unit -> end_unit"]
+  foreach pair [lsort -command [list by_slack $worst] [dict keys $count]] {
+    puts $channel [format "%-10.1f %-9d %s" [dict get $worst $pair] [dict get $count $pair] $pair]
+  }
+  close $channel
+  return [dict size $count]
+}
+
+proc by_slack {worst a b} {
+  expr {[dict get $worst $a] < [dict get $worst $b] ? -1 : 1}
 }
 
 # Summarize slack
@@ -86,10 +131,15 @@ foreach corner {wc bc} {
 close $summary
 
 # List the worst paths of both kinds
-puts "sta: writing the 10 worst setup and hold paths"
-worst_paths wc max 10 $out/${top}_setup_wc.txt
-worst_paths bc min 10 $out/${top}_hold_bc.txt
-worst_paths wc min 10 $out/${top}_hold_wc.txt
+puts "sta: writing the 20 worst setup and hold paths"
+worst_paths wc max 20 $out/${top}_setup_wc.txt
+worst_paths bc max 20 $out/${top}_setup_bc.txt
+worst_paths bc min 20 $out/${top}_hold_bc.txt
+worst_paths wc min 20 $out/${top}_hold_wc.txt
+
+# Group up to 10,000 failing setup endpoints by unit pair
+set pairs [failing_pairs wc max 10000 $out/${top}_setup_wc_units.txt]
+puts "sta: $pairs unit pairs with failing setup endpoints at wc"
 
 # Keep full reports of the worst path at each corner
 report_checks -corner wc -path_delay max -fields {fanout cap slew} -digits 1 > $out/${top}_path_setup_wc.rpt

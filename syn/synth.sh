@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 top=${BNV_TOP:-bnv_top}
-cores=$(nproc)
+cores=${BNV_SYNTH_CORES:-$(nproc)}
 ((cores > 4)) && cores=4
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
@@ -13,6 +13,14 @@ work=$out/flow
 mkdir -p "$work"
 flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   BNV_TOP="$top" NUM_CORES="$cores" WORK_HOME="$work")
+
+results=$work/results/asap7/$top/base
+reports=$work/reports/asap7/$top/base
+
+# Time an existing netlist again without synthesizing it
+if [ -n "${BNV_STA_ONLY:-}" ]; then
+  [ -f "$results/1_2_yosys.v" ] || { echo "synth[$top]: no netlist to time in $results"; exit 1; }
+else
 
 # Simulate the macro-mapped RAM wrappers against a reference array
 echo "synth[$top]: checking the macro-mapped RAM wrappers in Verilator"
@@ -30,20 +38,25 @@ echo "synth[$top]: yosys on $cores cores, log in $work/logs"
   || { tail -40 "$out/${top}_flow.log"; echo "synth[$top]: FAILED"; exit 1; }
 echo "synth[$top]: done in $(cat "$out/${top}_synth_time.txt")"
 
-results=$work/results/asap7/$top/base
-reports=$work/reports/asap7/$top/base
 cp "$reports/synth_stat.txt" "$out/${top}_stat.txt"
 
 # Count the memory macros
 echo "synth[$top]: memory macros"
 { grep -oE '^\s*fake(ram7|regfile)_[0-9x]+' "$results/1_2_yosys.v" || true; } | sort | uniq -c \
   | tee "$out/${top}_macros.txt"
+fi
 
 # Time both corners
 echo "synth[$top]: OpenSTA at the WC and BC corners"
 wc_libs=$("${flow[@]}" --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$("${flow[@]}" --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+rm -f "$out/${top}_slack.txt"
 BNV_TOP=$top BNV_REPORT_DIR=$out BNV_NETLIST=$results/1_2_yosys.v BNV_SDC=$root/syn/bnv_top.sdc \
   BNV_WC_LIBS=$wc_libs BNV_BC_LIBS=$bc_libs \
-  sta -no_splash -exit syn/sta.tcl 2>&1 | tee "$out/${top}_sta.log" | grep -E '^sta:|Error'
+  sta -no_splash -exit syn/sta.tcl >"$out/${top}_sta.log" 2>&1 || true
+grep -E '^(sta:|Error)' "$out/${top}_sta.log" || true
+if grep -q '^Error' "$out/${top}_sta.log" || [ ! -s "$out/${top}_slack.txt" ]; then
+  echo "synth[$top]: FAILED in OpenSTA, see build/syn/${top}_sta.log"
+  exit 1
+fi
 echo "synth[$top]: reports in build/syn/${top}_*"

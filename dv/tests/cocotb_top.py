@@ -1096,3 +1096,48 @@ class ReducedBuildTest(NvmeTest):
             await self.rw(1, "w", 3, 10, 4, data=data, meta=b"\x11" * 32, prchk=7)
             await self.rw(1, "r", 3, 10, 4, prchk=7)
         self.sb.final_check()
+
+
+# SQ busy flags
+@pyuvm.test()
+class QueueBusyTest(NvmeTest):
+    async def busy(self, qid):
+        return (await self.fw.read(R.SQ_TABLE + 16 * qid + 0xC)) >> 1 & 1
+
+    async def check_busy(self, expected, label):
+        for qid, want in expected.items():
+            got = await self.busy(qid)
+            self.check(got == want, f"{label}: SQ {qid} BUSY reads {got}, expected {want}")
+
+    async def reads_in_flight(self, counts):
+        exps = []
+        for qid, count in counts.items():
+            for k in range(count):
+                sqe, lists = self.read_cmd(qid, 1, 1024 * qid + 8 * k, 8)
+                exps.append(self.issue(qid, sqe, lists))
+            await self.ring(qid)
+
+        # Wait past the SQE fetch but well short of the back end's answer
+        await self.cycles(1000)
+        self.check(all(e.completed is None for e in exps), "a read completed before BUSY was sampled")
+        return exps
+
+    async def body(self):
+        queues = (1, 2, 3)
+        await self.bring_up(queues=queues, depth=32)
+        await self.check_busy({qid: 0 for qid in queues}, "idle")
+
+        self.info("four reads on SQ 1 and two on SQ 2, none on SQ 3")
+        exps = await self.reads_in_flight({1: 4, 2: 2})
+        await self.check_busy({1: 1, 2: 1, 3: 0}, "reads in flight")
+        await self.wait_done(40_000, exps)
+        await self.cycles(200)
+        await self.check_busy({qid: 0 for qid in queues}, "all reads completed")
+
+        self.info("three reads on SQ 3 alone")
+        exps = await self.reads_in_flight({3: 3})
+        await self.check_busy({1: 0, 2: 0, 3: 1}, "SQ 3 reads in flight")
+        await self.wait_done(40_000, exps)
+        await self.cycles(200)
+        await self.check_busy({qid: 0 for qid in queues}, "SQ 3 reads completed")
+        self.sb.final_check()
