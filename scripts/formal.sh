@@ -13,34 +13,58 @@ declare -A known=(
   [trk_order:bmc]="no engine decides step 12 within the time limit"
 )
 
-# Report one line per task from its status file and options
-failed=0
+# Run one task and report it in one line
+run_task() {
+  local name=$1 task=$2 sby_file=$1.sby
+  local dir="$out/${name}_$task" start seconds status mode depth
+  start=$(date +%s)
+  sby -f -d "$dir" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
+  seconds=$(($(date +%s) - start))
+  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
+  mode=$(grep -E "^($task: )?mode " "$sby_file" | awk '{print $NF}')
+  depth=$(grep -E "^($task: )?depth " "$sby_file" | awk '{print $NF}')
+  case "$status:$mode" in
+    PASS:prove) echo "formal: $name $task PASS proved (unbounded) ${seconds}s" ;;
+    PASS:bmc) echo "formal: $name $task PASS bounded depth $depth ${seconds}s" ;;
+    PASS:cover) echo "formal: $name $task PASS every cover reached within $depth ${seconds}s" ;;
+    *)
+      if [ -n "${known[$name:$task]:-}" ]; then
+        echo "formal: $name $task FAIL (${status:-ERROR}) ${seconds}s, known issue: ${known[$name:$task]}"
+      else
+        echo "formal: $name $task FAIL (${status:-ERROR}) ${seconds}s, see $out/${name}_$task.log"
+      fi
+      ;;
+  esac
+}
+
+# Run the tasks side by side, one a core, and report them in file order
+jobs_max=${FORMAL_JOBS:-$(nproc)}
+list=()
 for sby_file in *.sby; do
   name=${sby_file%.sby}
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$')
   for task in $tasks; do
-    dir="$out/${name}_$task"
+    list+=("$name:$task")
+    while (($(jobs -rp | wc -l) >= jobs_max)); do
+      wait -n
+    done
     echo "formal: running $name $task"
-    start=$(date +%s)
-    sby -f -d "$dir" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
-    seconds=$(($(date +%s) - start))
-    status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
-    mode=$(grep -E "^($task: )?mode " "$sby_file" | awk '{print $NF}')
-    depth=$(grep -E "^($task: )?depth " "$sby_file" | awk '{print $NF}')
-    case "$status:$mode" in
-      PASS:prove) echo "formal: $name $task PASS proved (unbounded) ${seconds}s" ;;
-      PASS:bmc) echo "formal: $name $task PASS bounded depth $depth ${seconds}s" ;;
-      PASS:cover) echo "formal: $name $task PASS every cover reached within $depth ${seconds}s" ;;
-      *)
-        if [ -n "${known[$name:$task]:-}" ]; then
-          echo "formal: $name $task FAIL (${status:-ERROR}) ${seconds}s, known issue: ${known[$name:$task]}"
-        else
-          echo "formal: $name $task FAIL (${status:-ERROR}) ${seconds}s, see $out/${name}_$task.log"
-          failed=1
-        fi
-        ;;
-    esac
+    run_task "$name" "$task" >"$out/${name}_$task.result" &
   done
+done
+wait
+
+failed=0
+for item in "${list[@]}"; do
+  name=${item%%:*}
+  task=${item#*:}
+  line=$(cat "$out/${name}_$task.result" 2>/dev/null)
+  echo "${line:-formal: $name $task FAIL (no result)}"
+  case "$line" in
+    *PASS*) ;;
+    *"known issue"*) ;;
+    *) failed=1 ;;
+  esac
 done
 
 if [ "$failed" -ne 0 ]; then

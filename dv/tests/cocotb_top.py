@@ -64,7 +64,7 @@ class NvmeTest(BaseTest):
         return self.env.scoreboard
 
     async def bring_up(self, queues=(1,), depth=64, cq_depth=None, mdts=5, reload=False,
-                       program_tables=True, vectors=None):
+                       program_tables=True, vectors=None, parallel=1):
         for name in ("bar_axi", "fw_axil"):
             logging.getLogger(f"cocotb.{self.dut._name}.{name}").setLevel(logging.WARNING)
         if program_tables:
@@ -79,10 +79,17 @@ class NvmeTest(BaseTest):
         waited = await self.host.enable()
         assert waited is not None, "CSTS.RDY never set after CC.EN (firmware sets it through FW_CTRL)"
         self.info("controller ready %d cycles after CC.EN", waited)
-        for qid in queues:
+        # Create up to parallel queue pairs at once, each CQ before its SQ
+        async def create(qid):
             cqe = await self.host.create_io_queue_pair(qid, depth, cq_depth)
             assert cqe is not None, f"no admin completion for the creation of queue pair {qid}"
             assert cqe.status == SUCCESS, f"queue {qid} creation failed with {status_name(cqe.status)}"
+
+        queues = list(queues)
+        for first in range(0, len(queues), parallel):
+            tasks = [cocotb.start_soon(create(qid)) for qid in queues[first:first + parallel]]
+            for task in tasks:
+                await task
         self.info("%d I/O queue pairs created", len(queues))
 
     def cid(self, sqid):
@@ -366,16 +373,22 @@ class DeepQueueTest(NvmeTest):
         total = 65536 + 300
         batch = 2048
         issued = 0
+        previous = []
+
+        # Ring each batch before waiting for the one before it, so the fetch never idles on a doorbell
         while issued < total:
             n = min(batch, total - issued)
             exps = [self.issue(3, Sqe(0x7E, self.cid(3), nsid=1)) for _ in range(n)]
             await self.ring(3)
-            ok = await self.wait_done(200_000, exps)
+            ok = await self.wait_done(200_000, previous)
             issued += n
+            previous = exps
             if not ok:
                 break
             if issued % 8192 < batch:
-                self.info("%d of %d SQEs completed", issued, total)
+                self.info("%d of %d SQEs issued", issued, total)
+        if ok:
+            await self.wait_done(200_000, previous)
         wraps = [c for c in self.host.cqs[3].entries if c.phase == 0]
         self.check(len(wraps) >= 300, f"only {len(wraps)} CQEs after the CQ wrapped")
         self.sb.final_check()
@@ -1039,7 +1052,7 @@ class LoadedReadTest(NvmeTest):
         lbas = list(range(4096))
         self.preformat(2, lbas, lambda lba: lba.to_bytes(4, "little") * 1024)
         self.rng.shuffle(lbas)
-        await self.bring_up(queues=queues, depth=64, vectors=130, reload=True)
+        await self.bring_up(queues=queues, depth=64, vectors=130, reload=True, parallel=8)
         await self.cycles(5000)
         self.env.latency.start_trace(self.dut, self.dut.clk)
         self.info("128 queues x 32 random 4 KiB reads")
@@ -1053,8 +1066,9 @@ class LoadedReadTest(NvmeTest):
         start = self.now
         # Stop waiting at 800,000 cycles, about 1.5 times what 4,096 units take on the 256-bit data streams
         while self.now - start < 800_000 and not all(e.completed is not None for e in exps):
-            await self.cycles(20_000)
-            self.info("%d of 4,096 reads completed", sum(e.completed is not None for e in exps))
+            await self.cycles(1_000)
+            if (self.now - start) % 20_000 < 1_000:
+                self.info("%d of 4,096 reads completed", sum(e.completed is not None for e in exps))
         done = [e for e in exps if e.completed is not None]
         if not self.check(len(done) == len(exps), f"{len(exps) - len(done)} of 4,096 reads not done "
                           "800,000 cycles after the doorbells"):
@@ -1140,4 +1154,33 @@ class QueueBusyTest(NvmeTest):
         await self.wait_done(40_000, exps)
         await self.cycles(200)
         await self.check_busy({qid: 0 for qid in queues}, "SQ 3 reads completed")
+        self.sb.final_check()
+
+
+# Commands refused by the validator
+@pyuvm.test()
+class PrpOffsetRejectTest(NvmeTest):
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=32)
+        self.info("write eight blocks, so that a read of them needs the back end")
+        await self.rw(1, "w", 1, 900, 8)
+        await self.cycles(500)
+        before = len(self.p.ftl.stream)
+
+        self.info("Read, Compare and Write with PRP1 bits 1:0 set")
+        exps = []
+        for opcode, slba in ((OP_READ, 900), (OP_COMPARE, 900), (OP_WRITE, 920)):
+            buf = self.host.alloc(8 * 512 + 8)
+            sqe = rw_sqe(opcode, self.cid(1), 1, slba, 8, buf + 2)
+            exp = self.issue(1, sqe)
+            self.check(exp.status[1] == 0x13, f"model predicts {status_name(exp.status)} for PRP1 offset 2")
+            exps.append(exp)
+        await self.ring(1)
+        await self.wait_done(30_000, exps)
+        await self.cycles(3000)
+
+        # A command that fails validation is never dispatched
+        after = self.p.ftl.stream[before:]
+        self.check(not after, f"{len(after)} back-end request(s) for commands that failed validation: "
+                   f"{[(r.op, r.seq) for r in after]}")
         self.sb.final_check()

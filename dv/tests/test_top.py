@@ -141,6 +141,7 @@ ORDER = [
     "ShutdownTest",
     "QueueDeleteTest",
     "QueueBusyTest",
+    "PrpOffsetRejectTest",
 ]
 
 
