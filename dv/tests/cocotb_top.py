@@ -1184,3 +1184,25 @@ class PrpOffsetRejectTest(NvmeTest):
         self.check(not after, f"{len(after)} back-end request(s) for commands that failed validation: "
                    f"{[(r.op, r.seq) for r in after]}")
         self.sb.final_check()
+
+
+# Unit counter
+@pyuvm.test()
+class UnitCountTest(NvmeTest):
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=32)
+        start = await self.fw.read(R.UNITS_ISSUED)
+        self.info("UNITS_ISSUED %d after bring-up", start)
+
+        # Every command is 4 KiB aligned, so each 4 KiB of data is one unit
+        commands = [("w", 1, 0x4000, 8), ("w", 1, 0x4100, 32), ("w", 2, 500, 3),
+                    ("r", 1, 0x4000, 8), ("r", 1, 0x4100, 32), ("r", 2, 500, 3)]
+        expected = 0
+        for kind, nsid, slba, nblocks in commands:
+            await self.rw(1, kind, nsid, slba, nblocks)
+            ns = self.namespaces[nsid]
+            expected += nblocks * ns.block_bytes // 4096
+            count = (await self.fw.read(R.UNITS_ISSUED) - start) & 0xFFFF_FFFF
+            self.check(count == expected, f"UNITS_ISSUED advanced by {count} after "
+                       f"{kind} of {nblocks} blocks on namespace {nsid}, expected {expected}")
+        self.sb.final_check()

@@ -142,6 +142,7 @@ ORDER = [
     "QueueDeleteTest",
     "QueueBusyTest",
     "PrpOffsetRejectTest",
+    "UnitCountTest",
 ]
 
 
