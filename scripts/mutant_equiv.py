@@ -57,7 +57,9 @@ def main():
         keep = "--keep-hierarchy " if boxes else ""
         sections.append(f"[{side}]\nread_slang {keep}{files} --top {args.top}\n{boxes}"
                         f"prep -top {args.top}\nmemory_map\n")
-    config = "\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n"
+    # Try the quick SAT check on each partition before the SymbiYosys proof
+    config = "\n".join(sections) + ("\n[strategy sat]\nuse sat\ndepth 5\n"
+                                   "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
     (work / "equiv.eqy").write_text(config)
     print(f"equiv: {args.id} ({path}) against {args.top}", flush=True)
     result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True)
