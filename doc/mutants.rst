@@ -65,7 +65,10 @@ joined it. The top-level rows were run on the RTL of this tree with
 ``scripts/mutants_run.py --units regs,arb,cmd,sched,cpl,exc --jobs 2``
 (``make mutants-top MUTANT_JOBS=2``), and the four rows that got a new
 catching test were run again with ``--ids M03,M06,M13,M14``. Of the 15
-top-level rows, 11 are killed and 4 are open. The mutants that eqy cannot
+top-level rows, 11 are killed and 4 are open. In the whole table 19 rows
+are killed, 2 are proved equivalent (M08, M17), 2 are waived (M16, M30) and
+7 are open (M02, M12, M20, M24, M26, M27, M28). ``scripts/mutant_equiv.py``
+runs a quick SAT check on each eqy partition before the SymbiYosys proof. The mutants that eqy cannot
 prove are reset values and a reset gate, because eqy compares next-state
 logic, which such a mutant changes even when no output can tell.
 
@@ -128,9 +131,10 @@ logic, which such a mutant changes even when no output can tell.
    * - M17
      - pi
      - control
-     - survived. The default value that the mutant changes is overwritten
-       for every bit in the same block. The eqy proof was still running when
-       this table was written, so the mutant is open.
+     - survived, proved equivalent by eqy in 11 minutes
+       (``scripts/mutant_equiv.py --id M17 --top bnv_pi_core``). The default
+       value that the mutant changes is overwritten for every bit in the
+       same block.
    * - M18
      - pi
      - data
