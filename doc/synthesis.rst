@@ -12,7 +12,7 @@ Running the flow
 
 You need Yosys, OpenROAD and OpenSTA on the path and ``FLOW_HOME`` pointing at
 the ``flow`` folder of OpenROAD-flow-scripts. Both targets work in ``build/``
-and use at most four cores.
+and use at most four cores (fewer with ``BNV_SYNTH_CORES``).
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +30,9 @@ and use at most four cores.
    * - ``BNV_TOP=<module>``
      - Selects the top module for either target (``bnv_top`` for ``synth``,
        ``bnv_exc`` for ``pnr`` by default).
+   * - ``BNV_STA_ONLY=1 make synth``
+     - Times the netlist of an earlier run again, for example after a
+       change to ``syn/sta.tcl`` or the constraints.
 
 One configuration (``syn/config.mk``) and one constraint file
 (``syn/bnv_top.sdc``) serve every top module. The configuration reads the
@@ -52,8 +55,14 @@ The files in ``build/syn/`` are:
      - Memory macros in the netlist
    * - ``<top>_slack.txt``
      - Worst setup and hold slack and total negative setup slack per corner
-   * - ``<top>_setup_wc.txt``, ``<top>_hold_bc.txt``, ``<top>_hold_wc.txt``
-     - The 10 worst paths with their start and end units
+   * - ``<top>_setup_wc.txt``, ``<top>_setup_bc.txt``, ``<top>_hold_bc.txt``,
+       ``<top>_hold_wc.txt``
+     - The 20 worst paths, one per endpoint, with their slack, logic levels
+       (gates between the launching flop or port and the endpoint) and
+       start and end units
+   * - ``<top>_setup_wc_units.txt``
+     - Failing setup endpoints at WC (up to 10,000) counted by the pair of
+       units that their worst path joins, with the worst slack of each pair
    * - ``<top>_path_*.rpt``
      - The worst path of each kind in full
    * - ``ram_check.txt``
@@ -297,15 +306,105 @@ arrays from flops.
 Results
 -------
 
-The full-size run, ``SYNTH_MEMORY_MAX_BITS=9472 make synth``, had not
-finished when this document was written. Yosys took 12 minutes and 1.8 GiB to
-reach the memory check, and the technology mapping in ABC had run for over
-30 minutes with Yosys at 5.3 GiB. No cell count, area or slack of the full
-design has been measured yet, so no path can be listed here. When the run
-ends, the figures are in ``build/syn/bnv_top_*``.
+The full design has no figure yet. Its run,
+``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, FULL_STATE
 
-The exception path alone was measured with ``BNV_TOP=bnv_exc make synth``,
-with operator sharing still enabled:
+Because of that, the units were synthesized one at a time from the same
+configuration and constraint file, each with
+``SYNTH_MEMORY_MAX_BITS=9472 BNV_SYNTH_CORES=2 BNV_TOP=<unit> make synth``
+under ``timeout 1800``, so a unit that was still running after 30 minutes
+was stopped. The machine had eight cores shared with other jobs and a load
+average of 22 to 31 throughout, so the run times below are several times
+what an idle machine needs. A unit's ports are timed with the same input and
+output delays as the top-level ports, which is pessimistic for ports that
+face another unit through a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Started (UTC)
+     - Outcome
+   * - ``bnv_cpl_engine``
+     - 15:52
+     - Stopped at 30 minutes, after 26 minutes in ABC technology mapping
+   * - ``bnv_cmd_table``
+     - 16:22
+     - Stopped at 30 minutes, after 20 minutes in ABC technology mapping
+   * - ``bnv_pi_wr``
+     - 16:52
+     - Finished in 6.6 minutes (5.1 in Yosys)
+   * - ``bnv_pi_rd``
+     - 16:59
+     - Finished in 6.8 minutes (5.5 in Yosys)
+   * - ``bnv_sq_arb``
+     - 17:06
+     - Stopped at 30 minutes, after 25 minutes in ABC technology mapping
+REGS_ROW
+   * - ``bnv_host_dma``, ``bnv_data_buf``, ``bnv_be_sched``,
+       ``bnv_walker``, ``bnv_alloc_tracker``
+     - none
+     - Not run, for lack of time after the runs above
+
+The units that finished are listed below. Setup slack is at WC, hold slack
+at BC and WC, and all figures are in ps. TNS is the total negative setup
+slack at WC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um\ :sup:`2`)
+     - Macros
+     - WC setup WNS / TNS
+     - BC setup WNS
+     - Hold WNS, BC / WC
+     - Run time, peak memory
+   * - ``bnv_pi_wr``
+     - 11,648
+     - 2,093
+     - 1,710 (763 in flops)
+     - none
+     - +517.4 / 0
+     - +862.3
+     - +25.4 / +59.6
+     - 5.1 min, 0.3 GiB
+   * - ``bnv_pi_rd``
+     - 11,905
+     - 2,093
+     - 1,743 (763 in flops)
+     - none
+     - +507.7 / 0
+     - +859.1
+     - +25.5 / +62.5
+     - 5.5 min, 0.3 GiB
+
+No unit that finished has a failing setup or hold path, so no timing fix
+was needed in ``rtl/pi`` or ``rtl/common``, and the design has no timing
+exception beyond the reset input. The 20 worst setup paths at WC of each
+unit are in ``build/syn/<unit>_setup_wc.txt``. They are summarized below by
+the units (first instance name below the top) that they join:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup paths at WC
+     - Worst hold paths at BC
+   * - ``bnv_pi_wr``
+     - Input ``i_ctx`` to ``u_core.unit_r``, 11 to 13 levels, +517.4 to
+       +608.2 ps
+     - ``u_core`` FIFO flops driving ``o_res`` directly, 1 level, +25.4 ps
+   * - ``bnv_pi_rd``
+     - Input ``i_ctx`` to ``u_core.unit_r``, 10 to 13 levels, +507.7 to
+       +628.2 ps
+     - ``u_core`` FIFO flops driving ``o_beat`` directly, 1 level, +25.5 ps
+
+The exception path alone was measured earlier with
+``BNV_TOP=bnv_exc make synth``, with operator sharing still enabled, and
+was not run again:
 
 .. list-table::
    :header-rows: 1

@@ -21,29 +21,28 @@ reports=$work/reports/asap7/$top/base
 if [ -n "${BNV_STA_ONLY:-}" ]; then
   [ -f "$results/1_2_yosys.v" ] || { echo "synth[$top]: no netlist to time in $results"; exit 1; }
 else
+  # Simulate the macro-mapped RAM wrappers against a reference array
+  echo "synth[$top]: checking the macro-mapped RAM wrappers in Verilator"
+  verilator --binary --timing -j 2 +define+BNV_ASAP7_MACROS --top-module bnv_ram_check \
+    --Mdir "$out/ram_check" -o ram_check -f syn/macros.f rtl/common/bnv_ram_sp_model.sv \
+    rtl/common/bnv_ram_sp.sv rtl/common/bnv_ram_1r1w.sv syn/check/*.sv >"$out/ram_check.log" 2>&1 \
+    || { tail -20 "$out/ram_check.log"; echo "synth[$top]: RAM check does not build"; exit 1; }
+  "$out/ram_check/ram_check" | grep '^ram_check:' | tee "$out/ram_check.txt"
+  grep -q '^ram_check: passed' "$out/ram_check.txt" || { echo "synth[$top]: FAILED in the RAM check"; exit 1; }
 
-# Simulate the macro-mapped RAM wrappers against a reference array
-echo "synth[$top]: checking the macro-mapped RAM wrappers in Verilator"
-verilator --binary --timing -j 2 +define+BNV_ASAP7_MACROS --top-module bnv_ram_check \
-  --Mdir "$out/ram_check" -o ram_check -f syn/macros.f rtl/common/bnv_ram_sp_model.sv \
-  rtl/common/bnv_ram_sp.sv rtl/common/bnv_ram_1r1w.sv syn/check/*.sv >"$out/ram_check.log" 2>&1 \
-  || { tail -20 "$out/ram_check.log"; echo "synth[$top]: RAM check does not build"; exit 1; }
-"$out/ram_check/ram_check" | grep '^ram_check:' | tee "$out/ram_check.txt"
-grep -q '^ram_check: passed' "$out/ram_check.txt" || { echo "synth[$top]: FAILED in the RAM check"; exit 1; }
+  # Run yosys through the flow
+  echo "synth[$top]: yosys on $cores cores, log in $work/logs"
+  /usr/bin/time -f "%e s, %M KiB peak" -o "$out/${top}_synth_time.txt" \
+    "${flow[@]}" synth >"$out/${top}_flow.log" 2>&1 \
+    || { tail -40 "$out/${top}_flow.log"; echo "synth[$top]: FAILED"; exit 1; }
+  echo "synth[$top]: done in $(cat "$out/${top}_synth_time.txt")"
 
-# Run yosys through the flow
-echo "synth[$top]: yosys on $cores cores, log in $work/logs"
-/usr/bin/time -f "%e s, %M KiB peak" -o "$out/${top}_synth_time.txt" \
-  "${flow[@]}" synth >"$out/${top}_flow.log" 2>&1 \
-  || { tail -40 "$out/${top}_flow.log"; echo "synth[$top]: FAILED"; exit 1; }
-echo "synth[$top]: done in $(cat "$out/${top}_synth_time.txt")"
+  cp "$reports/synth_stat.txt" "$out/${top}_stat.txt"
 
-cp "$reports/synth_stat.txt" "$out/${top}_stat.txt"
-
-# Count the memory macros
-echo "synth[$top]: memory macros"
-{ grep -oE '^\s*fake(ram7|regfile)_[0-9x]+' "$results/1_2_yosys.v" || true; } | sort | uniq -c \
-  | tee "$out/${top}_macros.txt"
+  # Count the memory macros
+  echo "synth[$top]: memory macros"
+  { grep -oE '^\s*fake(ram7|regfile)_[0-9x]+' "$results/1_2_yosys.v" || true; } | sort | uniq -c \
+    | tee "$out/${top}_macros.txt"
 fi
 
 # Time both corners
