@@ -307,7 +307,10 @@ Results
 -------
 
 The full design has no figure yet. Its run,
-``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, FULL_STATE
+``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, started at 15:49 UTC.
+Yosys reached ABC technology mapping at 16:51 with 5.3 GiB resident, and
+ABC was still running at 17:53 UTC (56 minutes of CPU time, 2.0 GiB) when
+the run was recorded here. The run was left going.
 
 Because of that, the units were synthesized one at a time from the same
 configuration and constraint file, each with
@@ -340,7 +343,10 @@ face another unit through a register.
    * - ``bnv_sq_arb``
      - 17:06
      - Stopped at 30 minutes, after 25 minutes in ABC technology mapping
-REGS_ROW
+   * - ``bnv_regs``
+     - 17:36
+     - Finished in 5.0 minutes in Yosys. The timing step was repeated with
+       the same netlist because the script was edited while it ran.
    * - ``bnv_host_dma``, ``bnv_data_buf``, ``bnv_be_sched``,
        ``bnv_walker``, ``bnv_alloc_tracker``
      - none
@@ -380,10 +386,20 @@ slack at WC.
      - +859.1
      - +25.5 / +62.5
      - 5.5 min, 0.3 GiB
+   * - ``bnv_regs``
+     - 17,273
+     - 3,247
+     - 2,417 (1,180 in flops)
+     - none
+     - +566.2 / 0
+     - +620.1
+     - +13.2 / +48.2
+     - 5.0 min, 0.3 GiB
 
 No unit that finished has a failing setup or hold path, so no timing fix
-was needed in ``rtl/pi`` or ``rtl/common``, and the design has no timing
-exception beyond the reset input. The 20 worst setup paths at WC of each
+was made in ``rtl/pi`` or ``rtl/common``, and the design has no timing
+exception beyond the reset input. The units that did not finish may still
+have failing paths, for example through the tile select after a RAM macro. The 20 worst setup paths at WC of each
 unit are in ``build/syn/<unit>_setup_wc.txt``. They are summarized below by
 the units (first instance name below the top) that they join:
 
@@ -401,6 +417,12 @@ the units (first instance name below the top) that they join:
      - Input ``i_ctx`` to ``u_core.unit_r``, 10 to 13 levels, +507.7 to
        +628.2 ps
      - ``u_core`` FIFO flops driving ``o_beat`` directly, 1 level, +25.5 ps
+   * - ``bnv_regs``
+     - Combinational path from input ``i_fw_wvalid`` to output
+       ``o_fw_arready``, 3 levels, +566.2 ps, then input ``i_fw_araddr``
+       to the ``u_fw`` read data register, 8 to 10 levels, +789.5 ps and
+       more
+     - Configuration write flops driving ``o_cfg_wr`` directly, +13.2 ps
 
 The exception path alone was measured earlier with
 ``BNV_TOP=bnv_exc make synth``, with operator sharing still enabled, and
