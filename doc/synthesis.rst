@@ -317,7 +317,7 @@ configuration and constraint file, each with
 ``SYNTH_MEMORY_MAX_BITS=9472 BNV_SYNTH_CORES=2 BNV_TOP=<unit> make synth``
 under ``timeout 1800``, so a unit that was still running after 30 minutes
 was stopped. The machine had eight cores shared with other jobs and a load
-average of 22 to 31 throughout, so the run times below are several times
+average of 19 to 31 throughout, so the run times below are several times
 what an idle machine needs. A unit's ports are timed with the same input and
 output delays as the top-level ports, which is pessimistic for ports that
 face another unit through a register.
