@@ -168,6 +168,9 @@ ORDER = [
     "DisableTest",
     "ShutdownTest",
     "QueueDeleteTest",
+    "QueueBusyTest",
+    "PrpOffsetRejectTest",
+    "UnitCountTest",
 ]
 
 # Protection information, errors, resets, limits, Abort and SQ deletion
