@@ -31,26 +31,27 @@ Review of the architecture
      - high
      - The hard reset is asserted with the partner resets. A response for an
        ID, slot or tag with nothing outstanding is dropped and reported.
-     - ``HardResetTest``, ``test_dma.py::test_stale_response``,
-       ``test_dma.py::test_reset_mid_traffic``,
-       ``test_trk.py::test_dram_events``
+     - ``HardResetTest``, ``test_dma.py::StaleResponseTest``,
+       ``test_dma.py::ResetMidTrafficTest``,
+       ``test_trk.py::DramEventsTest``, ``ResetFirstCycleTest`` (stale
+       transfers on every port in the first cycle after reset)
    * - DR-2
      - A DSM completes, a write into its range completes, and a hard reset
        loses the pending table and the dirty line holding the write's mark.
      - high
      - The back-end request stream is the one order of block contents. Marks
        are written through to DRAM before the CQE. Firmware reloads level 3.
-     - ``HardResetTest``, ``test_trk.py::test_hard_reset``, ``make model``
+     - ``HardResetTest``, ``test_trk.py::HardResetTest``, ``make model``
        (``trk_messages.m``)
    * - DR-3
      - A data write gets SLVERR after its command's CQE and MSI-X went out on
        the same write ID.
      - high
-     - An error on any posted write sets CSTS.CFS and sends an event to
-       firmware.
-     - ``test_dma.py::test_errors`` (event), ``HostErrorTest`` (SLVERR on a
-       CQE write sets CFS). Errors on a data write and on an MSI-X write are
-       not injected at the top level yet.
+     - An error on any posted write sets CSTS.CFS and sends an event and an
+       error log record to firmware.
+     - ``test_dma.py::ErrorsTest`` (event), ``HostErrorTest`` (SLVERR on a
+       CQE write sets CFS), ``HostWriteErrorTest`` (SLVERR on a data write
+       and on an MSI-X write)
    * - DR-4
      - A DSM range runs past its namespace, an 80h rule matches a range that
        DMRL excludes, or 82h is returned without AD.
@@ -58,48 +59,56 @@ Review of the architecture
      - Ranges are clipped first. With the variants bit clear any excluded
        block gives 83h. Processed ranges are then checked for LBA Out of
        Range, 80h and, with AD only, 82h.
-     - ``DsmTest``, ``test_trk.py::test_dsm_worked_examples``,
-       ``test_trk.py::test_dsm_failures``
+     - ``DsmTest``, ``test_trk.py::DsmWorkedExamplesTest``,
+       ``test_trk.py::DsmFailuresTest``
    * - DR-5
      - A 256-range DSM fills the table and a second DSM follows. The insert
        has no full-table rule, and a flat bitmap makes retirement slow.
      - high
      - Hierarchical bitmap, inserts wait outside the pipeline while the
        walker has priority, 256 table entries.
-     - ``test_trk.py::test_dsm_256_max`` (second job measured),
-       ``DsmTest``
+     - ``test_trk.py::Dsm256MaxTest`` (second job measured),
+       ``DsmTest``, ``DulbeTest`` (reads and a write across a range still
+       pending behind about 180 table entries)
    * - DR-6
      - After a table-filling DSM, a write lands inside range 0 and waits for
        the walker to retire a 16,384-line entry.
      - high
      - Retirement is bounded by the hierarchical bitmap.
-     - ``test_trk.py::test_full_table_write`` (36 cycles)
+     - ``test_trk.py::FullTableWriteTest`` (36 cycles)
    * - DR-7
      - An extended-LBA write puts a page boundary inside slot word 127, and
        two host reads fill that word in either order.
      - high
      - Partial words go through a merge buffer and are written once whole.
-     - ``test_dma.py::test_h2c_placement``, ``ReadWriteTest``
+     - ``test_dma.py::H2cPlacementTest``, ``test_dma.py::MergeStressTest``,
+       ``ReadWriteTest``, ``SglFormatTest`` (byte-aligned SGL data blocks of
+       odd lengths and extended LBAs)
    * - DR-8
      - Firmware reclaims flash for a block whose bitmap bit is still 0 in
        DRAM.
      - high
      - The back end reclaims only on deallocate requests in stream order.
-     - ``DsmRandomTest``, ``test_trk.py::test_random_mix``
+     - ``DsmRandomTest``, ``test_trk.py::RandomMixTest``,
+       ``OverlapTrafficTest``, ``OverlapMetaTest``, ``OverlapTableTest`` and
+       ``OverlapPiTest`` (random mixes on overlapping blocks judged against
+       every outcome the specification allows)
    * - DR-9
      - CQ 3 is full and its SQ keeps being fetched until every tag is parked
        on it.
      - medium
      - Replaced by CQ entry reservation before each fetch (case R2-5), so no
        completion is ever parked.
-     - ``CqFullMsixTest``
+     - ``CqFullMsixTest``, ``SqDeleteTest`` (an SQ deleted while its CQ is
+       held full)
    * - DR-10
      - 128 doorbells at once with a slow validator and few tracker misses
        give a p99.9 of about 900 cycles.
      - high
      - One command per two cycles through fetch, validation and dispatch;
        32 tracker misses outstanding.
-     - ``LoadedReadTest``, ``test_trk.py::test_lookup_burst``
+     - ``LoadedReadTest``, ``test_trk.py::LookupBurstTest``,
+       ``test_trk.py::CacheRateTest``
    * - DR-11
      - Slot grant and release are invisible at the ports, so the slot-wait
        exclusion cannot be applied.
@@ -125,7 +134,7 @@ Second review of the plan
      - high
      - A mark trims every entry holding its blocks to the left part and adds
        one entry for the union of the right parts.
-     - ``test_trk.py::test_overlap_one_free``, ``make model``
+     - ``test_trk.py::OverlapOneFreeTest``, ``make model``
        (``trk_messages.m``)
    * - R2-2
      - A Format that writes the bitmap in DRAM leaves the tracker's level 3
@@ -141,7 +150,8 @@ Second review of the plan
      - high
      - Every back-end request, data beat and response carries a slot
        generation, which changes when the slot is freed.
-     - ``ErrorCompletionTest`` (timeout, fence and release)
+     - ``ErrorCompletionTest`` (timeout, fence and release),
+       ``test_dma.py::CancelFenceTest``
    * - R2-4
      - A deallocate accepted by the back end is lost by a back-end reset,
        and old data reappears.
@@ -160,6 +170,156 @@ Second review of the plan
      - The tracker lookup runs before slot grant. A slot wait counts as a
        host or back-end wait while every slot is busy with external work.
      - ``LoadedReadTest``
+
+Review of the load, abort and walker changes
+--------------------------------------------
+
+The rework of the tracker cache, the host write order, the data buffer
+banks, the walker and the command path for Abort and SQ deletion was worked
+through the same way before it landed. Severity "data" marks a case that
+returns wrong block contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-1
+     - A read unit whose back-end data is late holds up every later unit's
+       data and CQE in the in-order posted-write queue.
+     - high
+     - Slot-to-host segments wait in a per-slot park and are released in
+       the order in which slots see their first back-end or fill beat.
+     - ``test_dma.py::C2hDataOrderRateTest``,
+       ``test_dma.py::C2hAndPostedTest``, ``LoadedReadTest``,
+       ``HeldReadTest``
+   * - R3-2
+     - A timed-out read's parked segments are released with a later unit's
+       data after a late response frees the slot.
+     - high
+     - A timeout cancels the unit's parked segments (they become bit
+       buckets), and the slot is freed only after the unit's sent report.
+     - ``test_dma.py::CancelFenceTest``, ``ErrorCompletionTest``
+   * - R3-3
+     - A full park stalls the walker, and host-to-slot segments wait behind
+       it.
+     - medium
+     - None needed. Every parked unit already has its back-end request
+       queued at bind, so the park drains.
+     - ``test_dma.py::ParkFullTest``
+   * - R3-4
+     - Interleaved units with unaligned segments share the 16 merge entries
+       and wait for each other.
+     - medium
+     - A merge entry is reserved when its segment is accepted, before any
+       host read is issued, so every open entry belongs to a unit whose
+       segments are all accepted.
+     - ``test_dma.py::MergeStressTest``
+   * - R3-5
+     - A lookup reads a bitmap line before the mark ahead of it has written
+       it.
+     - data
+     - The tag and replay stages stall while an operation ahead may still
+       write one of their lines.
+     - ``test_trk.py::LineOrderTest``, ``make model`` (``trk_cache.m``)
+   * - R3-6
+     - Two operations on one line apply out of order after a fill.
+     - data
+     - Parked operations are chained per line and replay in order.
+     - ``test_trk.py::LineOrderTest``, ``make model`` (``trk_cache.m``)
+   * - R3-7
+     - A fill overtakes the write-back of its own line.
+     - data
+     - No fill is requested while a write of the same line is outstanding.
+     - ``test_trk.py::LineOrderTest``, ``make model`` (``trk_cache.m``)
+   * - R3-8
+     - A parked operation reads a chain tail that leaves the replay stage in
+       the same cycle, and waits forever.
+     - high
+     - The predecessor is cleared in that cycle.
+     - ``make model`` (``trk_cache.m``), ``test_trk.py::RandomMixTest``
+   * - R3-9
+     - The walker keeps a target chosen while the table was still filling,
+       so the smallest entry is not retired first.
+     - medium
+     - The walker moves to each sweep's smallest entry while no step is in
+       flight.
+     - ``test_trk.py::WalkerSmallestFirstTest``
+   * - R3-10
+     - A host read that trails the back end's write of the same slot shares
+       one single-port RAM with it, so both streams run at half rate.
+     - high
+     - Slot words are staggered across the 64 data banks, and each bank
+       grants the port that has waited longest.
+     - ``cocotb_buf.py::RateTest``, ``cocotb_buf.py::CollisionTest``
+   * - R3-11
+     - A walker lane's resolver waits for extent space while its beats
+       block the shared in-order return stream, and another lane's unit
+       waits behind them.
+     - high
+     - A PRP unit enters the resolver only when its extents and result
+       fit, and a walked SGL unit buffers its whole descriptor block first.
+     - ``test_walk.py::many_commands_random_return``,
+       ``test_walk.py::list_read_rate``, assertions ``a_ext_fits`` and ``a_sgl_no_beats_due``
+   * - R3-12
+     - A new context for a tag whose lane still holds a dirty copy is
+       overwritten by the lane's later write-back.
+     - data
+     - A context write drops the lane's copy, and write-backs take the RAM
+       port first.
+     - ``test_walk.py::context_and_unit_same_cycle``
+   * - R3-13
+     - A failed descriptor block read fails a different unit depending on
+       whether the lane kept its block.
+     - medium
+     - Descriptor blocks end on 512-byte aligned boundaries.
+     - ``test_walk.py::list_read_error``
+   * - R3-14
+     - A lane is given to another command while an SGL unit or queued units
+       still use its state.
+     - high
+     - A lane is freed only when its front end is idle.
+     - ``test_walk.py::reset_under_traffic``, assertions ``a_load_idle``
+       and ``a_sgl_walk_alone``
+   * - R3-15
+     - An Abort is decided in the cycle in which a unit of the command
+       binds a slot, so the CQE does not match the answer.
+     - high
+     - The cancel mask is ORed into the error flags that the lookahead
+       reads in that cycle, so the bind is masked.
+     - ``AbortRaceTest``
+   * - R3-16
+     - An Abort matches a key way whose tag is released in that cycle and
+       handed out again, so the wrong command is cancelled.
+     - high
+     - A way released in the compare cycle counts as a miss, and the tag is
+       checked against the completion stage one cycle later.
+     - ``AbortRaceTest`` exercises the race but does not force this cycle
+   * - R3-17
+     - An SQ deletion while a command sits between decode and dispatch
+       escapes the cancel sweep.
+     - high
+     - ENABLE is checked in the validator's decode stage and again when the
+       scheduler takes the command.
+     - ``AbortTest``, ``QueueDeleteTest``, ``SqDeleteTest``
+   * - R3-18
+     - A doorbell queued at a controller reset is delivered after the next
+       enable as an invalid doorbell.
+     - medium
+     - BAR0 discards doorbells while the controller is not ready or is
+       stopping, and the doorbell queues are cleared with queue state.
+     - ``DoorbellResetTest``, ``AbortTest``, ``DoorbellTest``
+   * - R3-19
+     - The SQ BUSY bit, the validator's own PRP1 offset check and the
+       ``UNITS_ISSUED`` count were each observed by no test, so a fault in
+       them survived.
+     - low
+     - Tests added.
+     - ``QueueBusyTest``, ``PrpOffsetRejectTest``, ``UnitCountTest``
 
 Protocol models
 ---------------
@@ -191,7 +351,7 @@ Protocol models
      - An insert and a split both need the last free entry in one cycle.
      - medium
      - The wait area holds one operation per pipeline stage.
-     - ``make model`` (``trk_pipeline.m``), ``test_trk.py::test_races``
+     - ``make model`` (``trk_pipeline.m``), ``test_trk.py::RacesTest``
    * - M-4
      - Walker steps issued every cycle squash each other.
      - medium

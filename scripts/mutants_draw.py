@@ -100,6 +100,9 @@ def main():
     parser.add_argument("--seed", type=int, default=20261)
     parser.add_argument("--tests", required=True,
                         help="file mapping each unit to the pytest node that runs its tests")
+    parser.add_argument("--like", default="",
+                        help="draw one line for each unit:kind pair given (comma separated), to "
+                             "replace rows that left the table with lines of the same unit and kind")
     args = parser.parse_args()
 
     tests = {}
@@ -111,12 +114,25 @@ def main():
     existing = TABLE.read_text().split("\n") if TABLE.exists() else []
     rows = [line for line in existing if line and not line.startswith("#") and not line.startswith("id\t")]
     taken = {tuple(r.split("\t")[2:4]) for r in rows}
-    start = len(rows)
+    # New rows continue after the highest id, which rows that left the table keep
+    start = max((int(r.split("\t")[0][1:]) for r in rows), default=0)
 
-    print(f"mutants: drawing {args.count} lines, seed {args.seed}", flush=True)
-    per_unit = max(1, args.count // len(UNITS))
     picked = []
-    for unit in UNITS:
+    if args.like:
+        wanted = [pair.split(":") for pair in args.like.split(",")]
+        args.count = len(wanted)
+        print(f"mutants: drawing {args.count} lines like {args.like}, seed {args.seed}", flush=True)
+        for unit in sorted({unit for unit, _ in wanted}):
+            control, data = candidates(unit)
+            pools = {"control": [c for c in control if tuple(c.split("\t")[1:3]) not in taken],
+                     "data": [d for d in data if tuple(d.split("\t")[1:3]) not in taken]}
+            for kind in ("control", "data"):
+                count = sum(1 for u, k in wanted if u == unit and k == kind)
+                picked += [(c, kind) for c in shuf(pools[kind], count, args.seed)]
+    else:
+        print(f"mutants: drawing {args.count} lines, seed {args.seed}", flush=True)
+    per_unit = max(1, args.count // len(UNITS))
+    for unit in [] if args.like else UNITS:
         control, data = candidates(unit)
         control = [c for c in control if tuple(c.split("\t")[1:3]) not in taken]
         data = [d for d in data if tuple(d.split("\t")[1:3]) not in taken]
@@ -125,7 +141,7 @@ def main():
         picked += [(d, "data") for d in shuf(data, per_unit - want_control, args.seed)]
         print(f"mutants: {unit}: {len(control)} control and {len(data)} data candidates", flush=True)
     extra = args.count - len(picked)
-    if extra > 0:
+    if extra > 0 and not args.like:
         control_pool, data_pool = [], []
         for unit in UNITS:
             control, data = candidates(unit)
