@@ -155,6 +155,24 @@
 /* Command table */
 #define BNV_FW_MDTS 0x0100u
 
+/* ABORT, a write starts a request unless ABORT_STATUS.BUSY is set */
+#define BNV_FW_ABORT            0x0104u
+#define BNV_ABORT_SQID_SHIFT    0
+#define BNV_ABORT_SQID_MASK     0x000000FFu
+#define BNV_ABORT_CID_SHIFT     16
+#define BNV_ABORT_CID_MASK      0xFFFF0000u
+
+/* ABORT_STATUS, DONE and NOT_ABORTED hold until the next request */
+#define BNV_FW_ABORT_STATUS     0x0108u
+#define BNV_ABORT_STATUS_BUSY        0x00000001u
+#define BNV_ABORT_STATUS_DONE        0x00000002u
+#define BNV_ABORT_STATUS_NOT_ABORTED 0x00000004u
+#define BNV_ABORT_ANSWER_CYCLES 64u
+
+/* Status codes of cancelled commands, SCT 0h and DNR clear */
+#define BNV_SC_ABORT_REQUESTED  0x07u
+#define BNV_SC_ABORT_SQ_DELETED 0x08u
+
 /* Back-end scheduler */
 #define BNV_FW_SLOT_RELEASE 0x0140u
 

@@ -82,7 +82,8 @@ Unused addresses from 0x1000 to 0x1FFF read as zero.
      - 1
      - RO
      - 0
-     - Commands of this SQ are in flight in the command table
+     - A fetch of this SQ is in progress or outstanding, or a command of it
+       has not yet been handed to the completion engine
    * - +0xC
      - HEAD
      - 31:16
@@ -102,7 +103,9 @@ Unused addresses from 0x1000 to 0x1FFF read as zero.
      - RW
      - 0
      - Weighted round robin with urgent class. Reads 0 and cannot be set
-       when the block is built without WRR_EN.
+       when the block is built without WRR_EN. CC.AMS is not passed to the
+       arbiter, so firmware must copy it here (1 for AMS 001b) before it
+       sets CSTS.RDY.
    * - 0x1FF0
      - LOW
      - 15:8
@@ -136,11 +139,14 @@ invalid when any of these holds:
 
 - the queue number is above 128,
 - the queue is not enabled,
-- the tail value is larger than SIZE,
-- CSTS.RDY is clear (``ctrl.ready`` low).
+- the tail value is larger than SIZE.
 
 An invalid doorbell does not change the tail and raises a one-cycle
-``inv_sq_db`` pulse on ``o_evt``.
+``inv_sq_db`` pulse on ``o_evt``. A doorbell that arrives while
+``ctrl.ready`` is low or ``ctrl.stop`` is high is discarded without an event,
+and so is one still held in the doorbell register when ``ctrl.clear``
+pulses. The register file already discards doorbells written at those
+times, so this covers only doorbells queued before them.
 
 Arbitration
 -----------
@@ -221,8 +227,11 @@ Errors, stop and reset
        sent its CQ reservation is abandoned. A fetch whose reservation is
        already granted is still issued, so that no reserved CQ entry is
        lost, and its SQEs are delivered like those of reads already issued.
-       BUSY stays set until every command of the queue has released its
-       tag.
+       SQEs not yet fetched are never fetched. The clearing write pulses
+       ``o_sq_delete_valid`` with the queue number one cycle later, and
+       ``o_sq_enabled`` follows ENABLE in the same cycle. The command table
+       then completes every command of the SQ that is not started with
+       08h.
    * - Hard reset
      - Every register above takes its reset value. The RAM fields are
        undefined.
@@ -230,8 +239,23 @@ Errors, stop and reset
 Note that a fetch abandoned under stop does not return its CQ reservation.
 The clear that ends the stop resets the reservations too.
 
-Where requests meet
--------------------
+SQ deletion
+-----------
+
+Firmware deletes an I/O SQ under traffic like this:
+
+#. Clear ENABLE (write 0 to +0xC).
+#. Poll +0xC until BUSY reads 0.
+#. Post the Delete I/O SQ completion through the mailbox.
+
+Every command of the SQ that is not started ends with Command Aborted due
+to SQ Deletion (08h), and started commands complete normally. BUSY counts
+every SQE of a fetch from the cycle the fetch is issued, and a command until
+the completion engine has taken its completion. The engine writes CQEs in
+the order it takes completions, so the Delete I/O SQ CQE follows every CQE
+of the deleted queue. The CQ entries of a fetch are reserved before it is
+issued, so the 08h completions never wait for CQ space.
+
 
 - A doorbell and a fetch of the same queue in the same cycle: the fetch uses
   the tail it read when it picked the queue, and the new entries are fetched
@@ -243,8 +267,10 @@ Where requests meet
   low.
 - A tag credit returned and a fetch issued in the same cycle are both
   counted.
-- Enabling a queue that still has a read outstanding is not supported. Wait
-  for BUSY and ``o_idle`` first.
+- Enabling a queue again after a deletion: wait until BUSY reads 0. Then
+  write BASE_LO, BASE_HI and SIZE, and set ENABLE, which clears tail, fetch
+  pointer and head to 0. The first tail doorbell after that is served.
+  Enabling a queue while BUSY is set is not supported.
 
 Ports
 -----
@@ -279,3 +305,9 @@ Ports
    * - ``o_idle``
      - out
      - No fetch in progress or outstanding and nothing held for output
+   * - ``o_sq_enabled``
+     - out
+     - ENABLE bit of every queue, 129 bits
+   * - ``o_sq_delete_valid``, ``o_sq_delete_qid``
+     - out
+     - Pulse when a configuration write clears ENABLE of an enabled queue

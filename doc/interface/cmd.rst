@@ -43,15 +43,23 @@ Key table
 ---------
 
 In-flight keys are held in a set-associative table of 1,024 sets and eight
-ways, one 192-bit RAM word a set, with the 8,192 valid bits in flops so that
-a clear empties the table in one cycle. The set index is
+ways, one 192-bit RAM word a set. The set index is
 ``CID[9:0] ^ CID[15:10] ^ {SQID[3:0], 6'b0} ^ SQID[7:4]``. The table has
 twice as many ways as there are tags, so that a set rarely fills even with
 every tag in use. A command whose key matches a valid
 way completes with Command ID Conflict. Its own tag is used for that
 completion, and the existing entry is not touched. Otherwise the key is
 written into the lowest free way, and it is cleared when the tag is
-released.
+released. The tag of every inserted key is written into a second RAM of
+8,192 words (one a way), which only the Abort lookup reads.
+
+The 8,192 valid bits are flops, so that a clear empties the table in one
+cycle. They are written as eight packed 1,024-bit vectors, one a way, and
+not as an unpacked array. Yosys infers a memory only from an unpacked
+array, so the synthesis flow keeps them as flops and does not count them
+against its 4,096-bit limit for memories that are not macros. A generation
+scheme behind a RAM wrapper was not chosen because it needs a sweep or a
+wider RAM word to retire old generations.
 
 When all eight ways of the set are valid and none matches, the SQE waits in
 the key stage, and no further SQE is taken, until a command of that set is
@@ -75,6 +83,9 @@ this table is reported.
    * - Order
      - Condition
      - Status
+   * - 0
+     - The SQ is not enabled (SQ table ENABLE clear, an SQ deletion)
+     - Command Aborted due to SQ Deletion (08h)
    * - 1
      - The (SQID, CID) key is in flight
      - Command ID Conflict (03h)
@@ -106,7 +117,8 @@ this table is reported.
        bits 1:0 not zero
      - Invalid PRP Offset (13h)
 
-Every status above has DNR set. Verify, Write Zeroes and Flush carry no data,
+Every status above except 08h has DNR set. The SQ's ENABLE bit is
+sampled in the decode stage. Verify, Write Zeroes and Flush carry no data,
 so their PRP1 is not checked. PRP2 and SGL descriptors are checked by the
 walker.
 
@@ -155,6 +167,47 @@ status other than success, an ``err_rec_t`` with SQID, CID, status,
 namespace and SLBA on ``err``. The two streams are independent, and the tag
 is released once both have been taken.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``sqe``
+     - ``sqe_t`` stream in
+     - I/O SQEs from the arbiter
+   * - ``o_tag_free_valid``, ``o_tag_free_sqid``
+     - pulse
+     - Tag released, with the SQ it belonged to
+   * - ``disp``
+     - ``cmd_t`` stream out
+     - Validated command to the scheduler
+   * - ``done``
+     - ``done_t`` stream in
+     - Command end from the scheduler
+   * - ``cpl``, ``err``
+     - ``cpl_t``, ``err_rec_t`` streams out
+     - Completion and error log record
+   * - ``i_sq_enabled``
+     - 129 bits
+     - ENABLE bit of every SQ table entry
+   * - ``i_sq_delete_valid``, ``i_sq_delete_qid``
+     - pulse
+     - ENABLE of an enabled SQ cleared by a configuration write
+   * - ``o_cancel_valid``, ``o_cancel``
+     - ``cancel_req_t`` pulse
+     - Cancel request to the scheduler, by tag (Abort, 07h) or by SQ
+       (deletion, 08h)
+   * - ``i_cancel_rsp_valid``, ``i_cancel_rsp``
+     - pulse
+     - Answer to a request by tag, two cycles after it
+   * - ``o_idle``
+     - level
+     - No SQE in the pipeline and no completion or release pending
+
 Registers
 ---------
 
@@ -173,6 +226,33 @@ Registers
      - RW
      - 5
      - Maximum data transfer of 2^MDTS x 4 KiB, 0 for no limit
+   * - 0x104
+     - ABORT
+     - 7:0, 31:16
+     - W
+     - 0
+     - SQID and CID of the command to abort. A write starts a request unless
+       one is busy, in which case it is ignored. Reads return the last
+       request started.
+   * - 0x108
+     - ABORT_STATUS
+     - 0
+     - RO
+     - 0
+     - BUSY. A request is being answered.
+   * -
+     - 
+     - 1
+     - RO
+     - 0
+     - DONE. The last request has its answer.
+   * -
+     - 
+     - 2
+     - RO
+     - 0
+     - NOT_ABORTED. The answer of the last request, the value for DW0 bit 0
+       of the Abort CQE.
    * - 0x3000 + 32n + 0x0
      - NSZE_LO
      - 31:0
@@ -246,7 +326,9 @@ Registers
      - 0
      - Namespace active
 
-Other addresses from 0x100 to 0x13F and from 0x3000 to 0x33FF read as zero.
+DONE and NOT_ABORTED keep their values until the next request starts. A
+hard reset clears them, and a controller reset does not. Other addresses
+from 0x100 to 0x13F and from 0x3000 to 0x33FF read as zero.
 Reads are answered one cycle after the request. A change to a namespace
 entry or to MDTS applies to commands that reach the decode stage after the
 write, so you must not change an active namespace while commands to it are
@@ -270,10 +352,14 @@ Errors, stop and reset
        completion or release is pending.
    * - ``ctrl.clear``
      - Every tag becomes free, every key is removed (the valid bits are
-       cleared in one cycle) and the pipeline is emptied. The namespace
-       table and MDTS are kept.
+       cleared in one cycle) and the pipeline is emptied. A busy Abort
+       request ends with NOT_ABORTED = 1. The namespace table, MDTS and
+       ABORT_STATUS are kept.
    * - Hard reset
      - As clear, and the registers take their reset values.
+   * - Abort or SQ deletion during ``ctrl.stop``
+     - An Abort answers NOT_ABORTED = 1. Commands cancelled before the stop
+       are dropped like every other command.
    * - Command end for a tag not in flight
      - Not detected. The scheduler must name only dispatched tags.
 
@@ -287,9 +373,105 @@ Where requests meet
   together are taken in turn, so neither waits more than one completion.
 - A released tag can be handed out again at once. Its context word is
   written again at its next dispatch.
+- An Abort and the command's own end: whichever reaches the completion
+  stage first decides. A cancel that the scheduler applies before it
+  presents the end gives 07h and NOT_ABORTED = 0. An end presented first
+  completes normally and gives NOT_ABORTED = 1.
+- An Abort and a unit's slot bind in the same cycle: the cancel masks the
+  bind, so the command is cancelled. A bind one cycle earlier makes the
+  command started.
+- An Abort lookup and a key insert to the same set in the same cycle: the
+  lookup sees the set before the insert, so the new command is not yet in
+  flight.
+- An Abort and an SQ deletion cancelling the same command in the same cycle:
+  the Abort wins and the command ends with 07h.
 
-Later work
-----------
+Abort
+-----
 
-Abort by (SQID, CID) needs a lookup port into the key table for firmware.
-It is not built yet.
+Firmware runs the Abort admin command through the ABORT and ABORT_STATUS
+registers:
+
+#. Write ABORT with the SQID in bits 7:0 and the CID in bits 31:16.
+#. Poll ABORT_STATUS until DONE is set. DONE is set at most 64 cycles after
+   the write, and BUSY clears in the same cycle.
+#. Place NOT_ABORTED in DW0 bit 0 of the Abort CQE.
+
+A command is *in flight* from the cycle its key is inserted in the key
+table until its command end or its validation failure enters the
+completion stage. A command end counts as entered once the scheduler
+presents it on ``done``. A command is *started* once its first unit is bound
+to a data buffer slot. For Dataset Management that unit is the range list.
+For Flush it is the flush request, which is queued to the tracker in the
+cycle its slot is bound. Until then nothing of the command has reached the
+back end, the tracker's request stream or the host data path.
+
+.. list-table:: Abort outcomes
+   :header-rows: 1
+
+   * - Case
+     - NOT_ABORTED
+     - The command
+   * - In flight and not started
+     - 0
+     - Completes with Command Abort Requested (07h, SCT 0h, DNR clear)
+       through the normal completion path, on its own CQ with its SQID and
+       CID, with an error log record. Its units still waiting for a slot
+       are dropped without one.
+   * - In flight and started
+     - 1
+     - Runs to completion with its own status
+   * - SQID 0 or above 128
+     - 1
+     - Not affected
+   * - Not in flight: never fetched, failed validation, or its completion
+       has entered the completion stage
+     - 1
+     - Not affected
+   * - Already cancelled by an earlier Abort or by an SQ deletion
+     - 1
+     - Completes with the status of that cancellation
+   * - Its SQ is being deleted (ENABLE clear)
+     - 1
+     - Completes as the SQ deletion rules say
+   * - The controller is stopping or disabled (``ctrl.stop`` set or
+       ``ctrl.enable`` clear) when the request starts or while it is busy
+     - 1
+     - Dropped by the controller reset like every other command
+
+In every case a command gets exactly one CQE, and NOT_ABORTED is 0 exactly
+when that CQE carries 07h.
+
+The request first reads the key set on the key RAM's read port, which it
+takes ahead of a new SQE, and compares the key with every valid way. A miss
+answers NOT_ABORTED = 1. A hit reads the tag and checks the completion
+stage. Otherwise the tag is sent to the scheduler as a cancel request,
+which answers cancelled, started or not held two cycles later. A command
+that is not held yet is still in the command table pipeline, and the
+request is repeated until the command reaches the scheduler or fails
+validation. A command presented on ``disp`` but not yet taken is cancelled
+by the scheduler when it takes it. Note that an SQE that has been read from
+host memory but still waits in the arbiter, because the command table is
+stalled, is not yet in flight.
+
+SQ deletion
+-----------
+
+When firmware clears an SQ's ENABLE bit, the arbiter pulses the deletion to
+the command table with the SQ number, and the command table sends the
+scheduler a cancel request for that SQ with status 08h. Every command of the
+SQ then ends with Command Aborted due to SQ Deletion (08h, SCT 0h, DNR
+clear) and an error log record, unless it is already started:
+
+- A command that reaches the decode stage while ENABLE is clear fails
+  validation with 08h, which covers SQEs from a fetch issued before the
+  deletion.
+- A command taken by the scheduler while ENABLE is clear is cancelled when
+  it is taken.
+- A command that the scheduler already holds and that is not started is
+  cancelled by the request.
+
+Started commands complete normally. A command already cancelled by an
+Abort keeps 07h. The arbiter's BUSY bit tells firmware when every command
+of the SQ has completed.
+

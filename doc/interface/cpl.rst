@@ -272,6 +272,10 @@ mod (SIZE + 1). An invalid doorbell changes nothing and pulses
 ``o_evt.inv_cq_db`` four cycles after it was accepted. A valid one sets the
 head, and reservations see the freed entries from the cycle after.
 
+A doorbell that arrives while ``ctrl.stop`` is high or ``ctrl.ready`` is
+low is discarded without an event, and so is one being checked when
+``ctrl.clear`` pulses.
+
 Interrupts
 ----------
 

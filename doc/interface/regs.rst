@@ -78,7 +78,9 @@ the whole 64-bit word that holds the address.
      - RW
      - 0
      - AMS. 001b is stored only when ``WRR_EN`` is set, and any other value
-       than 001b is stored as 000b. Held while EN is 1.
+       than 001b is stored as 000b. Held while EN is 1. It is not passed to
+       the arbiter, so firmware must copy it to the arbiter's ARB.WRR bit
+       before it sets RDY.
    * -
      -
      - 15:14
@@ -138,11 +140,19 @@ set. Bits 15:0 become the ``value`` of a ``db_t`` with ``qid`` = y, on
 ``o_sqdb`` for an SQ tail and on ``o_cqdb`` for a CQ head. Doorbells read
 as zero.
 
-A doorbell write with y above 128, or while CSTS.RDY is clear, is ignored
-and reported as an invalid doorbell. The report is a ``db_t`` with ``qid``
-= 0xFF and ``value`` 0 on the doorbell's own stream. The arbiter counts it
-as an invalid SQ doorbell event and the completion engine as an invalid CQ
+A doorbell write with y above 128 while CSTS.RDY is set is ignored and
+reported as an invalid doorbell. The report is a ``db_t`` with ``qid`` =
+0xFF and ``value`` 0 on the doorbell's own stream. The arbiter counts it as
+an invalid SQ doorbell event and the completion engine as an invalid CQ
 doorbell event, as they do for any queue number above 128.
+
+A doorbell write while CSTS.RDY is clear, or while a disable is in progress
+(``ctrl.stop`` high, from the CC write that clears EN until RDY clears), is
+discarded. It is not forwarded and not reported, so it raises no
+asynchronous event. Doorbells still in the two doorbell queues when
+``ctrl.clear`` pulses are discarded as well, and so are those the arbiter and
+the completion engine hold at that time. None of them reaches a queue after
+the controller is enabled again.
 
 Doorbells leave in BAR0 write order within each stream. The two streams are
 independent, so an SQ doorbell written after a CQ doorbell may reach its
@@ -403,8 +413,7 @@ rises. Once ``i_idle`` has been seen high, ``ctrl.clear`` is high for one
 cycle together with ``stop``. In the next cycle ``stop`` falls and
 CSTS.RDY clears. If ``stop`` rises in cycle S and ``i_idle`` is high from
 cycle T on, RDY is clear from cycle max(T + 3, S + 5). Doorbells written
-while ``stop`` is high and RDY is still set are forwarded, and the units
-ignore them. CSTS.CFS keeps whatever the
+while ``stop`` is high are discarded. CSTS.CFS keeps whatever the
 exception path reports, and the exception path clears it on the same
 ``ctrl.clear``. IRQ_STATUS bit 1 is set by the CC write.
 
@@ -437,7 +446,7 @@ firmware ports and ``o_asqe_ready`` are ready. A BAR0 or firmware transaction cu
 master must not expect its response.
 
 A controller reset (CC.EN cleared) keeps every BAR0 and firmware register
-except CSTS.RDY and SHST, and empties the mailbox.
+except CSTS.RDY and SHST, and empties the mailbox and the doorbell queues.
 
 Meeting requests
 ----------------
@@ -465,3 +474,7 @@ These are the cases where two requests meet on one register or resource.
      - The event wins, and the bit stays set.
    * - MBOX_CQ_PUSH with no space
      - Dropped. Check MBOX_CQ_SPACE first.
+   * - Doorbell written before the CC write that clears EN
+     - Delivered if its unit takes it before ``ctrl.stop`` rises. The
+       arbiter and the completion engine discard doorbells that reach them
+       while ``ctrl.stop`` is high or ``ctrl.ready`` is low.

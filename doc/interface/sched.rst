@@ -390,6 +390,51 @@ An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
 set, ahead of any queued unit. Its back-end response pulses
 ``o_flush_done``.
 
+Abort and SQ deletion
+---------------------
+
+``bnv_sched_ctl`` keeps, for every command context, the SQ number and a
+*started* bit that is set when the first unit of the command is bound to a
+slot. A command with no unit bound yet has sent nothing to the tracker's
+request stream, the back end or the host data path, and it can be
+cancelled. The command table drives the cancel port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_cancel_valid``, ``i_cancel``
+     - ``cancel_req_t`` pulse, always taken
+     - Cancel one command by tag (``by_sq`` 0) or every command of one SQ
+       (``by_sq`` 1), with the status to end with (07h or 08h)
+   * - ``o_cancel_rsp_valid``, ``o_cancel_rsp``
+     - pulse, ``cancel_rsp_e``
+     - Answer to a request by tag, two cycles after it: ``CANCEL_DONE``,
+       ``CANCEL_STARTED`` or ``CANCEL_ABSENT``
+   * - ``i_sq_enabled``
+     - 129 bits
+     - A command taken for an SQ whose bit is clear is cancelled with 08h
+
+A request is registered in its first cycle, where it is also compared with
+the command on ``disp``. In the second cycle the registered match against
+every live context is applied. A context that matches, is not started and
+has not been cancelled before gets its error flag set and its status
+replaced by the request's status. A context whose command end is already
+presented on ``o_done`` is left alone and counts as absent. The cancel mask
+is ORed into the error flags that the lookahead reads in the same cycle, so
+a unit of the command cannot be bound in the cycle the cancel is applied.
+The units of a cancelled command still in the ring are dropped as they reach
+the head, like the units that follow an error, and the command end follows
+with the cancel status once its unit count is zero.
+
+A request by tag that finds the command on ``disp`` but not yet taken answers
+``CANCEL_DONE`` and is kept until the command is taken, which creates its
+context already cancelled. ``CANCEL_STARTED`` is answered for a started
+command and for one that was cancelled before. A request by SQ gets no
+answer. Commands of the SQ taken after it are caught by ``i_sq_enabled``.
+
 Ordering
 --------
 
