@@ -43,15 +43,15 @@ Key table
 ---------
 
 In-flight keys are held in a set-associative table of 1,024 sets and eight
-ways, one 192-bit RAM word a set. The set index is
+ways, one 288-bit RAM word a set that holds the key (SQID and CID) and the
+tag of every way. The set index is
 ``CID[9:0] ^ CID[15:10] ^ {SQID[3:0], 6'b0} ^ SQID[7:4]``. The table has
 twice as many ways as there are tags, so that a set rarely fills even with
 every tag in use. A command whose key matches a valid
 way completes with Command ID Conflict. Its own tag is used for that
 completion, and the existing entry is not touched. Otherwise the key is
-written into the lowest free way, and it is cleared when the tag is
-released. The tag of every inserted key is written into a second RAM of
-8,192 words (one a way), which only the Abort lookup reads.
+written into the lowest free way with its tag, and it is cleared when the
+tag is released. Only the Abort lookup reads the tags.
 
 The 8,192 valid bits are flops, so that a clear empties the table in one
 cycle. They are written as eight packed 1,024-bit vectors, one a way, and
@@ -203,7 +203,7 @@ Ports
        (deletion, 08h)
    * - ``i_cancel_rsp_valid``, ``i_cancel_rsp``
      - pulse
-     - Answer to a request by tag, two cycles after it
+     - Answer to a request by tag, three cycles after it
    * - ``o_idle``
      - level
      - No SQE in the pipeline and no completion or release pending
@@ -443,16 +443,28 @@ In every case a command gets exactly one CQE, and NOT_ABORTED is 0 exactly
 when that CQE carries 07h.
 
 The request first reads the key set on the key RAM's read port, which it
-takes ahead of a new SQE, and compares the key with every valid way. A miss
-answers NOT_ABORTED = 1. A hit reads the tag and checks the completion
-stage. Otherwise the tag is sent to the scheduler as a cancel request,
-which answers cancelled, started or not held two cycles later. A command
-that is not held yet is still in the command table pipeline, and the
-request is repeated until the command reaches the scheduler or fails
-validation. A command presented on ``disp`` but not yet taken is cancelled
-by the scheduler when it takes it. Note that an SQE that has been read from
-host memory but still waits in the arbiter, because the command table is
-stalled, is not yet in flight.
+takes ahead of a new SQE once the key stage is empty, and compares the key
+with every valid way. A miss answers NOT_ABORTED = 1, and so does a way that
+is released in the compare cycle. A hit gives the tag, and a tag found in
+the completion stage answers NOT_ABORTED = 1. Otherwise the validator and
+the scheduler are probed in the same cycle:
+
+- A command in the validator's decode or range stage is marked and leaves
+  the range stage with 07h, whatever its checks say. The answer is
+  NOT_ABORTED = 0.
+- The scheduler answers cancelled, started or not held three cycles later.
+  A command presented on ``disp`` but not yet taken counts as cancelled,
+  and the scheduler cancels it when it takes it.
+- A command that neither holds is between them or entering the completion
+  stage, and the probe is repeated until one of them answers or the
+  command ends.
+
+A request that has no answer 48 cycles after the write, because the key
+stage stayed full or the probes found nothing, ends with NOT_ABORTED = 1
+and changes nothing.
+
+Note that an SQE that has been read from host memory but still waits in the
+arbiter, because the command table is stalled, is not yet in flight.
 
 SQ deletion
 -----------

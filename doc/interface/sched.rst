@@ -411,7 +411,7 @@ cancelled. The command table drives the cancel port.
        (``by_sq`` 1), with the status to end with (07h or 08h)
    * - ``o_cancel_rsp_valid``, ``o_cancel_rsp``
      - pulse, ``cancel_rsp_e``
-     - Answer to a request by tag, two cycles after it: ``CANCEL_DONE``,
+     - Answer to a request by tag, three cycles after it: ``CANCEL_DONE``,
        ``CANCEL_STARTED`` or ``CANCEL_ABSENT``
    * - ``i_sq_enabled``
      - 129 bits

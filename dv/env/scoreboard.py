@@ -67,7 +67,7 @@ class Scoreboard(uvm_component):
         if cqe.status != exp.status and cqe.status not in exp.alt_status:
             self.error(f"SQ {cqe.sqid} CID {cqe.cid} opcode {exp.sqe.opcode:#04x}: status "
                        f"{status_name(cqe.status)}, expected {status_name(exp.status)}")
-        elif exp.status == SUCCESS:
+        elif cqe.status == exp.status == SUCCESS:
             self._check_data(exp)
         self.completed.append(exp)
         for addr, length in exp.buffers:

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles
 from env import regmap as R
 from env.env import BaseTest
 from env.firmware import Namespace
+from env.host import SubmissionQueue
 from env.latency import percentile
 from env.streams import BE_READ, BE_WRITE
 from model import (ABORT_SQ_DELETED, CID_CONFLICT, DATA_XFER_ERROR, INTERNAL_ERROR, UNRECOVERED_READ, WRITE_FAULT,
@@ -325,7 +326,7 @@ class DoorbellTest(NvmeTest):
         await self.host.ring_raw(1, 1)
         await self.bring_up(queues=(1, 2), depth=4)
         events = await self.fw.read_events()
-        self.check("inv_sq_db" in events, "a doorbell with RDY clear raised no invalid-doorbell event")
+        self.check("inv_sq_db" not in events, "a doorbell with RDY clear raised an invalid-doorbell event")
 
         self.info("small queue: depth 4, three rounds")
         for round_ in range(4):
@@ -1026,6 +1027,122 @@ class QueueDeleteTest(NvmeTest):
         self.info("queue pair 1 still works")
         await self.rw(1, "r", 1, 0, 8)
         self.sb.final_check()
+
+
+# Abort and SQ deletion with the slots held by flushes
+ABORT = 0x104
+ABORT_STATUS = 0x108
+ABORT_REQUESTED = (0, 0x07)
+
+
+@pyuvm.test()
+class AbortTest(NvmeTest):
+    config = dict(watchdog=300_000)
+
+    async def abort(self, sqid, cid):
+        """Run one Abort request and return NOT_ABORTED."""
+        start = self.now
+        await self.fw.write(ABORT, sqid | cid << 16)
+        status = 0
+        for _ in range(32):
+            status = await self.fw.read(ABORT_STATUS)
+            if status & 2:
+                break
+        took = self.now - start
+        self.check(status & 3 == 2, f"Abort of SQ {sqid} CID {cid}: status {status:#x} after {took} cycles")
+        self.check(took <= 64 + 16, f"Abort of SQ {sqid} CID {cid} answered after {took} cycles")
+        return (status >> 2) & 1, took
+
+    def flushes(self, sqid, count):
+        exps = [self.issue(sqid, Sqe(OP_FLUSH, self.cid(sqid), nsid=1)) for _ in range(count)]
+        for exp in exps:
+            exp.alt_status.add(ABORT_REQUESTED)
+        return exps
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=256)
+        await self.fw.read_error_log()
+
+        self.info("aborts that find no command")
+        for sqid, cid in ((0, 0), (129, 0), (200, 5), (1, 0x7777)):
+            not_aborted, took = await self.abort(sqid, cid)
+            self.info("abort SQ %d CID %#x: NOT_ABORTED %d after %d cycles", sqid, cid, not_aborted, took)
+            self.check(not_aborted == 1, f"Abort of SQ {sqid} CID {cid} with nothing in flight reported aborted")
+
+        self.info("200 flushes hold every slot, then the last ten and the first are aborted")
+        exps = self.flushes(1, 200)
+        await self.ring(1)
+        await self.cycles(1500)
+        answers = {}
+        for exp in exps[190:] + exps[:1]:
+            answers[exp.cid], took = await self.abort(1, exp.cid)
+            self.info("abort CID %d: NOT_ABORTED %d after %d cycles", exp.cid, answers[exp.cid], took)
+        await self.wait_done(60_000, exps)
+        for exp in exps:
+            if exp.cid in answers and exp.completed is not None:
+                aborted = exp.cqe.status == ABORT_REQUESTED
+                self.check(aborted == (answers[exp.cid] == 0),
+                           f"CID {exp.cid}: NOT_ABORTED {answers[exp.cid]} but CQE {status_name(exp.cqe.status)}")
+            elif exp.completed is not None:
+                self.check(exp.cqe.status == SUCCESS, f"CID {exp.cid} not aborted but ended with "
+                           f"{status_name(exp.cqe.status)}")
+        self.check(all(answers[e.cid] == 0 for e in exps[190:]), "a flush waiting for a slot was not aborted")
+        self.check(answers[exps[0].cid] == 1, "the first flush, already started, was reported aborted")
+        records = await self.fw.read_error_log()
+        logged = {r["cid"] for r in records if r["sqid"] == 1 and (r["sct"], r["sc"]) == ABORT_REQUESTED}
+        wanted = {cid for cid, value in answers.items() if value == 0}
+        self.check(logged == wanted, f"error log holds 07h for CIDs {sorted(logged)}, expected {sorted(wanted)}")
+
+        self.info("an abort of a completed command")
+        not_aborted, _ = await self.abort(1, exps[5].cid)
+        self.check(not_aborted == 1, "Abort of a completed command reported aborted")
+
+        self.info("deleting SQ 2 with 200 flushes queued behind full slots")
+        exps = self.flushes(2, 200)
+        for exp in exps:
+            exp.alt_status = {ABORT_SQ_DELETED}
+        await self.ring(2)
+        await self.cycles(1500)
+        cqe = await self.host.admin(0x00, 2, timeout=100_000)
+        self.check(cqe is not None and cqe.status == SUCCESS, "Delete I/O SQ not completed")
+        await self.cycles(200)
+        done = [e for e in exps if e.completed is not None]
+        deleted = [e for e in done if e.cqe.status == ABORT_SQ_DELETED]
+        self.info("%d of 200 flushes completed before the deletion was reported, %d with 08h",
+                  len(done), len(deleted))
+        self.check(len(done) == 200, f"{200 - len(done)} flushes of the deleted SQ have no CQE")
+        self.check(len(deleted) >= 60, f"only {len(deleted)} flushes waiting for a slot ended with 08h")
+        late = [e for e in done if cqe is not None and e.completed > cqe.cycle]
+        self.check(not late, f"{len(late)} CQEs of SQ 2 after its deletion was reported")
+
+        self.info("SQ 2 created again with 32 entries")
+        self.host.sqs[2] = SubmissionQueue(2, self.host.sqs[2].base, 32, 2)
+        cqe = await self.host.admin(0x01, 31 << 16 | 2, 2 << 16 | 1, self.host.sqs[2].base)
+        self.check(cqe is not None and cqe.status == SUCCESS, "SQ 2 not created again")
+        await self.rw(2, "w", 1, 64, 8)
+        await self.rw(2, "r", 1, 64, 8)
+        self.sb.final_check()
+
+        self.info("doorbells while a disable runs and while RDY is clear")
+        await self.fw.read_events()
+        await self.host.disable()
+        await self.host.ring_raw(1, 3)
+        await self.host.ring_raw(2, 1, cq=True)
+        self.check(await self.host.wait_ready(False, 20_000) is not None, "RDY not cleared")
+        await self.host.ring_raw(1, 4)
+        await self.host.ring_raw(200, 1)
+        await self.host.ring_raw(1, 1, cq=True)
+        await self.cycles(200)
+        self.check(await self.host.enable() is not None, "RDY not set again")
+        await self.cycles(500)
+        events = await self.fw.read_events()
+        self.info("events after the disable: %s", sorted(events))
+        self.check(not events & {"inv_sq_db", "inv_cq_db"}, "a discarded doorbell raised an event")
+        self.check(not self.sb.unexpected, "a discarded doorbell produced a CQE")
+        await self.host.ring_raw(1, 1)
+        await self.cycles(200)
+        events = await self.fw.read_events()
+        self.check("inv_sq_db" in events, "a doorbell to a queue cleared by the disable raised no event")
 
 
 # Loaded reads

@@ -140,6 +140,7 @@ ORDER = [
     "DisableTest",
     "ShutdownTest",
     "QueueDeleteTest",
+    "AbortTest",
 ]
 
 

@@ -34,9 +34,8 @@ module bnv_fetch_ret
 
     // Events for the queue state
     output logic o_fetch_err,
-    output logic o_io_accept,
-    output logic [QID_W-1:0] o_io_accept_qid,
     output logic o_io_drop,
+    output logic [QID_W-1:0] o_io_drop_qid,
     output logic o_idle
 );
 
@@ -147,15 +146,13 @@ module bnv_fetch_ret
   // Raise queue events
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      o_fetch_err     <= 1'b0;
-      o_io_accept     <= 1'b0;
-      o_io_accept_qid <= '0;
-      o_io_drop       <= 1'b0;
+      o_fetch_err   <= 1'b0;
+      o_io_drop     <= 1'b0;
+      o_io_drop_qid <= '0;
     end else begin
-      o_fetch_err     <= beat_take && i_beat.err && !drop_r;
-      o_io_accept     <= o_sqe_valid && i_sqe_ready;
-      o_io_accept_qid <= out_r.sqid;
-      o_io_drop       <= entry_done && drop_now && !i_desc_admin;
+      o_fetch_err   <= beat_take && i_beat.err && !drop_r;
+      o_io_drop     <= entry_done && drop_now && !i_desc_admin;
+      o_io_drop_qid <= i_desc_qid;
     end
   end
 

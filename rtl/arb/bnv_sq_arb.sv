@@ -56,6 +56,11 @@ module bnv_sq_arb
     input logic i_sqhead_ready,
     output sq_head_t o_sqhead,
 
+    // SQ state for the command table
+    output logic [NUM_QUEUES-1:0] o_sq_enabled,
+    output logic o_sq_delete_valid,
+    output logic [QID_W-1:0] o_sq_delete_qid,
+
     // Status
     output exc_evt_t o_evt,
     output logic o_idle
@@ -153,16 +158,18 @@ module bnv_sq_arb
   logic [FETCH_CNT_W-1:0] desc_count;
   logic [QPTR_W-1:0] desc_head;
   logic fetch_err;
-  logic io_accept;
-  logic [QID_W-1:0] io_accept_qid;
   logic io_drop;
+  logic [QID_W-1:0] io_drop_qid;
+  logic db_discard;
+  logic fetch_busy_queue;
   logic ret_idle;
 
   // Tag credit returns
   logic tag_free_r;
   logic [QID_W-1:0] tag_free_qid_r;
-  logic [NUM_QUEUES-1:0] busy_up;
-  logic [NUM_QUEUES-1:0] busy_down;
+  logic [FETCH_CNT_W-1:0] busy_up[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] busy_release;
+  logic [NUM_QUEUES-1:0] busy_drop;
 
   // Decode configuration writes
   assign cfg_wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:12] == SQT_PAGE) &&
@@ -233,10 +240,13 @@ module bnv_sq_arb
   assign db_qid = (db_r.qid < 8'(NUM_QUEUES)) ? Q_ADDR_W'(db_r.qid) : '0;
   assign db_good = (db_r.qid < 8'(NUM_QUEUES)) && enable_r[db_qid] && i_ctrl.ready &&
       (db_r.value <= info_rdata[QPTR_W-1:0]);
-  assign db_bad = db_valid_r && !db_good;
+  assign db_bad = db_valid_r && !db_good && !db_discard;
+
+  // Discard doorbells that reach the queue while the controller is not ready or stopping
+  assign db_discard = !i_ctrl.ready || i_ctrl.stop;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || i_ctrl.clear) begin
       db_valid_r <= 1'b0;
       db_r       <= '0;
       inv_db_r   <= 1'b0;
@@ -279,7 +289,10 @@ module bnv_sq_arb
         2'd2: cfg_rd_value = {6'b0, prio_r[cfg_rd_qid], info_rdata};
         default:
         cfg_rd_value = {
-          head_r[cfg_rd_qid], 14'b0, (busy_r[cfg_rd_qid] != '0), enable_r[cfg_rd_qid]
+          head_r[cfg_rd_qid],
+          14'b0,
+          (busy_r[cfg_rd_qid] != '0) || fetch_busy_queue,
+          enable_r[cfg_rd_qid]
         };
       endcase
     end
@@ -356,7 +369,7 @@ module bnv_sq_arb
   end
 
   // Mark queues with entries left to fetch, using the new tail or fetch pointer at once
-  assign db_write = db_valid_r && db_good;
+  assign db_write = db_valid_r && db_good && !db_discard;
   assign issue_same_queue = issue_take && (f_qid == db_r.qid);
 
   always_ff @(posedge clk) begin
@@ -469,13 +482,17 @@ module bnv_sq_arb
     end
   end
 
-  // Count commands in flight per queue for BUSY
+  // Count every I/O SQE from its fetch issue to its tag release or drop, for BUSY
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      busy_up[q]   = io_accept && (io_accept_qid == QID_W'(q));
-      busy_down[q] = tag_free_r && (tag_free_qid_r == QID_W'(q));
+      busy_up[q] = (issue_take && !f_admin && (f_qid == QID_W'(q))) ? f_count : '0;
+      busy_release[q] = tag_free_r && (tag_free_qid_r == QID_W'(q));
+      busy_drop[q] = io_drop && (io_drop_qid == QID_W'(q));
     end
   end
+
+  // A picked fetch that has not been issued yet also keeps its queue busy
+  assign fetch_busy_queue = !fetch_idle && (f_qid == QID_W'(cfg_rd_qid));
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -484,11 +501,8 @@ module bnv_sq_arb
       end
     end else begin
       for (int q = 1; q < NUM_QUEUES; q++) begin
-        if (busy_up[q] && !busy_down[q]) begin
-          busy_r[q] <= busy_r[q] + 1'b1;
-        end else if (busy_down[q] && !busy_up[q]) begin
-          busy_r[q] <= busy_r[q] - 1'b1;
-        end
+        busy_r[q] <= busy_r[q] + CREDIT_W'(busy_up[q]) - CREDIT_W'(busy_release[q]) -
+                     CREDIT_W'(busy_drop[q]);
       end
     end
   end
@@ -514,33 +528,32 @@ module bnv_sq_arb
   );
 
   bnv_fetch_ret u_ret (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_clear        (i_ctrl.clear),
-      .i_stop         (i_ctrl.stop),
-      .i_desc_valid   (desc_valid),
-      .o_desc_pop     (desc_pop),
-      .i_desc_qid     (desc_qid),
-      .i_desc_admin   (desc_admin),
-      .i_desc_count   (desc_count),
-      .i_desc_head    (desc_head),
-      .i_beat_valid   (i_fetch_beat_valid),
-      .o_beat_ready   (o_fetch_beat_ready),
-      .i_beat         (i_fetch_beat),
-      .o_sqe_valid    (o_sqe_valid),
-      .i_sqe_ready    (i_sqe_ready),
-      .o_sqe          (o_sqe),
-      .o_asqe_valid   (o_asqe_valid),
-      .i_asqe_ready   (i_asqe_ready),
-      .o_asqe         (o_asqe),
-      .o_sqhead_valid (o_sqhead_valid),
-      .i_sqhead_ready (i_sqhead_ready),
-      .o_sqhead       (o_sqhead),
-      .o_fetch_err    (fetch_err),
-      .o_io_accept    (io_accept),
-      .o_io_accept_qid(io_accept_qid),
-      .o_io_drop      (io_drop),
-      .o_idle         (ret_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (i_ctrl.clear),
+      .i_stop        (i_ctrl.stop),
+      .i_desc_valid  (desc_valid),
+      .o_desc_pop    (desc_pop),
+      .i_desc_qid    (desc_qid),
+      .i_desc_admin  (desc_admin),
+      .i_desc_count  (desc_count),
+      .i_desc_head   (desc_head),
+      .i_beat_valid  (i_fetch_beat_valid),
+      .o_beat_ready  (o_fetch_beat_ready),
+      .i_beat        (i_fetch_beat),
+      .o_sqe_valid   (o_sqe_valid),
+      .i_sqe_ready   (i_sqe_ready),
+      .o_sqe         (o_sqe),
+      .o_asqe_valid  (o_asqe_valid),
+      .i_asqe_ready  (i_asqe_ready),
+      .o_asqe        (o_asqe),
+      .o_sqhead_valid(o_sqhead_valid),
+      .i_sqhead_ready(i_sqhead_ready),
+      .o_sqhead      (o_sqhead),
+      .o_fetch_err   (fetch_err),
+      .o_io_drop     (io_drop),
+      .o_io_drop_qid (io_drop_qid),
+      .o_idle        (ret_idle)
   );
 
   // Report events and idle
@@ -552,7 +565,24 @@ module bnv_sq_arb
 
   assign o_idle = fetch_idle && ret_idle && !db_valid_r;
 
+  // Report queue enables and SQ deletions to the command table
+  assign o_sq_enabled = enable_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      o_sq_delete_valid <= 1'b0;
+      o_sq_delete_qid   <= '0;
+    end else begin
+      o_sq_delete_valid <= cfg_wr_entry && (cfg_wr_field == 2'd3) && !i_cfg_wr.data[0] &&
+                           enable_r[cfg_wr_qid];
+      o_sq_delete_qid <= QID_W'(cfg_wr_qid);
+    end
+  end
+
 `ifndef SYNTHESIS
+  a_busy_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   tag_free_r |-> busy_r[Q_ADDR_W'(tag_free_qid_r)] != '0);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_r <= CREDIT_W'(NUM_TAGS));
 `endif

@@ -52,6 +52,10 @@ module bnv_cmd_cpl
     output logic o_release_keyed,
     output logic [SET_W-1:0] o_release_set,
     output logic [WAY_W-1:0] o_release_way,
+
+    // Abort query, answered in the same cycle
+    input logic [TAG_W-1:0] i_query_tag,
+    output logic o_query_hit,
     output logic o_idle
 );
 
@@ -239,6 +243,11 @@ module bnv_cmd_cpl
       o_release_way   <= c_ctx_r.way;
     end
   end
+
+  // Report a tag whose end has entered the completion stage
+  assign o_query_hit = (d_valid_r && (d_done_r.tag == i_query_tag)) ||
+                       (c_valid_r && (c_tag_r == i_query_tag)) ||
+                       (o_release && (o_release_tag == i_query_tag));
 
   assign o_idle = !d_valid_r && !c_valid_r && !o_release;
 

@@ -40,6 +40,17 @@ module bnv_cmd_table
     output logic  o_done_ready,
     input  done_t i_done,
 
+    // SQ state from the arbiter
+    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input logic i_sq_delete_valid,
+    input logic [QID_W-1:0] i_sq_delete_qid,
+
+    // Cancel requests to the scheduler
+    output logic o_cancel_valid,
+    output cancel_req_t o_cancel,
+    input logic i_cancel_rsp_valid,
+    input cancel_rsp_e i_cancel_rsp,
+
     // Completions
     output logic o_cpl_valid,
     input logic i_cpl_ready,
@@ -103,6 +114,22 @@ module bnv_cmd_table
   logic [WAY_W-1:0] release_way;
   logic cpl_idle;
 
+  // Abort and SQ deletion
+  logic [CFG_DATA_W-1:0] ns_rd_data;
+  logic [CFG_DATA_W-1:0] abort_rd_data;
+  logic abort_key_read;
+  logic [QID_W-1:0] abort_sqid;
+  logic [CID_W-1:0] abort_cid;
+  logic abort_hit;
+  logic [TAG_W-1:0] abort_tag;
+  logic [TAG_W-1:0] query_tag;
+  logic query_hit;
+  logic probe_valid;
+  logic [TAG_W-1:0] probe_tag;
+  logic probe_hit;
+  logic sweep_valid_r;
+  logic [QID_W-1:0] sweep_qid_r;
+
   bnv_ns_table u_ns_table (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -111,7 +138,7 @@ module bnv_cmd_table
       .i_cfg_rd_valid(i_cfg_rd_valid),
       .i_cfg_rd_addr (i_cfg_rd_addr),
       .o_cfg_rd_valid(o_cfg_rd_valid),
-      .o_cfg_rd_data (o_cfg_rd_data),
+      .o_cfg_rd_data (ns_rd_data),
       .o_nsi         (ns_info),
       .o_active      (ns_active),
       .o_mdts        (mdts)
@@ -133,7 +160,7 @@ module bnv_cmd_table
   // passes a full set without a key, because it will be dropped and the commands holding
   // that set may never end.
   assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
-  assign o_sqe_ready = tag_valid && !s1_valid_r;
+  assign o_sqe_ready = tag_valid && !s1_valid_r && !abort_key_read;
   assign sqe_take = i_sqe_valid && o_sqe_ready;
   assign key_insert = s1_move && !key_conflict && !key_full;
 
@@ -172,9 +199,15 @@ module bnv_cmd_table
       .o_set        (key_set),
       .o_way        (key_way),
       .i_insert     (key_insert),
+      .i_insert_tag (s1_tag_r),
       .i_release    (release_valid && release_keyed),
       .i_release_set(release_set),
-      .i_release_way(release_way)
+      .i_release_way(release_way),
+      .i_abort_read (abort_key_read),
+      .i_abort_sqid (abort_sqid),
+      .i_abort_cid  (abort_cid),
+      .o_abort_hit  (abort_hit),
+      .o_abort_tag  (abort_tag)
   );
 
   bnv_validator #(
@@ -182,28 +215,32 @@ module bnv_cmd_table
       .SET_W (SET_W),
       .WAY_W (WAY_W)
   ) u_validator (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_clear   (i_ctrl.clear),
-      .i_valid   (s1_valid_r && (!key_full || i_ctrl.stop)),
-      .o_ready   (check_ready),
-      .i_tag     (s1_tag_r),
-      .i_sqe     (s1_sqe_r),
-      .i_conflict(key_conflict),
-      .i_keyed   (key_insert),
-      .i_set     (key_set),
-      .i_way     (key_way),
-      .i_nsi     (ns_info),
-      .i_active  (ns_active),
-      .i_mdts    (mdts),
-      .o_valid   (check_valid),
-      .i_ready   (check_ready_out),
-      .o_cmd     (check_cmd),
-      .o_status  (check_status),
-      .o_keyed   (check_keyed),
-      .o_set     (check_set),
-      .o_way     (check_way),
-      .o_busy    (check_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (i_ctrl.clear),
+      .i_valid      (s1_valid_r && (!key_full || i_ctrl.stop)),
+      .o_ready      (check_ready),
+      .i_tag        (s1_tag_r),
+      .i_sqe        (s1_sqe_r),
+      .i_conflict   (key_conflict),
+      .i_keyed      (key_insert),
+      .i_set        (key_set),
+      .i_way        (key_way),
+      .i_nsi        (ns_info),
+      .i_active     (ns_active),
+      .i_mdts       (mdts),
+      .i_sq_enabled (i_sq_enabled),
+      .i_probe_valid(probe_valid),
+      .i_probe_tag  (probe_tag),
+      .o_probe_hit  (probe_hit),
+      .o_valid      (check_valid),
+      .i_ready      (check_ready_out),
+      .o_cmd        (check_cmd),
+      .o_status     (check_status),
+      .o_keyed      (check_keyed),
+      .o_set        (check_set),
+      .o_way        (check_way),
+      .o_busy       (check_busy)
   );
 
   // Dispatch good commands, and keep one already shown even if the controller stops
@@ -258,8 +295,68 @@ module bnv_cmd_table
       .o_release_keyed(release_keyed),
       .o_release_set  (release_set),
       .o_release_way  (release_way),
+      .i_query_tag    (query_tag),
+      .o_query_hit    (query_hit),
       .o_idle         (cpl_idle)
   );
+
+  // Answer Abort requests
+  bnv_cmd_abort u_abort (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_ctrl            (i_ctrl),
+      .i_cfg_wr_valid    (i_cfg_wr_valid),
+      .i_cfg_wr          (i_cfg_wr),
+      .i_cfg_rd_valid    (i_cfg_rd_valid),
+      .i_cfg_rd_addr     (i_cfg_rd_addr),
+      .o_cfg_rd_data     (abort_rd_data),
+      .i_sq_enabled      (i_sq_enabled),
+      .i_key_free        (!s1_valid_r),
+      .o_key_read        (abort_key_read),
+      .o_key_sqid        (abort_sqid),
+      .o_key_cid         (abort_cid),
+      .i_key_hit         (abort_hit),
+      .i_key_tag         (abort_tag),
+      .o_query_tag       (query_tag),
+      .i_query_hit       (query_hit),
+      .i_fail_end_valid  (fail_valid && fail_ready),
+      .i_fail_end_tag    (check_cmd.tag),
+      .i_done_end_valid  (i_done_valid && o_done_ready),
+      .i_done_end_tag    (i_done.tag),
+      .o_probe_valid     (probe_valid),
+      .o_probe_tag       (probe_tag),
+      .i_probe_hit       (probe_hit),
+      .i_cancel_ready    (!sweep_valid_r),
+      .i_cancel_rsp_valid(i_cancel_rsp_valid),
+      .i_cancel_rsp      (i_cancel_rsp)
+  );
+
+  assign o_cfg_rd_data = ns_rd_data | abort_rd_data;
+
+  // Forward an SQ deletion to the scheduler ahead of an Abort probe
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      sweep_valid_r <= 1'b0;
+      sweep_qid_r   <= '0;
+    end else begin
+      sweep_valid_r <= i_sq_delete_valid;
+      sweep_qid_r   <= i_sq_delete_qid;
+    end
+  end
+
+  assign o_cancel_valid = sweep_valid_r || probe_valid;
+
+  always_comb begin
+    o_cancel = '0;
+    if (sweep_valid_r) begin
+      o_cancel.by_sq  = 1'b1;
+      o_cancel.sqid   = sweep_qid_r;
+      o_cancel.status = ST_ABORT_SQ_DEL;
+    end else begin
+      o_cancel.tag    = probe_tag;
+      o_cancel.status = ST_ABORT_REQ;
+    end
+  end
 
   // Return the tag credit to the arbiter
   assign o_tag_free_valid = release_valid;
@@ -268,6 +365,8 @@ module bnv_cmd_table
   assign o_idle = !s1_valid_r && !check_busy && cpl_idle;
 
 `ifndef SYNTHESIS
+  a_probe_not_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_valid_r && probe_valid));
   a_sqe_tag :
   assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> tag_valid);
   a_disp_hold :

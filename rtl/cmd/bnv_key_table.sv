@@ -25,17 +25,33 @@ module bnv_key_table
     output logic [SET_W-1:0] o_set,
     output logic [WAY_W-1:0] o_way,
     input logic i_insert,
+    input logic [TAG_W-1:0] i_insert_tag,
 
     // Release of a completed command
     input logic i_release,
     input logic [SET_W-1:0] i_release_set,
-    input logic [WAY_W-1:0] i_release_way
+    input logic [WAY_W-1:0] i_release_way,
+
+    // Abort lookup, which the caller never requests together with a read or an insert
+    input logic i_abort_read,
+    input logic [QID_W-1:0] i_abort_sqid,
+    input logic [CID_W-1:0] i_abort_cid,
+    output logic o_abort_hit,
+    output logic [TAG_W-1:0] o_abort_tag
 );
 
   localparam int unsigned KEY_W = QID_W + CID_W;
-  localparam int unsigned LINE_W = KEY_W * WAYS;
+  localparam int unsigned ENTRY_W = KEY_W + TAG_W;
+  localparam int unsigned LINE_W = ENTRY_W * WAYS;
 
-  logic [  WAYS-1:0] valid_r   [SETS];
+  logic [  WAYS-1:0] release_valid;
+  logic [  WAYS-1:0] abort_valid;
+  logic [ SET_W-1:0] abort_set;
+  logic              abort_fresh_r;
+  logic [ SET_W-1:0] abort_set_r;
+  logic [ KEY_W-1:0] abort_key_r;
+  logic [  WAYS-1:0] abort_match;
+  logic [ WAY_W-1:0] abort_way;
   logic [LINE_W-1:0] ram_rdata;
   logic              fresh_r;
   logic [LINE_W-1:0] line_r;
@@ -60,6 +76,7 @@ module bnv_key_table
   endfunction
 
   assign read_set  = set_hash(i_read_sqid, i_read_cid);
+  assign abort_set = set_hash(i_abort_sqid, i_abort_cid);
   assign check_set = set_hash(i_check_sqid, i_check_cid);
   assign check_key = {i_check_sqid, i_check_cid};
 
@@ -71,10 +88,12 @@ module bnv_key_table
       .i_we   (i_insert),
       .i_waddr(check_set),
       .i_wdata(line_new),
-      .i_re   (i_read),
-      .i_raddr(read_set),
+      .i_re   (i_read || i_abort_read),
+      .i_raddr(i_abort_read ? abort_set : read_set),
       .o_rdata(ram_rdata)
   );
+
+
 
   // Hold the read line while the command waits. The caller never reads a set in the cycle
   // it inserts, so the line is never stale.
@@ -95,12 +114,11 @@ module bnv_key_table
   assign line = fresh_r ? ram_rdata : line_r;
 
   // Compare every way and find a free one
-  assign set_valid = valid_r[check_set];
   always_comb begin
     free_any = 1'b0;
     free_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      match[w] = set_valid[w] && (line[w*KEY_W+:KEY_W] == check_key);
+      match[w] = set_valid[w] && (line[w*ENTRY_W+:KEY_W] == check_key);
       if (!set_valid[w]) begin
         free_any = 1'b1;
         free_way = WAY_W'(w);
@@ -116,38 +134,79 @@ module bnv_key_table
   // Place the key in the free way
   always_comb begin
     line_new = line;
-    line_new[free_way*KEY_W+:KEY_W] = check_key;
+    line_new[free_way*ENTRY_W+:ENTRY_W] = {i_insert_tag, check_key};
   end
 
-  // Set and clear valid bits, all cleared at once by a controller reset. They are flops, not
-  // RAM, because a clear must empty every set in one cycle.
+  // Set and clear valid bits, all cleared at once by a controller reset. Each way is one
+  // packed vector, so synthesis keeps them as flops instead of inferring a memory.
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic [SETS-1:0] valid_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || i_clear) begin
+        valid_r <= '0;
+      end else begin
+        if (i_insert && (free_way == WAY_W'(w))) begin
+          valid_r[check_set] <= 1'b1;
+        end
+        if (i_release && (i_release_way == WAY_W'(w))) begin
+          valid_r[i_release_set] <= 1'b0;
+        end
+      end
+    end
+
+    assign set_valid[w]     = valid_r[check_set];
+    assign release_valid[w] = valid_r[i_release_set];
+    assign abort_valid[w]   = valid_r[abort_set_r];
+  end
+
+  // Compare the Abort key with the set read in the previous cycle. A way released now
+  // counts as gone, because its tag may be handed out again next cycle.
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      for (int s = 0; s < SETS; s++) begin
-        valid_r[s] <= '0;
-      end
+      abort_fresh_r <= 1'b0;
     end else begin
-      if (i_insert) begin
-        valid_r[check_set][free_way] <= 1'b1;
-      end
-      if (i_release) begin
-        valid_r[i_release_set][i_release_way] <= 1'b0;
+      abort_fresh_r <= i_abort_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_abort_read) begin
+      abort_set_r <= abort_set;
+      abort_key_r <= {i_abort_sqid, i_abort_cid};
+    end
+  end
+
+  always_comb begin
+    abort_way = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      abort_match[w] = abort_valid[w] && (ram_rdata[w*ENTRY_W+:KEY_W] == abort_key_r) &&
+                       !(i_release && (i_release_set == abort_set_r) &&
+                         (i_release_way == WAY_W'(w)));
+      if (abort_match[w]) begin
+        abort_way = WAY_W'(w);
       end
     end
   end
+
+  assign o_abort_hit = abort_fresh_r && (abort_match != '0);
+  assign o_abort_tag = ram_rdata[abort_way*ENTRY_W+KEY_W+:TAG_W];
 
 `ifndef SYNTHESIS
   a_insert_free :
   assert property (@(posedge clk) disable iff (!rst_n) i_insert |-> !o_conflict && !o_full);
   a_release_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   i_release |-> valid_r[i_release_set][i_release_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_release |-> release_valid[i_release_way]);
   a_release_not_insert :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_release && i_insert |->
                    !(i_release_set == check_set && i_release_way == free_way));
   a_no_read_on_insert :
   assert property (@(posedge clk) disable iff (!rst_n) !(i_read && i_insert));
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) i_abort_read |-> !i_read && !i_insert);
+  a_abort_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_fresh_r |-> $onehot0(abort_match));
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
 `endif

@@ -25,6 +25,12 @@ module bnv_validator
     input ns_info_t i_nsi[NUM_NS],
     input logic [NUM_NS-1:0] i_active,
     input logic [3:0] i_mdts,
+    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+
+    // Abort probe, answered in the same cycle
+    input  logic             i_probe_valid,
+    input  logic [TAG_W-1:0] i_probe_tag,
+    output logic             o_probe_hit,
 
     // Checked command
     output logic o_valid,
@@ -87,6 +93,7 @@ module bnv_validator
   logic                 b_psdt_bad_r;
   logic                 b_ns_bad_r;
   logic                 b_prp_bad_r;
+  logic                 b_sq_gone_r;
   logic                 b_lba_cmd_r;
   logic                 b_mdts_cmd_r;
   logic     [ NS_W-1:0] b_ns_r;
@@ -119,6 +126,12 @@ module bnv_validator
   logic                 b_mdts_bad;
   status_t              b_status;
   cmd_t                 b_cmd;
+  logic                 b_move;
+  logic                 probe_now;
+  logic                 probe_store;
+  logic                 kill_r;
+  logic     [TAG_W-1:0] kill_tag_r;
+  logic                 b_kill;
 
   // Advance each stage when the next one has room. The input takes a command only into an
   // empty first stage, so the key stage never waits on the dispatch ready.
@@ -198,35 +211,37 @@ module bnv_validator
   // Run the field checks and the low half of the end LBA
   always_ff @(posedge clk) begin
     if (b_ready && a_valid_r) begin
-      b_tag_r           <= a_tag_r;
-      b_sqid_r          <= a_sqid_r;
-      b_conflict_r      <= a_conflict_r;
-      b_keyed_r         <= a_keyed_r;
-      b_set_r           <= a_set_r;
-      b_way_r           <= a_way_r;
-      b_opcode_r        <= a_opcode_r;
-      b_psdt_r          <= a_psdt_r;
-      b_cid_r           <= a_cid_r;
-      b_mptr_r          <= a_mptr_r;
-      b_dptr1_r         <= a_dptr1_r;
-      b_dptr2_r         <= a_dptr2_r;
-      b_dw10_r          <= a_dw10_r;
-      b_dw11_r          <= a_dw11_r;
-      b_nlb_r           <= a_nlb_r;
-      b_prinfo_r        <= a_prinfo_r;
-      b_dw14_r          <= a_dw14_r;
-      b_dw15_r          <= a_dw15_r;
-      b_fuse_bad_r      <= (a_fuse_r != 2'b00);
-      b_opcode_bad_r    <= !a_opcode_ok;
-      b_psdt_bad_r      <= (a_psdt_r == 2'b11) || (a_psdt_r != 2'b00 && !SGL_EN);
-      b_ns_bad_r        <= !a_flush_all && (!a_nsid_range || !i_active[a_ns]);
-      b_prp_bad_r       <= a_data_cmd && (a_psdt_r == 2'b00) && (a_dptr1_r[1:0] != 2'b00);
-      b_lba_cmd_r       <= a_lba_cmd;
-      b_mdts_cmd_r      <= a_mdts_cmd;
-      b_ns_r            <= a_ns;
-      b_nsi_r           <= a_flush_all ? '0 : i_nsi[a_ns];
-      b_end_low_r       <= {1'b0, a_dw10_r} + {17'b0, a_nlb_r} + 33'd1;
-      b_slba_high_r     <= a_dw11_r;
+      b_tag_r <= a_tag_r;
+      b_sqid_r <= a_sqid_r;
+      b_conflict_r <= a_conflict_r;
+      b_keyed_r <= a_keyed_r;
+      b_set_r <= a_set_r;
+      b_way_r <= a_way_r;
+      b_opcode_r <= a_opcode_r;
+      b_psdt_r <= a_psdt_r;
+      b_cid_r <= a_cid_r;
+      b_mptr_r <= a_mptr_r;
+      b_dptr1_r <= a_dptr1_r;
+      b_dptr2_r <= a_dptr2_r;
+      b_dw10_r <= a_dw10_r;
+      b_dw11_r <= a_dw11_r;
+      b_nlb_r <= a_nlb_r;
+      b_prinfo_r <= a_prinfo_r;
+      b_dw14_r <= a_dw14_r;
+      b_dw15_r <= a_dw15_r;
+      b_fuse_bad_r <= (a_fuse_r != 2'b00);
+      b_opcode_bad_r <= !a_opcode_ok;
+      b_psdt_bad_r <= (a_psdt_r == 2'b11) || (a_psdt_r != 2'b00 && !SGL_EN);
+      b_ns_bad_r <= !a_flush_all && (!a_nsid_range || !i_active[a_ns]);
+      b_prp_bad_r <= a_data_cmd && (a_psdt_r == 2'b00) && (a_dptr1_r[1:0] != 2'b00);
+      b_sq_gone_r       <= (a_sqid_r < QID_W'(NUM_QUEUES)) &&
+                           !i_sq_enabled[(a_sqid_r < QID_W'(NUM_QUEUES)) ? a_sqid_r : '0];
+      b_lba_cmd_r <= a_lba_cmd;
+      b_mdts_cmd_r <= a_mdts_cmd;
+      b_ns_r <= a_ns;
+      b_nsi_r <= a_flush_all ? '0 : i_nsi[a_ns];
+      b_end_low_r <= {1'b0, a_dw10_r} + {17'b0, a_nlb_r} + 33'd1;
+      b_slba_high_r <= a_dw11_r;
       b_slba_high_inc_r <= {1'b0, a_dw11_r} + 33'd1;
     end
   end
@@ -247,7 +262,11 @@ module bnv_validator
 
   // Take the first failing check
   always_comb begin
-    if (b_conflict_r) begin
+    if (b_kill) begin
+      b_status = ST_ABORT_REQ;
+    end else if (b_sq_gone_r) begin
+      b_status = ST_ABORT_SQ_DEL;
+    end else if (b_conflict_r) begin
       b_status = ST_CID_CONFLICT;
     end else if (b_fuse_bad_r) begin
       b_status = ST_INVALID_FIELD;
@@ -265,6 +284,32 @@ module bnv_validator
       b_status = ST_INVALID_PRP_OFFSET;
     end else begin
       b_status = ST_SUCCESS;
+    end
+  end
+
+  // Mark an aborted command, which leaves the range stage with 07h whatever its checks say.
+  // Only one mark is held, and a probe that finds it busy misses and is repeated.
+  assign b_move = b_valid_r && c_ready;
+  assign probe_now = i_probe_valid && b_move && (b_tag_r == i_probe_tag);
+  assign probe_store = i_probe_valid && !kill_r &&
+                       ((a_valid_r && (a_tag_r == i_probe_tag)) ||
+                        (b_valid_r && !b_move && (b_tag_r == i_probe_tag)));
+  assign o_probe_hit = probe_now || probe_store;
+  assign b_kill = probe_now || (kill_r && (kill_tag_r == b_tag_r));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      kill_r <= 1'b0;
+    end else if (probe_store) begin
+      kill_r <= 1'b1;
+    end else if (b_move && (kill_tag_r == b_tag_r)) begin
+      kill_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_store) begin
+      kill_tag_r <= i_probe_tag;
     end
   end
 
@@ -340,6 +385,10 @@ module bnv_validator
                    (o_cmd.opcode inside
                     {OPC_READ, OPC_WRITE, OPC_COMPARE, OPC_VERIFY, OPC_WRITE_ZEROES}) |->
                    (65'(o_cmd.slba) + 65'(o_cmd.nlb) + 65'd1) <= 65'(o_cmd.nsi.nsze));
+  a_kill_reaches_range :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   kill_r |-> (a_valid_r && a_tag_r == kill_tag_r) ||
+                              (b_valid_r && b_tag_r == kill_tag_r));
   a_flush_all_ns :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_valid && o_status == ST_SUCCESS && o_cmd.opcode == OPC_FLUSH |->

@@ -92,6 +92,7 @@ module bnv_cpl_engine
       .i_cqdb_valid     (i_cqdb_valid),
       .o_cqdb_ready     (o_cqdb_ready),
       .i_cqdb           (i_cqdb),
+      .i_db_discard     (!i_ctrl.ready || i_ctrl.stop),
       .o_inv_cq_db      (inv_cq_db),
       .i_cqres_valid    (i_cqres_valid),
       .o_cqres_ready    (o_cqres_ready),
@@ -240,7 +241,7 @@ module bnv_cpl_engine
   end
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.shutdown, i_ctrl.flush, i_ctrl.ready};
+  assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.shutdown, i_ctrl.flush};
 
   assign o_idle = cq_idle && build_idle && msix_idle && (out_count == '0);
 

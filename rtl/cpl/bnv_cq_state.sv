@@ -21,6 +21,7 @@ module bnv_cq_state
     input  logic i_cqdb_valid,
     output logic o_cqdb_ready,
     input  db_t  i_cqdb,
+    input  logic i_db_discard,
     output logic o_inv_cq_db,
 
     // Reservations
@@ -219,8 +220,9 @@ module bnv_cq_state
     end else begin
       o_inv_cq_db <= 1'b0;
       unique case (db_state_r)
+        // Doorbells that arrive while the controller is not ready or stopping are dropped
         DB_IDLE: begin
-          if (i_cqdb_valid) begin
+          if (i_cqdb_valid && !i_db_discard) begin
             db_qid_r   <= i_cqdb.qid;
             db_value_r <= i_cqdb.value;
             db_state_r <= DB_CHECK;
@@ -465,7 +467,7 @@ module bnv_cq_state
   a_no_look_on_stall :
   assert property (@(posedge clk) disable iff (!rst_n) o_look_stall |-> !i_look_valid);
   a_db_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    i_cqdb_valid && !o_cqdb_ready |=> i_cqdb_valid && $stable(
       i_cqdb
   ));

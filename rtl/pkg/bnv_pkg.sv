@@ -204,6 +204,20 @@ package bnv_pkg;
     logic [31:0]      dw0;
   } done_t;
 
+  // Cancel request from the command table to the scheduler
+  typedef struct packed {
+    logic             by_sq;
+    logic [TAG_W-1:0] tag;
+    logic [QID_W-1:0] sqid;
+    status_t          status;
+  } cancel_req_t;
+
+  typedef enum logic [1:0] {
+    CANCEL_ABSENT,
+    CANCEL_DONE,
+    CANCEL_STARTED
+  } cancel_rsp_e;
+
   // Error log record for firmware
   typedef struct packed {
     logic [QID_W-1:0] sqid;

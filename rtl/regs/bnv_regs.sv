@@ -175,6 +175,8 @@ module bnv_regs
       .o_asq        (asq),
       .o_acq        (acq),
       .i_rdy        (rdy),
+      .i_stop       (o_ctrl.stop),
+      .i_clear      (o_ctrl.clear),
       .i_shst       (shst),
       .i_cfs        (i_cfs)
   );

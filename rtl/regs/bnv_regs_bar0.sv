@@ -65,6 +65,8 @@ module bnv_regs_bar0
 
     // Controller status
     input logic       i_rdy,
+    input logic       i_stop,
+    input logic       i_clear,
     input logic [1:0] i_shst,
     input logic       i_cfs
 );
@@ -171,7 +173,7 @@ module bnv_regs_bar0
   logic      [WORD_IDX_W-1:0] wr_word;
   logic      [ DB_PAIR_W-1:0] db_pair;
   logic                       db_in_range;
-  logic                       db_valid;
+  logic                       db_accept;
   logic                       db_sq_hit;
   logic                       db_cq_hit;
   logic                       sq_push;
@@ -297,19 +299,21 @@ module bnv_regs_bar0
   // Decode doorbells, SQ tail in the low dword and CQ head in the high one
   assign db_pair = wr_addr_r[3+:DB_PAIR_W];
   assign db_in_range = (db_pair < DB_PAIR_W'(NUM_QUEUES));
-  assign db_valid = db_in_range && i_rdy;
+  // Discard doorbells while the controller is not ready or a disable is under way. EN is
+  // checked as well, because stop rises a cycle after the CC write that clears it.
+  assign db_accept = i_rdy && cc_r.en && !i_stop;
   assign db_sq_hit = |i_bar_wstrb[3:0];
   assign db_cq_hit = |i_bar_wstrb[7:4];
 
   // An invalid doorbell leaves as queue 0xFF on its own stream, which the
   // arbiter or the completion engine reports as an invalid-doorbell event.
   always_comb begin
-    sq_push        = w_take && (wr_region == REGION_DB) && db_sq_hit;
-    cq_push        = w_take && (wr_region == REGION_DB) && db_cq_hit;
-    sq_entry.qid   = db_valid ? QID_W'(db_pair) : QID_INVALID;
-    sq_entry.value = db_valid ? i_bar_wdata[QPTR_W-1:0] : '0;
-    cq_entry.qid   = db_valid ? QID_W'(db_pair) : QID_INVALID;
-    cq_entry.value = db_valid ? i_bar_wdata[32+:QPTR_W] : '0;
+    sq_push        = w_take && (wr_region == REGION_DB) && db_sq_hit && db_accept;
+    cq_push        = w_take && (wr_region == REGION_DB) && db_cq_hit && db_accept;
+    sq_entry.qid   = db_in_range ? QID_W'(db_pair) : QID_INVALID;
+    sq_entry.value = db_in_range ? i_bar_wdata[QPTR_W-1:0] : '0;
+    cq_entry.qid   = db_in_range ? QID_W'(db_pair) : QID_INVALID;
+    cq_entry.value = db_in_range ? i_bar_wdata[32+:QPTR_W] : '0;
   end
 
   // Doorbell queues need no occupancy count
@@ -320,7 +324,7 @@ module bnv_regs_bar0
   ) u_sqdb_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(1'b0),
+      .i_clear(i_clear),
       .i_valid(sq_push),
       .o_ready(sq_fifo_ready),
       .i_data (sq_entry),
@@ -336,7 +340,7 @@ module bnv_regs_bar0
   ) u_cqdb_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(1'b0),
+      .i_clear(i_clear),
       .i_valid(cq_push),
       .o_ready(cq_fifo_ready),
       .i_data (cq_entry),
@@ -550,12 +554,12 @@ module bnv_regs_bar0
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_msix_rvalid |-> (rd_state_r == RD_MSIX_WAIT));
   a_sqdb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    o_sqdb_valid && !i_sqdb_ready |=> o_sqdb_valid && $stable(
       o_sqdb
   ));
   a_cqdb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    o_cqdb_valid && !i_cqdb_ready |=> o_cqdb_valid && $stable(
       o_cqdb
   ));

@@ -28,6 +28,13 @@ module bnv_be_sched
     input  logic  i_done_ready,
     output done_t o_done,
 
+    // Cancel requests
+    input  logic                  i_cancel_valid,
+    input  cancel_req_t           i_cancel,
+    output logic                  o_cancel_rsp_valid,
+    output cancel_rsp_e           o_cancel_rsp,
+    input  logic [NUM_QUEUES-1:0] i_sq_enabled,
+
     // Slots
     input logic i_alloc_valid,
     output logic o_alloc_ready,
@@ -217,6 +224,13 @@ module bnv_be_sched
       .o_done_valid    (o_done_valid),
       .i_done_ready    (i_done_ready),
       .o_done          (o_done),
+      .i_cancel_valid  (i_cancel_valid),
+      .i_cancel        (i_cancel),
+      .o_cancel_rsp_valid(o_cancel_rsp_valid),
+      .o_cancel_rsp    (o_cancel_rsp),
+      .i_sq_enabled    (i_sq_enabled),
+      .i_bind_valid    (bind_valid && !bind_rec.drain),
+      .i_bind_ctx      (bind_rec.ctx),
       .o_ctx_valid     (o_ctx_valid),
       .i_ctx_ready     (i_ctx_ready),
       .o_ctx           (o_ctx),

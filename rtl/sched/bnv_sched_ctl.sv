@@ -41,6 +41,17 @@ module bnv_sched_ctl
     input logic i_fin_none_valid,
     input fin_t i_fin_none,
 
+    // Cancel requests from the command table
+    input  logic                         i_cancel_valid,
+    input  cancel_req_t                  i_cancel,
+    output logic                         o_cancel_rsp_valid,
+    output cancel_rsp_e                  o_cancel_rsp,
+    input  logic        [NUM_QUEUES-1:0] i_sq_enabled,
+
+    // Slot binds from the lookahead stage
+    input logic             i_bind_valid,
+    input logic [CTX_W-1:0] i_bind_ctx,
+
     // Context error flags
     output logic [CTX_NUM-1:0] o_ctx_err,
     output logic [  TAG_W-1:0] o_ctx_tag[CTX_NUM],
@@ -111,6 +122,30 @@ module bnv_sched_ctl
   slot_t dsm_slot_r;
   dsm_info_t dsm_rdata;
   dsm_info_t dsm_wdata;
+
+  // Cancel state
+  logic [QID_W-1:0] sqid_r[CTX_NUM];
+  logic [CTX_NUM-1:0] started_r;
+  logic [CTX_NUM-1:0] cancelled_r;
+  logic cancel_a_valid_r;
+  cancel_req_t cancel_a_r;
+  logic [CTX_NUM-1:0] cancel_match;
+  logic cancel_b_valid_r;
+  logic cancel_b_by_sq_r;
+  logic cancel_b_disp_r;
+  status_t cancel_b_status_r;
+  logic [CTX_NUM-1:0] cancel_b_match_r;
+  logic [CTX_NUM-1:0] done_held;
+  logic [CTX_NUM-1:0] cancel_apply;
+  logic cancel_started;
+  logic armed_r;
+  logic [TAG_W-1:0] armed_tag_r;
+  status_t armed_status_r;
+  logic disp_hit_armed;
+  logic disp_hit_request;
+  logic disp_sq_gone;
+  logic disp_cancel;
+  status_t disp_cancel_status;
 
   // Pick a free context
   always_comb begin
@@ -252,11 +287,20 @@ module bnv_sched_ctl
       alive_r <= '0;
       split_done_r <= '0;
       err_r <= '0;
+      started_r <= '0;
+      cancelled_r <= '0;
     end else begin
+      err_r <= err_r | cancel_apply;
+      cancelled_r <= cancelled_r | cancel_apply;
+      if (i_bind_valid) begin
+        started_r[i_bind_ctx] <= 1'b1;
+      end
       if (disp_take) begin
         alive_r[free_ctx] <= 1'b1;
         split_done_r[free_ctx] <= 1'b0;
-        err_r[free_ctx] <= 1'b0;
+        err_r[free_ctx] <= disp_cancel;
+        started_r[free_ctx] <= 1'b0;
+        cancelled_r[free_ctx] <= disp_cancel;
       end
       if (split_end) begin
         split_done_r[cur_ctx_r] <= 1'b1;
@@ -294,11 +338,14 @@ module bnv_sched_ctl
   // First error wins, with the slot side ahead in the same cycle
   always_ff @(posedge clk) begin
     if (disp_take) begin
-      tag_r[free_ctx] <= i_disp.tag;
+      tag_r[free_ctx]  <= i_disp.tag;
+      sqid_r[free_ctx] <= i_disp.sqid;
     end
     for (int i = 0; i < CTX_NUM; i++) begin
       if (disp_take && (free_ctx == CTX_W'(i))) begin
-        status_r[i] <= ST_SUCCESS;
+        status_r[i] <= disp_cancel ? disp_cancel_status : ST_SUCCESS;
+      end else if (cancel_apply[i]) begin
+        status_r[i] <= cancel_b_status_r;
       end else if (status_r[i] == ST_SUCCESS) begin
         if (i_fin_slot_valid && (i_fin_slot.ctx == CTX_W'(i))) begin
           status_r[i] <= i_fin_slot.status;
@@ -309,7 +356,8 @@ module bnv_sched_ctl
     end
   end
 
-  assign o_ctx_err = err_r;
+  // Show a cancel to the lookahead in the cycle it is applied, so no unit of it binds then
+  assign o_ctx_err = err_r | cancel_apply;
   assign o_ctx_tag = tag_r;
 
   // Pick a finished command
@@ -317,7 +365,7 @@ module bnv_sched_ctl
     done_found = 1'b0;
     done_pick  = '0;
     for (int i = CTX_NUM - 1; i >= 0; i--) begin
-      if (alive_r[i] && split_done_r[i] && (count_r[i] == '0)) begin
+      if (alive_r[i] && split_done_r[i] && (count_r[i] == '0) && !cancel_apply[i]) begin
         done_found = 1'b1;
         done_pick  = CTX_W'(i);
       end
@@ -363,6 +411,110 @@ module bnv_sched_ctl
 
   assign o_done_valid = done_valid_r && !i_ctrl.stop;
   assign o_done = done_r;
+
+  // Register a cancel request and compare it with every live context
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      cancel_a_valid_r <= 1'b0;
+    end else begin
+      cancel_a_valid_r <= i_cancel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_cancel_valid) begin
+      cancel_a_r <= i_cancel;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CTX_NUM; i++) begin
+      cancel_match[i] = alive_r[i] && (cancel_a_r.by_sq ? (sqid_r[i] == cancel_a_r.sqid) :
+                                                          (tag_r[i] == cancel_a_r.tag));
+    end
+  end
+
+  // Catch the command waiting on dispatch, either now or once it is taken
+  assign disp_hit_request = cancel_a_valid_r && !cancel_a_r.by_sq && i_disp_valid &&
+                            (i_disp.tag == cancel_a_r.tag);
+  assign disp_hit_armed = armed_r && (i_disp.tag == armed_tag_r);
+  assign disp_sq_gone = (i_disp.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[i_disp.sqid] : 1'b0;
+  assign disp_cancel = disp_hit_armed || disp_hit_request || disp_sq_gone;
+
+  always_comb begin
+    if (disp_hit_armed) begin
+      disp_cancel_status = armed_status_r;
+    end else if (disp_hit_request) begin
+      disp_cancel_status = cancel_a_r.status;
+    end else begin
+      disp_cancel_status = ST_ABORT_SQ_DEL;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      armed_r <= 1'b0;
+    end else if (disp_take && disp_hit_armed) begin
+      armed_r <= 1'b0;
+    end else if (disp_hit_request && !disp_take) begin
+      armed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_hit_request && !disp_take) begin
+      armed_tag_r    <= cancel_a_r.tag;
+      armed_status_r <= cancel_a_r.status;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      cancel_b_valid_r <= 1'b0;
+    end else begin
+      cancel_b_valid_r <= cancel_a_valid_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_a_valid_r) begin
+      cancel_b_by_sq_r  <= cancel_a_r.by_sq;
+      cancel_b_disp_r   <= disp_hit_request;
+      cancel_b_status_r <= cancel_a_r.status;
+      cancel_b_match_r  <= cancel_match;
+    end
+  end
+
+  // Apply the cancel to matching contexts that have not started. A context whose end is
+  // already presented is left alone, because the command table may take that end now.
+  always_comb begin
+    done_held = '0;
+    if (done_valid_r) begin
+      done_held[done_ctx_r] = 1'b1;
+    end
+  end
+
+  assign cancel_apply = cancel_b_valid_r ?
+                        (cancel_b_match_r & alive_r & ~started_r & ~cancelled_r & ~done_held) :
+                        '0;
+  assign cancel_started = |(cancel_b_match_r & alive_r & (started_r | cancelled_r) & ~done_held);
+
+  // Answer a request by tag
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      o_cancel_rsp_valid <= 1'b0;
+      o_cancel_rsp <= CANCEL_ABSENT;
+    end else begin
+      o_cancel_rsp_valid <= cancel_b_valid_r && !cancel_b_by_sq_r;
+      if (cancel_b_disp_r || (cancel_apply != '0)) begin
+        o_cancel_rsp <= CANCEL_DONE;
+      end else if (cancel_started) begin
+        o_cancel_rsp <= CANCEL_STARTED;
+      end else begin
+        o_cancel_rsp <= CANCEL_ABSENT;
+      end
+    end
+  end
 
   // Keep Dataset Management fields per context
   always_comb begin
@@ -442,6 +594,16 @@ module bnv_sched_ctl
   a_fin_none_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_fin_none_valid |-> alive_r[i_fin_none.ctx] && (count_r[i_fin_none.ctx] != '0));
+  a_cancel_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_apply & started_r) == '0);
+  a_bind_not_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_bind_valid |-> !err_r[i_bind_ctx] && !cancel_apply[i_bind_ctx]);
+  a_tag_cancel_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cancel_b_valid_r && !cancel_b_by_sq_r |-> $onehot0(
+      cancel_apply
+  ));
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) unit_fire |-> count_r[cur_ctx_r] != '1);
 `endif

@@ -362,6 +362,15 @@ module bnv_top
   exc_evt_t evt;
   logic arb_idle;
   logic cmd_idle;
+
+  // Abort and SQ deletion
+  logic [NUM_QUEUES-1:0] sq_enabled;
+  logic sq_delete_valid;
+  logic [QID_W-1:0] sq_delete_qid;
+  logic cancel_valid;
+  cancel_req_t cancel;
+  logic cancel_rsp_valid;
+  cancel_rsp_e cancel_rsp;
   logic walk_idle;
   logic dma_idle;
   logic buf_idle;
@@ -537,6 +546,9 @@ module bnv_top
       .o_sqhead_valid    (sqhead_valid),
       .i_sqhead_ready    (sqhead_ready),
       .o_sqhead          (sqhead),
+      .o_sq_enabled      (sq_enabled),
+      .o_sq_delete_valid (sq_delete_valid),
+      .o_sq_delete_qid   (sq_delete_qid),
       .o_evt             (arb_evt),
       .o_idle            (arb_idle)
   );
@@ -564,6 +576,13 @@ module bnv_top
       .i_done_valid    (done_valid),
       .o_done_ready    (done_ready),
       .i_done          (done),
+      .i_sq_enabled    (sq_enabled),
+      .i_sq_delete_valid(sq_delete_valid),
+      .i_sq_delete_qid (sq_delete_qid),
+      .o_cancel_valid  (cancel_valid),
+      .o_cancel        (cancel),
+      .i_cancel_rsp_valid(cancel_rsp_valid),
+      .i_cancel_rsp    (cancel_rsp),
       .o_cpl_valid     (cpl_valid),
       .i_cpl_ready     (cpl_ready),
       .o_cpl           (cpl),
@@ -725,6 +744,11 @@ module bnv_top
       .o_done_valid      (done_valid),
       .i_done_ready      (done_ready),
       .o_done            (done),
+      .i_cancel_valid    (cancel_valid),
+      .i_cancel          (cancel),
+      .o_cancel_rsp_valid(cancel_rsp_valid),
+      .o_cancel_rsp      (cancel_rsp),
+      .i_sq_enabled      (sq_enabled),
       .i_alloc_valid     (alloc_valid),
       .o_alloc_ready     (alloc_ready),
       .i_alloc           (alloc),
