@@ -1035,9 +1035,8 @@ ABORT_STATUS = 0x108
 ABORT_REQUESTED = (0, 0x07)
 
 
-@pyuvm.test()
-class AbortTest(NvmeTest):
-    config = dict(watchdog=300_000)
+class AbortBase(NvmeTest):
+    """Abort requests through the firmware port."""
 
     async def abort(self, sqid, cid):
         """Run one Abort request and return NOT_ABORTED."""
@@ -1058,6 +1057,11 @@ class AbortTest(NvmeTest):
         for exp in exps:
             exp.alt_status.add(ABORT_REQUESTED)
         return exps
+
+
+@pyuvm.test()
+class AbortTest(AbortBase):
+    config = dict(watchdog=300_000)
 
     async def body(self):
         await self.bring_up(queues=(1, 2), depth=256)
@@ -1143,6 +1147,56 @@ class AbortTest(NvmeTest):
         await self.cycles(200)
         events = await self.fw.read_events()
         self.check("inv_sq_db" in events, "a doorbell to a queue cleared by the disable raised no event")
+
+
+@pyuvm.test()
+class AbortRaceTest(AbortBase):
+    """Aborts at random times against reads, verifies and flushes that complete on their own."""
+    config = dict(watchdog=600_000, be_latency=1000, be_jitter=1000)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=512)
+        await self.rw(1, "w", 1, 0, 64)
+        answers = []
+        rounds = 8
+        for round_ in range(rounds):
+            exps = []
+            for _ in range(self.rng.randrange(40, 200)):
+                sqid = self.rng.choice((1, 2))
+                kind = self.rng.random()
+                if kind < 0.5:
+                    sqe, lists = self.read_cmd(sqid, 1, 8 * self.rng.randrange(16), 8)
+                elif kind < 0.75:
+                    sqe, lists = self.read_cmd(sqid, 1, self.rng.randrange(128), 1 + self.rng.randrange(16),
+                                               opcode=OP_VERIFY)
+                else:
+                    sqe, lists = Sqe(OP_FLUSH, self.cid(sqid), nsid=1), ()
+                exp = self.issue(sqid, sqe, lists)
+                exp.alt_status.add(ABORT_REQUESTED)
+                exps.append(exp)
+            await self.ring(1)
+            await self.ring(2)
+            targets = self.rng.sample(exps, 8)
+            await self.cycles(self.rng.randrange(300, 900))
+            for exp in targets:
+                await self.cycles(self.rng.randrange(0, 200))
+                not_aborted, _ = await self.abort(exp.sqid, exp.cid)
+                answers.append((exp, not_aborted, exp.completed is not None))
+            await self.wait_done(100_000, exps)
+        aborted = 0
+        for exp, not_aborted, done_before in answers:
+            got = exp.cqe.status == ABORT_REQUESTED
+            aborted += got
+            self.check(got == (not_aborted == 0), f"SQ {exp.sqid} CID {exp.cid}: NOT_ABORTED {not_aborted} "
+                       f"but CQE {status_name(exp.cqe.status)}")
+            self.check(not (done_before and not_aborted == 0), f"SQ {exp.sqid} CID {exp.cid} aborted after "
+                       "its CQE")
+        others = [e for e in self.sb.completed if e.cqe.status == ABORT_REQUESTED and
+                  all(e is not a[0] for a in answers)]
+        self.check(not others, f"{len(others)} commands ended with 07h without an Abort")
+        self.info("%d aborts in %d rounds, %d commands aborted", len(answers), rounds, aborted)
+        self.check(0 < aborted < len(answers), "the random aborts never or always hit a command")
+        self.sb.final_check()
 
 
 # Loaded reads

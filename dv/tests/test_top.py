@@ -141,6 +141,7 @@ ORDER = [
     "ShutdownTest",
     "QueueDeleteTest",
     "AbortTest",
+    "AbortRaceTest",
 ]
 
 
