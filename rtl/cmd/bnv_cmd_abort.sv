@@ -56,6 +56,7 @@ module bnv_cmd_abort
     AB_IDLE,
     AB_LOOKUP,
     AB_COMPARE,
+    AB_TAG,
     AB_PROBE,
     AB_WAIT
   } abort_state_e;
@@ -73,7 +74,6 @@ module bnv_cmd_abort
   logic start;
   logic stopping;
   logic sqid_bad;
-  logic [TAG_W-1:0] end_tag;
   logic ended_now;
   logic finish;
   logic finish_value;
@@ -89,13 +89,12 @@ module bnv_cmd_abort
   assign o_key_sqid = sqid_r;
   assign o_key_cid = cid_r;
 
-  // Check the completion stage in the cycle the tag is known
-  assign o_query_tag = i_key_tag;
+  // Check the completion stage once the tag is registered
+  assign o_query_tag = tag_r;
 
   // Notice the command entering the completion stage
-  assign end_tag = (state_r == AB_COMPARE) ? i_key_tag : tag_r;
-  assign ended_now = (i_fail_end_valid && (i_fail_end_tag == end_tag)) ||
-                     (i_done_end_valid && (i_done_end_tag == end_tag));
+  assign ended_now = (i_fail_end_valid && (i_fail_end_tag == tag_r)) ||
+                     (i_done_end_valid && (i_done_end_tag == tag_r));
 
   // Probe the validator and the scheduler together
   assign o_probe_valid = (state_r == AB_PROBE) && !stopping && !ended_r && !ended_now &&
@@ -111,7 +110,10 @@ module bnv_cmd_abort
         finish = stopping || sqid_bad || (age_r >= AGE_LIMIT);
       end
       AB_COMPARE: begin
-        finish = stopping || !i_key_hit || i_query_hit || ended_now;
+        finish = stopping || !i_key_hit;
+      end
+      AB_TAG: begin
+        finish = stopping || i_query_hit || ended_now;
       end
       AB_PROBE: begin
         if (stopping || ended_r || ended_now || (age_r >= AGE_LIMIT)) begin
@@ -178,6 +180,9 @@ module bnv_cmd_abort
           end
         end
         AB_COMPARE: begin
+          state_r <= AB_TAG;
+        end
+        AB_TAG: begin
           state_r <= AB_PROBE;
         end
         AB_PROBE: begin
