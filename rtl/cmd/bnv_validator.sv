@@ -290,7 +290,8 @@ module bnv_validator
   // Mark an aborted command, which leaves the range stage with 07h whatever its checks say.
   // Only one mark is held, and a probe that finds it busy misses and is repeated.
   assign b_move = b_valid_r && c_ready;
-  assign probe_now = i_probe_valid && b_move && (b_tag_r == i_probe_tag);
+  assign probe_now = i_probe_valid && b_move && (b_tag_r == i_probe_tag) &&
+                     !(kill_r && (kill_tag_r == i_probe_tag));
   assign probe_store = i_probe_valid && !kill_r &&
                        ((a_valid_r && (a_tag_r == i_probe_tag)) ||
                         (b_valid_r && !b_move && (b_tag_r == i_probe_tag)));

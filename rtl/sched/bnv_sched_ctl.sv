@@ -143,6 +143,8 @@ module bnv_sched_ctl
   status_t armed_status_r;
   logic disp_hit_armed;
   logic disp_hit_request;
+  logic disp_hit_again;
+  logic cancel_b_again_r;
   logic disp_sq_gone;
   logic disp_cancel;
   status_t disp_cancel_status;
@@ -438,6 +440,9 @@ module bnv_sched_ctl
   assign disp_hit_request = cancel_a_valid_r && !cancel_a_r.by_sq && i_disp_valid &&
                             (i_disp.tag == cancel_a_r.tag);
   assign disp_hit_armed = armed_r && (i_disp.tag == armed_tag_r);
+
+  // A second request for the command already armed finds it cancelled
+  assign disp_hit_again = disp_hit_request && armed_r && (armed_tag_r == cancel_a_r.tag);
   assign disp_sq_gone = (i_disp.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[i_disp.sqid] : 1'b0;
   assign disp_cancel = disp_hit_armed || disp_hit_request || disp_sq_gone;
 
@@ -479,7 +484,8 @@ module bnv_sched_ctl
   always_ff @(posedge clk) begin
     if (cancel_a_valid_r) begin
       cancel_b_by_sq_r  <= cancel_a_r.by_sq;
-      cancel_b_disp_r   <= disp_hit_request;
+      cancel_b_disp_r   <= disp_hit_request && !disp_hit_again;
+      cancel_b_again_r  <= disp_hit_again;
       cancel_b_status_r <= cancel_a_r.status;
       cancel_b_match_r  <= cancel_match;
     end
@@ -508,7 +514,7 @@ module bnv_sched_ctl
       o_cancel_rsp_valid <= cancel_b_valid_r && !cancel_b_by_sq_r;
       if (cancel_b_disp_r || (cancel_apply != '0)) begin
         o_cancel_rsp <= CANCEL_DONE;
-      end else if (cancel_started) begin
+      end else if (cancel_started || cancel_b_again_r) begin
         o_cancel_rsp <= CANCEL_STARTED;
       end else begin
         o_cancel_rsp <= CANCEL_ABSENT;
