@@ -162,6 +162,30 @@ repeat while ERRLOG_COUNT is not zero: read ERRLOG_W0 to ERRLOG_LBA_HI,
 then write ERRLOG_POP. A pop and a record in the same cycle are both
 applied. The log keeps its contents across a controller reset.
 
+Every error completion of the command table gives one record. A host AXI
+error response on a posted write (``host_wr_err``) also gives one, because
+firmware needs it to explain CSTS.CFS. The write response carries no
+command, so that record has the fields below.
+
+.. list-table:: Posted-write error record
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - SQID
+     - FFh, which no queue uses
+   * - CID
+     - FFFFh
+   * - SCT, SC, DNR, M
+     - 0, Data Transfer Error (04h), 0, 0
+   * - Namespace index, LBA
+     - 0
+
+The write kind (data, CQE or MSI-X message) is not recorded. The record
+enters the log in the cycle after the error response unless a command
+record enters in that cycle, in which case it waits until the first cycle
+without one. Errors that arrive while it waits give no further record.
+
 Events and interrupt
 --------------------
 

@@ -659,7 +659,9 @@ class HostErrorTest(NvmeTest):
         csts = await self.host.read32(R.CSTS)
         self.check(csts >> 1 & 1 == 0, "CSTS.CFS set by an error on a command's data read")
 
-        self.info("SLVERR on a CQE write: CSTS.CFS")
+        await self.fw.read_error_log()
+
+        self.info("SLVERR on a CQE write: CSTS.CFS and an error log record")
         cq = self.host.cqs[2]
         mem.write_error = lambda addr, length: cq.base <= addr < cq.base + 16 * cq.depth
         exp = self.issue(2, Sqe(OP_FLUSH, self.cid(2), nsid=1))
@@ -671,6 +673,11 @@ class HostErrorTest(NvmeTest):
         self.check(csts >> 1 & 1 == 1, "CSTS.CFS not set after SLVERR on a CQE write")
         events = await self.fw.read_events()
         self.check("host_wr_err" in events, f"posted-write error not reported (events {sorted(events)})")
+        records = await self.fw.read_error_log()
+        seen = [(r["sqid"], r["cid"], r["sct"], r["sc"], r["ns"], r["lba"]) for r in records]
+        self.info("%d error log records after the CQE write error", len(seen))
+        self.check(seen and all(r == (0xFF, 0xFFFF, 0, 0x04, 0, 0) for r in seen),
+                   f"posted-write error records {seen}, expected SQID FFh, CID FFFFh, Data Transfer Error")
         self.sb.final_check()
 
 

@@ -76,6 +76,9 @@ module bnv_exc
   exc_evt_t                    evt_merged;
   logic     [   EVT_INC_W-1:0] evt_inc;
   logic                        err_push;
+  err_rec_t                    err_rec;
+  err_rec_t                    wr_err_rec;
+  logic                        wr_err_pend_r;
   logic                        errlog_pop;
   logic                        errlog_ovf_clear;
   err_rec_t                    errlog_head;
@@ -95,7 +98,26 @@ module bnv_exc
 
   // Error records are always taken
   assign o_err_ready = rst_n;
-  assign err_push = i_err_valid && o_err_ready;
+
+  // Build the record of a posted-write error, which names no command.
+  // It waits while a command record is pushed, and later errors merge into a waiting one.
+  always_comb begin
+    wr_err_rec        = '0;
+    wr_err_rec.sqid   = '1;
+    wr_err_rec.cid    = '1;
+    wr_err_rec.status = ST_DATA_XFER_ERROR;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_err_pend_r <= 1'b0;
+    end else begin
+      wr_err_pend_r <= i_evt.host_wr_err || (wr_err_pend_r && i_err_valid);
+    end
+  end
+
+  assign err_push = (i_err_valid && o_err_ready) || wr_err_pend_r;
+  assign err_rec  = i_err_valid ? i_err : wr_err_rec;
 
   bnv_exc_errlog #(
       .DEPTH(ERRLOG_DEPTH)
@@ -103,7 +125,7 @@ module bnv_exc
       .clk             (clk),
       .rst_n           (rst_n),
       .i_push          (err_push),
-      .i_rec           (i_err),
+      .i_rec           (err_rec),
       .i_pop           (errlog_pop),
       .i_overflow_clear(errlog_ovf_clear),
       .o_head          (errlog_head),
