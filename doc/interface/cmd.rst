@@ -33,7 +33,9 @@ Tags
 
 The 4,096 tags come from a counter after reset or clear, and from a free
 list once the counter has handed out every tag, so no initialisation sweep
-is needed. A tag is released when the completion engine has taken its
+is needed. Two tags are kept ready, because a free-list read takes two
+cycles to reach the output and the next SQE can be offered in the cycle
+after a take. A tag is released when the completion engine has taken its
 ``cpl_t`` (and the error record, if there is one), or when the completion is
 dropped under stop. The release pulses ``o_tag_free_valid`` with the SQ
 number one cycle later. The arbiter reserves a tag credit for every I/O SQE

@@ -28,18 +28,31 @@ module bnv_tag_pool
   logic [TAG_BW-1:0] rd_ptr_r;
   logic [ CNT_W-1:0] count_r;
   logic              read_pend_r;
-  logic              out_valid_r;
-  logic [TAG_BW-1:0] out_tag_r;
   logic [TAG_BW-1:0] ram_rdata;
-  logic              out_empty;
   logic              use_fresh;
   logic              read_issue;
 
-  // Hand out tags from the counter until it wraps, then from the free list
+  // Ready queue of two tags
+  logic [       1:0] ready_count_r;
+  logic [       1:0] ready_count_nxt;
+  logic [       1:0] ready_kept;
+  logic              head_valid_r;
+  logic              head_valid_nxt;
+  logic [TAG_BW-1:0] head_tag_r;
+  logic [TAG_BW-1:0] head_tag_nxt;
+  logic [TAG_BW-1:0] next_tag_r;
+  logic [TAG_BW-1:0] next_tag_nxt;
+  logic              fill_valid;
+  logic [TAG_BW-1:0] fill_tag;
+
+  // Hand out tags from the counter until it wraps, then from the free list.
+  // Two tags are kept ready because a free-list read takes two cycles to reach the queue, and
+  // the next entry may be offered in the cycle after a take.
   assign fresh_left = (fresh_r != CNT_W'(TAGS));
-  assign out_empty  = !out_valid_r || i_take;
-  assign use_fresh  = out_empty && fresh_left;
-  assign read_issue = out_empty && !fresh_left && !read_pend_r && (count_r != '0);
+  assign ready_kept = ready_count_r - 2'(i_take);
+  assign use_fresh  = fresh_left && (ready_kept != 2'd2);
+  assign read_issue = !fresh_left && (count_r != '0) &&
+                      ((ready_kept + 2'(read_pend_r)) < 2'd2);
 
   bnv_ram_1r1w #(
       .DEPTH(TAGS),
@@ -77,24 +90,43 @@ module bnv_tag_pool
     end
   end
 
-  // Load the output tag
+  // Pop the head on a take, then append the counter or free-list tag
+  assign fill_valid = use_fresh || read_pend_r;
+  assign fill_tag   = use_fresh ? TAG_BW'(fresh_r) : ram_rdata;
+
+  always_comb begin
+    head_tag_nxt = head_tag_r;
+    next_tag_nxt = next_tag_r;
+    if (i_take) begin
+      head_tag_nxt = next_tag_r;
+    end
+    if (fill_valid) begin
+      if (ready_kept == 2'd0) begin
+        head_tag_nxt = fill_tag;
+      end else begin
+        next_tag_nxt = fill_tag;
+      end
+    end
+    ready_count_nxt = ready_kept + 2'(fill_valid);
+    head_valid_nxt  = (ready_count_nxt != 2'd0);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      out_valid_r <= 1'b0;
-      out_tag_r   <= '0;
-    end else if (use_fresh) begin
-      out_valid_r <= 1'b1;
-      out_tag_r   <= TAG_BW'(fresh_r);
-    end else if (read_pend_r) begin
-      out_valid_r <= 1'b1;
-      out_tag_r   <= ram_rdata;
-    end else if (i_take) begin
-      out_valid_r <= 1'b0;
+      ready_count_r <= '0;
+      head_valid_r  <= 1'b0;
+      head_tag_r    <= '0;
+      next_tag_r    <= '0;
+    end else begin
+      ready_count_r <= ready_count_nxt;
+      head_valid_r  <= head_valid_nxt;
+      head_tag_r    <= head_tag_nxt;
+      next_tag_r    <= next_tag_nxt;
     end
   end
 
-  assign o_valid = out_valid_r;
-  assign o_tag   = out_tag_r;
+  assign o_valid = head_valid_r;
+  assign o_tag   = head_tag_r;
 
 `ifndef SYNTHESIS
   a_take_valid :
@@ -104,10 +136,12 @@ module bnv_tag_pool
                    count_r + (CNT_W'(TAGS) - fresh_r) <= CNT_W'(TAGS));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_free_valid |-> (count_r + (CNT_W'(TAGS) - fresh_r) + CNT_W'(out_valid_r) +
+                   i_free_valid |-> (count_r + (CNT_W'(TAGS) - fresh_r) + CNT_W'(ready_count_r) +
                                      CNT_W'(read_pend_r)) < CNT_W'(TAGS));
   a_pend_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pend_r |-> !out_valid_r || i_take);
+  assert property (@(posedge clk) disable iff (!rst_n) read_pend_r |-> ready_kept != 2'd2);
+  a_ready_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_count_r <= 2'd2);
 
   // Tags held by the user, kept for the checks only
   logic [ TAGS-1:0] held_r;
@@ -135,7 +169,7 @@ module bnv_tag_pool
   assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_take |-> !held_r[o_tag]);
   a_no_tag_lost :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   held_count_r + count_r + (CNT_W'(TAGS) - fresh_r) + CNT_W'(out_valid_r) +
+                   held_count_r + count_r + (CNT_W'(TAGS) - fresh_r) + CNT_W'(ready_count_r) +
                    CNT_W'(read_pend_r) == CNT_W'(TAGS));
 `endif
 
