@@ -51,8 +51,7 @@ module bnv_tag_pool
   assign fresh_left = (fresh_r != CNT_W'(TAGS));
   assign ready_kept = ready_count_r - 2'(i_take);
   assign use_fresh  = fresh_left && (ready_kept != 2'd2);
-  assign read_issue = !fresh_left && (count_r != '0) &&
-                      ((ready_kept + 2'(read_pend_r)) < 2'd2);
+  assign read_issue = !fresh_left && (count_r != '0) && ((ready_kept + 2'(read_pend_r)) < 2'd2);
 
   bnv_ram_1r1w #(
       .DEPTH(TAGS),
