@@ -2,7 +2,7 @@ Command table and validator
 ===========================
 
 The command table (``bnv_cmd_table``) gives every I/O SQE a tag, registers
-its (SQID, CID) key, checks the command and either dispatches it to the
+its (SQID, CID) key, checks the command and either queues it for the
 back-end scheduler or completes it at once with an error status. When the
 scheduler reports the end of a command, the table builds its completion,
 releases the key and the tag and returns the tag credit to the arbiter.
@@ -20,13 +20,50 @@ It then passes through five stages, one clock each when nothing stalls:
 #. Range stage. The end LBA is completed and compared with NSZE, the
    transfer size is compared with MDTS and the first failing check is
    chosen.
-#. Output register. A good command is presented on ``disp``. A failed one
-   goes to the completion stage.
+#. Output register. A good command is written to the dispatch queue. A
+   failed one goes to the completion stage.
 #. Completion stage, shared with command ends from ``done``.
 
 An SQE is taken at most every second cycle, which matches the rate at which
-SQEs arrive (two beats each). From an SQE taken to ``disp`` valid is four
-cycles.
+SQEs arrive (two beats each). From an SQE taken to ``disp`` valid is five
+cycles when the dispatch queue is empty.
+
+Dispatch queue
+--------------
+
+The scheduler holds 256 command contexts, while 4,096 commands can be in
+flight. Validated commands therefore wait in a dispatch queue
+(``bnv_cmd_queue``) of 4,096 entries, one per tag, so that every fetched
+command keeps its tag and key while it waits. The queue is a FIFO of
+``cmd_t`` with the key location, held in a ``bnv_ram_1r1w``. It takes one
+command a cycle and hands out one every second cycle, which is the rate at
+which SQEs arrive.
+
+A command that finds the queue, its check stage and the ``disp`` output
+register empty is written straight into the output register. Otherwise it
+is written to the RAM and later leaves it into a check stage and then into
+the output register. The check stage ends the command instead of dispatching it
+in these cases, first match wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Marked by an Abort while queued
+     - Completes with 07h
+   * - SQ not enabled
+     - Completes with 08h
+   * - ``ctrl.stop``
+     - Dropped without a completion
+
+Such a command goes to the completion stage ahead of validation failures.
+A command waiting in the queue is not started, so an Abort of it always
+succeeds. Two 4,096-bit flop vectors indexed by tag record which tags are
+queued (RAM or check stage) and which of them an Abort has marked, so that
+an Abort never searches the RAM. Note that the queue runs in order, so a
+queued command of a deleted SQ completes only when the commands ahead of it
+have left the queue.
 
 Tags
 ----
@@ -162,7 +199,7 @@ Completions
 
 A command end on ``done`` is taken in any cycle in which the previous one
 has moved on. Its SQID, CID, namespace and SLBA come from a per-tag context
-RAM written at dispatch. The completion stage takes command ends and
+RAM written when the command enters the dispatch queue. The completion stage takes command ends and
 validation failures in turn when both wait. It sends ``cpl_t`` with the
 status and DW0 of the end (DW0 0 for a validation failure) and, for any
 status other than success, an ``err_rec_t`` with SQID, CID, status,
@@ -186,7 +223,7 @@ Ports
      - Tag released, with the SQ it belonged to
    * - ``disp``
      - ``cmd_t`` stream out
-     - Validated command to the scheduler
+     - Validated command to the scheduler, from the dispatch queue
    * - ``done``
      - ``done_t`` stream in
      - Command end from the scheduler
@@ -346,15 +383,19 @@ Errors, stop and reset
      - Behaviour
    * - ``ctrl.stop``
      - SQEs still arriving are taken and checked. Good commands are not
-       dispatched (except one already presented on ``disp``, which stays
-       valid until taken). Every command end on ``done`` is taken. Neither
-       produces a completion, but both release their key and tag and pulse
-       ``o_tag_free_valid``. A completion already presented stays valid until
-       taken. ``o_idle`` is high when no SQE is in the pipeline and no
-       completion or release is pending.
+       queued. The dispatch queue stops reading its RAM, and the commands in
+       its check stage are dropped, while the one presented on ``disp``
+       stays valid until taken. Every command end on ``done`` is taken.
+       None of these produces a completion, but each releases its key and
+       tag and pulses ``o_tag_free_valid``. A completion already presented
+       stays valid until taken. Commands left in the queue RAM keep their
+       tags until ``ctrl.clear``. ``o_idle`` is high when no SQE is in the
+       pipeline, the queue is empty apart from its RAM, and no completion
+       or release is pending.
    * - ``ctrl.clear``
      - Every tag becomes free, every key is removed (the valid bits are
-       cleared in one cycle) and the pipeline is emptied. A busy Abort
+       cleared in one cycle) and the pipeline and the dispatch queue are
+       emptied. A busy Abort
        request ends with NOT_ABORTED = 1. The namespace table, MDTS and
        ABORT_STATUS are kept.
    * - Hard reset
@@ -374,7 +415,7 @@ Where requests meet
 - A command end and a validation failure that reach the completion stage
   together are taken in turn, so neither waits more than one completion.
 - A released tag can be handed out again at once. Its context word is
-  written again at its next dispatch.
+  written again when it next enters the dispatch queue.
 - An Abort and the command's own end: whichever reaches the completion
   stage first decides. A cancel that the scheduler applies before it
   presents the end gives 07h and NOT_ABORTED = 0. An end presented first
@@ -454,6 +495,10 @@ the scheduler are probed in the same cycle:
 - A command in the validator's decode or range stage is marked and leaves
   the range stage with 07h, whatever its checks say. The answer is
   NOT_ABORTED = 0.
+- A command in the dispatch queue RAM or check stage is marked and ends
+  with 07h when it reaches the check stage. The answer is NOT_ABORTED = 0,
+  and the scheduler is not probed. A command leaving the check stage in the
+  probe cycle is not marked, and the scheduler finds it on ``disp``.
 - The scheduler answers cancelled, started or not held three cycles later.
   A command presented on ``disp`` but not yet taken counts as cancelled,
   and the scheduler cancels it when it takes it.
@@ -480,6 +525,8 @@ clear) and an error log record, unless it is already started:
 - A command that reaches the decode stage while ENABLE is clear fails
   validation with 08h, which covers SQEs from a fetch issued before the
   deletion.
+- A command that reaches the check stage of the dispatch queue while
+  ENABLE is clear ends there with 08h.
 - A command taken by the scheduler while ENABLE is clear is cancelled when
   it is taken.
 - A command that the scheduler already holds and that is not started is

@@ -51,7 +51,11 @@ the same order, so host transfer requests of one command leave in unit order.
 Units of different commands follow each other in the ring in dispatch order.
 A command takes the next command context and then one unit per cycle while
 the ring has room, and the next command is taken in the cycle its
-predecessor's last unit enters the ring.
+predecessor's last unit enters the ring. While every context is in use,
+``o_disp_ready`` is low and commands wait in the command table's dispatch
+queue, which holds up to 4,096. A command is started only once it holds a
+context and its first unit is bound, so commands waiting there are never
+started.
 
 The unit flow depends on the opcode.
 

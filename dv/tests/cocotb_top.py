@@ -1206,6 +1206,78 @@ class AbortRaceTest(AbortBase):
         self.sb.final_check()
 
 
+# Commands waiting for a scheduler context
+@pyuvm.test()
+class QueuedAbortTest(AbortBase):
+    config = dict(watchdog=300_000)
+
+    async def sq_head(self, qid):
+        return (await self.fw.read(R.SQ_TABLE + 16 * qid + 12)) >> 16
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=512)
+        await self.fw.read_error_log()
+
+        self.info("500 flushes, more than the scheduler has contexts, all fetched")
+        exps = self.flushes(1, 500)
+        await self.ring(1)
+        start = self.now
+        head = 0
+        while self.now - start < 5000:
+            head = await self.sq_head(1)
+            if head == 500:
+                break
+            await self.cycles(32)
+        self.check(head == 500, f"SQ 1 head {head} with 500 flushes rung, expected every SQE fetched")
+
+        self.info("aborting the last ten, waiting in the dispatch queue, and the first, started")
+        answers = {}
+        for exp in exps[490:] + exps[:1]:
+            answers[exp.cid], took = await self.abort(1, exp.cid)
+            self.info("abort CID %d: NOT_ABORTED %d after %d cycles", exp.cid, answers[exp.cid], took)
+        self.check(all(answers[e.cid] == 0 for e in exps[490:]), "a queued flush was not aborted")
+        self.check(answers[exps[0].cid] == 1, "the first flush, already started, was reported aborted")
+
+        await self.wait_done(60_000, exps)
+        for exp in exps:
+            if exp.completed is None:
+                continue
+            aborted = exp.cqe.status == ABORT_REQUESTED
+            wanted = answers.get(exp.cid) == 0
+            self.check(aborted == wanted, f"CID {exp.cid}: CQE {status_name(exp.cqe.status)}, "
+                       f"NOT_ABORTED {answers.get(exp.cid)}")
+        records = await self.fw.read_error_log()
+        logged = {r["cid"] for r in records if r["sqid"] == 1 and (r["sct"], r["sc"]) == ABORT_REQUESTED}
+        wanted = {cid for cid, value in answers.items() if value == 0}
+        self.check(logged == wanted, f"error log holds 07h for CIDs {sorted(logged)}, expected {sorted(wanted)}")
+
+        self.info("300 flushes on SQ 2 queued behind 400 on SQ 1, then SQ 2 deleted")
+        ahead = self.flushes(1, 400)
+        await self.ring(1)
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(1) != 900 % 512:
+            await self.cycles(32)
+        deleted_exps = self.flushes(2, 300)
+        for exp in deleted_exps:
+            exp.alt_status = {ABORT_SQ_DELETED}
+        await self.ring(2)
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(2) != 300:
+            await self.cycles(32)
+        cqe = await self.host.admin(0x00, 2, timeout=100_000)
+        self.check(cqe is not None and cqe.status == SUCCESS, "Delete I/O SQ not completed")
+        await self.cycles(200)
+        done = [e for e in deleted_exps if e.completed is not None]
+        deleted = [e for e in done if e.cqe.status == ABORT_SQ_DELETED]
+        self.info("%d of 300 flushes of SQ 2 completed, %d with 08h", len(done), len(deleted))
+        self.check(len(done) == 300, f"{300 - len(done)} flushes of the deleted SQ have no CQE")
+        self.check(len(deleted) >= 200, f"only {len(deleted)} queued flushes of SQ 2 ended with 08h")
+        late = [e for e in done if cqe is not None and e.completed > cqe.cycle]
+        self.check(not late, f"{len(late)} CQEs of SQ 2 after its deletion was reported")
+        await self.wait_done(60_000, ahead)
+        self.sb.final_check()
+
+
 # Loaded reads
 @pyuvm.test()
 class LoadedReadTest(NvmeTest):

@@ -142,6 +142,7 @@ ORDER = [
     "QueueDeleteTest",
     "AbortTest",
     "AbortRaceTest",
+    "QueuedAbortTest",
 ]
 
 

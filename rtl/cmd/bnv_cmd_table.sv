@@ -100,10 +100,31 @@ module bnv_cmd_table
   logic [SET_W-1:0] check_set;
   logic [WAY_W-1:0] check_way;
   logic route_dispatch;
-  logic disp_shown_r;
+  logic push_valid;
+  logic push_ready;
+  logic push;
+  logic check_fail_valid;
+  logic check_fail_ready;
+
+  // Dispatch queue
+  logic queue_fail_valid;
+  logic queue_fail_ready;
+  cmd_t queue_fail_cmd;
+  status_t queue_fail_status;
+  logic queue_fail_keyed;
+  logic [SET_W-1:0] queue_fail_set;
+  logic [WAY_W-1:0] queue_fail_way;
+  logic queue_probe_hit;
+  logic queue_idle;
+
+  // Failed commands to the completion stage
   logic fail_valid;
   logic fail_ready;
-  logic disp_take;
+  cmd_t fail_cmd;
+  status_t fail_status;
+  logic fail_keyed;
+  logic [SET_W-1:0] fail_set;
+  logic [WAY_W-1:0] fail_way;
 
   // Releases
   logic release_valid;
@@ -127,6 +148,7 @@ module bnv_cmd_table
   logic probe_valid;
   logic [TAG_W-1:0] probe_tag;
   logic probe_hit;
+  logic validator_probe_hit;
   logic sweep_valid_r;
   logic [QID_W-1:0] sweep_qid_r;
 
@@ -232,7 +254,7 @@ module bnv_cmd_table
       .i_sq_enabled (i_sq_enabled),
       .i_probe_valid(probe_valid),
       .i_probe_tag  (probe_tag),
-      .o_probe_hit  (probe_hit),
+      .o_probe_hit  (validator_probe_hit),
       .o_valid      (check_valid),
       .i_ready      (check_ready_out),
       .o_cmd        (check_cmd),
@@ -243,22 +265,67 @@ module bnv_cmd_table
       .o_busy       (check_busy)
   );
 
-  // Dispatch good commands, and keep one already shown even if the controller stops
+  // Queue good commands for the scheduler, and drop them while the controller stops
+  assign route_dispatch = (check_status == ST_SUCCESS) && !i_ctrl.stop;
+  assign push_valid = check_valid && route_dispatch;
+  assign push = push_valid && push_ready;
+  assign check_fail_valid = check_valid && !route_dispatch;
+  assign check_ready_out = route_dispatch ? push_ready : check_fail_ready;
 
-  assign route_dispatch = (check_status == ST_SUCCESS) && (!i_ctrl.stop || disp_shown_r);
-  assign o_disp_valid = check_valid && route_dispatch;
-  assign o_disp = check_cmd;
-  assign disp_take = o_disp_valid && i_disp_ready;
-  assign fail_valid = check_valid && !route_dispatch;
-  assign check_ready_out = route_dispatch ? i_disp_ready : fail_ready;
+  bnv_cmd_queue #(
+      .DEPTH(NUM_TAGS),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (i_ctrl.clear),
+      .i_stop       (i_ctrl.stop),
+      .i_push_valid (push_valid),
+      .o_push_ready (push_ready),
+      .i_push_cmd   (check_cmd),
+      .i_push_keyed (check_keyed),
+      .i_push_set   (check_set),
+      .i_push_way   (check_way),
+      .o_disp_valid (o_disp_valid),
+      .i_disp_ready (i_disp_ready),
+      .o_disp       (o_disp),
+      .o_fail_valid (queue_fail_valid),
+      .i_fail_ready (queue_fail_ready),
+      .o_fail_cmd   (queue_fail_cmd),
+      .o_fail_status(queue_fail_status),
+      .o_fail_keyed (queue_fail_keyed),
+      .o_fail_set   (queue_fail_set),
+      .o_fail_way   (queue_fail_way),
+      .i_sq_enabled (i_sq_enabled),
+      .i_probe_valid(probe_valid),
+      .i_probe_tag  (probe_tag),
+      .o_probe_hit  (queue_probe_hit),
+      .o_idle       (queue_idle)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_ctrl.clear) begin
-      disp_shown_r <= 1'b0;
+  // Give commands ended in the queue the completion stage ahead of validation failures
+  assign fail_valid = queue_fail_valid || check_fail_valid;
+  assign queue_fail_ready = fail_ready;
+  assign check_fail_ready = fail_ready && !queue_fail_valid;
+
+  always_comb begin
+    if (queue_fail_valid) begin
+      fail_cmd    = queue_fail_cmd;
+      fail_status = queue_fail_status;
+      fail_keyed  = queue_fail_keyed;
+      fail_set    = queue_fail_set;
+      fail_way    = queue_fail_way;
     end else begin
-      disp_shown_r <= o_disp_valid && !i_disp_ready;
+      fail_cmd    = check_cmd;
+      fail_status = check_status;
+      fail_keyed  = check_keyed;
+      fail_set    = check_set;
+      fail_way    = check_way;
     end
   end
+
+  assign probe_hit = validator_probe_hit || queue_probe_hit;
 
   bnv_cmd_cpl #(
       .SET_W(SET_W),
@@ -268,18 +335,18 @@ module bnv_cmd_table
       .rst_n          (rst_n),
       .i_clear        (i_ctrl.clear),
       .i_stop         (i_ctrl.stop),
-      .i_ctx_we       (disp_take),
+      .i_ctx_we       (push),
       .i_ctx_cmd      (check_cmd),
       .i_ctx_keyed    (check_keyed),
       .i_ctx_set      (check_set),
       .i_ctx_way      (check_way),
       .i_fail_valid   (fail_valid),
       .o_fail_ready   (fail_ready),
-      .i_fail_cmd     (check_cmd),
-      .i_fail_status  (check_status),
-      .i_fail_keyed   (check_keyed),
-      .i_fail_set     (check_set),
-      .i_fail_way     (check_way),
+      .i_fail_cmd     (fail_cmd),
+      .i_fail_status  (fail_status),
+      .i_fail_keyed   (fail_keyed),
+      .i_fail_set     (fail_set),
+      .i_fail_way     (fail_way),
       .i_done_valid   (i_done_valid),
       .o_done_ready   (o_done_ready),
       .i_done         (i_done),
@@ -320,7 +387,7 @@ module bnv_cmd_table
       .o_query_tag       (query_tag),
       .i_query_hit       (query_hit),
       .i_fail_end_valid  (fail_valid && fail_ready),
-      .i_fail_end_tag    (check_cmd.tag),
+      .i_fail_end_tag    (fail_cmd.tag),
       .i_done_end_valid  (i_done_valid && o_done_ready),
       .i_done_end_tag    (i_done.tag),
       .o_probe_valid     (probe_valid),
@@ -344,7 +411,8 @@ module bnv_cmd_table
     end
   end
 
-  assign o_cancel_valid = sweep_valid_r || probe_valid;
+  // A probe that marks a queued command is not passed on
+  assign o_cancel_valid = sweep_valid_r || (probe_valid && !queue_probe_hit);
 
   always_comb begin
     o_cancel = '0;
@@ -362,18 +430,13 @@ module bnv_cmd_table
   assign o_tag_free_valid = release_valid;
   assign o_tag_free_sqid = release_sqid;
 
-  assign o_idle = !s1_valid_r && !check_busy && cpl_idle;
+  assign o_idle = !s1_valid_r && !check_busy && cpl_idle && queue_idle;
 
 `ifndef SYNTHESIS
   a_probe_not_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !(sweep_valid_r && probe_valid));
   a_sqe_tag :
   assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> tag_valid);
-  a_disp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   o_disp_valid && !i_disp_ready |=> o_disp_valid && $stable(
-      o_disp
-  ));
   a_key_stage_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    s1_valid_r && !s1_move |=> s1_valid_r && $stable(
