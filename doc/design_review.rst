@@ -291,14 +291,15 @@ returns wrong block contents.
      - high
      - The cancel mask is ORed into the error flags that the lookahead
        reads in that cycle, so the bind is masked.
-     - ``AbortRaceTest``
+     - ``AbortRandomTest``, ``AbortRaceTest``
    * - R3-16
      - An Abort matches a key way whose tag is released in that cycle and
        handed out again, so the wrong command is cancelled.
      - high
      - A way released in the compare cycle counts as a miss, and the tag is
        checked against the completion stage one cycle later.
-     - ``AbortRaceTest`` exercises the race but does not force this cycle
+     - ``AbortRandomTest`` and ``AbortRaceTest`` exercise the race but do
+       not force this cycle
    * - R3-17
      - An SQ deletion while a command sits between decode and dispatch
        escapes the cancel sweep.

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles
 from env import regmap as R
 from env.env import BaseTest
 from env.firmware import Namespace
+from env.host import SubmissionQueue
 from env.latency import percentile
 from env.streams import BE_READ, BE_WRITE
 from model import (ABORT_SQ_DELETED, CID_CONFLICT, DATA_XFER_ERROR, INTERNAL_ERROR, UNRECOVERED_READ, WRITE_FAULT,
@@ -332,7 +333,7 @@ class DoorbellTest(NvmeTest):
         await self.host.ring_raw(1, 1)
         await self.bring_up(queues=(1, 2), depth=4)
         events = await self.fw.read_events()
-        self.check("inv_sq_db" in events, "a doorbell with RDY clear raised no invalid-doorbell event")
+        self.check("inv_sq_db" not in events, "a doorbell with RDY clear raised an invalid-doorbell event")
 
         self.info("small queue: depth 4, three rounds")
         for round_ in range(4):
@@ -671,7 +672,9 @@ class HostErrorTest(NvmeTest):
         csts = await self.host.read32(R.CSTS)
         self.check(csts >> 1 & 1 == 0, "CSTS.CFS set by an error on a command's data read")
 
-        self.info("SLVERR on a CQE write: CSTS.CFS")
+        await self.fw.read_error_log()
+
+        self.info("SLVERR on a CQE write: CSTS.CFS and an error log record")
         cq = self.host.cqs[2]
         mem.write_error = lambda addr, length: cq.base <= addr < cq.base + 16 * cq.depth
         exp = self.issue(2, Sqe(OP_FLUSH, self.cid(2), nsid=1))
@@ -683,6 +686,11 @@ class HostErrorTest(NvmeTest):
         self.check(csts >> 1 & 1 == 1, "CSTS.CFS not set after SLVERR on a CQE write")
         events = await self.fw.read_events()
         self.check("host_wr_err" in events, f"posted-write error not reported (events {sorted(events)})")
+        records = await self.fw.read_error_log()
+        seen = [(r["sqid"], r["cid"], r["sct"], r["sc"], r["ns"], r["lba"]) for r in records]
+        self.info("%d error log records after the CQE write error", len(seen))
+        self.check(seen and all(r == (0xFF, 0xFFFF, 0, 0x04, 0, 0) for r in seen),
+                   f"posted-write error records {seen}, expected SQID FFh, CID FFFFh, Data Transfer Error")
         self.sb.final_check()
 
 
@@ -1038,6 +1046,248 @@ class QueueDeleteTest(NvmeTest):
                 self.model.retire(exp)
         self.info("queue pair 1 still works")
         await self.rw(1, "r", 1, 0, 8)
+        self.sb.final_check()
+
+
+# Abort and SQ deletion with the slots held by flushes
+ABORT = 0x104
+ABORT_STATUS = 0x108
+ABORT_REQUESTED = (0, 0x07)
+
+
+class AbortBase(NvmeTest):
+    """Abort requests through the firmware port."""
+
+    async def abort(self, sqid, cid):
+        """Run one Abort request and return NOT_ABORTED."""
+        start = self.now
+        await self.fw.write(ABORT, sqid | cid << 16)
+        status = 0
+        for _ in range(32):
+            status = await self.fw.read(ABORT_STATUS)
+            if status & 2:
+                break
+        took = self.now - start
+        self.check(status & 3 == 2, f"Abort of SQ {sqid} CID {cid}: status {status:#x} after {took} cycles")
+        self.check(took <= 64 + 16, f"Abort of SQ {sqid} CID {cid} answered after {took} cycles")
+        return (status >> 2) & 1, took
+
+    def flushes(self, sqid, count):
+        exps = [self.issue(sqid, Sqe(OP_FLUSH, self.cid(sqid), nsid=1)) for _ in range(count)]
+        for exp in exps:
+            exp.alt_status.add(ABORT_REQUESTED)
+        return exps
+
+
+@pyuvm.test()
+class AbortTest(AbortBase):
+    config = dict(watchdog=300_000)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=256)
+        await self.fw.read_error_log()
+
+        self.info("aborts that find no command")
+        for sqid, cid in ((0, 0), (129, 0), (200, 5), (1, 0x7777)):
+            not_aborted, took = await self.abort(sqid, cid)
+            self.info("abort SQ %d CID %#x: NOT_ABORTED %d after %d cycles", sqid, cid, not_aborted, took)
+            self.check(not_aborted == 1, f"Abort of SQ {sqid} CID {cid} with nothing in flight reported aborted")
+
+        self.info("200 flushes hold every slot, then the last ten and the first are aborted")
+        exps = self.flushes(1, 200)
+        await self.ring(1)
+        await self.cycles(1500)
+        answers = {}
+        for exp in exps[190:] + exps[:1]:
+            answers[exp.cid], took = await self.abort(1, exp.cid)
+            self.info("abort CID %d: NOT_ABORTED %d after %d cycles", exp.cid, answers[exp.cid], took)
+        await self.wait_done(60_000, exps)
+        for exp in exps:
+            if exp.cid in answers and exp.completed is not None:
+                aborted = exp.cqe.status == ABORT_REQUESTED
+                self.check(aborted == (answers[exp.cid] == 0),
+                           f"CID {exp.cid}: NOT_ABORTED {answers[exp.cid]} but CQE {status_name(exp.cqe.status)}")
+            elif exp.completed is not None:
+                self.check(exp.cqe.status == SUCCESS, f"CID {exp.cid} not aborted but ended with "
+                           f"{status_name(exp.cqe.status)}")
+        self.check(all(answers[e.cid] == 0 for e in exps[190:]), "a flush waiting for a slot was not aborted")
+        self.check(answers[exps[0].cid] == 1, "the first flush, already started, was reported aborted")
+        records = await self.fw.read_error_log()
+        logged = {r["cid"] for r in records if r["sqid"] == 1 and (r["sct"], r["sc"]) == ABORT_REQUESTED}
+        wanted = {cid for cid, value in answers.items() if value == 0}
+        self.check(logged == wanted, f"error log holds 07h for CIDs {sorted(logged)}, expected {sorted(wanted)}")
+
+        self.info("an abort of a completed command")
+        not_aborted, _ = await self.abort(1, exps[5].cid)
+        self.check(not_aborted == 1, "Abort of a completed command reported aborted")
+
+        self.info("deleting SQ 2 with 200 flushes queued behind full slots")
+        exps = self.flushes(2, 200)
+        for exp in exps:
+            exp.alt_status = {ABORT_SQ_DELETED}
+        await self.ring(2)
+        await self.cycles(1500)
+        cqe = await self.host.admin(0x00, 2, timeout=100_000)
+        self.check(cqe is not None and cqe.status == SUCCESS, "Delete I/O SQ not completed")
+        await self.cycles(200)
+        done = [e for e in exps if e.completed is not None]
+        deleted = [e for e in done if e.cqe.status == ABORT_SQ_DELETED]
+        self.info("%d of 200 flushes completed before the deletion was reported, %d with 08h",
+                  len(done), len(deleted))
+        self.check(len(done) == 200, f"{200 - len(done)} flushes of the deleted SQ have no CQE")
+        self.check(len(deleted) >= 60, f"only {len(deleted)} flushes waiting for a slot ended with 08h")
+        late = [e for e in done if cqe is not None and e.completed > cqe.cycle]
+        self.check(not late, f"{len(late)} CQEs of SQ 2 after its deletion was reported")
+
+        self.info("SQ 2 created again with 32 entries")
+        self.host.sqs[2] = SubmissionQueue(2, self.host.sqs[2].base, 32, 2)
+        cqe = await self.host.admin(0x01, 31 << 16 | 2, 2 << 16 | 1, self.host.sqs[2].base)
+        self.check(cqe is not None and cqe.status == SUCCESS, "SQ 2 not created again")
+        await self.rw(2, "w", 1, 64, 8)
+        await self.rw(2, "r", 1, 64, 8)
+        self.sb.final_check()
+
+        self.info("doorbells while a disable runs and while RDY is clear")
+        await self.fw.read_events()
+        await self.host.disable()
+        await self.host.ring_raw(1, 3)
+        await self.host.ring_raw(2, 1, cq=True)
+        self.check(await self.host.wait_ready(False, 20_000) is not None, "RDY not cleared")
+        await self.host.ring_raw(1, 4)
+        await self.host.ring_raw(200, 1)
+        await self.host.ring_raw(1, 1, cq=True)
+        await self.cycles(200)
+        self.check(await self.host.enable() is not None, "RDY not set again")
+        await self.cycles(500)
+        events = await self.fw.read_events()
+        self.info("events after the disable: %s", sorted(events))
+        self.check(not events & {"inv_sq_db", "inv_cq_db"}, "a discarded doorbell raised an event")
+        self.check(not self.sb.unexpected, "a discarded doorbell produced a CQE")
+        await self.host.ring_raw(1, 1)
+        await self.cycles(200)
+        events = await self.fw.read_events()
+        self.check("inv_sq_db" in events, "a doorbell to a queue cleared by the disable raised no event")
+
+
+@pyuvm.test()
+class AbortRandomTest(AbortBase):
+    """Aborts at random times against reads, verifies and flushes that complete on their own."""
+    config = dict(watchdog=600_000, be_latency=1000, be_jitter=1000)
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=512)
+        await self.rw(1, "w", 1, 0, 64)
+        answers = []
+        rounds = 8
+        for round_ in range(rounds):
+            exps = []
+            for _ in range(self.rng.randrange(40, 200)):
+                sqid = self.rng.choice((1, 2))
+                kind = self.rng.random()
+                if kind < 0.5:
+                    sqe, lists = self.read_cmd(sqid, 1, 8 * self.rng.randrange(16), 8)
+                elif kind < 0.75:
+                    sqe, lists = self.read_cmd(sqid, 1, self.rng.randrange(128), 1 + self.rng.randrange(16),
+                                               opcode=OP_VERIFY)
+                else:
+                    sqe, lists = Sqe(OP_FLUSH, self.cid(sqid), nsid=1), ()
+                exp = self.issue(sqid, sqe, lists)
+                exp.alt_status.add(ABORT_REQUESTED)
+                exps.append(exp)
+            await self.ring(1)
+            await self.ring(2)
+            targets = self.rng.sample(exps, 8)
+            await self.cycles(self.rng.randrange(300, 900))
+            for exp in targets:
+                await self.cycles(self.rng.randrange(0, 200))
+                not_aborted, _ = await self.abort(exp.sqid, exp.cid)
+                answers.append((exp, not_aborted, exp.completed is not None))
+            await self.wait_done(100_000, exps)
+        aborted = 0
+        for exp, not_aborted, done_before in answers:
+            got = exp.cqe.status == ABORT_REQUESTED
+            aborted += got
+            self.check(got == (not_aborted == 0), f"SQ {exp.sqid} CID {exp.cid}: NOT_ABORTED {not_aborted} "
+                       f"but CQE {status_name(exp.cqe.status)}")
+            self.check(not (done_before and not_aborted == 0), f"SQ {exp.sqid} CID {exp.cid} aborted after "
+                       "its CQE")
+        others = [e for e in self.sb.completed if e.cqe.status == ABORT_REQUESTED and
+                  all(e is not a[0] for a in answers)]
+        self.check(not others, f"{len(others)} commands ended with 07h without an Abort")
+        self.info("%d aborts in %d rounds, %d commands aborted", len(answers), rounds, aborted)
+        self.check(0 < aborted < len(answers), "the random aborts never or always hit a command")
+        self.sb.final_check()
+
+
+# Commands waiting for a scheduler context
+@pyuvm.test()
+class QueuedAbortTest(AbortBase):
+    config = dict(watchdog=300_000)
+
+    async def sq_head(self, qid):
+        return (await self.fw.read(R.SQ_TABLE + 16 * qid + 12)) >> 16
+
+    async def body(self):
+        await self.bring_up(queues=(1, 2), depth=512)
+        await self.fw.read_error_log()
+
+        self.info("500 flushes, more than the scheduler has contexts, all fetched")
+        exps = self.flushes(1, 500)
+        await self.ring(1)
+        start = self.now
+        head = 0
+        while self.now - start < 5000:
+            head = await self.sq_head(1)
+            if head == 500:
+                break
+            await self.cycles(32)
+        self.check(head == 500, f"SQ 1 head {head} with 500 flushes rung, expected every SQE fetched")
+
+        self.info("aborting the last ten, waiting in the dispatch queue, and the first, started")
+        answers = {}
+        for exp in exps[490:] + exps[:1]:
+            answers[exp.cid], took = await self.abort(1, exp.cid)
+            self.info("abort CID %d: NOT_ABORTED %d after %d cycles", exp.cid, answers[exp.cid], took)
+        self.check(all(answers[e.cid] == 0 for e in exps[490:]), "a queued flush was not aborted")
+        self.check(answers[exps[0].cid] == 1, "the first flush, already started, was reported aborted")
+
+        await self.wait_done(60_000, exps)
+        for exp in exps:
+            if exp.completed is None:
+                continue
+            aborted = exp.cqe.status == ABORT_REQUESTED
+            wanted = answers.get(exp.cid) == 0
+            self.check(aborted == wanted, f"CID {exp.cid}: CQE {status_name(exp.cqe.status)}, "
+                       f"NOT_ABORTED {answers.get(exp.cid)}")
+        records = await self.fw.read_error_log()
+        logged = {r["cid"] for r in records if r["sqid"] == 1 and (r["sct"], r["sc"]) == ABORT_REQUESTED}
+        wanted = {cid for cid, value in answers.items() if value == 0}
+        self.check(logged == wanted, f"error log holds 07h for CIDs {sorted(logged)}, expected {sorted(wanted)}")
+
+        self.info("300 flushes on SQ 2 queued behind 400 on SQ 1, then SQ 2 deleted")
+        ahead = self.flushes(1, 400)
+        await self.ring(1)
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(1) != 900 % 512:
+            await self.cycles(32)
+        deleted_exps = self.flushes(2, 300)
+        for exp in deleted_exps:
+            exp.alt_status = {ABORT_SQ_DELETED}
+        await self.ring(2)
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(2) != 300:
+            await self.cycles(32)
+        cqe = await self.host.admin(0x00, 2, timeout=100_000)
+        self.check(cqe is not None and cqe.status == SUCCESS, "Delete I/O SQ not completed")
+        await self.cycles(200)
+        done = [e for e in deleted_exps if e.completed is not None]
+        deleted = [e for e in done if e.cqe.status == ABORT_SQ_DELETED]
+        self.info("%d of 300 flushes of SQ 2 completed, %d with 08h", len(done), len(deleted))
+        self.check(len(done) == 300, f"{300 - len(done)} flushes of the deleted SQ have no CQE")
+        self.check(len(deleted) >= 200, f"only {len(deleted)} queued flushes of SQ 2 ended with 08h")
+        late = [e for e in done if cqe is not None and e.completed > cqe.cycle]
+        self.check(not late, f"{len(late)} CQEs of SQ 2 after its deletion was reported")
+        await self.wait_done(60_000, ahead)
         self.sb.final_check()
 
 

@@ -35,18 +35,9 @@ CONFIGS = {
 }
 
 KNOWN_FAILURES = {
-    "LoadedReadTest": "loaded-case p99.9 latency and host-write utilization targets not met",
+    "LoadedReadTest": "loaded-case p99.9 in-controller latency target not met",
     "no_pi-ReducedFeatureTest": "without PI_EN, PRACT still strips metadata: a write stores stale slot metadata",
-    "AbortIdleTest": "Abort not built: ABORT_STATUS never reports DONE",
-    "AbortHeldTest": "Abort not built: ABORT_STATUS never reports DONE",
-    "AbortRaceTest": "Abort not built: ABORT_STATUS never reports DONE",
-    "SqDeleteTest": "08h on SQ deletion not built: unstarted commands of a deleted SQ never complete, BUSY stays set",
-    "DoorbellResetTest": "doorbells discarded around a controller reset still raise invalid-doorbell events",
-    "HostWriteErrorTest": "a posted-write error sets CFS and an event but sends no error log record",
-    "HeldReadTest": "reads waiting for the back end stop slot binding at 22 slots and hold back other commands",
     "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
-    "TagLimitTest": "at most 256 commands in flight while the back end holds its answers, against 4,096",
-    "TagReuseTest": "a_sqe_tag in the command table fires once tags come from the free list under load",
 }
 
 
@@ -171,6 +162,9 @@ ORDER = [
     "QueueBusyTest",
     "PrpOffsetRejectTest",
     "UnitCountTest",
+    "AbortTest",
+    "AbortRandomTest",
+    "QueuedAbortTest",
 ]
 
 # Protection information, errors, resets, limits, Abort and SQ deletion

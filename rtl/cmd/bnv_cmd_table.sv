@@ -40,6 +40,17 @@ module bnv_cmd_table
     output logic  o_done_ready,
     input  done_t i_done,
 
+    // SQ state from the arbiter
+    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input logic i_sq_delete_valid,
+    input logic [QID_W-1:0] i_sq_delete_qid,
+
+    // Cancel requests to the scheduler
+    output logic o_cancel_valid,
+    output cancel_req_t o_cancel,
+    input logic i_cancel_rsp_valid,
+    input cancel_rsp_e i_cancel_rsp,
+
     // Completions
     output logic o_cpl_valid,
     input logic i_cpl_ready,
@@ -89,10 +100,31 @@ module bnv_cmd_table
   logic [SET_W-1:0] check_set;
   logic [WAY_W-1:0] check_way;
   logic route_dispatch;
-  logic disp_shown_r;
+  logic push_valid;
+  logic push_ready;
+  logic push;
+  logic check_fail_valid;
+  logic check_fail_ready;
+
+  // Dispatch queue
+  logic queue_fail_valid;
+  logic queue_fail_ready;
+  cmd_t queue_fail_cmd;
+  status_t queue_fail_status;
+  logic queue_fail_keyed;
+  logic [SET_W-1:0] queue_fail_set;
+  logic [WAY_W-1:0] queue_fail_way;
+  logic queue_probe_hit;
+  logic queue_idle;
+
+  // Failed commands to the completion stage
   logic fail_valid;
   logic fail_ready;
-  logic disp_take;
+  cmd_t fail_cmd;
+  status_t fail_status;
+  logic fail_keyed;
+  logic [SET_W-1:0] fail_set;
+  logic [WAY_W-1:0] fail_way;
 
   // Releases
   logic release_valid;
@@ -103,6 +135,23 @@ module bnv_cmd_table
   logic [WAY_W-1:0] release_way;
   logic cpl_idle;
 
+  // Abort and SQ deletion
+  logic [CFG_DATA_W-1:0] ns_rd_data;
+  logic [CFG_DATA_W-1:0] abort_rd_data;
+  logic abort_key_read;
+  logic [QID_W-1:0] abort_sqid;
+  logic [CID_W-1:0] abort_cid;
+  logic abort_hit;
+  logic [TAG_W-1:0] abort_tag;
+  logic [TAG_W-1:0] query_tag;
+  logic query_hit;
+  logic probe_valid;
+  logic [TAG_W-1:0] probe_tag;
+  logic probe_hit;
+  logic validator_probe_hit;
+  logic sweep_valid_r;
+  logic [QID_W-1:0] sweep_qid_r;
+
   bnv_ns_table u_ns_table (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -111,7 +160,7 @@ module bnv_cmd_table
       .i_cfg_rd_valid(i_cfg_rd_valid),
       .i_cfg_rd_addr (i_cfg_rd_addr),
       .o_cfg_rd_valid(o_cfg_rd_valid),
-      .o_cfg_rd_data (o_cfg_rd_data),
+      .o_cfg_rd_data (ns_rd_data),
       .o_nsi         (ns_info),
       .o_active      (ns_active),
       .o_mdts        (mdts)
@@ -133,7 +182,7 @@ module bnv_cmd_table
   // passes a full set without a key, because it will be dropped and the commands holding
   // that set may never end.
   assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
-  assign o_sqe_ready = tag_valid && !s1_valid_r;
+  assign o_sqe_ready = tag_valid && !s1_valid_r && !abort_key_read;
   assign sqe_take = i_sqe_valid && o_sqe_ready;
   assign key_insert = s1_move && !key_conflict && !key_full;
 
@@ -172,9 +221,15 @@ module bnv_cmd_table
       .o_set        (key_set),
       .o_way        (key_way),
       .i_insert     (key_insert),
+      .i_insert_tag (s1_tag_r),
       .i_release    (release_valid && release_keyed),
       .i_release_set(release_set),
-      .i_release_way(release_way)
+      .i_release_way(release_way),
+      .i_abort_read (abort_key_read),
+      .i_abort_sqid (abort_sqid),
+      .i_abort_cid  (abort_cid),
+      .o_abort_hit  (abort_hit),
+      .o_abort_tag  (abort_tag)
   );
 
   bnv_validator #(
@@ -182,46 +237,95 @@ module bnv_cmd_table
       .SET_W (SET_W),
       .WAY_W (WAY_W)
   ) u_validator (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_clear   (i_ctrl.clear),
-      .i_valid   (s1_valid_r && (!key_full || i_ctrl.stop)),
-      .o_ready   (check_ready),
-      .i_tag     (s1_tag_r),
-      .i_sqe     (s1_sqe_r),
-      .i_conflict(key_conflict),
-      .i_keyed   (key_insert),
-      .i_set     (key_set),
-      .i_way     (key_way),
-      .i_nsi     (ns_info),
-      .i_active  (ns_active),
-      .i_mdts    (mdts),
-      .o_valid   (check_valid),
-      .i_ready   (check_ready_out),
-      .o_cmd     (check_cmd),
-      .o_status  (check_status),
-      .o_keyed   (check_keyed),
-      .o_set     (check_set),
-      .o_way     (check_way),
-      .o_busy    (check_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (i_ctrl.clear),
+      .i_valid      (s1_valid_r && (!key_full || i_ctrl.stop)),
+      .o_ready      (check_ready),
+      .i_tag        (s1_tag_r),
+      .i_sqe        (s1_sqe_r),
+      .i_conflict   (key_conflict),
+      .i_keyed      (key_insert),
+      .i_set        (key_set),
+      .i_way        (key_way),
+      .i_nsi        (ns_info),
+      .i_active     (ns_active),
+      .i_mdts       (mdts),
+      .i_sq_enabled (i_sq_enabled),
+      .i_probe_valid(probe_valid),
+      .i_probe_tag  (probe_tag),
+      .o_probe_hit  (validator_probe_hit),
+      .o_valid      (check_valid),
+      .i_ready      (check_ready_out),
+      .o_cmd        (check_cmd),
+      .o_status     (check_status),
+      .o_keyed      (check_keyed),
+      .o_set        (check_set),
+      .o_way        (check_way),
+      .o_busy       (check_busy)
   );
 
-  // Dispatch good commands, and keep one already shown even if the controller stops
+  // Queue good commands for the scheduler, and drop them while the controller stops
+  assign route_dispatch = (check_status == ST_SUCCESS) && !i_ctrl.stop;
+  assign push_valid = check_valid && route_dispatch;
+  assign push = push_valid && push_ready;
+  assign check_fail_valid = check_valid && !route_dispatch;
+  assign check_ready_out = route_dispatch ? push_ready : check_fail_ready;
 
-  assign route_dispatch = (check_status == ST_SUCCESS) && (!i_ctrl.stop || disp_shown_r);
-  assign o_disp_valid = check_valid && route_dispatch;
-  assign o_disp = check_cmd;
-  assign disp_take = o_disp_valid && i_disp_ready;
-  assign fail_valid = check_valid && !route_dispatch;
-  assign check_ready_out = route_dispatch ? i_disp_ready : fail_ready;
+  bnv_cmd_queue #(
+      .DEPTH(NUM_TAGS),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_clear      (i_ctrl.clear),
+      .i_stop       (i_ctrl.stop),
+      .i_push_valid (push_valid),
+      .o_push_ready (push_ready),
+      .i_push_cmd   (check_cmd),
+      .i_push_keyed (check_keyed),
+      .i_push_set   (check_set),
+      .i_push_way   (check_way),
+      .o_disp_valid (o_disp_valid),
+      .i_disp_ready (i_disp_ready),
+      .o_disp       (o_disp),
+      .o_fail_valid (queue_fail_valid),
+      .i_fail_ready (queue_fail_ready),
+      .o_fail_cmd   (queue_fail_cmd),
+      .o_fail_status(queue_fail_status),
+      .o_fail_keyed (queue_fail_keyed),
+      .o_fail_set   (queue_fail_set),
+      .o_fail_way   (queue_fail_way),
+      .i_sq_enabled (i_sq_enabled),
+      .i_probe_valid(probe_valid),
+      .i_probe_tag  (probe_tag),
+      .o_probe_hit  (queue_probe_hit),
+      .o_idle       (queue_idle)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_ctrl.clear) begin
-      disp_shown_r <= 1'b0;
+  // Give commands ended in the queue the completion stage ahead of validation failures
+  assign fail_valid = queue_fail_valid || check_fail_valid;
+  assign queue_fail_ready = fail_ready;
+  assign check_fail_ready = fail_ready && !queue_fail_valid;
+
+  always_comb begin
+    if (queue_fail_valid) begin
+      fail_cmd    = queue_fail_cmd;
+      fail_status = queue_fail_status;
+      fail_keyed  = queue_fail_keyed;
+      fail_set    = queue_fail_set;
+      fail_way    = queue_fail_way;
     end else begin
-      disp_shown_r <= o_disp_valid && !i_disp_ready;
+      fail_cmd    = check_cmd;
+      fail_status = check_status;
+      fail_keyed  = check_keyed;
+      fail_set    = check_set;
+      fail_way    = check_way;
     end
   end
+
+  assign probe_hit = validator_probe_hit || queue_probe_hit;
 
   bnv_cmd_cpl #(
       .SET_W(SET_W),
@@ -231,18 +335,18 @@ module bnv_cmd_table
       .rst_n          (rst_n),
       .i_clear        (i_ctrl.clear),
       .i_stop         (i_ctrl.stop),
-      .i_ctx_we       (disp_take),
+      .i_ctx_we       (push),
       .i_ctx_cmd      (check_cmd),
       .i_ctx_keyed    (check_keyed),
       .i_ctx_set      (check_set),
       .i_ctx_way      (check_way),
       .i_fail_valid   (fail_valid),
       .o_fail_ready   (fail_ready),
-      .i_fail_cmd     (check_cmd),
-      .i_fail_status  (check_status),
-      .i_fail_keyed   (check_keyed),
-      .i_fail_set     (check_set),
-      .i_fail_way     (check_way),
+      .i_fail_cmd     (fail_cmd),
+      .i_fail_status  (fail_status),
+      .i_fail_keyed   (fail_keyed),
+      .i_fail_set     (fail_set),
+      .i_fail_way     (fail_way),
       .i_done_valid   (i_done_valid),
       .o_done_ready   (o_done_ready),
       .i_done         (i_done),
@@ -258,23 +362,81 @@ module bnv_cmd_table
       .o_release_keyed(release_keyed),
       .o_release_set  (release_set),
       .o_release_way  (release_way),
+      .i_query_tag    (query_tag),
+      .o_query_hit    (query_hit),
       .o_idle         (cpl_idle)
   );
+
+  // Answer Abort requests
+  bnv_cmd_abort u_abort (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_ctrl            (i_ctrl),
+      .i_cfg_wr_valid    (i_cfg_wr_valid),
+      .i_cfg_wr          (i_cfg_wr),
+      .i_cfg_rd_valid    (i_cfg_rd_valid),
+      .i_cfg_rd_addr     (i_cfg_rd_addr),
+      .o_cfg_rd_data     (abort_rd_data),
+      .i_sq_enabled      (i_sq_enabled),
+      .i_key_free        (!s1_valid_r),
+      .o_key_read        (abort_key_read),
+      .o_key_sqid        (abort_sqid),
+      .o_key_cid         (abort_cid),
+      .i_key_hit         (abort_hit),
+      .i_key_tag         (abort_tag),
+      .o_query_tag       (query_tag),
+      .i_query_hit       (query_hit),
+      .i_fail_end_valid  (fail_valid && fail_ready),
+      .i_fail_end_tag    (fail_cmd.tag),
+      .i_done_end_valid  (i_done_valid && o_done_ready),
+      .i_done_end_tag    (i_done.tag),
+      .o_probe_valid     (probe_valid),
+      .o_probe_tag       (probe_tag),
+      .i_probe_hit       (probe_hit),
+      .i_cancel_ready    (!sweep_valid_r),
+      .i_cancel_rsp_valid(i_cancel_rsp_valid),
+      .i_cancel_rsp      (i_cancel_rsp)
+  );
+
+  assign o_cfg_rd_data = ns_rd_data | abort_rd_data;
+
+  // Forward an SQ deletion to the scheduler ahead of an Abort probe
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      sweep_valid_r <= 1'b0;
+      sweep_qid_r   <= '0;
+    end else begin
+      sweep_valid_r <= i_sq_delete_valid;
+      sweep_qid_r   <= i_sq_delete_qid;
+    end
+  end
+
+  // A probe that marks a queued command is not passed on
+  assign o_cancel_valid = sweep_valid_r || (probe_valid && !queue_probe_hit);
+
+  always_comb begin
+    o_cancel = '0;
+    if (sweep_valid_r) begin
+      o_cancel.by_sq  = 1'b1;
+      o_cancel.sqid   = sweep_qid_r;
+      o_cancel.status = ST_ABORT_SQ_DEL;
+    end else begin
+      o_cancel.tag    = probe_tag;
+      o_cancel.status = ST_ABORT_REQ;
+    end
+  end
 
   // Return the tag credit to the arbiter
   assign o_tag_free_valid = release_valid;
   assign o_tag_free_sqid = release_sqid;
 
-  assign o_idle = !s1_valid_r && !check_busy && cpl_idle;
+  assign o_idle = !s1_valid_r && !check_busy && cpl_idle && queue_idle;
 
 `ifndef SYNTHESIS
+  a_probe_not_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_valid_r && probe_valid));
   a_sqe_tag :
   assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> tag_valid);
-  a_disp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   o_disp_valid && !i_disp_ready |=> o_disp_valid && $stable(
-      o_disp
-  ));
   a_key_stage_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    s1_valid_r && !s1_move |=> s1_valid_r && $stable(
