@@ -3,6 +3,7 @@
 module bnv_cmd_table
   import bnv_pkg::*;
 #(
+    parameter bit PI_EN  = 1'b1,
     parameter bit SGL_EN = 1'b1
 ) (
     input logic clk,
@@ -233,6 +234,7 @@ module bnv_cmd_table
   );
 
   bnv_validator #(
+      .PI_EN (PI_EN),
       .SGL_EN(SGL_EN),
       .SET_W (SET_W),
       .WAY_W (WAY_W)

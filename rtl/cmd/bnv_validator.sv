@@ -3,6 +3,7 @@
 module bnv_validator
   import bnv_pkg::*;
 #(
+    parameter bit PI_EN = 1'b1,
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned SET_W = 9,
     parameter int unsigned WAY_W = 3
@@ -331,8 +332,9 @@ module bnv_validator
       b_cmd.slba   = {b_dw11_r, b_dw10_r};
       b_cmd.nlb    = b_nlb_r;
       b_cmd.fua    = b_prinfo_r[5];
-      b_cmd.pract  = b_prinfo_r[4];
-      b_cmd.prchk  = b_prinfo_r[3:1];
+      // Drop PRINFO in a build without PI, so metadata passes as it is
+      b_cmd.pract  = PI_EN && b_prinfo_r[4];
+      b_cmd.prchk  = PI_EN ? b_prinfo_r[3:1] : 3'b000;
       b_cmd.deac   = (b_opcode_r == OPC_WRITE_ZEROES) && b_prinfo_r[0];
       b_cmd.eilbrt = b_dw14_r;
       b_cmd.elbat  = b_dw15_r[15:0];

@@ -301,8 +301,8 @@ module bnv_top
   logic [SLOT_W-1:0] free_slot;
   logic avail_valid;
   logic [SLOT_W-1:0] avail_slot;
-  logic cancel_valid;
-  logic [SLOT_W-1:0] cancel_slot;
+  logic dma_cancel_valid;
+  logic [SLOT_W-1:0] dma_cancel_slot;
   logic hwr_valid;
   logic hwr_ready;
   buf_wr_t hwr;
@@ -563,6 +563,7 @@ module bnv_top
   );
 
   bnv_cmd_table #(
+      .PI_EN (PI_EN),
       .SGL_EN(SGL_EN)
   ) u_cmd_table (
       .clk             (clk),
@@ -684,8 +685,8 @@ module bnv_top
       .o_sent            (sent),
       .i_avail_valid     (avail_valid),
       .i_avail_slot      (avail_slot),
-      .i_cancel_valid    (cancel_valid),
-      .i_cancel_slot     (cancel_slot),
+      .i_cancel_valid    (dma_cancel_valid),
+      .i_cancel_slot     (dma_cancel_slot),
       .i_free_valid      (free_valid),
       .i_free_slot       (free_slot),
       .i_cplwr_valid     (cplwr_valid),
@@ -771,8 +772,8 @@ module bnv_top
       .o_free_slot       (free_slot),
       .o_avail_valid     (avail_valid),
       .o_avail_slot      (avail_slot),
-      .o_cancel_valid    (cancel_valid),
-      .o_cancel_slot     (cancel_slot),
+      .o_cancel_valid    (dma_cancel_valid),
+      .o_cancel_slot     (dma_cancel_slot),
       .o_ctx_valid       (ctx_valid),
       .i_ctx_ready       (ctx_ready),
       .o_ctx             (ctx),
