@@ -1444,6 +1444,11 @@ class QueueBusyTest(NvmeTest):
             self.check(got == want, f"{label}: SQ {qid} BUSY reads {got}, expected {want}")
 
     async def reads_in_flight(self, counts):
+        # Write the blocks first, so that each read waits for the back end
+        for qid, count in counts.items():
+            for k in range(count):
+                await self.rw(qid, "w", 1, 1024 * qid + 8 * k, 8)
+        await self.cycles(500)
         exps = []
         for qid, count in counts.items():
             for k in range(count):
