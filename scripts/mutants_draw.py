@@ -114,8 +114,11 @@ def main():
     existing = TABLE.read_text().split("\n") if TABLE.exists() else []
     rows = [line for line in existing if line and not line.startswith("#") and not line.startswith("id\t")]
     taken = {tuple(r.split("\t")[2:4]) for r in rows}
-    # New rows continue after the highest id, which rows that left the table keep
-    start = max((int(r.split("\t")[0][1:]) for r in rows), default=0)
+    # New rows continue after the highest id, including rows that left the table
+    retired = TABLE.with_name("retired.tsv")
+    retired_rows = [line for line in retired.read_text().split("\n")
+                    if line and not line.startswith("#")] if retired.exists() else []
+    start = max((int(r.split("\t")[0][1:]) for r in rows + retired_rows), default=0)
 
     picked = []
     if args.like:
