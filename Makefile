@@ -44,7 +44,8 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@scripts/elab.sh $* "$(params_$*)"
 
-# The top-level builds are instrumented for coverage unless COVERAGE=0
+# The top-level builds are instrumented for coverage unless COVERAGE=0. The
+# mutant builds use the same options, so that they reuse the cached objects
 COVERAGE ?= 1
 # Coverage targets that are missed and listed in doc/known_issues.rst
 COVERAGE_KNOWN_MISS ?=
@@ -66,13 +67,13 @@ MUTANT_TOP_UNITS := regs,arb,cmd,sched,cpl,exc
 MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 1 )))
 
 mutants: venv
-	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS),$(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS),$(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-unit: venv
-	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-top: venv
-	PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf build
