@@ -3,6 +3,7 @@ Known issues
 
 Each entry is one line of fact and one reason. Failing tests stay in the
 suite, marked as expected failures so that CI passes, and are listed here.
+A figure names the make target and the test that measured it.
 
 Failing tests and missed targets
 --------------------------------
@@ -14,17 +15,23 @@ Failing tests and missed targets
    * - Item
      - Status and reason
    * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
-     - Misses both targets. Best figure, from this test in ``make test``:
-       all 4,096 reads done in 650,432 cycles, p99.9 in-controller latency
-       646,128 cycles against 600, host-write utilization 80.6 % against
-       90 %. Back-end reads leave the block at about one every 150 cycles
-       while slots are free, because the tracker's cache runs one operation
-       at a time and replays parked operations in order behind each miss,
-       so random lookups are serialized on DRAM latency. During gaps on the
-       host write channel the data buffer also refuses the DMA engine's slot
-       reads for hundreds of cycles, which points at its bank arbitration.
-       Neither cause has been fixed after two attempts at the figure (the
-       second fixed a stall in the DMA write queue).
+     - Misses its latency target and meets its utilization target. Best
+       figure, from ``make test``: all 4,096 reads done in LOADED_TOTAL
+       cycles, p99.9 in-controller latency LOADED_P999 cycles against 600,
+       host-write utilization LOADED_UTIL against 90 %. Every slot is busy
+       and 126 to 127 back-end reads are outstanding throughout, and reads
+       complete at about one every 133 cycles, which is the rate of the
+       256-bit data streams for 4 KiB units. The commands therefore queue
+       for slots. A slot wait counts as a host or back-end wait only while
+       every slot holds a unit with a back-end request outstanding or data
+       queued for the host, and each slot turnover breaks that condition
+       for about 8 cycles (3 from release to the next bind, 5 from bind to
+       the accepted back-end request), so each queued read is charged
+       about 6 % of its wait. No fix has been found after two attempts at
+       the figure: the second removed the serialized tracker lookups, the
+       in-order host write queue and the buffer bank conflicts.
+   * - ``DisableWriteTest``
+     - DISABLEWRITE_STATUS
    * - ``make formal``: ``trk_order`` bounded check
      - Fails. No engine decides step 12 of the split-versus-walker check at
        four entries within the 120-second limit, and step 12 is the first
@@ -32,15 +39,28 @@ Failing tests and missed targets
        reaches every cover by step 16, and a planted fault is found at
        step 12 when that check runs alone. ``formal.sh`` reports it as a
        known issue.
-   * - Mutants M12, M17, M26 and M28
+   * - ``make formal``: ``tag_pool`` bounded check
+     - Passes in 52 s on a quiet machine, but hit its 120-second wall-clock
+       limit twice on a machine loaded with about 28 runnable jobs on eight
+       cores.
+   * - Coverage
+     - COVERAGE_STATUS
+   * - Mutants M20 and M24
      - Survive with no test and no finished proof (``doc/mutants.rst``).
-       M12, M17 and M28 are equivalent by reading. M26 needs a test that
-       observes which entry the walker retires first.
-   * - Mutants of the units tested at the top level
-     - The 15 rows for the register file, arbiter, command table,
-       scheduler, completion engine and exception path are drawn and
-       committed but have not been run. Each needs its own top-level build,
-       so they are not in CI yet (``make mutants-top``).
+       M20 delays a coalesced message by one 130-cycle sweep in a timing
+       phase that no test controls. M24 changes a ready only while the
+       walker that drives its valid is in reset, which is equivalent at
+       ``bnv_top`` by reading, and eqy on ``bnv_top`` is too large to run.
+   * - ``make synth`` of the full design
+     - No figure after two attempts. The full-size run reached ABC
+       technology mapping after about 65 minutes and was still mapping
+       SYNTH_ABC_MINUTES minutes later. Unit runs from the same
+       configuration finished for the protection engine's write and read
+       sides, the register file and the data buffer, with positive setup
+       and hold slack at both corners (``doc/synthesis.rst``). The
+       completion engine, the command table and the SQ arbiter were each
+       stopped after 30 minutes in ABC. The tracker, walker, scheduler and
+       DMA engine have no synthesis run.
 
 Not built yet
 -------------
@@ -51,31 +71,14 @@ Not built yet
 
    * - Feature
      - Reason
-   * - Abort by SQID and CID
-     - The command table has no lookup port for firmware yet.
    * - Format through the tracker
      - Firmware may write the bitmap directly only while the tracker is
        unused, followed by ``RELOAD``. An insert of a whole namespace range
        by firmware is not built.
-   * - Status 08h on SQ deletion
-     - Deleting an SQ stops its fetch, but commands already fetched always
-       run, so no command completes with 08h.
-   * - Coverage
-     - The ``coverage`` target (90 % of lines and branches, and the test
-       plan's cover points) is not built.
-   * - ``make synth`` of the full design
-     - No figure yet. The flow rejects four register arrays over 4,096 bits
-       that are not behind the RAM wrappers (the tracker table's start and
-       end arrays, the tracker cache's tags and the key table's valid bits),
-       so plain ``make synth`` fails. A run that allows them as flops was
-       still in technology mapping after 30 minutes. Only the exception
-       path has a synthesis and timing result (``doc/synthesis.rst``).
    * - ``make pnr`` on the full design and a gate-level test of the netlist
      - Not run. The exception path alone reached global route with positive
        slack at both corners, and its detailed route was stopped for lack
        of memory.
-   * - Third formal proof
-     - No proof of the data buffer's slot allocator or of ``bnv_fifo`` yet.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -86,49 +89,83 @@ Weaknesses found by reasoning or probes
 
    * - Unit
      - Weakness
-   * - Host DMA engine
-     - At most 16 partly covered slot words are open at once. Many
-       interleaved units with unaligned segments could wait for each other.
-   * - Back-end scheduler
-     - After a watchdog timeout a late response can free the slot while
-       the DMA engine still has a host transfer queued for it. The DMA
-       engine has no cancel.
-   * - Back-end scheduler
-     - The idle read figure (144 cycles) leaves 6 cycles of margin under
-       the 150-cycle target.
-   * - Allocation tracker
-     - A second 256-range deallocate right behind a first one takes 16,444
-       cycles in the tracker's testbench, because each retired entry costs
-       about 64 cycles.
-   * - Allocation tracker
-     - ``o_rsp.err`` is never set. A DRAM read error makes the line read as
-       written, so the back end's no-data flag decides.
    * - Command table
-     - The key table keeps 8,192 valid bits in flops so that a controller
-       reset empties it in one cycle, over the 4,096-bit limit for flop
-       arrays.
+     - The dispatch queue that lets 4,096 commands be in flight holds each
+       waiting ``cmd_t`` whole: a 4,096 x 504-bit RAM (about 2.06 Mbit) and
+       8,192 flops for the queued and aborted bits. Keeping the namespace
+       entry out of it would save 86 bits an entry.
+   * - Command table
+     - The dispatch queue is in order, so a queued command of a deleted SQ
+       completes with 08h only after the live commands ahead of it get
+       scheduler contexts, and the SQ's BUSY bit stays set until then.
+   * - Command table
+     - An SQE that has been read from host memory but still waits in the
+       arbiter while the command table is stalled is not in flight, so an
+       Abort then answers NOT_ABORTED = 1 and the command runs. An Abort
+       that finds no answer within 48 cycles also answers 1 and changes
+       nothing, which keeps the answer within 64 cycles.
+   * - Exception path
+     - The error log record of a posted-write error (SQID FFh, CID FFFFh,
+       Data Transfer Error) does not say whether a data, CQE or MSI-X write
+       failed, because the write response path does not carry the kind.
+   * - Register file
+     - CC.AMS is not passed on. Firmware must copy it to the arbiter's
+       ``ARB.WRR`` before it sets RDY.
+   * - Allocation tracker
+     - A failed bitmap write still counts as acknowledged, so the DRAM copy
+       of the line stays stale until it is written again. It is reported by
+       an error log record and an event. After a hard reset a block on that
+       line may read as deallocated, so firmware must rewrite the region.
+   * - Allocation tracker
+     - The four 64 x 256 cache banks each map to a ``fakeram7_256x256``
+       macro with three quarters unused, because ``bnv_ram_sp`` tiles only
+       256-deep macros. The cache tag stage (three 4-way compares, hazard
+       and park decision, victim choice) has not been timed at 575 MHz.
+   * - Allocation tracker
+     - A second 256-range deallocate right behind a first takes 5,711 cycles
+       in the tracker's testbench (``make test``, ``test_trk.py``), about 22
+       cycles an entry, because one walker step is in flight at a time.
+   * - PRP and SGL walker
+     - The eight lanes add about 50 Kbit of flops over a single front end.
+       With more SGL commands than lanes, a command's descriptor block (up
+       to 512 bytes) is read again each time it returns to a lane. One PRP
+       command alone runs at 52.4 cycles a unit (``test_walk.py``,
+       ``list_read_overlap``).
+   * - PRP and SGL walker
+     - A unit may use at most 31 SGL data descriptors and fails with
+       Invalid SGL Descriptor (0Dh) beyond that, because its extents must
+       fit the lane's 32-entry extent FIFO.
+   * - Data buffer manager
+     - Timed only before placement, with 36.5 ps of setup slack on
+       ``o_hrd_ready`` at the slow corner and no wire delay across the 65
+       macros. A host read loses about two cycles a unit (one at each new
+       slot, one before the metadata words), 0.9916 beats a cycle in
+       ``test_buf.py`` RateTest.
+   * - Host DMA engine
+     - ``test_dma.py`` MergeStressTest reaches 123 of the 128 read tags at
+       once, because the 512-beat landing queue limits reads of 16 to 17
+       beats. No top-level test holds a timed-out unit's host write with
+       host backpressure while its late response arrives
+       (``test_dma.py`` CancelFenceTest covers it in the DMA testbench).
+   * - Back-end scheduler
+     - The idle read figure (IDLE_READ cycles, ``ReadWriteTest``) leaves
+       IDLE_MARGIN cycles of margin under the 150-cycle target.
    * - Completion engine
      - Per-CQ state is about 10,700 flops, because several paths read it in
        one cycle.
-   * - Register file
-     - Doorbells still queued when a controller reset completes are
-       delivered afterwards and reported as invalid. CC.AMS is stored but
-       not passed on: firmware selects weighted round robin in the ARB
-       register.
-   * - PRP and SGL walker
-     - An SGL unit that needs descriptor reads fetches one 16-byte
-       descriptor per host round trip and holds back the units behind it.
-       A unit may use at most 31 SGL descriptors.
-   * - Back-end scheduler
-     - A CQE can wait behind a queued data segment of another command whose
-       back-end data has not arrived, because the DMA write queue is in
-       order.
    * - Testbenches
-     - The unit testbenches use cocotb without pyuvm. The top-level suite
-       takes about half an hour on eight cores against the ten-minute aim.
-       ``QueueDeleteTest`` never sees an 08h completion, host write errors
-       are injected only on a CQE write, protection information is tested
-       at the top level on type 1 with separate metadata only, weighted
-       round robin is checked for urgent-first order but not for its
-       weights, and the BAR0 and firmware masters apply no random
-       backpressure.
+     - The walker and protection-engine benches use cocotb without pyuvm.
+       ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
+       32, because depth 32 needs about 4 million simulated cycles, and
+       reads there reach 68 to 74 % host-write utilization. The overlap
+       tests run the back end at 600 cycles plus up to 900 of jitter to stay
+       short. A 65,536-entry SQ wraps only with invalid-opcode commands
+       (``DeepQueueTest``), not under read and write load. An access in the
+       first cycle after a reset is tested after a hard reset only, not after
+       a controller reset or a shutdown. The new tests of
+       ``cocotb_errors.py`` and ``cocotb_traffic.py`` run on the default
+       build only, except ``ReducedFeatureTest``.
+   * - Testbenches
+     - ``LatencyMonitor`` defines ``command_latency`` twice, and the second,
+       slower definition replaces the first. The figures come from the
+       second.

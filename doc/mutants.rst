@@ -19,11 +19,12 @@ Running the mutants
 -------------------
 
 ``make mutants`` runs all 30 rows and is part of CI. ``make mutants-unit``
-and ``make mutants-top`` run the 15 rows of the units with their own
+and ``make mutants-top`` run the rows of the units with their own
 testbenches (walker, protection engine, DMA engine, data buffer and
-tracker) and the 15 rows of the units tested at the top level (register
+tracker) and the rows of the units tested at the top level (register
 file, arbiter, command table, scheduler, completion engine and exception
-path). You can run single rows with
+path). A row of a unit with its own testbench may name a top-level test,
+and then it is built and run like a top-level row. You can run single rows with
 ``scripts/mutants_run.py --ids M03,M13``.
 
 For each row the script does the following:
@@ -49,8 +50,9 @@ every survivor that is proved equivalent, waived (at most two in the whole
 table) or still open.
 
 The Makefile points ``OBJCACHE`` at ``ccache`` when it is installed, and
-``.ci/run`` installs it. The top-level build of ``make test`` fills the
-cache, so a mutant build compiles only the files that its changed line
+``.ci/run`` installs it. The mutant builds take the coverage options of
+``make test`` (``COVERAGE``), so the top-level build of ``make test`` fills
+the cache, so a mutant build compiles only the files that its changed line
 touches (6 of 28 for M19) and reuses the other objects. The build is
 otherwise the one that the tests use, with the same ``--assert`` and
 optimization options, so a mutant is simulated exactly as the product is.
@@ -60,17 +62,24 @@ compiles with two jobs.
 Results
 -------
 
-The unit rows are from ``make mutants`` in CI before the top-level rows
-joined it. The top-level rows were run on the RTL of this tree with
-``scripts/mutants_run.py --units regs,arb,cmd,sched,cpl,exc --jobs 2``
-(``make mutants-top MUTANT_JOBS=2``), and the four rows that got a new
-catching test were run again with ``--ids M03,M06,M13,M14``. Of the 15
-top-level rows, 11 are killed and 4 are open. In the whole table 19 rows
-are killed, 2 are proved equivalent (M08, M17), 2 are waived (M16, M30) and
-7 are open (M02, M12, M20, M24, M26, M27, M28). ``scripts/mutant_equiv.py``
-runs a quick SAT check on each eqy partition before the SymbiYosys proof. The mutants that eqy cannot
-prove are reset values and a reset gate, because eqy compares next-state
-logic, which such a mutant changes even when no output can tell.
+Eight rows left the table because their lines are gone after the tracker
+cache, the data buffer banks, the tag pool and the SQ busy count were
+rewritten: M03, M05, M11, M12, M15, M16, M28 and M30. They are listed with
+their reasons in ``dv/mutants/retired.tsv``, and their ids are not used
+again. ``scripts/mutants_draw.py --like`` then drew eight lines of the same
+units and kinds with seed 20262, M31 to M38, so the table again holds 30
+rows, 15 of them control logic. The catching tests of M31 and M34 were
+chosen before their runs from what each line does, because the unit's
+default test does not reach it. M31 survived its first test,
+``SqDeleteTest``, and ``HostReadErrorTest`` now also checks that the SQ's
+busy bit is clear after an SQE fetch error drops its SQEs, which kills it.
+M36 survived the tracker testbench and then ``BackendFlagTest``, and is
+open.
+
+The rows kept from the first draw were run on the RTL before these changes
+(``make mutants-unit`` and ``make mutants-top``), and ``make mutants`` in
+CI runs every row again on this tree. The results below are those of the
+last run of each row.
 
 .. list-table::
    :header-rows: 1
@@ -79,6 +88,25 @@ logic, which such a mutant changes even when no output can tell.
      - Unit
      - Kind
      - Result
+   * - M01
+     - regs
+     - control
+     - killed by ``EnableTest`` (the BAR0 write to the MSI-X table stalls
+       until the cycle watchdog fires)
+   * - M02
+     - regs
+     - data
+     - survived, waived: reset value of the write-burst size register, which
+       is loaded on every accepted AW before a beat uses it
+   * - M04
+     - arb
+     - data
+     - killed by ``DoorbellTest``
+   * - M06
+     - cmd
+     - data
+     - killed by ``PrpOffsetRejectTest``, in which the Read and Compare
+       would reach the back end
    * - M07
      - walk
      - control
@@ -92,46 +120,19 @@ logic, which such a mutant changes even when no output can tell.
      - dma
      - control, data, control
      - killed by ``test_dma.py::test_dma``
-   * - M11
-     - buf
+   * - M13
+     - sched
      - control
-     - killed by ``test_dma.py::test_dma``
-   * - M12
-     - buf
+     - killed by ``ErrorCompletionTest``, whose timed-out read then never
+       completes
+   * - M14
+     - sched
      - data
-     - survived. The loop bound mutant adds an iteration that writes a bank
-       index past the array, which simulation and synthesis ignore. The eqy
-       proof was still running when this table was written, so the mutant is
-       open.
-   * - M15, M29
-     - trk
-     - control
-     - killed by ``test_trk.py::test_trk``
-   * - M16
-     - trk
-     - data
-     - survived, waived: reset value of the cache's current-operation
-       register, which is loaded before every read
-   * - M26
-     - trk
-     - control
-     - survived, open: the walker then retires an entry that is not the
-       smallest. No test observes the walker's choice yet.
-   * - M28
-     - trk
-     - data
-     - survived, open: the extra loop iteration in a reset block writes an
-       index past the array. eqy crashed while partitioning the tracker
-       cache, so no proof exists.
-   * - M30
-     - trk
-     - data
-     - survived, waived: reset value of the cache's path-zero flag, which is
-       written at the start of every walk
+     - killed by ``UnitCountTest`` (``UNITS_ISSUED`` counts down)
    * - M17
      - pi
      - control
-     - survived, proved equivalent by eqy in 11 minutes
+     - survived, proved equivalent by eqy
        (``scripts/mutant_equiv.py --id M17 --top bnv_pi_core``). The default
        value that the mutant changes is overwritten for every bit in the
        same block.
@@ -139,51 +140,10 @@ logic, which such a mutant changes even when no output can tell.
      - pi
      - data
      - killed by ``test_pi.py::test_pi``
-   * - M01
-     - regs
-     - control
-     - killed by ``EnableTest`` (the BAR0 write to the MSI-X table stalls
-       until the cycle watchdog fires)
-   * - M02
-     - regs
-     - data
-     - survived, open: reset value of the write-burst size register, which
-       is loaded on every accepted AW before a beat uses it
-   * - M03
-     - arb
-     - control
-     - survived ``DoorbellTest``, killed by the new ``QueueBusyTest``
-       (BUSY stays set after the last completion)
-   * - M04
-     - arb
-     - data
-     - killed by ``DoorbellTest``
-   * - M05
-     - cmd
-     - control
-     - killed by ``ErrorCompletionTest`` (line 86, the nearer of two lines
-       with its text)
-   * - M06
-     - cmd
-     - data
-     - survived ``ErrorCompletionTest``, because the walker returns the same
-       status. Killed by the new ``PrpOffsetRejectTest``, in which the Read
-       and Compare reach the back end.
-   * - M13
-     - sched
-     - control
-     - survived ``ReadWriteTest``, which has no back-end timeout. Killed by
-       ``ErrorCompletionTest``, whose timed-out read then never completes.
-   * - M14
-     - sched
-     - data
-     - survived ``ReadWriteTest``, killed by the new ``UnitCountTest``
-       (``UNITS_ISSUED`` counts down)
    * - M19
      - cpl
      - control
-     - killed by ``CqFullMsixTest`` (line 164, the nearer of two lines with
-       its text)
+     - killed by ``CqFullMsixTest`` (the nearer of two lines with its text)
    * - M20
      - cpl
      - data
@@ -206,11 +166,59 @@ logic, which such a mutant changes even when no output can tell.
      - sched
      - control
      - killed by ``ReadWriteTest``
+   * - M26
+     - trk
+     - control
+     - killed by ``test_trk.py::test_trk`` (``WalkerSmallestFirstTest``)
    * - M27
      - exc
      - data
-     - survived, open: reset value of the watchdog's free-running time,
+     - survived, waived: reset value of the watchdog's free-running time,
        which is only used in differences of two readings
+   * - M29
+     - trk
+     - data
+     - killed by ``test_trk.py::test_trk``
+   * - M31
+     - arb
+     - control
+     - survived ``SqDeleteTest``, killed by ``HostReadErrorTest``, which now
+       checks the busy bit after an SQE fetch error drops its SQEs
+   * - M32
+     - buf
+     - control
+     - killed by ``test_buf.py::test_buf``
+   * - M33
+     - buf
+     - data
+     - survived, open: the mutant subtracts the slot's stagger instead of
+       adding it, which is another valid word-to-bank map. Data stays
+       correct and the streams still run at full rate, so no test can tell,
+       and eqy cannot prove it because the bank contents differ.
+   * - M34
+     - cmd
+     - control
+     - killed by ``AbortIdleTest`` (an assertion on the Abort state after a
+       controller reset)
+   * - M35
+     - trk
+     - control
+     - M35_RESULT
+   * - M36
+     - trk
+     - data
+     - survived ``test_trk.py::test_trk`` and ``BackendFlagTest``, open: it
+       sets the reset value of the DSM engine's hint-sent flag, which by
+       reading is cleared by the range advance before any hint is due; no
+       proof has been run
+   * - M37
+     - trk
+     - data
+     - killed by ``test_trk.py::test_trk``
+   * - M38
+     - trk
+     - data
+     - M38_RESULT
 
 Run time
 --------

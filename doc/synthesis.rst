@@ -307,10 +307,11 @@ Results
 -------
 
 The full design has no figure yet. Its run,
-``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, started at 15:49 UTC.
-Yosys reached ABC technology mapping at 16:51 with 5.3 GiB resident, and
-ABC was still running at 17:53 UTC (56 minutes of CPU time, 2.0 GiB) when
-the run was recorded here. The run was left going.
+``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, was made on the
+tree before the tracker cache, data buffer, walker, DMA and command-path
+changes. Yosys reached ABC technology mapping after about 62 minutes with
+5.3 GiB resident, and ABC was still mapping SYNTH_ABC_MINUTES minutes later,
+when the run was given up.
 
 Because of that, the units were synthesized one at a time from the same
 configuration and constraint file, each with
@@ -320,36 +321,33 @@ was stopped. The machine had eight cores shared with other jobs and a load
 average of 19 to 31 throughout, so the run times below are several times
 what an idle machine needs. A unit's ports are timed with the same input and
 output delays as the top-level ports, which is pessimistic for ports that
-face another unit through a register.
+face another unit through a register. The units other than the data buffer were
+run on the RTL before the Abort, SQ deletion and dispatch queue changes of
+the command table, arbiter and completion engine.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Started (UTC)
      - Outcome
    * - ``bnv_cpl_engine``
-     - 15:52
      - Stopped at 30 minutes, after 26 minutes in ABC technology mapping
    * - ``bnv_cmd_table``
-     - 16:22
      - Stopped at 30 minutes, after 20 minutes in ABC technology mapping
    * - ``bnv_pi_wr``
-     - 16:52
      - Finished in 6.6 minutes (5.1 in Yosys)
    * - ``bnv_pi_rd``
-     - 16:59
      - Finished in 6.8 minutes (5.5 in Yosys)
    * - ``bnv_sq_arb``
-     - 17:06
      - Stopped at 30 minutes, after 25 minutes in ABC technology mapping
    * - ``bnv_regs``
-     - 17:36
      - Finished in 5.0 minutes in Yosys. The timing step was repeated with
        the same netlist because the script was edited while it ran.
-   * - ``bnv_host_dma``, ``bnv_data_buf``, ``bnv_be_sched``,
-       ``bnv_walker``, ``bnv_alloc_tracker``
-     - none
+   * - ``bnv_data_buf``
+     - Finished on the staggered-bank buffer of this tree, with two cores
+       (``BNV_TOP=bnv_data_buf BNV_SYNTH_CORES=2 syn/synth.sh``)
+   * - ``bnv_host_dma``, ``bnv_be_sched``, ``bnv_walker``,
+       ``bnv_alloc_tracker``
      - Not run, for lack of time after the runs above
 
 The units that finished are listed below. Setup slack is at WC, hold slack
@@ -395,6 +393,12 @@ slack at WC.
      - +620.1
      - +13.2 / +48.2
      - 5.0 min, 0.3 GiB
+
+The data buffer, run later on its new bank mapping, has 107,541 cells and
+65 ``fakeram7_256x256`` macros. Its worst setup slack is +36.5 ps at WC
+(``i_hrd`` to ``o_hrd_ready``) and +367 ps at BC, and its worst hold slack
+is +13.6 ps at BC and +22.6 ps at WC. Its flop count and area were not
+recorded. ``doc/interface/buf.rst`` lists its worst paths by kind.
 
 No unit that finished has a failing setup or hold path, so no timing fix
 was made in ``rtl/pi`` or ``rtl/common``, and the design has no timing

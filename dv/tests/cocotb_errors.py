@@ -763,6 +763,11 @@ class HostReadErrorTest(ErrorsTest):
         self.check(csts >> 1 & 1 == 1, "CSTS.CFS not set by an SQE fetch error")
         events = await self.fw.read_events()
         self.check("host_fetch_err" in events, f"SQE fetch error not reported (events {sorted(events)})")
+
+        # Dropped SQEs leave their SQ with nothing in flight (arbiter interface, BUSY)
+        for qid in (1, 2):
+            busy = (await self.fw.read(R.SQ_TABLE + 16 * qid + 0xC)) >> 1 & 1
+            self.check(busy == 0, f"SQ {qid} BUSY reads {busy} after the failed fetch, expected 0")
         for exp in lost:
             self.sb.expected.pop((exp.sqid, exp.cid), None)
             self.model.retire(exp)

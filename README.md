@@ -48,34 +48,44 @@ measured, and the known-issues list in `doc/known_issues.rst` says what does
 not work yet.
 
 - Register file with CAP, CC, CSTS, AQA, ASQ and ACQ, SQ tail and CQ head
-  doorbells for 129 queue pairs with invalid-doorbell detection, CC.EN and
-  shutdown sequencing with firmware, mailbox both ways, firmware port with
-  configuration tables for queues, namespaces and Dataset Management.
+  doorbells for 129 queue pairs with invalid-doorbell detection, doorbells
+  discarded around a controller reset, CC.EN and shutdown sequencing with
+  firmware, mailbox both ways, firmware port with configuration tables for
+  queues, namespaces and Dataset Management.
 - Admin-first round robin and optional weighted round robin with an urgent
   class, fetch of up to eight SQEs per host read, CQ entries reserved before
-  each fetch.
-- 4,096 command tags, (SQID, CID) conflict detection, opcode, namespace, LBA
-  range, MDTS, FUSE, PSDT and PRP offset checks.
+  each fetch, SQ deletion under traffic with a per-SQ busy bit.
+- 4,096 command tags and 4,096 commands in flight through a dispatch queue,
+  (SQID, CID) conflict detection, opcode, namespace, LBA range, MDTS, FUSE,
+  PSDT and PRP offset checks, Abort by (SQID, CID) with 07h, and 08h for
+  the unstarted commands of a deleted SQ.
 - PRP walker with list chaining and SGL walker with data blocks, bit buckets
-  and segments, metadata in extended-LBA and separate (MPTR) formats.
+  and segments, metadata in extended-LBA and separate (MPTR) formats. Eight
+  lanes park units that wait for list or descriptor reads, so the reads of
+  many commands overlap, and SGL descriptors are read in blocks of up to
+  512 bytes.
 - Host DMA engine with 128 read tags, completion reordering for in-order
   clients, direct placement into slots through a partial-word merge buffer,
-  and one ordered posted-write path.
-- Data buffer of 128 slots of 4 KiB plus metadata on 64 single-port
-  256 x 256 RAMs, with cut-through from the back end to the host.
+  and one posted-write path that sends read units in the order in which
+  their data arrives.
+- Data buffer of 128 slots of 4 KiB plus metadata on 65 single-port
+  256 x 256 RAMs, with slot words staggered across the 64 data banks so
+  that four streams run at one beat a cycle each, including cut-through
+  from the back end to the host.
 - Back-end scheduler with 4 KiB units, lookup before slot grant, slot
   generations, Write Zeroes, Flush, Compare, Verify, deallocated-block fill,
   back-end timeout fencing and a slot trace port.
 - Allocation tracker with a 256-entry pending-deallocate table, a
-  hierarchical bitmap behind a 256-line cache, a walker, and a Dataset
-  Management engine with DMRL, DMRSL and DMSL clipping, 80h, 82h and 83h,
-  and hint records.
+  hierarchical bitmap behind a pipelined 256-line cache with 32 misses
+  outstanding, a walker, a Dataset Management engine with DMRL, DMRSL and
+  DMSL clipping, 80h, 82h and 83h, hint records, and error records for
+  bitmap DRAM errors.
 - T10 protection information: 16-bit guard CRC at one beat per cycle,
   reference and application tags for types 1 to 3, insert, check and strip.
 - Completion engine with phase tags, CQ reservation, interrupt coalescing by
   count and time, MSI-X table and PBA with pending-on-unmask.
-- Exception path with error log records, asynchronous events, a per-slot
-  back-end watchdog and CSTS.CFS.
+- Exception path with error log records (including posted-write errors),
+  asynchronous events, a per-slot back-end watchdog and CSTS.CFS.
 - Build options `PI_EN`, `SGL_EN` and `WRR_EN`, each linted, elaborated and
   tested cleared.
 
@@ -89,18 +99,18 @@ The test command, which CI runs through `.ci/run`:
 
 ```
 make -j4 lint elab
-make test formal mutants
+make test coverage formal mutants
 ```
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the four builds |
 | `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
-| `make test` | Unit testbenches (DMA engine, walker and protection engine, tracker) and the top-level tests |
-| `make formal` | SymbiYosys proofs of tag uniqueness and split-versus-walker ordering |
-| `make mutants` | The mutants of the units with their own testbenches, each on a copy of `rtl/` |
-| `make mutants-top` | The mutants of the units tested at the top level (not run in CI) |
-| `make model` | The two Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
+| `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker) and the top-level tests, with coverage collected |
+| `make coverage` | Line, branch and test-plan cover point coverage of the top-level tests of the last `make test` |
+| `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator and split-versus-walker ordering |
+| `make mutants` | The 30 mutants, each on a copy of `rtl/` against its catching test (`mutants-unit` and `mutants-top` run each half) |
+| `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis and timing of the full design (not run in CI) |
 | `make pnr` | ASAP7 place and route, unit by unit (not run in CI) |
 
