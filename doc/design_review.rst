@@ -3,14 +3,14 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second review of the
-plan added six cases, and the two protocol models of the allocation tracker
+plan added six cases, and the protocol models of the allocation tracker
 added their counterexamples. Each row gives the failing case, its severity,
 the fix or the reason for none, and the test or run that covers it. Tests
 are named as ``file::test`` for the unit testbenches and by their class for
-the top-level tests in ``dv/tests/cocotb_top.py``. Every named test passed
-in the last run of ``make test``, and both models passed in ``make model``,
-except ``LoadedReadTest``, which runs to completion but misses its latency
-and utilization targets (``doc/known_issues.rst``).
+the top-level tests in ``dv/tests/``. Every named test passed in the last
+run of ``make test``, and the three models passed in ``make model``, except
+``LoadedReadTest``, which runs to completion but misses its latency target
+(``doc/known_issues.rst``).
 
 Review of the architecture
 --------------------------

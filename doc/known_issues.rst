@@ -31,7 +31,15 @@ Failing tests and missed targets
        the figure: the second removed the serialized tracker lookups, the
        in-order host write queue and the buffer bank conflicts.
    * - ``DisableWriteTest``
-     - DISABLEWRITE_STATUS
+     - Fails. Clearing CC.EN while 128 writes are reading their host data
+       fires the data buffer's ``a_host_write_to_allocated`` assertion about
+       10 cycles after the CC write (``make test``, ``DisableWriteTest``). A
+       host read that returns after its command was dropped is placed into
+       a slot that the scheduler has already freed. The disable sequence
+       waits for every AXI response before it clears queue state, so by
+       reading the slot is not handed out again before the data lands, but
+       the buffer's interface forbids the write and no test shows the rest
+       of the sequence.
    * - ``make formal``: ``trk_order`` bounded check
      - Fails. No engine decides step 12 of the split-versus-walker check at
        four entries within the 120-second limit, and step 12 is the first
@@ -43,8 +51,6 @@ Failing tests and missed targets
      - Passes in 52 s on a quiet machine, but hit its 120-second wall-clock
        limit twice on a machine loaded with about 28 runnable jobs on eight
        cores.
-   * - Coverage
-     - COVERAGE_STATUS
    * - Mutants M20 and M24
      - Survive with no test and no finished proof (``doc/mutants.rst``).
        M20 delays a coalesced message by one 130-cycle sweep in a timing
@@ -54,7 +60,7 @@ Failing tests and missed targets
    * - ``make synth`` of the full design
      - No figure after two attempts. The full-size run reached ABC
        technology mapping after about 65 minutes and was still mapping
-       SYNTH_ABC_MINUTES minutes later. Unit runs from the same
+       more than 100 minutes later. Unit runs from the same
        configuration finished for the protection engine's write and read
        sides, the register file and the data buffer, with positive setup
        and hold slack at both corners (``doc/synthesis.rst``). The
@@ -147,9 +153,6 @@ Weaknesses found by reasoning or probes
        beats. No top-level test holds a timed-out unit's host write with
        host backpressure while its late response arrives
        (``test_dma.py`` CancelFenceTest covers it in the DMA testbench).
-   * - Back-end scheduler
-     - The idle read figure (IDLE_READ cycles, ``ReadWriteTest``) leaves
-       IDLE_MARGIN cycles of margin under the 150-cycle target.
    * - Completion engine
      - Per-CQ state is about 10,700 flops, because several paths read it in
        one cycle.

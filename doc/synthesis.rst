@@ -310,7 +310,7 @@ The full design has no figure yet. Its run,
 ``SYNTH_MEMORY_MAX_BITS=9472 make synth`` on four cores, was made on the
 tree before the tracker cache, data buffer, walker, DMA and command-path
 changes. Yosys reached ABC technology mapping after about 62 minutes with
-5.3 GiB resident, and ABC was still mapping SYNTH_ABC_MINUTES minutes later,
+5.3 GiB resident, and ABC was still mapping more than 100 minutes later,
 when the run was given up.
 
 Because of that, the units were synthesized one at a time from the same

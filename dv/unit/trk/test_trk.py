@@ -5,6 +5,7 @@ import random
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import with_timeout
 import pyuvm
 from pyuvm import ConfigDB, uvm_test
 
@@ -108,6 +109,10 @@ async def run_dsm(env, model, tag, ranges, limits, ad=1, base=0, nsze=NSZE_MAX, 
     return result, processed
 
 
+# Test length limit, 150,000 cycles of the 10 ns testbench clock
+WATCHDOG_NS = 1_500_000
+
+
 class TrkTest(uvm_test):
     """Tracker harness from the configuration database, base registers, then the body."""
 
@@ -126,7 +131,8 @@ class TrkTest(uvm_test):
             await env.cfg_write(0x200, 0)
             await env.cfg_write(0x204, 0)
             await program_limits(env, Limits())
-            await self.body(cocotb.top, env)
+            # Cycle watchdog: the longest test needs under 70,000 cycles
+            await with_timeout(self.body(cocotb.top, env), WATCHDOG_NS, "ns")
         except Exception as error:
             self.failure = error
             self.logger.exception("test body failed")
