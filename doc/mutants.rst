@@ -203,7 +203,9 @@ last run of each row.
    * - M35
      - trk
      - control
-     - M35_RESULT
+     - killed by ``test_trk.py::test_trk`` in 13 minutes. Before the
+       bench had its per-test cycle watchdog, the run went past 18 minutes
+       without a result.
    * - M36
      - trk
      - data
@@ -218,7 +220,7 @@ last run of each row.
    * - M38
      - trk
      - data
-     - M38_RESULT
+     - killed by ``test_trk.py::test_trk``
 
 Run time
 --------
