@@ -68,6 +68,15 @@ Failing tests and missed targets
        stopped after 30 minutes in ABC. The tracker, walker, scheduler and
        DMA engine have no synthesis run.
 
+   * - CI time
+     - ``make test`` took 26 minutes on eight cores with seven workers, led
+       by ``LoadedReadTest`` at about 25 minutes, and the 30 mutants need
+       roughly two hours of single-core time, most of it in top-level
+       builds and in tracker-bench runs of up to 13 minutes. A full
+       ``.ci/run`` is therefore expected to fit in about 75 minutes on
+       eight cores but to exceed the 120-minute limit on a two-core
+       machine. No end-to-end run of the final tree has been timed.
+
 Not built yet
 -------------
 
