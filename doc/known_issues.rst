@@ -16,9 +16,9 @@ Failing tests and missed targets
      - Status and reason
    * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
      - Misses its latency target and meets its utilization target. Best
-       figure, from ``make test``: all 4,096 reads done in LOADED_TOTAL
-       cycles, p99.9 in-controller latency LOADED_P999 cycles against 600,
-       host-write utilization LOADED_UTIL against 90 %. Every slot is busy
+       figure, from ``make test``: all 4,096 reads done in 547,327
+       cycles, p99.9 in-controller latency 32,579 cycles against 600,
+       host-write utilization 95.8 % against 90 %. Every slot is busy
        and 126 to 127 back-end reads are outstanding throughout, and reads
        complete at about one every 133 cycles, which is the rate of the
        256-bit data streams for 4 KiB units. The commands therefore queue
