@@ -212,6 +212,13 @@ AXI read error on a placement sets ``err`` in ``placed``. Reads for the
 fetcher and the walker return in request order on their own beat streams,
 beats aligned to 32 bytes starting with the beat that holds the first byte.
 
+The DMA engine parks the slot-to-host segments of each read unit per slot
+and releases a slot's segments when the scheduler reports its first
+back-end or fill beat (``avail``), in that order, so a unit still waiting
+for the back end never holds up another unit's data or a CQE. A timeout
+cancels a slot's parked segments, which then write nothing, and the slot is
+freed only after its ``sent`` report.
+
 The scheduler streams a read unit to the host as its beats arrive. The data
 buffer accepts a host-side read of data word ``w`` of a slot only after ``w``
 data words have been written into that slot from the back-end side since
@@ -224,8 +231,8 @@ Completion ordering
 The scheduler reports ``done`` for a command only after every unit has its
 back-end response (or fill), every ``sent`` event has arrived and every mark
 has been acknowledged. The completion engine's CQE and MSI-X writes enter the
-DMA engine's single posted-write queue behind those data writes, on the one
-host write ID.
+DMA engine's posted-write queue after those data writes have been issued, on
+the one host write ID.
 
 Exceptions
 ~~~~~~~~~~
