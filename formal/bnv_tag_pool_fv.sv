@@ -70,15 +70,16 @@ module bnv_tag_pool_fv
 
   // Tags the pool can still hand out
   assign free_count = u_pool.count_r + (CNT_W'(TAGS) - u_pool.fresh_r) +
-      CNT_W'(u_pool.out_valid_r) + CNT_W'(u_pool.read_pend_r);
+      CNT_W'(u_pool.ready_count_r) + CNT_W'(u_pool.read_pend_r);
 
-  // Count where each tag sits: held, fresh, offered, being read or in the free list
+  // Count where each tag sits: held, fresh, in the ready queue, being read or in the free list
   logic [CNT_W-1:0] copies[TAGS];
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       copies[t] = CNT_W'(in_use_r[t]) + CNT_W'(CNT_W'(t) >= u_pool.fresh_r) +
-          CNT_W'(u_pool.out_valid_r && (u_pool.out_tag_r == TAG_BW'(t))) +
+          CNT_W'((u_pool.ready_count_r != 2'd0) && (u_pool.head_tag_r == TAG_BW'(t))) +
+          CNT_W'((u_pool.ready_count_r == 2'd2) && (u_pool.next_tag_r == TAG_BW'(t))) +
           CNT_W'(u_pool.read_pend_r && (u_pool.u_free_list.rdata_r == TAG_BW'(t)));
       for (int i = 0; i < TAGS; i++) begin
         if (CNT_W'(i) < u_pool.count_r) begin
