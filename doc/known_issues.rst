@@ -48,9 +48,9 @@ Failing tests and missed targets
        step 12 when that check runs alone. ``formal.sh`` reports it as a
        known issue.
    * - ``make formal``: ``tag_pool`` bounded check
-     - Passes in 52 s on a quiet machine, but hit its 120-second wall-clock
+     - Passes in 32 s in ``make formal``, but hit its 120-second wall-clock
        limit twice on a machine loaded with about 28 runnable jobs on eight
-       cores.
+       cores, so a heavily loaded CI machine can fail it.
    * - Mutants M20 and M24
      - Survive with no test and no finished proof (``doc/mutants.rst``).
        M20 delays a coalesced message by one 130-cycle sweep in a timing
