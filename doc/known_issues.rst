@@ -69,13 +69,13 @@ Failing tests and missed targets
        DMA engine have no synthesis run.
 
    * - CI time
-     - ``make test`` took 26 minutes on eight cores with seven workers, led
-       by ``LoadedReadTest`` at about 25 minutes, and the 30 mutants need
-       roughly two hours of single-core time, most of it in top-level
-       builds and in tracker-bench runs of up to 13 minutes. A full
-       ``.ci/run`` is therefore expected to fit in about 75 minutes on
-       eight cores but to exceed the 120-minute limit on a two-core
-       machine. No end-to-end run of the final tree has been timed.
+     - In a fresh clone on eight cores, ``make -j4 lint elab``, ``make test``
+       and ``make coverage`` took 30 minutes together (25 of them in
+       ``make test``, led by ``LoadedReadTest``) and 107 minutes of CPU
+       time, ``make formal`` 3 minutes and ``make mutants`` 16 minutes (75
+       minutes of CPU time). The whole of ``.ci/run`` therefore needs about
+       three hours of CPU time, which on a two-core machine comes close to
+       the 120-minute limit.
 
 Not built yet
 -------------

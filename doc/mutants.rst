@@ -76,10 +76,10 @@ busy bit is clear after an SQE fetch error drops its SQEs, which kills it.
 M36 survived the tracker testbench and then ``BackendFlagTest``, and is
 open.
 
-The rows kept from the first draw were run on the RTL before these changes
-(``make mutants-unit`` and ``make mutants-top``), and ``make mutants`` in
-CI runs every row again on this tree. The results below are those of the
-last run of each row.
+The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
+a fresh clone, after ``make test``: 22 rows are killed, 2 are proved
+equivalent (M08, M17), 2 are waived (M02, M27) and 4 are open (M20, M24,
+M33, M36), with no other survivor.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +225,8 @@ last run of each row.
 Run time
 --------
 
-In the top-level run above the machine had eight cores shared with other
-jobs (load average 22 to 31). A top-level mutant took 90 to 795 s to build
-and 12 to 965 s to test, and the 15 rows took 60 minutes at two at a time.
-The longest test was M01's, which hangs until the 200,000-cycle watchdog of
-``EnableTest`` fires.
+The run above took 16 minutes on eight cores with six rows at a time, 75
+minutes of CPU time in all. A top-level row took 47 to 187 s to build with
+the objects of ``make test`` in the cache and 4 to 153 s to test. The
+longest rows are the tracker and walker testbench runs of M07 (11 minutes)
+and M35 (9 minutes).
