@@ -200,7 +200,10 @@ after it rises. Firmware then reloads the top bitmap level (tracker
 Clearing CC.EN is a controller reset. Fetching and dispatch stop, commands
 without an outstanding back-end request are dropped without a CQE, and
 CSTS.RDY clears once every outstanding back-end and AXI response has
-arrived. The tracker keeps its table and cache across it.
+arrived. The tracker keeps its table and cache across it. Host data that
+was already being read for a dropped command is still placed in the
+command's slot when it returns, and the slot is freed only after that, so
+the data is discarded and never reaches the back end.
 
 Unit sections
 -------------

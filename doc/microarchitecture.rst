@@ -73,8 +73,9 @@ Controller state
    * - ``stop``
      - CC.EN was cleared. Units stop fetching and dispatching, drop work that
        has no back-end request outstanding without a completion, and wait for
-       outstanding back-end and AXI responses. A unit raises ``o_idle`` when
-       it holds nothing outstanding.
+       outstanding back-end and AXI responses. A slot that host reads are
+       still filling is kept until the DMA engine is idle. A unit raises
+       ``o_idle`` when it holds nothing outstanding.
    * - ``clear``
      - One-cycle pulse once every unit is idle during ``stop``. Units return
        queue and command state to the reset state. The tracker keeps its

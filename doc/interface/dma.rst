@@ -168,7 +168,10 @@ While ``i_ctrl.stop`` is high the engine takes no new segment and no new
 client request. It still takes posted writes. Work already accepted is
 completed: reads are issued and drained, units are placed and released
 segments are written. Parked segments of a slot that gets ``i_avail`` during
-stop are released and written too. A slot-to-host beat formed during stop carries no byte strobe,
+stop are released and written too. A placement read issued before stop is
+written into its slot when it returns, even when the scheduler has dropped
+the command. The scheduler keeps such a slot allocated until ``o_idle`` is
+high, so the write never reaches a freed slot. A slot-to-host beat formed during stop carries no byte strobe,
 because its slot data may never have been written by the back end (the
 buffer releases held slot reads during stop). The burst is still sent, so
 every AW issued gets its W beats and its B response. A segment offered but

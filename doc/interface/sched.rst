@@ -203,6 +203,10 @@ Ports
      - ``exc_evt_t``
      - ``stale_be_rsp`` and ``stale_be_data``, one pulse per dropped
        response or beat
+   * - ``i_dma_idle``
+     - level
+     - The DMA engine is idle. Frees the slots of units left unplaced by a
+       stop (see below).
    * - ``o_idle``
      - level
      - No command, unit, queued operation or beat in progress. Fenced slots
@@ -400,6 +404,16 @@ the tracker operations already queued at bind are still sent, so every
 back-end request issued runs to its response. No ``o_done`` is sent during
 stop, and a command that ends during stop is dropped. ``o_idle`` rises when
 nothing is left in progress.
+
+Host reads that the DMA issued for an unplaced unit before the stop still
+return, and the DMA writes their data into the unit's slot. Such a unit
+therefore keeps its slot until ``i_dma_idle`` has been high in a cycle of
+stop, and is freed after that. The DMA takes no segment during stop, so no
+placement write can follow once it is idle, and the data placed is
+discarded with the slot. No slot is handed out during stop, so the wait is
+for the whole DMA engine rather than for the reads of each slot.
+``o_idle`` then rises about three cycles plus one cycle per held slot after
+the DMA becomes idle.
 ``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
 their reset state. Fenced slots are kept.
 

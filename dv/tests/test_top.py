@@ -36,7 +36,6 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency over 600: slot turnover leaves unexcluded gaps in the queueing time",
-    "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
 }
 
 

@@ -11,6 +11,7 @@ module bnv_be_sched
 
     // Control
     input ctrl_t i_ctrl,
+    input logic  i_dma_idle,
 
     // Configuration bus
     input logic i_cfg_wr_valid,
@@ -338,6 +339,7 @@ module bnv_be_sched
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (i_ctrl),
+      .i_dma_idle        (i_dma_idle),
       .i_cfg_wr_valid    (i_cfg_wr_valid),
       .i_cfg_wr          (i_cfg_wr),
       .i_cfg_rd_valid    (i_cfg_rd_valid),

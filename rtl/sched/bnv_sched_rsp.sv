@@ -12,6 +12,7 @@ module bnv_sched_rsp
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_dma_idle,
 
     // Configuration bus
     input  logic                     i_cfg_wr_valid,
@@ -158,6 +159,7 @@ module bnv_sched_rsp
   slot_vec_t w_sent_r;
   slot_vec_t w_placed_r;
   slot_vec_t w_dsm_r;
+  slot_vec_t w_land_r;
   slot_vec_t rd_out_r;
   slot_vec_t rd_started_r;
   slot_vec_t cls_write;
@@ -200,6 +202,7 @@ module bnv_sched_rsp
   slot_vec_t xerr_drop;
   slot_vec_t stop_vec;
   slot_vec_t stop_abandon;
+  logic dma_drained_r;
 
   logic placed_ok;
   logic placed_take;
@@ -308,6 +311,19 @@ module bnv_sched_rsp
   // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
   assign stop_vec = {NUM_SLOTS{i_ctrl.stop}};
   assign stop_abandon = w_placed_r & stop_vec;
+
+  // Host reads issued for an abandoned placement still land in its slot, so the slot
+  // is kept until the DMA is idle. The DMA takes no segment during stop, so once it
+  // is idle no placement write can follow.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_drained_r <= 1'b0;
+      w_land_r <= '0;
+    end else begin
+      dma_drained_r <= i_ctrl.stop && i_dma_idle;
+      w_land_r <= (w_land_r | stop_abandon) & ~{NUM_SLOTS{dma_drained_r}};
+    end
+  end
 
   // Host transfer events
   assign o_sent_ready = 1'b1;
@@ -569,7 +585,7 @@ module bnv_sched_rsp
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
       if (active_r[s] && (!done_ctx_r[s] || release_r[s]) && !w_trk_r[s] && !w_rsp_r[s] &&
           !w_data_r[s] && !w_pi_r[s] && !w_sent_r[s] && !w_placed_r[s] && !w_dsm_r[s] &&
-          !fill_req_r[s] && !wr_req_r[s]) begin
+          !w_land_r[s] && !fill_req_r[s] && !wr_req_r[s]) begin
         retire_found = 1'b1;
         retire_pick  = SLOT_W'(s);
       end
@@ -706,6 +722,11 @@ module bnv_sched_rsp
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> !w_sent_r[retire_pick]);
   a_opb_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n) (placed_op != '0) |-> opb_ready);
+  a_land_before_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_found && retire_frees |-> !w_land_r[retire_pick]);
+  a_land_only_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (w_land_r != '0) |-> i_ctrl.stop);
 `endif
 
 endmodule

@@ -748,6 +748,7 @@ module bnv_top
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (ctrl),
+      .i_dma_idle        (dma_idle),
       .i_cfg_wr_valid    (cfg_wr_valid),
       .i_cfg_wr          (cfg_wr),
       .i_cfg_rd_valid    (cfg_rd_valid),
