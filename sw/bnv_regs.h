@@ -282,6 +282,9 @@
 #define BNV_FW_ARB               0x1FF0u
 #define BNV_ARB_BURST_SHIFT      0
 #define BNV_ARB_BURST_MASK       0x00000007u
+/* Weighted round robin, also selected by CC.AMS 001b */
+#define BNV_ARB_WRR_SHIFT        7
+#define BNV_ARB_WRR_MASK         0x00000080u
 #define BNV_ARB_LOW_SHIFT        8
 #define BNV_ARB_LOW_MASK         0x0000FF00u
 #define BNV_ARB_MEDIUM_SHIFT     16

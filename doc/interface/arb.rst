@@ -103,9 +103,9 @@ Unused addresses from 0x1000 to 0x1FFF read as zero.
      - RW
      - 0
      - Weighted round robin with urgent class. Reads 0 and cannot be set
-       when the block is built without WRR_EN. CC.AMS is not passed to the
-       arbiter, so firmware must copy it here (1 for AMS 001b) before it
-       sets CSTS.RDY.
+       when the block is built without WRR_EN. The arbiter also runs
+       weighted round robin while ``i_ams_wrr`` is high (CC.AMS 001b), and
+       this bit then reads back as firmware last wrote it.
    * - 0x1FF0
      - LOW
      - 15:8
@@ -152,11 +152,12 @@ Arbitration
 -----------
 
 The admin queue always goes first. Without weighted round robin, the I/O
-queues are served in round robin order of queue number. With WRR set, urgent
-queues are served first in their own round robin, then the high, medium and
-low classes take turns. A class receives its weight plus one picks, then the
-next class with work takes over. A class with no work is skipped and its
-turn passes at once. I/O queues are not picked while no tag credit is left.
+queues are served in round robin order of queue number. With WRR set or
+``i_ams_wrr`` high, urgent queues are served first in their own round robin,
+then the high, medium and low classes take turns. A class receives its
+weight plus one picks, then the next class with work takes over. A class
+with no work is skipped and its turn passes at once. I/O queues are not
+picked while no tag credit is left.
 
 Each pick reads at most ``n`` SQEs, where ``n`` is the smallest of:
 
@@ -284,6 +285,10 @@ Ports
    * - ``sqdb``
      - in
      - SQ tail doorbells (``db_t``), valid/ready
+   * - ``i_ams_wrr``
+     - in
+     - CC.AMS is 001b, level from the register file. Selects weighted round
+       robin like ARB.WRR.
    * - ``cqres``, ``cqres_rsp``
      - out, in
      - CQ entry reservation (``cq_res_t``) and its grant (0 to the count asked)

@@ -78,9 +78,9 @@ the whole 64-bit word that holds the address.
      - RW
      - 0
      - AMS. 001b is stored only when ``WRR_EN`` is set, and any other value
-       than 001b is stored as 000b. Held while EN is 1. It is not passed to
-       the arbiter, so firmware must copy it to the arbiter's ARB.WRR bit
-       before it sets RDY.
+       than 001b is stored as 000b. Held while EN is 1. While it holds 001b,
+       ``o_ams_wrr`` is high and the arbiter runs weighted round robin with
+       an urgent class, whatever ARB.WRR holds.
    * -
      -
      - 15:14
@@ -401,7 +401,9 @@ configuration bus, one a cycle, in this order:
      - 1 (ENABLE)
 
 ``ctrl.enable`` rises in the cycle in which the last word is on the bus,
-and IRQ_STATUS bit 1 is set by the CC write itself. Firmware then configures what it needs and
+and IRQ_STATUS bit 1 is set by the CC write itself. The arbitration
+mechanism needs no forwarding, because ``o_ams_wrr`` follows CC.AMS, which
+cannot change while EN is 1. Firmware then configures what it needs and
 writes FW_CTRL.SET_RDY, which sets CSTS.RDY and ``ctrl.ready``. Doorbells
 are accepted only from then on.
 

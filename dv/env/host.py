@@ -228,14 +228,14 @@ class HostDriver:
                 self.masked_cqe_vectors.discard(vector)
                 self.unmasked_pending.add(vector)
 
-    async def enable(self, admin_depth=32, timeout=20000):
+    async def enable(self, admin_depth=32, timeout=20000, ams=0):
         self.sqs[0] = SubmissionQueue(0, ADMIN_SQ_BASE, admin_depth, 0)
         self.cqs[0] = CompletionQueue(0, ADMIN_CQ_BASE, admin_depth, 0)
         self.mem.mem.write(ADMIN_CQ_BASE, bytes(16 * admin_depth))
         await self.write32(R.AQA, (admin_depth - 1) | (admin_depth - 1) << 16)
         await self.write64(R.ASQ, ADMIN_SQ_BASE)
         await self.write64(R.ACQ, ADMIN_CQ_BASE)
-        await self.write32(R.CC, 1 | 6 << 16 | 4 << 20)
+        await self.write32(R.CC, 1 | ams << 11 | 6 << 16 | 4 << 20)
         self.log.info("host: CC.EN set, waiting for CSTS.RDY")
         return await self.wait_ready(True, timeout)
 

@@ -845,20 +845,14 @@ class WrrWeightTest(ErrorsTest):
                     out.append((cycle, qid, length // 64))
         return out
 
-    async def body(self):
-        if not self.cfg.wrr_en:
-            self.info("built without WRR_EN")
-            return
-        await self.bring_up(queues=(), depth=64, vectors=6)
-        prio = {1: 1, 2: 2, 3: 3, 4: 0}
-        for qid, cls in prio.items():
+    async def create_queues(self):
+        for qid, cls in {1: 1, 2: 2, 3: 3, 4: 0}.items():
             cqe = await self.host.create_io_queue_pair(qid, 256, prio=cls)
             self.check(cqe is not None and cqe.status == SUCCESS, f"queue pair {qid} not created")
-        watch = HostWatch(self.p.host_mem)
-        weights = {1: 4, 2: 2, 3: 1}
 
-        self.info("burst of one SQE a pick, weights high 4, medium 2, low 1")
-        await self.fw.write(R.ARB, 0 | 1 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+    async def weighted_round(self, watch):
+        """Busy high, medium and low queues, then an urgent one, with BURST 0."""
+        weights = {1: 4, 2: 2, 3: 1}
         exps = []
         for qid in (3, 2, 1):
             exps += [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(120)]
@@ -903,6 +897,18 @@ class WrrWeightTest(ErrorsTest):
             run = after[first_urgent:first_urgent + 16]
             self.check(run == [4] * 16, "urgent queue interrupted by another class before it emptied")
 
+    async def body(self):
+        if not self.cfg.wrr_en:
+            self.info("built without WRR_EN")
+            return
+        await self.bring_up(queues=(), depth=64, vectors=6)
+        await self.create_queues()
+        watch = HostWatch(self.p.host_mem)
+
+        self.info("ARB.WRR set by firmware, burst of one SQE a pick, weights high 4, medium 2, low 1")
+        await self.fw.write(R.ARB, 0 | 1 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+        await self.weighted_round(watch)
+
         self.info("burst of two SQEs a pick")
         await self.fw.write(R.ARB, 1 | 1 << 7)
         since = self.now
@@ -911,6 +917,21 @@ class WrrWeightTest(ErrorsTest):
         await self.wait_done(30_000, exps)
         sizes = [n for _, q, n in self.fetches(watch, since)]
         self.check(sizes and max(sizes) == 2, f"fetch sizes {sizes} with BURST 1, expected 2")
+
+        self.info("controller reset, ARB.WRR cleared, enable again with CC.AMS 001b")
+        await self.host.disable()
+        cleared = await self.host.wait_ready(False, 30_000)
+        self.check(cleared is not None, "RDY not cleared within 30,000 cycles of clearing CC.EN")
+        self.host.forget_queues()
+        await self.fw.write(R.ARB, 0 | 0 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+        waited = await self.host.enable(ams=1)
+        self.check(waited is not None, "RDY not set after CC.EN with CC.AMS 001b")
+        cc = await self.host.read32(R.CC)
+        self.check(cc >> 11 & 7 == 1, f"CC.AMS reads {cc >> 11 & 7:#b} after writing 001b")
+        arb = await self.fw.read(R.ARB)
+        self.check(arb >> 7 & 1 == 0, f"ARB.WRR reads 1 after firmware cleared it (ARB {arb:#x})")
+        await self.create_queues()
+        await self.weighted_round(HostWatch(self.p.host_mem))
         self.sb.final_check()
 
 

@@ -12,6 +12,7 @@ module bnv_sq_arb
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_ams_wrr,
 
     // Configuration bus
     input logic i_cfg_wr_valid,
@@ -421,7 +422,7 @@ module bnv_sq_arb
       .i_work         (work_r & ~skip_r),
       .i_prio         (prio_r),
       .i_io_ok        (credits_r != '0),
-      .i_wrr          (wrr_r),
+      .i_wrr          (wrr_r || i_ams_wrr),
       .i_weight_high  (weight_high_r),
       .i_weight_medium(weight_medium_r),
       .i_weight_low   (weight_low_r),

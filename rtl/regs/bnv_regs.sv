@@ -71,6 +71,7 @@ module bnv_regs
 
     // Controller state
     output ctrl_t o_ctrl,
+    output logic  o_ams_wrr,
     input  logic  i_idle,
     input  logic  i_flush_done,
     input  logic  i_cfs,
@@ -168,6 +169,7 @@ module bnv_regs
       .i_msix_rvalid(i_msix_rvalid),
       .i_msix_rdata (i_msix_rdata),
       .o_cc_en      (cc_en),
+      .o_ams_wrr    (o_ams_wrr),
       .o_en_changed (en_changed),
       .o_shn_req    (shn_req),
       .o_asqs       (asqs),

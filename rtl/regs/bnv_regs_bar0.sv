@@ -56,6 +56,7 @@ module bnv_regs_bar0
 
     // Controller configuration
     output logic         o_cc_en,
+    output logic         o_ams_wrr,
     output logic         o_en_changed,
     output logic         o_shn_req,
     output logic [ 11:0] o_asqs,
@@ -411,6 +412,7 @@ module bnv_regs_bar0
   end
 
   assign o_cc_en = cc_r.en;
+  assign o_ams_wrr = WRR_EN && (cc_r.ams == AMS_WRR);
   assign o_en_changed = cc_wr && (cc_nxt.en != cc_r.en);
   assign o_shn_req = cc_wr && cc_nxt.en && (cc_nxt.shn != 2'b00) &&
                      !(cc_r.en && (cc_r.shn != 2'b00));
@@ -573,6 +575,8 @@ module bnv_regs_bar0
   a_cqdb_qid_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_cqdb_valid |-> (32'(o_cqdb.qid) < NUM_QUEUES) || (o_cqdb.qid == QID_INVALID));
+  a_ams_held_while_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_r.en |=> $stable(cc_r.ams));
 `endif
 
 endmodule

@@ -186,6 +186,7 @@ module bnv_top
 
   // Controller state and configuration bus
   ctrl_t ctrl;
+  logic ams_wrr;
   logic cfg_wr_valid;
   cfg_wr_t cfg_wr;
   logic cfg_rd_valid;
@@ -495,6 +496,7 @@ module bnv_top
       .i_cfg_rd_valid(cfg_rsp_valid),
       .i_cfg_rd_data (cfg_rsp_data),
       .o_ctrl        (ctrl),
+      .o_ams_wrr     (ams_wrr),
       .i_idle        (idle),
       .i_flush_done  (flush_done),
       .i_cfs         (cfs),
@@ -524,6 +526,7 @@ module bnv_top
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (ctrl),
+      .i_ams_wrr         (ams_wrr),
       .i_cfg_wr_valid    (cfg_wr_valid),
       .i_cfg_wr          (cfg_wr),
       .i_cfg_rd_valid    (cfg_rd_valid),
