@@ -1,0 +1,698 @@
+"""PRP and SGL walker tests"""
+
+import random
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
+from cocotb.utils import get_sim_time
+from pyuvm import ConfigDB, uvm_test
+
+from bnv_types import CTRL
+from stream_agent import send
+from walk_env import CLOCK_NS, WalkConfig, WalkEnv
+from walk_model import PAGE, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command
+from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
+    xfer_word
+
+# The test classes keep the names that the test plan and the mutant table use.
+# pylint: disable=invalid-name
+
+
+class WalkTest(uvm_test):
+    """Clock, reset, the command runner and the final checks shared by every test."""
+
+    seed = 0
+    busy = 0.3
+
+    def build_phase(self):
+        self.cfg = WalkConfig(self.seed, self.busy)
+        ConfigDB().set(None, "*", "WALK_CFG", self.cfg)
+        self.env = WalkEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            dut = cocotb.top
+            self.dut = dut
+            self.rng = random.Random(self.cfg.seed)
+            self.layout = Layout(self.rng, self.env.mem)
+            self.background = []
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+            await ClockCycles(dut.clk, 5)
+            dut.rst_n.value = 1
+            dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+            await ClockCycles(dut.clk, 2)
+            await self.body()
+        finally:
+            self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+    def check_phase(self):
+        errors = self.env.errors()
+        assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+    @property
+    def board(self):
+        return self.env.scoreboard
+
+    def command(self, **args):
+        return self.layout.command(**args)
+
+    def start_command(self, cmd, slba=0, pipelined=True, sent=None):
+        seq = CommandSeq(env=self.env, cmd=cmd, slba=slba, pipelined=pipelined, sent=sent)
+        return cocotb.start_soon(seq.start())
+
+    def start_unchecked(self, cmd):
+        """Run a command's units in the background with the scoreboard off."""
+        seq = UnitsAfterContextSeq(env=self.env, cmd=cmd, rng=self.rng)
+        self.background.append(cocotb.start_soon(seq.start()))
+
+    def cancel_background(self):
+        for task in self.background:
+            if not task.done():
+                task.cancel()
+        self.background = []
+
+    async def run_all(self, commands, limit_cycles=400000, tasks=None):
+        """Run (command, slba, pipelined) tuples concurrently."""
+        dut, board = self.dut, self.board
+        tasks = list(tasks or [])
+        tasks += [self.start_command(c, s, p) for c, s, p in commands]
+        for cycle in range(limit_cycles):
+            await RisingEdge(dut.clk)
+            if all(t.done() for t in tasks):
+                break
+            if cycle % 20000 == 19999:
+                self.logger.info(f"  {board.units_checked} units checked so far")
+        else:
+            board.fail("walker stopped answering")
+        for task in tasks:
+            if task.done():
+                task.result()
+        await ClockCycles(dut.clk, 20)
+        if int(dut.o_idle.value) != 1:
+            board.fail("walker not idle after traffic")
+        self.logger.info(f"{board.units_checked} units ({board.segments_checked} segments, "
+                         f"{board.errors_checked} errors), {self.env.host.reads} list reads")
+        errors = self.env.errors()
+        assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+
+@pyuvm.test()
+class prp1_only(WalkTest):
+    """Transfers that fit in the page of PRP1."""
+
+    seed = 101
+
+    async def body(self):
+        cmds = []
+        for tag in self.layout.unique_tags(20):
+            cmd = self.command(tag=tag, lbads4k=False, host_meta=False,
+                               nlb=self.rng.randint(0, 3), offset=4 * self.rng.randrange(256))
+            cmds.append((cmd, self.rng.randrange(8), True))
+        self.logger.info(f"running {len(cmds)} single-page commands")
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class prp1_prp2(WalkTest):
+    """Transfers spanning exactly two pages, PRP2 as the second page."""
+
+    seed = 102
+
+    async def body(self):
+        rng = self.rng
+        cmds = []
+        for tag in self.layout.unique_tags(20):
+            lbads4k = rng.random() < 0.5
+            nlb = (0 if lbads4k else 7) if rng.random() < 0.5 else (1 if lbads4k else 15)
+            offset = 4 * rng.randrange(1, 1024) if nlb in (0, 7) else 0
+            cmd = self.command(tag=tag, lbads4k=lbads4k, host_meta=False, nlb=nlb, offset=offset)
+            cmds.append((cmd, 0, True))
+        self.logger.info(f"running {len(cmds)} two-page commands")
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class prp_list_chain(WalkTest):
+    """PRP lists that chain across list pages."""
+
+    seed = 103
+
+    async def body(self):
+        rng = self.rng
+        cmds = []
+        tags = self.layout.unique_tags(13)
+        for tag in tags[:12]:
+            lbads4k = rng.random() < 0.5
+            nlb = rng.randint(8, 20) if lbads4k else rng.randint(60, 160)
+            list_offset = PAGE - 8 * rng.randint(1, 6)
+            cmd = self.command(tag=tag, lbads4k=lbads4k, nlb=nlb, list_offset=list_offset)
+            cmds.append((cmd, rng.randrange(8), True))
+        # Add one long transfer with several full list pages
+        big = self.command(tag=tags[12], lbads4k=True, host_meta=False, nlb=1100, offset=0,
+                           list_offset=PAGE - 16)
+        cmds.append((big, 0, True))
+        self.logger.info(f"running {len(cmds)} chained-list commands")
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class prp_list_page_cross_offset(WalkTest):
+    """A PRP list crossing a page with a nonzero PRP1 offset."""
+
+    seed = 104
+
+    async def body(self):
+        rng = self.rng
+        cmds = []
+        for tag in self.layout.unique_tags(16):
+            lbads4k = rng.random() < 0.5
+            nlb = rng.randint(3, 8) if lbads4k else rng.randint(24, 64)
+            cmd = self.command(tag=tag, lbads4k=lbads4k, nlb=nlb,
+                               offset=4 * rng.randrange(1, 1024),
+                               list_offset=PAGE - 8 * rng.randint(1, 3))
+            cmds.append((cmd, rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class metadata_layouts(WalkTest):
+    """Extended LBAs and separate metadata, with PRP and SGL."""
+
+    seed = 105
+
+    async def body(self):
+        rng = self.rng
+        cmds = []
+        for index, tag in enumerate(self.layout.unique_tags(32)):
+            cmd = self.command(tag=tag, host_meta=True, ext_lba=index % 2 == 0 and index < 24,
+                               sgl=index % 3 == 0)
+            if index >= 24:
+                # Place separate metadata across a 4 GiB boundary
+                cmd.mptr = ((rng.getrandbits(16) + 1) << 32) - 8 * rng.randint(1, 24)
+            cmds.append((cmd, rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class many_interleaved(WalkTest):
+    """Many random PRP and SGL commands walked at once."""
+
+    seed = 106
+    busy = 0.4
+
+    async def body(self):
+        cmds = []
+        for tag in self.layout.unique_tags(60):
+            cmd = self.command(tag=tag, sgl=self.rng.random() < 0.3)
+            cmds.append((cmd, self.rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class invalid_offsets(WalkTest):
+    """PRP offset errors: PRP1, PRP2 page, list pointer, list entry, chain pointer."""
+
+    seed = 107
+
+    async def body(self):
+        rng, mem = self.rng, self.env.mem
+        cmds = []
+        tags = iter(self.layout.unique_tags(40))
+        for _ in range(4):
+            cmd = self.command(tag=next(tags), lbads4k=False, host_meta=False, nlb=3, offset=0)
+            cmd.dptr1 += rng.choice([1, 2, 3])
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), lbads4k=True, host_meta=False, nlb=1, offset=0)
+            cmd.dptr2 += 8 * rng.randrange(1, 512)
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), lbads4k=True, host_meta=False, nlb=5, offset=0)
+            cmd.dptr2 += rng.choice([1, 4, 6])
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), lbads4k=True, host_meta=False, nlb=6, offset=0)
+            entries, _ = cmd.layout
+            victim = rng.choice(entries)
+            mem.write_qword(victim, mem.read_qword(victim) + rng.randrange(1, PAGE))
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), lbads4k=True, host_meta=False, nlb=8, offset=0,
+                               list_offset=PAGE - 16)
+            _, pointers = cmd.layout
+            mem.write_qword(pointers[0], mem.read_qword(pointers[0]) + rng.randrange(1, PAGE))
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds)
+        assert self.board.errors_checked >= 16, "offset errors were not exercised"
+
+
+@pyuvm.test()
+class list_read_error(WalkTest):
+    """List reads that fail answer Data Transfer Error."""
+
+    seed = 108
+
+    async def body(self):
+        rng, mem, layout = self.rng, self.env.mem, self.layout
+        cmds = []
+        for index, tag in enumerate(layout.unique_tags(16)):
+            if index % 2 == 0:
+                cmd = self.command(tag=tag, lbads4k=True, host_meta=False, nlb=rng.randint(4, 9),
+                                   offset=0, list_offset=PAGE - 8 * rng.randint(1, 4))
+                entries, pointers = cmd.layout
+                mem.bad.add(rng.choice(entries + pointers))
+            else:
+                cmd = self.command(tag=tag, lbads4k=False, host_meta=False, nlb=rng.randint(8, 40),
+                                   sgl=True, odd=True)
+                pages = {p >> 12 for p in layout.used_pages}
+                desc_pages = [q for q in mem.qwords if (q >> 12) in pages]
+                if desc_pages:
+                    mem.bad.add(rng.choice(sorted(desc_pages)))
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds)
+        assert self.board.errors_checked >= 4, "read errors were not exercised"
+
+
+@pyuvm.test()
+class sgl_odd_blocks(WalkTest):
+    """SGL data blocks of odd lengths and addresses."""
+
+    seed = 109
+
+    async def body(self):
+        cmds = []
+        for tag in self.layout.unique_tags(20):
+            cmd = self.command(tag=tag, sgl=True, c2h=False, host_meta=False, max_list=6)
+            cmds.append((cmd, self.rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class sgl_bit_buckets(WalkTest):
+    """Bit buckets on reads are skipped, on writes they are invalid."""
+
+    seed = 110
+
+    async def body(self):
+        cmds = []
+        for index, tag in enumerate(self.layout.unique_tags(20)):
+            cmd = self.command(tag=tag, sgl=True, c2h=True, host_meta=False)
+            if index % 4 == 3:
+                cmd.c2h = False
+            cmds.append((cmd, self.rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class sgl_segment_chains(WalkTest):
+    """Long SGL segment chains with one descriptor per list."""
+
+    seed = 111
+
+    async def body(self):
+        cmds = []
+        for tag in self.layout.unique_tags(12):
+            cmd = self.command(tag=tag, sgl=True, max_list=1, lbads4k=False,
+                               nlb=self.rng.randint(8, 31))
+            cmds.append((cmd, self.rng.randrange(8), True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class sgl_errors(WalkTest):
+    """SGL shorter than the transfer, unknown types and bad segment descriptors."""
+
+    seed = 112
+
+    async def body(self):
+        rng, layout = self.rng, self.layout
+        cmds = []
+        tags = iter(layout.unique_tags(40))
+        for _ in range(6):
+            cmd = self.command(tag=next(tags), sgl=True, short=rng.randint(1, 700),
+                               host_meta=False)
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), sgl=True, host_meta=False, nlb=3, lbads4k=False)
+            cmd.dptr2 = (cmd.dptr2 & ((1 << 60) - 1)) | (rng.choice([4, 5, 0xE, 0xF]) << 60)
+            cmds.append((cmd, 0, True))
+            cmd = self.command(tag=next(tags), sgl=True, host_meta=False, nlb=3, lbads4k=False)
+            cmd.dptr1 = rng.getrandbits(48) << 4
+            cmd.dptr2 = (rng.choice([0, 8, 24]) | (SGL_SEGMENT << 60))
+            cmds.append((cmd, 0, True))
+            # Point a Last Segment at an address that is not a multiple of 16
+            cmd = self.command(tag=next(tags), sgl=True, host_meta=False, nlb=3, lbads4k=False)
+            cmd.dptr1 = (rng.getrandbits(48) << 4) | 8
+            cmd.dptr2 = 32 | (SGL_LAST << 60)
+            cmds.append((cmd, 0, True))
+            # Put a Segment descriptor inside the Last Segment list
+            cmd = self.command(tag=next(tags), sgl=True, host_meta=False, nlb=3, lbads4k=False)
+            last_list = layout.new_page()
+            layout.write_desc(last_list, SGL_DATA, 1000, rng.getrandbits(48))
+            layout.write_desc(last_list + 16, SGL_SEGMENT, 32, layout.new_page())
+            cmd.dptr1, cmd.dptr2 = last_list, 32 | (SGL_LAST << 60)
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds)
+        assert self.board.errors_checked >= 30, "SGL errors were not exercised"
+
+
+@pyuvm.test()
+class dsm_range_list(WalkTest):
+    """Dataset Management range lists placed at slot byte 0."""
+
+    seed = 113
+
+    async def body(self):
+        rng, layout = self.rng, self.layout
+        cmds = []
+        for index, tag in enumerate(layout.unique_tags(16)):
+            nr = rng.randrange(256)
+            cmd = Command(tag, 1 if index % 2 else 0, 0, 0, 0, False, False, False, 0, False,
+                          True, nr)
+            if cmd.psdt:
+                cmd.dptr1, cmd.dptr2, _ = layout.build_sgl(cmd.total, False)
+            else:
+                cmd.dptr1, cmd.dptr2, cmd.layout = layout.build_prp(cmd.total,
+                                                                    4 * rng.randrange(1024))
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class stop_under_traffic(WalkTest):
+    """A controller stop drops walk state, drains list reads and reaches idle."""
+
+    seed = 114
+
+    async def body(self):
+        dut, env, rng = self.dut, self.env, self.rng
+        host = env.host
+        host.latency = (40, 200)
+        self.board.enabled = False
+        for tag in self.layout.unique_tags(16):
+            cmd = self.command(tag=tag, sgl=rng.random() < 0.3, lbads4k=True,
+                               nlb=rng.randint(4, 12))
+            self.start_unchecked(cmd)
+
+        # Raise stop in mid-traffic, at the first cycle after 100 with a list read outstanding
+        await ClockCycles(dut.clk, 100)
+        for _ in range(2000):
+            if host.busy():
+                break
+            await RisingEdge(dut.clk)
+        assert host.busy(), "no list read outstanding when stop is raised"
+        self.logger.info("stop raised with list reads outstanding")
+        dut.i_ctrl.value = CTRL.pack(stop=1)
+        ctx, xfer = env.agents["ctx"].driver, env.agents["xfer"].driver
+        for cycle in range(5000):
+            await RisingEdge(dut.clk)
+            if not xfer.queue and not ctx.queue and int(dut.o_idle.value):
+                break
+        else:
+            raise AssertionError("walker never idle under stop")
+        while host.busy():
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.o_idle.value) == 1, "idle dropped while draining"
+        self.logger.info(f"idle after {cycle} cycles, pulsing clear")
+        dut.i_ctrl.value = CTRL.pack(stop=1, clear=1)
+        await RisingEdge(dut.clk)
+        dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+        self.cancel_background()
+        self.board.restart()
+        env.slots.reset()
+        self.board.enabled = True
+        cmds = [(self.command(tag=tag), 0, True) for tag in self.layout.unique_tags(16)]
+        self.logger.info("traffic after clear")
+        await self.run_all(cmds)
+
+
+@pyuvm.test()
+class psdt_ignored_without_sgl(WalkTest):
+    """PSDT decides the walk only with SGL support built in.
+
+    Without SGL support every command is walked as PRPs, whatever its PSDT.
+    With it, 01b walks the pointers as an SGL and 10b and 11b answer
+    Invalid Field.
+    """
+
+    seed = 117
+
+    async def body(self):
+        cmds = []
+        for tag in self.layout.unique_tags(12):
+            cmd = self.command(tag=tag)
+            cmd.psdt = self.rng.choice([1, 2, 3])
+            cmds.append((cmd, 0, True))
+        rejected = sum(1 for cmd, _, _ in cmds if cmd.psdt & 2)
+        built = "with" if self.cfg.sgl_enabled else "without"
+        self.logger.info(f"running {len(cmds)} PRP commands with PSDT set, {built} SGL support")
+        await self.run_all(cmds)
+        if not self.cfg.sgl_enabled:
+            assert self.board.errors_checked == 0, "PSDT not ignored without SGL support"
+        else:
+            assert self.board.errors_checked >= rejected, "PSDT 10b and 11b not rejected"
+
+
+@pyuvm.test()
+class context_and_unit_same_cycle(WalkTest):
+    """A unit request taken in the same cycle as its command's context sees that context."""
+
+    seed = 118
+    busy = 0.0
+
+    async def body(self):
+        dut, env, rng = self.dut, self.env, self.rng
+        for round_index in range(8):
+            tag = rng.randrange(4096)
+            old = self.command(tag=tag)
+            await self.run_all([(old, 0, True)])
+            cmd = self.command(tag=tag, lbads4k=False, nlb=rng.randint(0, 7),
+                               sgl=round_index % 2 == 1)
+            first_block, nblocks = cmd.units()[0]
+            slot, done = await env.slots.alloc()
+            await RisingEdge(dut.clk)
+            (ctx,) = await send(env.seqr("ctx"), ctx_word(cmd), at_once=True)
+            (xfer,) = await send(env.seqr("xfer"), xfer_word(cmd, slot, first_block, nblocks),
+                                 at_once=True)
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ns")
+            assert ctx.accepted.is_set() and xfer.accepted.is_set(), \
+                "context and unit not taken together"
+            await with_timeout(done.wait(), 20000, "ns")
+        self.logger.info(f"{self.board.units_checked} units checked against a context written "
+                         "in their own cycle")
+
+
+@pyuvm.test()
+class sgl_data_block_no_stall(WalkTest):
+    """SGL units inside one data block do not hold back the list reads of other commands."""
+
+    seed = 119
+    busy = 0.0
+
+    async def body(self):
+        layout = self.layout
+        self.env.host.latency = (400, 400)
+        tags = layout.unique_tags(3)
+        first = self.command(tag=tags[0], lbads4k=True, host_meta=False, nlb=5, offset=0)
+        inline = self.command(tag=tags[1], lbads4k=True, host_meta=False, nlb=5, c2h=True)
+        addr = layout.new_page()
+        inline.psdt, inline.dptr1, inline.dptr2 = 1, addr, inline.total | (SGL_DATA << 60)
+        last = self.command(tag=tags[2], lbads4k=True, host_meta=False, nlb=5, offset=0)
+        cmds = (first, inline, last)
+        await ctx_sent(self.env, cmds)
+        start = get_sim_time("ns")
+        waits = []
+        # Interleave the units so that every SGL unit sits between two list reads
+        for first_block in range(6):
+            for cmd in cmds:
+                waits.append(await send_unit(self.env, cmd, first_block, 1))
+        for done in waits:
+            await with_timeout(done.wait(), 100000, "ns")
+        cycles = int((get_sim_time("ns") - start) // CLOCK_NS)
+        self.logger.info(f"18 units with list reads around SGL units in {cycles} cycles")
+        errors = self.env.errors()
+        assert not errors, errors[0]
+        assert self.board.units_checked == 18, "not every unit was answered"
+        assert cycles < 1200, "SGL units held back the list reads behind them"
+
+
+@pyuvm.test()
+class list_read_overlap(WalkTest):
+    """List reads of queued units overlap, so a PRP-list command streams at 400-cycle latency."""
+
+    seed = 116
+    busy = 0.0
+
+    async def body(self):
+        self.env.host.latency = (400, 400)
+        units = 64
+        cmd = self.command(tag=77, lbads4k=True, host_meta=False, nlb=units - 1, offset=0,
+                           list_offset=PAGE - 8 * 100)
+        start = get_sim_time("ns")
+        await self.run_all([(cmd, 0, True)])
+        cycles = int((get_sim_time("ns") - start) // CLOCK_NS)
+        per_unit = cycles / units
+        self.logger.info(f"{units} units of 4 KiB in {cycles} cycles, {per_unit:.1f} cycles per "
+                         f"unit ({4096 / per_unit:.0f} bytes per cycle)")
+        # A unit moves 128 beats on the host side, so the walker must stay well ahead of that
+        assert per_unit < 128, "list reads do not overlap"
+
+
+@pyuvm.test()
+class reset_under_traffic(WalkTest):
+    """A reset in mid-traffic, no transfer during it, and a context in the first cycle after."""
+
+    seed = 115
+
+    async def body(self):
+        dut, env, rng = self.dut, self.env, self.rng
+        self.board.enabled = False
+        for tag in self.layout.unique_tags(12):
+            cmd = self.command(tag=tag, sgl=rng.random() < 0.3, lbads4k=True,
+                               nlb=rng.randint(4, 12))
+            self.start_unchecked(cmd)
+        await ClockCycles(dut.clk, 120)
+        self.logger.info("reset asserted in mid-traffic")
+        dut.rst_n.value = 0
+        await RisingEdge(dut.clk)
+        self.cancel_background()
+        env.flush()
+        for cycle in range(8):
+            await RisingEdge(dut.clk)
+            for name in ("o_ctx_ready", "o_xfer_ready", "o_list_beat_ready", "o_seg_valid",
+                         "o_xerr_valid", "o_list_rd_valid"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high in reset cycle {cycle}"
+            env.host.requests.flush()
+        assert int(dut.o_idle.value) == 1, "not idle after reset"
+        first = self.command(tag=rng.randrange(4096), lbads4k=False, nlb=20)
+        dut.rst_n.value = 1
+        (item,) = await send(env.seqr("ctx"), ctx_word(first), at_once=True)
+        self.board.enabled = True
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        assert item.accepted.is_set(), "context not taken in the first cycle after reset"
+        self.logger.info("context taken in the first cycle after reset")
+        task = self.start_command(first, 0, True, item.accepted)
+        cmds = [(self.command(tag=tag), 0, True) for tag in self.layout.unique_tags(16)
+                if tag != first.tag]
+        await self.run_all(cmds, tasks=[task])
+
+
+@pyuvm.test()
+class many_commands_random_return(WalkTest):
+    """Chained PRP lists and SGL segments of many commands in flight, host returns in any order."""
+
+    seed = 120
+    busy = 0.2
+
+    async def body(self):
+        rng, host = self.rng, self.env.host
+        host.latency = (20, 900)
+        cmds = []
+        for index, tag in enumerate(self.layout.unique_tags(48)):
+            if index % 3 == 0:
+                cmd = self.command(tag=tag, lbads4k=True, host_meta=rng.random() < 0.3,
+                                   nlb=rng.randint(6, 40),
+                                   list_offset=PAGE - 8 * rng.randint(1, 6))
+            elif index % 3 == 1:
+                cmd = self.command(tag=tag, lbads4k=False, host_meta=False,
+                                   nlb=rng.randint(40, 200),
+                                   list_offset=PAGE - 8 * rng.randint(1, 12))
+            else:
+                cmd = self.command(tag=tag, sgl=True, lbads4k=rng.random() < 0.5,
+                                   host_meta=False, nlb=rng.randint(8, 60),
+                                   max_list=rng.choice([2, 6, 40]), odd=rng.random() < 0.5)
+            cmds.append((cmd, rng.randrange(8), True))
+        self.logger.info(f"running {len(cmds)} commands at once with host latency "
+                         f"{host.latency[0]} to {host.latency[1]} cycles")
+        await self.run_all(cmds)
+        self.logger.info(f"{host.out_of_order} reads returned ahead of an earlier read, "
+                         f"at most {host.max_outstanding} outstanding")
+        assert host.out_of_order > 50, "host returns were not reordered"
+        assert host.max_outstanding >= 8, "list reads of different commands did not overlap"
+
+
+@pyuvm.test()
+class list_read_rate(WalkTest):
+    """Outstanding list reads and segment rate of PRP and SGL commands at 400-cycle host reads."""
+
+    seed = 121
+    busy = 0.0
+
+    async def body(self):
+        rng, env, host, board = self.rng, self.env, self.env.host, self.board
+        host.latency = (400, 400)
+        units_per_cmd = 32
+        cmds = []
+        for index, tag in enumerate(self.layout.unique_tags(16)):
+            if index % 2 == 0:
+                # Chain a 128 KiB PRP list part way through
+                cmd = self.command(tag=tag, lbads4k=True, host_meta=False,
+                                   nlb=units_per_cmd - 1, offset=0,
+                                   list_offset=PAGE - 8 * rng.randint(2, 30))
+            else:
+                # Describe 128 KiB in 4 KiB data blocks, eight to a segment list
+                cmd = self.layout.sgl_command(tag, [PAGE] * units_per_cmd, 8,
+                                              c2h=index % 4 == 1, lbads4k=True)
+            cmds.append(cmd)
+        await ctx_sent(env, cmds)
+        start = get_sim_time("ns")
+        waits = []
+        # Interleave units of all commands, as the scheduler issues them
+        for block in range(units_per_cmd):
+            for cmd in cmds:
+                waits.append(await send_unit(env, cmd, block, 1))
+        for done in waits:
+            await with_timeout(done.wait(), 2000000, "ns")
+        cycles = int((get_sim_time("ns") - start) // CLOCK_NS)
+        units = len(waits)
+        per_unit = cycles / units
+        self.logger.info(f"{units} units of 4 KiB ({board.segments_checked} segments) in "
+                         f"{cycles} cycles: {per_unit:.1f} cycles per unit, "
+                         f"{4096 / per_unit:.0f} bytes per cycle, {host.reads} list reads, "
+                         f"at most {host.max_outstanding} outstanding")
+        errors = env.errors()
+        assert not errors, errors[0]
+        assert board.units_checked == units and board.errors_checked == 0
+        # A 4 KiB unit holds the host data path for 128 beats. Half of that per unit
+        # keeps the walker out of the way of a 256-bit bus even with 400-cycle reads.
+        assert per_unit <= 64, f"{per_unit:.1f} cycles per unit"
+        # Every 400-cycle round trip must be shared by the reads of many commands
+        assert host.max_outstanding >= 12, "list reads did not overlap"
+
+
+@pyuvm.test()
+class sgl_descriptor_limit(WalkTest):
+    """A unit may use 31 data descriptors; the 32nd answers Invalid SGL Descriptor."""
+
+    seed = 122
+
+    async def body(self):
+        rng, layout = self.rng, self.layout
+        tags = iter(layout.unique_tags(40))
+        cmds = []
+        expect_errors = 0
+        for _ in range(4):
+            # Cover one 4 KiB unit with 31 descriptors, within the limit
+            lengths = [128] * 30 + [256]
+            rng.shuffle(lengths)
+            cmds.append((layout.sgl_command(next(tags), lengths, rng.choice([31, 8, 5])), 0, True))
+            # Cover one 4 KiB unit with 32 descriptors
+            cmds.append((layout.sgl_command(next(tags), [128] * 32, rng.choice([32, 7, 40])), 0,
+                         True))
+            expect_errors += 1
+            # Use 16 descriptors in each of eight units, from lists that cross block boundaries
+            cmds.append((layout.sgl_command(next(tags), [256] * 128, rng.choice([128, 50, 33])),
+                         0, True))
+            # Fail a later unit that needs 32 descriptors after earlier units pass
+            lengths = [512] * 16 + [64] * 64
+            cmds.append((layout.sgl_command(next(tags), lengths, rng.choice([80, 20])), 0, True))
+            expect_errors += 1
+        await self.run_all(cmds)
+        board = self.board
+        self.logger.info(f"{board.units_checked - board.errors_checked} units within the "
+                         f"descriptor limit, {board.errors_checked} over it")
+        assert board.errors_checked == expect_errors, "descriptor limit not reached as planned"
