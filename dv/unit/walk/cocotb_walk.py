@@ -5,7 +5,7 @@ import random
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
+from cocotb.triggers import ClockCycles, Combine, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_test
 
@@ -82,14 +82,12 @@ class WalkTest(uvm_test):
         dut, board = self.dut, self.board
         tasks = list(tasks or [])
         tasks += [self.start_command(c, s, p) for c, s, p in commands]
-        for cycle in range(limit_cycles):
-            await RisingEdge(dut.clk)
-            if all(t.done() for t in tasks):
-                break
-            if cycle % 20000 == 19999:
-                self.logger.info(f"  {board.units_checked} units checked so far")
-        else:
-            board.fail("walker stopped answering")
+        try:
+            await with_timeout(Combine(*[task.complete for task in tasks]),
+                               limit_cycles * CLOCK_NS, "ns")
+        except SimTimeoutError:
+            board.fail(f"walker stopped answering, {board.units_checked} units checked")
+        await RisingEdge(dut.clk)
         for task in tasks:
             if task.done():
                 task.result()

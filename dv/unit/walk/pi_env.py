@@ -12,6 +12,8 @@ from pi_model import expect_unit
 from stream_agent import StreamAgent, StreamConfig
 
 SIDES = ("wr", "rd")
+CLOCK_NS = 2
+LATENCY = 3
 
 
 class PiConfig:
@@ -65,6 +67,7 @@ class PiScoreboard(uvm_scoreboard):
         self.filling = None
         self.outs = deque()
         self.results = deque()
+        self.in_times = deque()
 
     def fail(self, message):
         if len(self.errors) < 20:
@@ -84,6 +87,12 @@ class PiScoreboard(uvm_scoreboard):
         self.frame()
 
     def write_out(self, transfer):
+        # Check that no beat leaves before the pipeline latency
+        if self.in_times:
+            taken = self.in_times.popleft()
+            if transfer.time < taken + LATENCY * CLOCK_NS:
+                self.fail(f"{self.side}: beat out {(transfer.time - taken) / CLOCK_NS:.0f} "
+                          f"cycles after it was taken")
         self.outs.append(transfer.word)
         self.compare()
 
@@ -101,8 +110,10 @@ class PiScoreboard(uvm_scoreboard):
                     self.fail(f"{self.side}: beat taken before its unit's context")
                 self.filling = PiUnit(ctx)
             unit = self.filling
-            word = self.beats.popleft().word
+            beat = self.beats.popleft()
+            word = beat.word
             unit.beats_in.append(word)
+            self.in_times.append(beat.time)
             if BE_WBEAT.unpack(word)["last"]:
                 self.filling = None
                 try:

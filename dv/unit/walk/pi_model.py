@@ -1,8 +1,4 @@
-"""Reference model of the protection engine
-
-The model takes a unit's context and its beats in media layout and gives the
-beats and the status that the engine must produce, from the T10 PI rules.
-"""
+"""Protection engine reference model"""
 
 from bnv_types import (BE_WBEAT, PI_CHECK, PI_INSERT, ST_APPTAG_ERROR, ST_GUARD_ERROR,
                        ST_REFTAG_ERROR, ST_SUCCESS)

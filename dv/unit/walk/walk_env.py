@@ -164,6 +164,7 @@ class WalkScoreboard(uvm_scoreboard):
         self.seg_fifo = uvm_tlm_analysis_fifo("seg_fifo", self)
         self.xerr_fifo = uvm_tlm_analysis_fifo("xerr_fifo", self)
         self.activity = Waker("activity", self)
+        self.last_request = None
         self.enabled = True
         self.contexts = {}
         self.prev_pages = {}
@@ -187,13 +188,13 @@ class WalkScoreboard(uvm_scoreboard):
         self.units = {}
 
     @staticmethod
-    def drain(fifo):
+    def drain(fifo, keep_time=False):
         out = []
         while True:
             got, transfer = fifo.try_get()
             if not got:
                 return out
-            out.append(transfer.word)
+            out.append(transfer if keep_time else transfer.word)
 
     async def run_phase(self):
         dut = cocotb.top
@@ -205,19 +206,27 @@ class WalkScoreboard(uvm_scoreboard):
                 await self.activity.event.wait()
             await FallingEdge(dut.clk)
             contexts = self.drain(self.ctx_fifo)
-            requests = self.drain(self.xfer_fifo)
+            requests = self.drain(self.xfer_fifo, keep_time=True)
             segments = deque(SEG.unpack(word) for word in self.drain(self.seg_fifo))
             errors = deque(XFER_ERR.unpack(word) for word in self.drain(self.xerr_fifo))
             if not self.enabled:
                 self.order.clear()
                 self.units = {}
+                self.last_request = None
                 continue
+
+            # Check that o_xfer_ready is high every other cycle at most
+            for transfer in requests:
+                if self.last_request is not None and \
+                        transfer.time - self.last_request < 2 * CLOCK_NS:
+                    self.fail("unit requests taken in two cycles in a row")
+                self.last_request = transfer.time
             for word in contexts:
                 ctx = WALK_CTX.unpack(word)
                 self.contexts[ctx["tag"]] = ctx
                 self.prev_pages[ctx["tag"]] = set()
-            for word in requests:
-                self.predict(XFER_REQ.unpack(word))
+            for transfer in requests:
+                self.predict(XFER_REQ.unpack(transfer.word))
             self.answer(segments, errors)
 
     def predict(self, req):
