@@ -65,7 +65,7 @@ class PiTest(uvm_test):
     def build_phase(self):
         self.cfg = PiConfig(self.seed, self.busy)
         ConfigDB().set(None, "*", "PI_CFG", self.cfg)
-        self.env = PiEnv("env", self)
+        self.env = PiEnv.create("env", self)
 
     async def run_phase(self):
         self.raise_objection()

@@ -29,7 +29,7 @@ class WalkTest(uvm_test):
     def build_phase(self):
         self.cfg = WalkConfig(self.seed, self.busy)
         ConfigDB().set(None, "*", "WALK_CFG", self.cfg)
-        self.env = WalkEnv("env", self)
+        self.env = WalkEnv.create("env", self)
 
     async def run_phase(self):
         self.raise_objection()

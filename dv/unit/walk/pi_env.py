@@ -168,10 +168,10 @@ class PiEnv(uvm_env):
                 ConfigDB().set(self, f"{name}*", "STREAM",
                                StreamConfig(f"{name}_valid", f"{name}_ready", name, source,
                                             cfg.seed * 37 + index, cfg.busy))
-                self.agents[name] = StreamAgent(name, self)
+                self.agents[name] = StreamAgent.create(name, self)
                 index += 1
             ConfigDB().set(self, f"{side}_board", "SIDE", side)
-            self.boards[side] = PiScoreboard(f"{side}_board", self)
+            self.boards[side] = PiScoreboard.create(f"{side}_board", self)
         self.dut.rst_n.value = 0
 
     def connect_phase(self):

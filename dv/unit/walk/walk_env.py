@@ -71,7 +71,7 @@ class HostResponder(uvm_component):
         self.mem = ConfigDB().get(self, "", "HOST_MEM")
         self.rng = random.Random(self.cfg.seed * 31 + 7)
         self.requests = uvm_tlm_analysis_fifo("requests", self)
-        self.activity = Waker("activity", self)
+        self.activity = Waker.create("activity", self)
         self.latency = self.cfg.host_latency
         self.pending = deque()
         self.ready_at = 0
@@ -163,7 +163,7 @@ class WalkScoreboard(uvm_scoreboard):
         self.xfer_fifo = uvm_tlm_analysis_fifo("xfer_fifo", self)
         self.seg_fifo = uvm_tlm_analysis_fifo("seg_fifo", self)
         self.xerr_fifo = uvm_tlm_analysis_fifo("xerr_fifo", self)
-        self.activity = Waker("activity", self)
+        self.activity = Waker.create("activity", self)
         self.last_request = None
         self.enabled = True
         self.contexts = {}
@@ -329,9 +329,9 @@ class WalkEnv(uvm_env):
             ConfigDB().set(self, f"{name}*", "STREAM",
                            StreamConfig(valid, ready, data, source, seed * 31 + 11 + index, busy,
                                         withdraw))
-            self.agents[name] = StreamAgent(name, self)
-        self.host = HostResponder("host", self)
-        self.scoreboard = WalkScoreboard("scoreboard", self)
+            self.agents[name] = StreamAgent.create(name, self)
+        self.host = HostResponder.create("host", self)
+        self.scoreboard = WalkScoreboard.create("scoreboard", self)
         self.dut.rst_n.value = 0
         self.dut.i_ctrl.value = 0
 
