@@ -11,7 +11,7 @@ from pyuvm import ConfigDB, uvm_test
 
 from bnv_types import CTRL
 from stream_agent import send
-from walk_env import CLOCK_NS, WalkConfig, WalkEnv
+from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
 from walk_model import PAGE, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command
 from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
     xfer_word
@@ -424,6 +424,39 @@ class stop_under_traffic(WalkTest):
         cmds = [(self.command(tag=tag), 0, True) for tag in self.layout.unique_tags(16)]
         self.logger.info("traffic after clear")
         await self.run_all(cmds)
+
+
+# The walker takes a unit request in every cycle of a stop, against the
+# one-in-two limit on o_xfer_ready in its interface specification (Ports)
+@pyuvm.test(expect_fail=True)
+class stop_request_pacing(WalkTest):
+    """Unit requests discarded during a stop are taken every other cycle at most."""
+
+    seed = 123
+    busy = 0.0
+
+    async def body(self):
+        dut, env, rng = self.dut, self.env, self.rng
+        self.board.enabled = False
+        for tag in self.layout.unique_tags(8):
+            cmd = self.command(tag=tag, lbads4k=True, nlb=rng.randint(4, 12))
+            self.start_unchecked(cmd)
+        await ClockCycles(dut.clk, 100)
+
+        # Queue requests to be discarded and note the cycle each one is taken
+        dut.i_ctrl.value = CTRL.pack(stop=1)
+        cmd = self.command(tag=rng.randrange(4096), lbads4k=True, nlb=0)
+        words = [xfer_word(cmd, rng.randrange(NUM_SLOTS), 0, 1) for _ in range(32)]
+        items = await send(env.seqr("xfer"), *words)
+        taken = []
+        for item in items:
+            await with_timeout(item.accepted.wait(), 10000, "ns")
+            taken.append(int(get_sim_time("ns") // CLOCK_NS))
+        gaps = [later - earlier for earlier, later in zip(taken, taken[1:])]
+        self.logger.info(f"{len(items)} requests taken during the stop, {gaps.count(1)} of them "
+                         "in the cycle after the one before")
+        self.cancel_background()
+        assert min(gaps) >= 2, "unit requests taken in two cycles in a row during a stop"
 
 
 @pyuvm.test()

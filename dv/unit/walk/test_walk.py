@@ -10,7 +10,7 @@ from cocotb_tools.runner import get_runner
 TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
          "metadata_layouts", "many_interleaved", "invalid_offsets", "list_read_error",
          "sgl_odd_blocks", "sgl_bit_buckets", "sgl_segment_chains", "sgl_errors",
-         "dsm_range_list", "stop_under_traffic", "psdt_ignored_without_sgl",
+         "dsm_range_list", "stop_under_traffic", "stop_request_pacing", "psdt_ignored_without_sgl",
          "context_and_unit_same_cycle", "sgl_data_block_no_stall", "list_read_overlap",
          "reset_under_traffic", "many_commands_random_return", "list_read_rate",
          "sgl_descriptor_limit")
