@@ -77,9 +77,10 @@ M36 survived the tracker testbench and then ``BackendFlagTest``, and is
 open.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
-a fresh clone, after ``make test``: 22 rows are killed, 2 are proved
-equivalent (M08, M17), 2 are waived (M02, M27) and 4 are open (M20, M24,
-M33, M36), with no other survivor.
+a fresh clone, after ``make test``. M20 was then rerun alone
+(``scripts/mutants_run.py --ids M20``) after it got a new test. In all, 23
+rows are killed, 2 are proved equivalent (M08, M17), 2 are waived (M02,
+M27) and 3 are open (M24, M33, M36), with no other survivor.
 
 .. list-table::
    :header-rows: 1
@@ -147,10 +148,12 @@ M33, M36), with no other survivor.
    * - M20
      - cpl
      - data
-     - survived, open: the timer sweep skips an expired vector when another
-       vector's CQE arrives in that cycle, so its message comes one sweep
-       (130 cycles) later. That breaks the interface bound only when the
-       first entry came within about 130 cycles after a quarter step.
+     - survived ``CqFullMsixTest``, killed by ``CoalesceTimeTest``. The
+       timer sweep skips an expired vector when another vector's CQE arrives
+       in that cycle, so its message comes one sweep (129 cycles) later. The
+       test places first entries just after a quarter step and runs CQEs of
+       another vector every other cycle over the sweeps that find them
+       expired, and two messages break the coalescing bound.
    * - M21, M22
      - exc
      - control, data

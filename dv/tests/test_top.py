@@ -225,3 +225,12 @@ def test_traffic(name, config, module):
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_errors") for n in ERRORS_ORDER])
 def test_errors(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_coalesce: interrupt coalescing time
+COALESCE = ["CoalesceTimeTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_coalesce") for n in COALESCE])
+def test_coalesce(name, config, module):
+    run(name, config, module=module)
