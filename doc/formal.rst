@@ -4,7 +4,8 @@ Formal proofs
 Three blocks are checked with SymbiYosys at small sizes: the command tag
 pool at eight tags, the allocation tracker's pending-deallocate table with
 its walker at four entries, and the data buffer's slot free list at eight
-slots. Each proof is a small harness under ``formal/`` that
+slots. A fourth proof shows that a surviving mutant (M24) is equivalent
+where it can be seen. Each proof is a small harness under ``formal/`` that
 instantiates the unit, constrains its inputs with assumptions and keeps
 shadow state of its own. Yosys reads the harness with ``read_slang``, so
 every formal property is written there as an immediate assertion. The same
@@ -120,6 +121,25 @@ bitmap of the slots it holds and a shadow generation per slot. The task
 The unit assertions ``a_no_double_free`` and ``a_offer_stable`` check the
 environment's side and the offer hold in simulation.
 
+Walker error stream in reset
+----------------------------
+
+``formal/bnv_xerr_reset_fv.sv`` drives two copies of ``bnv_walk_seg`` with
+the same inputs. The error-stream ready of one copy is the scheduler's
+``rst_n && xerr_ready_int``, and that of the other is the mutant's
+``rst_n || xerr_ready_int``, with ``xerr_ready_int`` constant one as the
+scheduler's response stage drives it. The copies therefore differ only in
+ready while ``rst_n`` is low. From the first reset edge on, the harness
+asserts that both copies give the same ready and valid outputs and the same
+busy flag, and the same segment or error payload whenever it is offered.
+The copies start from independent register contents, so a payload is
+compared only with its valid. The task ``prove`` runs ``abc pdr``.
+
+The segment stage is the only receiver of ``o_xerr_ready`` in ``bnv_top``,
+and the scheduler accepts errors on its internal ready and reads an error's
+slot and status only with its valid, so the mutant is equivalent at
+``bnv_top``.
+
 Results
 -------
 
@@ -156,6 +176,15 @@ Measured with ``make formal`` on the shared eight-core machine.
      - smtbmc boolector
      - PASS, all four covers reached by step 10
      - 2 s
+   * - ``xerr_reset prove``
+     - abc pdr
+     - PASS, proved (unbounded)
+     - 44 to 49 s
+   * - ``xerr_reset cover``
+     - smtbmc boolector
+     - PASS, an error, a reset while it is held and a new error after that
+       reset reached by step 6
+     - 1 s
 
 Depth 24 lets the tag pool hand out all eight tags from its counter, hold
 all of them (step 10) and hand one out again from the free list (step 11),
@@ -191,6 +220,11 @@ against the harness.
    * - ``bnv_trk_pipe``: walker steps in compare stage 2 are not squashed
      - the no-undo assertion fails at step 12 (smtbmc boolector, 15 s, run
        with that assertion alone)
+   * - ``bnv_xerr_reset_fv``: ``xerr_ready_int`` taken from a free input, so
+       the mutant also raises ready out of reset
+     - the valid and busy assertions fail at step 4
+   * - ``bnv_xerr_reset_fv``: the error payload compared without its valid
+     - the payload assertion fails at step 1
 
 What is left out
 ----------------
@@ -202,4 +236,6 @@ table stage, the DSM engine (its inserts are free inputs) and table sizes
 other than four. It checks the order at the table stage, and the bitmap
 stage is relied on to apply line operations in that order. The free-list
 proof leaves out the bank array and the cut-through counts around it, and
-sizes other than eight slots.
+sizes other than eight slots. The walker error proof covers the segment
+stage alone. That the scheduler reads an error only with its valid is taken
+from reading ``bnv_sched_rsp``, not proved.

@@ -77,10 +77,11 @@ M36 survived the tracker testbench and then ``BackendFlagTest``, and is
 open.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
-a fresh clone, after ``make test``. M20 was then rerun alone
-(``scripts/mutants_run.py --ids M20``) after it got a new test. In all, 23
-rows are killed, 2 are proved equivalent (M08, M17), 2 are waived (M02,
-M27) and 3 are open (M24, M33, M36), with no other survivor.
+a fresh clone, after ``make test``. M20 and M24 were then rerun alone
+(``scripts/mutants_run.py --ids M20`` and ``--ids M24``) after M20 got a new
+test and M24 a proof. In all, 23 rows are killed, 3 are proved equivalent
+(M08, M17, M24), 2 are waived (M02, M27) and 2 are open (M33, M36), with no
+other survivor.
 
 .. list-table::
    :header-rows: 1
@@ -161,10 +162,15 @@ M27) and 3 are open (M24, M33, M36), with no other survivor.
    * - M24
      - sched
      - control
-     - survived, open: the internal ready is constant one, so the mutant
-       changes ``o_xerr_ready`` only during reset, when the walker is in
-       reset too. It is equivalent at ``bnv_top``, which is too large for
-       eqy.
+     - survived, proved equivalent at the walker by SymbiYosys
+       (``xerr_reset prove`` in ``make formal``). The internal ready is
+       constant one, so the mutant raises ``o_xerr_ready`` only while
+       ``rst_n`` is low. The proof shows that the walker's segment stage,
+       which is the only receiver of that ready, gives the same handshakes
+       and offered payloads either way. The reset checker on every internal
+       stream (``BNV_HS_CHECK`` in ``dv/README.rst``) catches the mutant,
+       but it is left out of the regression because four other streams
+       break its ready rule.
    * - M25
      - sched
      - control
