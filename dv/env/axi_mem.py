@@ -68,6 +68,7 @@ class AxiLatencyMemory:
         self.read_done_hooks = []
         self.read_error = lambda addr, length: False
         self.write_error = lambda addr, length: False
+        self.read_delay = lambda addr, length: 0
         self.pending = {}
         self.outstanding_reads = 0
         self.read_wake = Event()
@@ -108,7 +109,7 @@ class AxiLatencyMemory:
             size = 1 << int(txn.arsize)
             addr = int(txn.araddr)
             arid = int(txn.arid)
-            due = self.cycles.now + self.read_latency
+            due = self.cycles.now + self.read_latency + self.read_delay(addr, burst_len * size)
             self.pending.setdefault(arid, deque()).append((due, addr, burst_len, size))
             self.outstanding_reads += 1
             self.read_wake.set()

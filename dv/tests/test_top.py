@@ -225,3 +225,18 @@ def test_traffic(name, config, module):
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_errors") for n in ERRORS_ORDER])
 def test_errors(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_resets: first-cycle accesses after a controller reset and a shutdown, a 65,536-entry
+# SQ wrapping under load, and slot fencing
+RESETS = [
+    "SqWrapLoadTest",
+    "SlotFenceTest",
+    "DisableFirstCycleTest",
+    "ShutdownFirstCycleTest",
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
+def test_resets(name, config, module):
+    run(name, config, module=module)
