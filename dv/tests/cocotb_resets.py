@@ -12,7 +12,7 @@ from cocotb_errors import ErrorsTest, HostWatch, overlaps
 from env import regmap as R
 from env.axi_mem import ready_pattern
 from env.host import msix_address
-from env.streams import BE_READ, BE_WRITE, BeRdataTransaction
+from env.streams import BE_FLUSH, BE_READ, BE_WRITE, BeRdataTransaction
 from model import (ABORT_SQ_DELETED, DATA_XFER_ERROR, INTERNAL_ERROR, INVALID_OPCODE, OP_FLUSH, SUCCESS, Sqe,
                    status_name)
 from model.overlap_model import OverlapModel
@@ -48,6 +48,8 @@ WD_TIMEOUT_RESET = 0x0100_0000
 class ResetsTest(ErrorsTest):
     """First-cycle accesses after a controller reset or shutdown, and the state a controller reset keeps."""
 
+    late_first = []
+
     def quiet_sources(self):
         p = self.p
         return [(p.ftl.rsp, self.cfg.be_busy), (p.ftl.rdata, self.cfg.be_busy),
@@ -61,11 +63,16 @@ class ResetsTest(ErrorsTest):
             source.clear_pause_generator()
             source.pause = False
         state["outstanding"] = dict(host=p.host_mem.outstanding_reads, dram=p.dram.outstanding_reads,
-                                    backend=len(p.ftl.outstanding) + len(p.ftl.late_rsp))
+                                    backend=len(p.ftl.outstanding))
         state["bar_read"] = cocotb.start_soon(self.host.bar.read(R.CSTS, 4))
         state["bar_write"] = cocotb.start_soon(self.host.bar.write(doorbell[0], doorbell[1].to_bytes(4, "little")))
         state["fw_read"] = cocotb.start_soon(self.fw.axil.read(R.FW_STATUS, 4))
-        p.ftl.send_stale_response(5, 3)
+
+        # A late response of a fenced slot goes first, then one that no slot expects
+        for req in self.late_first:
+            p.ftl.send_stale_response(req.slot, req.gen)
+        fenced = {(req.slot, req.gen) for req in self.late_first}
+        p.ftl.send_stale_response(5, 4 if (5, 3) in fenced else 3)
         p.ftl.rdata.send_nowait(BeRdataTransaction(data=0, slot=9, gen=2, last=1, nodata=0))
         p.host_mem.send_stale_read(77)
         p.host_mem.send_stale_write_response(0)
@@ -82,7 +89,7 @@ class ResetsTest(ErrorsTest):
                     seen[valid] = cycle
         state["handshakes"] = seen
 
-    async def first_cycle_after(self, condition, label, doorbell, timeout=60_000):
+    async def first_cycle_after(self, condition, label, doorbell, timeout=60_000, release_after=None):
         """Poll FW_STATUS back to back, and in the cycle after the read that meets condition present a
         transfer on every input port. Returns the results, or None when the condition never held."""
         dut = self.dut
@@ -108,6 +115,15 @@ class ResetsTest(ErrorsTest):
         start = self.now
         while state["trigger"] is None and self.now - start < timeout:
             await self.fw.read(R.FW_STATUS)
+
+            # Send the held late responses when the end does not come without them
+            if release_after is not None and self.late_first and self.now - start > release_after:
+                self.check(False, f"{label}: not ended {release_after} cycles after the request with a fenced "
+                           "slot waiting for its late response")
+                for req in self.late_first:
+                    self.p.ftl.send_stale_response(req.slot, req.gen)
+                self.late_first = []
+                state["released"] = self.now
         if state["trigger"] is None:
             watcher.cancel()
             self.check(False, f"{label}: FW_STATUS never showed the end within {timeout} cycles")
@@ -255,6 +271,7 @@ class ResetsTest(ErrorsTest):
 @pyuvm.test()
 class DisableFirstCycleTest(ResetsTest):
     config = dict(watchdog=250_000, host_busy=10, be_busy=10, dram_busy=10, be_jitter=200)
+    fence_flush = False
 
     async def body(self):
         queues = (1, 2, 3)
@@ -273,6 +290,9 @@ class DisableFirstCycleTest(ResetsTest):
         bad = self.issue(1, Sqe(0x7F, self.cid(1), nsid=1))
         await self.ring(1)
         await self.wait_done(20_000, [bad])
+
+        if self.fence_flush:
+            await self.fence_a_flush()
         await self.fw.read_events()
 
         self.info("writes with their data placed and reads behind them on three SQs")
@@ -285,13 +305,20 @@ class DisableFirstCycleTest(ResetsTest):
         cleared = self.now
         await self.host.disable()
 
-        state = await self.first_cycle_after(lambda v: not v & FW_RDY, "controller reset", doorbell)
+        fenced = bool(self.late_first)
+        state = await self.first_cycle_after(lambda v: not v & FW_RDY, "controller reset", doorbell,
+                                             release_after=20_000 if fenced else None)
         if state is not None:
             last_rsp = max([r.answered for r in self.p.ftl.answered] + [cleared])
             self.info("RDY read clear %d cycles after the CC write, %d after the last back-end response",
                       state["trigger"] - cleared, state["trigger"] - last_rsp)
+            if "released" in state:
+                self.info("late response sent %d cycles after the CC write, RDY read clear %d cycles after it",
+                          state["released"] - cleared, state["trigger"] - state["released"])
             self.check(not any(state["outstanding"].values()),
                        f"responses outstanding when RDY read clear: {state['outstanding']}")
+            fenced = await self.fw.read(R.FENCED_COUNT)
+            self.check(fenced == 0, f"FENCED_COUNT {fenced} after the late flush response, expected 0")
             if "csts" in state:
                 self.check(state["csts"] & 0xF == 0, f"CSTS {state['csts']:#x} in the first cycle, expected RDY, "
                            "CFS and SHST clear")
@@ -313,6 +340,21 @@ class DisableFirstCycleTest(ResetsTest):
         self.check(not watch.read_touching([stray], cleared), "the SQE rung in the first cycle was fetched")
         self.sb.final_check()
 
+    async def fence_a_flush(self):
+        """A flush timed out by the watchdog: its slot stays fenced and its response is held back."""
+        self.info("a flush timed out by the watchdog, its slot fenced and its response held back")
+        await self.fw.write(R.WD_TIMEOUT, 3000)
+        self.p.ftl.inject("timeout", lambda req: req.op == BE_FLUSH)
+        flush = self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1))
+        flush.status = INTERNAL_ERROR
+        await self.ring(1)
+        await self.wait_done(20_000, [flush])
+        fenced = await self.fw.read(R.FENCED_COUNT)
+        self.check(fenced == 1, f"FENCED_COUNT {fenced} after the flush timed out, expected 1")
+        await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
+        self.late_first = list(self.p.ftl.late_rsp)
+        self.p.ftl.late_rsp.clear()
+
     async def check_traffic(self, queues, lbas):
         exps = []
         for index, lba in enumerate(lbas):
@@ -330,6 +372,12 @@ class DisableFirstCycleTest(ResetsTest):
             await self.rw(queues[0], "r", 1, lba, 32)
 
 
+# The same with a slot fenced by the watchdog, its late response given in the first cycle
+@pyuvm.test()
+class DisableFencedTest(DisableFirstCycleTest):
+    fence_flush = True
+
+
 # First-cycle accesses after a shutdown completes
 @pyuvm.test()
 class ShutdownFirstCycleTest(DisableFirstCycleTest):
@@ -342,6 +390,8 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
         for lba in range(0, 64, 16):
             await self.rw(1, "w", 1, lba, 16)
         await self.mark_kept_state()
+        if self.fence_flush:
+            await self.fence_a_flush()
         await self.fw.read_events()
 
         self.info("writes and reads in flight, then CC.SHN 01b")
@@ -351,9 +401,13 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
         requested = self.now
         await self.host.write32(R.CC, 1 | CC_SHN_NORMAL | CC_IO_SIZES)
 
-        state = await self.first_cycle_after(lambda v: fw_shst(v) == 2, "shutdown", doorbell)
+        state = await self.first_cycle_after(lambda v: fw_shst(v) == 2, "shutdown", doorbell,
+                                             release_after=20_000 if self.late_first else None)
         if state is not None:
             self.info("SHST read 10b %d cycles after the CC write", state["trigger"] - requested)
+            if "released" in state:
+                self.info("late response sent %d cycles after the CC write, SHST read 10b %d cycles after it",
+                          state["released"] - requested, state["trigger"] - state["released"])
             self.check(not any(state["outstanding"].values()),
                        f"responses outstanding when SHST read 10b: {state['outstanding']}")
             early = [e for e in writes + reads if e.completed is None or e.completed > state["trigger"]]
@@ -367,6 +421,8 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
                 want = FW_EN | FW_RDY | 2 << 4
                 self.check(state["fw_status"] & 0x7F == want, f"FW_STATUS {state['fw_status']:#x} in the first "
                            f"cycle, expected {want:#x}")
+        fenced = await self.fw.read(R.FENCED_COUNT)
+        self.check(fenced == 0, f"FENCED_COUNT {fenced} after the first cycle of the shutdown, expected 0")
         await self.check_stale_events("shutdown")
         await self.cycles(2000)
         self.check(not watch.read_touching([stray], requested), "an SQE rung after the shutdown was fetched")
@@ -389,6 +445,12 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
         self.check(not watch.read_touching([stray], requested), "the SQE rung after the shutdown was fetched")
         self.check(not self.sb.unexpected, "a CQE for the SQE rung after the shutdown")
         self.sb.final_check()
+
+
+# The same with a slot fenced by the watchdog, its late response given in the first cycle
+@pyuvm.test()
+class ShutdownFencedTest(ShutdownFirstCycleTest):
+    fence_flush = True
 
 
 # A 65,536-entry SQ and CQ wrapping under read and write load
