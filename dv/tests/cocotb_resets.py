@@ -162,6 +162,12 @@ class ResetsTest(ErrorsTest):
 
     # State before a controller reset that the specification keeps across it
     async def mark_kept_state(self):
+        self.info("a CQE on a masked vector leaves its pending bit set")
+        await self.host.set_vector_mask(2, True)
+        await self.run_commands(2, [Sqe(OP_FLUSH, self.cid(2), nsid=1)])
+        await self.cycles(200)
+        pending = await self.host.read64(R.MSIX_PBA)
+        self.check(pending >> 2 & 1, f"PBA {pending:#x} after a CQE on masked vector 2, expected bit 2 set")
         await self.host.write32(R.INTMS, 1 << 3)
         await self.fw.write(R.ARB, 2)
         await self.fw.write(R.COAL_DISABLE, 0x6)
@@ -175,8 +181,10 @@ class ResetsTest(ErrorsTest):
         """Registers and queue state after the controller reset, before anything is programmed again."""
         host, fw = self.host, self.fw
         wrong = []
+        read = []
 
         def expect(name, seen, want):
+            read.append(name)
             if seen != want:
                 wrong.append(f"{name} {seen:#x} (expected {want:#x})")
 
@@ -188,10 +196,11 @@ class ResetsTest(ErrorsTest):
         expect("ASQ", await host.read64(R.ASQ), 0x0010_0000)
         expect("ACQ", await host.read64(R.ACQ), 0x0020_0000)
         expect("INTMS", await host.read32(R.INTMS), 1 << 3)
-        for vector in (0, 1):
+        for vector in (0, 1, 2):
             expect(f"MSI-X {vector} address", await host.read64(R.MSIX_TABLE + 16 * vector), msix_address(vector))
             expect(f"MSI-X {vector} data and mask", await host.read64(R.MSIX_TABLE + 16 * vector + 8),
-                   0xC0DE_0000 | vector)
+                   0xC0DE_0000 | vector | int(vector == 2) << 32)
+        expect("PBA", await host.read64(R.MSIX_PBA) & 0x7, 1 << 2)
 
         # Register file firmware registers and mailbox
         expect("IRQ_ENABLE", await fw.read(R.IRQ_ENABLE), R.IRQ_ADMIN_SQE | R.IRQ_ENABLE_CHANGED)
@@ -216,7 +225,7 @@ class ResetsTest(ErrorsTest):
             expect(f"CQ {qid} enable and tail", await fw.read(entry + 12), 0)
         expect("SLOTS_IN_USE", await fw.read(R.SLOTS_IN_USE), 0)
         expect("FENCED_COUNT", await fw.read(R.FENCED_COUNT), 0)
-        self.info("%s: %d kept or cleared fields read", label, 32 + 5 * len(queues))
+        self.info("%s: %d kept or cleared fields read", label, len(read))
         self.check(not wrong, f"{label}: after the controller reset: {'; '.join(wrong)}")
 
     def forget_dropped(self, ns):
@@ -335,7 +344,7 @@ class DisableFirstCycleTest(ResetsTest):
 
         self.info("CC.EN set again, queues created again, traffic to completion")
         self.host.forget_queues()
-        await self.bring_up(queues=queues, depth=64, program_tables=False)
+        await self.enable_again(queues)
         await self.check_traffic(queues, list(range(0, 64, 8)) + [4096 + 8 * i for i in range(16)])
         self.check(not watch.read_touching([stray], cleared), "the SQE rung in the first cycle was fetched")
         self.sb.final_check()
@@ -354,6 +363,16 @@ class DisableFirstCycleTest(ResetsTest):
         await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
         self.late_first = list(self.p.ftl.late_rsp)
         self.p.ftl.late_rsp.clear()
+
+    async def enable_again(self, queues):
+        """Enable and create the queues again; unmasking vector 2 sends its kept pending message."""
+        since = self.now
+        await self.bring_up(queues=queues, depth=64, program_tables=False)
+        sent = self.msix_after(2, since)
+        self.check(len(sent) == 1, f"{len(sent)} messages on vector 2 after its pending bit was kept and the "
+                   "vector unmasked, expected 1")
+        pending = await self.host.read64(R.MSIX_PBA)
+        self.check(pending & 0x7 == 0, f"PBA {pending:#x} after the unmask, expected bits 2:0 clear")
 
     async def check_traffic(self, queues, lbas):
         exps = []
@@ -440,7 +459,7 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
 
         self.info("CC.EN set again, queues created again, traffic to completion")
         self.host.forget_queues()
-        await self.bring_up(queues=queues, depth=64, program_tables=False)
+        await self.enable_again(queues)
         await self.check_traffic(queues, list(range(0, 64, 8)) + [4096 + 8 * i for i in range(16)])
         self.check(not watch.read_touching([stray], requested), "the SQE rung after the shutdown was fetched")
         self.check(not self.sb.unexpected, "a CQE for the SQE rung after the shutdown")
