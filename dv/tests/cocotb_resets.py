@@ -13,8 +13,8 @@ from env import regmap as R
 from env.axi_mem import ready_pattern
 from env.host import msix_address
 from env.streams import BE_FLUSH, BE_READ, BE_WRITE, BeRdataTransaction
-from model import (ABORT_SQ_DELETED, DATA_XFER_ERROR, INTERNAL_ERROR, INVALID_OPCODE, OP_FLUSH, SUCCESS, Sqe,
-                   status_name)
+from model import (ABORT_SQ_DELETED, DATA_XFER_ERROR, INTERNAL_ERROR, INVALID_OPCODE, OP_FLUSH, OP_WRITE_ZEROES,
+                   SUCCESS, Sqe, rw_sqe, status_name)
 from model.overlap_model import OverlapModel
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
@@ -684,6 +684,36 @@ class SlotFenceTest(ResetsTest):
         self.check(not wrong, f"{label}: slot not held across its host data reads: {wrong}")
         self.check(reused == len(requests), f"{label}: only {reused} of {len(requests)} slots granted again")
 
+    async def abort_partly_bound(self):
+        """Abort of a write with one unit bound and three waiting for slots held by the back end."""
+        self.info("Abort of a write whose first unit holds the last free slot, 127 slots held by Write Zeroes")
+
+        # Write Zeroes holds a slot until its back-end response without moving host data
+        self.p.ftl.hold(True)
+        held = [self.issue(2, rw_sqe(OP_WRITE_ZEROES, self.cid(2), 1, (1 << 21) + 8 * index, 8))
+                for index in range(127)]
+        await self.ring(2)
+        start = self.now
+        while await self.fw.read(R.SLOTS_IN_USE) < 127 and self.now - start < 20_000:
+            await self.cycles(64)
+        sqe, lists = self.write_cmd(1, 1, 50000, 32)
+        partly = self.issue(1, sqe, lists)
+        await self.ring(1)
+        seen = await self.wait_data_read(partly)
+        slots = await self.fw.read(R.SLOTS_IN_USE)
+        self.check(slots == 128, f"{slots} slots in use with one unit of the write bound, expected 128")
+        if seen is not None:
+            answer = await self.abort(1, partly.cid, "write with one of four units bound")
+            self.check(answer is None or answer, "Abort of a write with one unit bound answered NOT_ABORTED 0")
+        await self.cycles(500)
+        self.check(partly.completed is None, "the write completed while three of its units had no slot")
+        self.p.ftl.hold(False)
+        await self.wait_done(40_000, held + [partly])
+        units = [r for r in self.p.ftl.stream if r.op == BE_WRITE
+                 and 50000 <= r.glba - self.namespaces[1].base < 50032]
+        self.check(len(units) == 4, f"{len(units)} back-end writes for the four units of the aborted write")
+        await self.rw(1, "r", 1, 50000, 32)
+
     def trace(self):
         return self.env.latency.trace
 
@@ -831,6 +861,7 @@ class SlotFenceTest(ResetsTest):
                 exps.append(self.issue(1, sqe, lists))
             await self.ring(1)
             await self.wait_done(30_000, exps)
+        await self.abort_partly_bound()
         slots = await self.fw.read(R.SLOTS_IN_USE)
         self.check(slots == 0, f"{slots} slots in use at the end")
         self.check_trace()
