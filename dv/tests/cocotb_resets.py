@@ -116,14 +116,19 @@ class ResetsTest(ErrorsTest):
         while state["trigger"] is None and self.now - start < timeout:
             await self.fw.read(R.FW_STATUS)
 
-            # Send the held late responses when the end does not come without them
+            # Free the fenced slots, and then send their late responses, when the end does not come
             if release_after is not None and self.late_first and self.now - start > release_after:
-                self.check(False, f"{label}: not ended {release_after} cycles after the request with a fenced "
-                           "slot waiting for its late response")
-                for req in self.late_first:
-                    self.p.ftl.send_stale_response(req.slot, req.gen)
-                self.late_first = []
-                state["released"] = self.now
+                if "slot_release" not in state:
+                    self.check(False, f"{label}: not ended {release_after} cycles after the request with a "
+                               "fenced slot waiting for its late response")
+                    for req in self.late_first:
+                        await self.fw.write(R.SLOT_RELEASE, req.slot)
+                    state["slot_release"] = self.now
+                elif self.now - state["slot_release"] > 10_000:
+                    for req in self.late_first:
+                        self.p.ftl.send_stale_response(req.slot, req.gen)
+                    self.late_first = []
+                    state["released"] = self.now
         if state["trigger"] is None:
             watcher.cancel()
             self.check(False, f"{label}: FW_STATUS never showed the end within {timeout} cycles")
@@ -152,6 +157,15 @@ class ResetsTest(ErrorsTest):
                       state["fw_status"])
         self.fw.start()
         return state
+
+    def report_unstick(self, state, requested, end):
+        if "slot_release" in state:
+            self.info("SLOT_RELEASE written %d cycles after the CC write, %s", state["slot_release"] - requested,
+                      f"{end} {state['trigger'] - state['slot_release']} cycles after it" if "released" not in state
+                      else "without effect")
+        if "released" in state:
+            self.info("late response sent %d cycles after the CC write, %s %d cycles after it",
+                      state["released"] - requested, end, state["trigger"] - state["released"])
 
     async def check_stale_events(self, label, allowed=()):
         events = await self.fw.read_events()
@@ -321,9 +335,7 @@ class DisableFirstCycleTest(ResetsTest):
             last_rsp = max([r.answered for r in self.p.ftl.answered] + [cleared])
             self.info("RDY read clear %d cycles after the CC write, %d after the last back-end response",
                       state["trigger"] - cleared, state["trigger"] - last_rsp)
-            if "released" in state:
-                self.info("late response sent %d cycles after the CC write, RDY read clear %d cycles after it",
-                          state["released"] - cleared, state["trigger"] - state["released"])
+            self.report_unstick(state, cleared, "RDY read clear")
             self.check(not any(state["outstanding"].values()),
                        f"responses outstanding when RDY read clear: {state['outstanding']}")
             fenced = await self.fw.read(R.FENCED_COUNT)
@@ -424,9 +436,7 @@ class ShutdownFirstCycleTest(DisableFirstCycleTest):
                                              release_after=20_000 if self.late_first else None)
         if state is not None:
             self.info("SHST read 10b %d cycles after the CC write", state["trigger"] - requested)
-            if "released" in state:
-                self.info("late response sent %d cycles after the CC write, SHST read 10b %d cycles after it",
-                          state["released"] - requested, state["trigger"] - state["released"])
+            self.report_unstick(state, requested, "SHST read 10b")
             self.check(not any(state["outstanding"].values()),
                        f"responses outstanding when SHST read 10b: {state['outstanding']}")
             early = [e for e in writes + reads if e.completed is None or e.completed > state["trigger"]]
@@ -514,6 +524,7 @@ class SqWrapLoadTest(ResetsTest):
         before = len(cq.entries)
 
         self.info("%d reads and writes across the wrap, on 64 shared blocks and on blocks of their own", self.LOAD)
+        watch = HostWatch(self.p.host_mem)
         overlap = OverlapModel(self.model)
         ns = self.namespaces[1]
         overlap.track(ns, 0, 1 << 20)
@@ -554,6 +565,14 @@ class SqWrapLoadTest(ResetsTest):
         await self.ring(1)
         await self.wait_done(30_000, back)
         self.check_wrap(load + back, cq.entries[before:], sq.tail, rings)
+
+        # SQE fetches stay inside the ring and never cross its end
+        ring_end = sq.base + 64 * self.DEPTH
+        fetches = [r for r in watch.reads if sq.base <= r[0] < ring_end + 4096]
+        beyond = [r for r in fetches if r[0] + r[1] > ring_end]
+        last_entry = [r for r in fetches if r[0] <= ring_end - 64 < r[0] + r[1]]
+        self.info("%d SQE fetches during the load, %d of them ending at the last entry", len(fetches), len(last_entry))
+        self.check(not beyond and last_entry, f"SQE fetches past the end of the ring: {beyond[:4]}")
         self.info("%d commands judged, %d block reads with more than one allowed state", overlap.judged,
                   overlap.choices)
         self.sb.final_check()

@@ -37,8 +37,8 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency over 600: slot turnover leaves unexcluded gaps in the queueing time",
     "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
-    "DisableFencedTest": "RDY does not clear after CC.EN is cleared while a fenced slot waits for its late back-end response",
-    "ShutdownFencedTest": "SHST does not reach 10b while a fenced slot waits for its late back-end response",
+    "DisableFencedTest": "RDY stays set after CC.EN is cleared while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
+    "ShutdownFencedTest": "SHST does not reach 10b while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
 }
 
 
