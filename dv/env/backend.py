@@ -126,6 +126,12 @@ class FtlModel:
         self.late_rsp = []
         self.wake.set()
 
+    def send_late_data(self):
+        """Send the read data of requests held back by a timeout fault; their responses stay held."""
+        for req in self.late_rsp:
+            if req.op == BE_READ:
+                self._send_read(req, [self._read_block(req, b) for b in range(req.nblocks)])
+
     def hold(self, on=True):
         """Hold back every answer while on; requests are still accepted."""
         self.holding = on

@@ -1,5 +1,6 @@
 """Controller reset, shutdown, deep queue wrap and slot fencing"""
 
+import itertools
 import random
 import warnings
 from collections import deque
@@ -22,8 +23,6 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 # FW_STATUS fields
 FW_EN = 1 << 0
 FW_RDY = 1 << 1
-FW_STOP = 1 << 2
-FW_SHUTTING = 1 << 3
 
 
 def fw_shst(value):
@@ -703,6 +702,47 @@ class SlotFenceTest(ResetsTest):
         self.check(not wrong, f"{label}: slot not held across its host data reads: {wrong}")
         self.check(reused == len(requests), f"{label}: only {reused} of {len(requests)} slots granted again")
 
+    async def timeout_with_data_held(self):
+        """Back-end timeout of a read whose data has reached its slot while the host holds the W channel."""
+        self.info("back-end timeout of a read whose host write is held on the W channel")
+        ns1 = self.namespaces[1]
+        await self.rw(1, "w", 1, 608, 8)
+        await self.fw.read_events()
+        await self.fw.write(R.WD_TIMEOUT, 3000)
+        self.p.ftl.inject("timeout", lambda req: req.op == BE_READ and req.glba == ns1.base + 608)
+        w_channel = self.p.host_mem.w
+        w_channel.set_pause_generator(itertools.repeat(True))
+        sqe, lists = self.read_cmd(1, 1, 608, 8)
+        held = self.issue(1, sqe, lists)
+        held.status = INTERNAL_ERROR
+        held.checks = []
+        await self.ring(1)
+        start = self.now
+        while not self.p.ftl.late_rsp and self.now - start < 5000:
+            await self.cycles(8)
+        self.p.ftl.send_late_data()
+        fenced = 0
+        while fenced == 0 and self.now - start < 12_000:
+            await self.cycles(64)
+            fenced = await self.fw.read(R.FENCED_COUNT)
+        self.check(fenced == 1, f"FENCED_COUNT {fenced} with the read timed out, expected 1")
+        self.check(held.completed is None, "the timed-out read completed while its host write was held")
+        buffer = [(a, a + n) for a, n in held.buffers]
+        w_channel.set_pause_generator(ready_pattern(random.Random(self.rng.random()), self.cfg.host_busy))
+        await self.wait_done(10_000, [held])
+        written = self.watch.write_touching(buffer, start)
+        self.info("%d host writes of the timed-out read's data, the last at %s, CQE at %s", len(written),
+                  max((c for _, _, c in written), default=None), held.completed)
+        self.p.ftl.release_late()
+        await self.cycles(1500)
+        fenced = await self.fw.read(R.FENCED_COUNT)
+        self.check(fenced == 0, f"FENCED_COUNT {fenced} after the late response, expected 0")
+        events = await self.fw.read_events()
+        self.check("be_timeout" in events and not events & {"stale_be_data", "stale_be_rsp"},
+                   f"events {sorted(events)}, expected be_timeout and no stale back-end data or response")
+        await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
+        await self.rw(1, "r", 1, 608, 8)
+
     async def abort_partly_bound(self):
         """Abort of a write with one unit bound and three waiting for slots held by the back end."""
         self.info("Abort of a write whose first unit holds the last free slot, 127 slots held by Write Zeroes")
@@ -751,13 +791,13 @@ class SlotFenceTest(ResetsTest):
         self.check(not wrong, f"slot trace: {wrong[:4]}")
         self.info("%d slot grants and releases traced", len(self.trace()))
 
-    async def body(self):
+    async def start_traffic(self):
+        """Bring-up, written blocks for the background reads, and the background traffic on SQ 2."""
         self.p.host_mem.read_delay = self.delay_reads
         self.p.host_mem.read_done_hooks.append(lambda a, n, arid, cycle: self.returns.append((a, n, cycle)))
         self.env.latency.start_trace(self.dut, self.dut.clk)
         await self.bring_up(queues=(1, 2, 3), depth=256)
         self.watch = HostWatch(self.p.host_mem)
-        ns1 = self.namespaces[1]
         prewrites = []
         for lba in range(0, 512, 64):
             sqe, lists = self.write_cmd(2, 1, lba, 64)
@@ -766,11 +806,26 @@ class SlotFenceTest(ResetsTest):
         await self.wait_done(30_000, prewrites)
         await self.fw.read_error_log()
         await self.fw.read_events()
-
-        stop = []
-        issued = []
-        traffic = cocotb.start_soon(self.background(2, stop, issued))
+        self.stop = []
+        self.issued = []
+        self.traffic = cocotb.start_soon(self.background(2, self.stop, self.issued))
         await self.cycles(3000)
+
+    async def stop_traffic(self):
+        self.stop.append(True)
+        await self.traffic
+        await self.wait_done(60_000, self.issued)
+        self.info("%d background commands completed", len(self.issued))
+
+    async def finish(self):
+        slots = await self.fw.read(R.SLOTS_IN_USE)
+        self.check(slots == 0, f"{slots} slots in use at the end")
+        self.check_trace()
+        self.sb.final_check()
+
+    async def body(self):
+        await self.start_traffic()
+        ns1 = self.namespaces[1]
 
         self.info("Abort of a write whose host data reads are outstanding")
         window = self.now
@@ -821,6 +876,36 @@ class SlotFenceTest(ResetsTest):
             self.info("failed write: last host data back at %s, CQE at %d", landed, failing.completed)
             self.check(landed is not None and failing.completed > landed,
                        f"failed write: CQE at {failing.completed} before its held host data returned at {landed}")
+        await self.stop_traffic()
+
+        self.info("reading back the victims and the background writes")
+        for slba in (20000, 30000):
+            await self.rw(1, "r", 1, slba, 32)
+        writes = [e for e in self.issued if e.sqe.opcode == 0x01 and e.doorbell is not None
+                  and window <= e.doorbell <= (deleted.completed or self.now)]
+        self.info("reading back the %d background writes rung while the two victims held their slots", len(writes))
+        for first in range(0, len(writes), 64):
+            exps = []
+            for exp in writes[first:first + 64]:
+                sqe, lists = self.read_cmd(1, 1, exp.sqe.slba, 8)
+                exps.append(self.issue(1, sqe, lists))
+            await self.ring(1)
+            await self.wait_done(30_000, exps)
+        for exp, label, units in ((victim, "aborted write", 4), (deleted, "write of the deleted SQ", 4),
+                                  (failing, "failed write", None)):
+            if exp.completed is not None:
+                self.check_release_after_data(exp, label, units)
+        await self.finish()
+
+
+# Back-end timeouts that fence a slot, and an Abort of a partly bound write
+@pyuvm.test()
+class FenceTimeoutTest(SlotFenceTest):
+    config = dict(watchdog=300_000, host_busy=10, be_busy=10, be_jitter=300)
+
+    async def body(self):
+        await self.start_traffic()
+        ns1 = self.namespaces[1]
 
         self.info("back-end timeout of a read with the host write channel held back")
         await self.fw.write(R.WD_TIMEOUT, 8000)
@@ -850,11 +935,8 @@ class SlotFenceTest(ResetsTest):
                    "host data written for the read that timed out before its data started")
         self.p.host_mem.w.set_pause_generator(ready_pattern(random.Random(self.rng.random()), self.cfg.host_busy))
         await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
-
-        stop.append(True)
-        await traffic
-        await self.wait_done(60_000, issued)
-        self.info("%d background commands completed", len(issued))
+        await self.cycles(2000)
+        await self.stop_traffic()
         if fenced_slot is not None:
             release = next((c for c, rel, _, s in self.trace() if rel and s == fenced_slot
                             and c > timed_out.completed), None)
@@ -862,26 +944,8 @@ class SlotFenceTest(ResetsTest):
                                                 for c, rel, _, s in self.trace())
             self.check(again, f"fenced slot {fenced_slot} not granted again after the late response "
                        f"(freed at {release})")
+        await self.rw(1, "r", 1, 600, 8)
 
-        self.info("reading back the victims and the background writes")
-        for exp, label, units in ((victim, "aborted write", 4), (deleted, "write of the deleted SQ", 4),
-                                  (failing, "failed write", None)):
-            if exp.completed is not None:
-                self.check_release_after_data(exp, label, units)
-        for slba in (20000, 30000, 600):
-            await self.rw(1, "r", 1, slba, 32 if slba != 600 else 8)
-        writes = [e for e in issued if e.sqe.opcode == 0x01 and e.doorbell is not None and e.doorbell >= window
-                  and e.doorbell <= (deleted.completed or self.now)]
-        self.info("reading back the %d background writes rung while the two victims held their slots", len(writes))
-        for start in range(0, len(writes), 64):
-            exps = []
-            for exp in writes[start:start + 64]:
-                sqe, lists = self.read_cmd(1, 1, exp.sqe.slba, 8)
-                exps.append(self.issue(1, sqe, lists))
-            await self.ring(1)
-            await self.wait_done(30_000, exps)
+        await self.timeout_with_data_held()
         await self.abort_partly_bound()
-        slots = await self.fw.read(R.SLOTS_IN_USE)
-        self.check(slots == 0, f"{slots} slots in use at the end")
-        self.check_trace()
-        self.sb.final_check()
+        await self.finish()

@@ -234,6 +234,7 @@ def test_errors(name, config, module):
 RESETS = [
     "SqWrapLoadTest",
     "SlotFenceTest",
+    "FenceTimeoutTest",
     "DisableFirstCycleTest",
     "DisableFencedTest",
     "ShutdownFirstCycleTest",
