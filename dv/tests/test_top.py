@@ -44,6 +44,8 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency over 600: slot turnover leaves unexcluded gaps in the queueing time",
+    "DisableFencedTest": "RDY stays set after CC.EN is cleared while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
+    "ShutdownFencedTest": "SHST does not reach 10b while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
 }
 
 
@@ -240,4 +242,22 @@ COALESCE = ["CoalesceTimeTest"]
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_coalesce") for n in COALESCE])
 def test_coalesce(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_resets: first-cycle accesses after a controller reset and a shutdown, a 65,536-entry
+# SQ wrapping under load, and slot fencing
+RESETS = [
+    "SqWrapLoadTest",
+    "SlotFenceTest",
+    "FenceTimeoutTest",
+    "DisableFirstCycleTest",
+    "DisableFencedTest",
+    "ShutdownFirstCycleTest",
+    "ShutdownFencedTest",
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
+def test_resets(name, config, module):
     run(name, config, module=module)
