@@ -242,3 +242,12 @@ ORs them into the exception path. The scheduler arms a per-slot watchdog when
 a back-end request is issued and disarms it on the response. A timeout is
 answered by completing the unit with Internal Error and fencing the slot
 until the late response arrives or firmware releases it.
+
+A host write error has no command to report it, so the DMA engine's write
+side keeps a ring of 1,024 entries beside its outstanding-burst count. Each
+AW handshake writes the burst's kind and source (the data address, or the
+CQ number, SQID and CID of a CQE, or the vector of a message) at the issue
+pointer, and each B response reads the entry at the return pointer. The
+single write ID keeps the B responses in AW order, so no search is needed.
+The entry travels beside the ``host_wr_err`` pulse into the exception path's
+error log record.

@@ -55,7 +55,8 @@ Ports
    * - ``o_cplwr_*``, ``i_cplwr_ready``
      - ``cpl_wr_t`` stream out
      - CQE write (``msix`` 0, 16 bytes) or MSI-X message (``msix`` 1, 4 bytes
-       in data bits 31:0)
+       in data bits 31:0). ``index`` is the CQ number of a CQE or the vector
+       of a message.
    * - ``o_evt``
      - ``exc_evt_t``
      - ``inv_cq_db`` pulses once for each invalid head doorbell

@@ -148,14 +148,41 @@ set, has been accepted on the W channel. Its ``err`` is always zero.
 
 A posted write is one beat. A CQE writes the 16 bytes of ``data[127:0]`` and
 an MSI-X message (``msix`` set) writes the 4 bytes of ``data[31:0]``, at
-``addr`` with the matching strobes.
+``addr`` with the matching strobes. ``index`` carries the CQ number of a CQE
+or the vector of a message. It is not written to the host and only names
+the write in an error report.
 
 Responses and errors
 --------------------
 
-Every burst accepted on AW is counted until its B response. A B response
-with SLVERR or DECERR pulses ``o_evt.host_wr_err``. A B response with an ID
-other than 0, or with no burst outstanding, is dropped and pulses
+Every burst accepted on AW is counted until its B response, up to 1,023
+bursts. Because every burst uses ``AWID`` 0, the B responses return in AW
+order, so a write table of 1,024 entries, written at each AW handshake and
+read at each B response, keeps the kind and source of every outstanding
+burst with no search. An entry is written in the cycle of its AW and read
+in the cycle of its B, which comes at least one cycle later.
+
+.. list-table:: Write table entry (``hwr_id_t``)
+   :header-rows: 1
+
+   * - Burst
+     - ``kind``
+     - ``info`` (59 bits)
+   * - Data
+     - ``HWR_DATA`` (1)
+     - ``AWADDR`` bits 63:5
+   * - CQE
+     - ``HWR_CQE`` (2)
+     - CQ number (``index``) in 31:24, CQE bits 87:80 (SQID) in 23:16, CQE
+       bits 111:96 (CID) in 15:0
+   * - MSI-X message
+     - ``HWR_MSIX`` (3)
+     - Vector (``index``) in 31:24, FFh in 23:16, FFFFh in 15:0
+
+A B response with SLVERR or DECERR pulses ``o_evt.host_wr_err`` one cycle
+later, with the entry of its burst on ``o_wr_err_id`` in the same cycle.
+``o_wr_err_id`` is valid only in a cycle of that pulse. A B response with
+an ID other than 0, or with no burst outstanding, is dropped and pulses
 ``o_evt.stale_host_rsp``. So is an R beat whose ID is 128 or above or has no
 read outstanding. An R and a B stale response in the same cycle give one
 pulse. ``o_evt.host_fetch_err`` is not driven by the engine, because the
@@ -264,6 +291,10 @@ Ports
    * - ``o_evt``, ``o_idle``
      - ``exc_evt_t``, level
      - Stale responses, write errors, idle
+   * - ``o_wr_err_id``
+     - ``hwr_id_t``
+     - Kind and source of the burst whose error ``o_evt.host_wr_err``
+       reports
 
 Performance
 -----------
@@ -329,8 +360,10 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
        written by the back end after the segments arrive, posted writes
        interleaved, burst order against acceptance order, no stray byte
    * - ``ErrorsTest``
-     - Read error on a fetch and on a placement read, B error on a posted
-       write
+     - Read error on a fetch and on a placement read, B errors on a CQE, an
+       MSI-X message and the second data burst of a segment, each after a
+       write that succeeds, with the kind and source of each error compared
+       with the write the test failed
    * - ``StaleResponseTest``
      - R and B responses with nothing outstanding are dropped and reported
    * - ``ResetMidTrafficTest``

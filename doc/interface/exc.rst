@@ -48,6 +48,12 @@ Registers
      - RO
      - 0
      - SQID and CID of the oldest record
+   * -
+     -
+     - 15:8
+     - RO
+     - 0
+     - INDEX, the CQ number or MSI-X vector of a posted-write record
    * - 0x18C
      - ERRLOG_W1
      - 7:0
@@ -72,12 +78,20 @@ Registers
      - RO
      - 0
      - Namespace index (NSID − 1)
+   * -
+     -
+     - 25:24
+     - RO
+     - 0
+     - KIND. 0 for a command record, 1 data write, 2 CQE write, 3 MSI-X
+       write for a posted-write record
    * - 0x190
      - ERRLOG_LBA_LO
      - 31:0
      - RO
      - 0
-     - LBA of the oldest record, bits 31:0
+     - LBA of the oldest record, bits 31:0, or the host address of a
+       failed data write
    * - 0x194
      - ERRLOG_LBA_HI
      - 31:0
@@ -162,29 +176,60 @@ repeat while ERRLOG_COUNT is not zero: read ERRLOG_W0 to ERRLOG_LBA_HI,
 then write ERRLOG_POP. A pop and a record in the same cycle are both
 applied. The log keeps its contents across a controller reset.
 
-Every error completion of the command table gives one record. A host AXI
-error response on a posted write (``host_wr_err``) also gives one, because
-firmware needs it to explain CSTS.CFS. The write response carries no
-command, so that record has the fields below.
+Every error completion of the command table gives one record, with KIND
+and INDEX zero. A host AXI error response on a posted write
+(``host_wr_err``) also gives one, because firmware needs it to explain
+CSTS.CFS and to learn whether a completion may have been lost. The DMA
+engine keeps the kind and source of every write burst until its response
+(``i_wr_err_id``), so the record names the write that failed.
 
 .. list-table:: Posted-write error record
    :header-rows: 1
 
    * - Field
-     - Value
+     - Data write
+     - CQE write
+     - MSI-X write
+   * - KIND
+     - 1
+     - 2
+     - 3
    * - SQID
      - FFh, which no queue uses
+     - SQID field of the CQE
+     - FFh
    * - CID
      - FFFFh
-   * - SCT, SC, DNR, M
-     - 0, Data Transfer Error (04h), 0, 0
-   * - Namespace index, LBA
+     - CID field of the CQE
+     - FFFFh
+   * - INDEX
      - 0
+     - CQ number
+     - Vector
+   * - LBA
+     - Host address of the failed burst, bits 63:5, with bits 4:0 zero
+     - 0
+     - 0
+   * - SCT, SC, DNR, M, namespace index
+     - 0, Data Transfer Error (04h), 0, 0, 0
+     - 0, 04h, 0, 0, 0
+     - 0, 04h, 0, 0, 0
 
-The write kind (data, CQE or MSI-X message) is not recorded. The record
-enters the log in the cycle after the error response unless a command
-record enters in that cycle, in which case it waits until the first cycle
-without one. Errors that arrive while it waits give no further record.
+A data burst starts at its segment's address or at a 512-byte host
+boundary, so the address names the failed part of the transfer to within
+one burst. A data write does not name its command, because the write
+path holds only the command's tag, and the tag can be released and reused
+before the write's response returns.
+
+Note that a CQE record now carries the SQID and CID of the completion that
+was lost, where earlier versions of this block gave FFh and FFFFh for every
+posted-write record. Read KIND, not SQID, to tell a posted-write record from
+a command record. The other fields keep their meaning.
+
+The record enters the log in the cycle after the ``host_wr_err`` pulse
+unless a command record enters in that cycle, in which case it waits until
+the first cycle without one. Errors that arrive while it waits give no
+further record, and the waiting record keeps the first error's fields.
 
 Events and interrupt
 --------------------

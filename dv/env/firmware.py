@@ -130,7 +130,8 @@ class FirmwareModel:
             lba = await self.read(R.ERRLOG_LBA_LO) | (await self.read(R.ERRLOG_LBA_HI)) << 32
             await self.write(R.ERRLOG_POP, 1)
             records.append(dict(sqid=w0 & 0xFF, cid=w0 >> 16, sc=w1 & 0xFF, sct=(w1 >> 8) & 7,
-                                ns=(w1 >> 16) & 0x1F, lba=lba))
+                                ns=(w1 >> 16) & 0x1F, lba=lba, kind=(w1 >> 24) & 3,
+                                index=(w0 >> 8) & 0xFF))
         return records
 
     # Mailbox service

@@ -671,6 +671,23 @@ class HostWriteErrorTest(ErrorsTest):
         count = (await self.fw.read(R.ERRLOG_COUNT)) & 0x1F
         self.check(count > count_before, f"{label}: no error log record for the posted-write error")
 
+    def posted_records(self, label, records, want):
+        """Check the posted-write records against (kind, sqid, cid, index, lba) tuples the test caused."""
+        posted = [r for r in records if r["kind"] != 0]
+        seen = [(r["kind"], r["sqid"], r["cid"], r["index"], r["lba"]) for r in posted]
+        self.info("%s: %d posted-write records of %d", label, len(seen), len(records))
+        self.check(bool(seen), f"{label}: no posted-write record")
+        self.check(all(r["sct"] == 0 and r["sc"] == 0x04 and r["ns"] == 0 for r in posted),
+                   f"{label}: posted-write records without Data Transfer Error {posted}")
+        stray = [r for r in seen if r not in want]
+        self.check(not stray, f"{label}: posted-write records {[tuple(hex(v) for v in r) for r in stray]} "
+                   f"name no write that failed")
+        self.check(len(set(seen)) == len(seen), f"{label}: a failed write recorded twice")
+        # Records merge only with a command record in the same cycle
+        if len(posted) == len(records):
+            self.check(len(seen) == min(len(want), 16), f"{label}: {len(seen)} records for {len(want)} "
+                       "failed writes")
+
     async def body(self):
         await self.bring_up(queues=(1,), depth=64)
         mem = self.p.host_mem
@@ -689,6 +706,14 @@ class HostWriteErrorTest(ErrorsTest):
         await self.cycles(6000)
         mem.write_error = lambda addr, length: False
         await self.expect_fatal("data write", 0)
+        # Bursts start at each segment and at every 512-byte host boundary, and the
+        # record gives the burst address rounded down to 32 bytes
+        starts = set()
+        for addr, length in exp.buffers:
+            starts.add(addr)
+            starts.update(range((addr // 512 + 1) * 512, addr + length, 512))
+        want = [(R.WRITE_KIND_DATA, 0xFF, 0xFFFF, 0, a & ~31) for a in sorted(starts)]
+        self.posted_records("data write", await self.fw.read_error_log(), want)
         await self.recover()
         await self.fw.read_error_log()
 
@@ -700,6 +725,8 @@ class HostWriteErrorTest(ErrorsTest):
         await self.cycles(6000)
         mem.write_error = lambda addr, length: False
         await self.expect_fatal("MSI-X write", 0)
+        self.posted_records("MSI-X write", await self.fw.read_error_log(),
+                            [(R.WRITE_KIND_MSIX, 0xFF, 0xFFFF, vector, 0)])
         await self.recover()
         await self.rw(1, "r", 1, 512, 8)
         self.sb.final_check()

@@ -687,10 +687,13 @@ class HostErrorTest(NvmeTest):
         events = await self.fw.read_events()
         self.check("host_wr_err" in events, f"posted-write error not reported (events {sorted(events)})")
         records = await self.fw.read_error_log()
-        seen = [(r["sqid"], r["cid"], r["sct"], r["sc"], r["ns"], r["lba"]) for r in records]
+        seen = [(r["kind"], r["sqid"], r["cid"], r["index"], r["sct"], r["sc"], r["ns"], r["lba"])
+                for r in records]
         self.info("%d error log records after the CQE write error", len(seen))
-        self.check(seen and all(r == (0xFF, 0xFFFF, 0, 0x04, 0, 0) for r in seen),
-                   f"posted-write error records {seen}, expected SQID FFh, CID FFFFh, Data Transfer Error")
+        want = (R.WRITE_KIND_CQE, 2, exp.cid, 2, 0, 0x04, 0, 0)
+        self.check(seen and all(r == want for r in seen),
+                   f"posted-write error records {seen}, expected {want}: the CQE's SQID and CID, "
+                   "CQ 2, Data Transfer Error")
         self.sb.final_check()
 
 

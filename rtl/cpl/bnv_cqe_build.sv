@@ -220,6 +220,7 @@ module bnv_cqe_build
   logic [CQE_W-1:0] c_entry_r;
   logic c_ien_r;
   logic [VEC_W-1:0] c_iv_r;
+  logic [QID_W-1:0] c_cqid_r;
   logic c_push;
 
   assign c_push = c_valid_r && i_cqe_ready && !i_stop;
@@ -233,6 +234,7 @@ module bnv_cqe_build
       c_entry_r <= '0;
       c_ien_r <= 1'b0;
       c_iv_r <= '0;
+      c_cqid_r <= '0;
     end else begin
       if (i_stop) begin
         c_valid_r <= 1'b0;
@@ -243,6 +245,7 @@ module bnv_cqe_build
         c_entry_r <= b_entry;
         c_ien_r   <= i_cur_ien;
         c_iv_r    <= i_cur_iv;
+        c_cqid_r  <= b_cqid_r;
       end else if (c_push) begin
         c_valid_r <= 1'b0;
       end
@@ -257,6 +260,7 @@ module bnv_cqe_build
   assign o_cqe.addr = {c_page, c_tail_r[7:0], 4'd0};
   assign o_cqe.data = c_entry_r;
   assign o_cqe.msix = 1'b0;
+  assign o_cqe.index = c_cqid_r;
 
   assign o_irq_valid = c_push && c_ien_r;
   assign o_irq_vec = c_iv_r;

@@ -277,6 +277,7 @@ module bnv_msix_table
   assign o_msg.addr = m2_entry[63:0];
   assign o_msg.data = {96'd0, m2_entry[95:64]};
   assign o_msg.msix = 1'b1;
+  assign o_msg.index = m2_vec_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -50,6 +50,7 @@ module bnv_dma_wr
     output xfer_evt_t o_sent,
 
     output logic o_wr_err,
+    output hwr_id_t o_wr_err_id,
     output logic o_stale_rsp,
     output logic o_idle
 );
@@ -61,10 +62,12 @@ module bnv_dma_wr
   localparam int unsigned BEAT_W = 8;
   localparam int unsigned BURST_BEATS = HOST_RD_MAX_BYTES / BYTES;
   localparam int unsigned OUTSTANDING_W = 10;
+  localparam int unsigned WRITES = 2 ** OUTSTANDING_W;
 
   typedef struct packed {
     logic                   posted;
     logic                   msix;
+    logic [QID_W-1:0]       index;
     logic [127:0]           pdata;
     logic                   bucket;
     logic [HOST_ADDR_W-1:0] addr;
@@ -88,6 +91,7 @@ module bnv_dma_wr
   typedef struct packed {
     logic [HOST_ADDR_W-1:0] addr;
     logic [7:0]             len;
+    hwr_id_t                id;
   } aw_t;
 
   // Write command queue with a reader head and a sequencer head
@@ -172,6 +176,13 @@ module bnv_dma_wr
   logic aw_fire;
   logic aw_valid;
 
+  // Write table, one entry per burst from AW to B
+  logic [OUTSTANDING_W-1:0] issue_ptr_r;
+  logic [OUTSTANDING_W-1:0] return_ptr_r;
+  logic b_take;
+  logic wr_err_r;
+  hwr_id_t id_rdata;
+
   // Accept segments and posted writes into one queue
   assign queue_free = (queue_count_r != QUEUE_CNT_W'(QUEUE_DEPTH)) && rst_n;
   // Give posted writes the free entry before a segment. A command's CQE and
@@ -188,6 +199,7 @@ module bnv_dma_wr
     if (take_cpl) begin
       queue_in.posted = 1'b1;
       queue_in.msix   = i_cplwr.msix;
+      queue_in.index  = i_cplwr.index;
       queue_in.pdata  = i_cplwr.data;
       queue_in.addr   = i_cplwr.addr;
     end else begin
@@ -408,6 +420,12 @@ module bnv_dma_wr
       aw_push = wbeat_ready && aw_ready;
       aw_in.addr = seq_cmd.addr;
       aw_in.len = '0;
+      aw_in.id.kind = seq_cmd.msix ? HWR_MSIX : HWR_CQE;
+      aw_in.id.info = HWR_INFO_W'({
+        seq_cmd.index,
+        seq_cmd.msix ? QID_W'('1) : seq_cmd.pdata[87:80],
+        seq_cmd.msix ? CID_W'('1) : seq_cmd.pdata[111:96]
+      });
     end else if (seq_skip) begin
       wbeat_push = wbeat_ready && seq_cmd.last;
       wbeat_in.nobeat = 1'b1;
@@ -429,6 +447,8 @@ module bnv_dma_wr
       end else begin
         aw_in.addr = {seq_addr_r[HOST_ADDR_W-1:5] + (HOST_ADDR_W - 5)'(seq_beat_r), 5'd0};
       end
+      aw_in.id.kind = HWR_DATA;
+      aw_in.id.info = aw_in.addr[HOST_ADDR_W-1:5];
       if (seq_beats_r - seq_beat_r < BEAT_W'(BURST_BEATS) - BEAT_W'(burst_pos)) begin
         aw_in.len = 8'(seq_beats_r - seq_beat_r - 1'b1);
       end else begin
@@ -508,7 +528,7 @@ module bnv_dma_wr
   assign o_host_bready = rst_n;
   assign b_stale = i_host_bvalid && ((i_host_bid != '0) || (outstanding_r == '0));
   assign o_stale_rsp = rst_n && b_stale;
-  assign o_wr_err = rst_n && i_host_bvalid && !b_stale && i_host_bresp[1];
+  assign b_take = i_host_bvalid && !b_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -519,6 +539,41 @@ module bnv_dma_wr
     end
   end
 
+  // Keep each burst's kind and source from AW to its B response
+  // Bursts share AWID 0, so B responses return in AW order and the table is a ring.
+  bnv_ram_1r1w #(
+      .DEPTH(WRITES),
+      .WIDTH($bits(hwr_id_t))
+  ) u_write_table (
+      .clk    (clk),
+      .i_we   (aw_fire),
+      .i_waddr(issue_ptr_r),
+      .i_wdata(aw_head.id),
+      .i_re   (b_take),
+      .i_raddr(return_ptr_r),
+      .o_rdata(id_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_ptr_r <= '0;
+      return_ptr_r <= '0;
+      wr_err_r <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        issue_ptr_r <= issue_ptr_r + 1'b1;
+      end
+      if (b_take) begin
+        return_ptr_r <= return_ptr_r + 1'b1;
+      end
+      wr_err_r <= b_take && i_host_bresp[1];
+    end
+  end
+
+  // Report an error one cycle after its B response, when the entry has been read
+  assign o_wr_err = wr_err_r;
+  assign o_wr_err_id = id_rdata;
+
   logic unused_bits;
   assign unused_bits = ^{i_seg.c2h, i_host_bresp[0], rd_cmd};
 
@@ -526,6 +581,22 @@ module bnv_dma_wr
       !seq_active_r && !wbeat_valid && !aw_valid && !o_sent_valid && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
+  // Track live table entries
+  logic [WRITES-1:0] entry_live_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_live_r <= '0;
+    end else begin
+      if (aw_fire) begin
+        entry_live_r[issue_ptr_r] <= 1'b1;
+      end
+      if (b_take) begin
+        entry_live_r[return_ptr_r] <= 1'b0;
+      end
+    end
+  end
+
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_brd_rvalid |-> data_push_ready);
   a_aw_hold :
@@ -548,6 +619,15 @@ module bnv_dma_wr
                    o_host_awvalid |-> (13'(o_host_awaddr[11:5]) + 13'(o_host_awlen)) < 13'(128));
   a_outstanding_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> outstanding_r != '1);
+  a_entry_free_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !entry_live_r[issue_ptr_r]);
+  a_entry_written_before_b :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> entry_live_r[return_ptr_r]);
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outstanding_r == OUTSTANDING_W'(issue_ptr_r - return_ptr_r));
+  a_err_has_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) o_wr_err |-> o_wr_err_id.kind != HWR_NONE);
   a_seg_no_page_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_seg_valid && !i_seg.bucket |->

@@ -92,6 +92,7 @@ module bnv_host_dma
 
     // Status
     output exc_evt_t o_evt,
+    output hwr_id_t o_wr_err_id,
     output logic o_idle
 );
 
@@ -255,6 +256,7 @@ module bnv_host_dma
       .i_sent_ready  (i_sent_ready),
       .o_sent        (o_sent),
       .o_wr_err      (wr_err),
+      .o_wr_err_id   (o_wr_err_id),
       .o_stale_rsp   (wr_stale),
       .o_idle        (wr_idle)
   );

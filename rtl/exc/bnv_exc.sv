@@ -22,6 +22,7 @@ module bnv_exc
     output logic o_err_ready,
     input err_rec_t i_err,
     input exc_evt_t i_evt,
+    input hwr_id_t i_wr_err_id,
 
     // Watchdog
     input logic i_wd_arm_valid,
@@ -76,12 +77,15 @@ module bnv_exc
   exc_evt_t                    evt_merged;
   logic     [   EVT_INC_W-1:0] evt_inc;
   logic                        err_push;
-  err_rec_t                    err_rec;
-  err_rec_t                    wr_err_rec;
+  log_rec_t                    err_rec;
+  log_rec_t                    cmd_err_rec;
+  log_rec_t                    wr_err_rec;
   logic                        wr_err_pend_r;
+  logic                        wr_err_take;
+  hwr_id_t                     wr_err_id_r;
   logic                        errlog_pop;
   logic                        errlog_ovf_clear;
-  err_rec_t                    errlog_head;
+  log_rec_t                    errlog_head;
   logic     [ERRLOG_CNT_W-1:0] errlog_count;
   logic                        errlog_overflow;
 
@@ -99,25 +103,46 @@ module bnv_exc
   // Error records are always taken
   assign o_err_ready = rst_n;
 
-  // Build the record of a posted-write error, which names no command.
+  // Build the record of a posted-write error from the write that failed.
   // It waits while a command record is pushed, and later errors merge into a waiting one.
-  always_comb begin
-    wr_err_rec        = '0;
-    wr_err_rec.sqid   = '1;
-    wr_err_rec.cid    = '1;
-    wr_err_rec.status = ST_DATA_XFER_ERROR;
-  end
+  assign wr_err_take = i_evt.host_wr_err && (!wr_err_pend_r || !i_err_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_err_pend_r <= 1'b0;
+      wr_err_id_r   <= '0;
     end else begin
       wr_err_pend_r <= i_evt.host_wr_err || (wr_err_pend_r && i_err_valid);
+      if (wr_err_take) begin
+        wr_err_id_r <= i_wr_err_id;
+      end
     end
   end
 
+  // Name the command of a CQE, the vector of a message, the address of data
+  always_comb begin
+    wr_err_rec = '0;
+    wr_err_rec.rec.status = ST_DATA_XFER_ERROR;
+    wr_err_rec.kind = wr_err_id_r.kind;
+    if (wr_err_id_r.kind == HWR_DATA) begin
+      wr_err_rec.rec.sqid = '1;
+      wr_err_rec.rec.cid  = '1;
+      wr_err_rec.rec.lba  = {wr_err_id_r.info, 5'd0};
+    end else begin
+      wr_err_rec.rec.sqid = wr_err_id_r.info[23:16];
+      wr_err_rec.rec.cid  = wr_err_id_r.info[15:0];
+      wr_err_rec.index    = wr_err_id_r.info[31:24];
+    end
+  end
+
+  always_comb begin
+    cmd_err_rec      = '0;
+    cmd_err_rec.rec  = i_err;
+    cmd_err_rec.kind = HWR_NONE;
+  end
+
   assign err_push = (i_err_valid && o_err_ready) || wr_err_pend_r;
-  assign err_rec  = i_err_valid ? i_err : wr_err_rec;
+  assign err_rec  = i_err_valid ? cmd_err_rec : wr_err_rec;
 
   bnv_exc_errlog #(
       .DEPTH(ERRLOG_DEPTH)
@@ -198,20 +223,22 @@ module bnv_exc
     unique case (cfg_rd_reg)
       REG_WD_TIMEOUT:    rd_data = wd_timeout_r;
       REG_ERRLOG_COUNT:  rd_data = {errlog_overflow, 31'(errlog_count)};
-      REG_ERRLOG_W0:     rd_data = {errlog_head.cid, 8'd0, errlog_head.sqid};
+      REG_ERRLOG_W0:     rd_data = {errlog_head.rec.cid, errlog_head.index, errlog_head.rec.sqid};
       REG_ERRLOG_W1: begin
         rd_data = {
-          11'd0,
-          errlog_head.ns,
-          errlog_head.status.dnr,
-          errlog_head.status.more,
+          6'd0,
+          errlog_head.kind,
           3'd0,
-          errlog_head.status.sct,
-          errlog_head.status.sc
+          errlog_head.rec.ns,
+          errlog_head.rec.status.dnr,
+          errlog_head.rec.status.more,
+          3'd0,
+          errlog_head.rec.status.sct,
+          errlog_head.rec.status.sc
         };
       end
-      REG_ERRLOG_LBA_LO: rd_data = errlog_head.lba[31:0];
-      REG_ERRLOG_LBA_HI: rd_data = errlog_head.lba[63:32];
+      REG_ERRLOG_LBA_LO: rd_data = errlog_head.rec.lba[31:0];
+      REG_ERRLOG_LBA_HI: rd_data = errlog_head.rec.lba[63:32];
       REG_EVENT_STATUS:  rd_data = 32'(evt_status_r);
       REG_EVENT_ENABLE:  rd_data = 32'(evt_enable_r);
       REG_EVENT_COUNT:   rd_data = evt_count_r;
@@ -259,6 +286,12 @@ module bnv_exc
   a_cfs_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (i_evt.host_wr_err || i_evt.host_fetch_err) && !i_ctrl.clear |=> o_cfs);
+  a_wr_err_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_evt.host_wr_err |-> i_wr_err_id.kind != HWR_NONE);
+  a_wr_err_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_err_pend_r && !i_err_valid |-> err_push && err_rec.kind != HWR_NONE);
   a_err_never_stalls :
   assert property (@(posedge clk) disable iff (!rst_n) o_err_ready);
 `endif

@@ -12,17 +12,17 @@ module bnv_exc_errlog
 
     // Records in
     input logic     i_push,
-    input err_rec_t i_rec,
+    input log_rec_t i_rec,
 
     // Firmware side
     input  logic                 i_pop,
     input  logic                 i_overflow_clear,
-    output err_rec_t             o_head,
+    output log_rec_t             o_head,
     output logic     [CNT_W-1:0] o_count,
     output logic                 o_overflow
 );
 
-  err_rec_t             mem_r       [DEPTH];
+  log_rec_t             mem_r       [DEPTH];
   logic     [PTR_W-1:0] wr_ptr_r;
   logic     [PTR_W-1:0] rd_ptr_r;
   logic     [CNT_W-1:0] count_r;

@@ -227,6 +227,30 @@ package bnv_pkg;
     logic [LBA_W-1:0] lba;
   } err_rec_t;
 
+  // Kind of a posted host write, as the error log names it
+  typedef enum logic [1:0] {
+    HWR_NONE = 2'd0,
+    HWR_DATA = 2'd1,
+    HWR_CQE  = 2'd2,
+    HWR_MSIX = 2'd3
+  } hwr_kind_e;
+
+  // Host write held from AW to B. A data burst keeps its address (bits 63:5),
+  // a CQE or message keeps {index, sqid, cid} in the low 32 bits.
+  localparam int unsigned HWR_INFO_W = HOST_ADDR_W - 5;
+
+  typedef struct packed {
+    hwr_kind_e             kind;
+    logic [HWR_INFO_W-1:0] info;
+  } hwr_id_t;
+
+  // Error log entry
+  typedef struct packed {
+    err_rec_t         rec;
+    hwr_kind_e        kind;
+    logic [QID_W-1:0] index;
+  } log_rec_t;
+
   // Asynchronous event sources, one pulse each
   typedef struct packed {
     logic inv_sq_db;
@@ -296,11 +320,13 @@ package bnv_pkg;
     logic              err;
   } xfer_evt_t;
 
-  // Posted write from the completion engine
+  // Posted write from the completion engine, with the CQ number of a CQE or the
+  // vector of a message in index
   typedef struct packed {
     logic [HOST_ADDR_W-1:0] addr;
     logic [127:0]           data;
     logic                   msix;
+    logic [QID_W-1:0]       index;
   } cpl_wr_t;
 
   // Walker context written at dispatch

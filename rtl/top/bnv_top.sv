@@ -365,6 +365,7 @@ module bnv_top
   logic exc_irq;
   exc_evt_t arb_evt;
   exc_evt_t dma_evt;
+  hwr_id_t wr_err_id;
   exc_evt_t sched_evt;
   exc_evt_t trk_evt;
   exc_evt_t cpl_evt;
@@ -701,6 +702,7 @@ module bnv_top
       .i_brd_rvalid      (hrd_rvalid),
       .i_brd_rdata       (hrd_rdata),
       .o_evt             (dma_evt),
+      .o_wr_err_id       (wr_err_id),
       .o_idle            (dma_idle)
   );
 
@@ -966,6 +968,7 @@ module bnv_top
       .o_err_ready       (err_ready),
       .i_err             (exc_err),
       .i_evt             (evt),
+      .i_wr_err_id       (wr_err_id),
       .i_wd_arm_valid    (wd_arm_valid),
       .i_wd_arm_slot     (wd_arm_slot),
       .i_wd_disarm_valid (wd_disarm_valid),

@@ -92,6 +92,7 @@ module tb_dma
     input logic [HOST_ADDR_W-1:0] i_cplwr_addr,
     input logic [127:0] i_cplwr_data,
     input logic i_cplwr_msix,
+    input logic [QID_W-1:0] i_cplwr_index,
 
     // Buffer ports on the back-end side
     output logic o_alloc_valid,
@@ -122,6 +123,8 @@ module tb_dma
     // Status
     output logic o_evt_stale_host_rsp,
     output logic o_evt_host_wr_err,
+    output logic [1:0] o_wr_err_kind,
+    output logic [HWR_INFO_W-1:0] o_wr_err_info,
     output logic o_dma_idle,
     output logic o_buf_idle
 );
@@ -150,6 +153,7 @@ module tb_dma
   buf_rd_t brd;
   buf_rd_t crd;
   exc_evt_t evt;
+  hwr_id_t wr_err_id;
   logic drd_ready;
   logic drd_rvalid;
   logic [DATA_W-1:0] drd_rdata;
@@ -181,6 +185,7 @@ module tb_dma
     cplwr.addr = i_cplwr_addr;
     cplwr.data = i_cplwr_data;
     cplwr.msix = i_cplwr_msix;
+    cplwr.index = i_cplwr_index;
     bwr.slot = i_bwr_slot;
     bwr.word = i_bwr_word;
     bwr.data = i_bwr_data;
@@ -206,6 +211,8 @@ module tb_dma
   assign o_alloc_gen = alloc.gen;
   assign o_evt_stale_host_rsp = evt.stale_host_rsp;
   assign o_evt_host_wr_err = evt.host_wr_err;
+  assign o_wr_err_kind = wr_err_id.kind;
+  assign o_wr_err_info = wr_err_id.info;
 
   bnv_host_dma u_dma (
       .clk               (clk),
@@ -279,6 +286,7 @@ module tb_dma
       .i_brd_rvalid      (hrd_rvalid),
       .i_brd_rdata       (hrd_rdata),
       .o_evt             (evt),
+      .o_wr_err_id       (wr_err_id),
       .o_idle            (o_dma_idle)
   );
 

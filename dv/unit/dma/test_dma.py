@@ -15,6 +15,9 @@ from dma_env import BEAT, AxiHost, Bench, HostMemory, Pulser, Sink, Source
 SLOT_BYTES = 4160
 META_BASE = 4096
 
+# Write kinds of a posted-write error
+HWR_DATA, HWR_CQE, HWR_MSIX = 1, 2, 3
+
 
 class SlotPort:
     """Takes slots from the buffer and returns them."""
@@ -119,7 +122,8 @@ class DmaEnv(uvm_env):
                                random.Random(r.random()), busy))
         self.cplwr = b.add(Source(b, dut.i_cplwr_valid, dut.o_cplwr_ready,
                                   {"addr": dut.i_cplwr_addr, "data": dut.i_cplwr_data,
-                                   "msix": dut.i_cplwr_msix}, random.Random(r.random()), busy))
+                                   "msix": dut.i_cplwr_msix, "index": dut.i_cplwr_index},
+                                  random.Random(r.random()), busy))
         self.bwr = b.add(Source(b, dut.i_bwr_valid, dut.o_bwr_ready,
                                 {"slot": dut.i_bwr_slot, "word": dut.i_bwr_word,
                                  "data": dut.i_bwr_data, "last": dut.i_bwr_last},
@@ -196,6 +200,7 @@ class EventCounter:
         self.bench, self.dut = bench, dut
         self.stale = 0
         self.wr_err = 0
+        self.wr_err_ids = []
         self.reset_ready_seen = []
 
     def reset(self):
@@ -210,7 +215,9 @@ class EventCounter:
                     self.reset_ready_seen.append(name)
             return
         self.stale += int(d.o_evt_stale_host_rsp.value)
-        self.wr_err += int(d.o_evt_host_wr_err.value)
+        if int(d.o_evt_host_wr_err.value):
+            self.wr_err += 1
+            self.wr_err_ids.append((int(d.o_wr_err_kind.value), int(d.o_wr_err_info.value)))
 
     def drive(self):
         pass
@@ -653,12 +660,47 @@ class ErrorsTest(DmaTest):
         await check_slots(env, {slots[0]: expect[slots[0]]})
         log(dut, "errors: placement error reported on the failing unit only")
 
-        env.cplwr.send({"addr": 0x90_0000_7000, "data": 1, "msix": 0})
-        env.cplwr.send({"addr": 0x90_0000_8000, "data": 2, "msix": 0})
+        # Fail one CQE, one message and one data burst, each after a write that succeeds
+        cqe_sqid, cqe_cid, cqe_cq = 0x23, 0xBEEF, 0x41
+        vector = 0x57
+        data_fail = 0x91_0000_0400
+        failing = {0x90_0000_7000, 0xFEE0_1000, data_fail}
+        env.host.write_error = lambda addr: addr in failing
+        cqe = rng.getrandbits(128) & ~(0xFF << 80) & ~(0xFFFF << 96)
+        cqe |= cqe_sqid << 80 | cqe_cid << 96
+        env.cplwr.send({"addr": 0x90_0000_7000, "data": cqe, "msix": 0, "index": cqe_cq})
+        env.cplwr.send({"addr": 0x90_0000_8000, "data": 2, "msix": 0, "index": 3})
         await env.drain()
         assert env.events.wr_err == 1, f"{env.events.wr_err} write error pulses"
         assert env.events.stale == 0
         log(dut, "errors: B error pulsed host_wr_err once")
+
+        env.cplwr.send({"addr": 0xFEE0_0FFC, "data": 5, "msix": 1, "index": vector - 1})
+        env.cplwr.send({"addr": 0xFEE0_1000, "data": 6, "msix": 1, "index": vector})
+        await env.drain()
+
+        # One segment from 0x91_0000_0140 writes bursts at 0x140, 0x200, 0x400 and 0x600
+        slot = (await env.alloc(1))[0]
+        content = bytes(rng.getrandbits(8) for _ in range(SLOT_BYTES))
+        env.seg.send({"c2h": 1, "bucket": 0, "addr": 0x91_0000_0140, "len": 1400, "slot": slot,
+                      "slot_off": 0, "tag": 0x3A5, "last": 1})
+        await env.bench.wait_until(lambda: env.seg.idle(), 2000, "segment taken")
+        env.avail.send(slot)
+        await env.fill_slot(slot, content, list(range(44)))
+        await env.bench.wait_until(lambda: len(env.sent.items) >= 1, 20000, "sent event")
+        await env.drain()
+        bursts = [addr for _, addr, _ in env.host.aw_log if 0x91_0000_0000 <= addr < 0x92_0000_0000]
+        assert bursts == [0x91_0000_0140, 0x91_0000_0200, 0x91_0000_0400, 0x91_0000_0600], \
+            f"data bursts {[hex(a) for a in bursts]}"
+
+        expected = [(HWR_CQE, cqe_cq << 24 | cqe_sqid << 16 | cqe_cid),
+                    (HWR_MSIX, vector << 24 | 0xFF << 16 | 0xFFFF),
+                    (HWR_DATA, data_fail >> 5)]
+        got = env.events.wr_err_ids
+        assert got == expected, \
+            f"write error kinds {[(k, hex(i)) for k, i in got]}, expected {[(k, hex(i)) for k, i in expected]}"
+        assert env.events.stale == 0
+        log(dut, "errors: CQE, message and data write errors name their kind and source")
 
 
 @pyuvm.test()
