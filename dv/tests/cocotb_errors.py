@@ -717,6 +717,18 @@ class HostWriteErrorTest(ErrorsTest):
         await self.recover()
         await self.fw.read_error_log()
 
+        self.info("SLVERR on a CQE write")
+        cq = self.host.cqs[1]
+        mem.write_error = lambda addr, length: cq.base <= addr < cq.base + 16 * cq.depth
+        exp = self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1))
+        await self.ring(1)
+        await self.cycles(6000)
+        mem.write_error = lambda addr, length: False
+        await self.expect_fatal("CQE write", 0)
+        self.posted_records("CQE write", await self.fw.read_error_log(),
+                            [(R.WRITE_KIND_CQE, 1, exp.cid, 1, 0)])
+        await self.recover()
+
         self.info("SLVERR on an MSI-X write")
         vector = self.host.cqs[1].vector
         mem.write_error = lambda addr, length: msix_address(vector) <= addr < msix_address(vector) + 16
