@@ -205,6 +205,11 @@ netlist of ``make synth``.
      - 1r1w
      - 256 x 256
      - 8 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_wr.u_write_table``
+     - 1r1w
+     - 1024 x 61
+     - 8 ``fakeregfile_128x64``, by the tiling rule above. No ``make synth``
+       netlist has confirmed it yet.
    * - ``u_host_dma.u_place.u_carry_ram``
      - 1r1w
      - 128 x 288
