@@ -207,7 +207,7 @@ engine keeps the kind and source of every write burst until its response
      - CQ number
      - Vector
    * - LBA
-     - Host address of the failed burst, bits 63:5, with bits 4:0 zero
+     - Host address of the failed burst, rounded down to 32 bytes
      - 0
      - 0
    * - SCT, SC, DNR, M, namespace index
@@ -221,10 +221,12 @@ one burst. A data write does not name its command, because the write
 path holds only the command's tag, and the tag can be released and reused
 before the write's response returns.
 
-Note that a CQE record now carries the SQID and CID of the completion that
-was lost, where earlier versions of this block gave FFh and FFFFh for every
-posted-write record. Read KIND, not SQID, to tell a posted-write record from
-a command record. The other fields keep their meaning.
+Note that two fields changed from earlier versions of this block, which gave
+FFh, FFFFh and an LBA of zero in every posted-write record. A CQE record now
+carries the SQID and CID of the completion that was lost, and a data record
+carries the burst address in the LBA words. Read KIND, not SQID, to tell a
+posted-write record from a command record. The other fields keep their
+meaning.
 
 The record enters the log in the cycle after the ``host_wr_err`` pulse
 unless a command record enters in that cycle, in which case it waits until
