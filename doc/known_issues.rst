@@ -30,16 +30,13 @@ Failing tests and missed targets
        about 6 % of its wait. No fix has been found after two attempts at
        the figure: the second removed the serialized tracker lookups, the
        in-order host write queue and the buffer bank conflicts.
-   * - ``DisableWriteTest``
-     - Fails. Clearing CC.EN while 128 writes are reading their host data
-       fires the data buffer's ``a_host_write_to_allocated`` assertion about
-       10 cycles after the CC write (``make test``, ``DisableWriteTest``). A
-       host read that returns after its command was dropped is placed into
-       a slot that the scheduler has already freed. The disable sequence
-       waits for every AXI response before it clears queue state, so by
-       reading the slot is not handed out again before the data lands, but
-       the buffer's interface forbids the write and no test shows the rest
-       of the sequence.
+   * - ``stop_request_pacing`` in ``test_walk.py``
+     - Fails, marked as an expected failure. During a stop the walker takes
+       a unit request in every cycle, while the Ports section of its
+       interface specification allows one every other cycle at most, and
+       the Stop section says only that requests are taken and discarded
+       (``make test``, ``test_walk.py::test_walk``). The specification or the
+       walker must change.
    * - ``make formal``: ``trk_order`` bounded check
      - Fails. No engine decides step 12 of the split-versus-walker check at
        four entries within the 120-second limit, and step 12 is the first
@@ -120,12 +117,21 @@ Weaknesses found by reasoning or probes
        that finds no answer within 48 cycles also answers 1 and changes
        nothing, which keeps the answer within 64 cycles.
    * - Exception path
-     - The error log record of a posted-write error (SQID FFh, CID FFFFh,
-       Data Transfer Error) does not say whether a data, CQE or MSI-X write
-       failed, because the write response path does not carry the kind.
-   * - Register file
-     - CC.AMS is not passed on. Firmware must copy it to the arbiter's
-       ``ARB.WRR`` before it sets RDY.
+     - The error log record of a failed data write gives the burst's host
+       address but not its command (SQID FFh, CID FFFFh), because the write
+       path holds only the command's tag, and the tag can be reused before
+       the data's write response returns. A per-tag copy of SQID and CID
+       would cost a 4,096 x 24-bit RAM.
+   * - Host DMA engine
+     - The posted-write table that names the kind and source of each write
+       for its response is a 1,024 x 61-bit RAM (eight
+       ``fakeregfile_128x64`` macros by the wrapper's tiling rule), and no
+       synthesis run has included it yet.
+   * - Back-end scheduler
+     - During a controller reset the slot of a Read unit is freed before the
+       DMA engine's last host writes have read it. No slot is granted again
+       before the controller reset ends, so no data is overwritten, but the
+       buffer has no assertion on that read port.
    * - Allocation tracker
      - A failed bitmap write still counts as acknowledged, so the DRAM copy
        of the line stays stale until it is written again. It is reported by
@@ -159,22 +165,18 @@ Weaknesses found by reasoning or probes
    * - Host DMA engine
      - ``test_dma.py`` MergeStressTest reaches 123 of the 128 read tags at
        once, because the 512-beat landing queue limits reads of 16 to 17
-       beats. No top-level test holds a timed-out unit's host write with
-       host backpressure while its late response arrives
-       (``test_dma.py`` CancelFenceTest covers it in the DMA testbench).
+       beats.
    * - Completion engine
      - Per-CQ state is about 10,700 flops, because several paths read it in
        one cycle.
    * - Testbenches
-     - The walker and protection-engine benches use cocotb without pyuvm.
-       ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
+     - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles, and
        reads there reach 68 to 74 % host-write utilization. The overlap
        tests run the back end at 600 cycles plus up to 900 of jitter to stay
-       short. A 65,536-entry SQ wraps only with invalid-opcode commands
-       (``DeepQueueTest``), not under read and write load. An access in the
-       first cycle after a reset is tested after a hard reset only, not after
-       a controller reset or a shutdown. The new tests of
+       short. The end of a controller reset or a shutdown shows at no port,
+       so the tests take the first cycle after it from a FW_STATUS read,
+       a few cycles after the internal end. The new tests of
        ``cocotb_errors.py`` and ``cocotb_traffic.py`` run on the default
        build only, except ``ReducedFeatureTest``.
    * - Testbenches

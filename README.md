@@ -53,8 +53,9 @@ not work yet.
   firmware, mailbox both ways, firmware port with configuration tables for
   queues, namespaces and Dataset Management.
 - Admin-first round robin and optional weighted round robin with an urgent
-  class, fetch of up to eight SQEs per host read, CQ entries reserved before
-  each fetch, SQ deletion under traffic with a per-SQ busy bit.
+  class (selected by CC.AMS or by firmware), fetch of up to eight SQEs per
+  host read, CQ entries reserved before each fetch, SQ deletion under
+  traffic with a per-SQ busy bit.
 - 4,096 command tags and 4,096 commands in flight through a dispatch queue,
   (SQID, CID) conflict detection, opcode, namespace, LBA range, MDTS, FUSE,
   PSDT and PRP offset checks, Abort by (SQID, CID) with 07h, and 08h for
@@ -84,7 +85,8 @@ not work yet.
   reference and application tags for types 1 to 3, insert, check and strip.
 - Completion engine with phase tags, CQ reservation, interrupt coalescing by
   count and time, MSI-X table and PBA with pending-on-unmask.
-- Exception path with error log records (including posted-write errors),
+- Exception path with error log records (including posted-write errors,
+  which name the failed write's kind and source),
   asynchronous events, a per-slot back-end watchdog and CSTS.CFS.
 - Build options `PI_EN`, `SGL_EN` and `WRR_EN`, each linted, elaborated and
   tested cleared.
@@ -135,7 +137,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
-| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 26.1 cycles a unit, 16 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
+| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 26.0 cycles a unit, 16 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 
 The loaded case meets its utilization target and misses its latency
 target, and `doc/known_issues.rst` gives the reason. Synthesis and timing
