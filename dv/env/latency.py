@@ -1,8 +1,14 @@
 """Trace and in-controller latency monitor"""
 
+import bisect
+
 import cocotb
 from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
+
+from model import OP_DSM
+
+from .streams import BE_DEALLOC
 
 PAGE = 4096
 SLOTS = 128
@@ -92,7 +98,7 @@ class LatencyMonitor(uvm_component):
         return any(a < hi and lo < b for a, b in ranges)
 
     def _index(self):
-        """Index host reads and bursts by page and back-end requests by block, once per growth."""
+        """Index host reads by page, bursts by start and back-end requests by block, once per growth."""
         key = (len(self.host_reads), len(self.data_bursts), len(self.ftl.stream))
         if getattr(self, "_index_key", None) == key:
             return
@@ -101,41 +107,45 @@ class LatencyMonitor(uvm_component):
         for item in self.host_reads:
             for page in range(item[2] // PAGE, (item[3] - 1) // PAGE + 1):
                 self.reads_by_page.setdefault(page, []).append(item)
-        self.bursts_by_page = {}
-        for item in self.data_bursts:
-            for page in range(item[2] // PAGE, (item[3] - 1) // PAGE + 1):
-                self.bursts_by_page.setdefault(page, []).append(item)
-        self.burst_starts = [b[0] for b in self.data_bursts]
-        self.burst_prefix = [0]
-        for b in self.data_bursts:
-            self.burst_prefix.append(self.burst_prefix[-1] + b[1] - b[0])
+        self.bursts_sorted = sorted(self.data_bursts)
+        self.burst_starts = [b[0] for b in self.bursts_sorted]
+        self.longest_burst = max((e - s for s, e, _, _ in self.bursts_sorted), default=0)
+
+        # Deallocate requests have no response, so no command waits on them
         self.be_by_block = {}
         for req in self.ftl.stream:
-            if req.op == 3:
+            if req.op == BE_DEALLOC:
                 continue
             for block in range(req.glba, req.glba + req.nblocks):
                 self.be_by_block.setdefault(block, []).append(req)
 
-    def _burst_cycles(self, lo, hi):
-        """Write-channel cycles of every burst that starts in [lo, hi)."""
-        import bisect
-        first = bisect.bisect_left(self.burst_starts, lo)
-        last = bisect.bisect_left(self.burst_starts, hi)
-        return self.burst_prefix[last] - self.burst_prefix[first]
+    def _saturated_index(self, saturated):
+        """Sort the saturated intervals once per list, with a running maximum of their ends."""
+        if getattr(self, "_saturated_key", None) is saturated:
+            return
+        self._saturated_key = saturated
+        self.saturated_sorted = sorted(saturated)
+        self.saturated_reach = []
+        reach = None
+        for _, end in self.saturated_sorted:
+            reach = end if reach is None else max(reach, end)
+            self.saturated_reach.append(reach)
 
     def command_latency(self, exp, ns, saturated=()):
         """(total, external, in-controller) cycles for one completed command."""
         self._index()
         lo, hi = exp.doorbell, exp.completed
+
+        # Host reads of the command's SQE, list pages and buffers
         ranges = [(exp.sqe_addr, exp.sqe_addr + 64)] + [(a, a + n) for a, n in exp.buffers]
         ranges += [(p, p + PAGE) for p in getattr(exp, "list_pages", [])]
         pages = {page for a, b in ranges for page in range(a // PAGE, (b - 1) // PAGE + 1)}
         reads = {item for page in pages for item in self.reads_by_page.get(page, ())}
         intervals = [(s, e) for s, e, a, b in reads if self._touches(ranges, a, b)]
 
-        # Back-end waits of the command's own blocks
+        # Back-end requests for the command's own blocks
         be_start = be_done = None
-        if ns is not None and exp.sqe.opcode != 0x09:
+        if ns is not None and exp.sqe.opcode != OP_DSM:
             first_block = ns.base + exp.sqe.slba
             seen = set()
             for block in range(first_block, first_block + exp.sqe.nlb + 1):
@@ -146,26 +156,37 @@ class LatencyMonitor(uvm_component):
                     end = req.answered if req.answered is not None else hi
                     intervals.append((req.accepted, end + 1))
                     be_start = req.accepted if be_start is None else min(be_start, req.accepted)
-                    be_done = max(be_done or 0, end)
+                    be_done = end if be_done is None else max(be_done, end)
 
-        # Slot waits count only before the first back-end request
-        limit = be_start if be_start is not None else hi
-        intervals += [(a, min(b, limit)) for a, b in saturated if a < limit]
+        # Slot waits count only before the command's first back-end request
+        if saturated:
+            self._saturated_index(saturated)
+            limit = be_start if be_start is not None else hi
+            index = bisect.bisect_right(self.saturated_reach, lo)
+            while index < len(self.saturated_sorted) and self.saturated_sorted[index][0] < limit:
+                start, end = self.saturated_sorted[index]
+                if end > lo:
+                    intervals.append((start, min(end, limit)))
+                index += 1
+
+        # Other commands' data on the host write channel once the command's data is back
+        if be_done is not None and be_done < hi:
+            own = [(a, a + n) for a, n in exp.buffers]
+            index = bisect.bisect_left(self.burst_starts, be_done - self.longest_burst)
+            last = bisect.bisect_left(self.burst_starts, hi)
+            for s, e, a, b in self.bursts_sorted[index:last]:
+                if e > be_done and not self._touches(own, a, b):
+                    intervals.append((max(s, be_done), e))
+
         total = hi - lo
         external = union_length(intervals, lo, hi)
-
-        # Other commands' data (bursts of 32 bytes or more) on the host write channel
-        if be_done is not None and be_done < hi:
-            own_pages = {page for a, n in exp.buffers for page in range(a // PAGE, (a + n - 1) // PAGE + 1)}
-            own = {item for page in own_pages for item in self.bursts_by_page.get(page, ())}
-            own_cycles = sum(e - s for s, e, a, b in own if be_done <= s < hi)
-            covered = union_length(intervals, be_done, hi)
-            others = self._burst_cycles(be_done, hi) - own_cycles
-            external += max(0, min(others, (hi - be_done) - covered))
         return total, external, total - external
 
     def slot_saturated(self):
         """Intervals in which every slot holds a unit with a back-end request out or data in transfer."""
+        accepted_by_slot = {}
+        for req in self.ftl.stream:
+            accepted_by_slot.setdefault(req.slot, []).append(req.accepted)
         granted = {}
         events = []
         for cycle, release, tag, slot in self.trace:
@@ -173,10 +194,12 @@ class LatencyMonitor(uvm_component):
                 granted[slot] = cycle
             elif slot in granted:
                 grant = granted.pop(slot)
-                first_req = next((r.accepted for r in self.ftl.stream
-                                  if r.slot == slot and grant <= r.accepted <= cycle), None)
-                if first_req is not None:
-                    events.append((first_req, 1))
+
+                # Find the slot's first back-end request after its grant
+                accepted = accepted_by_slot.get(slot, [])
+                index = bisect.bisect_left(accepted, grant)
+                if index < len(accepted) and accepted[index] <= cycle:
+                    events.append((accepted[index], 1))
                     events.append((cycle, -1))
         events.sort()
         intervals = []
@@ -190,29 +213,3 @@ class LatencyMonitor(uvm_component):
                 intervals.append((start, cycle))
                 start = None
         return intervals
-
-    def command_latency(self, exp, ns, saturated=()):
-        """(total, external, in-controller) cycles for one completed command."""
-        lo, hi = exp.doorbell, exp.completed
-        ranges = [(exp.sqe_addr, exp.sqe_addr + 64)] + [(a, a + n) for a, n in exp.buffers]
-        ranges += [(p, p + PAGE) for p in getattr(exp, "list_pages", [])]
-        intervals = [(s, e) for s, e, a, b in self.host_reads if self._touches(ranges, a, b)]
-        own = [(a, a + n) for a, n in exp.buffers]
-        others = [(s, e) for s, e, a, b in self.data_bursts if not self._touches(own, a, b)
-                  and not self._touches([(exp.sqe_addr, exp.sqe_addr + 64)], a, b)]
-        first_block = ns.base + exp.sqe.slba if ns is not None else None
-        last_block = first_block + exp.sqe.nlb + 1 if ns is not None else None
-        be_done = None
-        for req in self.ftl.stream:
-            if req.accepted < lo or (hi is not None and req.accepted > hi):
-                continue
-            if ns is not None and req.glba < last_block and first_block < req.glba + max(1, req.nblocks):
-                end = req.answered if req.answered is not None else hi
-                intervals.append((req.accepted, end + 1))
-                be_done = max(be_done or 0, end)
-        if be_done is not None:
-            intervals += [(max(s, be_done), e) for s, e in others if e > be_done]
-        intervals += list(saturated)
-        total = hi - lo
-        external = union_length(intervals, lo, hi)
-        return total, external, total - external
