@@ -324,6 +324,13 @@ class NvmeModel:
         """Fill byte of a deallocated block: FFh for DRB 010b, zeros for 001b and 000b."""
         return 0xFF if ns.drb == 2 else 0x00
 
+    def fill_meta(self, ns, glba):
+        """Metadata of a deallocated block."""
+        # The PI rule for deallocated blocks follows the namespace format, so it holds without PI_EN too
+        if ns.pi_type:
+            return b"\xff" * 8
+        return bytes([self.fill_pattern(ns, glba)]) * 8
+
     def meta_transferred(self, ns, sqe):
         return ns.meta8 and not (self.pi_en and ns.pi_type and sqe.pract)
 
@@ -474,7 +481,7 @@ class NvmeModel:
             return content[0], content[1], False
         pattern = self.fill_pattern(ns, glba)
         data = bytes([pattern]) * ns.block_bytes
-        meta = b"\xff" * 8 if (self.pi_en and ns.pi_type) else bytes([pattern]) * 8
+        meta = self.fill_meta(ns, glba)
         return data, meta, True
 
     # Commands

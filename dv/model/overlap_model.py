@@ -82,8 +82,7 @@ class OverlapModel:
     def fill(self, ns, glba):
         pattern = self.model.fill_pattern(ns, glba)
         data = bytes([pattern]) * ns.block_bytes
-        meta = b"\xff" * 8 if (self.model.pi_en and ns.pi_type) else bytes([pattern]) * 8
-        return data, meta
+        return data, self.model.fill_meta(ns, glba)
 
     def states(self, ns, lba):
         glba = ns.base + lba

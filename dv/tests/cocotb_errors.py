@@ -14,13 +14,14 @@ from env.host import (ADMIN_CQ_BASE, ADMIN_SQ_BASE, IO_SQ_BASE, CompletionQueue,
                       msix_address)
 from env.streams import BE_READ, BE_WRITE, BeRdataTransaction
 from model import (ABORT_REQUESTED, ABORT_SQ_DELETED, APPTAG_ERROR, DATA_XFER_ERROR, GUARD_ERROR,
-                   INVALID_OPCODE, OP_FLUSH, OP_READ, REFTAG_ERROR, SUCCESS, UNRECOVERED_READ, WRITE_FAULT,
-                   Sqe, make_pi, rw_sqe, status_name)
+                   INVALID_FIELD, INVALID_OPCODE, OP_FLUSH, OP_READ, REFTAG_ERROR, SUCCESS, UNRECOVERED_READ,
+                   WRITE_FAULT, Sqe, make_pi, rw_sqe, status_name)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 ADMIN_ABORT = 0x08
 ABORT_ANSWER_CYCLES = 64
+RING_SLACK = 40
 PI_TYPE_NAMES = {1: "type 1", 2: "type 2", 3: "type 3"}
 
 
@@ -643,9 +644,17 @@ class PiMatrixTest(ErrorsTest):
             if exp.cqe.status != exp.status:
                 self.info("%s, %s: %s, model %s", self.describe(ns), label, name, status_name(exp.status))
         self.info("completions by status: %s", ", ".join(f"{k} {v}" for k, v in sorted(tally.items())))
-        expected = {GUARD_ERROR, APPTAG_ERROR, REFTAG_ERROR}
-        self.check(expected <= {e.status for _, _, e in writes + reads},
-                   "the case table does not reach every PI error")
+        if self.cfg.pi_en:
+            expected = {GUARD_ERROR, APPTAG_ERROR, REFTAG_ERROR}
+            self.check(expected <= {e.status for _, _, e in writes + reads},
+                       "the case table does not reach every PI error")
+        else:
+            # Without PI every case succeeds and reads return the metadata as written
+            wrong = [label for _, label, e in writes + reads if e.status != SUCCESS]
+            self.check(not wrong, f"model predicts an error without PI for {wrong[:4]}")
+            checked = sum(1 for _, _, e in reads if any(c["meta_pieces"] for c in e.checks))
+            self.info("%d of %d reads return their metadata to the host", checked, len(reads))
+            self.check(checked == len(reads), "a read without PI does not return its metadata")
         self.sb.final_check()
 
 
@@ -734,20 +743,28 @@ class HostReadErrorTest(ErrorsTest):
         await self.wait_done(30_000, failed)
         mem.read_error = lambda addr, length: False
 
-        self.info("SLVERR on an SGL segment read")
+        watch = HostWatch(mem)
         dptr1, dptr2, buffers = self.host.build_sgl([(2048, False), (2048, False)])
         exp = self.issue(1, rw_sqe(OP_READ, self.cid(1), 1, 3000, 8, dptr1, dptr2, psdt=1))
         segment = (dptr1, dptr1 + 32)
         mem.read_error = lambda addr, length: overlaps(addr, length, [segment])
-        exp.status = DATA_XFER_ERROR
-        exp.checks = []
+        if self.cfg.sgl_en:
+            self.info("SLVERR on an SGL segment read")
+            exp.status = DATA_XFER_ERROR
+            exp.checks = []
+        else:
+            self.info("SGL read without SGL support: Invalid Field, and its segment is never read")
+            self.check(exp.status == INVALID_FIELD, f"model predicts {status_name(exp.status)} for PSDT 01b "
+                       "without SGL, expected Invalid Field")
         failed.append(exp)
         await self.ring(1)
         await self.wait_done(30_000, [exp])
         mem.read_error = lambda addr, length: False
+        if not self.cfg.sgl_en:
+            self.check(not watch.read_touching([segment]), "SGL segment read in a build without SGL")
         csts = await self.host.read32(R.CSTS)
         self.check(csts >> 1 & 1 == 0, "CSTS.CFS set by a list read error of a named command")
-        await self.expect_records([(1, e.cid, *DATA_XFER_ERROR) for e in failed], "list read errors")
+        await self.expect_records([(1, e.cid, *e.status) for e in failed], "list read errors")
         await self.rw(1, "r", 1, 1024, 32)
 
         self.info("SLVERR on an SQE fetch")
@@ -845,15 +862,71 @@ class WrrWeightTest(ErrorsTest):
                     out.append((cycle, qid, length // 64))
         return out
 
+    def round_robin_faults(self, fetches, totals, rung):
+        """Picks that differ from round robin in queue number order over the queues with SQEs left."""
+        left = dict(totals)
+        faults = []
+        previous = None
+        for cycle, qid, count in fetches:
+            # A doorbell rung just before a pick may not have reached the arbiter yet
+            wants = set()
+            for slack in (0, RING_SLACK):
+                ready = [q for q in sorted(left) if left[q] > 0 and rung[q] <= cycle - slack]
+                if ready and previous is not None:
+                    wants.add(next((q for q in ready if q > previous), ready[0]))
+            if wants and qid not in wants:
+                faults.append((cycle, previous, qid, sorted(wants)))
+            left[qid] = left.get(qid, 0) - count
+            previous = qid
+        over = {q: -n for q, n in left.items() if n < 0}
+        if over:
+            faults.append(("fetched beyond the tail", over))
+        return faults
+
+    async def round_robin(self):
+        """Without WRR_EN the same classes and weights leave plain round robin."""
+        await self.fw.write(R.ARB, 0 | 1 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+        arb = await self.fw.read(R.ARB)
+        self.check(arb >> 7 & 1 == 0, f"ARB.WRR reads 1 in a build without WRR (ARB {arb:#x})")
+        watch = HostWatch(self.p.host_mem)
+
+        self.info("burst of one SQE a pick, high, medium and low queues and an urgent queue rung later")
+        exps = []
+        for qid in (3, 2, 1):
+            exps += [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(120)]
+        rung = {}
+        for qid in (3, 2, 1):
+            rung[qid] = await self.ring(qid)
+        await self.cycles(1200)
+        urgent = [self.issue(4, Sqe(OP_FLUSH, self.cid(4), nsid=1)) for _ in range(16)]
+        rung[4] = await self.ring(4)
+        await self.wait_done(60_000, exps + urgent)
+
+        fetches = self.fetches(watch, min(rung.values()))
+        self.check(all(n == 1 for _, _, n in fetches), f"fetch sizes {sorted({n for _, _, n in fetches})} "
+                   "with BURST 0, expected 1")
+        faults = self.round_robin_faults(fetches, {1: 120, 2: 120, 3: 120, 4: 16}, rung)
+        after = [q for c, q, n in fetches if c >= rung[4]]
+        first_urgent = after.index(4) if 4 in after else None
+        urgent_at = [i for i, q in enumerate(after) if q == 4]
+        between = [b - a - 1 for a, b in zip(urgent_at, urgent_at[1:])]
+        self.info("%d picks, urgent queue first picked after %s others, other picks between urgent ones: %s",
+                  len(fetches), first_urgent, between[:15])
+        self.check(not faults, f"{len(faults)} picks break round robin, first {faults[:4]}")
+        self.check(len(urgent_at) == 16 and min(between, default=0) >= 1,
+                   "urgent queue served ahead of the others instead of in turn")
+        return watch
+
     async def body(self):
-        if not self.cfg.wrr_en:
-            self.info("built without WRR_EN")
-            return
         await self.bring_up(queues=(), depth=64, vectors=6)
         prio = {1: 1, 2: 2, 3: 3, 4: 0}
         for qid, cls in prio.items():
             cqe = await self.host.create_io_queue_pair(qid, 256, prio=cls)
             self.check(cqe is not None and cqe.status == SUCCESS, f"queue pair {qid} not created")
+        if not self.cfg.wrr_en:
+            watch = await self.round_robin()
+            await self.burst_of_two(watch)
+            return
         watch = HostWatch(self.p.host_mem)
         weights = {1: 4, 2: 2, 3: 1}
 
@@ -902,7 +975,9 @@ class WrrWeightTest(ErrorsTest):
         if first_urgent is not None:
             run = after[first_urgent:first_urgent + 16]
             self.check(run == [4] * 16, "urgent queue interrupted by another class before it emptied")
+        await self.burst_of_two(watch)
 
+    async def burst_of_two(self, watch):
         self.info("burst of two SQEs a pick")
         await self.fw.write(R.ARB, 1 | 1 << 7)
         since = self.now

@@ -43,10 +43,15 @@ EXTRA_NAMESPACES = [
 class SglBuilder:
     """SGLs in host memory: data and bit bucket descriptors in chained lists."""
 
-    def __init__(self, host, rng, align=4):
+    def __init__(self, host, rng, align=4, regions=None):
         self.host = host
         self.rng = rng
         self.align = align
+        self.regions = regions
+
+    def record(self, addr, length):
+        if self.regions is not None and length:
+            self.regions.append((addr, addr + length))
 
     def buffers(self, pieces):
         """Descriptors for (kind, length) pieces, each data block in its own buffer."""
@@ -54,6 +59,7 @@ class SglBuilder:
         for kind, length in pieces:
             if kind == SGL_DATA:
                 addr = self.host.alloc(length, self.rng.randrange(0, PAGE, self.align))
+                self.record(addr, length)
             else:
                 addr = 0xDEAD_0000
             out.append((kind, addr, length))
@@ -67,6 +73,7 @@ class SglBuilder:
         else:
             addr = region
         self.host.fill(addr, b"".join(descriptors))
+        self.record(addr, 16 * len(descriptors))
         return addr
 
     def build(self, entries, per_list=3, last_kind=SGL_LAST, raw_lists=None):
@@ -91,7 +98,34 @@ class SglMixin:
     align = 4
 
     def sgl(self):
-        return SglBuilder(self.host, self.rng, self.align)
+        if self.cfg.sgl_en:
+            return SglBuilder(self.host, self.rng, self.align)
+
+        # Record every list and data block, so that a build without SGL can be shown never to touch them
+        if not hasattr(self, "sgl_regions"):
+            self.sgl_regions = []
+            self.sgl_touched = []
+            mem = self.p.host_mem
+            mem.read_hooks.append(lambda addr, length, arid, cycle: self.sgl_access("read", addr, length, cycle))
+            mem.write_hooks.append(lambda written, cycle, awid: [self.sgl_access("write", a, len(d), cycle)
+                                                                 for a, d in written])
+        return SglBuilder(self.host, self.rng, self.align, self.sgl_regions)
+
+    def sgl_access(self, kind, addr, length, cycle):
+        if any(addr < hi and lo < addr + length for lo, hi in self.sgl_regions):
+            self.sgl_touched.append((kind, addr, length, cycle))
+
+    def check_sgl_untouched(self):
+        """Without SGL support no descriptor list or data block of an SGL command is read or written."""
+        if self.cfg.sgl_en:
+            return
+        regions = getattr(self, "sgl_regions", [])
+        self.info("%d SGL lists and data blocks placed, %d host transfers touched them", len(regions),
+                  len(self.sgl_touched) if regions else 0)
+        self.check(bool(regions), "no SGL list or data block was placed")
+        if regions:
+            self.check(not self.sgl_touched, f"host transfers touched SGL regions in a build without SGL: "
+                       f"{self.sgl_touched[:4]}")
 
     def split(self, total, kinds=(SGL_DATA,), parts=None, odd=True):
         """Random piece lengths that add up to total."""
@@ -161,8 +195,10 @@ class TrafficTest(TimedTest, SglMixin):
 
     def pi_args(self, ns, slba, kind):
         """Insert PI on every write and check it on every read, with the reference tag at the LBA."""
-        if not (ns.pi_type and self.cfg.pi_en):
+        if not ns.pi_type:
             return {}
+
+        # A build without PI ignores PRINFO, so the same fields go out and the metadata passes unchecked
         tags = dict(eilbrt=slba, apptag=0x1234)
         if kind in ("w", "wz", "wzd"):
             return dict(pract=True, **tags)
@@ -190,7 +226,7 @@ class TrafficTest(TimedTest, SglMixin):
         ns = self.namespaces[nsid]
         sqe, _ = self.read_cmd(sqid, nsid, slba, n, offset=self.rng.randrange(0, PAGE, 4), opcode=OP_COMPARE,
                                **self.pi_args(ns, slba, "cmp"))
-        content = b""
+        content, metas = b"", b""
         for k in range(n):
             data, meta = self.latest(ns, slba + k)
             if self.rng.random() < 0.25:
@@ -198,7 +234,10 @@ class TrafficTest(TimedTest, SglMixin):
                 data[self.rng.randrange(len(data))] ^= 1 << self.rng.randrange(8)
                 data = bytes(data)
             content += data + (meta if ns.meta8 and ns.ext_lba else b"")
+            metas += meta
         self.host.fill(sqe.prp1, content)
+        if sqe.mptr:
+            self.host.fill(sqe.mptr, metas)
         return sqe
 
     def random_command(self, sqid):
@@ -407,6 +446,9 @@ class DirectedTest(TimedTest):
         return exp
 
     async def command(self, sqe, expect=None, what=""):
+        # Without SGL support PSDT 01b and 10b end with Invalid Field before any walk
+        if expect is not None and sqe.psdt in (1, 2) and not self.cfg.sgl_en:
+            expect = INVALID_FIELD
         exp = (await self.run_commands(1, [sqe]))[0]
         if expect is not None:
             self.expect_status(exp, expect, what or f"opcode {sqe.opcode:#04x}")
@@ -621,7 +663,7 @@ class SglTest(DirectedTest, SglMixin):
         bad = bytearray(content)
         bad[5000] ^= 0x01
         await self.command(self.sgl_rw(OP_COMPARE, 1, 0x100, 16, pieces, data=bytes(bad)), COMPARE_FAILURE)
-
+        self.check_sgl_untouched()
         self.sb.final_check()
 
 
@@ -704,6 +746,7 @@ class SglFormatTest(DirectedTest, SglMixin):
         sqe.psdt = 1
         await self.command(sqe, SUCCESS)
         await self.rw(1, "r", 1, 0x180, 16)
+        self.check_sgl_untouched()
         self.sb.final_check()
 
 
@@ -720,6 +763,7 @@ class SglErrorTest(DirectedTest, SglMixin):
     def data_desc(self, length):
         addr = self.host.alloc(length, self.rng.randrange(0, PAGE, 4))
         self.host.fill(addr, self.pattern(length))
+        self.sgl().record(addr, length)
         return sgl_descriptor(SGL_DATA, addr, length)
 
     async def body(self):
@@ -776,12 +820,16 @@ class SglErrorTest(DirectedTest, SglMixin):
         entries = self.sgl().buffers([(SGL_DATA, 2048), (SGL_DATA, 2048)])
         region = self.host.alloc(2 * PAGE)
         self.host.fill(region + 0x100, b"".join(sgl_descriptor(k, a, n) for k, a, n in entries))
+        self.sgl().record(region + 0x100, 32)
         lists.append(region)
         d = struct.unpack("<QQ", sgl_descriptor(SGL_LAST, region + 0x100, 32))
         mem = self.p.host_mem
         mem.read_error = lambda addr, length: region <= addr < region + 2 * PAGE
         exp = self.issue(1, rw_sqe(OP_READ, self.cid(1), 1, 0x300, 8, d[0], d[1], psdt=1))
-        exp.status = DATA_XFER_ERROR
+        if self.cfg.sgl_en:
+            exp.status = DATA_XFER_ERROR
+        else:
+            self.expect_status(exp, INVALID_FIELD, "SGL read without SGL support")
         await self.ring(1)
         await self.wait_done(30_000, [exp])
         mem.read_error = lambda addr, length: False
@@ -791,6 +839,7 @@ class SglErrorTest(DirectedTest, SglMixin):
         self.info("the controller keeps working after the SGL errors")
         await self.rw(1, "r", 1, 0x300, 64)
         await self.command(self.sgl_rw(OP_READ, 1, 0x300, 8, [(SGL_DATA, 4096)]), SUCCESS)
+        self.check_sgl_untouched()
         self.sb.final_check()
 
 

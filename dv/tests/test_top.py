@@ -196,6 +196,36 @@ def test_reduced_build(name, config, module):
     run(name, config, module=module)
 
 
+# Tests that also run on the reduced builds, longest first: the tests whose commands the omission
+# changes, each checking that build's outcome, and a sample of traffic, error and reset tests
+REDUCED = [
+    ("PiMatrixTest", "no_pi", "cocotb_errors"),
+    ("OverlapTrafficTest", "no_sgl", "cocotb_traffic"),
+    ("DeallocPiTest", "no_pi", "cocotb_traffic"),
+    ("OverlapPiTest", "no_pi", "cocotb_traffic"),
+    ("DulbeTest", "no_wrr", "cocotb_traffic"),
+    ("DisableTest", "no_wrr", "cocotb_top"),
+    ("HostWriteErrorTest", "no_pi", "cocotb_errors"),
+    ("HostWriteErrorTest", "no_wrr", "cocotb_errors"),
+    ("WrrWeightTest", "no_wrr", "cocotb_errors"),
+    ("SglErrorTest", "no_sgl", "cocotb_traffic"),
+    ("SglFormatTest", "no_sgl", "cocotb_traffic"),
+    ("HostReadErrorTest", "no_sgl", "cocotb_errors"),
+    ("HostReadErrorTest", "no_wrr", "cocotb_errors"),
+    ("ResetFirstCycleTest", "no_pi", "cocotb_errors"),
+    ("ResetFirstCycleTest", "no_sgl", "cocotb_errors"),
+    ("ResetFirstCycleTest", "no_wrr", "cocotb_errors"),
+    ("MidUnitErrorTest", "no_pi", "cocotb_errors"),
+    ("MidUnitErrorTest", "no_sgl", "cocotb_errors"),
+    ("SglTest", "no_sgl", "cocotb_traffic"),
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, m) for n, c, m in REDUCED])
+def test_reduced(name, config, module):
+    run(name, config, module=module)
+
+
 # Tests in cocotb_traffic: overlapping traffic, deallocated blocks, SGL and reduced builds
 TRAFFIC = [
     ("OverlapTrafficTest", "default"),
