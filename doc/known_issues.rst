@@ -176,10 +176,7 @@ Weaknesses found by reasoning or probes
        tests run the back end at 600 cycles plus up to 900 of jitter to stay
        short. The end of a controller reset or a shutdown shows at no port,
        so the tests take the first cycle after it from a FW_STATUS read,
-       a few cycles after the internal end. The new tests of
-       ``cocotb_errors.py`` and ``cocotb_traffic.py`` run on the default
-       build only, except ``ReducedFeatureTest``.
-   * - Testbenches
-     - ``LatencyMonitor`` defines ``command_latency`` twice, and the second,
-       slower definition replaces the first. The figures come from the
-       second.
+       a few cycles after the internal end. Of the tests in
+       ``cocotb_errors.py`` and ``cocotb_traffic.py``, 14 and ``DisableTest``
+       also run on the reduced builds (``test_reduced``), and the rest on the
+       default build only, because the omissions do not change them.

@@ -309,7 +309,10 @@ in ``nodata`` counts as deallocated for DULBE and fails the unit with 87h.
      - FFh (guard FFFFh, application tag FFFFh, reference tag FFFFFFFFh)
 
 Filled blocks are passed to ``bnv_pi_rd`` in ``skip``, so they are never
-checked.
+checked. "PI" in the table means the namespace's format (PI type not zero),
+whatever the build. A build without ``PI_EN`` therefore fills the
+metadata of a PI namespace with FFh too, because the fill is generated
+ahead of the protection engines that the option removes.
 
 Protection modes
 ~~~~~~~~~~~~~~~~
