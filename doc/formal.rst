@@ -14,8 +14,10 @@ Verilator checks it in every simulation.
 Run ``make formal`` (``scripts/formal.sh``). The script runs every task of
 every ``.sby`` file, prints one line per task with PASS or FAIL and the depth
 or "proved (unbounded)", and exits non-zero when a task fails, errors, times
-out or is undecided. Every task has a time limit of 120 seconds. Work files
-and logs go to ``build/formal``.
+out or is undecided. Every task has a wall-clock limit (120 seconds for the
+slot free list, 300 for the tag pool and 600 for the tracker), several
+times its run time, so that a loaded machine does not fail a proof that
+decides. Work files and logs go to ``build/formal``.
 
 The harnesses start in reset and allow a reset in any later cycle. Registers
 without a reset start from any value. A cover task for each harness shows
@@ -29,6 +31,9 @@ Tag pool
 environment takes only an offered tag and frees only a tag that it holds, and
 it may clear the pool in any cycle. The harness keeps a bitmap of the tags
 it holds.
+The task ``prove`` runs k-induction of depth 4 with ``smtbmc bitwuzla``, so
+the result holds for every depth. The one-place and pointer properties below
+make the induction go through.
 
 .. list-table::
    :header-rows: 1
@@ -55,34 +60,80 @@ Allocation tracker ordering
 ---------------------------
 
 ``formal/bnv_trk_order_fv.sv`` drives ``bnv_trk_pipe`` (issue, both compare
-stages, the table stage, the table and the walker) with ``ENTRIES = 4`` and
-the full 36-bit block index. The back-end queue and the bitmap stage are
-free ``ready`` inputs, and unit operations, DSM inserts, ``RELOAD`` and
-firmware ``FLUSH`` arrive in any cycle. A unit operation covers one to eight
-blocks inside one 256-block line, and an insert covers a nonempty range
-whose length fits in 32 bits. Fields that do not steer the table (unit ID,
-slot, namespace and the format flags) are held at zero.
+stages, the table stage and the table) with ``ENTRIES = 4`` and the full
+36-bit block index. The back-end queue and the bitmap stage are free
+``ready`` inputs, and unit operations, DSM inserts, ``RELOAD`` and firmware
+``FLUSH`` arrive in any cycle. A unit operation covers one to eight blocks
+inside one 256-block line, and an insert covers a nonempty range whose length
+fits in 32 bits. Fields that do not steer the table (unit ID, slot,
+namespace and the format flags) are held at zero.
+
+The walker's choice is cut: the proof tasks replace ``step_valid`` and
+``step_entry`` of ``bnv_trk_walker`` by free inputs, so a step of any entry,
+valid or not, may be offered in any cycle, and several steps may be in the
+pipeline at once. Every sequence of steps that the walker can issue is one of
+these, so the property holds on the real unit too. The walker only decides
+which entry shrinks next and when, and a step is applied by the table stage
+against the entry as the table holds it, which is what the proof covers. The
+cover task keeps the real walker.
 
 A symbolic block ``b`` is chosen in the first cycle and held. A shadow bit
 records whether the last table-stage event that covered ``b`` was a mark
 (``BE_WRITE`` accepted) or an insert (``BE_DEALLOC`` accepted). A walker
 step that leaves the table stage clears the bits ``[lo, hi)`` of ``line`` at
 ``level``, which stands for the blocks
-``[(line * 256 + lo) * 256^level, (line * 256 + hi) * 256^level)``.
+``[(line * 256 + lo) * 256^level, (line * 256 + hi) * 256^level)``. An entry
+is young while the insert that wrote it has not left the table stage.
+
+The proof is unbounded. Each task runs k-induction of depth 1 with
+``smtbmc bitwuzla`` on one group of properties and assumes the groups that
+the tasks before it have proved, so no group relies on itself or on a later
+one. The harness selects the group with the macro ``FV_GROUP``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Property
+   * - Task
+     - Properties proved
      - Unit assertion
-   * - No walker clear covers ``b`` while the shadow bit says written
+   * - ``flow``
+     - Operations in the stages keep the input rules. The queue's issue
+       pointer is ahead of its head by the number of queue operations in
+       the stages. Every operation that may take an entry has a free one
+       reserved. The search for the largest end runs only under a splitting
+       write.
+     - ``a_stage_ops_ok``, ``a_iq_in_flight``, ``a_entries_reserved`` in
+       ``bnv_trk_pipe``, ``a_max_under_split`` in ``bnv_trk_table``
+   * - ``compare``
+     - A write at compare stage 2 holds the compare of the table as it
+       stands now, and a step there holds its entry as it stands now
+     - ``a_c2_mark_current``, ``a_c2_step_current``
+   * - ``stage``
+     - A young entry holds exactly its insert's range. A write at the table
+       stage holds its classes (trim the end, trim the start, retire,
+       split) against every entry but the young ones. A live step at the
+       table stage works on a valid entry that is not young.
+     - ``a_insert_owns_entry``, ``a_t_mark_current``, ``a_step_entry_old``
+   * - ``ranges``
+     - Every entry is a nonempty range that ends at or below block 2^36. The
+       search holds the largest end over the bits searched so far, and a
+       finished search names a containing entry with that end. A live step
+       at the table stage clears a nonempty piece of its entry and leaves a
+       nonempty part or retires the entry.
+     - ``a_entry_nonempty``, ``a_max_search``, ``a_max_found``,
+       ``a_step_leaves_part``
+   * - ``written``
+     - While ``b`` is written, no valid entry holds ``b`` except a young one
      - (harness only, it needs the symbolic block)
-   * - A walker clear lies inside its entry as the table holds it at the
-       table stage, and the entry is valid
-     - ``a_step_inside_entry`` in ``bnv_trk_table``
-   * - While ``b`` is written, no valid entry holds ``b`` except one written
-       by an insert that has not reached the table stage yet
-     - (harness only)
+   * - ``order``
+     - No walker clear covers ``b`` while the shadow bit says written, and
+       a clear lies inside its entry as the table holds it at the table
+       stage
+     - ``a_step_inside_entry`` (the second part)
+
+The unit assertions are the same properties written as concurrent SVA in
+``bnv_trk_pipe`` and ``bnv_trk_table``, so every tracker simulation checks
+them. Those in the pipe keep their own record of the young entries.
 
 To run at four entries, ``bnv_trk_table``, ``bnv_trk_walker`` and
 ``bnv_trk_pipe`` take an ``ENTRIES`` parameter (default ``PT_ENTRIES``).
@@ -123,7 +174,9 @@ environment's side and the offer hold in simulation.
 Results
 -------
 
-Measured with ``make formal`` on the shared eight-core machine.
+Measured with ``make formal FORMAL_JOBS=2`` on the shared eight-core
+machine at a load average of about 22. CPU time is the sum over the task's
+processes, and the wall time includes the wait for a core.
 
 .. list-table::
    :header-rows: 1
@@ -131,49 +184,86 @@ Measured with ``make formal`` on the shared eight-core machine.
    * - Task
      - Engine
      - Result
-     - Time
-   * - ``tag_pool bmc``
-     - abc bmc3
-     - PASS, bounded, depth 24
-     - 18 to 31 s
+     - CPU time
+     - Wall time
+   * - ``tag_pool prove``
+     - smtbmc bitwuzla, k-induction depth 4
+     - PASS, proved (unbounded)
+     - 17 s
+     - 64 s
    * - ``tag_pool cover``
      - smtbmc boolector
      - PASS, all three covers reached by step 11
-     - 1 to 3 s
-   * - ``trk_order bmc``
-     - abc bmc3
-     - FAIL, timeout at 120 s after depth 8
-     - 120 s
+     - 1 s
+     - 6 s
+   * - ``trk_order flow``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 7 s
+     - 26 s
+   * - ``trk_order compare``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 21 s
+     - 80 s
+   * - ``trk_order stage``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 18 s
+     - 67 s
+   * - ``trk_order ranges``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 22 s
+     - 79 s
+   * - ``trk_order written``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 68 s
+     - 259 s
+   * - ``trk_order order``
+     - smtbmc bitwuzla, k-induction depth 1
+     - PASS, proved (unbounded)
+     - 6 s
+     - 22 s
    * - ``trk_order cover``
      - smtbmc boolector
      - PASS, all four covers reached by step 16 (depth 20)
-     - 35 s
+     - 39 s
+     - 139 s
    * - ``buf_alloc prove``
      - abc pdr
      - PASS, proved (unbounded)
-     - 4 s
+     - 1 s
+     - 7 s
    * - ``buf_alloc cover``
      - smtbmc boolector
      - PASS, all four covers reached by step 10
-     - 2 s
+     - 1 s
+     - 5 s
 
-Depth 24 lets the tag pool hand out all eight tags from its counter, hold
-all of them (step 10) and hand one out again from the free list (step 11),
-with 13 more cycles checked after that.
+The whole of ``make formal`` took 6.6 minutes on two cores of the loaded
+machine and 204 s of CPU time, so it needs about two minutes on two idle
+cores.
 
-The tracker proof is not finished. The earliest cycle in which a walker clear
-can meet a written block is step 12 (the cover says so), and no engine tried
-decides that step within the limit: ``abc bmc3`` and ``smtbmc`` with
-boolector, bitwuzla or yices stop at steps 8 to 12, and ``abc pdr`` does not
-converge. A version with a 24-bit block index was no faster. Until it
-decides, ``make formal`` fails on this task. In simulation,
-``a_step_inside_entry`` runs in every tracker test.
+A bounded check of the tracker does not reach far enough. Step 12 is the
+first at which the real walker's clear can meet a written block, and no
+engine decided more than 8 to 12 steps within the limit. The induction
+does not depend on the depth. It needs the invariants of the first four
+tasks, because a step or write at the table stage acts on compare results
+taken two cycles earlier, and the proof must know that the table has not
+changed since.
+
+You can check one group alone, with no assumption, as a bounded search by
+reading the harness with ``-DFV_ONLY=<task number>`` (``flow`` is 1 and
+``order`` is 6), which is how the planted tracker fault below was run.
 
 Planted faults
 --------------
 
-Each fault was applied to a copy of the unit in ``build/formal`` and run
-against the harness.
+Each fault was applied to a copy of the unit under ``build/`` and run
+against the harness. The tag pool faults were found by the earlier bounded
+check of depth 24.
 
 .. list-table::
    :header-rows: 1
@@ -189,8 +279,11 @@ against the harness.
        one is picked
      - the not-held assertion fails at step 3
    * - ``bnv_trk_pipe``: walker steps in compare stage 2 are not squashed
-     - the no-undo assertion fails at step 12 (smtbmc boolector, 15 s, run
-       with that assertion alone)
+     - ``flow`` and ``compare`` still pass. ``stage`` and ``ranges`` fail in
+       the induction step (13 s and 9 s). With ``-DFV_ONLY=6`` and the walker
+       cut, ``smtbmc boolector`` finds the trace in 14 s: an insert and then
+       a mark over ``b`` leave the table stage, and at step 6 the stale step
+       clears ``b``. With the real walker the same fault needs 12 steps.
 
 What is left out
 ----------------
@@ -198,8 +291,11 @@ What is left out
 The tag pool proof leaves out the command table around it, the macro
 version of the RAM wrapper and sizes other than eight tags. The tracker
 harness leaves out the bitmap cache, DRAM, the back-end stream after the
-table stage, the DSM engine (its inserts are free inputs) and table sizes
-other than four. It checks the order at the table stage, and the bitmap
-stage is relied on to apply line operations in that order. The free-list
+table stage, the DSM engine (its inserts are free inputs), the walker's
+entry choice (cut to free inputs, as described above) and table sizes other
+than four. None of these changes what the table stage does with a step or a
+write, because each reaches the table stage only as an operation with its
+range or entry. The proof checks the order at the table stage, and the
+bitmap stage is relied on to apply line operations in that order. The free-list
 proof leaves out the bank array and the cut-through counts around it, and
 sizes other than eight slots.

@@ -1,5 +1,21 @@
 // Walker ordering proof harness
 
+// Each task proves one group of properties and assumes the groups proved by the tasks before it,
+// so the groups below a task's own must hold without it. Group 0 checks every property at once,
+// and FV_ONLY checks one group with no assumption, for a bounded search on a faulty copy.
+`ifndef FV_GROUP
+`define FV_GROUP 0
+`endif
+
+`ifdef FV_ONLY
+`define FV_CHECK(group, expr) \
+  if (`FV_ONLY == group) assert (expr);
+`else
+`define FV_CHECK(group, expr) \
+  if ((`FV_GROUP == 0) || (`FV_GROUP == group)) assert (expr); \
+  else if (`FV_GROUP > group) assume (expr);
+`endif
+
 module bnv_trk_order_fv
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
@@ -141,30 +157,31 @@ module bnv_trk_order_fv
   // Entries written by inserts that have not reached the table stage
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
-  logic [ENTRY_W-1:0] young_entry_r[2];
-  logic [1:0] young_count_r = '0;
+  logic [ENTRY_W-1:0] c2_ins_entry_r;
+  logic [ENTRY_W-1:0] t_ins_entry_r;
+  logic c2_insert;
+  logic t_insert;
   logic [ENTRIES-1:0] young;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      young_count_r <= '0;
-    end else begin
-      if (insert_pass) begin
-        young_entry_r[0] <= young_entry_r[1];
-      end
-      if (u_pipe.ins_we) begin
-        young_entry_r[insert_pass?young_count_r-1'b1 : young_count_r] <= u_pipe.u_table.free_idx;
-      end
-      young_count_r <= young_count_r + 2'(u_pipe.ins_we) - 2'(insert_pass);
+    if (u_pipe.ins_we) begin
+      c2_ins_entry_r <= u_pipe.u_table.free_idx;
+    end
+    if (u_pipe.c2_move) begin
+      t_ins_entry_r <= c2_ins_entry_r;
     end
   end
 
+  assign c2_insert = u_pipe.c2_valid_r && (u_pipe.c2_op_r.kind == POP_INSERT);
+  assign t_insert  = u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_INSERT);
+
   always_comb begin
     young = '0;
-    for (int i = 0; i < 2; i++) begin
-      if (2'(i) < young_count_r) begin
-        young[young_entry_r[i]] = 1'b1;
-      end
+    if (c2_insert) begin
+      young[c2_ins_entry_r] = 1'b1;
+    end
+    if (t_insert) begin
+      young[t_ins_entry_r] = 1'b1;
     end
   end
 
@@ -214,14 +231,258 @@ module bnv_trk_order_fv
   always_comb begin
     if (rst_n) begin
       // No walker clear undoes a mark
-      assert (!(step_pass && written_r && step_covers));
+      `FV_CHECK(6, !(step_pass && written_r && step_covers))
 
       // A clear lies inside its entry as the table holds it now
-      assert (!step_pass || (u_pipe.u_table.valid_r[step_entry] && (clear_first >= entry_lo) &&
-                             (clear_end <= entry_hi) && (clear_first < clear_end)));
+      `FV_CHECK(4, !step_pass || (u_pipe.u_table.valid_r[step_entry] && (clear_first >= entry_lo) &&
+                                  (clear_end <= entry_hi) && (clear_first < clear_end)))
 
       // A written block lies in no entry older than the mark
-      assert (!written_r || ((entry_holds_block & ~young) == '0));
+      `FV_CHECK(5, !written_r || ((entry_holds_block & ~young) == '0))
+    end
+  end
+
+  // Invariants that make the proof inductive
+  localparam logic [END_W-1:0] END_MAX = END_W'(1) << GLBA_W;
+
+  pop_t c1_op;
+  pop_t c2_op;
+  pop_t t_op;
+  logic c1_valid;
+  logic c2_valid;
+  logic t_valid;
+  logic [ENTRIES-1:0] table_valid;
+  logic [GLBA_W-1:0] table_start[ENTRIES];
+  logic [END_W-1:0] table_end[ENTRIES];
+
+  assign c1_op = u_pipe.c1_op_r;
+  assign c2_op = u_pipe.c2_op_r;
+  assign t_op = u_pipe.t_op_r;
+  assign c1_valid = u_pipe.c1_valid_r;
+  assign c2_valid = u_pipe.c2_valid_r;
+  assign t_valid = u_pipe.t_valid_r;
+  assign table_valid = u_pipe.u_table.valid_r;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      table_start[k] = u_pipe.u_table.start_r[k];
+      table_end[k]   = u_pipe.u_table.end_r[k];
+    end
+  end
+
+  // A unit write covers one to eight blocks of one line
+  function automatic logic mark_ok(input pop_t op);
+    return (op.nblocks != '0) && (op.nblocks <= UNIT_CNT_W'(UNIT_BLOCKS)) &&
+        ((9'(op.glba[LINE_SHIFT-1:0]) + 9'(op.nblocks)) <= 9'(LINE_BITS)) &&
+        (op.glba_end == END_W'(op.glba) + END_W'(op.nblocks)) && (op.len == 32'(op.nblocks));
+  endfunction
+
+  // An insert is a nonempty range below the end of the block space
+  function automatic logic insert_ok(input pop_t op);
+    return (END_W'(op.glba) < op.glba_end) && (op.glba_end <= END_MAX) &&
+        (64'(op.len) == 64'(op.glba_end) - 64'(op.glba));
+  endfunction
+
+  function automatic logic stage_ok(input logic valid, input pop_t op);
+    return !valid || ((op.kind != POP_MARK) || mark_ok(op)) &&
+        ((op.kind != POP_INSERT) || insert_ok(op));
+  endfunction
+
+  // Queued unit operations
+  function automatic logic from_queue(input pop_t op);
+    return (op.kind == POP_LOOKUP) || (op.kind == POP_READ) || (op.kind == POP_MARK) ||
+        (op.kind == POP_FLUSH);
+  endfunction
+
+  logic [2:0] iq_live;
+  logic [2:0] iq_issued;
+  logic [3:0] iq_slot_ok;
+
+  logic [2:0] iq_in_flight;
+
+  assign iq_live   = u_pipe.iq_tail_r - u_pipe.iq_head_r;
+  assign iq_issued = u_pipe.iq_issue_r - u_pipe.iq_head_r;
+  assign iq_in_flight = 3'(c1_valid && from_queue(c1_op)) + 3'(c2_valid && from_queue(c2_op)) +
+      3'(t_valid && from_queue(t_op));
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      trk_op_t op;
+      logic [2:0] pos;
+      op  = u_pipe.iq_mem_r[i];
+      pos = 3'(i) - u_pipe.iq_head_r;
+      iq_slot_ok[i] = ((pos[1:0] >= iq_live[1:0]) && !iq_live[2]) ||
+          ((op.nblocks != '0) && (op.nblocks <= UNIT_CNT_W'(UNIT_BLOCKS)) &&
+           ((9'(op.glba[LINE_SHIFT-1:0]) + 9'(op.nblocks)) <= 9'(LINE_BITS)));
+    end
+  end
+
+  // Entries as a write at compare stage 2 or the table stage finds them
+  function automatic logic [ENTRIES-1:0] overlap_of(input pop_t op,
+                                                     input logic [ENTRIES-1:0] valid,
+                                                     input logic [GLBA_W-1:0] starts[ENTRIES],
+                                                     input logic [END_W-1:0] ends[ENTRIES]);
+    logic [ENTRIES-1:0] result;
+    for (int k = 0; k < ENTRIES; k++) begin
+      result[k] = valid[k] && (END_W'(starts[k]) < op.glba_end) && (ends[k] > END_W'(op.glba));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] below_of(input pop_t op,
+                                                   input logic [GLBA_W-1:0] starts[ENTRIES]);
+    logic [ENTRIES-1:0] result;
+    for (int k = 0; k < ENTRIES; k++) begin
+      result[k] = starts[k] < op.glba;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] beyond_of(input pop_t op,
+                                                    input logic [END_W-1:0] ends[ENTRIES]);
+    logic [ENTRIES-1:0] result;
+    for (int k = 0; k < ENTRIES; k++) begin
+      result[k] = ends[k] > op.glba_end;
+    end
+    return result;
+  endfunction
+
+  logic [ENTRIES-1:0] c2_found;
+  logic [ENTRIES-1:0] c2_below;
+  logic [ENTRIES-1:0] c2_beyond;
+  logic [ENTRIES-1:0] t_found;
+  logic [ENTRIES-1:0] t_below;
+  logic [ENTRIES-1:0] t_beyond;
+  logic [ENTRIES-1:0] t_contain;
+
+  // Entries that are nonempty ranges, the only ones the compares are exact for
+  logic [ENTRIES-1:0] table_ok;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      table_ok[k] = !table_valid[k] || ((END_W'(table_start[k]) < table_end[k]) &&
+                                        (table_end[k] <= END_MAX));
+    end
+  end
+
+  assign c2_found  = overlap_of(c2_op, table_valid, table_start, table_end);
+  assign c2_below  = below_of(c2_op, table_start);
+  assign c2_beyond = beyond_of(c2_op, table_end);
+  assign t_found   = overlap_of(t_op, table_valid & ~young, table_start, table_end);
+  assign t_below   = below_of(t_op, table_start);
+  assign t_beyond  = beyond_of(t_op, table_end);
+  assign t_contain = t_found & t_below & t_beyond;
+
+  // Step at compare stage 2 and at the table stage
+  logic [ENTRY_W-1:0] c2_entry;
+  step_t t_step;
+  logic [KEY_W-1:0] step_first;
+  logic [KEY_W-1:0] step_end;
+
+  assign c2_entry = c2_op.entry[ENTRY_W-1:0];
+  assign t_step = u_pipe.u_table.t_step_r;
+  assign step_first = KEY_W'({t_step.line, t_step.lo}) << (8 * t_step.level);
+  assign step_end = (KEY_W'({t_step.line, 8'b0}) + KEY_W'(t_step.hi)) << (8 * t_step.level);
+
+  // Largest end among the containing entries, over the bits searched so far
+  logic [END_W-1:0] max_mask;
+  logic [END_W-1:0] max_part;
+  logic [ENTRIES-1:0] max_cand;
+
+  always_comb begin
+    logic [5:0] searched;
+    searched = (u_pipe.u_table.max_done_r ? 6'(END_W) :
+                6'(u_pipe.u_table.max_cnt_r) * 6'd4);
+    max_mask = (searched >= 6'(END_W)) ? '1 : ~(END_W'('1) >> searched);
+    max_part = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (t_contain[k] && ((table_end[k] & max_mask) > max_part)) begin
+        max_part = table_end[k] & max_mask;
+      end
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      max_cand[k] = t_contain[k] && ((table_end[k] & max_mask) == max_part);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Operations in flight keep the input rules
+      `FV_CHECK(1, stage_ok(c1_valid, c1_op))
+      `FV_CHECK(1, stage_ok(c2_valid, c2_op))
+      `FV_CHECK(1, stage_ok(t_valid, t_op))
+      `FV_CHECK(1, (iq_issued <= iq_live) && (iq_live <= 3'd4))
+      `FV_CHECK(1, iq_issued == iq_in_flight)
+      `FV_CHECK(1, iq_slot_ok == '1)
+
+      // Every operation that may take an entry has a free one reserved
+      `FV_CHECK(1, ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs)
+
+      // The search for the largest end runs only under a splitting write
+      `FV_CHECK(1, !(u_pipe.u_table.max_active_r && u_pipe.u_table.max_done_r))
+      `FV_CHECK(1, !(u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r) ||
+                   (t_valid && (t_op.kind == POP_MARK) && u_pipe.u_table.t_contain_any_r))
+      `FV_CHECK(1, !u_pipe.u_table.max_active_r ||
+                   (u_pipe.u_table.max_cnt_r < 4'(u_pipe.u_table.MAX_CYCLES)))
+
+      // A write at compare stage 2 holds the compare of the table as it stands
+      `FV_CHECK(2, !(c2_valid && (c2_op.kind == POP_MARK)) ||
+                   ((u_pipe.u_table.c2_valid_r == table_valid) &&
+                    (((u_pipe.u_table.c2_overlap ^ c2_found) & table_ok) == '0) &&
+                    (((u_pipe.u_table.c2_lt_r ^ c2_below) & c2_found & table_ok) == '0) &&
+                    (((u_pipe.u_table.c2_gt_r ^ c2_beyond) & c2_found & table_ok) == '0)))
+
+      // A step at compare stage 2 holds its entry as it stands
+      `FV_CHECK(2, !(c2_valid && (c2_op.kind == POP_STEP)) ||
+                   ((u_pipe.u_table.c2_entry_valid_r == table_valid[c2_entry]) &&
+                    (!table_valid[c2_entry] ||
+                     ((u_pipe.u_table.c2_entry_start_r == table_start[c2_entry]) &&
+                      (u_pipe.u_table.c2_entry_end_r == table_end[c2_entry]) &&
+                      (u_pipe.u_table.c2_entry_last_r == table_end[c2_entry] - 1'b1)))))
+
+      // Inserts not past the table stage own their entries unchanged
+      `FV_CHECK(3, !c2_insert || (table_valid[c2_ins_entry_r] &&
+                                  (table_start[c2_ins_entry_r] == c2_op.glba) &&
+                                  (table_end[c2_ins_entry_r] == c2_op.glba_end)))
+      `FV_CHECK(3, !t_insert || (table_valid[t_ins_entry_r] &&
+                                 (table_start[t_ins_entry_r] == t_op.glba) &&
+                                 (table_end[t_ins_entry_r] == t_op.glba_end)))
+      `FV_CHECK(3, !(c2_insert && t_insert) || (c2_ins_entry_r != t_ins_entry_r))
+
+      // A write at the table stage holds its classes against every entry but the young ones
+      `FV_CHECK(3, !(t_valid && (t_op.kind == POP_MARK)) ||
+                   ((((u_pipe.u_table.t_set_end_r ^ (t_found & t_below)) & table_ok) == '0) &&
+                    (((u_pipe.u_table.t_set_start_r ^ (t_found & ~t_below & t_beyond)) &
+                      table_ok) == '0) &&
+                    (((u_pipe.u_table.t_kill_r ^ (t_found & ~t_below & ~t_beyond)) &
+                      table_ok) == '0) &&
+                    (((u_pipe.u_table.t_contain_r ^ t_contain) & table_ok) == '0) &&
+                    ((table_ok != '1) ||
+                     ((u_pipe.u_table.t_overlap_any_r == (t_found != '0)) &&
+                      (u_pipe.u_table.t_contain_any_r == (t_contain != '0))))))
+
+      // A live step at the table stage works on an old entry
+      `FV_CHECK(3, !(t_valid && (t_op.kind == POP_STEP) && t_step.live) ||
+                   (table_valid[step_entry] && !young[step_entry]))
+
+      // The search holds the largest end over the bits searched so far
+      `FV_CHECK(4, !(u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r) ||
+                   ((u_pipe.u_table.max_end_r == max_part) &&
+                    (u_pipe.u_table.max_cand_r == max_cand)))
+
+      // A finished search names a containing entry with the largest end
+      `FV_CHECK(4, !u_pipe.u_table.max_done_r || ((max_cand & t_contain) != '0))
+
+      // Every entry is a nonempty range
+      `FV_CHECK(4, table_ok == '1)
+
+      // A live step at the table stage cuts a piece of its entry
+      `FV_CHECK(4, !(t_valid && (t_op.kind == POP_STEP) && t_step.live) ||
+                   ((step_first < step_end) && (step_first >= entry_lo) &&
+                    (step_end <= entry_hi) &&
+                    (t_step.retire || ((entry_lo <= KEY_W'(t_step.new_start)) &&
+                                       (t_step.new_start < t_step.new_end) &&
+                                       (KEY_W'(t_step.new_end) <= entry_hi)))))
     end
   end
 

@@ -1,16 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 24
-timeout 120
+timeout 300
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc boolector
 
 [script]

@@ -9,9 +9,7 @@ cd "$root/formal"
 
 # Proofs that fail today, each with its reason; they are reported, listed in
 # doc/known_issues.rst, and do not fail the run
-declare -A known=(
-  [trk_order:bmc]="no engine decides step 12 within the time limit"
-)
+declare -A known=()
 
 # Run one task and report it in one line
 run_task() {
@@ -55,6 +53,7 @@ done
 wait
 
 failed=0
+excused=0
 for item in "${list[@]}"; do
   name=${item%%:*}
   task=${item#*:}
@@ -62,7 +61,7 @@ for item in "${list[@]}"; do
   echo "${line:-formal: $name $task FAIL (no result)}"
   case "$line" in
     *PASS*) ;;
-    *"known issue"*) ;;
+    *"known issue"*) excused=1 ;;
     *) failed=1 ;;
   esac
 done
@@ -71,4 +70,8 @@ if [ "$failed" -ne 0 ]; then
   echo "formal: FAILED"
   exit 1
 fi
-echo "formal: every proof passed except the known issues listed above"
+if [ "$excused" -ne 0 ]; then
+  echo "formal: every proof passed except the known issues listed above"
+else
+  echo "formal: every proof passed"
+fi

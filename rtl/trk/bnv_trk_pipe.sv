@@ -456,6 +456,148 @@ module bnv_trk_pipe
                    t_valid_r && (t_op_r.kind == POP_LOOKUP || t_op_r.kind == POP_MARK) |->
                    (t_op_r.glba[GLBA_W-1:LINE_SHIFT] == t_op_r.glba_end[GLBA_W-1:LINE_SHIFT]) ||
                    (t_op_r.glba_end[LINE_SHIFT-1:0] == '0));
+
+  // Every issued queue operation is still in a stage
+  function automatic logic from_queue(input pop_e kind);
+    return (kind == POP_LOOKUP) || (kind == POP_READ) || (kind == POP_MARK) ||
+        (kind == POP_FLUSH);
+  endfunction
+
+  logic [IQ_PTR_W-1:0] queue_in_flight;
+
+  assign queue_in_flight = IQ_PTR_W'(c1_valid_r && from_queue(c1_op_r.kind)) +
+      IQ_PTR_W'(c2_valid_r && from_queue(c2_op_r.kind)) +
+      IQ_PTR_W'(t_valid_r && from_queue(t_op_r.kind));
+
+  a_iq_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (iq_issue_r - iq_head_r) == queue_in_flight);
+
+  // Every operation that may take an entry has a free one reserved
+  a_entries_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ($countones(~u_table.valid_r) >= 32'(pending_allocs)));
+
+  // Writes cover one to eight blocks of one line and inserts a nonempty range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_ok(input logic valid, input pop_t op);
+    logic mark_ok;
+    logic insert_ok;
+    mark_ok = (op.nblocks != '0) && (op.nblocks <= UNIT_CNT_W'(UNIT_BLOCKS)) &&
+        ((9'(op.glba[LINE_SHIFT-1:0]) + 9'(op.nblocks)) <= 9'(LINE_BITS)) &&
+        (op.glba_end == END_W'(op.glba) + END_W'(op.nblocks)) && (op.len == 32'(op.nblocks));
+    insert_ok = (END_W'(op.glba) < op.glba_end) && (op.glba_end <= (END_W'(1) << GLBA_W)) &&
+        (64'(op.len) == 64'(op.glba_end) - 64'(op.glba));
+    return !valid || (((op.kind != POP_MARK) || mark_ok) && ((op.kind != POP_INSERT) || insert_ok));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_stage_ops_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_ok(c1_valid_r, c1_op_r) && op_ok(c2_valid_r, c2_op_r) &&
+                   op_ok(t_valid_r, t_op_r));
+
+  // Entries written by inserts that have not reached the table stage
+  logic [ENTRY_W-1:0] c2_ins_entry_r;
+  logic [ENTRY_W-1:0] t_ins_entry_r;
+  logic c2_insert;
+  logic t_insert;
+  logic [ENTRIES-1:0] young;
+
+  always_ff @(posedge clk) begin
+    if (ins_we) begin
+      c2_ins_entry_r <= u_table.free_idx;
+    end
+    if (c2_move) begin
+      t_ins_entry_r <= c2_ins_entry_r;
+    end
+  end
+
+  assign c2_insert = c2_valid_r && (c2_op_r.kind == POP_INSERT);
+  assign t_insert  = t_valid_r && (t_op_r.kind == POP_INSERT);
+
+  always_comb begin
+    young = '0;
+    if (c2_insert) begin
+      young[c2_ins_entry_r] = 1'b1;
+    end
+    if (t_insert) begin
+      young[t_ins_entry_r] = 1'b1;
+    end
+  end
+
+  a_insert_owns_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!c2_insert || (u_table.valid_r[c2_ins_entry_r] &&
+                                   (u_table.start_r[c2_ins_entry_r] == c2_op_r.glba) &&
+                                   (u_table.end_r[c2_ins_entry_r] == c2_op_r.glba_end))) &&
+                   (!t_insert || (u_table.valid_r[t_ins_entry_r] &&
+                                  (u_table.start_r[t_ins_entry_r] == t_op_r.glba) &&
+                                  (u_table.end_r[t_ins_entry_r] == t_op_r.glba_end))) &&
+                   (!(c2_insert && t_insert) || (c2_ins_entry_r != t_ins_entry_r)));
+
+  // Overlap classes of the writes at compare stage 2 and the table stage, from the table
+  logic [ENTRIES-1:0] c2_found;
+  logic [ENTRIES-1:0] c2_below;
+  logic [ENTRIES-1:0] c2_beyond;
+  logic [ENTRIES-1:0] t_found;
+  logic [ENTRIES-1:0] t_below;
+  logic [ENTRIES-1:0] t_beyond;
+  logic [ENTRIES-1:0] t_contain;
+  logic [ENTRY_W-1:0] c2_entry;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      c2_found[k] = u_table.valid_r[k] && (END_W'(u_table.start_r[k]) < c2_op_r.glba_end) &&
+          (u_table.end_r[k] > END_W'(c2_op_r.glba));
+      c2_below[k] = u_table.start_r[k] < c2_op_r.glba;
+      c2_beyond[k] = u_table.end_r[k] > c2_op_r.glba_end;
+      t_found[k] = u_table.valid_r[k] && !young[k] &&
+          (END_W'(u_table.start_r[k]) < t_op_r.glba_end) &&
+          (u_table.end_r[k] > END_W'(t_op_r.glba));
+      t_below[k] = u_table.start_r[k] < t_op_r.glba;
+      t_beyond[k] = u_table.end_r[k] > t_op_r.glba_end;
+    end
+  end
+
+  assign t_contain = t_found & t_below & t_beyond;
+  assign c2_entry  = c2_op_r.entry[ENTRY_W-1:0];
+
+  // A write at compare stage 2 holds the compare of the table as it stands
+  a_c2_mark_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_valid_r && (c2_op_r.kind == POP_MARK) |->
+                   (u_table.c2_valid_r == u_table.valid_r) &&
+                   (u_table.c2_overlap == c2_found) &&
+                   (((u_table.c2_lt_r ^ c2_below) & c2_found) == '0) &&
+                   (((u_table.c2_gt_r ^ c2_beyond) & c2_found) == '0));
+
+  // A step at compare stage 2 holds its entry as it stands
+  a_c2_step_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_valid_r && (c2_op_r.kind == POP_STEP) |->
+                   (u_table.c2_entry_valid_r == u_table.valid_r[c2_entry]) &&
+                   (!u_table.valid_r[c2_entry] ||
+                    ((u_table.c2_entry_start_r == u_table.start_r[c2_entry]) &&
+                     (u_table.c2_entry_end_r == u_table.end_r[c2_entry]) &&
+                     (u_table.c2_entry_last_r == u_table.end_r[c2_entry] - 1'b1))));
+
+  // A write at the table stage holds its classes against every entry but the young ones
+  a_t_mark_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   t_valid_r && (t_op_r.kind == POP_MARK) |->
+                   (u_table.t_set_end_r == (t_found & t_below)) &&
+                   (u_table.t_set_start_r == (t_found & ~t_below & t_beyond)) &&
+                   (u_table.t_kill_r == (t_found & ~t_below & ~t_beyond)) &&
+                   (u_table.t_contain_r == t_contain) &&
+                   (u_table.t_overlap_any_r == (t_found != '0)) &&
+                   (u_table.t_contain_any_r == (t_contain != '0)));
+
+  // A live step at the table stage works on an entry older than every insert in flight
+  a_step_entry_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   t_valid_r && (t_op_r.kind == POP_STEP) && t_step.live |->
+                   u_table.valid_r[t_op_r.entry[ENTRY_W-1:0]] &&
+                   !young[t_op_r.entry[ENTRY_W-1:0]]);
 `endif
 
 endmodule

@@ -471,6 +471,60 @@ module bnv_trk_table
   assert property (@(posedge clk) disable iff (!rst_n)
                    step_commit |-> valid_r[t_entry] && (clear_first < clear_end) &&
                    (clear_first >= 64'(start_r[t_entry])) && (clear_end <= 64'(end_r[t_entry])));
+
+  // A live step at the table stage leaves a nonempty part of its entry, or retires it
+  a_step_leaves_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   t_is_step && t_step_r.live |-> valid_r[t_entry] &&
+                   (clear_first < clear_end) && (clear_first >= 64'(start_r[t_entry])) &&
+                   (clear_end <= 64'(end_r[t_entry])) &&
+                   (t_step_r.retire || ((t_step_r.new_start >= start_r[t_entry]) &&
+                                        (END_W'(t_step_r.new_start) < t_step_r.new_end) &&
+                                        (t_step_r.new_end <= end_r[t_entry]))));
+
+  // Every entry is a nonempty range below the end of the block space
+  logic [ENTRIES-1:0] entry_ok;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      entry_ok[k] = !valid_r[k] ||
+          ((END_W'(start_r[k]) < end_r[k]) && (end_r[k] <= (END_W'(1) << GLBA_W)));
+    end
+  end
+
+  a_entry_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
+
+  // Largest end of the containing entries over the bits searched so far
+  logic [END_W-1:0] search_mask;
+  logic [END_W-1:0] search_max;
+  logic [ENTRIES-1:0] search_cand;
+
+  always_comb begin
+    logic [5:0] searched;
+    searched = max_done_r ? 6'(END_W) : 6'(max_cnt_r) * 6'd4;
+    search_mask = (searched >= 6'(END_W)) ? '1 : ~(END_W'('1) >> searched);
+    search_max = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (t_contain_r[k] && ((end_r[k] & search_mask) > search_max)) begin
+        search_max = end_r[k] & search_mask;
+      end
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      search_cand[k] = t_contain_r[k] && ((end_r[k] & search_mask) == search_max);
+    end
+  end
+
+  a_max_under_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   max_active_r || max_done_r |->
+                   t_is_mark && t_contain_any_r && !(max_active_r && max_done_r));
+  a_max_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   max_active_r || max_done_r |->
+                   (max_end_r == search_max) && (max_cand_r == search_cand));
+  a_max_found :
+  assert property (@(posedge clk) disable iff (!rst_n) max_done_r |-> search_cand != '0);
 `endif
 
 endmodule
