@@ -73,13 +73,15 @@ chosen before their runs from what each line does, because the unit's
 default test does not reach it. M31 survived its first test,
 ``SqDeleteTest``, and ``HostReadErrorTest`` now also checks that the SQ's
 busy bit is clear after an SQE fetch error drops its SQEs, which kills it.
-M36 survived the tracker testbench and then ``BackendFlagTest``, and is
-open.
+M36 survived the tracker testbench and then ``BackendFlagTest``.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
-a fresh clone, after ``make test``: 22 rows are killed, 2 are proved
-equivalent (M08, M17), 2 are waived (M02, M27) and 4 are open (M20, M24,
-M33, M36), with no other survivor.
+a fresh clone, after ``make test``: 22 rows were killed, 2 proved
+equivalent (M08, M17), 2 waived (M02, M27) and 4 open (M20, M24, M33,
+M36), with no other survivor. Since then M33 is killed by the new
+``BankMapTest`` (``scripts/mutants_run.py --ids M33``) and M36 is proved
+equivalent, so 23 rows are killed, 3 are proved equivalent, 2 are waived
+and 2 (M20, M24) are open.
 
 .. list-table::
    :header-rows: 1
@@ -191,10 +193,11 @@ M33, M36), with no other survivor.
    * - M33
      - buf
      - data
-     - survived, open: the mutant subtracts the slot's stagger instead of
-       adding it, which is another valid word-to-bank map. Data stays
-       correct and the streams still run at full rate, so no test can tell,
-       and eqy cannot prove it because the bank contents differ.
+     - survived ``test_buf.py::test_buf`` until ``BankMapTest`` was added,
+       killed by it. The mutant subtracts the slot's stagger instead of
+       adding it, which keeps data correct but moves words to other banks,
+       so two ports meet on a RAM in other cycles than the interface's map
+       says (see below).
    * - M34
      - cmd
      - control
@@ -209,10 +212,8 @@ M33, M36), with no other survivor.
    * - M36
      - trk
      - data
-     - survived ``test_trk.py::test_trk`` and ``BackendFlagTest``, open: it
-       sets the reset value of the DSM engine's hint-sent flag, which by
-       reading is cleared by the range advance before any hint is due; no
-       proof has been run
+     - survived ``test_trk.py::test_trk`` and ``BackendFlagTest``, proved
+       equivalent by a sequential miter of ``bnv_trk_dsm`` (see below)
    * - M37
      - trk
      - data
@@ -221,6 +222,88 @@ M33, M36), with no other survivor.
      - trk
      - data
      - killed by ``test_trk.py::test_trk``
+
+Equivalence proofs
+------------------
+
+``scripts/mutant_equiv.py`` proves a survivor equivalent to the product. It
+copies ``rtl/`` twice under ``build/``, applies the row's fault to the second
+copy and compares the two in one of two ways:
+
+- With eqy (the default), which matches the registers of both copies by
+  name. This works when the mutant leaves every register's contents
+  unchanged (M08, M17).
+- With ``--miter``, a sequential miter in SymbiYosys for a mutant that
+  changes a register's value while the outputs stay the same. The script
+  renames the mutated module, lists the flops and memory words of the unit
+  with Yosys, and writes a wrapper that drives both copies from the same
+  inputs, resets them in the first cycle and starts them from the same
+  state. It asserts that every output is equal in every later cycle and,
+  as the relating invariant, that every register is equal except the ones
+  given with ``--relate REG=EXPR``, where ``EXPR`` relates the two copies
+  (``gold.`` and ``gate.``). The proof is k-induction with
+  ``smtbmc bitwuzla`` at ``--depth``, so it holds for every input sequence
+  of any length. Work files go to ``build/miter/<id>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Method
+     - Result
+     - Time
+   * - M36
+     - miter of ``bnv_trk_dsm``, k-induction depth 1, 64 registers and
+       FIFO words related by equality and ``hint_sent_r`` by hand
+     - proved equivalent (unbounded)
+     - 11 s
+   * - M33
+     - not equivalent, see below
+     - killed by ``BankMapTest``
+     -
+
+For M36 the relating invariant is that the two hint-sent flags are equal,
+or both engines are idle with stage 4 empty. The flags differ only while
+reset holds the engines idle (the mutant's flag is set, the product's is
+clear). In the first cycle out of reset stage 4 is empty, so the sink
+advances and clears both flags before a job can start. A hint is only due
+in pass 2, so ``o_hint_valid`` never differs. The command is
+
+.. code-block:: bash
+
+   scripts/mutant_equiv.py --id M36 --top bnv_trk_dsm --miter --depth 1 \
+     --relate "hint_sent_r=(gold.hint_sent_r == gate.hint_sent_r) || ((gold.state_r == 3'd0) && !gold.s4_valid_r)"
+
+Run at depth 2 without ``--relate``, the miter fails in its base case at
+step 1, where the flags first differ, which shows that the register
+equalities are checked. At depth 2 the induction also succeeds with the
+flags left unrelated, because equal outputs over two cycles already rule
+out a difference in ``o_hint_valid``. The walker mutant M26, which the
+tracker testbench kills, fails the miter's base case at step 5 (depth 8),
+where its sweep registers first differ.
+
+M33 is not equivalent at the ports of ``bnv_data_buf``. The interface
+places data word ``w`` of slot ``s`` in bank ``(w + r(s)) mod 64``, and
+``ready`` follows from which ports meet on one bank. The mutant's map
+``(w - r(s)) mod 64`` puts other pairs of words in one bank. The shortest
+failing case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Seen with the mutant
+   * - In one cycle, ``brd`` reads slot 2 word 0 and ``crd`` reads slot 0
+       word 16, both words written before. Both are in bank 16.
+     - ``brd`` is accepted, ``crd`` waits one cycle
+     - both accepted in the same cycle (slot 2 word 0 is in bank 48)
+
+``BankMapTest`` in the buffer testbench offers 48 read pairs on ``brd`` and
+``crd`` in single cycles, half of them on one bank by the interface's map,
+and checks for every pair that ``crd`` is accepted one cycle after ``brd``
+exactly when the two words share a bank. Its expected banks come from the
+map in the interface document, computed in Python.
 
 Run time
 --------

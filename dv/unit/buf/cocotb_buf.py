@@ -127,6 +127,67 @@ class CollisionTest(BufTest):
         await env.wait(4)
 
 
+def data_bank(slot, word):
+    """Data bank of a slot word by the interface's map: (w + r(s)) mod 64, r(s) = s[5:0] reversed."""
+    reverse = int(f"{slot % 64:06b}"[::-1], 2)
+    return (word + reverse) % 64
+
+
+@pyuvm.test()
+class BankMapTest(BufTest):
+    """Two read ports in one cycle meet exactly when the bank map puts their words in one bank."""
+
+    async def body(self):
+        env = self.env
+        ports = env.ports
+        env.slots.target = 8
+        await env.wait_until(lambda: len(env.slots.pool) == 8, 40, "eight slots")
+        slots = sorted(env.slots.pool)
+        assert slots == list(range(8)), f"slots {slots} offered after reset, expected 0 to 7"
+
+        # Pick pairs that meet, or not, under the map, with slots of distinct staggers
+        pairs = [(2, 0, 0, 16), (2, 16, 0, 0), (1, 5, 3, 85), (4, 3, 6, 115)]
+        while len(pairs) < 48:
+            slot_b, word_b, slot_c = env.rng.choice(slots), env.rng.randrange(DATA_WORDS), \
+                env.rng.choice(slots)
+            word_c = env.rng.randrange(DATA_WORDS)
+            if len(pairs) % 2 == 0:
+                # Put every other pair on one bank, in either half of the slot
+                word_c = (data_bank(slot_b, word_b) - data_bank(slot_c, 0)) % 64 + \
+                    64 * env.rng.randrange(2)
+            pairs.append((slot_b, word_b, slot_c, word_c))
+        meets = sum(data_bank(a, wa) == data_bank(b, wb) for a, wa, b, wb in pairs)
+        self.logger.info(f"{len(pairs)} read pairs on brd and crd, {meets} of them on one bank")
+
+        # Write every word the reads use
+        words = sorted({(a, wa) for a, wa, _, _ in pairs} | {(b, wb) for _, _, b, wb in pairs})
+        for slot, word in words:
+            ports["bwr"].queue.append({"slot": slot, "word": word,
+                                       "data": env.rng.getrandbits(256), "last": False})
+        await env.wait_until(lambda: ports["bwr"].idle(), 4 * len(words), "writes")
+        await env.wait(2)
+
+        # Offer each pair in one cycle; the lower port wins a shared bank and the other waits one
+        for slot_b, word_b, slot_c, word_c in pairs:
+            ports["brd"].queue.append({"slot": slot_b, "word": word_b})
+            ports["crd"].queue.append({"slot": slot_c, "word": word_c})
+            await env.wait_until(lambda: ports["brd"].idle() and ports["crd"].idle(), 10,
+                                 "read pair")
+            meet = data_bank(slot_b, word_b) == data_bank(slot_c, word_c)
+            lag = ports["crd"].stats.last - ports["brd"].stats.last
+            env.check(lag == int(meet),
+                      f"brd slot {slot_b} word {word_b} (bank {data_bank(slot_b, word_b)}) and "
+                      f"crd slot {slot_c} word {word_c} (bank {data_bank(slot_c, word_c)}): crd "
+                      f"accepted {lag} cycles after brd, expected {int(meet)}")
+            await env.wait(1)
+        for slot in slots:
+            env.slots.pool.remove(slot)
+            env.slots.free(slot)
+        env.slots.target = 0
+        await env.wait_until(lambda: not env.slots.frees, 40, "frees")
+        await env.wait(4)
+
+
 @pyuvm.test()
 class AllocTest(BufTest):
     """Every slot handed out once, lowest first, one a cycle, generation stepped on free."""

@@ -7,7 +7,8 @@ import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
-TESTS = ("RateTest", "MixedTest", "CollisionTest", "AllocTest", "ResetTest", "StopTest")
+TESTS = ("RateTest", "MixedTest", "CollisionTest", "BankMapTest", "AllocTest", "ResetTest",
+         "StopTest")
 
 
 def seed():
