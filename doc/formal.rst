@@ -262,25 +262,26 @@ Planted faults
 --------------
 
 Each fault was applied to a copy of the unit under ``build/`` and run
-against the harness. The tag pool faults were found by the earlier bounded
-check of depth 24.
+against the harness.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
      - Result
-   * - ``bnv_tag_pool``: the counter does not advance when a free arrives in
-       the same cycle
-     - count and one-place assertions fail at step 4
+   * - ``bnv_tag_pool``: a free in the cycle of a free-list read is not
+       counted
+     - ``tag_pool prove`` fails in the induction step in 3 s (count,
+       pointer and one-place assertions)
    * - ``bnv_tag_pool``: the free-list read pointer does not advance
-     - pointer assertion fails at step 10
+     - ``tag_pool prove`` fails in the induction step in 3 s (pointer and
+       one-place assertions)
    * - ``bnv_buf_alloc``: the slot on offer is not excluded when the next
        one is picked
      - the not-held assertion fails at step 3
    * - ``bnv_trk_pipe``: walker steps in compare stage 2 are not squashed
      - ``flow`` and ``compare`` still pass. ``stage`` and ``ranges`` fail in
-       the induction step (13 s and 9 s). With ``-DFV_ONLY=6`` and the walker
+       the induction step (10 s and 8 s). With ``-DFV_ONLY=6`` and the walker
        cut, ``smtbmc boolector`` finds the trace in 14 s: an insert and then
        a mark over ``b`` leave the table stage, and at step 6 the stale step
        clears ``b``. With the real walker the same fault needs 12 steps.
