@@ -68,7 +68,7 @@ inside one 256-block line, and an insert covers a nonempty range whose length
 fits in 32 bits. Fields that do not steer the table (unit ID, slot,
 namespace and the format flags) are held at zero.
 
-The walker's choice is cut: the proof tasks replace ``step_valid`` and
+The proof tasks cut the walker's choice. They replace ``step_valid`` and
 ``step_entry`` of ``bnv_trk_walker`` by free inputs, so a step of any entry,
 valid or not, may be offered in any cycle, and several steps may be in the
 pipeline at once. Every sequence of steps that the walker can issue is one of
@@ -87,8 +87,9 @@ is young while the insert that wrote it has not left the table stage.
 
 The proof is unbounded. Each task runs k-induction of depth 1 with
 ``smtbmc bitwuzla`` on one group of properties and assumes the groups that
-the tasks before it have proved, so no group relies on itself or on a later
-one. The harness selects the group with the macro ``FV_GROUP``.
+the tasks before it have proved, so no group relies on a later one. The
+properties of one group are proved together. The harness selects the group
+with the macro ``FV_GROUP``.
 
 .. list-table::
    :header-rows: 1
