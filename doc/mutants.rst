@@ -253,7 +253,7 @@ copy and compares the two in one of two ways:
      - Result
      - Time
    * - M36
-     - miter of ``bnv_trk_dsm``, k-induction depth 1, 64 registers and
+     - miter of ``bnv_trk_dsm``, k-induction depth 1, 63 registers and
        FIFO words related by equality and ``hint_sent_r`` by hand
      - proved equivalent (unbounded)
      - 11 s
@@ -276,9 +276,10 @@ in pass 2, so ``o_hint_valid`` never differs. The command is
 
 Run at depth 2 without ``--relate``, the miter fails in its base case at
 step 1, where the flags first differ, which shows that the register
-equalities are checked. At depth 2 the induction also succeeds with the
-flags left unrelated, because equal outputs over two cycles already rule
-out a difference in ``o_hint_valid``. The walker mutant M26, which the
+equalities are checked. The induction also succeeds with the flags left
+unrelated (``--relate "hint_sent_r=1'b1"``), because equal outputs in the
+assumed cycle already rule out the one state in which the flags could
+matter. The walker mutant M26, which the
 tracker testbench kills, fails the miter's base case at step 5 (depth 8),
 where its sweep registers first differ.
 
