@@ -244,8 +244,8 @@ processes, and the wall time includes the wait for a core.
      - 5 s
 
 The whole of ``make formal`` took 6.6 minutes on two cores of the loaded
-machine and 204 s of CPU time. At a lighter load it took 2.0 minutes and
-178 s of CPU time.
+machine and 204 s of CPU time. A second run at a load average of about 19
+took 2.0 minutes and 178 s of CPU time.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no
