@@ -176,7 +176,7 @@ Results
 -------
 
 Measured with ``make formal FORMAL_JOBS=2`` on the shared eight-core
-machine at a load average of about 22. CPU time is the sum over the task's
+machine at a load average of about 20. CPU time is the sum over the task's
 processes, and the wall time includes the wait for a core.
 
 .. list-table::
@@ -190,62 +190,62 @@ processes, and the wall time includes the wait for a core.
    * - ``tag_pool prove``
      - smtbmc bitwuzla, k-induction depth 4
      - PASS, proved (unbounded)
-     - 17 s
-     - 64 s
+     - 16 s
+     - 26 s
    * - ``tag_pool cover``
      - smtbmc boolector
      - PASS, all three covers reached by step 11
      - 1 s
-     - 6 s
+     - 4 s
    * - ``trk_order flow``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
-     - 7 s
-     - 26 s
+     - 6 s
+     - 9 s
    * - ``trk_order compare``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
-     - 21 s
-     - 80 s
+     - 16 s
+     - 25 s
    * - ``trk_order stage``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
      - 18 s
-     - 67 s
+     - 30 s
    * - ``trk_order ranges``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
-     - 22 s
-     - 79 s
+     - 20 s
+     - 33 s
    * - ``trk_order written``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
-     - 68 s
-     - 259 s
+     - 74 s
+     - 103 s
    * - ``trk_order order``
      - smtbmc bitwuzla, k-induction depth 1
      - PASS, proved (unbounded)
-     - 6 s
-     - 22 s
+     - 5 s
+     - 8 s
    * - ``trk_order cover``
      - smtbmc boolector
      - PASS, all four covers reached by step 16 (depth 20)
-     - 39 s
-     - 139 s
+     - 35 s
+     - 47 s
    * - ``buf_alloc prove``
      - abc pdr
      - PASS, proved (unbounded)
      - 1 s
-     - 7 s
+     - 2 s
    * - ``buf_alloc cover``
      - smtbmc boolector
      - PASS, all four covers reached by step 10
      - 1 s
-     - 5 s
+     - 2 s
 
-The whole of ``make formal`` took 6.6 minutes on two cores of the loaded
-machine and 204 s of CPU time. A second run at a load average of about 19
-took 2.0 minutes and 178 s of CPU time.
+The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time. On
+the same machine at a load average of about 22, one run took 6.6 minutes,
+with ``trk_order written`` alone at 259 s, well inside its limit.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no

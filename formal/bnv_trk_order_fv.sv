@@ -228,17 +228,26 @@ module bnv_trk_order_fv
     end
   end
 
+  logic no_undo;
+  logic step_inside;
+  logic written_outside;
+
+  assign no_undo = !(step_pass && written_r && step_covers);
+  assign step_inside = !step_pass || (u_pipe.u_table.valid_r[step_entry] &&
+                                      (clear_first >= entry_lo) && (clear_end <= entry_hi) &&
+                                      (clear_first < clear_end));
+  assign written_outside = !written_r || ((entry_holds_block & ~young) == '0);
+
   always_comb begin
     if (rst_n) begin
       // No walker clear undoes a mark
-      `FV_CHECK(6, !(step_pass && written_r && step_covers))
+      `FV_CHECK(6, no_undo)
 
       // A clear lies inside its entry as the table holds it now
-      `FV_CHECK(4, !step_pass || (u_pipe.u_table.valid_r[step_entry] && (clear_first >= entry_lo) &&
-                                  (clear_end <= entry_hi) && (clear_first < clear_end)))
+      `FV_CHECK(4, step_inside)
 
       // A written block lies in no entry older than the mark
-      `FV_CHECK(5, !written_r || ((entry_holds_block & ~young) == '0))
+      `FV_CHECK(5, written_outside)
     end
   end
 
@@ -284,8 +293,8 @@ module bnv_trk_order_fv
   endfunction
 
   function automatic logic stage_ok(input logic valid, input pop_t op);
-    return !valid || ((op.kind != POP_MARK) || mark_ok(op)) &&
-        ((op.kind != POP_INSERT) || insert_ok(op));
+    return !valid ||
+        ((op.kind != POP_MARK) || mark_ok(op)) && ((op.kind != POP_INSERT) || insert_ok(op));
   endfunction
 
   // Queued unit operations
@@ -298,18 +307,23 @@ module bnv_trk_order_fv
   logic [2:0] iq_issued;
   logic [3:0] iq_slot_ok;
 
+  logic c1_queued;
+  logic c2_queued;
+  logic t_queued;
   logic [2:0] iq_in_flight;
 
-  assign iq_live   = u_pipe.iq_tail_r - u_pipe.iq_head_r;
+  assign iq_live = u_pipe.iq_tail_r - u_pipe.iq_head_r;
   assign iq_issued = u_pipe.iq_issue_r - u_pipe.iq_head_r;
-  assign iq_in_flight = 3'(c1_valid && from_queue(c1_op)) + 3'(c2_valid && from_queue(c2_op)) +
-      3'(t_valid && from_queue(t_op));
+  assign c1_queued = c1_valid && from_queue(c1_op);
+  assign c2_queued = c2_valid && from_queue(c2_op);
+  assign t_queued = t_valid && from_queue(t_op);
+  assign iq_in_flight = 3'(c1_queued) + 3'(c2_queued) + 3'(t_queued);
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
       trk_op_t op;
       logic [2:0] pos;
-      op  = u_pipe.iq_mem_r[i];
+      op = u_pipe.iq_mem_r[i];
       pos = 3'(i) - u_pipe.iq_head_r;
       iq_slot_ok[i] = ((pos[1:0] >= iq_live[1:0]) && !iq_live[2]) ||
           ((op.nblocks != '0) && (op.nblocks <= UNIT_CNT_W'(UNIT_BLOCKS)) &&
@@ -318,10 +332,9 @@ module bnv_trk_order_fv
   end
 
   // Entries as a write at compare stage 2 or the table stage finds them
-  function automatic logic [ENTRIES-1:0] overlap_of(input pop_t op,
-                                                     input logic [ENTRIES-1:0] valid,
-                                                     input logic [GLBA_W-1:0] starts[ENTRIES],
-                                                     input logic [END_W-1:0] ends[ENTRIES]);
+  function automatic logic [ENTRIES-1:0] overlap_of(input pop_t op, input logic [ENTRIES-1:0] valid,
+                                                    input logic [GLBA_W-1:0] starts[ENTRIES],
+                                                    input logic [END_W-1:0] ends[ENTRIES]);
     logic [ENTRIES-1:0] result;
     for (int k = 0; k < ENTRIES; k++) begin
       result[k] = valid[k] && (END_W'(starts[k]) < op.glba_end) && (ends[k] > END_W'(op.glba));
@@ -330,7 +343,7 @@ module bnv_trk_order_fv
   endfunction
 
   function automatic logic [ENTRIES-1:0] below_of(input pop_t op,
-                                                   input logic [GLBA_W-1:0] starts[ENTRIES]);
+                                                  input logic [GLBA_W-1:0] starts[ENTRIES]);
     logic [ENTRIES-1:0] result;
     for (int k = 0; k < ENTRIES; k++) begin
       result[k] = starts[k] < op.glba;
@@ -339,7 +352,7 @@ module bnv_trk_order_fv
   endfunction
 
   function automatic logic [ENTRIES-1:0] beyond_of(input pop_t op,
-                                                    input logic [END_W-1:0] ends[ENTRIES]);
+                                                   input logic [END_W-1:0] ends[ENTRIES]);
     logic [ENTRIES-1:0] result;
     for (int k = 0; k < ENTRIES; k++) begin
       result[k] = ends[k] > op.glba_end;
@@ -385,14 +398,13 @@ module bnv_trk_order_fv
   assign step_end = (KEY_W'({t_step.line, 8'b0}) + KEY_W'(t_step.hi)) << (8 * t_step.level);
 
   // Largest end among the containing entries, over the bits searched so far
-  logic [END_W-1:0] max_mask;
-  logic [END_W-1:0] max_part;
+  logic [  END_W-1:0] max_mask;
+  logic [  END_W-1:0] max_part;
   logic [ENTRIES-1:0] max_cand;
 
   always_comb begin
     logic [5:0] searched;
-    searched = (u_pipe.u_table.max_done_r ? 6'(END_W) :
-                6'(u_pipe.u_table.max_cnt_r) * 6'd4);
+    searched = (u_pipe.u_table.max_done_r ? 6'(END_W) : 6'(u_pipe.u_table.max_cnt_r) * 6'd4);
     max_mask = (searched >= 6'(END_W)) ? '1 : ~(END_W'('1) >> searched);
     max_part = '0;
     for (int k = 0; k < ENTRIES; k++) begin
@@ -405,84 +417,111 @@ module bnv_trk_order_fv
     end
   end
 
+  // Properties of each group
+  logic max_busy;
+  logic t_mark;
+  logic t_live_step;
+  logic c1_ok;
+  logic c2_ok;
+  logic t_ok;
+  logic flow_stages;
+  logic flow_queue;
+  logic flow_reserved;
+  logic flow_search;
+  logic compare_mark;
+  logic compare_step;
+  logic stage_young;
+  logic stage_mark;
+  logic stage_step;
+  logic ranges_search;
+  logic ranges_found;
+  logic ranges_step;
+
+  assign max_busy = u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r;
+  assign t_mark = t_valid && (t_op.kind == POP_MARK);
+  assign t_live_step = t_valid && (t_op.kind == POP_STEP) && t_step.live;
+
+  // Operations in flight keep the input rules and the queue pointers agree with them
+  assign c1_ok = stage_ok(c1_valid, c1_op);
+  assign c2_ok = stage_ok(c2_valid, c2_op);
+  assign t_ok = stage_ok(t_valid, t_op);
+  assign flow_stages = c1_ok && c2_ok && t_ok;
+  assign flow_queue = (iq_issued <= iq_live) && (iq_live <= 3'd4) &&
+      (iq_issued == iq_in_flight) && (iq_slot_ok == '1);
+
+  // Every operation that may take an entry has a free one reserved
+  assign flow_reserved = ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs;
+
+  // The search for the largest end runs only under a splitting write
+  assign flow_search = !(u_pipe.u_table.max_active_r && u_pipe.u_table.max_done_r) &&
+      (!max_busy || (t_mark && u_pipe.u_table.t_contain_any_r)) &&
+      (!u_pipe.u_table.max_active_r ||
+       (u_pipe.u_table.max_cnt_r < 4'(u_pipe.u_table.MAX_CYCLES)));
+
+  // A write at compare stage 2 holds the compare of the table as it stands
+  assign compare_mark = !(c2_valid && (c2_op.kind == POP_MARK)) ||
+      ((u_pipe.u_table.c2_valid_r == table_valid) &&
+       (((u_pipe.u_table.c2_overlap ^ c2_found) & table_ok) == '0) &&
+       (((u_pipe.u_table.c2_lt_r ^ c2_below) & c2_found & table_ok) == '0) &&
+       (((u_pipe.u_table.c2_gt_r ^ c2_beyond) & c2_found & table_ok) == '0));
+
+  // A step at compare stage 2 holds its entry as it stands
+  assign compare_step = !(c2_valid && (c2_op.kind == POP_STEP)) ||
+      ((u_pipe.u_table.c2_entry_valid_r == table_valid[c2_entry]) &&
+       (!table_valid[c2_entry] ||
+        ((u_pipe.u_table.c2_entry_start_r == table_start[c2_entry]) &&
+         (u_pipe.u_table.c2_entry_end_r == table_end[c2_entry]) &&
+         (u_pipe.u_table.c2_entry_last_r == table_end[c2_entry] - 1'b1))));
+
+  // Inserts not past the table stage own their entries unchanged
+  assign stage_young = (!c2_insert || (table_valid[c2_ins_entry_r] &&
+                                       (table_start[c2_ins_entry_r] == c2_op.glba) &&
+                                       (table_end[c2_ins_entry_r] == c2_op.glba_end))) &&
+      (!t_insert || (table_valid[t_ins_entry_r] && (table_start[t_ins_entry_r] == t_op.glba) &&
+                     (table_end[t_ins_entry_r] == t_op.glba_end))) &&
+      (!(c2_insert && t_insert) || (c2_ins_entry_r != t_ins_entry_r));
+
+  // A write at the table stage holds its classes against every entry but the young ones
+  assign stage_mark = !t_mark ||
+      ((((u_pipe.u_table.t_set_end_r ^ (t_found & t_below)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_set_start_r ^ (t_found & ~t_below & t_beyond)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_kill_r ^ (t_found & ~t_below & ~t_beyond)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_contain_r ^ t_contain) & table_ok) == '0) &&
+       ((table_ok != '1) ||
+        ((u_pipe.u_table.t_overlap_any_r == (t_found != '0)) &&
+         (u_pipe.u_table.t_contain_any_r == (t_contain != '0)))));
+
+  // A live step at the table stage works on an old entry
+  assign stage_step = !t_live_step || (table_valid[step_entry] && !young[step_entry]);
+
+  // The search holds the largest end over the bits searched so far, and a finished search
+  // names a containing entry with that end
+  assign ranges_search = !max_busy ||
+      ((u_pipe.u_table.max_end_r == max_part) && (u_pipe.u_table.max_cand_r == max_cand));
+  assign ranges_found = !u_pipe.u_table.max_done_r || ((max_cand & t_contain) != '0);
+
+  // A live step at the table stage cuts a piece of its entry
+  assign ranges_step = !t_live_step ||
+      ((step_first < step_end) && (step_first >= entry_lo) && (step_end <= entry_hi) &&
+       (t_step.retire || ((entry_lo <= KEY_W'(t_step.new_start)) &&
+                          (t_step.new_start < t_step.new_end) &&
+                          (KEY_W'(t_step.new_end) <= entry_hi))));
+
   always_comb begin
     if (rst_n) begin
-      // Operations in flight keep the input rules
-      `FV_CHECK(1, stage_ok(c1_valid, c1_op))
-      `FV_CHECK(1, stage_ok(c2_valid, c2_op))
-      `FV_CHECK(1, stage_ok(t_valid, t_op))
-      `FV_CHECK(1, (iq_issued <= iq_live) && (iq_live <= 3'd4))
-      `FV_CHECK(1, iq_issued == iq_in_flight)
-      `FV_CHECK(1, iq_slot_ok == '1)
-
-      // Every operation that may take an entry has a free one reserved
-      `FV_CHECK(1, ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs)
-
-      // The search for the largest end runs only under a splitting write
-      `FV_CHECK(1, !(u_pipe.u_table.max_active_r && u_pipe.u_table.max_done_r))
-      `FV_CHECK(1, !(u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r) ||
-                   (t_valid && (t_op.kind == POP_MARK) && u_pipe.u_table.t_contain_any_r))
-      `FV_CHECK(1, !u_pipe.u_table.max_active_r ||
-                   (u_pipe.u_table.max_cnt_r < 4'(u_pipe.u_table.MAX_CYCLES)))
-
-      // A write at compare stage 2 holds the compare of the table as it stands
-      `FV_CHECK(2, !(c2_valid && (c2_op.kind == POP_MARK)) ||
-                   ((u_pipe.u_table.c2_valid_r == table_valid) &&
-                    (((u_pipe.u_table.c2_overlap ^ c2_found) & table_ok) == '0) &&
-                    (((u_pipe.u_table.c2_lt_r ^ c2_below) & c2_found & table_ok) == '0) &&
-                    (((u_pipe.u_table.c2_gt_r ^ c2_beyond) & c2_found & table_ok) == '0)))
-
-      // A step at compare stage 2 holds its entry as it stands
-      `FV_CHECK(2, !(c2_valid && (c2_op.kind == POP_STEP)) ||
-                   ((u_pipe.u_table.c2_entry_valid_r == table_valid[c2_entry]) &&
-                    (!table_valid[c2_entry] ||
-                     ((u_pipe.u_table.c2_entry_start_r == table_start[c2_entry]) &&
-                      (u_pipe.u_table.c2_entry_end_r == table_end[c2_entry]) &&
-                      (u_pipe.u_table.c2_entry_last_r == table_end[c2_entry] - 1'b1)))))
-
-      // Inserts not past the table stage own their entries unchanged
-      `FV_CHECK(3, !c2_insert || (table_valid[c2_ins_entry_r] &&
-                                  (table_start[c2_ins_entry_r] == c2_op.glba) &&
-                                  (table_end[c2_ins_entry_r] == c2_op.glba_end)))
-      `FV_CHECK(3, !t_insert || (table_valid[t_ins_entry_r] &&
-                                 (table_start[t_ins_entry_r] == t_op.glba) &&
-                                 (table_end[t_ins_entry_r] == t_op.glba_end)))
-      `FV_CHECK(3, !(c2_insert && t_insert) || (c2_ins_entry_r != t_ins_entry_r))
-
-      // A write at the table stage holds its classes against every entry but the young ones
-      `FV_CHECK(3, !(t_valid && (t_op.kind == POP_MARK)) ||
-                   ((((u_pipe.u_table.t_set_end_r ^ (t_found & t_below)) & table_ok) == '0) &&
-                    (((u_pipe.u_table.t_set_start_r ^ (t_found & ~t_below & t_beyond)) &
-                      table_ok) == '0) &&
-                    (((u_pipe.u_table.t_kill_r ^ (t_found & ~t_below & ~t_beyond)) &
-                      table_ok) == '0) &&
-                    (((u_pipe.u_table.t_contain_r ^ t_contain) & table_ok) == '0) &&
-                    ((table_ok != '1) ||
-                     ((u_pipe.u_table.t_overlap_any_r == (t_found != '0)) &&
-                      (u_pipe.u_table.t_contain_any_r == (t_contain != '0))))))
-
-      // A live step at the table stage works on an old entry
-      `FV_CHECK(3, !(t_valid && (t_op.kind == POP_STEP) && t_step.live) ||
-                   (table_valid[step_entry] && !young[step_entry]))
-
-      // The search holds the largest end over the bits searched so far
-      `FV_CHECK(4, !(u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r) ||
-                   ((u_pipe.u_table.max_end_r == max_part) &&
-                    (u_pipe.u_table.max_cand_r == max_cand)))
-
-      // A finished search names a containing entry with the largest end
-      `FV_CHECK(4, !u_pipe.u_table.max_done_r || ((max_cand & t_contain) != '0))
-
-      // Every entry is a nonempty range
+      `FV_CHECK(1, flow_stages)
+      `FV_CHECK(1, flow_queue)
+      `FV_CHECK(1, flow_reserved)
+      `FV_CHECK(1, flow_search)
+      `FV_CHECK(2, compare_mark)
+      `FV_CHECK(2, compare_step)
+      `FV_CHECK(3, stage_young)
+      `FV_CHECK(3, stage_mark)
+      `FV_CHECK(3, stage_step)
+      `FV_CHECK(4, ranges_search)
+      `FV_CHECK(4, ranges_found)
       `FV_CHECK(4, table_ok == '1)
-
-      // A live step at the table stage cuts a piece of its entry
-      `FV_CHECK(4, !(t_valid && (t_op.kind == POP_STEP) && t_step.live) ||
-                   ((step_first < step_end) && (step_first >= entry_lo) &&
-                    (step_end <= entry_hi) &&
-                    (t_step.retire || ((entry_lo <= KEY_W'(t_step.new_start)) &&
-                                       (t_step.new_start < t_step.new_end) &&
-                                       (KEY_W'(t_step.new_end) <= entry_hi)))))
+      `FV_CHECK(4, ranges_step)
     end
   end
 

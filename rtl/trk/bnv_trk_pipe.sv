@@ -459,23 +459,29 @@ module bnv_trk_pipe
 
   // Every issued queue operation is still in a stage
   function automatic logic from_queue(input pop_e kind);
-    return (kind == POP_LOOKUP) || (kind == POP_READ) || (kind == POP_MARK) ||
-        (kind == POP_FLUSH);
+    return (kind == POP_LOOKUP) || (kind == POP_READ) || (kind == POP_MARK) || (kind == POP_FLUSH);
   endfunction
 
+  logic c1_queued;
+  logic c2_queued;
+  logic t_queued;
   logic [IQ_PTR_W-1:0] queue_in_flight;
 
-  assign queue_in_flight = IQ_PTR_W'(c1_valid_r && from_queue(c1_op_r.kind)) +
-      IQ_PTR_W'(c2_valid_r && from_queue(c2_op_r.kind)) +
-      IQ_PTR_W'(t_valid_r && from_queue(t_op_r.kind));
+  assign c1_queued = c1_valid_r && from_queue(c1_op_r.kind);
+  assign c2_queued = c2_valid_r && from_queue(c2_op_r.kind);
+  assign t_queued = t_valid_r && from_queue(t_op_r.kind);
+  assign queue_in_flight = IQ_PTR_W'(c1_queued) + IQ_PTR_W'(c2_queued) + IQ_PTR_W'(t_queued);
 
   a_iq_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (iq_issue_r - iq_head_r) == queue_in_flight);
 
   // Every operation that may take an entry has a free one reserved
+  logic [ENTRY_W:0] free_count;
+
+  assign free_count = (ENTRY_W + 1)'($countones(~u_table.valid_r));
+
   a_entries_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ($countones(~u_table.valid_r) >= 32'(pending_allocs)));
+  assert property (@(posedge clk) disable iff (!rst_n) free_count >= (ENTRY_W + 1)'(pending_allocs));
 
   // Writes cover one to eight blocks of one line and inserts a nonempty range
   /* verilator lint_off UNUSEDSIGNAL */
@@ -491,10 +497,14 @@ module bnv_trk_pipe
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [2:0] stage_ok;
+
+  assign stage_ok[0] = op_ok(c1_valid_r, c1_op_r);
+  assign stage_ok[1] = op_ok(c2_valid_r, c2_op_r);
+  assign stage_ok[2] = op_ok(t_valid_r, t_op_r);
+
   a_stage_ops_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   op_ok(c1_valid_r, c1_op_r) && op_ok(c2_valid_r, c2_op_r) &&
-                   op_ok(t_valid_r, t_op_r));
+  assert property (@(posedge clk) disable iff (!rst_n) stage_ok == '1);
 
   // Entries written by inserts that have not reached the table stage
   logic [ENTRY_W-1:0] c2_ins_entry_r;

@@ -496,8 +496,8 @@ module bnv_trk_table
   assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
 
   // Largest end of the containing entries over the bits searched so far
-  logic [END_W-1:0] search_mask;
-  logic [END_W-1:0] search_max;
+  logic [  END_W-1:0] search_mask;
+  logic [  END_W-1:0] search_max;
   logic [ENTRIES-1:0] search_cand;
 
   always_comb begin
