@@ -37,23 +37,13 @@ Failing tests and missed targets
        the Stop section says only that requests are taken and discarded
        (``make test``, ``test_walk.py::test_walk``). The specification or the
        walker must change.
-   * - ``make formal``: ``trk_order`` bounded check
-     - Fails. No engine decides step 12 of the split-versus-walker check at
-       four entries within the 120-second limit, and step 12 is the first
-       at which a walker clear can meet a written block. The cover task
-       reaches every cover by step 16, and a planted fault is found at
-       step 12 when that check runs alone. ``formal.sh`` reports it as a
-       known issue.
-   * - ``make formal``: ``tag_pool`` bounded check
-     - Passes in 32 s in ``make formal``, but hit its 120-second wall-clock
-       limit twice on a machine loaded with about 28 runnable jobs on eight
-       cores, so a heavily loaded CI machine can fail it.
-   * - Mutants M20 and M24
-     - Survive with no test and no finished proof (``doc/mutants.rst``).
-       M20 delays a coalesced message by one 130-cycle sweep in a timing
-       phase that no test controls. M24 changes a ready only while the
-       walker that drives its valid is in reset, which is equivalent at
-       ``bnv_top`` by reading, and eqy on ``bnv_top`` is too large to run.
+   * - Mutant M24
+     - Proved equivalent by a two-copy SymbiYosys proof of the walker's
+       segment stage (``xerr_reset`` in ``make formal``), not by eqy or mcy,
+       because the mutated line is in the scheduler and the difference can
+       only be seen in the walker, and eqy on ``bnv_top`` is too large to
+       run. That the scheduler reads an error only with its valid is taken
+       from reading, not proved.
    * - ``make synth`` of the full design
      - No figure after two attempts. The full-size run reached ABC
        technology mapping after about 65 minutes and was still mapping
