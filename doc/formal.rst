@@ -96,7 +96,8 @@ Slot free list
 
 ``formal/bnv_buf_alloc_fv.sv`` drives ``bnv_buf_alloc`` with ``SLOTS = 8``.
 The environment may take the offered slot in any cycle, frees only a slot
-that it holds, and may reset the free list in any cycle. The harness keeps a
+that it holds, sets ``i_kept`` only for slots that it holds, and may reset
+the free list in any cycle. The harness keeps a
 bitmap of the slots it holds and a shadow generation per slot. The task
 ``prove`` runs ``abc pdr``, so the result holds for every depth.
 
@@ -113,7 +114,8 @@ bitmap of the slots it holds and a shadow generation per slot. The task
    * - The generation of a slot steps by one on every free and on nothing
        else
      - ``a_free_gen_step``
-   * - ``o_idle`` is high exactly when no slot is held
+   * - ``o_idle`` is high exactly when no slot is held other than those set
+       in ``i_kept``
      - (harness only)
    * - A free slot is offered one cycle after a cycle with no offer
      - ``a_offer_progress``
@@ -174,7 +176,7 @@ Measured with ``make formal`` on the shared eight-core machine.
      - 4 s
    * - ``buf_alloc cover``
      - smtbmc boolector
-     - PASS, all four covers reached by step 10
+     - PASS, all five covers reached by step 10
      - 2 s
    * - ``xerr_reset prove``
      - abc pdr

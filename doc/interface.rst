@@ -199,11 +199,21 @@ after it rises. Firmware then reloads the top bitmap level (tracker
 
 Clearing CC.EN is a controller reset. Fetching and dispatch stop, commands
 without an outstanding back-end request are dropped without a CQE, and
-CSTS.RDY clears once every outstanding back-end and AXI response has
-arrived. The tracker keeps its table and cache across it. Host data that
-was already being read for a dropped command is still placed in the
-command's slot when it returns, and the slot is freed only after that, so
-the data is discarded and never reaches the back end.
+CSTS.RDY clears once every outstanding AXI response and every outstanding
+back-end response has arrived. The tracker keeps its table and cache across
+it. Host data that was already being read for a dropped command is still
+placed in the command's slot when it returns, and the slot is freed only
+after that, so the data is discarded and never reaches the back end.
+
+A slot that the watchdog has fenced and whose command has completed is the
+one exception. Neither the controller reset nor a shutdown waits for its
+late back-end response, so RDY clears and SHST reaches 10b while the
+response is still outstanding. The slot stays fenced across the controller
+reset. When the response arrives, also in the first cycle after RDY clears
+or SHST becomes 10b, it frees the slot and raises no stale event. The
+drain Flush of a shutdown is sent after every write that completed before
+the fence as well as after the later ones. A hard reset clears every fenced
+slot, so a response that arrives after it is dropped as stale.
 
 Unit sections
 -------------

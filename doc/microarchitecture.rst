@@ -75,7 +75,9 @@ Controller state
        has no back-end request outstanding without a completion, and wait for
        outstanding back-end and AXI responses. A slot that host reads are
        still filling is kept until the DMA engine is idle. A unit raises
-       ``o_idle`` when it holds nothing outstanding.
+       ``o_idle`` when it holds nothing outstanding. A fenced slot whose
+       command has completed counts as idle in the scheduler and the data
+       buffer (``kept``).
    * - ``clear``
      - One-cycle pulse once every unit is idle during ``stop``. Units return
        queue and command state to the reset state. The tracker keeps its

@@ -9,7 +9,8 @@ module bnv_buf_alloc_fv
     input logic                     i_rst_n,
     input logic                     i_alloc_ready,
     input logic                     i_free_valid,
-    input logic [$clog2(SLOTS)-1:0] i_free_slot
+    input logic [$clog2(SLOTS)-1:0] i_free_slot,
+    input logic [        SLOTS-1:0] i_kept
 );
 
   localparam int unsigned SLOT_BW = $clog2(SLOTS);
@@ -42,6 +43,7 @@ module bnv_buf_alloc_fv
       .o_alloc_gen  (alloc_gen),
       .i_free_valid (i_free_valid),
       .i_free_slot  (i_free_slot),
+      .i_kept       (i_kept),
       .o_idle       (idle)
   );
 
@@ -68,10 +70,11 @@ module bnv_buf_alloc_fv
     end
   end
 
-  // Free only a held slot
+  // Free only a held slot, and keep only held slots
   always_comb begin
     if (rst_n) begin
       assume (!i_free_valid || held_r[i_free_slot]);
+      assume ((i_kept & ~held_r) == '0);
     end
   end
 
@@ -103,8 +106,8 @@ module bnv_buf_alloc_fv
         assert (u_alloc.gen_r[s] == gen_r[s]);
       end
 
-      // Idle exactly when nothing is held
-      assert (idle == (held_r == '0));
+      // Idle exactly when nothing but kept slots is held
+      assert (idle == ((held_r & ~i_kept) == '0));
 
       // A free slot is offered one cycle after a cycle without an offer
       assert (!(quiet_d1_r && !offer_d1_r && !all_held_d1_r && !alloc_valid));
@@ -118,6 +121,7 @@ module bnv_buf_alloc_fv
       cover (take && (alloc_slot == SLOT_BW'(SLOTS - 1)));
       cover (take && held_r == '0 && gen_r[0] == GEN_W'(2));
       cover (i_free_valid && take);
+      cover (idle && (held_r != '0));
     end
   end
 

@@ -163,7 +163,11 @@ cut-through count. Freeing a free slot is an error and is caught by an
 assertion, and so is a ``bwr`` write to a slot that is not allocated. A slot
 can be allocated in the cycle after it was freed.
 
-``o_idle`` is high when every slot is free.
+``o_idle`` is high when every slot is free or set in ``i_kept``. The
+scheduler sets a slot's bit in ``i_kept`` while the slot is held only by a
+fenced unit whose command has completed, so such a slot does not hold a
+controller reset or a shutdown. A bit in ``i_kept`` for a free slot is an
+error and is caught by an assertion.
 
 Reset and clear
 ---------------

@@ -207,10 +207,14 @@ Ports
      - level
      - The DMA engine is idle. Frees the slots of units left unplaced by a
        stop (see below).
+   * - ``o_kept``
+     - 128 bits
+     - Slots held only by a fenced unit whose command has finished, to the
+       data buffer's ``i_kept``
    * - ``o_idle``
      - level
-     - No command, unit, queued operation or beat in progress. Fenced slots
-       that have finished their command do not count.
+     - No command, unit, queued operation or beat in progress. Slots set in
+       ``o_kept`` do not count.
 
 Every ready output is low while ``rst_n`` is low and can be high in the
 first cycle after it rises.
@@ -415,7 +419,8 @@ for the whole DMA engine rather than for the reads of each slot.
 ``o_idle`` then rises about three cycles plus one cycle per held slot after
 the DMA becomes idle.
 ``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
-their reset state. Fenced slots are kept.
+their reset state. Fenced slots are kept, so the late response of a slot in
+``o_kept`` is still taken after the clear and frees the slot.
 
 An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
 set, ahead of any queued unit. Its back-end response pulses

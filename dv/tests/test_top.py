@@ -44,8 +44,6 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency over 600: slot turnover leaves unexcluded gaps in the queueing time",
-    "DisableFencedTest": "RDY stays set after CC.EN is cleared while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
-    "ShutdownFencedTest": "SHST does not reach 10b while a fenced slot waits for its late back-end response, until SLOT_RELEASE",
 }
 
 

@@ -20,6 +20,7 @@ module bnv_buf_alloc
     input logic [SLOT_BW-1:0] i_free_slot,
 
     // Status
+    input logic [SLOTS-1:0] i_kept,
     output logic o_idle
 );
 
@@ -78,7 +79,7 @@ module bnv_buf_alloc
   assign o_alloc_valid = offer_valid_r && rst_n;
   assign o_alloc_slot = offer_slot_r;
   assign o_alloc_gen = gen_r[offer_slot_r];
-  assign o_idle = &free_r;
+  assign o_idle = &(free_r | i_kept);
 
 `ifndef SYNTHESIS
   a_no_double_free :
@@ -90,6 +91,8 @@ module bnv_buf_alloc
                    offer_valid_r && !i_alloc_ready |=> offer_valid_r && $stable(
       offer_slot_r
   ));
+  a_kept_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_kept & free_r) == '0);
   a_offer_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !offer_valid_r && (free_r != '0) |=> offer_valid_r);

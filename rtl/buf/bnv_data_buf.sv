@@ -47,6 +47,7 @@ module bnv_data_buf
     output logic [DATA_W-1:0] o_drd_rdata,
 
     // Status
+    input logic [NUM_SLOTS-1:0] i_kept,
     output logic o_idle
 );
 
@@ -312,6 +313,7 @@ module bnv_data_buf
       .o_alloc_gen  (o_alloc.gen),
       .i_free_valid (i_free_valid),
       .i_free_slot  (i_free_slot),
+      .i_kept       (i_kept),
       .o_idle       (o_idle)
   );
 

@@ -122,6 +122,7 @@ module bnv_be_sched
     output trace_t o_trace,
     output logic o_flush_done,
     output exc_evt_t o_evt,
+    output logic [NUM_SLOTS-1:0] o_kept,
     output logic o_idle
 );
 
@@ -419,6 +420,7 @@ module bnv_be_sched
       .i_ctx_tag         (ctx_tag),
       .o_flush_done      (o_flush_done),
       .o_stale_rsp       (stale_rsp),
+      .o_kept            (o_kept),
       .o_idle            (rsp_idle)
   );
 

@@ -124,6 +124,7 @@ module bnv_sched_rsp
     input  logic   [ TAG_W-1:0] i_ctx_tag     [CTX_NUM],
     output logic                o_flush_done,
     output logic                o_stale_rsp,
+    output logic   [NUM_SLOTS-1:0] o_kept,
     output logic                o_idle
 );
 
@@ -244,6 +245,7 @@ module bnv_sched_rsp
   logic [SLOT_W-1:0] disarm_slot_r;
   logic cancel_valid_r;
   logic [SLOT_W-1:0] cancel_slot_r;
+  slot_vec_t kept;
   // Bind
   assign bind_hit = hit(i_bind_valid, i_bind.slot);
   assign bind_fill = hit(i_bind_valid && i_bind.fill && (i_bind.cls == CLS_READ), i_bind.slot);
@@ -704,8 +706,11 @@ module bnv_sched_rsp
   assign o_cfg_rd_valid = cfg_rd_valid_r;
   assign o_cfg_rd_data = cfg_rd_valid_r ? cfg_rd_data_r : '0;
 
-  assign o_idle = ((active_r & ~(fenced_r & done_ctx_r)) == '0) && !retire_valid_r &&
-                  !o_opb_valid && !o_dsm_req_valid;
+  // A fenced slot whose unit has finished waits only for its late response or SLOT_RELEASE,
+  // so it holds neither idle nor the buffer's idle
+  assign kept = active_r & fenced_r & done_ctx_r;
+  assign o_kept = kept;
+  assign o_idle = ((active_r & ~kept) == '0) && !retire_valid_r && !o_opb_valid && !o_dsm_req_valid;
 
 `ifndef SYNTHESIS
   a_bind_free :
@@ -727,6 +732,12 @@ module bnv_sched_rsp
                    retire_found && retire_frees |-> !w_land_r[retire_pick]);
   a_land_only_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n) (w_land_r != '0) |-> i_ctrl.stop);
+  a_kept_waits_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (kept & (w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_sent_r | w_placed_r | w_dsm_r |
+                            w_land_r | fill_req_r | wr_req_r)) == '0);
+  a_kept_across_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.clear |=> (($past(kept) & ~fenced_r) == '0));
 `endif
 
 endmodule

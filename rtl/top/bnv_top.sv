@@ -385,6 +385,7 @@ module bnv_top
   logic dma_idle;
   logic buf_idle;
   logic sched_idle;
+  logic [NUM_SLOTS-1:0] kept_slots;
   logic trk_idle;
   logic cpl_idle;
   logic idle;
@@ -742,6 +743,7 @@ module bnv_top
       .i_drd        (drd),
       .o_drd_rvalid (drd_rvalid),
       .o_drd_rdata  (drd_rdata),
+      .i_kept       (kept_slots),
       .o_idle       (buf_idle)
   );
 
@@ -838,6 +840,7 @@ module bnv_top
       .o_trace           (trace),
       .o_flush_done      (flush_done),
       .o_evt             (sched_evt),
+      .o_kept            (kept_slots),
       .o_idle            (sched_idle)
   );
 

@@ -126,6 +126,7 @@ module tb_buf
       .i_drd        (drd),
       .o_drd_rvalid (o_drd_rvalid),
       .o_drd_rdata  (o_drd_rdata),
+      .i_kept       ('0),
       .o_idle       (o_idle)
   );
 

@@ -317,6 +317,7 @@ module tb_dma
       .i_drd        ('0),
       .o_drd_rvalid (drd_rvalid),
       .o_drd_rdata  (drd_rdata),
+      .i_kept       ('0),
       .o_idle       (o_buf_idle)
   );
 
