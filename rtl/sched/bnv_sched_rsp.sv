@@ -124,8 +124,10 @@ module bnv_sched_rsp
     input  logic   [ TAG_W-1:0] i_ctx_tag     [CTX_NUM],
     output logic                o_flush_done,
     output logic                o_stale_rsp,
-    output logic   [NUM_SLOTS-1:0] o_kept,
-    output logic                o_idle
+    output logic                o_idle,
+
+    // Fenced slots of finished units
+    output logic [NUM_SLOTS-1:0] o_kept
 );
 
   typedef logic [NUM_SLOTS-1:0] slot_vec_t;
@@ -737,7 +739,9 @@ module bnv_sched_rsp
                    (kept & (w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_sent_r | w_placed_r | w_dsm_r |
                             w_land_r | fill_req_r | wr_req_r)) == '0);
   a_kept_across_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.clear |=> (($past(kept) & ~fenced_r) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.clear |=> (($past(
+      kept
+  ) & ~fenced_r) == '0));
 `endif
 
 endmodule
