@@ -1,8 +1,12 @@
 """Trace and in-controller latency monitor"""
 
+from bisect import bisect_left, bisect_right, insort
+
 import cocotb
 from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
+
+from .streams import BE_FLUSH, BE_READ, BE_WRITE
 
 PAGE = 4096
 SLOTS = 128
@@ -31,6 +35,90 @@ def percentile(values, fraction):
         return None
     index = min(len(ordered) - 1, max(0, int(round(fraction * len(ordered) + 0.5)) - 1))
     return ordered[index]
+
+
+def slot_holds(trace, requests):
+    """(slot, grant, first back-end request, release) of every grant on the trace port."""
+    accepted = {}
+    for req in requests:
+        if req.op in (BE_READ, BE_WRITE, BE_FLUSH):
+            accepted.setdefault(req.slot, []).append(req.accepted)
+    for cycles in accepted.values():
+        cycles.sort()
+
+    # Pair each grant with the next release of its slot
+    holds = []
+    open_holds = {}
+    for cycle, release, _tag, slot in trace:
+        if slot in open_holds:
+            open_holds.pop(slot)[3] = cycle
+        if not release:
+            open_holds[slot] = [slot, cycle, None, None]
+            holds.append(open_holds[slot])
+
+    # Find the first request inside each hold
+    for hold in holds:
+        slot, grant, _, release = hold
+        cycles = accepted.get(slot, [])
+        index = bisect_left(cycles, grant)
+        if index < len(cycles) and (release is None or cycles[index] < release):
+            hold[2] = cycles[index]
+    return [tuple(hold) for hold in holds]
+
+
+def slot_wait_exclusions(waits, holds, slots=SLOTS):
+    """Excluded intervals of each (rung, granted) wait, by rank in grant order against the available slots."""
+    # Slots held on the host or back end, from first request to release
+    changes = {}
+    for _slot, _grant, request, release in holds:
+        if request is None:
+            continue
+        changes[request] = changes.get(request, 0) - 1
+        if release is not None:
+            changes[release] = changes.get(release, 0) + 1
+
+    # Waits with a known grant
+    arrive = {}
+    leave = {}
+    for index, (rung, granted) in enumerate(waits):
+        if rung is not None and granted is not None and rung < granted:
+            arrive.setdefault(rung, []).append(index)
+            leave.setdefault(granted, []).append(index)
+
+    # Sweep the cycles where F or the waiting set changes and charge the first F waiters
+    charged = [[] for _ in waits]
+    waiting = []
+    available = slots
+    cycles = sorted(set(changes) | set(arrive) | set(leave))
+    for here, after in zip(cycles, cycles[1:]):
+        available += changes.get(here, 0)
+        for index in leave.get(here, ()):
+            waiting.remove((waits[index][1], index))
+        for index in arrive.get(here, ()):
+            insort(waiting, (waits[index][1], index))
+        for _granted, index in waiting[:max(0, available)]:
+            spans = charged[index]
+            if spans and spans[-1][1] == here:
+                spans[-1] = (spans[-1][0], after)
+            else:
+                spans.append((here, after))
+
+    # Exclude the rest of each wait
+    excluded = []
+    for index, (rung, granted) in enumerate(waits):
+        if rung is None or granted is None or rung >= granted:
+            excluded.append([])
+            continue
+        gaps = []
+        start = rung
+        for lo, hi in charged[index]:
+            if lo > start:
+                gaps.append((start, lo))
+            start = hi
+        if start < granted:
+            gaps.append((start, granted))
+        excluded.append(gaps)
+    return excluded
 
 
 class LatencyMonitor(uvm_component):
@@ -163,6 +251,41 @@ class LatencyMonitor(uvm_component):
             others = self._burst_cycles(be_done, hi) - own_cycles
             external += max(0, min(others, (hi - be_done) - covered))
         return total, external, total - external
+
+    def slot_wait_intervals(self, exps, ns, slots=SLOTS):
+        """Per command, the cycles of its slot wait that count as host or back-end waits."""
+        holds = slot_holds(self.trace, self.ftl.stream)
+        by_slot = {}
+        for hold in holds:
+            by_slot.setdefault(hold[0], []).append(hold)
+        grant_cycles = {slot: [hold[1] for hold in items] for slot, items in by_slot.items()}
+
+        # Index read and write requests by block
+        by_block = {}
+        for req in self.ftl.stream:
+            if req.op in (BE_READ, BE_WRITE):
+                for block in range(req.glba, req.glba + req.nblocks):
+                    by_block.setdefault(block, []).append(req)
+
+        # Take each command's first grant from the holds of its own requests
+        waits = []
+        for exp in exps:
+            rung = getattr(exp, "doorbell", None)
+            first = None
+            if rung is not None and ns is not None and exp.sqe.opcode != 0x09:
+                base = ns.base + exp.sqe.slba
+                for block in range(base, base + exp.sqe.nlb + 1):
+                    for req in by_block.get(block, ()):
+                        if req.accepted < rung or (exp.completed is not None and req.accepted > exp.completed):
+                            continue
+                        index = bisect_right(grant_cycles.get(req.slot, []), req.accepted) - 1
+                        if index < 0:
+                            continue
+                        _slot, grant, _request, release = by_slot[req.slot][index]
+                        if release is None or req.accepted < release:
+                            first = grant if first is None else min(first, grant)
+            waits.append((rung, first))
+        return slot_wait_exclusions(waits, holds, slots)
 
     def slot_saturated(self):
         """Intervals in which every slot holds a unit with a back-end request out or data in transfer."""

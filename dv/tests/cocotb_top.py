@@ -1325,9 +1325,10 @@ class LoadedReadTest(NvmeTest):
             self.sb.drop_outstanding()
         if not done:
             return
-        saturated = self.env.latency.slot_saturated()
         ns = self.namespaces[2]
-        inside = [self.env.latency.command_latency(e, ns, saturated)[2] for e in done]
+        waits = self.env.latency.slot_wait_intervals(exps, ns)
+        inside = [self.env.latency.command_latency(e, ns, w)[2]
+                  for e, w in zip(exps, waits) if e.completed is not None]
         p999 = percentile(inside, 0.999)
         span_lo = min(e.doorbell for e in done)
         span_hi = max(e.completed for e in done)
