@@ -287,33 +287,6 @@ class LatencyMonitor(uvm_component):
             waits.append((rung, first))
         return slot_wait_exclusions(waits, holds, slots)
 
-    def slot_saturated(self):
-        """Intervals in which every slot holds a unit with a back-end request out or data in transfer."""
-        granted = {}
-        events = []
-        for cycle, release, tag, slot in self.trace:
-            if not release:
-                granted[slot] = cycle
-            elif slot in granted:
-                grant = granted.pop(slot)
-                first_req = next((r.accepted for r in self.ftl.stream
-                                  if r.slot == slot and grant <= r.accepted <= cycle), None)
-                if first_req is not None:
-                    events.append((first_req, 1))
-                    events.append((cycle, -1))
-        events.sort()
-        intervals = []
-        count = 0
-        start = None
-        for cycle, delta in events:
-            count += delta
-            if count >= SLOTS and start is None:
-                start = cycle
-            elif count < SLOTS and start is not None:
-                intervals.append((start, cycle))
-                start = None
-        return intervals
-
     def command_latency(self, exp, ns, saturated=()):
         """(total, external, in-controller) cycles for one completed command."""
         lo, hi = exp.doorbell, exp.completed

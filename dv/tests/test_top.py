@@ -35,7 +35,7 @@ CONFIGS = {
 }
 
 KNOWN_FAILURES = {
-    "LoadedReadTest": "loaded-case p99.9 in-controller latency over 600: slot turnover leaves unexcluded gaps in the queueing time",
+    "LoadedReadTest": "loaded-case p99.9 in-controller latency 900 over 600: the first 128 reads wait for slots behind the fetch and lookup ramp",
     "DisableWriteTest": "CC.EN cleared while write data is placed fires a_host_write_to_allocated in the data buffer",
 }
 
