@@ -156,6 +156,41 @@ class LatencyMonitor(uvm_component):
                 self.trace.append((self.cycles.now, int(dut.trace_release.value),
                                    int(dut.trace_tag.value), int(dut.trace_slot.value)))
 
+    def slot_wait_intervals(self, exps, ns, slots=SLOTS):
+        """Per command, the cycles of its slot wait that count as host or back-end waits."""
+        holds = slot_holds(self.trace, self.ftl.stream)
+        by_slot = {}
+        for hold in holds:
+            by_slot.setdefault(hold[0], []).append(hold)
+        grant_cycles = {slot: [hold[1] for hold in items] for slot, items in by_slot.items()}
+
+        # Index read and write requests by block
+        by_block = {}
+        for req in self.ftl.stream:
+            if req.op in (BE_READ, BE_WRITE):
+                for block in range(req.glba, req.glba + req.nblocks):
+                    by_block.setdefault(block, []).append(req)
+
+        # Take each command's first grant from the holds of its own requests
+        waits = []
+        for exp in exps:
+            rung = getattr(exp, "doorbell", None)
+            first = None
+            if rung is not None and ns is not None and exp.sqe.opcode != 0x09:
+                base = ns.base + exp.sqe.slba
+                for block in range(base, base + exp.sqe.nlb + 1):
+                    for req in by_block.get(block, ()):
+                        if req.accepted < rung or (exp.completed is not None and req.accepted > exp.completed):
+                            continue
+                        index = bisect_right(grant_cycles.get(req.slot, []), req.accepted) - 1
+                        if index < 0:
+                            continue
+                        _slot, grant, _request, release = by_slot[req.slot][index]
+                        if release is None or req.accepted < release:
+                            first = grant if first is None else min(first, grant)
+            waits.append((rung, first))
+        return slot_wait_exclusions(waits, holds, slots)
+
     def _read_start(self, addr, length, arid, cycle):
         self.open_reads.setdefault(arid, []).append((cycle, addr, length))
 
@@ -251,41 +286,6 @@ class LatencyMonitor(uvm_component):
             others = self._burst_cycles(be_done, hi) - own_cycles
             external += max(0, min(others, (hi - be_done) - covered))
         return total, external, total - external
-
-    def slot_wait_intervals(self, exps, ns, slots=SLOTS):
-        """Per command, the cycles of its slot wait that count as host or back-end waits."""
-        holds = slot_holds(self.trace, self.ftl.stream)
-        by_slot = {}
-        for hold in holds:
-            by_slot.setdefault(hold[0], []).append(hold)
-        grant_cycles = {slot: [hold[1] for hold in items] for slot, items in by_slot.items()}
-
-        # Index read and write requests by block
-        by_block = {}
-        for req in self.ftl.stream:
-            if req.op in (BE_READ, BE_WRITE):
-                for block in range(req.glba, req.glba + req.nblocks):
-                    by_block.setdefault(block, []).append(req)
-
-        # Take each command's first grant from the holds of its own requests
-        waits = []
-        for exp in exps:
-            rung = getattr(exp, "doorbell", None)
-            first = None
-            if rung is not None and ns is not None and exp.sqe.opcode != 0x09:
-                base = ns.base + exp.sqe.slba
-                for block in range(base, base + exp.sqe.nlb + 1):
-                    for req in by_block.get(block, ()):
-                        if req.accepted < rung or (exp.completed is not None and req.accepted > exp.completed):
-                            continue
-                        index = bisect_right(grant_cycles.get(req.slot, []), req.accepted) - 1
-                        if index < 0:
-                            continue
-                        _slot, grant, _request, release = by_slot[req.slot][index]
-                        if release is None or req.accepted < release:
-                            first = grant if first is None else min(first, grant)
-            waits.append((rung, first))
-        return slot_wait_exclusions(waits, holds, slots)
 
     def command_latency(self, exp, ns, saturated=()):
         """(total, external, in-controller) cycles for one completed command."""
