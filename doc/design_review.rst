@@ -49,9 +49,10 @@ Review of the architecture
      - high
      - An error on any posted write sets CSTS.CFS and sends an event and an
        error log record to firmware.
-     - ``test_dma.py::ErrorsTest`` (event), ``HostErrorTest`` (SLVERR on a
-       CQE write sets CFS), ``HostWriteErrorTest`` (SLVERR on a data write
-       and on an MSI-X write)
+     - ``test_dma.py::ErrorsTest`` (event and the record's kind and
+       source), ``HostErrorTest`` (SLVERR on a CQE write sets CFS),
+       ``HostWriteErrorTest`` (SLVERR on data, CQE and MSI-X writes, each
+       record's kind, SQID, CID, index and address)
    * - DR-4
      - A DSM range runs past its namespace, an 80h rule matches a range that
        DMRL excludes, or 82h is returned without AD.
@@ -107,7 +108,8 @@ Review of the architecture
      - high
      - One command per two cycles through fetch, validation and dispatch;
        32 tracker misses outstanding.
-     - ``LoadedReadTest``, ``test_trk.py::LookupBurstTest``,
+     - ``LoadedReadTest`` (the start-up ramp still gives 900 cycles, see
+       ``doc/known_issues.rst``), ``test_trk.py::LookupBurstTest``,
        ``test_trk.py::CacheRateTest``
    * - DR-11
      - Slot grant and release are invisible at the ports, so the slot-wait
@@ -167,9 +169,10 @@ Second review of the plan
    * - R2-6
      - Slot waits counted as controller time break the loaded target.
      - high
-     - The tracker lookup runs before slot grant. A slot wait counts as a
-       host or back-end wait while every slot is busy with external work.
-     - ``LoadedReadTest``
+     - The tracker lookup runs before slot grant. A waiting command is
+       charged a cycle only while fewer commands are ahead of it in grant
+       order than there are slots not held on the host or back end.
+     - ``LoadedReadTest``, ``test_latency_rule.py``
 
 Review of the load, abort and walker changes
 --------------------------------------------
@@ -255,7 +258,8 @@ returns wrong block contents.
      - high
      - Slot words are staggered across the 64 data banks, and each bank
        grants the port that has waited longest.
-     - ``cocotb_buf.py::RateTest``, ``cocotb_buf.py::CollisionTest``
+     - ``cocotb_buf.py::RateTest``, ``cocotb_buf.py::CollisionTest``,
+       ``cocotb_buf.py::BankMapTest``
    * - R3-11
      - A walker lane's resolver waits for extent space while its beats
        block the shared in-order return stream, and another lane's unit

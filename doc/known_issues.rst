@@ -17,19 +17,18 @@ Failing tests and missed targets
    * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
      - Misses its latency target and meets its utilization target. Best
        figure, from ``make test``: all 4,096 reads done in 547,327
-       cycles, p99.9 in-controller latency 32,579 cycles against 600,
-       host-write utilization 95.8 % against 90 %. Every slot is busy
-       and 126 to 127 back-end reads are outstanding throughout, and reads
-       complete at about one every 133 cycles, which is the rate of the
-       256-bit data streams for 4 KiB units. The commands therefore queue
-       for slots. A slot wait counts as a host or back-end wait only while
-       every slot holds a unit with a back-end request outstanding or data
-       queued for the host, and each slot turnover breaks that condition
-       for about 8 cycles (3 from release to the next bind, 5 from bind to
-       the accepted back-end request), so each queued read is charged
-       about 6 % of its wait. No fix has been found after two attempts at
-       the figure: the second removed the serialized tracker lookups, the
-       in-order host write queue and the buffer bank conflicts.
+       cycles, p99.9 in-controller latency 900 cycles against 600, p50 28
+       cycles, host-write utilization 95.8 % against 90 %. A slot wait is
+       charged to a command only while fewer commands are ahead of it in
+       grant order than there are slots not held on the host or back end
+       (``dv/README.rst``). The 86 reads over 600 cycles are all among the
+       first 128 granted, while slots are still free. They wait for
+       earlier SQE fetches of other queues to return, because fetch data
+       is taken in request order (median 414 cycles), and for the
+       validation, lookups and binds of the reads ahead (median 248). Of
+       the read at p99.9, 796 of its 900 cycles fall between its own SQE
+       read and its slot grant. Taking fetch data out of order across
+       queues would remove the first part and is not built.
    * - ``stop_request_pacing`` in ``test_walk.py``
      - Fails, marked as an expected failure. During a stop the walker takes
        a unit request in every cycle, while the Ports section of its

@@ -128,7 +128,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Idle 4 KiB write, in-controller | at most 200 cycles | 75 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 556 cycles | `make test`, `DsmTest` |
 | Two 256-range deallocates back to back, doorbell to second CQE | none | 6,442 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 32,579 cycles (missed) | `make test`, `LoadedReadTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 900 cycles (missed) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 48 cycles | `make test`, `DisableTest` |
 | Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 93.6 %, 95.2 %, 43 of 43 | `make test coverage` |
