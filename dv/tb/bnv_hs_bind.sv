@@ -421,3 +421,182 @@ bind bnv_top bnv_hs_check u_hs_cancel_rsp (
     .i_valid(cancel_rsp_valid),
     .i_ready(1'b0)
 );
+
+// Ready of the block toward the host, DRAM, firmware and back end
+
+bind bnv_top bnv_hs_check u_hs_port_host_b (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_host_bready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_host_r (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_host_rready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_dram_b (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_dram_bready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_dram_r (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_dram_rready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_bar_aw (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_bar_awready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_bar_w (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_bar_wready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_bar_ar (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_bar_arready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_fw_aw (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_fw_awready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_fw_w (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_fw_wready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_fw_ar (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_fw_arready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_be_rdata (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_be_rdata_ready)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_be_rsp (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(1'b0),
+    .i_ready(o_be_rsp_ready)
+);
+
+// Valid of the block toward the host, DRAM, firmware and back end
+
+bind bnv_top bnv_hs_check u_hs_port_host_aw (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_host_awvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_host_w (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_host_wvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_host_ar (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_host_arvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_bar_b (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_bar_bvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_bar_r (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_bar_rvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_dram_aw (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_dram_awvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_dram_w (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_dram_wvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_dram_ar (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_dram_arvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_fw_b (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_fw_bvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_fw_r (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_fw_rvalid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_be_req (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_be_req_valid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_be_wdata (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_be_wdata_valid),
+    .i_ready(1'b0)
+);
+
+bind bnv_top bnv_hs_check u_hs_port_hint (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .i_valid(o_hint_valid),
+    .i_ready(1'b0)
+);

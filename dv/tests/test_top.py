@@ -25,13 +25,8 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 if COVERAGE:
     BUILD = BUILD.parent / "top-cov"
 
-# BNV_HS_CHECK=1 binds the reset checker on every internal stream, in its own
-# build. It is left out of the regression because four streams break its ready
-# rule (doc/known_issues.rst).
-HS_CHECK = os.environ.get("BNV_HS_CHECK", "0") == "1"
+# Every build binds the reset checker on the internal streams and the ports
 HS_CHECK_SOURCES = [DV / "tb" / "bnv_hs_check.sv", DV / "tb" / "bnv_hs_bind.sv"]
-if HS_CHECK:
-    BUILD = BUILD.parent / (BUILD.name + "-hs")
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
@@ -62,7 +57,7 @@ def rtl_sources():
                 files.append(RTL_ROOT / line)
 
     expand(RTL_ROOT / "rtl" / "bnv_top.f")
-    return files + (HS_CHECK_SOURCES if HS_CHECK else []) + [DV / "tb" / "bnv_tb_top.sv"]
+    return files + HS_CHECK_SOURCES + [DV / "tb" / "bnv_tb_top.sv"]
 
 
 def source_stamp(config, sources):

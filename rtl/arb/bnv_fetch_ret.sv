@@ -74,7 +74,7 @@ module bnv_fetch_ret
 
   // Accept beats of the fetch at the FIFO head
   assign drop_now = i_stop || drop_r || i_beat.err;
-  assign o_beat_ready = i_desc_valid && (!second_r || drop_now || out_free);
+  assign o_beat_ready = rst_n && i_desc_valid && (!second_r || drop_now || out_free);
   assign beat_take = i_beat_valid && o_beat_ready;
   assign last_entry = (index_r == i_desc_count - 1'b1);
   assign entry_done = beat_take && second_r;
@@ -181,6 +181,8 @@ module bnv_fetch_ret
                    o_sqhead_valid && !i_sqhead_ready |=> o_sqhead_valid && $stable(
       o_sqhead
   ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_beat_ready);
 `endif
 
 endmodule

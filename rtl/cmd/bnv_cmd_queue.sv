@@ -90,7 +90,7 @@ module bnv_cmd_queue
   // Pass a command straight to the output register when nothing waits ahead of it
   assign bypass = push && (count_r == '0) && !read_pend_r && !check_valid_r && out_free && !i_stop;
   assign ram_push = push && !bypass;
-  assign o_push_ready = (count_r != CNT_W'(DEPTH));
+  assign o_push_ready = rst_n && (count_r != CNT_W'(DEPTH));
 
   always_comb begin
     push_entry.cmd   = i_push_cmd;
@@ -247,6 +247,8 @@ module bnv_cmd_queue
   assert property (@(posedge clk) disable iff (!rst_n || i_clear || i_stop)
                    o_fail_valid && !i_fail_ready && check_aborted |=> o_fail_valid &&
                    (o_fail_status == ST_ABORT_REQ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_push_ready);
 `endif
 
 endmodule

@@ -183,7 +183,7 @@ module bnv_cmd_table
   // passes a full set without a key, because it will be dropped and the commands holding
   // that set may never end.
   assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
-  assign o_sqe_ready = tag_valid && !s1_valid_r && !abort_key_read;
+  assign o_sqe_ready = rst_n && tag_valid && !s1_valid_r && !abort_key_read;
   assign sqe_take = i_sqe_valid && o_sqe_ready;
   assign key_insert = s1_move && !key_conflict && !key_full;
 
@@ -444,6 +444,8 @@ module bnv_cmd_table
                    s1_valid_r && !s1_move |=> s1_valid_r && $stable(
       s1_sqe_r
   ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_sqe_ready);
 `endif
 
 endmodule

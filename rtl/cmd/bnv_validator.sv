@@ -138,7 +138,7 @@ module bnv_validator
   // empty first stage, so the key stage never waits on the dispatch ready.
   assign c_ready = !c_valid_r || i_ready;
   assign b_ready = !b_valid_r || c_ready;
-  assign o_ready = !a_valid_r;
+  assign o_ready = rst_n && !a_valid_r;
   assign a_take  = i_valid && !a_valid_r;
 
   // Register the entry fields
@@ -396,6 +396,8 @@ module bnv_validator
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_valid && o_status == ST_SUCCESS && o_cmd.opcode == OPC_FLUSH |->
                    o_cmd.nlb == '0 && o_cmd.slba == '0);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_ready);
 `endif
 
 endmodule

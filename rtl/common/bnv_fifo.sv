@@ -26,7 +26,7 @@ module bnv_fifo #(
   logic push;
   logic pop;
 
-  assign o_ready = (count_r != CNT_W'(DEPTH));
+  assign o_ready = rst_n && (count_r != CNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
   assign o_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
@@ -67,6 +67,8 @@ module bnv_fifo #(
                    o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_ready);
 `endif
 
 endmodule

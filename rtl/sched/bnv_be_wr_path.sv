@@ -96,7 +96,7 @@ module bnv_be_wr_path
   logic [SLOT_W-1:0] done_slot_r;
 
   // Take one unit at a time
-  assign o_wr_ready = (state_r == WR_IDLE);
+  assign o_wr_ready = rst_n && (state_r == WR_IDLE);
 
   bnv_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -315,6 +315,8 @@ module bnv_be_wr_path
   ));
   a_no_mixed_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(i_brd_rvalid && zero_issue));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_wr_ready);
 `endif
 
 endmodule

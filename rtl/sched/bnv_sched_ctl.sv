@@ -547,7 +547,7 @@ module bnv_sched_ctl
   );
 
   // Send the job once the context word is read
-  assign o_dsm_req_ready = !dsm_valid_r || i_dsm_ready;
+  assign o_dsm_req_ready = rst_n && (!dsm_valid_r || i_dsm_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -612,6 +612,8 @@ module bnv_sched_ctl
   ));
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) unit_fire |-> count_r[cur_ctx_r] != '1);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_dsm_req_ready);
 `endif
 
 endmodule

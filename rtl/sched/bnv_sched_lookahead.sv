@@ -132,7 +132,7 @@ module bnv_sched_lookahead
   // Queue a unit and its lookup
   assign unit_lookup = (i_unit.dp.cls == CLS_READ) || (i_unit.dp.cls == CLS_VERIFY) ||
                        (i_unit.dp.cls == CLS_COMPARE);
-  assign o_unit_ready = !ring_full && lk_fifo_ready;
+  assign o_unit_ready = rst_n && !ring_full && lk_fifo_ready;
   assign unit_push = i_unit_valid && o_unit_ready;
 
   always_comb begin
@@ -435,6 +435,8 @@ module bnv_sched_lookahead
   ));
   a_alloc_taken :
   assert property (@(posedge clk) disable iff (!rst_n) o_alloc_ready |-> i_alloc_valid);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_unit_ready);
 `endif
 
 endmodule

@@ -85,7 +85,7 @@ module bnv_sched_trk
       .o_rdata(b_trk)
   );
 
-  assign o_opb_ready = !b_valid_r || b_take;
+  assign o_opb_ready = rst_n && (!b_valid_r || b_take);
   assign b_load = i_opb_valid && o_opb_ready;
 
   always_ff @(posedge clk) begin
@@ -163,7 +163,7 @@ module bnv_sched_trk
   end
 
   // Route answers, holding them while a flush arm goes out
-  assign o_trk_rsp_ready = !arm_flush_r;
+  assign o_trk_rsp_ready = rst_n && !arm_flush_r;
   assign o_lk_rsp_valid = i_trk_rsp_valid && o_trk_rsp_ready && (i_trk_rsp.op == TRK_LOOKUP);
   assign o_lk_rsp = i_trk_rsp;
   assign o_ack_valid = i_trk_rsp_valid && o_trk_rsp_ready &&
@@ -186,6 +186,8 @@ module bnv_sched_trk
   ));
   a_one_arm :
   assert property (@(posedge clk) disable iff (!rst_n) !(arm_flush_r && ack_arm));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_opb_ready && !o_trk_rsp_ready);
 `endif
 
 endmodule

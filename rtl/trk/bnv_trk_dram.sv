@@ -90,7 +90,7 @@ module bnv_trk_dram
   logic b_expected;
 
   assign pend_full = (pend_tail_r - pend_head_r) == PEND_PTR_W'(PEND_DEPTH);
-  assign o_wr_ready = wq_ready && !pend_full;
+  assign o_wr_ready = rst_n && wq_ready && !pend_full;
   assign wr_push = i_wr_valid && o_wr_ready;
   assign b_expected = (pend_tail_r != pend_head_r);
   assign b_take = i_dram_bvalid;
@@ -196,7 +196,7 @@ module bnv_trk_dram
   logic rd_push;
   logic r_known;
 
-  assign o_rd_ready = !ar_valid_r || i_dram_arready;
+  assign o_rd_ready = rst_n && (!ar_valid_r || i_dram_arready);
   assign rd_push = i_rd_valid && o_rd_ready;
   assign o_dram_arvalid = ar_valid_r;
   assign o_dram_arid = ar_id_r;
@@ -283,6 +283,8 @@ module bnv_trk_dram
   ));
   a_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_push |-> !rd_live_r[i_rd_id]);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_wr_ready && !o_rd_ready && !o_dram_bready && !o_dram_rready);
 `endif
 
 endmodule

@@ -329,7 +329,7 @@ module bnv_trk_dsm
   end
 
   // Control
-  assign o_dsm_ready = (state_r == S_IDLE);
+  assign o_dsm_ready = rst_n && (state_r == S_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -471,6 +471,8 @@ module bnv_trk_dsm
   a_no_touch_on_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (o_hint_valid || o_ins_valid) |-> status_r == ST_SUCCESS);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_dsm_ready);
 `endif
 
 endmodule

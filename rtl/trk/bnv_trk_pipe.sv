@@ -54,7 +54,7 @@ module bnv_trk_pipe
   trk_op_t iq_op;
   pop_t iq_pop;
 
-  assign o_op_ready = (iq_tail_r - iq_head_r) != IQ_PTR_W'(IQ_DEPTH);
+  assign o_op_ready = rst_n && ((iq_tail_r - iq_head_r) != IQ_PTR_W'(IQ_DEPTH));
   assign iq_push = i_op_valid && o_op_ready;
   assign iq_avail = (iq_issue_r != iq_tail_r);
   assign iq_op = iq_mem_r[iq_issue_r[IQ_PTR_W-2:0]];
@@ -456,6 +456,8 @@ module bnv_trk_pipe
                    t_valid_r && (t_op_r.kind == POP_LOOKUP || t_op_r.kind == POP_MARK) |->
                    (t_op_r.glba[GLBA_W-1:LINE_SHIFT] == t_op_r.glba_end[GLBA_W-1:LINE_SHIFT]) ||
                    (t_op_r.glba_end[LINE_SHIFT-1:0] == '0));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_op_ready);
 `endif
 
 endmodule
