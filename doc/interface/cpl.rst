@@ -288,6 +288,9 @@ vector fires once the counter has advanced 4 × TIME times since that entry.
 The message therefore follows the first entry by between
 TIME × 57,500 − 14,375 and TIME × 57,500 cycles, plus up to 130 cycles for
 the sweep that checks the timers. Firing clears the count and the timer.
+An entry of the vector that arrives in the cycle in which the sweep finds
+its timer expired fires the vector at once, and the message covers that
+entry too.
 
 A vector that fires is delivered when MSI-X is enabled, the function mask
 is clear and the vector mask is clear. Delivery reads the table and sends a

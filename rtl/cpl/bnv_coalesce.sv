@@ -128,11 +128,19 @@ module bnv_coalesce
   // Sweep the vectors for expired aggregation time
   logic [VEC_W-1:0] scan_r;
   logic [STAMP_W-1:0] scan_age;
+  logic scan_due;
   logic scan_fire;
+  logic irq_due;
 
   assign scan_age = quarter_r - stamp_r[scan_r];
-  assign scan_fire = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00}) &&
+  assign scan_due = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
+  assign scan_fire = scan_due &&
       !(irq_ok && (i_irq_vec == scan_r));
+
+  // Fire a due vector on its own entry too
+  // The entry update wins over the sweep, so without this the vector would
+  // wait one more sweep and miss its aggregation time.
+  assign irq_due = scan_due && (i_irq_vec == scan_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,7 +166,7 @@ module bnv_coalesce
         end
 
         if (irq_ok && (i_irq_vec == VEC_W'(v))) begin
-          if (irq_now || irq_full) begin
+          if (irq_now || irq_full || irq_due) begin
             fire_r[v]  <= 1'b1;
             count_r[v] <= '0;
             pend_r[v]  <= 1'b0;
@@ -189,6 +197,9 @@ module bnv_coalesce
                    irq_ok && (i_irq_vec == '0) |-> !pend_r[0] && (count_r[0] == '0));
   a_pend_has_count :
   assert property (@(posedge clk) disable iff (!rst_n) scan_fire |-> count_r[scan_r] != '0);
+  a_due_fires :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   scan_due |=> fire_r[$past(scan_r)] && !pend_r[$past(scan_r)]);
 `endif
 
 endmodule
