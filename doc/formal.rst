@@ -137,8 +137,9 @@ compared only with its valid. The task ``prove`` runs ``abc pdr``.
 
 The segment stage is the only receiver of ``o_xerr_ready`` in ``bnv_top``,
 and the scheduler accepts errors on its internal ready and reads an error's
-slot and status only with its valid, so the mutant is equivalent at
-``bnv_top``.
+slot and status only with its valid, so the mutant changes no transfer at
+``bnv_top``. It still raises a ready in reset, which the reset checker of
+the top-level testbench reports.
 
 Results
 -------

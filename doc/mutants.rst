@@ -78,10 +78,10 @@ open.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
 a fresh clone, after ``make test``. M20 and M24 were then rerun alone
-(``scripts/mutants_run.py --ids M20`` and ``--ids M24``) after M20 got a new
-test and M24 a proof. In all, 23 rows are killed, 3 are proved equivalent
-(M08, M17, M24), 2 are waived (M02, M27) and 2 are open (M33, M36), with no
-other survivor.
+(``scripts/mutants_run.py --ids M20`` and ``--ids M24``), M20 after it got
+a new test and M24 after the reset checker joined every top-level build. In
+all, 24 rows are killed, 2 are proved equivalent (M08, M17), 2 are waived
+(M02, M27) and 2 are open (M33, M36), with no other survivor.
 
 .. list-table::
    :header-rows: 1
@@ -162,15 +162,13 @@ other survivor.
    * - M24
      - sched
      - control
-     - survived, proved equivalent at the walker by SymbiYosys
-       (``xerr_reset prove`` in ``make formal``). The internal ready is
-       constant one, so the mutant raises ``o_xerr_ready`` only while
-       ``rst_n`` is low. The proof shows that the walker's segment stage,
-       which is the only receiver of that ready, gives the same handshakes
-       and offered payloads either way. The reset checker on every internal
-       stream (``BNV_HS_CHECK`` in ``dv/README.rst``) catches the mutant,
-       but it is left out of the regression because four other streams
-       break its ready rule.
+     - killed by ``ReadWriteTest``, through the reset checker's
+       ``a_no_ready_in_reset`` on the xerr stream in the first reset cycle.
+       The internal ready is constant one, so the mutant raises
+       ``o_xerr_ready`` only while ``rst_n`` is low. ``xerr_reset prove``
+       in ``make formal`` still shows that the walker's segment stage, the
+       only receiver of that ready, gives the same handshakes and offered
+       payloads either way.
    * - M25
      - sched
      - control
