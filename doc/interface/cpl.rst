@@ -287,10 +287,11 @@ steps of 14,375 cycles on a free-running counter, and with TIME nonzero the
 vector fires once the counter has advanced 4 × TIME times since that entry.
 The message therefore follows the first entry by between
 TIME × 57,500 − 14,375 and TIME × 57,500 cycles, plus up to 130 cycles for
-the sweep that checks the timers. Firing clears the count and the timer.
-An entry of the vector that arrives in the cycle in which the sweep finds
-its timer expired fires the vector at once, and the message covers that
-entry too.
+the sweep that checks the timers. The sweep checks one vector a cycle in
+vector order, so each vector is checked once every 129 cycles and fires at
+the first check after its time has expired. Firing clears the count and the
+timer. An entry of the vector that arrives in the cycle of that check fires
+the vector at once, and the message covers that entry too.
 
 A vector that fires is delivered when MSI-X is enabled, the function mask
 is clear and the vector mask is clear. Delivery reads the table and sends a

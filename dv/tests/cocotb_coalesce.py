@@ -15,12 +15,13 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 QUARTER = 14_375
 STEP = 4 * QUARTER
 SWEEP = 130
+PERIOD = 129
 INVALID_OPCODE = 0x7E
 
 
 @pyuvm.test()
 class CoalesceTimeTest(NvmeTest):
-    """Time-aggregated messages against the coalescing bound, with the first entries just after a quarter step."""
+    """Time-aggregated messages against the coalescing bound, with first entries just after a quarter step and second entries in their own sweep cycle."""
 
     # Host reads return in request order, so that the noise CQEs come back to back
     config = dict(watchdog=300_000, reorder=False)
@@ -29,6 +30,12 @@ class CoalesceTimeTest(NvmeTest):
     # the sweep checks them. The pairs first in line are spread over the table, so that whatever the
     # sweep order one of them is checked late after an entry soon after the step.
     VECTORS = [first + k for first in (1, 61, 31, 91, 11, 71, 41, 101, 21, 81, 51, 111, 121) for k in (0, 1)]
+
+    # Vector whose coalescing is disabled in the own-entry round, to measure the entry-to-message delay
+    DIRECT_VECTOR = 2
+
+    # Aim offsets of the own entries, in cycles from the vector's sweep cycle
+    OWN_OFFSETS = [0, 0, -1, 1, 0]
 
     # Noise from enough queues to keep every outstanding fetch busy and the CQEs back to back
     NOISE_QUEUES = [first + k for first in range(3, 41, 10) for k in range(8)]
@@ -146,4 +153,87 @@ class CoalesceTimeTest(NvmeTest):
             for v, (entry, message) in sorted(pairs.items()):
                 self.info("vector %d: entry %d after the step, message %d after the expiring step",
                           v, entry - step, message - expiry)
+        if len(pairs) == len(vectors):
+            await self.own_entry_round(step, pairs)
         self.sb.final_check()
+
+    async def own_entry_round(self, step, pairs):
+        """Second entries aimed at the cycle in which the sweep finds their own vector expired."""
+        # Measure the delay from a CQE to the message of a vector that fires at once
+        direct = self.DIRECT_VECTOR
+        await self.fw.write(R.COAL_DISABLE, 1 << direct)
+        exp = self.issue(direct, Sqe(INVALID_OPCODE, self.cid(direct), nsid=1))
+        await self.ring(direct)
+        await self.wait_done(5_000, [exp])
+        await self.cycles(2 * SWEEP)
+        got = self.message_cycles(direct, exp.completed or 0)
+        self.check(len(got) == 1, f"own-entry round: {len(got)} messages on the uncoalesced vector {direct}")
+        if len(got) != 1:
+            return
+        delay = got[0] - exp.completed
+        self.info("own-entry round: message %d cycles after the CQE of an uncoalesced vector", delay)
+
+        # Place the first entries in the middle of a quarter step
+        start = step + QUARTER // 2
+        while start < self.now + 2_000:
+            start += QUARTER
+        due = start - QUARTER // 2 + STEP
+
+        # A vector is checked every PERIOD cycles, so its sweep cycle keeps its phase from the measured round
+        slots = {}
+        for v in self.VECTORS[0::2]:
+            offset = (pairs[v][1] - due) % PERIOD
+            if 20 <= offset <= 110:
+                slots[v] = due + offset
+        chosen = []
+        for v in sorted(slots, key=slots.get):
+            if not chosen or slots[v] - slots[chosen[-1]] >= 20:
+                chosen.append(v)
+        chosen = chosen[:len(self.OWN_OFFSETS)]
+        self.check(len(chosen) >= 3, f"own-entry round: only {len(chosen)} vectors with separate sweep cycles")
+        if len(chosen) < 3:
+            return
+
+        # Ring the first entries one at a time and time the path from call to CQE
+        firsts, calls = {}, {}
+        await self.cycles(max(0, start - self.now))
+        for v in chosen:
+            firsts[v] = self.issue(v, Sqe(INVALID_OPCODE, self.cid(v), nsid=1))
+            calls[v] = self.now
+            await self.ring(v)
+            await self.cycles(16)
+        await self.wait_done(5_000, list(firsts.values()))
+        if not all(e.completed for e in firsts.values()):
+            return
+        leads = {v: firsts[v].completed - calls[v] for v in chosen}
+        self.info("own-entry round: first entries %s cycles after their doorbell calls",
+                  sorted(set(leads.values())))
+
+        # Aim each second entry so that its message would come in the vector's own sweep cycle
+        seconds = {}
+        for v, aim in sorted(zip(chosen, self.OWN_OFFSETS), key=lambda item: slots[item[0]]):
+            at = slots[v] - delay + aim - leads[v]
+            self.check(at >= self.now, f"own-entry round: vector {v} aimed {self.now - at} cycles late")
+            await self.cycles(max(0, at - self.now))
+            seconds[v] = self.issue(v, Sqe(INVALID_OPCODE, self.cid(v), nsid=1))
+            await self.ring(v)
+        await self.wait_done(5_000, list(seconds.values()))
+        await self.cycles(2 * SWEEP)
+
+        # Every vector fires in its sweep cycle, and at least one on its own entry in that cycle
+        own = 0
+        for v in chosen:
+            got = [m for m in self.message_cycles(v, firsts[v].completed) if m <= slots[v] + 2 * SWEEP]
+            self.check(len(got) == 1, f"own-entry round: vector {v}: {len(got)} messages for its entries")
+            if not got or seconds[v].completed is None:
+                continue
+            miss = seconds[v].completed + delay - slots[v]
+            own += miss == 0
+            self.info("own-entry round: vector %d: second entry %d cycles from the sweep cycle, message %d "
+                      "after the expiring step", v, miss, got[0] - due)
+            self.check(got[0] == slots[v], f"own-entry round: vector {v}: message {got[0] - slots[v]} cycles "
+                       f"after its sweep cycle")
+            span = got[0] - firsts[v].completed
+            self.check(STEP - QUARTER <= span <= STEP + SWEEP,
+                       f"own-entry round: vector {v}: message {span} cycles after its first entry")
+        self.check(own >= 1, "own-entry round: no second entry met its own sweep cycle")
