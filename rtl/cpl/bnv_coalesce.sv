@@ -132,15 +132,14 @@ module bnv_coalesce
   logic scan_fire;
   logic irq_due;
 
-  assign scan_age = quarter_r - stamp_r[scan_r];
-  assign scan_due = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
-  assign scan_fire = scan_due &&
-      !(irq_ok && (i_irq_vec == scan_r));
+  assign scan_age  = quarter_r - stamp_r[scan_r];
+  assign scan_due  = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
+  assign scan_fire = scan_due && !(irq_ok && (i_irq_vec == scan_r));
 
   // Fire a due vector on its own entry too
   // The entry update wins over the sweep, so without this the vector would
   // wait one more sweep and miss its aggregation time.
-  assign irq_due = scan_due && (i_irq_vec == scan_r);
+  assign irq_due   = scan_due && (i_irq_vec == scan_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,9 +196,21 @@ module bnv_coalesce
                    irq_ok && (i_irq_vec == '0) |-> !pend_r[0] && (count_r[0] == '0));
   a_pend_has_count :
   assert property (@(posedge clk) disable iff (!rst_n) scan_fire |-> count_r[scan_r] != '0);
+
+  // Remember the vector checked last cycle
+  logic [VEC_W-1:0] scan_last_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_last_r <= '0;
+    end else begin
+      scan_last_r <= scan_r;
+    end
+  end
+
   a_due_fires :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   scan_due |=> fire_r[$past(scan_r)] && !pend_r[$past(scan_r)]);
+                   scan_due |=> fire_r[scan_last_r] && !pend_r[scan_last_r]);
 `endif
 
 endmodule
