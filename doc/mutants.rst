@@ -79,7 +79,8 @@ open.
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
 a fresh clone, after ``make test``. M20 and M24 were then rerun alone
 (``scripts/mutants_run.py --ids M20`` and ``--ids M24``), M20 after it got
-a new test and M24 after the reset checker joined every top-level build. In
+a new test and again after the sweep fired a vector on its own entry, and
+M24 after the reset checker joined every top-level build. In
 all, 24 rows are killed, 2 are proved equivalent (M08, M17), 2 are waived
 (M02, M27) and 2 are open (M33, M36), with no other survivor.
 
