@@ -76,13 +76,7 @@ busy bit is clear after an SQE fetch error drops its SQEs, which kills it.
 M36 survived the tracker testbench and then ``BackendFlagTest``.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
-a fresh clone, after ``make test``: 22 rows were killed, 2 proved
-equivalent (M08, M17), 2 waived (M02, M27) and 4 open (M20, M24, M33,
-M36), with no other survivor. Since then each open row has been run alone
-with ``scripts/mutants_run.py --ids``: M20 is killed by the new
-``CoalesceTimeTest``, M33 by the new ``BankMapTest``, and M24 and M36 are
-proved equivalent. In all, 24 rows are killed, 4 are proved equivalent
-(M08, M17, M24, M36), 2 are waived (M02, M27) and none is open.
+a fresh clone, after ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -163,15 +157,13 @@ proved equivalent. In all, 24 rows are killed, 4 are proved equivalent
    * - M24
      - sched
      - control
-     - survived, proved equivalent at the walker by SymbiYosys
-       (``xerr_reset prove`` in ``make formal``). The internal ready is
-       constant one, so the mutant raises ``o_xerr_ready`` only while
-       ``rst_n`` is low. The proof shows that the walker's segment stage,
-       which is the only receiver of that ready, gives the same handshakes
-       and offered payloads either way. The reset checker on every internal
-       stream (``BNV_HS_CHECK`` in ``dv/README.rst``) catches the mutant,
-       but it is left out of the regression because four other streams
-       break its ready rule.
+     - killed by ``ReadWriteTest``, through the reset checker's
+       ``a_no_ready_in_reset`` on the xerr stream in the first reset cycle.
+       The internal ready is constant one, so the mutant raises
+       ``o_xerr_ready`` only while ``rst_n`` is low. ``xerr_reset prove``
+       in ``make formal`` still shows that the walker's segment stage, the
+       only receiver of that ready, gives the same handshakes and offered
+       payloads either way.
    * - M25
      - sched
      - control
