@@ -326,6 +326,64 @@ returns wrong block contents.
      - Tests added.
      - ``QueueBusyTest``, ``PrpOffsetRejectTest``, ``UnitCountTest``
 
+Cases found by the reset and error tests
+---------------------------------------
+
+The tests of controller resets, shutdowns, slot fencing, coalescing time
+and posted-write errors found the cases below. Each was fixed and the
+architecture changed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R4-1
+     - CC.EN is cleared while 128 writes read their host data. The
+       scheduler frees the slots of the dropped units at once, and a host
+       read that returns later is placed into a freed slot.
+     - high
+     - A unit that still waits for placement keeps its slot during a stop
+       until the DMA engine has been seen idle.
+     - ``DisableWriteTest``
+   * - R4-2
+     - A Flush times out and its slot is fenced, and CC.EN is then cleared
+       or CC.SHN written. The data buffer counts the fenced slot as busy,
+       so RDY never clears and SHST never reaches 10b until firmware frees
+       the slot.
+     - high
+     - The scheduler reports fenced slots of finished units, and the
+       buffer's idle ignores them. The controller reset keeps them fenced,
+       so the late response still frees the slot.
+     - ``DisableFencedTest``, ``ShutdownFencedTest``, ``buf_alloc prove``
+   * - R4-3
+     - The ready of the tracker operation, DSM job, fetch beat and SQE
+       streams, and of several FIFOs behind them, is high while the logic
+       behind it is in reset.
+     - medium
+     - Every such ready is gated with ``rst_n`` at its source, and a reset
+       checker is bound on every internal stream in every top-level build.
+     - Every top-level test (``bnv_hs_check``), ``ResetFirstCycleTest``
+   * - R4-4
+     - A CQE of a vector arrives in the cycle in which the timer sweep finds
+       that vector expired. The entry update wins, so the message comes one
+       sweep (129 cycles) late and can miss the aggregation time.
+     - medium
+     - The entry fires a due vector in that cycle.
+     - ``CoalesceTimeTest``
+   * - R4-5
+     - A posted write fails, and its error log record does not say whether
+       data, a CQE or an MSI-X message was lost.
+     - medium
+     - The write path keeps the kind and source of every write until its
+       response, and the record carries them.
+     - ``HostWriteErrorTest``, ``HostErrorTest``,
+       ``test_dma.py::ErrorsTest``
+
 Protocol models
 ---------------
 

@@ -36,13 +36,6 @@ Failing tests and missed targets
        the Stop section says only that requests are taken and discarded
        (``make test``, ``test_walk.py::test_walk``). The specification or the
        walker must change.
-   * - Mutant M24
-     - Proved equivalent by a two-copy SymbiYosys proof of the walker's
-       segment stage (``xerr_reset`` in ``make formal``), not by eqy or mcy,
-       because the mutated line is in the scheduler and the difference can
-       only be seen in the walker, and eqy on ``bnv_top`` is too large to
-       run. That the scheduler reads an error only with its valid is taken
-       from reading, not proved.
    * - ``make synth`` of the full design
      - No figure after two attempts. The full-size run reached ABC
        technology mapping after about 65 minutes and was still mapping
@@ -141,6 +134,12 @@ Weaknesses found by reasoning or probes
        to 512 bytes) is read again each time it returns to a lane. One PRP
        command alone runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
+   * - PRP and SGL walker
+     - The readies inside the walker (``bnv_walk_resolve`` ``o_unit_ready``,
+       ``bnv_walk_seg`` ``o_done_ready`` and ``o_ext_ready``) are not held
+       low in reset. They reach only walker ports that are, so the reset
+       checker sees no fault, and they were left because the change would
+       move the lines of mutant M07 and of M08's equivalence proof.
    * - PRP and SGL walker
      - A unit may use at most 31 SGL data descriptors and fails with
        Invalid SGL Descriptor (0Dh) beyond that, because its extents must
