@@ -75,6 +75,11 @@ default test does not reach it. M31 survived its first test,
 busy bit is clear after an SQE fetch error drops its SQEs, which kills it.
 M36 survived the tracker testbench and then ``BackendFlagTest``.
 
+M20 survived ``CqFullMsixTest`` and was then killed by the new
+``CoalesceTimeTest``. Its line was later rewritten, when the timer sweep
+was made to fire a due vector on its own entry, so it left the table too,
+and ``--like cpl:data`` with seed 20263 drew M39 in its place.
+
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
 a fresh clone, after ``make test``.
 
@@ -141,15 +146,6 @@ a fresh clone, after ``make test``.
      - cpl
      - control
      - killed by ``CqFullMsixTest`` (the nearer of two lines with its text)
-   * - M20
-     - cpl
-     - data
-     - survived ``CqFullMsixTest``, killed by ``CoalesceTimeTest``. The
-       timer sweep skips an expired vector when another vector's CQE arrives
-       in that cycle, so its message comes one sweep (129 cycles) later. The
-       test places first entries just after a quarter step and runs CQEs of
-       another vector every other cycle over the sweeps that find them
-       expired, and two messages break the coalescing bound.
    * - M21, M22
      - exc
      - control, data

@@ -110,7 +110,7 @@ make test coverage formal mutants
 | `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
 | `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker) and the top-level tests, with coverage collected |
 | `make coverage` | Line, branch and test-plan cover point coverage of the top-level tests of the last `make test` |
-| `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator and split-versus-walker ordering |
+| `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator, split-versus-walker ordering and the walker's error handshake in reset |
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against its catching test (`mutants-unit` and `mutants-top` run each half) |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis and timing of the full design (not run in CI) |
