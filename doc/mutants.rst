@@ -78,7 +78,9 @@ M36 survived the tracker testbench and then ``BackendFlagTest``.
 M20 survived ``CqFullMsixTest`` and was then killed by the new
 ``CoalesceTimeTest``. Its line was later rewritten, when the timer sweep
 was made to fire a due vector on its own entry, so it left the table too,
-and ``--like cpl:data`` with seed 20263 drew M39 in its place.
+and ``--like cpl:data`` with seed 20263 drew M39 in its place. M39
+survived the unit's default test, ``CqFullMsixTest``, whose vectors do not
+use aggregation time, and is killed by ``CoalesceTest``.
 
 The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
 a fresh clone, after ``make test``.
@@ -218,6 +220,10 @@ a fresh clone, after ``make test``.
      - trk
      - data
      - killed by ``test_trk.py::test_trk``
+   * - M39
+     - cpl
+     - data
+     - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
 
 Equivalence proofs
 ------------------
@@ -244,6 +250,10 @@ copy and compares the two in one of two ways:
 .. list-table::
    :header-rows: 1
 
+   * - M39
+     - cpl
+     - data
+     - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
    * - Mutant
      - Method
      - Result
