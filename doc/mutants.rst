@@ -250,10 +250,6 @@ copy and compares the two in one of two ways:
 .. list-table::
    :header-rows: 1
 
-   * - M39
-     - cpl
-     - data
-     - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
    * - Mutant
      - Method
      - Result
