@@ -70,9 +70,11 @@ Not built yet
        unused, followed by ``RELOAD``. An insert of a whole namespace range
        by firmware is not built.
    * - ``make pnr`` on the full design and a gate-level test of the netlist
-     - Not run. The exception path alone reached global route with positive
-       slack at both corners, and its detailed route was stopped for lack
-       of memory.
+     - Not run to the end after two attempts. The exception path alone
+       reached global route with positive setup slack at WC both times
+       (+275.7 ps and +263 ps), and both of its detailed routes were
+       stopped by the host running out of memory, the second at 11 GB
+       resident beside a full-design synthesis (``doc/synthesis.rst``).
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

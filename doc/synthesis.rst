@@ -480,11 +480,17 @@ The layout state of each unit is:
      - State
    * - ``bnv_exc``
      - 34,869
-     - Placed, clock tree built and globally routed. After global routing the
-       worst setup slack at WC is +275.7 ps, there is no setup or hold
-       violation at either corner and no slew, capacitance or fanout
-       violation. Detailed routing was stopped by the host running out of
-       memory at 40 %, so DRC and final slack were not measured.
+     - Placed, clock tree built and globally routed, twice. In the first
+       run, after global routing the worst setup slack at WC was +275.7 ps,
+       with no setup or hold violation at either corner and no slew,
+       capacitance or fanout violation, and detailed routing was stopped by
+       the host running out of memory at 40 %. The second run, on the RTL
+       with the posted-write record, ran beside a full-design synthesis and
+       several simulations. Global routing ended with +263 ps of setup
+       slack at WC, and the detailed router was killed by the kernel's
+       out-of-memory handler at 11 GB resident, 10 % into its first
+       optimization pass with 8,512 violations still open. DRC and final
+       slack were not measured in either run.
    * - ``bnv_cpl_engine``
      - 145,727
      - Synthesized only. It is too large for one layout run on a 24 GiB
