@@ -4,8 +4,10 @@ Formal proofs
 Three blocks are checked with SymbiYosys at small sizes: the command tag
 pool at eight tags, the allocation tracker's pending-deallocate table with
 its walker at four entries, and the data buffer's slot free list at eight
-slots. A fourth proof shows that a surviving mutant (M24) is equivalent
-where it can be seen. Each proof is a small harness under ``formal/`` that
+slots. A fourth proof shows that the walker's segment stage behaves the
+same whether the error ready it sees is high or low during reset (the
+fault of mutant M24, which the reset checker now also catches in
+simulation). Each proof is a small harness under ``formal/`` that
 instantiates the unit, constrains its inputs with assumptions and keeps
 shadow state of its own. Yosys reads the harness with ``read_slang``, so
 every formal property is written there as an immediate assertion. The same

@@ -48,13 +48,17 @@ Failing tests and missed targets
        DMA engine have no synthesis run.
 
    * - CI time
-     - In a fresh clone on eight cores, ``make -j4 lint elab``, ``make test``
-       and ``make coverage`` took 30 minutes together (25 of them in
-       ``make test``, led by ``LoadedReadTest``) and 107 minutes of CPU
-       time, ``make formal`` 3 minutes and ``make mutants`` 16 minutes (75
-       minutes of CPU time). The whole of ``.ci/run`` therefore needs about
-       three hours of CPU time, which on a two-core machine comes close to
-       the 120-minute limit.
+     - ``.ci/run`` in a fresh clone with an empty HOME on eight cores took
+       56 minutes of wall time and 4.3 hours of CPU time (15,462 s user,
+       313 s system), while a full-design synthesis and two other
+       simulations ran on the same machine. ``make test`` took 28 minutes
+       of it for 107 tests and the mutants about 20 minutes. On a two-core
+       machine the same work would need about 130 minutes, over the
+       120-minute limit. The largest single items are ``LoadedReadTest``,
+       ``SqWrapLoadTest``, the 29 reduced-build runs (about 18 minutes of
+       CPU time) and the mutants whose catching test is a whole unit bench
+       (M07 10 minutes, M35 12 minutes), which could be cut by naming the
+       one bench test that catches each.
 
 Not built yet
 -------------

@@ -82,8 +82,11 @@ and ``--like cpl:data`` with seed 20263 drew M39 in its place. M39
 survived the unit's default test, ``CqFullMsixTest``, whose vectors do not
 use aggregation time, and is killed by ``CoalesceTest``.
 
-The results below are from ``make mutants MUTANT_JOBS=6`` on this tree in
-a fresh clone, after ``make test``.
+The results below are from ``make mutants`` (four at once) in ``.ci/run``
+on this tree in a fresh clone, after ``make test``: 25 rows are killed, 3
+are proved equivalent (M08, M17, M36), 2 are waived (M02, M27) and none is
+open, with no other survivor. The run took about 20 minutes on eight
+cores.
 
 .. list-table::
    :header-rows: 1

@@ -131,7 +131,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 900 cycles (missed) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 48 cycles | `make test`, `DisableTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 93.6 %, 95.2 %, 43 of 43 | `make test coverage` |
+| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 94.8 %, 95.7 %, 43 of 43 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.450 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: burst of 128 cold lookups drained | none | 560 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
