@@ -37,9 +37,10 @@ Failing tests and missed targets
        (``make test``, ``test_walk.py::test_walk``). The specification or the
        walker must change.
    * - ``make synth`` of the full design
-     - No figure after two attempts. The full-size run reached ABC
-       technology mapping after about 65 minutes and was still mapping
-       more than 100 minutes later. Unit runs from the same
+     - No figure after three attempts. The full-size runs reached ABC
+       technology mapping after 62 to 100 minutes and were still mapping
+       100 to 115 minutes later, the last one with the flow's area script
+       (``ABC_AREA=1``). Unit runs from the same
        configuration finished for the protection engine's write and read
        sides, the register file and the data buffer, with positive setup
        and hold slack at both corners (``doc/synthesis.rst``). The

@@ -282,31 +282,11 @@ Flop arrays over 4,096 bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The flow stops when Yosys infers a memory over 4,096 bits outside the
-wrappers. Four register arrays in the units do so:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Array
-     - Rows x width
-     - Bits
-   * - ``u_alloc_tracker.u_pipe.u_table.end_r``
-     - 256 x 37
-     - 9,472
-   * - ``u_alloc_tracker.u_pipe.u_table.start_r``
-     - 256 x 36
-     - 9,216
-   * - ``u_cmd_table.u_key_table.valid_r``
-     - 1024 x 8
-     - 8,192
-   * - ``u_alloc_tracker.u_cache.tag_line_r``
-     - 256 x 28
-     - 7,168
-
-Until they are moved behind a wrapper or reduced, ``make synth`` stops at this
-check. The results below were measured with the limit raised for that run
-only, as ``SYNTH_MEMORY_MAX_BITS=9472 make synth``, which builds the four
-arrays from flops.
+wrappers. The tracker's table bounds and cache tags and the key table's
+valid bits used to be inferred that way and are now written so that they
+are not, and the third full-design run below passed that check with the
+default limit. The unit results below were measured before that change,
+with the limit raised for those runs only (``SYNTH_MEMORY_MAX_BITS=9472``).
 
 Results
 -------
@@ -317,6 +297,18 @@ tree before the tracker cache, data buffer, walker, DMA and command-path
 changes. Yosys reached ABC technology mapping after about 62 minutes with
 5.3 GiB resident, and ABC was still mapping more than 100 minutes later,
 when the run was given up.
+
+A third run of the full design, on the final RTL of this tree, used plain
+``make synth`` with ``ABC_AREA=1`` (the flow's shorter area script for ABC)
+and four cores, beside several simulations on the same eight-core machine.
+It passed the flow's memory check without raising the limit, so no register
+array outside the wrappers is over 4,096 bits any more. Yosys reached ABC
+technology mapping after about 100 minutes with 6.8 GiB resident, and ABC
+was still mapping after 86 minutes of CPU time (about 115 minutes of wall
+time), when the run was stopped. An earlier try with
+``SYNTH_HIERARCHICAL=1`` was stopped after 12 minutes in the SAT-based
+resource sharing, which the hierarchical path of the flow runs even when
+``-noshare`` is given.
 
 Because of that, the units were synthesized one at a time from the same
 configuration and constraint file, each with
