@@ -327,7 +327,7 @@ returns wrong block contents.
      - ``QueueBusyTest``, ``PrpOffsetRejectTest``, ``UnitCountTest``
 
 Cases found by the reset and error tests
----------------------------------------
+----------------------------------------
 
 The tests of controller resets, shutdowns, slot fencing, coalescing time
 and posted-write errors found the cases below. Each was fixed and the

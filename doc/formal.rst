@@ -270,12 +270,14 @@ processes, and the wall time includes the wait for a core.
    * - ``xerr_reset prove``
      - abc pdr
      - PASS, proved (unbounded)
-     - 44 to 49 s
+     - not recorded
+     - 44 to 50 s
    * - ``xerr_reset cover``
      - smtbmc boolector
      - PASS, an error, a reset while it is held and a new error after that
        reset reached by step 6
-     - 1 s
+     - not recorded
+     - 1 to 2 s
 
 The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time. On
 the same machine at a load average of about 22, one run took 6.6 minutes,
