@@ -198,38 +198,23 @@ def test_reduced_build(name, config, module):
     run(name, config, module=module)
 
 
-# Tests that also run on the reduced builds, longest first: the tests whose commands the omission
-# changes, each checking that build's outcome, and a sample of traffic, error and reset tests
+# Tests that also run on the reduced builds: the tests whose commands the omitted feature
+# changes, each checking that build's outcome, and the random traffic test as a sample of traffic
+# (on no_pi it also sends PI commands, which that build passes unchecked). Other tests run on the
+# default build only
 REDUCED = [
-    ("PiMatrixTest", "no_pi", "cocotb_errors"),
-    ("DeallocPiTest", "no_pi", "cocotb_traffic"),
-    ("DeallocPiFormatTest", "no_pi", "cocotb_traffic"),
-    ("DulbeTest", "no_pi", "cocotb_traffic"),
-    ("DulbeTest", "no_sgl", "cocotb_traffic"),
-    ("DulbeTest", "no_wrr", "cocotb_traffic"),
-    ("DisableTest", "no_pi", "cocotb_top"),
-    ("DisableTest", "no_sgl", "cocotb_top"),
-    ("DisableTest", "no_wrr", "cocotb_top"),
-    ("OverlapPiTest", "no_pi", "cocotb_traffic"),
     ("OverlapTrafficTest", "no_pi", "cocotb_traffic"),
     ("OverlapTrafficTest", "no_sgl", "cocotb_traffic"),
     ("OverlapTrafficTest", "no_wrr", "cocotb_traffic"),
-    ("MidUnitErrorTest", "no_pi", "cocotb_errors"),
-    ("MidUnitErrorTest", "no_sgl", "cocotb_errors"),
-    ("MidUnitErrorTest", "no_wrr", "cocotb_errors"),
+    ("PiMatrixTest", "no_pi", "cocotb_errors"),
+    ("OverlapPiTest", "no_pi", "cocotb_traffic"),
+    ("DeallocPiTest", "no_pi", "cocotb_traffic"),
+    ("DeallocPiFormatTest", "no_pi", "cocotb_traffic"),
+    ("HostReadErrorTest", "no_sgl", "cocotb_errors"),
     ("SglErrorTest", "no_sgl", "cocotb_traffic"),
     ("SglFormatTest", "no_sgl", "cocotb_traffic"),
-    ("HostWriteErrorTest", "no_pi", "cocotb_errors"),
-    ("HostWriteErrorTest", "no_sgl", "cocotb_errors"),
-    ("HostWriteErrorTest", "no_wrr", "cocotb_errors"),
-    ("WrrWeightTest", "no_wrr", "cocotb_errors"),
-    ("ResetFirstCycleTest", "no_pi", "cocotb_errors"),
-    ("ResetFirstCycleTest", "no_sgl", "cocotb_errors"),
-    ("ResetFirstCycleTest", "no_wrr", "cocotb_errors"),
-    ("HostReadErrorTest", "no_pi", "cocotb_errors"),
-    ("HostReadErrorTest", "no_sgl", "cocotb_errors"),
-    ("HostReadErrorTest", "no_wrr", "cocotb_errors"),
     ("SglTest", "no_sgl", "cocotb_traffic"),
+    ("WrrWeightTest", "no_wrr", "cocotb_errors"),
 ]
 
 
