@@ -20,7 +20,7 @@ params_nopi := PI_EN=0
 params_nosgl := SGL_EN=0
 params_nowrr := WRR_EN=0
 
-.PHONY: all lint elab test coverage venv model mutants mutants-unit mutants-top clean
+.PHONY: all lint elab top-build test coverage venv model mutants mutants-unit mutants-top clean
 
 all: lint elab test
 
@@ -50,9 +50,16 @@ COVERAGE ?= 1
 # Coverage targets that are missed and listed in doc/known_issues.rst
 COVERAGE_KNOWN_MISS ?=
 
+# Build the default top-level testbench with every core, so that the tests and
+# the mutant builds that follow find it built and its objects in the cache
+top-build: venv
+	BNV_COVERAGE=$(COVERAGE) BNV_BUILD_JOBS=$(NPROC) $(VPY) -c "import sys; sys.path.insert(0, 'dv/tests'); import test_top; test_top.build('default')"
+
+# Idle workers take queued tests from busy ones, so that the long tests that
+# start first do not leave short ones waiting behind them
 test: venv
 	rm -rf build/coverage
-	BNV_COVERAGE=$(COVERAGE) $(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
+	BNV_COVERAGE=$(COVERAGE) $(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist worksteal $(PYTEST_ARGS)
 
 coverage: venv
 	$(VPY) scripts/coverage.py --known-miss "$(COVERAGE_KNOWN_MISS)"

@@ -28,7 +28,8 @@ if COVERAGE:
 # Every build binds the reset checker on the internal streams and the ports
 HS_CHECK_SOURCES = [DV / "tb" / "bnv_hs_check.sv", DV / "tb" / "bnv_hs_bind.sv"]
 
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# Share the machine: two compile jobs unless a build step asks for more
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("BNV_BUILD_JOBS", "2"))
 
 CONFIGS = {
     "default": dict(PI_EN=1, SGL_EN=1, WRR_EN=1),
@@ -166,6 +167,18 @@ ORDER = [
     "AbortTest",
     "AbortRandomTest",
     "QueuedAbortTest",
+]
+
+# Long tests of any list and unit testbenches start before all others, longest first, because
+# one of them started last would hold up the end of a parallel run
+START_FIRST = [
+    "test_top[default-LoadedReadTest]",
+    "test_top[default-LargeTransferTest]",
+    "test_resets[default-SqWrapLoadTest]",
+    "test_trk",
+    "test_walk",
+    "test_dma",
+    "test_top[default-DeepQueueTest]",
 ]
 
 # Protection information, errors, resets, limits, Abort and SQ deletion
