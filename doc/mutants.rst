@@ -13,7 +13,11 @@ list of operators (``==``, ``!=``, ``&&``, ``||``, ``+``, ``-``, ``<``,
 only if it does not build or its line is gone, and later draws only add
 rows. The old and new text of a drawn row never change. The test column
 names the test that catches the mutant and is changed when a survivor gets
-a new test.
+a new test. For a unit with its own testbench, the case column names the
+one test of that testbench that catches the row, and only that test runs.
+A top-level row needs no case, because its pytest node runs one test. A
+row with an empty case runs the whole testbench, which is kept for the
+survivors M08 and M17 so that no choice of test decides their result.
 
 Running the mutants
 -------------------
@@ -37,23 +41,32 @@ For each row the script does the following:
    the testbench, with the same options as ``make test``. A unit row is
    first linted as part of ``bnv_top`` and then built by its testbench. A
    mutant that does not build is reported as such and is never a kill.
-3. It runs the catching test only, under a wall-clock limit of 30 minutes.
+3. It runs the catching test only (the named case of a unit testbench,
+   passed in ``BNV_TESTCASE``), under a wall-clock limit of 30 minutes.
 
 A mutant is killed when its test fails and the cocotb results show a
 failing test, including a failure raised by the testbench's cycle
 watchdog or by an assertion in the RTL. A time-out, a crash without a test
-result, a build error and a missing line are never kills. The run fails
-when a mutant survives without an entry in ``dv/mutants/survivors.tsv``,
-when a row's line is gone or a row does not build (the row must then
-leave the table), or when a row could not be run. ``survivors.tsv`` lists
-every survivor that is proved equivalent, waived (at most two in the whole
-table) or still open.
+result, a build error and a missing line are never kills.
+``dv/mutants/survivors.tsv`` lists every survivor that is proved
+equivalent, waived (at most two in the whole table) or still open. The
+summary line counts the killed rows and the survivors by kind, for
+example::
+
+   mutants: 25 killed, survivors 3 equivalent, 2 waived, 0 open, 0 unlisted, 0 to leave the table, 0 not run, of 30 rows
+
+The run fails when a survivor is open or has no entry in
+``survivors.tsv`` (unlisted), when a row's line is gone or a row does not
+build (the row must then leave the table), or when a row could not be
+run. It also reports each row's CPU time, in ``build/mutants/results.tsv``
+and in total.
 
 The Makefile points ``OBJCACHE`` at ``ccache`` when it is installed, and
 ``.ci/run`` installs it. The mutant builds take the coverage options of
-``make test`` (``COVERAGE``), so the top-level build of ``make test`` fills
-the cache, so a mutant build compiles only the files that its changed line
-touches (6 of 28 for M19) and reuses the other objects. The build is
+``make test`` (``COVERAGE``). ``make top-build`` builds the default
+testbench before the tests and the mutants start, which fills the cache,
+so a mutant build compiles only the files that its changed line touches
+(6 of 28 for M19) and reuses the other objects. The build is
 otherwise the one that the tests use, with the same ``--assert`` and
 optimization options, so a mutant is simulated exactly as the product is.
 ``MUTANT_JOBS`` defaults to half the cores, because every top-level build
@@ -85,8 +98,12 @@ use aggregation time, and is killed by ``CoalesceTest``.
 The results below are from ``make mutants`` (four at once) in ``.ci/run``
 on this tree in a fresh clone, after ``make test``: 25 rows are killed, 3
 are proved equivalent (M08, M17, M36), 2 are waived (M02, M27) and none is
-open, with no other survivor. The run took about 20 minutes on eight
-cores.
+open, with no other survivor. The unit rows were then given the test of
+their testbench that catches them and run again with
+``scripts/mutants_run.py --ids``, and each named test kills its row. Three
+first choices did not and were replaced: ``prp1_only`` for M07,
+``crc_reference`` for M18 (it checks only the Python CRC) and ``AllocTest``
+for M32.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +134,7 @@ cores.
    * - M07
      - walk
      - control
-     - killed by ``test_walk.py::test_walk``
+     - killed by ``prp_list_chain`` of ``test_walk.py``
    * - M08
      - walk
      - data
@@ -126,7 +143,7 @@ cores.
    * - M09, M10, M23
      - dma
      - control, data, control
-     - killed by ``test_dma.py::test_dma``
+     - killed by ``H2cPlacementTest`` of ``test_dma.py``
    * - M13
      - sched
      - control
@@ -146,7 +163,7 @@ cores.
    * - M18
      - pi
      - data
-     - killed by ``test_pi.py::test_pi``
+     - killed by ``insert_then_check`` of ``test_pi.py``
    * - M19
      - cpl
      - control
@@ -172,7 +189,7 @@ cores.
    * - M26
      - trk
      - control
-     - killed by ``test_trk.py::test_trk`` (``WalkerSmallestFirstTest``)
+     - killed by ``WalkerSmallestFirstTest`` of ``test_trk.py``
    * - M27
      - exc
      - data
@@ -181,7 +198,7 @@ cores.
    * - M29
      - trk
      - data
-     - killed by ``test_trk.py::test_trk``
+     - killed by ``LookupMarkTest`` of ``test_trk.py``
    * - M31
      - arb
      - control
@@ -190,7 +207,7 @@ cores.
    * - M32
      - buf
      - control
-     - killed by ``test_buf.py::test_buf``
+     - killed by ``RateTest`` of ``test_buf.py``
    * - M33
      - buf
      - data
@@ -207,9 +224,7 @@ cores.
    * - M35
      - trk
      - control
-     - killed by ``test_trk.py::test_trk`` in 13 minutes. Before the
-       bench had its per-test cycle watchdog, the run went past 18 minutes
-       without a result.
+     - killed by ``DsmWorkedExamplesTest`` of ``test_trk.py``
    * - M36
      - trk
      - data
@@ -218,11 +233,11 @@ cores.
    * - M37
      - trk
      - data
-     - killed by ``test_trk.py::test_trk``
+     - killed by ``DramEventsTest`` of ``test_trk.py``
    * - M38
      - trk
      - data
-     - killed by ``test_trk.py::test_trk``
+     - killed by ``LookupMarkTest`` of ``test_trk.py``
    * - M39
      - cpl
      - data
@@ -314,8 +329,54 @@ map in the interface document, computed in Python.
 Run time
 --------
 
-The run above took 16 minutes on eight cores with six rows at a time, 75
-minutes of CPU time in all. A top-level row took 47 to 187 s to build with
-the objects of ``make test`` in the cache and 4 to 153 s to test. The
-longest rows are the tracker and walker testbench runs of M07 (11 minutes)
-and M35 (9 minutes).
+Each row's CPU time is that of its whole process tree: for a unit row the
+lint of the mutated ``bnv_top``, the unit build and the named test. The
+unit rows, run two at a time on a shared machine, took the times below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Test
+     - CPU time per row
+   * - M07
+     - ``prp_list_chain``
+     - 169 s
+   * - M08 (survivor, whole testbench)
+     - ``test_walk.py``
+     - 128 s
+   * - M09, M10, M23
+     - ``H2cPlacementTest``
+     - 156, 129 and 126 s
+   * - M17 (survivor, whole testbench)
+     - ``test_pi.py``
+     - 60 s
+   * - M18
+     - ``insert_then_check``
+     - 52 s
+   * - M26
+     - ``WalkerSmallestFirstTest``
+     - 89 s
+   * - M29, M38
+     - ``LookupMarkTest``
+     - 84 and 180 s
+   * - M32
+     - ``RateTest``
+     - 124 s
+   * - M33
+     - ``BankMapTest``
+     - 93 s
+   * - M35
+     - ``DsmWorkedExamplesTest``
+     - 175 s
+   * - M37
+     - ``DramEventsTest``
+     - 79 s
+
+The 14 unit rows take 27 minutes of CPU time together. On the whole
+testbench, M07 and M35 had taken about 10 and 12 minutes each, because
+most tests of the bench ran into their cycle watchdog. A top-level row
+took 47 to 187 s to build with the objects of the default build in the
+cache and 4 to 153 s to test. ``.ci/run`` runs the mutants beside the
+tests at a lower priority, so they take the cores that the tests leave
+idle.

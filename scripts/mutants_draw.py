@@ -157,8 +157,10 @@ def main():
 
     header = [
         "# Deliberate test bugs. Each row is one fault that scripts/mutants_run.py applies",
-        "# to a copy of rtl/, never to the product, and runs against the named test.",
-        "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest",
+        "# to a copy of rtl/, never to the product, and runs against the named test. The case",
+        "# column names the one test of a unit testbench that catches the row; without it the",
+        "# whole testbench runs.",
+        "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\tcase",
     ]
     for index, (entry, kind) in enumerate(picked[: args.count], start=start + 1):
         unit, path, number = entry.split("\t")
@@ -167,7 +169,7 @@ def main():
             continue
         name, old, new = result
         rows.append("\t".join([f"M{index:02d}", unit, path, number, kind, name, old, new,
-                               tests.get(unit, "")]))
+                               tests.get(unit, ""), ""]))
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     TABLE.write_text("\n".join(header + rows) + "\n")
     print(f"mutants: {len(rows)} rows in {TABLE.relative_to(ROOT)}", flush=True)

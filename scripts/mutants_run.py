@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,6 +16,7 @@ ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SURVIVORS = ROOT / "dv" / "mutants" / "survivors.tsv"
 MAX_WAIVED = 2
+KINDS = ("equivalent", "waived", "open")
 WORK = ROOT / "build" / "mutants"
 TOP_TEST = "dv/tests/test_top.py::"
 
@@ -23,8 +25,10 @@ def rows():
     for line in TABLE.read_text().split("\n"):
         if line and not line.startswith("#") and not line.startswith("id\t"):
             fields = line.split("\t")
-            yield dict(zip(["id", "unit", "file", "line", "kind", "operator", "old", "new",
-                            "test"], fields))
+            row = dict(zip(["id", "unit", "file", "line", "kind", "operator", "old", "new",
+                            "test", "case"], fields))
+            row.setdefault("case", "")
+            yield row
 
 
 def apply(row, copy):
@@ -49,13 +53,34 @@ def apply(row, copy):
     return note
 
 
-def build_top(row, env):
+def run_measured(command, cwd, env, log, timeout=None):
+    """Run a command with its output in log; return its exit code (None on time-out) and CPU seconds."""
+    start = time.monotonic()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+
+        # Reap the process here, so that its rusage covers it and every child it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = status
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.5)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def build_top(row, env, log):
     """Build the top-level testbench of the copy once, apart from the test run."""
     config = re.search(r"\[(\w+)-", row["test"]).group(1)
     code = ("import sys; sys.path.insert(0, 'dv/tests'); import test_top; "
             f"test_top.build({config!r})")
-    return subprocess.run([sys.executable, "-c", code], cwd=ROOT, env=env, capture_output=True,
-                          text=True)
+    return run_measured([sys.executable, "-c", code], ROOT, env, log)
 
 
 def failed_results(build_root, since):
@@ -77,7 +102,8 @@ def run_one(row, timeout):
     shutil.copytree(ROOT / "rtl", copy / "rtl")
     print(f"mutant {ident} ({row['unit']}, {row['operator']}): {row['file']}:{row['line']}",
           flush=True)
-    result = dict(id=ident, unit=row["unit"], verdict="", build_s=0.0, test_s=0.0, note="")
+    result = dict(id=ident, unit=row["unit"], verdict="", build_s=0.0, test_s=0.0, cpu_s=0.0,
+                  note="")
     note = apply(row, copy)
     if note is None:
         print(f"mutant {ident}: line gone", flush=True)
@@ -91,49 +117,64 @@ def run_one(row, timeout):
     env = dict(os.environ, BNV_RTL_ROOT=str(copy), BNV_BUILD_ROOT=str(copy / "build"))
     start = time.time()
     if row["test"].startswith(TOP_TEST):
-        build = build_top(row, env)
+        code, cpu = build_top(row, env, copy / "build.log")
     else:
-        build = subprocess.run(
+        code, cpu = run_measured(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "--top-module", "bnv_top", "-f", "rtl/bnv_top.f"],
-            cwd=copy, capture_output=True, text=True)
+             "--top-module", "bnv_top", "-f", "rtl/bnv_top.f"], copy, env, copy / "build.log")
     result["build_s"] = time.time() - start
-    if build.returncode != 0:
-        (copy / "build.log").write_text(build.stdout + build.stderr)
+    result["cpu_s"] += cpu
+    if code != 0:
         print(f"mutant {ident}: does not build (build/mutants/{ident}/build.log)", flush=True)
         return dict(result, verdict="does not build")
 
-    # Run the catching test only, under a wall-clock limit that is never a kill
+    # Run the catching test only, under a wall-clock limit that is never a kill. A row of a
+    # unit testbench may name the one test of that bench that catches it
+    if row["case"]:
+        env["BNV_TESTCASE"] = row["case"]
+        env["TRK_TESTCASE"] = row["case"]
     start = time.time()
-    try:
-        test = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
-            cwd=ROOT, env=env, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired as expired:
-        result["test_s"] = time.time() - start
-        output = expired.stdout or b""
-        (copy / "test.log").write_bytes(output if isinstance(output, bytes) else output.encode())
+    code, cpu = run_measured([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                              row["test"]], ROOT, env, copy / "test.log", timeout)
+    result["test_s"] = time.time() - start
+    result["cpu_s"] += cpu
+    if code is None:
         print(f"mutant {ident}: timed out after {timeout} s", flush=True)
         return dict(result, verdict="timed out")
-    result["test_s"] = time.time() - start
-    (copy / "test.log").write_text(test.stdout + test.stderr)
-    tail = test.stdout.strip().split("\n")[-1] if test.stdout.strip() else ""
-    if test.returncode == 1 and failed_results(copy / "build", start) > 0:
+    output = (copy / "test.log").read_text(errors="replace").strip()
+    tail = output.split("\n")[-1] if output else ""
+    if code == 1 and failed_results(copy / "build", start) > 0:
         verdict = "killed"
-    elif test.returncode == 1:
+    elif code == 1:
         verdict = "error (test failed with no failing test result)"
-    elif test.returncode == 0:
+    elif code == 0:
         verdict = "survived"
     else:
-        verdict = f"error (pytest exit {test.returncode})"
-    print(f"mutant {ident}: {verdict} in {result['build_s']:.0f} s build and "
-          f"{result['test_s']:.0f} s test ({tail})", flush=True)
+        verdict = f"error (pytest exit {code})"
+    test = row["test"].split("::", 1)[1] + (f" {row['case']}" if row["case"] else "")
+    print(f"mutant {ident}: {verdict} by {test} in {result['build_s']:.0f} s build and "
+          f"{result['test_s']:.0f} s test, {result['cpu_s']:.0f} s CPU ({tail})", flush=True)
     return dict(result, verdict=verdict)
 
 
 def default_jobs():
     """One mutant per two cores, because each top-level build compiles with two jobs."""
     return max(1, (os.cpu_count() or 2) // 2)
+
+
+def read_survivors():
+    """Survivors proved equivalent, waived with a reason, or open."""
+    accepted = {}
+    if SURVIVORS.exists():
+        for number, line in enumerate(SURVIVORS.read_text().split("\n"), start=1):
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t", 2)
+            if len(fields) != 3 or fields[1] not in KINDS or not fields[2].strip():
+                raise ValueError(f"{SURVIVORS.name}:{number}: expected id, one of "
+                                 f"{', '.join(KINDS)} and a reason, separated by tabs")
+            accepted[fields[0]] = (fields[1], fields[2])
+    return accepted
 
 
 def main():
@@ -147,6 +188,15 @@ def main():
     units = set(filter(None, args.units.split(",")))
     ids = set(filter(None, args.ids.split(",")))
     jobs = args.jobs or default_jobs()
+    try:
+        accepted = read_survivors()
+    except ValueError as error:
+        print(f"mutants: FAILED, {error}", flush=True)
+        return 1
+    waivers = [i for i, (kind, _) in accepted.items() if kind == "waived"]
+    if len(waivers) > MAX_WAIVED:
+        print(f"mutants: FAILED, {len(waivers)} waivers, at most {MAX_WAIVED} allowed", flush=True)
+        return 1
 
     selected = [row for row in rows()
                 if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
@@ -160,45 +210,43 @@ def main():
     # Keep a table of this run
     WORK.mkdir(parents=True, exist_ok=True)
     with open(WORK / "results.tsv", "w") as out:
-        out.write("id\tunit\tverdict\tbuild_s\ttest_s\tnote\n")
+        out.write("id\tunit\tverdict\tbuild_s\ttest_s\tcpu_s\tnote\n")
         for r in results:
             out.write(f"{r['id']}\t{r['unit']}\t{r['verdict']}\t{r['build_s']:.0f}\t"
-                      f"{r['test_s']:.0f}\t{r['note']}\n")
+                      f"{r['test_s']:.0f}\t{r['cpu_s']:.0f}\t{r['note']}\n")
 
-    # Survivors proved equivalent or waived with a reason
-    accepted = {}
-    if SURVIVORS.exists():
-        for line in SURVIVORS.read_text().split("\n"):
-            if line and not line.startswith("#"):
-                ident, kind, reason = line.split("\t", 2)
-                accepted[ident] = (kind, reason)
-    waived = [i for i, (kind, _) in accepted.items() if kind == "waived"]
-    if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed", flush=True)
-        return 1
+    # Sort the survivors by their entry in the survivor list
+    survivors = {kind: [] for kind in KINDS + ("unlisted",)}
     for r in results:
-        if r["verdict"] == "survived" and r["id"] in accepted:
-            kind, reason = accepted[r["id"]]
-            label = "known issue" if kind == "open" else kind
-            print(f"mutant {r['id']}: survivor, {label}: {reason}", flush=True)
+        if r["verdict"] != "survived":
+            continue
+        kind, reason = accepted.get(r["id"], ("unlisted", "no entry in survivors.tsv"))
+        survivors[kind].append(r["id"])
+        print(f"mutant {r['id']}: survivor, {kind}: {reason}", flush=True)
+    for r in results:
+        if r["verdict"] == "killed" and r["id"] in accepted:
+            print(f"mutant {r['id']}: killed, but listed as {accepted[r['id']][0]} in "
+                  f"survivors.tsv; remove its entry", flush=True)
 
     killed = sum(1 for r in results if r["verdict"] == "killed")
-    survived = [r["id"] for r in results if r["verdict"] == "survived" and r["id"] not in accepted]
-    excused = sum(1 for r in results if r["verdict"] == "survived" and r["id"] in accepted)
     stale = [r["id"] for r in results if r["verdict"] in ("line gone", "does not build")]
     errors = [r["id"] for r in results
               if r["verdict"] not in ("killed", "survived", "line gone", "does not build")]
-    print(f"mutants: {killed} killed, {excused} equivalent, waived or open, "
-          f"{len(survived)} survived, {len(stale)} to leave the table, {len(errors)} not run "
-          f"of {len(results)}", flush=True)
-    if survived:
-        print("mutants: survivors " + " ".join(survived), flush=True)
+    counts = ", ".join(f"{len(survivors[kind])} {kind}" for kind in survivors)
+    print(f"mutants: {killed} killed, survivors {counts}, {len(stale)} to leave the table, "
+          f"{len(errors)} not run, of {len(results)} rows", flush=True)
+    print(f"mutants: {sum(r['cpu_s'] for r in results) / 60:.1f} minutes of CPU time", flush=True)
+    failing = survivors["open"] + survivors["unlisted"]
+    if failing:
+        print("mutants: open or unlisted survivors " + " ".join(failing), flush=True)
     if stale:
         print("mutants: rows whose line is gone or that do not build, to be removed from the "
               "table: " + " ".join(stale), flush=True)
     if errors:
         print("mutants: not run (time-out, error or no test): " + " ".join(errors), flush=True)
-    return 1 if survived or stale or errors else 0
+    failed = bool(failing or stale or errors)
+    print("mutants: FAILED" if failed else "mutants: done", flush=True)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
