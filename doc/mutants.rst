@@ -375,7 +375,7 @@ unit rows, run two at a time on a shared machine, took the times below.
 
 The 14 unit rows take 27 minutes of CPU time together. On the whole
 testbench, M07 and M35 had taken about 10 and 12 minutes each, because
-most tests of the bench ran into their cycle watchdog. A top-level row
+every test of the bench ran. A top-level row
 took 47 to 187 s to build with the objects of the default build in the
 cache and 4 to 153 s to test. ``.ci/run`` runs the mutants beside the
 tests at a lower priority, so they take the cores that the tests leave
