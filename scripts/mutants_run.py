@@ -54,7 +54,10 @@ def apply(row, copy):
 
 
 def run_measured(command, cwd, env, log, timeout=None):
-    """Run a command with its output in log; return its exit code (None on time-out) and CPU seconds."""
+    """Run a command with its output in log, and return its exit code and CPU seconds.
+
+    The exit code is None when the command ran past timeout and was killed.
+    """
     start = time.monotonic()
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
