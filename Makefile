@@ -55,11 +55,12 @@ COVERAGE_KNOWN_MISS ?=
 top-build: venv
 	BNV_COVERAGE=$(COVERAGE) BNV_BUILD_JOBS=$(NPROC) $(VPY) -c "import sys; sys.path.insert(0, 'dv/tests'); import test_top; test_top.build('default')"
 
-# Idle workers take queued tests from busy ones, so that the long tests that
-# start first do not leave short ones waiting behind them
+# Load groups hand the first test of the list to each worker, then keep two
+# more queued on each. Work stealing would queue the long tests that lead the
+# list behind each other on one worker
 test: venv
 	rm -rf build/coverage
-	BNV_COVERAGE=$(COVERAGE) $(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist worksteal $(PYTEST_ARGS)
+	BNV_COVERAGE=$(COVERAGE) $(VPY) -m pytest dv -v -p no:cacheprovider -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
 
 coverage: venv
 	$(VPY) scripts/coverage.py --known-miss "$(COVERAGE_KNOWN_MISS)"
