@@ -260,6 +260,24 @@
 #define BNV_TRK_CTRL_RELOAD      0x00000001u
 #define BNV_TRK_CTRL_FLUSH       0x00000002u
 #define BNV_FW_TRK_STATUS        0x0220u
+#define BNV_FW_FMT_SLBA_LO       0x0224u
+#define BNV_FW_FMT_SLBA_HI       0x0228u
+#define BNV_FW_FMT_NLB_LO        0x022Cu
+#define BNV_FW_FMT_NLB_HI        0x0230u
+#define BNV_FW_FMT_CTRL          0x0234u
+#define BNV_FMT_CTRL_NSID_SHIFT  0
+#define BNV_FMT_CTRL_NSID_MASK   0x0000003Fu
+#define BNV_FMT_CTRL_HINT        0x00000100u
+#define BNV_FMT_CTRL_START       0x80000000u
+#define BNV_FW_FMT_STATUS        0x0238u
+#define BNV_FMT_STATUS_BUSY      0x00000001u
+#define BNV_FMT_STATUS_DONE      0x00000002u
+#define BNV_FMT_STATUS_ERROR_SHIFT 2
+#define BNV_FMT_STATUS_ERROR_MASK  0x0000000Cu
+#define BNV_FMT_ERROR_NONE       0u
+#define BNV_FMT_ERROR_NAMESPACE  1u
+#define BNV_FMT_ERROR_RANGE      2u
+#define BNV_FMT_PIECE_BLOCKS     0x80000000u
 #define BNV_FW_RULE80_MASK(i)    (0x0240u + 8u * (i)) /* i = 0..15 */
 #define BNV_FW_RULE80_VALUE(i)   (0x0244u + 8u * (i))
 #define BNV_RULE80_ENTRIES       16u

@@ -86,9 +86,13 @@ Level 3 is kept in flops and written through to DRAM.
 
 Line ``i`` of a level is at ``BITMAP_BASE + offset + 32 * i``, and bit ``b``
 of a line is byte ``b / 8``, bit ``b % 8``. The bitmap must read all zeros
-when the tracker is first used. Firmware writes it at format time, and it may
-write the bitmap directly only while the tracker is unused, followed by
-``RELOAD``.
+when the tracker is first used. To deallocate a namespace or a block range
+of one while the drive is in use, you use the format command (see Namespace
+format), which passes through the table and the cache. Writing the bitmap
+in DRAM directly is kept for bring-up only. It is allowed only while the
+tracker is unused (no command in flight on any namespace and no table entry
+pending) and must be followed by ``RELOAD``, because the level 3 flops and
+the cached lines are not updated by it.
 
 The walker takes the shortest entry found by a background scan of four
 entries a cycle (a sweep of the table takes 64 cycles). At the end of every
@@ -256,7 +260,7 @@ Ports
        level they reach the exception path in the cycles that the command
        table leaves free.
    * - ``o_idle``
-     - Pipeline, cache and DSM engine empty, no DRAM transaction
+     - Pipeline, cache, DSM engine and format engine empty, no DRAM transaction
        outstanding, nothing queued. Pending entries and dirty lines may
        remain.
 
@@ -336,6 +340,57 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - 16:8
      - RO
      - Table entries in use, a few cycles late
+   * - 0x224
+     - ``FMT_SLBA_LO``
+     - 31:0
+     - RW
+     - First LBA of the format range, low word
+   * - 0x228
+     - ``FMT_SLBA_HI``
+     - 31:0
+     - RW
+     - First LBA, high word
+   * - 0x22C
+     - ``FMT_NLB_LO``
+     - 31:0
+     - RW
+     - Blocks to format, low word, 0 (with the high word) for the rest of
+       the namespace
+   * - 0x230
+     - ``FMT_NLB_HI``
+     - 31:0
+     - RW
+     - Blocks to format, high word
+   * - 0x234
+     - ``FMT_CTRL.NSID``
+     - 5:0
+     - RW
+     - Namespace to format (1 to 32)
+   * - 0x234
+     - ``FMT_CTRL.HINT``
+     - 8
+     - RW
+     - 1 sends one hint record per piece
+   * - 0x234
+     - ``FMT_CTRL.START``
+     - 31
+     - W1S
+     - Starts a format with the values above. Reads 0.
+   * - 0x238
+     - ``FMT_STATUS.BUSY``
+     - 0
+     - RO
+     - Format in progress
+   * - 0x238
+     - ``FMT_STATUS.DONE``
+     - 1
+     - RO
+     - The last format has ended. Cleared by ``START``.
+   * - 0x238
+     - ``FMT_STATUS.ERROR``
+     - 3:2
+     - RO
+     - Outcome of the last format (table below). Cleared by ``START``.
    * - 0x240 + 8i
      - ``RULE80_MASK[i]``
      - 31:0
@@ -407,6 +462,163 @@ processed range (``ns``, ``slba``, clipped ``nlb``, ``cattr``, ``ad``,
 length)`` with its ``BE_DEALLOC``. ``o_dsm_done`` follows once the back end
 has accepted the last deallocate request, so reads see every range at once.
 
+Namespace format
+----------------
+
+The format command deallocates a whole namespace, or any block range of
+one, through the same path as a Dataset Management range. You use it for a
+Format NVM, a sanitize or any firmware-initiated deallocation while other
+namespaces carry I/O.
+
+You program it like this:
+
+1. Write ``FMT_SLBA`` and ``FMT_NLB``. An ``FMT_NLB`` of 0 formats from
+   ``FMT_SLBA`` to the end of the namespace, so ``FMT_SLBA`` 0 and
+   ``FMT_NLB`` 0 format the whole namespace.
+2. Write ``FMT_CTRL`` with ``NSID``, ``HINT`` and ``START`` set.
+3. Poll ``FMT_STATUS`` until ``BUSY`` is 0 and ``DONE`` is 1, then read
+   ``ERROR``.
+4. To have the bitmap in DRAM clean, set ``TRK_CTRL.FLUSH`` and poll
+   ``TRK_STATUS.FLUSH_BUSY`` until it is 0.
+
+``START`` sets ``BUSY`` and clears ``DONE`` and ``ERROR`` in the cycle after
+the write. A ``START`` written while ``BUSY`` is 1 is ignored, and the
+running format goes on with its own values. The other format registers can
+be rewritten at any time, because the values are taken at ``START``.
+
+Namespace attributes
+~~~~~~~~~~~~~~~~~~~~
+
+The tracker keeps its own copy of the namespace table fields it needs
+(``NSZE``, ``BASE``, ``LBADS4K``, ``META8`` and ``ACTIVE`` of each of the 32
+entries). It takes them from the firmware writes to the namespace table at
+0x3000 + 32n on the configuration bus, so the copy always equals the table.
+A hard reset clears it together with the table. The entry is read at
+``START``, and you must not rewrite the namespace's table entry while its
+format is ``BUSY``.
+
+Checks and clipping
+~~~~~~~~~~~~~~~~~~~
+
+The first failing check in this order ends the format with ``DONE`` set and
+the error code in ``ERROR``. A failed format inserts nothing, sends no hint
+record and puts no request on the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ERROR``
+     - Condition
+   * - 0
+     - No error
+   * - 1
+     - ``NSID`` is 0, above 32, or names an entry whose ``ACTIVE`` bit is 0
+   * - 2
+     - ``FMT_SLBA`` is at or above ``NSZE`` (this includes every range of a
+       namespace with ``NSZE`` 0)
+   * - 3
+     - Not used
+
+A range that starts inside the namespace and ends past it is clipped to
+``[FMT_SLBA, NSZE)`` without an error, and so is an ``FMT_NLB`` of 0.
+
+Pieces
+~~~~~~
+
+The clipped range is cut into pieces of at most 2\ :sup:`31` blocks. The
+first piece starts at ``FMT_SLBA`` and every later piece starts where the
+one before ended. A namespace of up to 2\ :sup:`31` blocks is formatted in
+one piece. Each piece, in LBA order, is handled like a processed DSM range
+with AD set:
+
+* It is inserted into the pending-deallocate table as
+  ``[BASE + slba, BASE + slba + nlb)`` through the insert path. It waits
+  for a free entry like a DSM insert, the walker retiring the shortest
+  entry meanwhile, and it never replaces a live entry.
+* At the table stage a ``BE_DEALLOC`` goes on the back-end stream with
+  ``ns`` = ``NSID`` − 1, ``glba`` = ``BASE + slba``, ``nblocks`` = the
+  piece length, ``lbads4k`` and ``meta8`` from the namespace, and slot,
+  generation, ``fua`` and ``deac`` zero.
+* With ``HINT`` set, one hint record goes to ``o_hint`` before the piece is
+  inserted, with ``ns`` = ``NSID`` − 1, ``slba`` and ``nlb`` of the piece,
+  ``cattr`` 0, ``ad`` 1, ``idr`` 0 and ``idw`` 0. With ``HINT`` clear no
+  record is sent.
+
+``DONE`` is set, and ``BUSY`` cleared, once the back end has accepted the
+``BE_DEALLOC`` of the last piece. From then on every lookup of a block of
+the range reports it deallocated until the block is written again. The
+walker then clears the range through the hierarchy in the background, in at
+most six line operations and sixteen level 3 steps per piece, and the
+``FLUSH`` of step 4 waits for that and writes every dirty line back.
+
+A format and a DSM command never interleave. A format waits for the DSM
+command in progress to send its done, and the DSM engine takes no new job
+(``o_dsm_ready`` low) from the cycle after ``START`` until ``DONE``. A DSM
+command's hint records and requests therefore never mix with those of a
+format.
+
+Reads and writes of the range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block's outcome follows the order of its ``BE_WRITE`` and
+``BE_DEALLOC`` requests on the back-end stream, which is the table-stage
+order of the mark and the insert.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read of a formatted block after ``DONE``, not written since
+     - Deallocated. The read path fills it as the namespace's DRB selects
+       (00h for 001b and 000b, FFh for 010b, and the PI rules of the
+       protection engine), and with DULBE set a Read, Verify or Compare
+       that touches it ends with 87h.
+   * - Read of a block of the range before ``DONE``
+     - The block's earlier contents or deallocated, each block on its own.
+       A lookup that reaches the compare stage after the piece's insert
+       reports deallocated.
+   * - Write whose mark reaches the table stage after the piece's insert
+     - The mark trims the entry, its ``BE_WRITE`` follows the
+       ``BE_DEALLOC``, and the block reads the written data. The walker
+       never clears it.
+   * - Write whose mark reaches the table stage before the piece's insert
+     - The insert covers the block, its ``BE_DEALLOC`` follows the
+       ``BE_WRITE``, and the block reads deallocated.
+   * - Read, write or DSM command on another namespace, or on blocks of the
+       same namespace outside the range
+     - Not affected. They run while the format inserts, and only a DSM
+       command waits as described above.
+
+If you need the result of a Format NVM, where every block reads
+deallocated, you stop I/O to the namespace before ``START``. Otherwise a
+write that races the format ends either way, and both the tracker and the
+back end agree on which.
+
+Resets and shutdown during a format
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - Controller reset (CC.EN cleared)
+     - The format goes on. ``o_idle`` stays low until ``DONE``, so CSTS.RDY
+       clears only after the last piece's ``BE_DEALLOC`` has been accepted.
+   * - Shutdown
+     - The shutdown waits for idle, so its drain flush follows the last
+       piece. When SHST reaches 10b the range is clean in DRAM.
+   * - Hard reset
+     - The format and its registers are lost. Pieces whose ``BE_DEALLOC``
+       the back end accepted stay deallocated in the back end (its
+       ``nodata`` flag marks them), and later pieces keep their contents.
+       Walker clears that were not flushed leave blocks marked written in
+       DRAM. Such blocks still read as deallocated, because the back end
+       flags them as holding no data, but the bitmap is not clean. After the
+       ``RELOAD`` you start the format again with the same values. A format
+       may be repeated at any time with the same result.
+
 Where requests meet
 -------------------
 
@@ -427,6 +639,18 @@ Where requests meet
    * - Two operations on one bitmap line
      - Applied in pipeline order. Operations on other lines may pass a
        parked one, so answers of different lines leave in any order.
+   * - Format piece and lookup, mark or DSM insert on one block
+     - As for a DSM insert, table-stage order decides, and the back-end
+       stream shows the same order.
+   * - Format and DSM command
+     - Never interleaved. The format waits for the DSM command in
+       progress, and the next DSM job waits for ``DONE``.
+   * - ``START`` while a format is ``BUSY``
+     - Ignored.
+   * - ``FLUSH`` and a format
+     - A ``FLUSH`` set after ``DONE`` covers the whole range. One set
+       before ``DONE`` covers every piece inserted before its drain ends
+       and may leave later pieces in the table.
    * - Fill and writeback of one line
      - The fill is requested only after the writeback is acknowledged.
    * - Mark answers and DRAM writes
@@ -485,6 +709,14 @@ These points are not fixed by the requirements and were settled as follows.
 * Answers on ``o_rsp`` may leave out of order, matched by ``op`` and
   ``uid``.
 * A unit operation must stay within one 256-block line.
+* A format range past the end of the namespace is clipped, as a DSM range
+  is not, because ``FMT_NLB`` 0 already means the rest of the namespace and
+  a Format NVM covers exactly that.
+* Format pieces are at most 2\ :sup:`31` blocks so that each fits the
+  32-bit ``nblocks`` of a ``BE_DEALLOC`` and of a hint record.
+* A format holds off DSM jobs instead of sharing the insert port with them,
+  so the hint queue keeps the records of one command together and each
+  engine counts only its own accepted deallocates.
 
 Verification
 ------------

@@ -114,6 +114,48 @@ class FirmwareModel:
             await ClockCycles(self.clock, 16)
         return False
 
+    async def format_namespace(self, nsid, start=0, count=None, hint=False, flush=False, timeout=100000):
+        """Deallocate [start, start + count) of a namespace through the tracker.
+
+        count None formats to the end of the namespace. Returns the ERROR code,
+        or None on a time-out. With flush set, also waits for a clean bitmap.
+        """
+        count = count or 0
+        self.log.info("firmware: format NSID %d from LBA %d, %s blocks", nsid, start,
+                      count if count else "all")
+        await self.write64(R.FMT_SLBA_LO, start)
+        await self.write64(R.FMT_NLB_LO, count)
+        await self.write(R.FMT_CTRL, (nsid & 0x3F) | (R.FMT_HINT if hint else 0) | R.FMT_START)
+        begin = self.cycles.now
+        error = None
+        while self.cycles.now - begin < timeout:
+            status = await self.read(R.FMT_STATUS)
+            if status & R.FMT_DONE and not status & R.FMT_BUSY:
+                error = (status >> R.FMT_ERROR_SHIFT) & 3
+                break
+            await ClockCycles(self.clock, 8)
+        if error is None:
+            self.log.error("firmware: format of NSID %d not done after %d cycles", nsid, timeout)
+            return None
+        self.log.info("firmware: format of NSID %d done after %d cycles, error %d", nsid,
+                      self.cycles.now - begin, error)
+        if flush and error == 0:
+            if not await self.flush_bitmap(timeout):
+                return None
+        return error
+
+    async def flush_bitmap(self, timeout=100000):
+        """Retire every pending entry and write back every dirty bitmap line."""
+        await self.write(R.TRK_CTRL, 2)
+        begin = self.cycles.now
+        while self.cycles.now - begin < timeout:
+            if not (await self.read(R.TRK_STATUS)) & R.TRK_FLUSH_BUSY:
+                self.log.info("firmware: bitmap clean after %d cycles", self.cycles.now - begin)
+                return True
+            await ClockCycles(self.clock, 16)
+        self.log.error("firmware: tracker flush still busy after %d cycles", timeout)
+        return False
+
     # Events and error log
     async def read_events(self, clear=True):
         status = await self.read(R.EVENT_STATUS)
