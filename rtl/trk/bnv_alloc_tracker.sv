@@ -106,6 +106,9 @@ module bnv_alloc_tracker
   logic reload_done;
   logic fwflush_done;
   logic [PT_IDX_W:0] used;
+  logic [CFG_ADDR_W-1:0] fmt_rd_addr;
+  logic fmt_rd_hit;
+  logic [CFG_DATA_W-1:0] fmt_rd_data;
 
   bnv_trk_regs u_regs (
       .clk           (clk),
@@ -129,15 +132,27 @@ module bnv_alloc_tracker
       .o_fwflush_req (fwflush_req),
       .i_reload_done (reload_done),
       .i_fwflush_done(fwflush_done),
-      .i_used        (used)
+      .i_used        (used),
+      .o_fmt_rd_addr (fmt_rd_addr),
+      .i_fmt_rd_hit  (fmt_rd_hit),
+      .i_fmt_rd_data (fmt_rd_data)
   );
 
   // Dataset Management engine
-  logic ins_valid;
-  logic ins_ready;
-  pop_t ins;
-  logic dealloc_accepted;
-  logic dsm_busy;
+  logic  ins_valid;
+  logic  ins_ready;
+  pop_t  ins;
+  logic  dealloc_accepted;
+  logic  dsm_busy;
+  logic  dsm_ins_valid;
+  logic  dsm_ins_ready;
+  pop_t  dsm_ins;
+  logic  dsm_hint_valid;
+  logic  dsm_hint_ready;
+  hint_t dsm_hint;
+  logic  dsm_job_ready;
+  logic  fmt_hold_dsm;
+  logic  fmt_owns_port;
 
   bnv_trk_dsm u_dsm (
       .clk               (clk),
@@ -150,8 +165,8 @@ module bnv_alloc_tracker
       .i_rule_value      (rule_value),
       .i_ro_start        (ro_start),
       .i_ro_end          (ro_end),
-      .i_dsm_valid       (i_dsm_valid),
-      .o_dsm_ready       (o_dsm_ready),
+      .i_dsm_valid       (i_dsm_valid && !fmt_hold_dsm),
+      .o_dsm_ready       (dsm_job_ready),
       .i_dsm             (i_dsm),
       .o_done_valid      (o_dsm_done_valid),
       .i_done_ready      (i_dsm_done_ready),
@@ -161,15 +176,57 @@ module bnv_alloc_tracker
       .o_drd             (o_drd),
       .i_drd_rvalid      (i_drd_rvalid),
       .i_drd_rdata       (i_drd_rdata),
-      .o_hint_valid      (o_hint_valid),
-      .i_hint_ready      (i_hint_ready),
-      .o_hint            (o_hint),
-      .o_ins_valid       (ins_valid),
-      .i_ins_ready       (ins_ready),
-      .o_ins             (ins),
-      .i_dealloc_accepted(dealloc_accepted),
+      .o_hint_valid      (dsm_hint_valid),
+      .i_hint_ready      (dsm_hint_ready),
+      .o_hint            (dsm_hint),
+      .o_ins_valid       (dsm_ins_valid),
+      .i_ins_ready       (dsm_ins_ready),
+      .o_ins             (dsm_ins),
+      .i_dealloc_accepted(dealloc_accepted && !fmt_owns_port),
       .o_busy            (dsm_busy)
   );
+
+  assign o_dsm_ready = dsm_job_ready && !fmt_hold_dsm;
+
+  // Namespace format engine
+  logic  fmt_hint_valid;
+  logic  fmt_hint_ready;
+  hint_t fmt_hint;
+  logic  fmt_ins_valid;
+  logic  fmt_ins_ready;
+  pop_t  fmt_ins;
+  logic  fmt_busy;
+
+  bnv_trk_fmt u_fmt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_cfg_wr_valid    (i_cfg_wr_valid),
+      .i_cfg_wr          (i_cfg_wr),
+      .i_rd_addr         (fmt_rd_addr),
+      .o_rd_hit          (fmt_rd_hit),
+      .o_rd_data         (fmt_rd_data),
+      .i_dsm_busy        (dsm_busy),
+      .o_hold_dsm        (fmt_hold_dsm),
+      .o_owns_port       (fmt_owns_port),
+      .o_hint_valid      (fmt_hint_valid),
+      .i_hint_ready      (fmt_hint_ready),
+      .o_hint            (fmt_hint),
+      .o_ins_valid       (fmt_ins_valid),
+      .i_ins_ready       (fmt_ins_ready),
+      .o_ins             (fmt_ins),
+      .i_dealloc_accepted(dealloc_accepted && fmt_owns_port),
+      .o_busy            (fmt_busy)
+  );
+
+  // Give the insert and hint ports to the format engine while it owns them
+  assign ins_valid = fmt_owns_port ? fmt_ins_valid : dsm_ins_valid;
+  assign ins = fmt_owns_port ? fmt_ins : dsm_ins;
+  assign fmt_ins_ready = fmt_owns_port && ins_ready;
+  assign dsm_ins_ready = !fmt_owns_port && ins_ready;
+  assign o_hint_valid = fmt_owns_port ? fmt_hint_valid : dsm_hint_valid;
+  assign o_hint = fmt_owns_port ? fmt_hint : dsm_hint;
+  assign fmt_hint_ready = fmt_owns_port && i_hint_ready;
+  assign dsm_hint_ready = !fmt_owns_port && i_hint_ready;
 
   // Operation pipeline
   logic  breq_valid;
@@ -439,7 +496,8 @@ module bnv_alloc_tracker
     o_evt.stale_dram_rsp = stale_rsp;
   end
 
-  assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !o_rsp_valid &&
+  assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !fmt_busy &&
+      !o_rsp_valid &&
       (errq_count == '0);
 
 `ifndef SYNTHESIS

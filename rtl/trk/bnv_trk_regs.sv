@@ -31,7 +31,12 @@ module bnv_trk_regs
     output logic o_fwflush_req,
     input logic i_reload_done,
     input logic i_fwflush_done,
-    input logic [PT_IDX_W:0] i_used
+    input logic [PT_IDX_W:0] i_used,
+
+    // Format registers, read through this port
+    output logic [CFG_ADDR_W-1:0] o_fmt_rd_addr,
+    input logic i_fmt_rd_hit,
+    input logic [CFG_DATA_W-1:0] i_fmt_rd_data
 );
 
   localparam logic [CFG_ADDR_W-1:0] A_BASE_LO = 16'h0200;
@@ -137,6 +142,7 @@ module bnv_trk_regs
   logic mine;
 
   assign mine = (i_cfg_rd_addr >= FW_TRK_BASE) && (i_cfg_rd_addr < 16'h0400);
+  assign o_fmt_rd_addr = rd_addr_r;
 
   always_comb begin
     rd_data = '0;
@@ -159,6 +165,9 @@ module bnv_trk_regs
       if (rd_addr_r == A_RULE_BASE + CFG_ADDR_W'(8 * i + 4)) begin
         rd_data = o_rule_value[i];
       end
+    end
+    if (i_fmt_rd_hit) begin
+      rd_data = i_fmt_rd_data;
     end
     for (int j = 0; j < 8; j++) begin
       if (rd_addr_r == A_RO_BASE + CFG_ADDR_W'(16 * j)) begin

@@ -12,4 +12,5 @@ rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
 rtl/trk/bnv_trk_cache.sv
 rtl/trk/bnv_trk_dsm.sv
+rtl/trk/bnv_trk_fmt.sv
 rtl/trk/bnv_alloc_tracker.sv

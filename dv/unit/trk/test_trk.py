@@ -12,9 +12,11 @@ from pyuvm import ConfigDB, uvm_test
 from trk_env import TrkConfig, TrkUvmEnv
 from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMSL_HI,
                        DMSL_LO, DSM_CONFLICT, DSM_CTRL, DSM_READ_ONLY, DSM_SIZE_LIMIT,
+                       FMT_BAD_NAMESPACE, FMT_CTRL, FMT_NLB_HI, FMT_NLB_LO, FMT_OK,
+                       FMT_OUTSIDE, FMT_SLBA_HI, FMT_SLBA_LO, FMT_STATUS, NS_TABLE,
                        LBA_RANGE, SUCCESS, TRK_CTRL, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
                        TRK_READ, TRK_STATUS, AllocModel, Limits, Range, dsm_evaluate,
-                       ro_addr, rule_mask_addr, rule_value_addr)
+                       format_evaluate, ro_addr, rule_mask_addr, rule_value_addr)
 
 
 NSZE_MAX = (1 << 40) - 1
@@ -904,6 +906,326 @@ class LineOrderTest(TrkTest):
         assert answer["dealloc"] == model.lookup(base + 128, 8), "line read back after eviction"
         await check_lookups(env, model, range(base, base + 256, 8), "after eviction")
         log(dut, "read after write, chained misses and eviction agree with the model")
+
+
+# Namespace format
+async def program_namespace(env, namespaces, nsid, nsze, base, active=True, lbads4k=0, meta8=0):
+    entry = NS_TABLE + 32 * (nsid - 1)
+    await env.cfg_write(entry, nsze & 0xFFFFFFFF)
+    await env.cfg_write(entry + 4, nsze >> 32)
+    await env.cfg_write(entry + 8, base & 0xFFFFFFFF)
+    await env.cfg_write(entry + 12, base >> 32)
+    await env.cfg_write(entry + 16, lbads4k | meta8 << 1 | int(active) << 31)
+    namespaces[nsid] = (nsze, base, active)
+
+
+async def start_format(env, nsid, slba, nlb, hint=0):
+    await env.cfg_write(FMT_SLBA_LO, slba & 0xFFFFFFFF)
+    await env.cfg_write(FMT_SLBA_HI, slba >> 32)
+    await env.cfg_write(FMT_NLB_LO, nlb & 0xFFFFFFFF)
+    await env.cfg_write(FMT_NLB_HI, nlb >> 32)
+    await env.cfg_write(FMT_CTRL, (nsid & 0x3F) | hint << 8 | 1 << 31)
+
+
+async def wait_format(env, limit=20000):
+    """Poll FMT_STATUS until DONE; return the error code."""
+    start = env.cycle
+    while True:
+        status = await env.cfg_read(FMT_STATUS)
+        if status & 2 and not status & 1:
+            return (status >> 2) & 3
+        assert env.cycle - start < limit, f"format not done after {limit} cycles"
+        await env.wait(4)
+
+
+async def firmware_flush(env, limit=400000):
+    start = env.cycle
+    await env.cfg_write(TRK_CTRL, 2)
+    while (await env.cfg_read(TRK_STATUS)) & 2:
+        assert env.cycle - start < limit, "firmware flush did not finish"
+        await env.wait(10)
+    return env.cycle - start
+
+
+async def run_format(env, model, namespaces, nsid, slba, nlb, hint=0):
+    """Run one format and check its outcome, requests and hint records against the model."""
+    error, pieces = format_evaluate(nsid, slba, nlb, namespaces)
+    before_hints = len(env.hints)
+    before_deallocs = len(env.dealloc_requests())
+    start = env.cycle
+    await start_format(env, nsid, slba, nlb, hint)
+    got = await wait_format(env)
+    assert got == error, f"format NSID {nsid} {slba}+{nlb}: error {got}, model {error}"
+    base = namespaces[nsid][1] if error == FMT_OK else 0
+    deallocs = env.dealloc_requests()[before_deallocs:]
+    assert [(d["ns"], d["glba"], d["nblocks"]) for d in deallocs] == \
+        [(nsid - 1, base + p, n) for p, n in pieces], f"format NSID {nsid}: deallocate requests"
+    expect_hints = [(nsid - 1, p, n, 0, 1, 0, 0) for p, n in pieces] if hint else []
+    assert [(h["ns"], h["slba"], h["nlb"], h["cattr"], h["ad"], h["idr"], h["idw"])
+            for h in env.hints[before_hints:]] == expect_hints, f"format NSID {nsid}: hint records"
+    for p, n in pieces:
+        model.deallocate(base + p, n)
+    return error, pieces, env.cycle - start
+
+
+@pyuvm.test()
+class FormatChecksTest(TrkTest):
+    """Format registers, errors, clipping, pieces and an ignored second START."""
+
+    config = dict(seed=41)
+
+    async def body(self, dut, env):
+        rng = random.Random(41)
+        model = AllocModel()
+        namespaces = {}
+
+        # Register read-back
+        for addr in [FMT_SLBA_LO, FMT_SLBA_HI, FMT_NLB_LO, FMT_NLB_HI]:
+            value = rng.getrandbits(32)
+            await env.cfg_write(addr, value)
+            assert await env.cfg_read(addr) == value, f"register {addr:#x} read back"
+        await env.cfg_write(FMT_CTRL, 0x125)
+        assert await env.cfg_read(FMT_CTRL) == 0x125, "FMT_CTRL read back"
+        assert await env.cfg_read(FMT_STATUS) == 0, "FMT_STATUS after reset"
+
+        # Namespaces: small, inactive, empty, and one of five pieces
+        big_base = 1 << 33
+        big_size = 4 * (1 << 31) + 100
+        await program_namespace(env, namespaces, 1, 5000, 0)
+        await program_namespace(env, namespaces, 2, 1000, 8192, active=False)
+        await program_namespace(env, namespaces, 3, 0, 16384)
+        await program_namespace(env, namespaces, 4, big_size, big_base)
+        await write_blocks(env, model, 0, 512)
+        marks = [big_base + 8, big_base + (1 << 31) - 8, big_base + (3 << 31) + 800,
+                 big_base + big_size - 8]
+        for glba in marks:
+            await env.op(TRK_MARK, glba, 8)
+            model.mark(glba, 8)
+        await check_lookups(env, model, marks, "marks before the format")
+
+        # Errors touch nothing
+        before = len(env.be_log), len(env.hints)
+        for nsid, slba, nlb, error in [(0, 0, 0, FMT_BAD_NAMESPACE), (33, 0, 0, FMT_BAD_NAMESPACE),
+                                       (2, 0, 10, FMT_BAD_NAMESPACE), (3, 0, 0, FMT_OUTSIDE),
+                                       (1, 5000, 1, FMT_OUTSIDE), (1, 1 << 32, 1, FMT_OUTSIDE)]:
+            got, _, _ = await run_format(env, model, namespaces, nsid, slba, nlb, hint=1)
+            assert got == error
+        assert (len(env.be_log), len(env.hints)) == before, "a failed format sent a request"
+        log(dut, "six failing formats checked, no request or hint sent")
+
+        # Clipping at the namespace end, then a range inside
+        await run_format(env, model, namespaces, 1, 400, 10000, hint=1)
+        await run_format(env, model, namespaces, 1, 100, 50, hint=0)
+        await check_lookups(env, model, range(0, 512, 8), "after clipped format")
+
+        # Whole namespace in five pieces
+        _, pieces, cycles = await run_format(env, model, namespaces, 4, 0, 0, hint=1)
+        assert len(pieces) == 5
+        await check_lookups(env, model, marks, "after whole-namespace format")
+        log(dut, f"whole namespace of {big_size} blocks inserted as {len(pieces)} pieces in "
+                 f"{cycles} cycles")
+
+        # A second START while busy is ignored
+        env.be_ready_hold = True
+        await start_format(env, 1, 0, 64)
+        await env.cfg_write(FMT_CTRL, 4 | 1 << 31)
+        assert (await env.cfg_read(FMT_STATUS)) & 1, "format not busy while the back end waits"
+        before = len(env.dealloc_requests())
+        env.be_ready_hold = False
+        assert await wait_format(env) == FMT_OK
+        deallocs = env.dealloc_requests()[before:]
+        assert [(d["ns"], d["glba"], d["nblocks"]) for d in deallocs] == [(0, 0, 64)], \
+            "START while busy changed the running format"
+        model.deallocate(0, 64)
+
+        # Clean bitmap after a flush
+        cycles = await firmware_flush(env)
+        assert await env.table_used() == 0
+        for glba in marks + list(range(0, 512)):
+            assert env.dram.block_written(0, glba) == (glba in model.written), \
+                f"DRAM bitmap disagrees at block {glba:#x} after the flush"
+        log(dut, f"flush after the formats took {cycles} cycles, DRAM bitmap clean")
+
+
+@pyuvm.test()
+class FormatUnderTrafficTest(TrkTest):
+    """Format one namespace while lookups, marks and DSM inserts run on another."""
+
+    config = dict(seed=42 + SEED_OFFSET)
+
+    async def body(self, dut, env):
+        rng = random.Random(42 + SEED_OFFSET)
+        model = AllocModel()
+        namespaces = {}
+        await program_namespace(env, namespaces, 1, 4096, 0)
+        await program_namespace(env, namespaces, 3, 4096, 4096)
+        await write_blocks(env, model, 0, 8192)
+        tag = 300
+        formatted = 0
+        for round_index in range(6):
+            slba = rng.randrange(0, 2048)
+            nlb = rng.randrange(1, 4096 - slba) if round_index % 3 else 0
+            error, pieces = format_evaluate(3, slba, nlb, namespaces)
+            assert error == FMT_OK
+            before = len(env.be_log)
+            await start_format(env, 3, slba, nlb)
+
+            # Traffic on namespace 1 while the format runs
+            used = set()
+            dsm_jobs = []
+            for _ in range(2):
+                ranges = []
+                for _ in range(3):
+                    start = rng.randrange(0, 4000)
+                    length = rng.randint(1, 90)
+                    if not any(b in used for b in range(start, start + length)):
+                        used.update(range(start, start + length))
+                        ranges.append(Range(0, length, start))
+                _, processed = dsm_evaluate(ranges, Limits(), 4096, 0, 1)
+                slot = 7 + len(dsm_jobs)
+                dsm_jobs.append((tag, env.send_dsm(tag, slot, ranges, nsze=4096, ns=0), processed))
+                tag += 1
+            lookups, marks = [], []
+            for _ in range(24):
+                glba = rng.randrange(0, 4096 - 8)
+                n = rng.randint(1, 8 - glba % 8)
+                if any(b in used for b in range(glba, glba + n)):
+                    continue
+                used.update(range(glba, glba + n))
+                if rng.random() < 0.4:
+                    marks.append((glba, n, env.send_op(TRK_MARK, glba, n)))
+                else:
+                    lookups.append((glba, n, model.lookup(glba, n), env.send_op(TRK_LOOKUP, glba, n)))
+                await env.wait(rng.randrange(6))
+            assert await wait_format(env) == FMT_OK
+            for glba, n, expect, (event, answer) in lookups:
+                await event.wait()
+                assert answer["dealloc"] == expect, \
+                    f"round {round_index}: lookup {glba}+{n} during the format"
+            for glba, n, (event, _) in marks:
+                await event.wait()
+                model.mark(glba, n)
+            for job_tag, (event, result), processed in dsm_jobs:
+                await event.wait()
+                assert result["status"] == SUCCESS
+                for _, start, clip, _ in processed:
+                    model.deallocate(start, clip)
+            for p, n in pieces:
+                model.deallocate(4096 + p, n)
+            formatted += sum(n for _, n in pieces)
+
+            # The format's deallocate sits between DSM jobs, never inside one
+            stream = [r for r in env.be_log[before:] if r["op"] == BE_DEALLOC]
+            own = [(r["glba"], r["nblocks"]) for r in stream if r["ns"] == 2]
+            assert own == [(4096 + p, n) for p, n in pieces], f"round {round_index}: format requests"
+            for _, _, processed in dsm_jobs:
+                starts = {start for _, start, _, _ in processed}
+                places = [i for i, r in enumerate(stream) if r["ns"] == 0 and r["glba"] in starts]
+                if places:
+                    assert all(stream[i]["ns"] == 0 for i in range(places[0], places[-1] + 1)), \
+                        f"round {round_index}: format request inside a DSM job"
+            await env.idle()
+            await check_lookups(env, model, range(0, 8192, 8), f"round {round_index}")
+            log(dut, f"format round {round_index + 1}: LBA {slba}, {sum(n for _, n in pieces)} "
+                     f"blocks, {len(lookups)} lookups, {len(marks)} marks and {len(dsm_jobs)} DSM "
+                     f"jobs beside it, {await env.table_used()} entries pending")
+        cycles = await firmware_flush(env)
+        assert await env.table_used() == 0
+        for block in range(8192):
+            assert env.dram.block_written(0, block) == (block in model.written), \
+                f"DRAM bitmap disagrees at block {block} after the flush"
+            assert (block in env.ftl.has_data) == (block in model.written), \
+                f"back end and model disagree at block {block}"
+        log(dut, f"{formatted} blocks formatted, flush took {cycles} cycles, DRAM bitmap clean")
+
+
+@pyuvm.test()
+class FormatRaceTest(TrkTest):
+    """Writes into the range race the format, and the stream order decides each block."""
+
+    config = dict(seed=43 + SEED_OFFSET)
+
+    async def body(self, dut, env):
+        rng = random.Random(43 + SEED_OFFSET)
+        model = AllocModel()
+        namespaces = {}
+        await program_namespace(env, namespaces, 5, 2048, 0)
+        await write_blocks(env, model, 0, 2048)
+        survived = covered = 0
+        for round_index in range(12):
+            slba = rng.randrange(0, 1024)
+            nlb = rng.randrange(64, 1024)
+            _, pieces = format_evaluate(5, slba, nlb, namespaces)
+            before = len(env.be_log)
+            format_task = cocotb.start_soon(start_format(env, 5, slba, nlb))
+            marks = []
+            for _ in range(10):
+                glba = rng.randrange(slba, slba + nlb) // 8 * 8
+                n = rng.randint(1, 8)
+                marks.append((glba, n, env.send_op(TRK_MARK, glba, n)))
+                await env.wait(rng.randrange(8))
+            await format_task
+            assert await wait_format(env) == FMT_OK
+            for _, _, (event, _) in marks:
+                await event.wait()
+            await env.idle()
+
+            # Count how each race ended from the stream
+            stream = env.be_log[before:]
+            dealloc_at = next(i for i, r in enumerate(stream) if r["op"] == BE_DEALLOC)
+            for i, r in enumerate(stream):
+                if r["op"] == BE_WRITE:
+                    if i > dealloc_at:
+                        survived += 1
+                    else:
+                        covered += 1
+            assert [(r["glba"], r["nblocks"]) for r in stream if r["op"] == BE_DEALLOC] == \
+                [(p, n) for p, n in pieces]
+            model.written = set(env.ftl.has_data)
+            await check_lookups(env, model, range(0, 2048, 8), f"race round {round_index}")
+        log(dut, f"racing writes: {survived} after the deallocate, {covered} before it")
+        await env.drain_table()
+        await check_lookups(env, model, range(0, 2048, 8), "races after walker")
+        await firmware_flush(env)
+        for block in range(2048):
+            assert env.dram.block_written(0, block) == (block in model.written), \
+                f"DRAM bitmap disagrees at block {block}"
+        log(dut, "every block follows the request stream, DRAM bitmap clean after the flush")
+
+
+@pyuvm.test()
+class FormatHardResetTest(TrkTest):
+    """A hard reset in mid-format loses it, and the repeated format completes."""
+
+    config = dict(seed=44)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        namespaces = {}
+        await program_namespace(env, namespaces, 2, 3000, 1000)
+        await write_blocks(env, model, 1000, 4000)
+        env.be_ready_hold = True
+        await start_format(env, 2, 0, 0)
+        await env.wait(30)
+        assert (await env.cfg_read(FMT_STATUS)) & 1, "format not busy while the back end waits"
+        await env.hard_reset()
+        env.be_ready_hold = False
+        assert await env.cfg_read(FMT_STATUS) == 0, "format status survived the hard reset"
+        await env.cfg_write(0x200, 0)
+        await env.cfg_write(TRK_CTRL, 1)
+        while (await env.cfg_read(TRK_STATUS)) & 1:
+            await env.wait(20)
+        assert not env.dealloc_requests(), "a deallocate left before the reset"
+        await check_lookups(env, model, range(1000, 4000, 8), "after the reset")
+
+        # The namespace copy is cleared with the table, so firmware programs it again
+        await program_namespace(env, namespaces, 2, 3000, 1000)
+        await run_format(env, model, namespaces, 2, 0, 0)
+        await check_lookups(env, model, range(1000, 4000, 8), "after the repeated format")
+        await firmware_flush(env)
+        for block in range(1000, 4000):
+            assert not env.dram.block_written(0, block), f"block {block} still written in DRAM"
+        log(dut, "format repeated after a hard reset, bitmap clean")
 
 
 def test_trk():

@@ -64,6 +64,17 @@ DMSL_HI = 0x214
 DSM_CTRL = 0x218
 TRK_CTRL = 0x21C
 TRK_STATUS = 0x220
+FMT_SLBA_LO = 0x224
+FMT_SLBA_HI = 0x228
+FMT_NLB_LO = 0x22C
+FMT_NLB_HI = 0x230
+FMT_CTRL = 0x234
+FMT_STATUS = 0x238
+NS_TABLE = 0x3000
+
+# Format outcome codes and piece size
+FMT_OK, FMT_BAD_NAMESPACE, FMT_OUTSIDE = range(3)
+FMT_PIECE = 1 << 31
 
 
 def rule_mask_addr(i):
@@ -138,6 +149,26 @@ def dsm_evaluate(ranges, limits, nsze, base, ad):
                 if start < ro_end and ro_start < end:
                     return DSM_READ_ONLY, []
     return SUCCESS, processed
+
+
+def format_evaluate(nsid, slba, nlb, namespaces):
+    """Return (error, pieces) of a format, pieces as (slba, length) in LBA order.
+
+    namespaces maps NSID to (nsze, base, active). nlb 0 formats to the end.
+    """
+    entry = namespaces.get(nsid)
+    if not 1 <= nsid <= 32 or entry is None or not entry[2]:
+        return FMT_BAD_NAMESPACE, []
+    nsze = entry[0]
+    if slba >= nsze:
+        return FMT_OUTSIDE, []
+    end = nsze if nlb == 0 or slba + nlb > nsze else slba + nlb
+    pieces = []
+    while slba < end:
+        length = min(FMT_PIECE, end - slba)
+        pieces.append((slba, length))
+        slba += length
+    return FMT_OK, pieces
 
 
 class AllocModel:

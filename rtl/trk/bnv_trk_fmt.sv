@@ -1,0 +1,342 @@
+// Namespace format engine
+
+module bnv_trk_fmt
+  import bnv_pkg::*;
+  import bnv_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration bus
+    input logic i_cfg_wr_valid,
+    input cfg_wr_t i_cfg_wr,
+    input logic [CFG_ADDR_W-1:0] i_rd_addr,
+    output logic o_rd_hit,
+    output logic [CFG_DATA_W-1:0] o_rd_data,
+
+    // DSM engine hand-over
+    input  logic i_dsm_busy,
+    output logic o_hold_dsm,
+    output logic o_owns_port,
+
+    // Hints and inserts
+    output logic  o_hint_valid,
+    input  logic  i_hint_ready,
+    output hint_t o_hint,
+    output logic  o_ins_valid,
+    input  logic  i_ins_ready,
+    output pop_t  o_ins,
+    input  logic  i_dealloc_accepted,
+
+    output logic o_busy
+);
+
+  localparam logic [CFG_ADDR_W-1:0] A_SLBA_LO = 16'h0224;
+  localparam logic [CFG_ADDR_W-1:0] A_SLBA_HI = 16'h0228;
+  localparam logic [CFG_ADDR_W-1:0] A_NLB_LO = 16'h022C;
+  localparam logic [CFG_ADDR_W-1:0] A_NLB_HI = 16'h0230;
+  localparam logic [CFG_ADDR_W-1:0] A_CTRL = 16'h0234;
+  localparam logic [CFG_ADDR_W-1:0] A_STATUS = 16'h0238;
+  localparam logic [5:0] NST_PAGE = 6'(FW_NST_BASE >> 10);
+  localparam int unsigned NSID_W = 6;
+  localparam int unsigned PIECE_SHIFT = 31;
+  localparam int unsigned PENDING_W = 6;
+
+  localparam logic [1:0] ERR_NONE = 2'd0;
+  localparam logic [1:0] ERR_NAMESPACE = 2'd1;
+  localparam logic [1:0] ERR_RANGE = 2'd2;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_LOOKUP,
+    S_CHECK,
+    S_WAIT_DSM,
+    S_HINT,
+    S_INSERT,
+    S_DRAIN,
+    S_END
+  } state_e;
+
+  state_e state_r;
+
+  // Namespace copy, written as the namespace table is
+  logic [NSZE_W-1:0] nsze_r[NUM_NS];
+  logic [GLBA_W-1:0] base_r[NUM_NS];
+  logic [NUM_NS-1:0] lbads4k_r;
+  logic [NUM_NS-1:0] meta8_r;
+  logic [NUM_NS-1:0] active_r;
+  logic ns_write;
+  logic [NS_W-1:0] ns_index;
+  logic [2:0] ns_field;
+
+  assign ns_write = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
+  assign ns_index = i_cfg_wr.addr[9:5];
+  assign ns_field = i_cfg_wr.addr[4:2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lbads4k_r <= '0;
+      meta8_r   <= '0;
+      active_r  <= '0;
+      for (int n = 0; n < NUM_NS; n++) begin
+        nsze_r[n] <= '0;
+        base_r[n] <= '0;
+      end
+    end else if (ns_write) begin
+      case (ns_field)
+        3'd0: nsze_r[ns_index][31:0] <= i_cfg_wr.data;
+        3'd1: nsze_r[ns_index][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
+        3'd2: base_r[ns_index][31:0] <= i_cfg_wr.data;
+        3'd3: base_r[ns_index][GLBA_W-1:32] <= i_cfg_wr.data[GLBA_W-33:0];
+        3'd4: begin
+          lbads4k_r[ns_index] <= i_cfg_wr.data[0];
+          meta8_r[ns_index]   <= i_cfg_wr.data[1];
+          active_r[ns_index]  <= i_cfg_wr.data[31];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Format registers
+  logic [63:0] slba_r;
+  logic [63:0] nlb_r;
+  logic [NSID_W-1:0] nsid_r;
+  logic hint_r;
+  logic busy_r;
+  logic done_r;
+  logic [1:0] error_r;
+  logic start;
+
+  assign start = i_cfg_wr_valid && (i_cfg_wr.addr == A_CTRL) && i_cfg_wr.data[31] && !busy_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slba_r <= '0;
+      nlb_r  <= '0;
+      nsid_r <= '0;
+      hint_r <= 1'b0;
+    end else if (i_cfg_wr_valid) begin
+      case (i_cfg_wr.addr)
+        A_SLBA_LO: slba_r[31:0] <= i_cfg_wr.data;
+        A_SLBA_HI: slba_r[63:32] <= i_cfg_wr.data;
+        A_NLB_LO:  nlb_r[31:0] <= i_cfg_wr.data;
+        A_NLB_HI:  nlb_r[63:32] <= i_cfg_wr.data;
+        A_CTRL: begin
+          nsid_r <= i_cfg_wr.data[NSID_W-1:0];
+          hint_r <= i_cfg_wr.data[8];
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    o_rd_hit  = 1'b1;
+    o_rd_data = '0;
+    case (i_rd_addr)
+      A_SLBA_LO: o_rd_data = slba_r[31:0];
+      A_SLBA_HI: o_rd_data = slba_r[63:32];
+      A_NLB_LO: o_rd_data = nlb_r[31:0];
+      A_NLB_HI: o_rd_data = nlb_r[63:32];
+      A_CTRL: o_rd_data = {23'd0, hint_r, 2'd0, nsid_r};
+      A_STATUS: o_rd_data = {28'd0, error_r, done_r, busy_r};
+      default: o_rd_hit = 1'b0;
+    endcase
+  end
+
+  // Job taken at START
+  logic [NS_W-1:0] job_ns_r;
+  logic job_hint_r;
+  logic [63:0] job_slba_r;
+  logic [64:0] job_end_r;
+  logic job_to_end_r;
+  logic ns_ok_r;
+  logic [NSZE_W-1:0] ns_nsze_r;
+  logic [GLBA_W-1:0] ns_base_r;
+  logic ns_lbads4k_r;
+  logic ns_meta8_r;
+
+  // Piece walk
+  logic [NSZE_W-1:0] remain_r;
+  logic [63:0] cur_slba_r;
+  logic [GLBA_W-1:0] cur_glba_r;
+  logic [PENDING_W-1:0] pending_r;
+  logic [31:0] piece_len;
+  logic last_piece;
+  logic ins_take;
+
+  assign piece_len = (remain_r[NSZE_W-1:PIECE_SHIFT] != '0) ? 32'(1) << PIECE_SHIFT :
+      32'(remain_r[PIECE_SHIFT-1:0]);
+  assign last_piece = (remain_r == NSZE_W'(piece_len));
+  assign ins_take = o_ins_valid && i_ins_ready;
+
+  // Checks, first failing one wins
+  logic slba_outside;
+  logic clip_to_end;
+
+  assign slba_outside = (job_slba_r[63:NSZE_W] != '0) || (job_slba_r[NSZE_W-1:0] >= ns_nsze_r);
+  assign clip_to_end  = job_to_end_r || (job_end_r > 65'(ns_nsze_r));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= S_IDLE;
+      busy_r <= 1'b0;
+      done_r <= 1'b0;
+      error_r <= ERR_NONE;
+      job_ns_r <= '0;
+      job_hint_r <= 1'b0;
+      job_slba_r <= '0;
+      job_end_r <= '0;
+      job_to_end_r <= 1'b0;
+      ns_ok_r <= 1'b0;
+      ns_nsze_r <= '0;
+      ns_base_r <= '0;
+      ns_lbads4k_r <= 1'b0;
+      ns_meta8_r <= 1'b0;
+      remain_r <= '0;
+      cur_slba_r <= '0;
+      cur_glba_r <= '0;
+    end else begin
+      case (state_r)
+        S_IDLE: begin
+          if (start) begin
+            busy_r <= 1'b1;
+            done_r <= 1'b0;
+            error_r <= ERR_NONE;
+            job_ns_r <= NS_W'(i_cfg_wr.data[NSID_W-1:0] - 1'b1);
+            job_hint_r <= i_cfg_wr.data[8];
+            job_slba_r <= slba_r;
+            job_end_r <= {1'b0, slba_r} + {1'b0, nlb_r};
+            job_to_end_r <= (nlb_r == '0);
+            ns_ok_r <= (i_cfg_wr.data[NSID_W-1:0] != '0) &&
+                (i_cfg_wr.data[NSID_W-1:0] <= NSID_W'(NUM_NS));
+            state_r <= S_LOOKUP;
+          end
+        end
+
+        // Read the namespace copy
+        S_LOOKUP: begin
+          ns_ok_r <= ns_ok_r && active_r[job_ns_r];
+          ns_nsze_r <= nsze_r[job_ns_r];
+          ns_base_r <= base_r[job_ns_r];
+          ns_lbads4k_r <= lbads4k_r[job_ns_r];
+          ns_meta8_r <= meta8_r[job_ns_r];
+          state_r <= S_CHECK;
+        end
+
+        // Check and clip
+        S_CHECK: begin
+          cur_slba_r <= job_slba_r;
+          cur_glba_r <= ns_base_r + job_slba_r[GLBA_W-1:0];
+          remain_r <= clip_to_end ? ns_nsze_r - job_slba_r[NSZE_W-1:0] :
+              NSZE_W'(job_end_r) - job_slba_r[NSZE_W-1:0];
+          if (!ns_ok_r) begin
+            error_r <= ERR_NAMESPACE;
+            state_r <= S_END;
+          end else if (slba_outside) begin
+            error_r <= ERR_RANGE;
+            state_r <= S_END;
+          end else begin
+            state_r <= S_WAIT_DSM;
+          end
+        end
+
+        S_WAIT_DSM: begin
+          if (!i_dsm_busy) begin
+            state_r <= job_hint_r ? S_HINT : S_INSERT;
+          end
+        end
+
+        S_HINT: begin
+          if (i_hint_ready) begin
+            state_r <= S_INSERT;
+          end
+        end
+
+        // Step to the next piece
+        S_INSERT: begin
+          if (i_ins_ready) begin
+            remain_r   <= remain_r - NSZE_W'(piece_len);
+            cur_slba_r <= cur_slba_r + 64'(piece_len);
+            cur_glba_r <= cur_glba_r + GLBA_W'(piece_len);
+            if (last_piece) begin
+              state_r <= S_DRAIN;
+            end else begin
+              state_r <= job_hint_r ? S_HINT : S_INSERT;
+            end
+          end
+        end
+
+        S_DRAIN: begin
+          if (pending_r == '0) begin
+            state_r <= S_END;
+          end
+        end
+
+        S_END: begin
+          busy_r  <= 1'b0;
+          done_r  <= 1'b1;
+          state_r <= S_IDLE;
+        end
+
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Deallocates of this format not yet accepted by the back end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r + PENDING_W'(ins_take) - PENDING_W'(i_dealloc_accepted);
+    end
+  end
+
+  // Hint record and insert of the current piece
+  assign o_hint_valid = (state_r == S_HINT);
+  assign o_ins_valid  = (state_r == S_INSERT);
+
+  always_comb begin
+    o_hint = '0;
+    o_hint.ns = job_ns_r;
+    o_hint.slba = cur_slba_r;
+    o_hint.nlb = piece_len;
+    o_hint.ad = 1'b1;
+
+    o_ins = '0;
+    o_ins.kind = POP_INSERT;
+    o_ins.ns = job_ns_r;
+    o_ins.glba = cur_glba_r;
+    o_ins.glba_end = END_W'(cur_glba_r) + END_W'(piece_len);
+    o_ins.len = piece_len;
+    o_ins.lbads4k = ns_lbads4k_r;
+    o_ins.meta8 = ns_meta8_r;
+  end
+
+  // DSM jobs are held from the cycle after START, and the ports change hands once the DSM engine is idle
+  assign o_hold_dsm = busy_r;
+  assign o_owns_port = (state_r == S_HINT) || (state_r == S_INSERT) || (state_r == S_DRAIN);
+  assign o_busy = busy_r || (pending_r != '0);
+
+`ifndef SYNTHESIS
+  a_no_dsm_while_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) o_owns_port |-> !i_dsm_busy);
+  a_accept_own :
+  assert property (@(posedge clk) disable iff (!rst_n) i_dealloc_accepted |-> pending_r != '0);
+  a_hint_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_hint_valid && !i_hint_ready |=> o_hint_valid && $stable(
+      o_hint
+  ));
+  a_ins_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_ins_valid && !i_ins_ready |=> o_ins_valid && $stable(
+      o_ins
+  ));
+  a_piece_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len != '0);
+`endif
+
+endmodule
