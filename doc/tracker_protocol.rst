@@ -35,7 +35,8 @@ behind a one-line cache, a parent bit in flops written through to DRAM, DRAM
 read and write messages, the back-end request stream and back-end contents,
 and a hard reset at any point. Host operations are a one-block write (mark),
 a one-block read (lookup, then a back-end read), and a one-range deallocate
-(insert). The walker steps any entry. A ghost copy of what each block must
+(insert). A namespace format sends the same insert message for each of its
+pieces, so the models cover it without change. The walker steps any entry. A ghost copy of what each block must
 read as is updated when an operation completes. A read must return what the
 ghost says. A read completed after a reset that lost an unacknowledged write
 may return either the old or the new contents, and every later read must

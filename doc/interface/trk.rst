@@ -679,7 +679,8 @@ Errors, resets and modes
        that waits for a free entry or a drain. Operations already queued
        finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
    * - Hard reset
-     - Table, cache, parked operations, queued error records and level 3 are lost. You must write
+     - Table, cache, parked operations, queued error records, level 3, a
+       format in progress and the namespace copy are lost. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -731,7 +732,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All nineteen tests pass with fixed seeds. The build directory is
+All 23 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races, which also passed with the offsets 101 and 202.
@@ -772,6 +773,13 @@ races, which also passed with the offsets 101 and 202.
    * - Firmware ``FLUSH`` of nine entries, controller disabled
      - 915 cycles
      -
+   * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
+       pieces), from the first format register write to ``DONE`` read
+     - 34 cycles
+     -
+   * - Firmware ``FLUSH`` behind that format and four others
+     - 525 cycles
+     -
 
 The sustained rate is limited by the 32 miss IDs. A cold lookup needs one
 DRAM read, which takes 60 cycles in the model and about 12 more through the
@@ -789,5 +797,16 @@ model, and, after a drain flush, compare the DRAM bitmap block by block.
 that the first entry to leave is the shortest one. ``LineOrderTest`` covers
 the cache model's counterexamples, and ``DramEventsTest`` injects read and
 write errors and checks the answers, events and error records.
+
+The format tests take the expected pieces, requests and hint records from the
+model's own clipping. ``FormatChecksTest`` covers the register read-back,
+every error code, clipping, a five-piece namespace and a ``START`` while
+busy. ``FormatUnderTrafficTest`` formats one namespace six times while
+lookups, marks and three-range DSM jobs run on another, checks that no format
+request falls inside a DSM job, and compares the DRAM bitmap after a flush.
+``FormatRaceTest`` sends writes into the range while the format starts (in
+its seed, 64 writes reached the stream after the deallocate and 56 before
+it) and checks every block against the back end's per-block state.
+``FormatHardResetTest`` resets in mid-format and repeats the format.
 
 Not run: coverage and synthesis timing at 575 MHz.
