@@ -775,10 +775,10 @@ races, which also passed with the offsets 101 and 202.
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
-     - 34 cycles
+     - 41 cycles
      -
    * - Firmware ``FLUSH`` behind that format and four others
-     - 525 cycles
+     - 512 cycles
      -
 
 The sustained rate is limited by the 32 miss IDs. A cold lookup needs one

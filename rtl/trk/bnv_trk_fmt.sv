@@ -46,11 +46,12 @@ module bnv_trk_fmt
   localparam logic [1:0] ERR_NAMESPACE = 2'd1;
   localparam logic [1:0] ERR_RANGE = 2'd2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_LOOKUP,
     S_CHECK,
     S_WAIT_DSM,
+    S_PIECE,
     S_HINT,
     S_INSERT,
     S_DRAIN,
@@ -161,14 +162,15 @@ module bnv_trk_fmt
   logic [NSZE_W-1:0] remain_r;
   logic [63:0] cur_slba_r;
   logic [GLBA_W-1:0] cur_glba_r;
+  logic [END_W-1:0] cur_end_r;
+  logic [31:0] piece_len_r;
+  logic last_piece_r;
   logic [PENDING_W-1:0] pending_r;
   logic [31:0] piece_len;
-  logic last_piece;
   logic ins_take;
 
   assign piece_len = (remain_r[NSZE_W-1:PIECE_SHIFT] != '0) ? 32'(1) << PIECE_SHIFT :
       32'(remain_r[PIECE_SHIFT-1:0]);
-  assign last_piece = (remain_r == NSZE_W'(piece_len));
   assign ins_take = o_ins_valid && i_ins_ready;
 
   // Checks, first failing one wins
@@ -197,6 +199,9 @@ module bnv_trk_fmt
       remain_r <= '0;
       cur_slba_r <= '0;
       cur_glba_r <= '0;
+      cur_end_r <= '0;
+      piece_len_r <= '0;
+      last_piece_r <= 1'b0;
     end else begin
       case (state_r)
         S_IDLE: begin
@@ -244,8 +249,16 @@ module bnv_trk_fmt
 
         S_WAIT_DSM: begin
           if (!i_dsm_busy) begin
-            state_r <= job_hint_r ? S_HINT : S_INSERT;
+            state_r <= S_PIECE;
           end
+        end
+
+        // Size the next piece
+        S_PIECE: begin
+          piece_len_r <= piece_len;
+          cur_end_r <= END_W'(cur_glba_r) + END_W'(piece_len);
+          last_piece_r <= (remain_r == NSZE_W'(piece_len));
+          state_r <= job_hint_r ? S_HINT : S_INSERT;
         end
 
         S_HINT: begin
@@ -254,17 +267,13 @@ module bnv_trk_fmt
           end
         end
 
-        // Step to the next piece
+        // Step past the inserted piece
         S_INSERT: begin
           if (i_ins_ready) begin
-            remain_r   <= remain_r - NSZE_W'(piece_len);
-            cur_slba_r <= cur_slba_r + 64'(piece_len);
-            cur_glba_r <= cur_glba_r + GLBA_W'(piece_len);
-            if (last_piece) begin
-              state_r <= S_DRAIN;
-            end else begin
-              state_r <= job_hint_r ? S_HINT : S_INSERT;
-            end
+            remain_r   <= remain_r - NSZE_W'(piece_len_r);
+            cur_slba_r <= cur_slba_r + 64'(piece_len_r);
+            cur_glba_r <= GLBA_W'(cur_end_r);
+            state_r    <= last_piece_r ? S_DRAIN : S_PIECE;
           end
         end
 
@@ -302,22 +311,23 @@ module bnv_trk_fmt
     o_hint = '0;
     o_hint.ns = job_ns_r;
     o_hint.slba = cur_slba_r;
-    o_hint.nlb = piece_len;
+    o_hint.nlb = piece_len_r;
     o_hint.ad = 1'b1;
 
     o_ins = '0;
     o_ins.kind = POP_INSERT;
     o_ins.ns = job_ns_r;
     o_ins.glba = cur_glba_r;
-    o_ins.glba_end = END_W'(cur_glba_r) + END_W'(piece_len);
-    o_ins.len = piece_len;
+    o_ins.glba_end = cur_end_r;
+    o_ins.len = piece_len_r;
     o_ins.lbads4k = ns_lbads4k_r;
     o_ins.meta8 = ns_meta8_r;
   end
 
   // DSM jobs are held from the cycle after START, and the ports change hands once the DSM engine is idle
   assign o_hold_dsm = busy_r;
-  assign o_owns_port = (state_r == S_HINT) || (state_r == S_INSERT) || (state_r == S_DRAIN);
+  assign o_owns_port = (state_r == S_PIECE) || (state_r == S_HINT) || (state_r == S_INSERT) ||
+      (state_r == S_DRAIN);
   assign o_busy = busy_r || (pending_r != '0);
 
 `ifndef SYNTHESIS
@@ -336,7 +346,7 @@ module bnv_trk_fmt
       o_ins
   ));
   a_piece_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len_r != '0);
 `endif
 
 endmodule
