@@ -42,6 +42,12 @@ RANGE_OPCODES = {OP_READ, OP_WRITE, OP_COMPARE, OP_VERIFY, OP_WRITE_ZEROES}
 MDTS_OPCODES = {OP_READ, OP_WRITE, OP_COMPARE}
 PAGE = 4096
 
+# Tracker format outcome (FMT_STATUS.ERROR) and piece size
+FMT_ERROR_NONE = 0
+FMT_ERROR_NAMESPACE = 1
+FMT_ERROR_RANGE = 2
+FMT_PIECE_BLOCKS = 1 << 31
+
 
 def status_name(status):
     return STATUS_NAMES.get(tuple(status), f"SCT {status[0]:#x} SC {status[1]:#04x}")
@@ -319,6 +325,23 @@ class NvmeModel:
         for glba in keys:
             self.blocks.pop(glba, None)
             self.unknown.discard(glba)
+
+    def format_namespace(self, nsid, start=0, count=0):
+        """Tracker format of [start, start + count): (ERROR code, pieces as (glba, slba, nblocks))."""
+        ns = self.namespaces.get(nsid)
+        if ns is None or not ns.active or not 1 <= nsid <= 32:
+            return FMT_ERROR_NAMESPACE, []
+        if start >= ns.nsze:
+            return FMT_ERROR_RANGE, []
+
+        # Clip to the namespace, then cut into pieces that fit a 32-bit block count
+        end = ns.nsze if count == 0 else min(ns.nsze, start + count)
+        pieces = []
+        for slba in range(start, end, FMT_PIECE_BLOCKS):
+            nblocks = min(FMT_PIECE_BLOCKS, end - slba)
+            pieces.append((ns.base + slba, slba, nblocks))
+            self.deallocate_range(ns, slba, nblocks)
+        return FMT_ERROR_NONE, pieces
 
     def fill_pattern(self, ns, glba):
         """Fill byte of a deallocated block: FFh for DRB 010b, zeros for 001b and 000b."""

@@ -294,3 +294,19 @@ RESETS = [
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
 def test_resets(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_verify: namespace format, scattered SGLs, the SQE burst rate and resets at the ports
+VERIFY = [
+    "SqeBurstTest",
+    "FormatTest",
+    "SglScatterTest",
+    "DisableStreamTest",
+    "HardResetFetchTest",
+    "SqDeleteFetchTest",
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_verify") for n in VERIFY])
+def test_verify(name, config, module):
+    run(name, config, module=module)
