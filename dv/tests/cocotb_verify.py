@@ -9,7 +9,7 @@ import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cocotb_top import NvmeTest
-from cocotb_traffic import SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, sgl_descriptor
+from cocotb_traffic import SGL_BUCKET, SGL_DATA, SglMixin
 from env import regmap as R
 from env.host import ADMIN_CQ_BASE, DATA_BASE, IO_CQ_BASE, IO_SQ_BASE, MSIX_BASE
 from env.ports import HostPortMonitor
@@ -217,18 +217,20 @@ class DisableStreamTest(VerifyTest):
         for qid in queues:
             await self.ring(qid)
 
-        # Clear CC.EN once data bursts are flowing
+        # Clear CC.EN once the first reads have completed and the others stream their data
         start = self.now
-        while self.now - start < 40_000 and sum(1 for _, addr, _ in self.ports.aw if addr >= DATA_BASE) < 80:
+        while self.now - start < 40_000 and sum(e.completed is not None for e in exps) < 24:
             await self.cycles(8)
         data_bursts = sum(1 for _, addr, _ in self.ports.aw if addr >= DATA_BASE)
+        recent = sum(1 for cycle, addr, _ in self.ports.aw if addr >= DATA_BASE and cycle > self.now - 200)
         done_before = sum(e.completed is not None for e in exps)
-        self.check(data_bursts >= 80, f"only {data_bursts} host data bursts seen before CC.EN was cleared")
-        self.check(done_before < len(exps), "every read completed before CC.EN was cleared")
+        self.check(recent >= 8, f"only {recent} host data bursts in the 200 cycles before CC.EN was cleared")
+        self.check(done_before < len(exps) // 2, f"{done_before} reads completed before CC.EN was cleared")
         clear = self.now
         await self.host.disable()
-        self.info("CC.EN cleared at cycle %d with %d data bursts written, %d of %d reads complete, %d back-end "
-                  "requests outstanding", clear, data_bursts, done_before, len(exps), len(self.p.ftl.outstanding))
+        self.info("CC.EN cleared at cycle %d with %d data bursts written (%d in the last 200 cycles), %d of %d "
+                  "reads complete, %d back-end requests outstanding", clear, data_bursts, recent, done_before,
+                  len(exps), len(self.p.ftl.outstanding))
 
         ready_off = await self.poll_ready(False)
         if not self.check(ready_off is not None, "CSTS.RDY not clear 60,000 cycles after CC.EN was cleared"):
@@ -350,7 +352,8 @@ class HardResetFetchTest(VerifyTest):
 class SqDeleteFetchTest(VerifyTest):
     config = dict(watchdog=400_000)
 
-    FETCH_DELAY = 4000
+    # Longer than a Delete I/O SQ takes through the admin queue and the firmware model
+    FETCH_DELAY = 12_000
 
     def fetch_in_flight(self, exp, since, cycle):
         issued = self.ports.reads_touching(exp.sqe_addr, exp.sqe_addr + 64, since=since)
@@ -498,6 +501,8 @@ class FormatTest(VerifyTest):
         expect, pieces = self.model.format_namespace(nsid, start, count)
         self.info("%s: format NSID %d from LBA %d, %s blocks: ERROR %s in %d cycles, model %d with %d pieces",
                   label, nsid, start, count or "all", error, self.now - began, expect, len(pieces))
+        if not self.check(error is not None, f"{label}: FMT_STATUS.DONE not set"):
+            return None
         self.check(error == expect, f"{label}: format ERROR {error}, model gives {expect}")
         ns = self.namespaces.get(nsid)
         deallocs = [r for r in self.p.ftl.stream[stream_mark:] if r.op == 3 and ns is not None and r.ns == nsid - 1]
@@ -531,8 +536,10 @@ class FormatTest(VerifyTest):
         self.info("format of namespace 2 with hints, traffic on namespaces 1 and 3 meanwhile")
         traffic = cocotb.start_soon(self.traffic(10, "traffic during the format"))
         await self.cycles(2500)
-        await self.format(2, hint=True, label="whole namespace")
+        done = await self.format(2, hint=True, label="whole namespace")
         await traffic
+        if done is None:
+            return
 
         self.info("namespace 2 reads its fill (DRB %d) after the format", ns2.drb)
         never = sorted(self.rng.sample(range(4096, ns2.nsze - 8), 8))
@@ -571,4 +578,64 @@ class FormatTest(VerifyTest):
         await self.format(0, label="NSID 0")
         await self.format(2, ns2.nsze, label="range past the end")
         await self.read_back(3, 2, [100] + rewritten, 1)
+        self.sb.final_check()
+
+
+# 4 KiB transfers scattered over many SGL descriptors
+@pyuvm.test()
+class SglScatterTest(VerifyTest, SglMixin):
+    """Writes and reads of 4 KiB over 64 and up to 4,096 data blocks and bit buckets."""
+
+    config = dict(watchdog=3_000_000, host_busy=10, be_busy=10, be_latency=600, be_jitter=200)
+
+    def scatter(self, count, total=4096, buckets=False, zero_length=0):
+        """count pieces of mixed lengths adding up to total, some bit buckets on a read."""
+        cuts = sorted(self.rng.sample(range(1, total), count - 1))
+        bounds = [0] + cuts + [total]
+        pieces = []
+        for index in range(count):
+            kind = SGL_BUCKET if buckets and self.rng.random() < 0.3 else SGL_DATA
+            pieces.append((kind, bounds[index + 1] - bounds[index]))
+        for _ in range(zero_length):
+            pieces.insert(self.rng.randrange(len(pieces) + 1), (SGL_DATA, 0))
+        return pieces
+
+    async def run_sgl(self, sqe, label, timeout=400_000):
+        exp = self.issue(1, sqe)
+        self.check(exp.status == SUCCESS, f"{label}: model predicts {status_name(exp.status)}, expected success")
+        await self.ring(1)
+        began = self.now
+        await self.wait_done(timeout, [exp])
+        status = status_name(exp.cqe.status) if exp.completed is not None else "no CQE"
+        self.info("%s: %s after %d cycles", label, status, self.now - began)
+        return exp
+
+    async def scatter_pair(self, nsid, slba, nblocks, count, per_list, label):
+        """SGL write, PRP read back, then SGL read with bit buckets, each checked byte for byte."""
+        ns = self.namespaces[nsid]
+        total = nblocks * ns.block_bytes
+        pieces = self.scatter(count, total, zero_length=2)
+        lengths = [n for _, n in pieces if n]
+        self.info("%s: write over %d data blocks of %d to %d bytes, %d a list", label, len(lengths), min(lengths),
+                  max(lengths), per_list)
+        await self.run_sgl(self.sgl_rw(OP_WRITE, nsid, slba, nblocks, pieces, per_list=per_list), f"{label} write")
+        await self.rw(1, "r", nsid, slba, nblocks)
+        pieces = self.scatter(count, total, buckets=True)
+        buckets = sum(1 for kind, _ in pieces if kind == SGL_BUCKET)
+        self.info("%s: read over %d descriptors, %d of them bit buckets", label, len(pieces), buckets)
+        await self.run_sgl(self.sgl_rw(OP_READ, nsid, slba, nblocks, pieces, per_list=per_list), f"{label} read")
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        await self.rw(1, "w", 1, 0x400, 32)
+        self.align = 1
+
+        await self.scatter_pair(1, 0x400, 8, 64, 64, "64 descriptors, one list")
+        await self.scatter_pair(1, 0x408, 8, 64, 7, "64 descriptors in lists of 7")
+        await self.scatter_pair(2, 0x40, 1, 64, 13, "one 4 KiB block over 64 descriptors")
+        await self.scatter_pair(1, 0x414, 8, 64, 31, "64 descriptors over two units")
+        await self.scatter_pair(1, 0x420, 8, 512, 32, "512 descriptors, one a list block")
+
+        # Data blocks have byte granularity, so one byte a descriptor is the most a 4 KiB unit can take
+        await self.scatter_pair(1, 0x428, 8, 4096, 255, "4,096 one-byte descriptors")
         self.sb.final_check()
