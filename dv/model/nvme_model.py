@@ -187,64 +187,42 @@ def sgl_walk(desc, length, read_bytes):
     return SUCCESS, pieces
 
 
-SGL_UNIT_DESCRIPTORS = 31
-
-
-def sgl_walk_units(desc, length, read_bytes, to_host=True, unit_starts=(0,)):
-    """SGL walk as the walker reads it: (status, pieces, data offset of the first error).
+def sgl_walk_on_demand(desc, length, read_bytes, to_host=True):
+    """SGL walk as the walker reads it: (status, pieces).
 
     Descriptors are read only while data space is still needed, so a bad
-    descriptor past the transfer is never seen. Every unit (data-space offsets
-    in unit_starts) may use at most SGL_UNIT_DESCRIPTORS data or bit bucket
-    descriptors.
+    descriptor past the transfer is never seen. Data blocks and bit buckets
+    have any byte address and length, and a unit may use any number of them.
     """
     pieces = []
-    extents = []
     total = 0
     current = [desc]
     index = 0
     in_last = False
-    status = SUCCESS
     while total < length:
         if index >= len(current):
-            status = DATA_SGL_LENGTH
-            break
+            return DATA_SGL_LENGTH, pieces
         addr, dlen, dtype = struct.unpack("<QI3xB", current[index])
         index += 1
         kind = dtype >> 4
         if kind in (0, 1):
             if kind == 1 and not to_host:
-                status = SGL_DESC_INVALID
-                break
+                return SGL_DESC_INVALID, pieces
             if dlen == 0:
                 continue
             take = min(dlen, length - total)
             pieces.append((addr, take, kind == 1))
-            extents.append((total, total + take))
             total += take
         elif kind in (2, 3):
             if index != len(current) or in_last or dlen == 0 or dlen % 16 or addr % 16:
-                status = SGL_DESC_INVALID
-                break
+                return SGL_DESC_INVALID, pieces
             raw = read_bytes(addr, dlen)
             current = [raw[i:i + 16] for i in range(0, dlen, 16)]
             index = 0
             in_last = kind == 3
         else:
-            status = SGL_TYPE_INVALID
-            break
-
-    # Apply the per-unit descriptor limit up to the unit that met the error
-    bounds = list(unit_starts) + [length]
-    error_at = total if status != SUCCESS else length
-    for unit in range(len(bounds) - 1):
-        lo, hi = bounds[unit], bounds[unit + 1]
-        if lo > error_at:
-            break
-        used = sum(1 for a, b in extents if a < hi and lo < b)
-        if used > SGL_UNIT_DESCRIPTORS:
-            return SGL_DESC_INVALID, pieces, lo
-    return status, pieces, (error_at if status != SUCCESS else None)
+            return SGL_TYPE_INVALID, pieces
+    return SUCCESS, pieces
 
 
 class Expectation:
@@ -417,7 +395,7 @@ class NvmeModel:
         stride = bsize + 8 if ext else bsize
         return nblocks, bsize, meta, ext, stride
 
-    def _host_map(self, sqe, length, mem, unit_starts=(0,)):
+    def _host_map(self, sqe, length, mem):
         if sqe.psdt == 0:
             status, pieces = prp_walk(sqe.prp1, sqe.prp2, length, mem.read_qword)
             pieces = [(a, n, False) for a, n in pieces]
@@ -425,14 +403,8 @@ class NvmeModel:
             return INVALID_FIELD, []
         else:
             desc = struct.pack("<QQ", sqe.prp1, sqe.prp2)
-            status, pieces, _ = sgl_walk_units(desc, length, mem.read, sqe.opcode == OP_READ, unit_starts)
+            status, pieces = sgl_walk_on_demand(desc, length, mem.read, sqe.opcode == OP_READ)
         return status, pieces
-
-    @staticmethod
-    def _unit_starts(ns, sqe, stride):
-        """Data-space offsets at which the command's 4 KiB units begin."""
-        per_unit = 1 if ns.lbads4k else 8
-        return [k * stride for k in range(sqe.nlb + 1) if k == 0 or (sqe.slba + k) % per_unit == 0]
 
     @staticmethod
     def _slice(pieces, offset, length):
@@ -449,7 +421,7 @@ class NvmeModel:
 
     def _transfer_pieces(self, exp, ns, sqe, mem):
         nblocks, bsize, meta, ext, stride = self._layout(ns, sqe)
-        status, pieces = self._host_map(sqe, nblocks * stride, mem, self._unit_starts(ns, sqe, stride))
+        status, pieces = self._host_map(sqe, nblocks * stride, mem)
         if status != SUCCESS:
             exp.status = status
             return None

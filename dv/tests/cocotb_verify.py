@@ -350,10 +350,16 @@ class HardResetFetchTest(VerifyTest):
 # SQ deletion while its fetch is in flight
 @pyuvm.test()
 class SqDeleteFetchTest(VerifyTest):
+    """Firmware deletes SQ 2 while the host holds the fetch data of most of its SQEs.
+
+    Firmware clears ENABLE itself rather than on a Delete I/O SQ command,
+    because an admin SQE fetched behind the held reads would only be
+    delivered after them.
+    """
+
     config = dict(watchdog=400_000)
 
-    # Longer than a Delete I/O SQ takes through the admin queue and the firmware model
-    FETCH_DELAY = 12_000
+    FETCH_DELAY = 4000
 
     def fetch_in_flight(self, exp, since, cycle):
         issued = self.ports.reads_touching(exp.sqe_addr, exp.sqe_addr + 64, since=since)
@@ -385,25 +391,26 @@ class SqDeleteFetchTest(VerifyTest):
         self.info("reads on SQ 1 while SQ 2 is deleted")
         background = [self.issue(1, self.read_cmd(1, 1, 8 * self.rng.randrange(8), 8)[0]) for _ in range(16)]
         await self.ring(1)
-        deletions = len(self.fw.deletions)
-        delete = cocotb.start_soon(self.host.admin(0x00, 2, timeout=100_000))
-        while len(self.fw.deletions) == deletions:
-            await self.cycles(4)
-        cleared = self.fw.deletions[-1]["cleared"]
+        await self.fw.read_events()
+        delete = cocotb.start_soon(self.fw.delete_sq(2))
+        while not self.fw.deletions or self.fw.deletions[-1]["qid"] != 2:
+            await self.cycles(1)
+        record = self.fw.deletions[-1]
+        cleared = record["cleared"]
         in_flight = [e for e in exps if self.fetch_in_flight(e, rung, cleared)]
         self.info("ENABLE cleared at cycle %d with the fetches of %d SQEs in flight", cleared, len(in_flight))
         self.check(len(in_flight) >= 8, f"only {len(in_flight)} SQEs of SQ 2 in flight at the deletion")
 
         self.info("8 more SQEs rung on SQ 2 after ENABLE cleared")
-        late = []
-        for _ in range(8):
-            exp = self.issue(2, self.read_cmd(2, 1, 0, 8)[0])
-            late.append(exp)
+        late = [self.issue(2, self.read_cmd(2, 1, 0, 8)[0]) for _ in range(8)]
         await self.ring(2)
-        cqe = await delete
-        self.check(cqe is not None and cqe.status == SUCCESS, "Delete I/O SQ not completed")
+        idle = await delete
+        self.check(idle, "SQ 2 BUSY still set after the deletion")
+        self.info("SQ 2 BUSY clear %d cycles after ENABLE cleared", (record["idle"] or self.now) - cleared)
         await self.wait_done(20_000, background)
         await self.cycles(1000)
+        events = await self.fw.read_events()
+        self.check("inv_sq_db" in events, f"doorbell of the deleted SQ raised no event (events {sorted(events)})")
 
         # Judge every SQE of SQ 2 by whether it was fetched
         fetched = [e for e in exps + late if self.ports.reads_touching(e.sqe_addr, e.sqe_addr + 64, since=rung)]
@@ -415,9 +422,9 @@ class SqDeleteFetchTest(VerifyTest):
         for exp in fetched:
             if not self.check(exp.completed is not None, f"fetched {exp!r} has no CQE"):
                 continue
-            if cqe is not None:
-                self.check(exp.completed < cqe.cycle, f"{exp!r} CQE at {exp.completed} after the Delete CQE at "
-                           f"{cqe.cycle}")
+            if record["idle"] is not None:
+                self.check(exp.completed <= record["idle"], f"{exp!r} CQE at {exp.completed} after BUSY read "
+                           f"clear at {record['idle']}")
             arrival = self.sqe_arrival(exp)
             if arrival is not None and arrival > cleared:
                 self.check(exp.cqe.status == ABORT_SQ_DELETED, f"{exp!r} arrived at {arrival} after ENABLE cleared "
