@@ -388,6 +388,10 @@ class SqDeleteFetchTest(VerifyTest):
             await self.cycles(8)
         self.check(bool(self.ports.reads_touching(*held, since=rung)), "no held fetch of SQ 2 issued")
 
+        # Let the unheld reads start, so that the deletion meets started and unstarted commands
+        while self.now - rung < 3000 and sum(1 for f in self.first_requests(exps[:16], self.namespaces[1]) if f) < 8:
+            await self.cycles(16)
+
         self.info("reads on SQ 1 while SQ 2 is deleted")
         background = [self.issue(1, self.read_cmd(1, 1, 8 * self.rng.randrange(8), 8)[0]) for _ in range(16)]
         await self.ring(1)
@@ -398,8 +402,12 @@ class SqDeleteFetchTest(VerifyTest):
         record = self.fw.deletions[-1]
         cleared = record["cleared"]
         in_flight = [e for e in exps if self.fetch_in_flight(e, rung, cleared)]
-        self.info("ENABLE cleared at cycle %d with the fetches of %d SQEs in flight", cleared, len(in_flight))
+        firsts = self.first_requests(exps, self.namespaces[1])
+        started = [e for e, first in zip(exps, firsts) if first is not None and first < cleared]
+        self.info("ENABLE cleared at cycle %d with the fetches of %d SQEs in flight and %d reads started", cleared,
+                  len(in_flight), len(started))
         self.check(len(in_flight) >= 8, f"only {len(in_flight)} SQEs of SQ 2 in flight at the deletion")
+        self.check(len(started) >= 8, f"only {len(started)} reads of SQ 2 started before the deletion")
 
         self.info("8 more SQEs rung on SQ 2 after ENABLE cleared")
         late = [self.issue(2, self.read_cmd(2, 1, 0, 8)[0]) for _ in range(8)]
@@ -429,6 +437,10 @@ class SqDeleteFetchTest(VerifyTest):
             if arrival is not None and arrival > cleared:
                 self.check(exp.cqe.status == ABORT_SQ_DELETED, f"{exp!r} arrived at {arrival} after ENABLE cleared "
                            f"and ended with {status_name(exp.cqe.status)}")
+        for exp in started:
+            if exp.completed is not None:
+                self.check(exp.cqe.status == SUCCESS, f"{exp!r} started before the deletion and ended with "
+                           f"{status_name(exp.cqe.status)}")
         for exp in never:
             self.check(exp.completed is None, f"{exp!r} never fetched but completed")
             self.sb.expected.pop((exp.sqid, exp.cid), None)
