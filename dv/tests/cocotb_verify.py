@@ -1,6 +1,5 @@
 """Format, scattered SGLs, SQE burst rate and resets at the ports"""
 
-import struct
 import time
 import warnings
 
@@ -13,8 +12,8 @@ from cocotb_traffic import SGL_BUCKET, SGL_DATA, SglMixin
 from env import regmap as R
 from env.host import ADMIN_CQ_BASE, DATA_BASE, IO_CQ_BASE, IO_SQ_BASE, MSIX_BASE
 from env.ports import HostPortMonitor
-from env.streams import BE_READ, BE_WRITE
-from model import (ABORT_SQ_DELETED, DEALLOCATED, OP_READ, OP_WRITE, SUCCESS, rw_sqe, status_name)
+from env.streams import BE_DEALLOC, BE_READ, BE_WRITE
+from model import ABORT_SQ_DELETED, OP_READ, OP_WRITE, SUCCESS, status_name
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -524,7 +523,7 @@ class FormatTest(VerifyTest):
             return None
         self.check(error == expect, f"{label}: format ERROR {error}, model gives {expect}")
         ns = self.namespaces.get(nsid)
-        deallocs = [r for r in self.p.ftl.stream[stream_mark:] if r.op == 3 and ns is not None and r.ns == nsid - 1]
+        deallocs = [r for r in self.p.ftl.stream[stream_mark:] if r.op == BE_DEALLOC and ns is not None and r.ns == nsid - 1]
         seen = [(r.glba, r.nblocks) for r in deallocs]
         self.check(seen == [(g, n) for g, _, n in pieces], f"{label}: deallocate requests {seen}, model gives "
                    f"{[(g, n) for g, _, n in pieces]}")
