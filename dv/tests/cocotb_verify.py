@@ -13,7 +13,7 @@ from env import regmap as R
 from env.host import ADMIN_CQ_BASE, DATA_BASE, IO_CQ_BASE, IO_SQ_BASE, MSIX_BASE
 from env.ports import HostPortMonitor
 from env.streams import BE_DEALLOC, BE_READ, BE_WRITE
-from model import ABORT_SQ_DELETED, OP_READ, OP_WRITE, SUCCESS, status_name
+from model import ABORT_SQ_DELETED, OP_FLUSH, OP_READ, OP_WRITE, SUCCESS, Sqe, status_name
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -366,18 +366,19 @@ class SqDeleteFetchTest(VerifyTest):
         return bool(issued) and issued[0][0] <= cycle and (arrival is None or arrival > cycle)
 
     async def body(self):
-        await self.bring_up(queues=(1, 2), depth=64)
+        # Give every read a unit of its own, so that back-end requests name their command
+        units = list(range(0, 8 * 72, 8))
+        self.preformat(1, [lba + k for lba in units for k in range(8)], lambda lba: lba.to_bytes(4, "little") * 128)
+        await self.bring_up(queues=(1, 2), depth=64, reload=True)
         self.ports.start()
-        for lba in range(0, 64, 8):
-            await self.rw(1, "w", 1, lba, 8)
 
         # Hold the fetches of entries 16 and up of SQ 2
         sq = self.host.sqs[2]
         held = (sq.slot_address(16), sq.slot_address(64))
         self.p.host_mem.read_delay = lambda addr, length: self.FETCH_DELAY if held[0] <= addr < held[1] else 0
         exps = []
-        for _ in range(48):
-            sqe, lists = self.read_cmd(2, 1, 8 * self.rng.randrange(8), 8)
+        for index in range(48):
+            sqe, lists = self.read_cmd(2, 1, units[index], 8)
             exp = self.issue(2, sqe, lists)
             exp.alt_status.add(ABORT_SQ_DELETED)
             exps.append(exp)
@@ -392,7 +393,7 @@ class SqDeleteFetchTest(VerifyTest):
             await self.cycles(16)
 
         self.info("reads on SQ 1 while SQ 2 is deleted")
-        background = [self.issue(1, self.read_cmd(1, 1, 8 * self.rng.randrange(8), 8)[0]) for _ in range(16)]
+        background = [self.issue(1, self.read_cmd(1, 1, lba, 8)[0]) for lba in units[56:]]
         await self.ring(1)
         await self.fw.read_events()
         delete = cocotb.start_soon(self.fw.delete_sq(2))
@@ -409,12 +410,16 @@ class SqDeleteFetchTest(VerifyTest):
         self.check(len(started) >= 8, f"only {len(started)} reads of SQ 2 started before the deletion")
 
         self.info("8 more SQEs rung on SQ 2 after ENABLE cleared")
-        late = [self.issue(2, self.read_cmd(2, 1, 0, 8)[0]) for _ in range(8)]
+        late = [self.issue(2, self.read_cmd(2, 1, lba, 8)[0]) for lba in units[48:56]]
         await self.ring(2)
         idle = await delete
         self.check(idle, "SQ 2 BUSY still set after the deletion")
         self.info("SQ 2 BUSY clear %d cycles after ENABLE cleared", (record["idle"] or self.now) - cleared)
-        await self.wait_done(20_000, background)
+
+        # A completion taken after BUSY clears is written after every CQE of the deleted SQ
+        marker = self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1))
+        await self.ring(1)
+        await self.wait_done(20_000, background + [marker])
         await self.cycles(1000)
         events = await self.fw.read_events()
         self.check("inv_sq_db" in events, f"doorbell of the deleted SQ raised no event (events {sorted(events)})")
@@ -429,9 +434,9 @@ class SqDeleteFetchTest(VerifyTest):
         for exp in fetched:
             if not self.check(exp.completed is not None, f"fetched {exp!r} has no CQE"):
                 continue
-            if record["idle"] is not None:
-                self.check(exp.completed <= record["idle"], f"{exp!r} CQE at {exp.completed} after BUSY read "
-                           f"clear at {record['idle']}")
+            if marker.completed is not None:
+                self.check(exp.completed < marker.completed, f"{exp!r} CQE at {exp.completed} after the CQE at "
+                           f"{marker.completed} of a flush rung once BUSY read clear")
             arrival = self.sqe_arrival(exp)
             if arrival is not None and arrival > cleared:
                 self.check(exp.cqe.status == ABORT_SQ_DELETED, f"{exp!r} arrived at {arrival} after ENABLE cleared "
