@@ -145,6 +145,9 @@ class SqeBurstTest(VerifyTest):
         await self.bring_up(queues=queues, depth=16, vectors=18, reload=True, parallel=4)
         await self.cycles(2000)
         self.ports.start()
+        self.env.latency.start_trace(self.dut, self.dut.clk)
+        dram_reads = []
+        self.p.dram.read_hooks.append(lambda addr, length, arid, cycle: dram_reads.append(cycle))
 
         self.rng.shuffle(lbas)
         exps = []
@@ -182,6 +185,14 @@ class SqeBurstTest(VerifyTest):
         for n in (0, 31, 63, 95, 127):
             self.info("command %3d: arrival %d, first request %d, bound %d", n, arrivals[n], departures[n],
                       departures[n] - excess[n])
+        grants = sorted(cycle for cycle, release, _, _ in self.env.latency.trace if not release)[:128]
+        if len(grants) == 128:
+            self.info("slot grants on the trace port over %d cycles (%.2f cycles a command), first %d cycles after the "
+                      "first SQE", grants[-1] - grants[0], (grants[-1] - grants[0]) / 127, grants[0] - arrivals[0])
+        misses = [cycle for cycle in dram_reads if arrivals[0] <= cycle <= departures[-1]]
+        if len(misses) > 1:
+            self.info("%d bitmap line reads on DRAM over %d cycles (%.2f cycles a read)", len(misses),
+                      misses[-1] - misses[0], (misses[-1] - misses[0]) / (len(misses) - 1))
         self.info("worst command %d: %d cycles past the bound of one command per %d cycles after %d cycles",
                   worst, excess[worst], self.CYCLES_PER_COMMAND, self.LATENCY)
         late = sum(1 for e in excess if e > 0)
