@@ -286,7 +286,7 @@ class DisableStreamTest(VerifyTest):
 # Hard reset with SQE fetches outstanding
 @pyuvm.test()
 class HardResetFetchTest(VerifyTest):
-    config = dict(watchdog=400_000)
+    config = dict(watchdog=400_000, host_busy=10, be_busy=10, dram_busy=10)
 
     FETCH_DELAY = 3000
 
@@ -367,7 +367,7 @@ class SqDeleteFetchTest(VerifyTest):
     delivered after them.
     """
 
-    config = dict(watchdog=400_000)
+    config = dict(watchdog=400_000, host_busy=10, be_busy=10, dram_busy=10)
 
     FETCH_DELAY = 4000
 
