@@ -804,12 +804,13 @@ class SglErrorTest(DirectedTest, SglMixin):
         await self.error(rw_sqe(OP_READ, self.cid(1), 1, 0x300, 8, d[0], d[1], psdt=1), SGL_TYPE_INVALID,
                          "descriptor type Eh in DPTR")
 
+        # A unit may use any number of data descriptors
         await self.error(self.sgl_rw(OP_WRITE, 1, 0x320, 8, [(SGL_DATA, 128)] * 32, per_list=8),
-                         SGL_DESC_INVALID, "32 descriptors in one write unit")
+                         SUCCESS, "32 descriptors in one write unit")
         await self.error(self.sgl_rw(OP_READ, 1, 0x300, 8, [(SGL_DATA, 128)] * 32, per_list=8),
-                         SGL_DESC_INVALID, "32 descriptors in one read unit")
+                         SUCCESS, "32 descriptors in one read unit")
         await self.error(self.sgl_rw(OP_READ, 1, 0x300, 16, [(SGL_DATA, 4096)] + [(SGL_DATA, 128)] * 32,
-                                     per_list=11), SGL_DESC_INVALID, "32 descriptors in the second unit of a read")
+                                     per_list=11), SUCCESS, "32 descriptors in the second unit of a read")
 
         sqe = self.sgl_rw(OP_READ, 1, 0x300, 8, [(SGL_DATA, 4096)])
         sqe.psdt = 2

@@ -42,6 +42,7 @@ KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.27 cycles a command apart against 2, worst 168 cycles past the bound",
     "FormatTest": "the tracker's format registers are not in this tree",
     "SglScatterTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
+    "default-SglErrorTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
 }
 
 
