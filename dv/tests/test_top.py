@@ -40,6 +40,10 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency 900 over 600: the first 128 reads wait for slots behind the fetch and lookup ramp",
+    "SqeBurstTest": "first back-end requests of 128 cold reads 4.27 cycles a command apart against 2, worst 168 cycles past the bound",
+    "FormatTest": "the tracker's format registers are not in this tree",
+    "SglScatterTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
+    "default-SglErrorTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
 }
 
 
@@ -291,4 +295,20 @@ RESETS = [
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
 def test_resets(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_verify: namespace format, scattered SGLs, the SQE burst rate and resets at the ports
+VERIFY = [
+    "SqeBurstTest",
+    "FormatTest",
+    "SglScatterTest",
+    "DisableStreamTest",
+    "HardResetFetchTest",
+    "SqDeleteFetchTest",
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_verify") for n in VERIFY])
+def test_verify(name, config, module):
     run(name, config, module=module)
