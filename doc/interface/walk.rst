@@ -22,9 +22,11 @@ lane can have list reads of up to eight units outstanding. The resolver
 takes the returned entries or SGL descriptors and writes the unit's host
 extents into the lane's 32-entry extent FIFO. One segmenter, shared by the
 lanes, takes resolved units in the order in which they were accepted and
-cuts their extents into segments. Because the resolver finishes a unit
-before the segmenter starts it, every error is known before the first
-segment, and a unit is answered either with segments or with one error.
+cuts their extents into segments. The resolver checks every entry or
+descriptor of a unit before the segmenter starts it, so every error is
+known before the first segment, and a unit is answered either with segments
+or with one error. An SGL unit with more extents than the FIFO holds is
+walked twice, first to check it and then to stream its extents (see SGL).
 
 .. list-table::
    :header-rows: 1
@@ -78,8 +80,8 @@ Ports
 ``rst_n`` is low. All three can be high in the first cycle after reset.
 ``o_ctx_ready`` is also low in every cycle in which a lane writes a
 command's walk state back to the RAM. ``o_xfer_ready`` is high every other
-cycle at most, and stays low while the held request waits for a lane or for
-room in its lane. The walker has no registers on the configuration bus.
+cycle at most, also during stop, and stays low while the held request waits
+for a lane or for room in its lane. The walker has no registers on the configuration bus.
 
 Data space and slot layout
 --------------------------
@@ -175,8 +177,11 @@ types:
    * - 3h Last Segment
      - As Segment, and the list it points to is the final one.
 
-A Segment or Last Segment length must be a non-zero multiple of 16 and its
-address a multiple of 16. The walker takes the next descriptor only when the
+Data Block and Bit Bucket descriptors have no alignment or granularity
+rule. Their address can be any byte and their length any number of bytes,
+and a unit can use any number of them, so a 4 KiB unit can be scattered
+over as many as 4,096 one-byte data blocks. A Segment or Last Segment
+length must be a non-zero multiple of 16 and its address a multiple of 16. The walker takes the next descriptor only when the
 unit needs more data space, so a unit that ends exactly on a descriptor
 boundary does not take the next descriptor. The walk state keeps the
 current descriptor, already shortened by what earlier units used, so each
@@ -198,12 +203,20 @@ the next request at once. Any other SGL unit is walked by the resolver,
 which reads the blocks it needs. The lane takes no further unit until such
 a unit is walked, because the next unit starts where this one ends.
 
-A unit may use at most 31 data block or bit bucket descriptors, because
-its extents must fit in the lane's extent FIFO before the first segment is
-sent. A unit that needs more is answered with Invalid SGL Descriptor (0Dh).
-Units before it are answered as usual. Segment and Last Segment
-descriptors, and zero-length data blocks, do not count. Metadata with an
-SGL uses MPTR as a contiguous pointer, as with PRPs.
+A walked unit writes one extent for each data block or bit bucket that it
+uses. When its first 31 extents fill the extent FIFO and the unit needs
+more, the resolver notes the position of the next descriptor and walks on
+without writing extents, only to check the rest of the unit. If it finds an
+error, the unit is answered with that error as usual. Otherwise the unit is
+handed to the segmenter with its first 31 extents, and the resolver walks
+again from the noted position and writes the remaining extents as the
+segmenter takes them. Descriptor blocks that the first pass read past the
+noted one are read again in the second pass. A block read that fails in the
+second pass is issued again until it succeeds, because the unit has already
+sent segments and can no longer be answered with an error. If the SGL in
+host memory changes between the two passes, the data of the unit is
+undefined, but the unit still ends with a segment that has ``last`` set.
+Metadata with an SGL uses MPTR as a contiguous pointer, as with PRPs.
 
 Errors
 ------
@@ -229,8 +242,7 @@ failing point is not defined.
      - Invalid PRP Offset (13h)
    * - A list or descriptor block read issued for the unit returned ``err``
      - Data Transfer Error (04h)
-   * - Bit bucket on a write, bad Segment or Last Segment descriptor, more
-       than 31 descriptors in a unit
+   * - Bit bucket on a write, bad Segment or Last Segment descriptor
      - Invalid SGL Descriptor (0Dh)
    * - SGL data blocks end before the unit
      - Data SGL Length Invalid (0Fh)
@@ -296,8 +308,9 @@ Stop, clear and reset
 
 While ``i_ctrl.stop`` or ``i_ctrl.clear`` is high the walker drops every
 unit in progress without an answer, empties every lane without writing its
-walk state back, accepts and discards new unit requests, and drains the
-beats of list reads already issued. A list read, segment or
+walk state back, and drains the beats of list reads already issued. New
+unit requests are taken and discarded, at most one every other cycle as at
+any other time. A list read, segment or
 unit error that is presented but not taken is withdrawn in the next cycle,
 because the DMA takes no segment and no list read during stop. A list read
 taken in the cycle that stop rises is counted, and its beats are drained.

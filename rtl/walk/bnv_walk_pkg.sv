@@ -78,6 +78,7 @@ package bnv_walk_pkg;
     logic [ULEN_W-1:0] len;
     logic              bucket;
     logic              meta;
+    logic              last;
   } walk_ext_t;
 
   // Resolved unit handed to the segmenter

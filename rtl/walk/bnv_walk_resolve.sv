@@ -60,7 +60,7 @@ module bnv_walk_resolve
   localparam int unsigned BUF_POS_W = BLOCK_W + 2;
   localparam logic [BUF_POS_W-1:0] BLOCK_DESCS = BUF_POS_W'(2 * SGL_BLOCK_BEATS);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     R_IDLE,
     R_DIRECT,
     R_PRP1,
@@ -74,7 +74,9 @@ module bnv_walk_resolve
     R_SGL_NEXT,
     R_SGL_WAIT,
     R_SGL_POP,
-    R_SGL_END
+    R_SGL_END,
+    R_SGL_PUSH,
+    R_SGL_PAD
   } state_e;
 
   state_e state_r;
@@ -101,6 +103,20 @@ module bnv_walk_resolve
   logic [ADDR_W-1:0] desc_addr;
   logic [31:0] desc_len;
   logic [3:0] desc_type;
+
+  // Second pass over a unit with more extents than the FIFO holds
+  logic count_r;
+  logic pass2_r;
+  logic sgl_full;
+  logic sgl_skip;
+  logic [DESC_W-1:0] save_desc_r;
+  logic [ADDR_W-1:0] save_next_r;
+  logic [AUX_CNT_W-1:0] save_remaining_r;
+  logic save_seg_last_r;
+  logic [ULEN_W-1:0] save_need_r;
+  logic [BUF_POS_W-1:0] save_buf_count_r;
+  logic [BUF_POS_W-1:0] save_buf_pos_r;
+  logic reread_r;
 
   // Descriptor block buffer, kept across units of one command
   logic [BUF_POS_W-1:0] buf_count_r;
@@ -130,6 +146,10 @@ module bnv_walk_resolve
   assign desc_addr = desc_r[63:0];
   assign desc_len = desc_r[95:64];
   assign desc_type = desc_r[127:124];
+
+  // Count the rest of a unit once its first extents fill the FIFO
+  assign sgl_full = !pass2_r && (ext_count_r == SGL_EXT_MAX);
+  assign sgl_skip = count_r || sgl_full;
 
   // Pick the entry being turned into an extent
   assign list_state = (state_r == R_LIST1) || (state_r == R_LIST2);
@@ -163,28 +183,37 @@ module bnv_walk_resolve
       o_ext_valid = 1'b1;
       o_ext.addr  = {entry[ADDR_W-1:PAGE_W], first_r ? unit_r.page_off : '0};
       o_ext.len   = entry_len;
+      o_ext.last  = (entry_len == rem_r) && !unit_r.sep_meta;
     end else if (state_r == R_DIRECT) begin
       o_ext_valid = 1'b1;
       o_ext.addr = unit_r.prp1;
       o_ext.len = unit_r.len;
       o_ext.bucket = unit_r.bucket;
+      o_ext.last = !unit_r.sep_meta;
     end else if (state_r == R_META && unit_r.sep_meta) begin
       o_ext_valid = 1'b1;
       o_ext.addr  = unit_r.meta_addr;
       o_ext.len   = ULEN_W'(unit_r.meta_len);
       o_ext.meta  = 1'b1;
-    end else if (state_r == R_SGL_TAKE && ext_count_r != SGL_EXT_MAX) begin
+      o_ext.last  = 1'b1;
+    end else if (state_r == R_SGL_TAKE && !sgl_skip) begin
       o_ext_valid = 1'b1;
       o_ext.addr = desc_addr;
       o_ext.len = take_r;
       o_ext.bucket = (desc_type == SGL_BUCKET);
+      o_ext.last = (need_r == take_r) && !unit_r.sep_meta;
+    end else if (state_r == R_SGL_PAD) begin
+      o_ext_valid = 1'b1;
+      o_ext.len = need_r;
+      o_ext.bucket = 1'b1;
+      o_ext.last = !unit_r.sep_meta;
     end
   end
 
   assign o_beat_ready = (list_step && (qword_r == 2'd3 || left_r == ENT_CNT_W'(1))) ||
       (state_r == R_SGL_WAIT && i_beat_valid);
 
-  assign o_unit_ready = (state_r == R_IDLE) && !i_drop;
+  assign o_unit_ready = rst_n && (state_r == R_IDLE) && !i_drop;
 
   // Read up to the end of the list or of its aligned block, whichever comes first
   // Aligned blocks make the read that covers a descriptor the same whatever
@@ -214,7 +243,7 @@ module bnv_walk_resolve
     end
   end
 
-  assign o_done_valid = (state_r == R_DONE);
+  assign o_done_valid = (state_r == R_DONE) || (state_r == R_SGL_PUSH);
   assign o_done = '{
           tag: unit_r.tag,
           slot: unit_r.slot,
@@ -231,7 +260,7 @@ module bnv_walk_resolve
 
   assign o_ptr_valid = list_step && is_ptr;
   assign o_ptr_page = qword[ADDR_W-1:PAGE_W];
-  assign o_sgl_done = (state_r == R_SGL_END);
+  assign o_sgl_done = (state_r == R_SGL_END) && (!count_r || err_xfer_r || err_other_r);
   assign o_sgl_pos = '{
           desc: desc_r,
           next_addr: next_r,
@@ -266,7 +295,6 @@ module bnv_walk_resolve
           end
         endcase
       end
-      R_SGL_TAKE: flag_valid = (ext_count_r == SGL_EXT_MAX);
       R_SGL_NEXT: begin
         flag_valid  = (remaining_r == '0);
         flag_status = ST_DATA_SGL_LEN;
@@ -283,11 +311,13 @@ module bnv_walk_resolve
       err_other_r <= 1'b0;
       status_r <= ST_SUCCESS;
       ext_count_r <= '0;
+      count_r <= 1'b0;
+      pass2_r <= 1'b0;
     end else begin
       if (o_ext_valid && i_ext_ready) begin
         ext_count_r <= ext_count_r + 1'b1;
       end
-      if (flag_valid && !err_other_r) begin
+      if (flag_valid && !err_other_r && !pass2_r) begin
         err_other_r <= 1'b1;
         status_r <= flag_status;
       end
@@ -295,6 +325,8 @@ module bnv_walk_resolve
         R_IDLE: begin
           if (i_unit_valid) begin
             ext_count_r <= '0;
+            count_r <= 1'b0;
+            pass2_r <= 1'b0;
             err_xfer_r <= 1'b0;
             err_other_r <= i_unit.err;
             status_r <= i_unit.err ? i_unit.status : ST_SUCCESS;
@@ -340,7 +372,7 @@ module bnv_walk_resolve
         end
         R_META: begin
           if (!unit_r.sep_meta || i_ext_ready) begin
-            state_r <= R_DONE;
+            state_r <= pass2_r ? R_IDLE : R_DONE;
           end
         end
         R_DONE: begin
@@ -350,7 +382,7 @@ module bnv_walk_resolve
         end
         R_SGL_EVAL: begin
           if (flag_valid) begin
-            state_r <= R_SGL_END;
+            state_r <= pass2_r ? R_SGL_PAD : R_SGL_END;
           end else if (desc_type == SGL_SEGMENT || desc_type == SGL_LAST_SEGMENT ||
                        desc_len == '0) begin
             state_r <= R_SGL_NEXT;
@@ -359,15 +391,16 @@ module bnv_walk_resolve
           end
         end
         R_SGL_TAKE: begin
-          if (flag_valid) begin
-            state_r <= R_SGL_END;
-          end else if (i_ext_ready) begin
-            state_r <= (need_r == take_r) ? R_SGL_END : R_SGL_EVAL;
+          if (sgl_full && !count_r) begin
+            count_r <= 1'b1;
+          end
+          if (sgl_skip || i_ext_ready) begin
+            state_r <= (need_r == take_r) ? R_SGL_END : R_SGL_NEXT;
           end
         end
         R_SGL_NEXT: begin
           if (flag_valid) begin
-            state_r <= R_SGL_END;
+            state_r <= pass2_r ? R_SGL_PAD : R_SGL_END;
           end else if (o_buf_req) begin
             if (i_buf_grant) begin
               state_r <= R_SGL_POP;
@@ -377,8 +410,10 @@ module bnv_walk_resolve
           end
         end
         R_SGL_WAIT: begin
+          // A block that fails in the second pass is read again, because the unit
+          // has already sent segments and can no longer be answered with an error.
           if (i_beat_valid && i_beat.last) begin
-            if (i_beat.err || buf_err_r) begin
+            if ((i_beat.err || buf_err_r) && !pass2_r) begin
               err_xfer_r <= 1'b1;
               state_r <= R_SGL_END;
             end else begin
@@ -388,7 +423,25 @@ module bnv_walk_resolve
         end
         R_SGL_POP: state_r <= R_SGL_EVAL;
         R_SGL_END: begin
-          state_r <= (err_xfer_r || err_other_r) ? R_DONE : R_META;
+          if (err_xfer_r || err_other_r) begin
+            state_r <= R_DONE;
+          end else if (count_r) begin
+            state_r <= R_SGL_PUSH;
+          end else begin
+            state_r <= R_META;
+          end
+        end
+        R_SGL_PUSH: begin
+          if (i_done_ready) begin
+            count_r <= 1'b0;
+            pass2_r <= 1'b1;
+            state_r <= R_SGL_EVAL;
+          end
+        end
+        R_SGL_PAD: begin
+          if (i_ext_ready) begin
+            state_r <= R_SGL_END;
+          end
         end
         default:   state_r <= R_IDLE;
       endcase
@@ -436,7 +489,7 @@ module bnv_walk_resolve
         seg_last_r <= (desc_type == SGL_LAST_SEGMENT);
       end
     end
-    if (state_r == R_SGL_TAKE && i_ext_ready && ext_count_r != SGL_EXT_MAX) begin
+    if (state_r == R_SGL_TAKE && (sgl_skip || i_ext_ready)) begin
       desc_r[63:0] <= desc_addr + ADDR_W'(take_r);
       desc_r[95:64] <= desc_len - 32'(take_r);
       need_r <= need_r - take_r;
@@ -445,6 +498,36 @@ module bnv_walk_resolve
       desc_r <= buf_desc;
       next_r <= next_r + ADDR_W'(16);
       remaining_r <= remaining_r - 1'b1;
+    end
+    if (state_r == R_SGL_PUSH && i_done_ready) begin
+      desc_r <= save_desc_r;
+      next_r <= save_next_r;
+      remaining_r <= save_remaining_r;
+      seg_last_r <= save_seg_last_r;
+      need_r <= save_need_r;
+    end
+  end
+
+  // Keep the position where the FIFO filled, for the second pass
+  always_ff @(posedge clk) begin
+    if (state_r == R_SGL_TAKE && sgl_full && !count_r) begin
+      save_desc_r <= desc_r;
+      save_next_r <= next_r;
+      save_remaining_r <= remaining_r;
+      save_seg_last_r <= seg_last_r;
+      save_need_r <= need_r;
+      save_buf_count_r <= buf_count_r;
+      save_buf_pos_r <= buf_pos_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_drop) begin
+      reread_r <= 1'b0;
+    end else if (state_r == R_SGL_TAKE && sgl_full && !count_r) begin
+      reread_r <= 1'b0;
+    end else if (count_r && o_rd_valid && i_rd_ready) begin
+      reread_r <= 1'b1;
     end
   end
 
@@ -475,6 +558,10 @@ module bnv_walk_resolve
       if (state_r == R_SGL_POP) begin
         buf_count_r <= buf_count_r - 1'b1;
         buf_pos_r   <= buf_pos_r + 1'b1;
+      end
+      if (state_r == R_SGL_PUSH && i_done_ready) begin
+        buf_count_r <= reread_r ? '0 : save_buf_count_r;
+        buf_pos_r   <= save_buf_pos_r;
       end
     end
   end

@@ -52,6 +52,7 @@ module bnv_walk_seg
   logic [ULEN_W-1:0] rem_r;
   logic bucket_r;
   logic meta_r;
+  logic last_r;
   logic [UNIT_CNT_W-1:0] block_r;
   logic [POS_W-1:0] block_pos_r;
   logic [POS_W-1:0] data_pos_r;
@@ -78,8 +79,9 @@ module bnv_walk_seg
 
   assign seg_free = !seg_valid_r || i_seg_ready;
   assign emit = (state_r == S_EMIT) && seg_free;
-  assign o_done_ready = (state_r == S_IDLE) && !i_drop;
-  assign o_ext_ready = ((state_r == S_LOAD) || (state_r == S_DRAIN && ext_left_r != '0)) && !i_drop;
+  assign o_done_ready = rst_n && (state_r == S_IDLE) && !i_drop;
+  assign o_ext_ready = rst_n && ((state_r == S_LOAD) || (state_r == S_DRAIN && ext_left_r != '0)) &&
+      !i_drop;
 
   // Map the data space position to slot bytes
   assign block_bytes = unit_r.lbads4k ? PAGE_BYTES : BLOCK_512;
@@ -134,13 +136,12 @@ module bnv_walk_seg
         end
         S_LOAD: begin
           if (i_ext_valid) begin
-            ext_left_r <= ext_left_r - 1'b1;
             state_r <= S_EMIT;
           end
         end
         S_EMIT: begin
           if (emit && extent_end) begin
-            state_r <= (ext_left_r == '0) ? S_IDLE : S_LOAD;
+            state_r <= last_r ? S_IDLE : S_LOAD;
           end
         end
         S_DRAIN: begin
@@ -174,6 +175,7 @@ module bnv_walk_seg
       rem_r <= i_ext.len;
       bucket_r <= i_ext.bucket;
       meta_r <= i_ext.meta;
+      last_r <= i_ext.last;
     end
     if (emit) begin
       addr_r <= {
@@ -216,7 +218,7 @@ module bnv_walk_seg
       seg_r.slot <= unit_r.slot;
       seg_r.slot_off <= slot_off;
       seg_r.tag <= unit_r.tag;
-      seg_r.last <= extent_end && (ext_left_r == '0);
+      seg_r.last <= extent_end && last_r;
     end
   end
 

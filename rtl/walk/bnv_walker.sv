@@ -53,7 +53,8 @@ module bnv_walker
   typedef enum logic [1:0] {
     D_IDLE,
     D_HELD,
-    D_LOAD
+    D_LOAD,
+    D_DROP
   } disp_state_e;
 
   logic drop;
@@ -200,7 +201,9 @@ module bnv_walker
   );
 
   // Accept unit requests into one holding register
-  assign o_xfer_ready = rst_n && ((disp_r == D_IDLE) || drop);
+  // A request taken during stop passes through D_DROP, so requests are taken
+  // every other cycle at most also while they are discarded.
+  assign o_xfer_ready = rst_n && (disp_r == D_IDLE);
 
   always_ff @(posedge clk) begin
     if (o_xfer_ready && i_xfer_valid && !drop) begin
@@ -246,17 +249,17 @@ module bnv_walker
   assign order_push = disp_hit || disp_miss;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n) begin
       disp_r <= D_IDLE;
     end else begin
       case (disp_r)
         D_IDLE: begin
           if (i_xfer_valid) begin
-            disp_r <= D_HELD;
+            disp_r <= drop ? D_DROP : D_HELD;
           end
         end
         D_HELD: begin
-          if (disp_hit) begin
+          if (drop || disp_hit) begin
             disp_r <= D_IDLE;
           end else if (disp_miss) begin
             disp_r <= D_LOAD;
@@ -587,6 +590,8 @@ module bnv_walker
   a_block_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
                    |lane_buf_we |-> lane_buf_we == (LANES'(1) << owner));
+  a_xfer_pacing :
+  assert property (@(posedge clk) disable iff (!rst_n) i_xfer_valid && o_xfer_ready |=> !o_xfer_ready);
   a_reads_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reads_r <= READ_CNT_W'(LIST_READS));
 `endif

@@ -12,7 +12,7 @@ from pyuvm import ConfigDB, uvm_test
 from bnv_types import CTRL
 from stream_agent import send
 from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
-from walk_model import PAGE, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command
+from walk_model import PAGE, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command
 from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
     xfer_word
 
@@ -426,9 +426,7 @@ class stop_under_traffic(WalkTest):
         await self.run_all(cmds)
 
 
-# The walker takes a unit request in every cycle of a stop, against the
-# one-in-two limit on o_xfer_ready in its interface specification (Ports)
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class stop_request_pacing(WalkTest):
     """Unit requests discarded during a stop are taken every other cycle at most."""
 
@@ -696,8 +694,8 @@ class list_read_rate(WalkTest):
 
 
 @pyuvm.test()
-class sgl_descriptor_limit(WalkTest):
-    """A unit may use 31 data descriptors; the 32nd answers Invalid SGL Descriptor."""
+class sgl_descriptor_count(WalkTest):
+    """Units of 31, 32 and more data descriptors, from lists that cross block boundaries."""
 
     seed = 122
 
@@ -705,25 +703,130 @@ class sgl_descriptor_limit(WalkTest):
         rng, layout = self.rng, self.layout
         tags = iter(layout.unique_tags(40))
         cmds = []
-        expect_errors = 0
         for _ in range(4):
-            # Cover one 4 KiB unit with 31 descriptors, within the limit
+            # Cover one 4 KiB unit with 31 and with 32 descriptors
             lengths = [128] * 30 + [256]
             rng.shuffle(lengths)
             cmds.append((layout.sgl_command(next(tags), lengths, rng.choice([31, 8, 5])), 0, True))
-            # Cover one 4 KiB unit with 32 descriptors
             cmds.append((layout.sgl_command(next(tags), [128] * 32, rng.choice([32, 7, 40])), 0,
                          True))
-            expect_errors += 1
-            # Use 16 descriptors in each of eight units, from lists that cross block boundaries
+            # Use 16 descriptors in each of eight units
             cmds.append((layout.sgl_command(next(tags), [256] * 128, rng.choice([128, 50, 33])),
                          0, True))
-            # Fail a later unit that needs 32 descriptors after earlier units pass
-            lengths = [512] * 16 + [64] * 64
+            # Follow eight units of 16 descriptors with eight of 64
+            lengths = [512] * 16 + [64] * 64 + [512] * 8
             cmds.append((layout.sgl_command(next(tags), lengths, rng.choice([80, 20])), 0, True))
-            expect_errors += 1
         await self.run_all(cmds)
         board = self.board
-        self.logger.info(f"{board.units_checked - board.errors_checked} units within the "
-                         f"descriptor limit, {board.errors_checked} over it")
-        assert board.errors_checked == expect_errors, "descriptor limit not reached as planned"
+        self.logger.info(f"{board.units_checked} units of up to 64 descriptors")
+        assert board.errors_checked == 0, "a unit failed on its descriptor count"
+
+
+def scatter_pieces(layout, count, c2h, total=4096):
+    """Data blocks, bit buckets on reads and zero-length blocks covering total bytes."""
+    rng = layout.rng
+    lengths = layout.split(total, count)
+    pieces = []
+    for length in lengths:
+        if rng.random() < 0.05:
+            pieces.append((SGL_DATA, 0))
+        kind = SGL_BUCKET if c2h and rng.random() < 0.3 else SGL_DATA
+        pieces.append((kind, length))
+    return pieces
+
+
+@pyuvm.test()
+class sgl_scatter(WalkTest):
+    """4 KiB reads and writes scattered over 64 data blocks and over 4,096 one-byte blocks."""
+
+    seed = 124
+
+    async def body(self):
+        layout, rng = self.layout, self.layout.rng
+        tags = iter(layout.unique_tags(40))
+        cmds = []
+        for count in (64, 4096):
+            for c2h in (False, True):
+                for lbads4k in (True, False):
+                    pieces = scatter_pieces(layout, count, c2h)
+                    cmd = layout.scatter_command(next(tags), pieces, [1, 7, 33, 200], c2h,
+                                                 lbads4k=lbads4k)
+                    cmds.append((cmd, rng.randrange(8), True))
+                    self.logger.info(f"{'read' if c2h else 'write'} of 4 KiB over {count} "
+                                     f"blocks, {sum(1 for k, _ in pieces if k == SGL_BUCKET)} "
+                                     f"bit buckets, {'4 KiB' if lbads4k else '512-byte'} blocks")
+        # Carry the position across units, with separate metadata after each
+        for c2h in (False, True):
+            pieces = scatter_pieces(layout, 64 * 4, c2h, total=4 * 4096)
+            cmd = layout.scatter_command(next(tags), pieces, [31, 64, 254], c2h, lbads4k=True,
+                                         host_meta=True)
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds, limit_cycles=1000000)
+        board = self.board
+        self.logger.info(f"{board.units_checked} scattered units, {board.segments_checked} "
+                         "segments")
+        assert board.errors_checked == 0, "a scattered unit failed"
+        assert board.segments_checked >= 2 * 4096, "the one-byte blocks were not walked"
+
+
+@pyuvm.test()
+class sgl_second_pass_read_error(WalkTest):
+    """A descriptor block that fails when read again for the second pass is read once more."""
+
+    seed = 125
+
+    async def body(self):
+        layout, host = self.layout, self.env.host
+        tags = layout.unique_tags(4)
+        cmds = []
+        for index, tag in enumerate(tags):
+            c2h = index % 2 == 1
+            cmd = layout.scatter_command(tag, scatter_pieces(layout, 512, c2h), [250], c2h,
+                                         lbads4k=True)
+            # Fail the second read of a descriptor well past the first 31
+            first = cmd.dptr1
+            host.fail_once[first + 16 * (200 + 8 * index)] = 2
+            cmds.append((cmd, 0, True))
+        await self.run_all(cmds)
+        self.logger.info(f"{host.failed_once} block reads failed once in the second pass")
+        assert host.failed_once == len(tags), "the second pass did not read the blocks again"
+        assert self.board.errors_checked == 0, "a unit failed on a second-pass read error"
+
+
+# Each lane reads one descriptor block at a time, and units are answered in order,
+# so the head unit waits a host round trip for each block of its second pass
+@pyuvm.test(expect_fail=True)
+class sgl_small_descriptor_rate(WalkTest):
+    """Unit rate of 4 KiB units of 64 data blocks of 64 bytes at 400-cycle host reads."""
+
+    seed = 126
+    busy = 0.0
+
+    async def body(self):
+        env, host, board, layout = self.env, self.env.host, self.board, self.layout
+        host.latency = (400, 400)
+        units_per_cmd = 8
+        cmds = []
+        for index, tag in enumerate(layout.unique_tags(16)):
+            pieces = [(SGL_DATA, 64)] * (64 * units_per_cmd)
+            cmds.append(layout.scatter_command(tag, pieces, [63], index % 2 == 1, lbads4k=True))
+        await ctx_sent(env, cmds)
+        start = get_sim_time("ns")
+        waits = []
+        for block in range(units_per_cmd):
+            for cmd in cmds:
+                waits.append(await send_unit(env, cmd, block, 1))
+        for done in waits:
+            await with_timeout(done.wait(), 4000000, "ns")
+        cycles = int((get_sim_time("ns") - start) // CLOCK_NS)
+        units = len(waits)
+        per_unit = cycles / units
+        self.logger.info(f"{units} units of 64 descriptors ({board.segments_checked} segments) in "
+                         f"{cycles} cycles: {per_unit:.1f} cycles per unit, "
+                         f"{board.segments_checked / cycles:.2f} segments per cycle, "
+                         f"{host.reads} list reads")
+        errors = env.errors()
+        assert not errors, errors[0]
+        assert board.units_checked == units and board.errors_checked == 0
+        # A 4 KiB unit is 128 beats on the host data path, which moves one beat a cycle
+        assert per_unit <= 128, f"{per_unit:.1f} cycles per unit, more than 128"

@@ -13,7 +13,8 @@ TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset
          "dsm_range_list", "stop_under_traffic", "stop_request_pacing", "psdt_ignored_without_sgl",
          "context_and_unit_same_cycle", "sgl_data_block_no_stall", "list_read_overlap",
          "reset_under_traffic", "many_commands_random_return", "list_read_rate",
-         "sgl_descriptor_limit")
+         "sgl_descriptor_count", "sgl_scatter", "sgl_second_pass_read_error",
+         "sgl_small_descriptor_rate")
 TESTS_WITHOUT_SGL = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
                      "invalid_offsets", "psdt_ignored_without_sgl")
 
@@ -37,7 +38,7 @@ def run_walker(name, sgl_en, tests):
                  parameters={"SGL_EN": sgl_en},
                  build_args=["--assert", "-Wno-fatal", "-j", "2"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
-    testcase = [selected] if selected else list(tests)
+    testcase = selected.split(",") if selected else list(tests)
     results = runner.test(hdl_toplevel="bnv_walker", test_module="cocotb_walk", build_dir=build,
                           test_dir=build, seed=int(os.environ.get("BNV_SEED", "1")),
                           testcase=testcase,

@@ -79,6 +79,9 @@ class HostResponder(uvm_component):
         self.out_of_order = 0
         self.max_outstanding = 0
         self.errors = []
+        # Reads to fail once: qword address and the number of the read that fails
+        self.fail_once = {}
+        self.failed_once = 0
 
     def connect(self, beats):
         self.beats = beats
@@ -136,6 +139,12 @@ class HostResponder(uvm_component):
             while self.pending and self.pending[0][0] <= cycle:
                 _, addr, length, _ = self.pending.popleft()
                 err = int(self.mem.range_bad(addr, length))
+                for qword in [q for q in self.fail_once if addr <= q < addr + length]:
+                    self.fail_once[qword] -= 1
+                    if self.fail_once[qword] == 0:
+                        del self.fail_once[qword]
+                        self.failed_once += 1
+                        err = 1
                 first = addr & ~31
                 last = (addr + length - 1) & ~31
                 for beat_addr in range(first, last + 32, 32):

@@ -6,12 +6,13 @@ the result into segments at entry or descriptor boundaries, slot piece
 boundaries and 4 KiB host pages.
 """
 
+import bisect
+
 from bnv_types import (ST_DATA_SGL_LEN, ST_DATA_XFER_ERROR, ST_INVALID_PRP_OFFSET,
                        ST_INVALID_SGL_DESC, ST_SGL_TYPE, ST_SUCCESS, status)
 
 PAGE = 4096
 META_BASE = 4096
-SGL_EXTENT_LIMIT = 31
 SGL_BLOCK_BYTES = 512
 ST_INVALID_FIELD = status(0, 0x02, 1)
 
@@ -241,25 +242,23 @@ def sgl_unit(cmd, mem, first_block, nblocks):
     spans = []
     walker = sgl_extents(cmd, mem)
     pos = 0
-    used = 0
     while pos < unit_end:
         length, addr, bucket = next(walker)
         lo, hi = pos, pos + length
         if hi > unit_start:
-            used += 1
-            if used > SGL_EXTENT_LIMIT:
-                raise UnitError(ST_INVALID_SGL_DESC)
             spans.append((lo, hi, addr, bucket))
         pos = hi
 
+    starts = [span[0] for span in spans]
+
     def locate(at):
-        for lo, hi, addr, bucket in spans:
-            if lo <= at < hi:
-                host = addr + (at - lo)
-                if bucket:
-                    return host, hi - at, True
-                return host, min(hi - at, PAGE - host % PAGE), False
-        raise AssertionError("position outside the walked SGL")
+        index = bisect.bisect_right(starts, at) - 1
+        lo, hi, addr, bucket = spans[index]
+        assert index >= 0 and lo <= at < hi, "position outside the walked SGL"
+        host = addr + (at - lo)
+        if bucket:
+            return host, hi - at, True
+        return host, min(hi - at, PAGE - host % PAGE), False
 
     return cut(pieces, locate)
 

@@ -128,6 +128,30 @@ class Layout:
         cmd.dptr1, cmd.dptr2 = self.write_sgl_lists(lists, addrs)
         return cmd
 
+    def scatter_command(self, tag, pieces, list_sizes, c2h, lbads4k=False, host_meta=False,
+                        nlb=None):
+        """SGL command over (kind, length) pieces at byte addresses, in lists of the given sizes."""
+        total = sum(length for _, length in pieces)
+        block = 4096 if lbads4k else 512
+        nlb = total // block - 1 if nlb is None else nlb
+        cmd = Command(tag, 1, 0, 0, self.rng.getrandbits(48) & ~3, lbads4k, host_meta, False, nlb,
+                      c2h)
+        blocks = [(kind, length, self.rng.getrandbits(48)) for kind, length in pieces]
+        lists = []
+        while blocks:
+            take = self.rng.choice(list_sizes)
+            lists.append(blocks[:take])
+            blocks = blocks[take:]
+        addrs = [self.new_page() + 16 * self.rng.randrange(256 - len(descs) - 1) for descs in lists]
+        cmd.dptr1, cmd.dptr2 = self.write_sgl_lists(lists, addrs)
+        return cmd
+
+    def split(self, total, count, smallest=1):
+        """Random lengths of at least smallest bytes that add up to total."""
+        spare = total - count * smallest
+        cuts = sorted(self.rng.randint(0, spare) for _ in range(count - 1))
+        return [smallest + high - low for low, high in zip([0] + cuts, cuts + [spare])]
+
     def unique_tags(self, count):
         return self.rng.sample(range(4096), count)
 
