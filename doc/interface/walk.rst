@@ -81,7 +81,8 @@ Ports
 ``o_ctx_ready`` is also low in every cycle in which a lane writes a
 command's walk state back to the RAM. ``o_xfer_ready`` is high every other
 cycle at most, also during stop, and stays low while the held request waits
-for a lane or for room in its lane. The walker has no registers on the configuration bus.
+for a lane or for room in its lane. The walker has no registers on the
+configuration bus.
 
 Data space and slot layout
 --------------------------
@@ -181,11 +182,12 @@ Data Block and Bit Bucket descriptors have no alignment or granularity
 rule. Their address can be any byte and their length any number of bytes,
 and a unit can use any number of them, so a 4 KiB unit can be scattered
 over as many as 4,096 one-byte data blocks. A Segment or Last Segment
-length must be a non-zero multiple of 16 and its address a multiple of 16. The walker takes the next descriptor only when the
-unit needs more data space, so a unit that ends exactly on a descriptor
-boundary does not take the next descriptor. The walk state keeps the
-current descriptor, already shortened by what earlier units used, so each
-unit continues where the previous unit of the command stopped.
+length must be a non-zero multiple of 16 and its address a multiple of 16.
+The walker takes the next descriptor only when the unit needs more data
+space, so a unit that ends exactly on a descriptor boundary does not take
+the next descriptor. The walk state keeps the current descriptor, already
+shortened by what earlier units used, so each unit continues where the
+previous unit of the command stopped.
 
 Descriptors are read in blocks. When the lane has no descriptor of the
 current list buffered, it reads from the next descriptor to the end of the
@@ -210,10 +212,11 @@ without writing extents, only to check the rest of the unit. If it finds an
 error, the unit is answered with that error as usual. Otherwise the unit is
 handed to the segmenter with its first 31 extents, and the resolver walks
 again from the noted position and writes the remaining extents as the
-segmenter takes them. Descriptor blocks that the first pass read past the
-noted one are read again in the second pass. A block read that fails in the
-second pass is issued again until it succeeds, because the unit has already
-sent segments and can no longer be answered with an error. If the SGL in
+segmenter takes them. If the first pass read a further block after the
+noted position, the second pass reads the blocks again from that position.
+A block read that fails in the second pass is issued again until it
+succeeds, because the unit has already sent segments and can no longer be
+answered with an error. If the SGL in
 host memory changes between the two passes, the data of the unit is
 undefined, but the unit still ends with a segment that has ``last`` set.
 Metadata with an SGL uses MPTR as a contiguous pointer, as with PRPs.
@@ -295,13 +298,25 @@ read after exactly 400 cycles and with no backpressure.
      - 471 cycles for the 18 units
    * - Eight PRP-list and eight SGL commands of 128 KiB (SGL lists of eight
        4 KiB data blocks), units interleaved
-     - 13,341 cycles for 512 units, 26 cycles per unit (157 bytes per
+     - 13,332 cycles for 512 units, 26 cycles per unit (157 bytes per
        cycle), 16 list reads outstanding at most
+   * - Eight read and eight write SGL commands of 32 KiB, each 4 KiB unit
+       scattered over 64 data blocks of 64 bytes in lists of 63, units
+       interleaved
+     - 122,054 cycles for 128 units, 954 cycles per unit (required: 128)
 
-A unit moves 128 beats on the host side, so both PRP and SGL commands keep
-the host path busy. One command alone is limited by the eight units that
+A 4 KiB unit moves 128 beats on the host data path, which carries one beat
+a cycle, so the walker must answer a 4 KiB unit in 128 cycles or less on
+average to keep that path busy. PRP commands and SGL commands with large
+data blocks meet this. One command alone is limited by the eight units that
 its lane can hold. More SGL commands than lanes read their blocks again
 each time they return to a lane.
+
+SGL units of many small data blocks miss the rate by a factor of about
+seven. A lane reads one descriptor block at a time, the second pass reads
+again the blocks past the first 31 extents, and units are answered in
+order, so the unit at the head waits a host round trip for each block of
+its second pass.
 
 Stop, clear and reset
 ---------------------
@@ -310,10 +325,13 @@ While ``i_ctrl.stop`` or ``i_ctrl.clear`` is high the walker drops every
 unit in progress without an answer, empties every lane without writing its
 walk state back, and drains the beats of list reads already issued. New
 unit requests are taken and discarded, at most one every other cycle as at
-any other time. A list read, segment or
-unit error that is presented but not taken is withdrawn in the next cycle,
-because the DMA takes no segment and no list read during stop. A list read
-taken in the cycle that stop rises is counted, and its beats are drained.
-``o_idle`` rises once every read has returned and nothing is held.
-``rst_n`` returns all control state to idle. The walk state RAM is not cleared, so you must write a context
-before the first unit of each command.
+any other time. A list read, segment or unit error that is presented but
+not taken is withdrawn in the next cycle, because the DMA takes no segment
+and no list read during stop. A list read taken in the cycle that stop
+rises is counted, and its beats are drained. ``o_idle`` rises once every
+read has returned and nothing is held.
+
+``rst_n`` returns all control state to idle, and every ready of the walker,
+including those between its stages, is low while it is asserted. The walk
+state RAM is not cleared, so you must write a context before the first unit
+of each command.

@@ -567,6 +567,8 @@ module bnv_walk_resolve
   end
 
 `ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_unit_ready);
   a_ext_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    o_ext_valid && !i_ext_ready |=> o_ext_valid && $stable(

@@ -246,6 +246,8 @@ module bnv_walk_seg
   assign o_busy = (state_r != S_IDLE) || seg_valid_r || xerr_valid_r;
 
 `ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !o_done_ready && !o_ext_ready);
   a_seg_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(
