@@ -82,6 +82,13 @@ and ``--like cpl:data`` with seed 20263 drew M39 in its place. M39
 survived the unit's default test, ``CqFullMsixTest``, whose vectors do not
 use aggregation time, and is killed by ``CoalesceTest``.
 
+M07 left the table when the walker resolver's unit ready was held low in
+reset, which changed its line, and ``--like walk:control`` with seed 20264
+drew M40 in its place. M40 reserves two extents too few for a PRP unit in
+the lane's extent FIFO, and ``scripts/mutants_run.py --ids M40`` found it
+killed in 16 s of build and 285 s of test. M08's line did not change, and
+its eqy proof was run again on the new ``bnv_walk_seg`` and still holds.
+
 The results below are from ``make mutants`` (four at once) in ``.ci/run``
 on this tree in a fresh clone, after ``make test``: 25 rows are killed, 3
 are proved equivalent (M08, M17, M36), 2 are waived (M02, M27) and none is
@@ -114,10 +121,6 @@ cores.
      - data
      - killed by ``PrpOffsetRejectTest``, in which the Read and Compare
        would reach the back end
-   * - M07
-     - walk
-     - control
-     - killed by ``test_walk.py::test_walk``
    * - M08
      - walk
      - data
@@ -227,6 +230,13 @@ cores.
      - cpl
      - data
      - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
+   * - M40
+     - walk
+     - control
+     - killed by ``test_walk.py::test_walk`` in its first test,
+       ``prp1_only``. A one-page PRP unit then reserves 63 extents of the
+       32 in its lane's FIFO, so the lane never takes it and the cycle
+       watchdog fires.
 
 Equivalence proofs
 ------------------
@@ -317,5 +327,5 @@ Run time
 The run above took 16 minutes on eight cores with six rows at a time, 75
 minutes of CPU time in all. A top-level row took 47 to 187 s to build with
 the objects of ``make test`` in the cache and 4 to 153 s to test. The
-longest rows are the tracker and walker testbench runs of M07 (11 minutes)
-and M35 (9 minutes).
+longest rows were the walker testbench run of M07 (11 minutes), since
+retired, and the tracker testbench run of M35 (9 minutes).
