@@ -95,6 +95,12 @@ and ``--like cpl:data`` with seed 20263 drew M39 in its place. M39
 survived the unit's default test, ``CqFullMsixTest``, whose vectors do not
 use aggregation time, and is killed by ``CoalesceTest``.
 
+M07 left the table when the walker resolver's unit ready was held low in
+reset, which changed its line, and ``--like walk:control`` with seed 20264
+drew M40 in its place. M40 reserves two extents too few for a PRP unit in
+the lane's extent FIFO. M08's line did not change, and its eqy proof was
+run again on the new ``bnv_walk_seg`` and still holds.
+
 The results below are from ``make mutants`` (four at once) in ``.ci/run``
 on this tree in a fresh clone, after ``make test``: 25 rows are killed, 3
 are proved equivalent (M08, M17, M36), 2 are waived (M02, M27) and none is
@@ -131,10 +137,6 @@ for M32.
      - data
      - killed by ``PrpOffsetRejectTest``, in which the Read and Compare
        would reach the back end
-   * - M07
-     - walk
-     - control
-     - killed by ``prp_list_chain`` of ``test_walk.py``
    * - M08
      - walk
      - data
@@ -242,6 +244,12 @@ for M32.
      - cpl
      - data
      - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
+   * - M40
+     - walk
+     - control
+     - killed by ``prp1_only`` of ``test_walk.py``. A one-page PRP unit
+       then reserves 63 extents of the 32 in its lane's FIFO, so the lane
+       never takes it and the cycle watchdog fires.
 
 Equivalence proofs
 ------------------
@@ -339,9 +347,10 @@ unit rows, run two at a time on a shared machine, took the times below.
    * - Rows
      - Test
      - CPU time per row
-   * - M07
-     - ``prp_list_chain``
-     - 169 s
+   * - M40
+     - ``prp1_only``
+     - not measured on its case alone (16 s build and 285 s test on the
+       whole testbench)
    * - M08 (survivor, whole testbench)
      - ``test_walk.py``
      - 128 s
