@@ -41,8 +41,6 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency 900 over 600: the first 128 reads wait for slots behind the fetch and lookup ramp",
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.27 cycles a command apart against 2, worst 168 cycles past the bound",
-    "SglScatterTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
-    "default-SglErrorTest": "a unit with more than 31 SGL data descriptors ends with Invalid SGL Descriptor",
 }
 
 
