@@ -413,14 +413,18 @@ stop, and a command that ends during stop is dropped. ``o_idle`` rises when
 nothing is left in progress.
 
 Host reads that the DMA issued for an unplaced unit before the stop still
-return, and the DMA writes their data into the unit's slot. Such a unit
-therefore keeps its slot until ``i_dma_idle`` has been high in a cycle of
-stop, and is freed after that. The DMA takes no segment during stop, so no
-placement write can follow once it is idle, and the data placed is
-discarded with the slot. No slot is handed out during stop, so the wait is
-for the whole DMA engine rather than for the reads of each slot.
-``o_idle`` then rises about three cycles plus one cycle per held slot after
-the DMA becomes idle.
+return, and the DMA writes their data into the unit's slot. Segments of a
+Read unit that the DMA has released still read the unit's slot, and more are
+released when the slot's first beat arrives during stop. A unit that waited
+for ``i_placed`` or ``i_sent`` when stop rose therefore keeps its slot until
+every other wait of the unit has ended and ``i_dma_idle`` has been high in a
+later cycle of stop. A Read unit's data is then in the slot, so its
+``o_avail`` pulse came before, and once the DMA is idle no slot read can
+follow. The DMA takes no segment during stop, so no placement write can
+follow either, and the data placed is discarded with the slot. No slot is
+handed out during stop, so the wait is for the whole DMA engine rather than
+for the reads of each slot. ``o_idle`` then rises about three cycles plus one
+cycle per held slot after the DMA becomes idle.
 ``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
 their reset state. Fenced slots are kept, so the late response of a slot in
 ``o_kept`` is still taken after the clear and frees the slot.

@@ -205,6 +205,8 @@ module bnv_sched_rsp
   slot_vec_t xerr_drop;
   slot_vec_t stop_vec;
   slot_vec_t stop_abandon;
+  slot_vec_t settled;
+  slot_vec_t settled_r;
   logic dma_drained_r;
 
   logic placed_ok;
@@ -314,18 +316,23 @@ module bnv_sched_rsp
 
   // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
   assign stop_vec = {NUM_SLOTS{i_ctrl.stop}};
-  assign stop_abandon = w_placed_r & stop_vec;
+  assign stop_abandon = (w_placed_r | w_sent_r) & stop_vec;
+  assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | fill_req_r | wr_req_r);
 
-  // Host reads issued for an abandoned placement still land in its slot, so the slot
-  // is kept until the DMA is idle. The DMA takes no segment during stop, so once it
-  // is idle no placement write can follow.
+  // Keep an abandoned slot until the DMA has been idle with the unit settled
+  // Host reads of an abandoned placement still land in the slot, and a Read unit's
+  // segments already released still read it. Its avail pulse precedes its last data
+  // beat, so once the data is in and the DMA is idle no slot read can follow. The DMA
+  // takes no segment during stop, so no placement write can follow either.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dma_drained_r <= 1'b0;
+      settled_r <= '0;
       w_land_r <= '0;
     end else begin
       dma_drained_r <= i_ctrl.stop && i_dma_idle;
-      w_land_r <= (w_land_r | stop_abandon) & ~{NUM_SLOTS{dma_drained_r}};
+      settled_r <= settled;
+      w_land_r <= (w_land_r | stop_abandon) & ~(settled_r & {NUM_SLOTS{dma_drained_r}});
     end
   end
 
