@@ -160,7 +160,10 @@ allocation the next one is offered in the following cycle, so one slot can be
 allocated every cycle. ``i_free_valid`` returns ``i_free_slot`` to the free
 list, adds one to its generation (the 4-bit count wraps) and clears its
 cut-through count. Freeing a free slot is an error and is caught by an
-assertion, and so is a ``bwr`` write to a slot that is not allocated. A slot
+assertion, and so is a ``bwr`` write to a slot that is not allocated. An
+``hrd`` read accepted in the cycle a slot is freed, or later until the slot
+is allocated again, is caught the same way, because the DMA engine must
+finish every host write of a unit before its slot is freed. A slot
 can be allocated in the cycle after it was freed.
 
 ``o_idle`` is high when every slot is free or set in ``i_kept``. The
@@ -235,7 +238,8 @@ returns while ``rst_n`` is low, and that no slot is handed out twice.
    * - ``ResetTest``
      - Resets in mid-traffic, reads a word in the first cycle after reset
        and checks that ``hrd`` is held and the first slot is offered in the
-       second cycle.
+       second cycle. The word's slot is then allocated and a stop releases
+       the read.
    * - ``StopTest``
      - A host read of a word not yet written is held and released by
        ``i_ctrl.stop``.

@@ -366,6 +366,12 @@ module bnv_data_buf
                    i_hrd_valid && !o_hrd_ready |=> i_hrd_valid && $stable(
       i_hrd
   ));
+
+  // No host read of a slot from its free until it is allocated again
+  a_host_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_grant[P_HRD] |->
+                   allocated[i_hrd.slot] && !(i_free_valid && i_free_slot == i_hrd.slot));
 `endif
 
 endmodule

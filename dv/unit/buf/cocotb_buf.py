@@ -259,12 +259,22 @@ class ResetTest(BufTest):
         assert int(dut.o_idle.value) == 1, "slots held after reset"
         await env.wait_until(lambda: env.ports["brd"].idle(), 20, "first read")
 
+        # Allocate the read's slot, since only a held slot may be read
+        env.slots.target = slot + 1
+        await env.wait_until(lambda: slot in env.slots.held, 4 * NUM_SLOTS, "the read's slot")
+        env.slots.target = 0
+
         # Release the held host read with a stop, as the DMA engine would see it
         env.stopped = True
         dut.i_stop.value = 1
         await env.wait_until(lambda: env.ports["hrd"].idle(), 20, "held read")
         dut.i_stop.value = 0
         env.stopped = False
+
+        # Return the slots taken for the read
+        while env.slots.pool:
+            env.slots.free(env.slots.take())
+        await env.wait_until(lambda: not env.slots.frees, 4 * NUM_SLOTS, "frees")
 
         # Traffic runs as usual afterwards
         await self.run_traffic(Traffic(env, read_units=20, write_units=20), 20_000)
