@@ -41,7 +41,7 @@ class AxiLatencyMemory:
     """
 
     def __init__(self, dut, prefix, clock, reset, cycle_counter, read_latency,
-                 seed, size=2**64, busy_percent=0, reorder=True, name="mem"):
+                 seed, size=2**64, busy_percent=0, reorder=True, back_to_back=False, name="mem"):
         self.name = name
         self.log = logging.getLogger(f"cocotb.tb.{name}")
         self.verbose = name in os.environ.get("BNV_LOG_AXI", "").split(",")
@@ -51,6 +51,8 @@ class AxiLatencyMemory:
         self.read_latency = read_latency
         self.rng = random.Random(seed)
         self.reorder = reorder
+        self.back_to_back = back_to_back
+        self.returning = deque()
         self.mem = SparseMemory(size)
         self.bus = AxiBus.from_prefix(dut, prefix)
         self.data_bytes = len(self.bus.write.w.wdata) // 8
@@ -79,10 +81,13 @@ class AxiLatencyMemory:
         self._tasks = [cocotb.start_soon(self._read_accept()),
                        cocotb.start_soon(self._read_return()),
                        cocotb.start_soon(self._write_loop())]
+        if self.back_to_back:
+            self._tasks.append(cocotb.start_soon(self._read_last_monitor()))
 
     def flush_state(self):
         """Forget every burst in flight (partner reset)."""
         self.pending.clear()
+        self.returning.clear()
         self.outstanding_reads = 0
         self.read_wake.set()
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
@@ -128,7 +133,8 @@ class AxiLatencyMemory:
             await edge
             if self.reset.value == 0:
                 continue
-            if not self.r.empty():
+            # Queue the next burst behind the last beat in flight, so that bursts follow back to back
+            if self.r.count() > int(self.back_to_back):
                 continue
             now = self.cycles.now
             ready_ids = [i for i, q in self.pending.items() if q and q[0][0] <= now]
@@ -148,9 +154,23 @@ class AxiLatencyMemory:
                 self.r.send_nowait(AxiRTransaction(
                     rid=arid, rdata=int.from_bytes(data, "little"),
                     rresp=SLVERR if error else OKAY, rlast=beat == burst_len - 1))
+            if self.back_to_back:
+                self.returning.append((addr, burst_len * size, arid))
+                continue
             await self.r.wait()
             for hook in self.read_done_hooks:
                 hook(addr, burst_len * size, arid, self.cycles.now)
+
+    async def _read_last_monitor(self):
+        """Report each burst in the cycle its last beat is taken, when bursts are queued back to back."""
+        edge = RisingEdge(self.clock)
+        bus = self.bus.read.r
+        while True:
+            await edge
+            if self.returning and bus.rvalid.value and bus.rready.value and bus.rlast.value:
+                addr, length, arid = self.returning.popleft()
+                for hook in self.read_done_hooks:
+                    hook(addr, length, arid, self.cycles.now)
 
     # Write channels
     async def _write_loop(self):

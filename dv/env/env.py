@@ -35,6 +35,7 @@ class TbConfig:
         self.be_latency = 2000
         self.be_jitter = 0
         self.host_busy = 0
+        self.host_back_to_back = False
         self.dram_busy = 0
         self.be_busy = 0
         self.reorder = os.environ.get("BNV_REORDER", "1") == "1"
@@ -55,7 +56,7 @@ class PartnerModels(uvm_component):
         self.cycles = CycleCounter(dut.clk)
         self.host_mem = AxiLatencyMemory(dut, "host_axi", dut.clk, dut.rst_n, self.cycles,
                                          cfg.host_latency, cfg.seed * 11 + 1, busy_percent=cfg.host_busy,
-                                         reorder=cfg.reorder, name="host")
+                                         reorder=cfg.reorder, back_to_back=cfg.host_back_to_back, name="host")
         self.dram = AxiLatencyMemory(dut, "dram_axi", dut.clk, dut.rst_n, self.cycles,
                                      cfg.dram_latency, cfg.seed * 11 + 2, busy_percent=cfg.dram_busy,
                                      reorder=cfg.reorder, name="dram")

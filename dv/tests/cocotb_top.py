@@ -1373,10 +1373,14 @@ class LargeTransferTest(NvmeTest):
 
     Four commands per queue already hold 1,024 units against the 128 slots,
     so the buffer stays full and the figures are those of a deeper queue.
+    Host memory returns read bursts back to back, as a link does, because the
+    default model leaves two idle cycles after every burst and so caps the
+    read channel at 16 of 18 cycles.
     """
 
-    config = dict(watchdog=3_000_000)
+    config = dict(watchdog=2_000_000, host_back_to_back=True)
     depth = 4
+    target = 0.90
 
     def large_cmd(self, qid, opcode, slba, sgl):
         ns = self.namespaces[1]
@@ -1391,6 +1395,16 @@ class LargeTransferTest(NvmeTest):
         self.host.fill(buf, self.rng.randbytes(length) if opcode == OP_WRITE else b"\x5a" * length)
         return rw_sqe(opcode, self.cid(qid), 1, slba, nblocks, buf, prp2), lists
 
+    def data_beats(self, opcode, exps, reads_before, bursts_before):
+        """Beats of command data on the host channel that the opcode streams on."""
+        pages = {page for e in exps for addr, size in e.buffers
+                 for page in range(addr // 4096, (addr + size - 1) // 4096 + 1)}
+        if opcode == OP_WRITE:
+            items = [(lo, hi) for _, _, lo, hi in self.env.latency.host_reads[reads_before:]]
+        else:
+            items = [(lo, hi) for _, _, lo, hi in self.env.latency.data_bursts[bursts_before:]]
+        return sum((hi - (lo - lo % 32) + 31) // 32 for lo, hi in items if lo // 4096 in pages)
+
     async def batch(self, label, opcode, sgl, queues):
         exps = []
         for qid in queues:
@@ -1400,30 +1414,27 @@ class LargeTransferTest(NvmeTest):
                 exps.append(self.issue(qid, sqe, lists))
         reads_before = len(self.env.latency.host_reads)
         bursts_before = len(self.env.latency.data_bursts)
+        self.info("%s: ringing %d doorbells for %d commands", label, len(queues), len(exps))
         for qid in queues:
             await self.ring(qid)
         start = self.now
-        while self.now - start < 600_000 and not all(e.completed is not None for e in exps):
-            await self.cycles(50_000)
-            self.info("%s: %d of %d commands completed", label, sum(e.completed is not None for e in exps),
-                      len(exps))
+        while self.now - start < 400_000 and not all(e.completed is not None for e in exps):
+            await self.cycles(1_000)
+            if (self.now - start) % 25_000 < 1_000:
+                self.info("%s: %d of %d commands completed", label,
+                          sum(e.completed is not None for e in exps), len(exps))
         done = [e for e in exps if e.completed is not None]
         if not self.check(len(done) == len(exps), f"{label}: {len(exps) - len(done)} commands not done"):
             self.sb.drop_outstanding()
             return
-        span_lo = min(e.doorbell for e in done)
-        span_hi = max(e.completed for e in done)
-        span = max(1, span_hi - span_lo)
-        if opcode == OP_WRITE:
-            reads = self.env.latency.host_reads[reads_before:]
-            beats = sum((hi - (lo - lo % 32) + 31) // 32 for _, _, lo, hi in reads)
-            channel = "host-read"
-        else:
-            bursts = self.env.latency.data_bursts[bursts_before:]
-            beats = sum(e - s for s, e, _, _ in bursts)
-            channel = "host-write"
-        self.info("%s: %d commands of 128 KiB in %d cycles, %.1f bytes per cycle, %s utilization %.1f%%",
-                  label, len(done), span, len(done) * 131072 / span, channel, 100 * beats / span)
+        span = max(1, max(e.completed for e in done) - min(e.doorbell for e in done))
+        channel = "host-read" if opcode == OP_WRITE else "host-write"
+        util = self.data_beats(opcode, exps, reads_before, bursts_before) / span
+        self.info("%s: %d commands of 128 KiB in %d cycles, %.1f bytes per cycle, %s utilization %.1f%% "
+                  "(target %.0f%%)", label, len(done), span, len(done) * 131072 / span, channel,
+                  100 * util, 100 * self.target)
+        self.check(util >= self.target, f"{label}: {channel} utilization {100 * util:.1f}% under "
+                   f"{100 * self.target:.0f}%")
 
     async def body(self):
         queues = tuple(range(1, 9))
@@ -1434,6 +1445,7 @@ class LargeTransferTest(NvmeTest):
         if self.cfg.sgl_en:
             await self.batch("SGL writes", OP_WRITE, True, queues)
             await self.batch("SGL reads", OP_READ, True, queues)
+        self.sb.final_check()
 
 
 # SQ busy flags
