@@ -294,3 +294,12 @@ RESETS = [
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
 def test_resets(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_large: a controller reset under large reads
+LARGE = ["DisableLargeReadTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_large") for n in LARGE])
+def test_large(name, config, module):
+    run(name, config, module=module)
