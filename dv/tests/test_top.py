@@ -309,3 +309,12 @@ VERIFY = [
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_verify") for n in VERIFY])
 def test_verify(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_large: a controller reset under large reads
+LARGE = ["DisableLargeReadTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_large") for n in LARGE])
+def test_large(name, config, module):
+    run(name, config, module=module)
