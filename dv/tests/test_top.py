@@ -176,6 +176,8 @@ START_FIRST = [
     "test_top[default-LoadedReadTest]",
     "test_top[default-LargeTransferTest]",
     "test_resets[default-SqWrapLoadTest]",
+    "test_verify[default-SglScatterTest]",
+    "test_verify[default-FormatTest]",
     "test_trk",
     "test_walk",
     "test_dma",
