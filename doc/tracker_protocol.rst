@@ -25,7 +25,7 @@ finishes within about two minutes on a loaded eight-core machine.
    * - ``trk_cache.m``
      - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, one write-back in
        flight, 3 operations of one or two lines
-     - 119,598, no error
+     - CACHE_STATES
 
 Message model
 -------------
@@ -117,22 +117,28 @@ DRAM, the back-end stream, and resets (covered by the message model).
 Cache pipeline model
 --------------------
 
-The cache model is cycle by cycle, with the stages of the RTL: the tag stage
-at the head of the input queue, the replay stage, and the read, update and
-write stages. It has the tag array with a fill flag, a dirty flag and the
-youngest parked operation per way, the parked operations with one
-predecessor per line, the miss IDs, one write-back in flight and the DRAM
-copy. Operations read or write one or two lines. A writer bumps a version
-number per line, and each operation records at arrival the version it must
-see. Every cycle may bring a fill, the landing of the write-back and a bank
-conflict that stalls the read stage. The checks are:
+The cache model is cycle by cycle, with the stages of the RTL: the compare
+stage at the head of the input queue, the decide stage, the replay stage, and
+the read, update and write stages. It has the tag array with a fill flag, a
+dirty flag and the youngest parked operation per way, the parked operations
+with a fill flag and one predecessor per line, the miss IDs with their line
+reads, one write-back in flight and the DRAM copy. Operations read or write
+one or two lines. The compare stage hands its hits to the decide stage, which
+allocates every missing line of an operation and parks it in one step. A
+writer bumps a version number per line, and each operation records at arrival
+the version it must see. Every cycle may bring a fill, the landing of the
+write-back and a bank conflict that stalls the read stage. One line read a
+cycle is issued as soon as no write-back of its line is in flight, and it
+takes the DRAM copy when it is issued. The checks are:
 
+* the decide stage only holds hits on ways that still hold their line;
 * the read stage only reads present lines that no fill is pending for;
 * every operation sees, at the update stage, the version of each of its
   lines that the arrival order gives;
 * once everything has drained, the cache or DRAM copy of each line holds its
   last version;
-* a parked operation's predecessor is a live parked operation;
+* a parked operation waits only for a fill that is pending and for a
+  predecessor that is parked and not yet taken;
 * the pipeline never holds work for two cycles while it moves nothing and
   waits for no fill, write-back or bank.
 
@@ -144,20 +150,7 @@ design were settled.
 
    * - Change
      - Failure
-   * - No stall at the tag stage for a line that an operation in flight
-       writes
-     - A lookup reads a line before the mark ahead of it has written it
-   * - A parked operation does not wait for the operation parked on its
-       line before it
-     - Two operations on one line apply out of order after a fill
-   * - A fill is requested while the write-back of the same line is in
-       flight
-     - The fill returns the DRAM copy from before the write-back
-   * - A park takes the tail of its line from the cycle's end instead of
-       its start, when the operation named there leaves the replay stage in
-       the same cycle
-     - The new operation waits for a predecessor that has already left and
-       never wakes
+CACHE_TABLE
 
 With four operations the cache model ran past five minutes, so it stops at
 three. Three operations are enough for two of them to wait behind a third on
@@ -165,8 +158,11 @@ one line, and three lines in two ways are enough to force an eviction.
 
 What the cache model leaves out: the table pipeline (covered by the pipeline
 model), level 3 and the path rule (a line is a version number), DRAM write
-order and hard reset (covered by the message model), answer queues, and
-bank assignment (any bank conflict is a nondeterministic stall).
+order and hard reset (covered by the message model), answer queues, the order
+of the read queue (reads leave lowest identifier first), and bank
+assignment (any bank conflict is a nondeterministic stall). The design places
+the three levels in disjoint sets, and the model, whose ways are shared by all
+lines, keeps the decide stage's own lines from being its victims instead.
 
 Tests from the models
 ---------------------

@@ -1,6 +1,7 @@
--- Allocation tracker bitmap cache pipeline, cycle by cycle: tag stage, parked
--- operations chained per line, replay stage, read, update and write stages,
--- fills, write-backs of evicted lines and the read-after-write stall
+-- Allocation tracker bitmap cache pipeline, cycle by cycle: tag compare and
+-- decide stages, parked operations chained per line, replay stage, read, update
+-- and write stages, line reads, fills, write-backs of evicted lines and the
+-- read-after-write stall
 
 const
   NLINE: 3;
@@ -19,6 +20,7 @@ type
   op_t: record
     writer: boolean;
     use: array [line_t] of boolean;
+    hit: array [line_t] of boolean;
     exp: array [line_t] of ver_t;
     way: array [line_t] of way_t;
     got: array [line_t] of ver_t;
@@ -43,6 +45,7 @@ type
     valid: boolean;
     taken: boolean;
     op: op_t;
+    fill_wait: array [line_t] of boolean;
     pred_valid: array [line_t] of boolean;
     pred: array [line_t] of park_t;
   end;
@@ -50,6 +53,8 @@ type
   miss_rec_t: record
     valid: boolean;
     way: way_t;
+    issued: boolean;
+    data: ver_t;
   end;
 
   wb_rec_t: record
@@ -65,8 +70,9 @@ var
   wb: wb_rec_t;
   dram: array [line_t] of ver_t;
 
-  -- Tag stage (head of the input queue), replay stage and the line pipeline
-  ts: stage_t;
+  -- Compare stage (head of the input queue), decide stage, replay stage and the line pipeline
+  cs: stage_t;
+  ds: stage_t;
   rp: stage_t;
   rp_slot: park_t;
   rs: stage_t;
@@ -119,16 +125,18 @@ begin
        | (rp.valid & exists l: line_t do rp.op.use[l] & rp.op.way[l] = w endexists);
 end;
 
+-- The decide stage's own lines are never its victims. In the design the levels use disjoint
+-- sets; here the ways are shared, so they are excluded by name.
 function usable(w: way_t): boolean;
 begin
   return !ways[w].filling & !ways[w].tail_valid & !busy_way(w)
-       & !(ts.valid & exists l: line_t do ts.op.use[l] & hit(l) & hit_way(l) = w endexists);
+       & !(ds.valid & exists l: line_t do ds.op.use[l] & ds.op.hit[l] & ds.op.way[l] = w endexists);
 end;
 
 function park_ready(p: park_t): boolean;
 begin
   return park[p].valid & !park[p].taken & forall l: line_t do
-    !park[p].op.use[l] | (!ways[park[p].op.way[l]].filling & !park[p].pred_valid[l])
+    !park[p].op.use[l] | (!park[p].fill_wait[l] & !park[p].pred_valid[l])
   endforall;
 end;
 
@@ -139,19 +147,24 @@ end;
 
 -- One clock edge. Decisions use the state at the start of the cycle.
 procedure clock(fill_id: id_t; do_fill: boolean; wb_land: boolean; r_stall: boolean);
-var w_move, u_move, r_issue, r_free, rp_go, t_go, t_park, t_alloc, t_wb: boolean;
-var rp_hazard, t_hazard, t_wait, t_miss, found: boolean;
-var ml: line_t;
-var vw: way_t;
-var free_id: id_t;
-var id_found: boolean;
+var w_move, u_move, r_issue, r_free, rp_go, d_go, d_park, d_alloc, d_wb, c_load: boolean;
+var rp_hazard, d_hazard, d_wait, d_need, d_victims, d_ids, dirty_found, f: boolean;
+var fill_now: boolean;
+var fill_way: way_t;
+var vic: array [line_t] of way_t;
+var picked: array [way_t] of boolean;
+var dv, w: way_t;
+var need_ids, free_ids: 0..NLINE;
+var issued: boolean;
 var ready_found: boolean;
 var ready_slot: park_t;
 var slot: park_t;
 var rp_done_slot: park_t;
-var o: op_t;
+var o, c: op_t;
 var tail_valid0: array [line_t] of boolean;
 var tail0: array [line_t] of park_t;
+var pred0: array [line_t] of boolean;
+var fill_wait0: array [line_t] of boolean;
 begin
   -- Write stage takes one cycle, the update stage moves when it is free
   w_move := ws.valid;
@@ -163,59 +176,98 @@ begin
   rp_hazard := rp.valid & exists l: line_t do rp.op.use[l] & writes_way(rp.op.way[l]) endexists;
   rp_go := rp.valid & !rp_hazard & r_free;
 
-  -- Tag stage
-  t_hazard := false;
-  t_wait := false;
-  t_miss := false;
-  ml := 0;
-  if ts.valid then
+  -- A fill in this cycle
+  fill_now := do_fill & miss[fill_id].valid & miss[fill_id].issued;
+  fill_way := 0;
+  if fill_now then fill_way := miss[fill_id].way; endif;
+
+  -- Decide stage works on the compare results it holds
+  d_hazard := false;
+  d_wait := false;
+  d_need := false;
+  need_ids := 0;
+  if ds.valid then
     for l: line_t do
-      if ts.op.use[l] then
-        if hit(l) then
-          if writes_way(hit_way(l)) then t_hazard := true; endif;
-          if ways[hit_way(l)].filling | ways[hit_way(l)].tail_valid then t_wait := true; endif;
+      if ds.op.use[l] then
+        if ds.op.hit[l] then
+          assert ways[ds.op.way[l]].valid & ways[ds.op.way[l]].line = l
+            "decide stage holds a stale compare result";
+          if writes_way(ds.op.way[l]) then d_hazard := true; endif;
+          if ways[ds.op.way[l]].filling | ways[ds.op.way[l]].tail_valid then d_wait := true; endif;
         else
-          if !t_miss then ml := l; endif;
-          t_miss := true;
+          d_need := true;
+          need_ids := need_ids + 1;
         endif;
       endif;
     endfor;
   endif;
 
-  -- Victim and miss identifier for the first missing line
-  found := false;
-  vw := 0;
-  for i: way_t do
-    if !found & usable(i) & !ways[i].valid then found := true; vw := i; endif;
-  endfor;
-  for i: way_t do
-    if !found & usable((victim_ptr + i) % NWAY) & !ways[(victim_ptr + i) % NWAY].dirty then
-      found := true; vw := (victim_ptr + i) % NWAY;
+  -- A victim for every missing line: an empty way, then a clean one, else write a dirty one back
+  d_victims := true;
+  dirty_found := false;
+  dv := 0;
+  for i: way_t do picked[i] := false; endfor;
+  for l: line_t do
+    vic[l] := 0;
+    if ds.valid & ds.op.use[l] & !ds.op.hit[l] then
+      f := false;
+      for i: way_t do
+        if !f & usable(i) & !picked[i] & !ways[i].valid then f := true; vic[l] := i; endif;
+      endfor;
+      for i: way_t do
+        w := (victim_ptr + i) % NWAY;
+        if !f & usable(w) & !picked[w] & !ways[w].dirty then f := true; vic[l] := w; endif;
+      endfor;
+      if f then
+        picked[vic[l]] := true;
+      else
+        d_victims := false;
+        for i: way_t do
+          w := (victim_ptr + i) % NWAY;
+          if !dirty_found & usable(w) & !picked[w] then dirty_found := true; dv := w; endif;
+        endfor;
+      endif;
     endif;
   endfor;
-  for i: way_t do
-    if !found & usable((victim_ptr + i) % NWAY) then
-      found := true; vw := (victim_ptr + i) % NWAY;
-    endif;
-  endfor;
-  id_found := false;
-  free_id := 0;
+  free_ids := 0;
   for i: id_t do
-    if !id_found & !miss[i].valid then id_found := true; free_id := i; endif;
+    if !miss[i].valid then free_ids := free_ids + 1; endif;
   endfor;
-  t_alloc := ts.valid & !t_hazard & t_miss & found & !(ways[vw].valid & ways[vw].dirty)
-           & id_found & !(wb.valid & wb.line = ml);
-  t_wb := ts.valid & !t_hazard & t_miss & found & ways[vw].valid & ways[vw].dirty & !wb.valid;
-  t_park := ts.valid & !t_hazard & !t_miss & t_wait & !park_full();
-  t_go := ts.valid & !t_hazard & !t_miss & !t_wait & r_free & !rp_go;
+  d_ids := free_ids >= need_ids;
+
+  d_park := ds.valid & !d_hazard & !park_full() & (d_need ? (d_victims & d_ids) : d_wait);
+  d_alloc := d_park & d_need;
+  d_wb := ds.valid & !d_hazard & d_need & dirty_found & !wb.valid;
+  d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_free & !rp_go;
+  c_load := cs.valid & (!ds.valid | d_park | d_go);
+
+  -- Compare results for the decide stage, corrected for the lines allocated in this cycle
+  undefine c;
+  if c_load then
+    c := cs.op;
+    for l: line_t do
+      if c.use[l] then
+        c.hit[l] := hit(l);
+        if c.hit[l] then c.way[l] := hit_way(l); endif;
+        if d_alloc & ds.op.use[l] & !ds.op.hit[l] then
+          c.hit[l] := true;
+          c.way[l] := vic[l];
+        elsif c.hit[l] & d_alloc & exists m: line_t do
+                ds.op.use[m] & !ds.op.hit[m] & vic[m] = c.way[l] endexists then
+          c.hit[l] := false;
+        endif;
+        if !c.hit[l] then undefine c.way[l]; endif;
+      endif;
+    endfor;
+  endif;
 
   -- Tails as the cycle starts, for a park in this cycle
   for l: line_t do
     tail_valid0[l] := false;
     undefine tail0[l];
-    if ts.valid & ts.op.use[l] & hit(l) then
-      tail_valid0[l] := ways[hit_way(l)].tail_valid;
-      if tail_valid0[l] then tail0[l] := ways[hit_way(l)].tail; endif;
+    if ds.valid & ds.op.use[l] & ds.op.hit[l] then
+      tail_valid0[l] := ways[ds.op.way[l]].tail_valid;
+      if tail_valid0[l] then tail0[l] := ways[ds.op.way[l]].tail; endif;
     endif;
   endfor;
 
@@ -225,10 +277,21 @@ begin
     if !ready_found & park_ready(p) then ready_found := true; ready_slot := p; endif;
   endfor;
 
+  -- A park waits for a predecessor not yet taken and a fill not landing in this cycle
+  for l: line_t do
+    pred0[l] := false;
+    fill_wait0[l] := false;
+    if ds.valid & ds.op.use[l] & ds.op.hit[l] then
+      pred0[l] := tail_valid0[l] & !park[tail0[l]].taken
+                  & !(ready_found & (!rp.valid | rp_go) & tail0[l] = ready_slot);
+      fill_wait0[l] := ways[ds.op.way[l]].filling & !(fill_now & fill_way = ds.op.way[l]);
+    endif;
+  endfor;
+
   -- Progress: something moves unless a fill, a write-back or a bank is awaited
-  if (ts.valid | rp.valid | rs.valid | us.valid | ws.valid |
+  if (cs.valid | ds.valid | rp.valid | rs.valid | us.valid | ws.valid |
       exists p: park_t do park[p].valid endexists)
-     & !(w_move | u_move | r_issue | rp_go | t_go | t_park | t_alloc | t_wb |
+     & !(w_move | u_move | r_issue | rp_go | d_go | d_park | d_wb | c_load |
           (ready_found & (!rp.valid | rp_go)))
      & !r_stall & !(exists i: id_t do miss[i].valid endexists) & !wb.valid then
     assert stuck < 2 "the cache pipeline stops with work and nothing to wait for";
@@ -276,7 +339,7 @@ begin
     clear_stage(rs);
   endif;
 
-  -- Replay or tag stage enters the read stage
+  -- Replay or decide stage enters the read stage
   if rp_go then
     rp_done_slot := rp_slot;
     rs := rp;
@@ -286,47 +349,65 @@ begin
         undefine ways[rp.op.way[l]].tail;
       endif;
     endfor;
-    for p: park_t do
-      for l: line_t do
-        if park[p].valid & park[p].pred_valid[l] & park[p].pred[l] = rp_slot then
-          park[p].pred_valid[l] := false;
-          undefine park[p].pred[l];
-        endif;
-      endfor;
-    endfor;
     park[rp_slot].valid := false;
     park[rp_slot].taken := false;
     undefine park[rp_slot].op;
     for l: line_t do
+      park[rp_slot].fill_wait[l] := false;
       park[rp_slot].pred_valid[l] := false;
       undefine park[rp_slot].pred[l];
     endfor;
     clear_stage(rp);
     undefine rp_slot;
-  elsif t_go then
-    o := ts.op;
+  elsif d_go then
+    rs := ds;
+    clear_stage(ds);
+  endif;
+
+  -- Allocate every missing line and take a miss identifier for each
+  if d_alloc then
     for l: line_t do
-      if o.use[l] then o.way[l] := hit_way(l); endif;
+      if ds.op.use[l] & !ds.op.hit[l] then
+        ways[vic[l]].valid := true;
+        ways[vic[l]].line := l;
+        ways[vic[l]].dirty := false;
+        ways[vic[l]].filling := true;
+        undefine ways[vic[l]].data;
+        f := false;
+        for i: id_t do
+          if !f & !miss[i].valid then
+            f := true;
+            miss[i].valid := true;
+            miss[i].way := vic[l];
+            miss[i].issued := false;
+            undefine miss[i].data;
+          endif;
+        endfor;
+        victim_ptr := (vic[l] + 1) % NWAY;
+      endif;
     endfor;
-    rs.valid := true;
-    rs.op := o;
-    clear_stage(ts);
   endif;
 
   -- Park behind the youngest operation on each line
-  if t_park then
+  if d_park then
     slot := 0;
-    found := false;
+    f := false;
     for p: park_t do
-      if !found & !park[p].valid then found := true; slot := p; endif;
+      if !f & !park[p].valid then f := true; slot := p; endif;
     endfor;
-    o := ts.op;
+    o := ds.op;
     park[slot].valid := true;
     park[slot].taken := false;
     for l: line_t do
       if o.use[l] then
-        o.way[l] := hit_way(l);
-        park[slot].pred_valid[l] := tail_valid0[l] & !(rp_go & tail0[l] = rp_done_slot);
+        if o.hit[l] then
+          park[slot].fill_wait[l] := fill_wait0[l];
+          park[slot].pred_valid[l] := pred0[l];
+        else
+          o.way[l] := vic[l];
+          park[slot].fill_wait[l] := true;
+          park[slot].pred_valid[l] := false;
+        endif;
         if park[slot].pred_valid[l] then
           park[slot].pred[l] := tail0[l];
         else
@@ -335,61 +416,85 @@ begin
         ways[o.way[l]].tail_valid := true;
         ways[o.way[l]].tail := slot;
       else
+        park[slot].fill_wait[l] := false;
         park[slot].pred_valid[l] := false;
         undefine park[slot].pred[l];
       endif;
     endfor;
     park[slot].op := o;
-    clear_stage(ts);
+    clear_stage(ds);
   endif;
 
-  -- Take a ready parked operation into the replay stage
+  -- Take a ready parked operation into the replay stage and release its successors
   if ready_found & (!rp.valid | rp_go) then
     rp.valid := true;
     rp.op := park[ready_slot].op;
     rp_slot := ready_slot;
     park[ready_slot].taken := true;
-  endif;
-
-  -- Allocate a missing line and read it
-  if t_alloc then
-    ways[vw].valid := true;
-    ways[vw].line := ml;
-    ways[vw].dirty := false;
-    ways[vw].filling := true;
-    undefine ways[vw].data;
-    miss[free_id].valid := true;
-    miss[free_id].way := vw;
-    victim_ptr := (vw + 1) % NWAY;
+    for p: park_t do
+      for l: line_t do
+        if park[p].valid & park[p].pred_valid[l] & park[p].pred[l] = ready_slot then
+          park[p].pred_valid[l] := false;
+          undefine park[p].pred[l];
+        endif;
+      endfor;
+    endfor;
   endif;
 
   -- Write back a dirty victim
-  if t_wb then
+  if d_wb then
     wb.valid := true;
-    wb.line := ways[vw].line;
-    wb.data := ways[vw].data;
-    ways[vw].dirty := false;
+    wb.line := ways[dv].line;
+    wb.data := ways[dv].data;
+    ways[dv].dirty := false;
   endif;
 
-  -- A fill takes the DRAM copy, which no write-back of the line can overtake
-  if do_fill & miss[fill_id].valid then
-    ways[miss[fill_id].way].filling := false;
-    ways[miss[fill_id].way].data := dram[ways[miss[fill_id].way].line];
+  -- Issue one line read a cycle, but none while a write-back of its line is in flight
+  issued := false;
+  for i: id_t do
+    if !issued & miss[i].valid & !miss[i].issued
+       & !(wb.valid & wb.line = ways[miss[i].way].line) then
+      issued := true;
+      miss[i].issued := true;
+      miss[i].data := dram[ways[miss[i].way].line];
+    endif;
+  endfor;
+
+  -- A fill wakes the parked operations on its line
+  if fill_now then
+    ways[fill_way].filling := false;
+    ways[fill_way].data := miss[fill_id].data;
     miss[fill_id].valid := false;
+    miss[fill_id].issued := false;
     undefine miss[fill_id].way;
+    undefine miss[fill_id].data;
+    for p: park_t do
+      for l: line_t do
+        if park[p].valid & park[p].op.use[l] & park[p].op.way[l] = fill_way then
+          park[p].fill_wait[l] := false;
+        endif;
+      endfor;
+    endfor;
   endif;
-  if wb_land & wb.valid & !t_wb then
+  if wb_land & wb.valid & !d_wb then
     dram[wb.line] := wb.data;
     wb.valid := false;
     undefine wb.line;
     undefine wb.data;
   endif;
+
+  -- Compare stage moves on
+  if c_load then
+    ds.valid := true;
+    ds.op := c;
+    clear_stage(cs);
+  endif;
 end;
 
--- New operation of one or two lines at the tag stage, with the cycle's events
+-- New operation of one or two lines at the compare stage, with the cycle's events
 ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rst: boolean do
   rule "clock with a new operation"
-    budget > 0 & !ts.valid & a <= b
+    budget > 0 & !cs.valid & a <= b
   ==>
   var n: op_t;
   begin
@@ -406,9 +511,9 @@ ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rs
     endif;
     budget := budget - 1;
     clock(f, df, wl, rst);
-    if !ts.valid then
-      ts.valid := true;
-      ts.op := n;
+    if !cs.valid then
+      cs.valid := true;
+      cs.op := n;
     endif;
   end;
 end;
@@ -438,13 +543,16 @@ begin
     park[p].taken := false;
     undefine park[p].op;
     for l: line_t do
+      park[p].fill_wait[l] := false;
       park[p].pred_valid[l] := false;
       undefine park[p].pred[l];
     endfor;
   endfor;
   for i: id_t do
     miss[i].valid := false;
+    miss[i].issued := false;
     undefine miss[i].way;
+    undefine miss[i].data;
   endfor;
   wb.valid := false;
   undefine wb.line;
@@ -453,7 +561,8 @@ begin
     dram[l] := 0;
     refv[l] := 0;
   endfor;
-  clear_stage(ts);
+  clear_stage(cs);
+  clear_stage(ds);
   clear_stage(rp);
   undefine rp_slot;
   clear_stage(rs);
@@ -466,18 +575,20 @@ end;
 
 -- Once every operation has passed, each line's copy holds its last write
 invariant "drained lines match the reference"
-  (budget > 0 | ts.valid | rp.valid | rs.valid | us.valid | ws.valid |
+  (budget > 0 | cs.valid | ds.valid | rp.valid | rs.valid | us.valid | ws.valid |
    exists p: park_t do park[p].valid endexists |
    exists i: id_t do miss[i].valid endexists | wb.valid) |
   (forall l: line_t do
      (hit(l) & ways[hit_way(l)].data = refv[l]) | (!hit(l) & dram[l] = refv[l])
    endforall);
 
--- A parked operation always has a way to wake it: a fill, or an operation ahead
+-- A parked operation always has a way to wake it: a fill, or an operation ahead not yet taken
 invariant "parked operations can make progress"
   forall p: park_t do
     !park[p].valid | park[p].taken |
     (forall l: line_t do
-       !park[p].op.use[l] | !park[p].pred_valid[l] | park[park[p].pred[l]].valid
+       !park[p].op.use[l] |
+       ((!park[p].pred_valid[l] | (park[park[p].pred[l]].valid & !park[park[p].pred[l]].taken)) &
+        (!park[p].fill_wait[l] | ways[park[p].op.way[l]].filling))
      endforall)
   endforall;

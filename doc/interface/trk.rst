@@ -118,17 +118,19 @@ The cache is a pipeline that takes one operation a cycle.
 
    * - Stage
      - Work
-   * - Tag
+   * - Compare
      - Compares the path lines of the operation at the head of its input
-       queue (a lookup, a mark or a walker step) with the tags. A missing
-       line gets a victim way and a DRAM read, one line a cycle, and the
-       operation is compared again in the next cycle. An operation whose
-       lines are all present and free goes on to the read stage. One that
-       finds a line being filled, or a line held by a parked operation, is
-       parked.
+       queue (a lookup, a mark or a walker step) with the tags of their three
+       sets, and adds the DRAM address of each line.
+   * - Decide
+     - Checks the hazards below and picks a victim way for every missing
+       line. An operation whose lines are all present and free goes on to the
+       read stage. An operation with missing lines has all of them allocated,
+       their DRAM reads queued, and is parked, in one cycle. One that finds a
+       line being filled, or a line held by a parked operation, is parked.
    * - Replay
      - Holds a parked operation that is ready, and sends it to the read
-       stage ahead of the tag stage.
+       stage ahead of the decide stage.
    * - Read
      - Reads every line the operation uses, one bank each, in one cycle.
    * - Update
@@ -139,6 +141,13 @@ The cache is a pipeline that takes one operation a cycle.
        DRAM in the order level 0, 1, 2, 3, one line a cycle, then queues the
        answer.
 
+The tags change only when the decide stage allocates. The compare stage
+therefore corrects its result for the lines that the decide stage allocates in
+the same cycle: a line just allocated counts as a hit on its new way, and a
+line just evicted counts as a miss. The decide stage uses the level 3 bit as
+it was one cycle before. A level 3 write in that cycle is still in the write
+stage, which holds the decide stage (see the rules below).
+
 A lookup reads no line when its level 3 bit is 0 and its level 2 line is not
 in the cache, because no operation ahead of it can then touch that part of the
 bitmap, and it answers all blocks deallocated. Otherwise a lookup or mark uses
@@ -148,26 +157,34 @@ missing lines at zero without a DRAM read.
 Parked operations and misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At most 32 operations are parked and 32 line reads are outstanding (one DRAM
-read ID each). Each parked operation records, for each of its lines, the
-youngest operation parked on that line before it. An operation is ready when
-none of its lines waits for a fill and every operation ahead of it on its
-lines has left the replay stage. Ready operations replay lowest entry first,
-so operations on one line keep their order and operations on other lines pass
-them. A parked operation keeps its lines from eviction.
+At most 48 operations are parked and 48 line reads are outstanding (DRAM read
+IDs 0 to 47). The decide stage takes one miss identifier for each missing line
+of an operation from a free list and queues the line reads in level order. An
+eight-entry read queue issues one read a cycle. A read waits at the head of the
+queue while a DRAM write of its line is outstanding. A fill frees its
+identifier.
+
+Each parked operation records, for each of its lines, whether it waits for a
+fill and the youngest operation parked on that line before it. An operation is
+ready when none of its lines waits for a fill and every operation ahead of it on
+its lines has been taken into the replay stage. The replay stage holds one
+operation and passes operations to the read stage in the order it takes them,
+so operations on one line keep their order. Ready operations are taken lowest
+entry first, and operations on other lines pass a waiting one. A parked
+operation keeps its lines from eviction.
 
 These rules keep the pipeline in order where it matters.
 
-* An operation waits at the tag or replay stage while an operation ahead of
-  it in the read, update or write stage may write one of its lines. A lookup
+* An operation waits at the decide or replay stage while an operation ahead
+  of it in the read, update or write stage may write one of its lines. A lookup
   or mark also waits while an operation ahead may write its level 3 line.
   There is no bypass, so a line is read only after the last write to it has
   reached its bank.
 * A line is never evicted while it is being filled, held by a parked
   operation, or used by an operation in the replay, read, update or write
   stage. A clean way is preferred. A dirty victim is first written back to
-  DRAM, which holds the tag stage for a few cycles.
-* A fill is not requested while a write of the same line is outstanding, so
+  DRAM, which holds the decide stage for a few cycles.
+* A line read is not issued while a write of the same line is outstanding, so
   a fill never overtakes a write-back.
 * A mark writes its changed lines through in the order level 0, 1, 2, 3 on
   one AXI write ID, so a child line reaches DRAM before its parent bit. Its
@@ -175,10 +192,18 @@ These rules keep the pipeline in order where it matters.
   acknowledged.
 * Walker clears are written back when a line is evicted or flushed.
 
-The tag stage stops taking new operations while it allocates a line, while
-the parked operations fill all 32 entries, while it waits for a victim, and
-while a flush or reload waits for the cache to empty. Parked operations keep
-replaying meanwhile.
+The decide stage holds its operation, and the compare stage holds the next,
+while a line it uses may be written ahead of it, while a missing line has no
+victim way or only a dirty one, while fewer miss identifiers or read queue
+entries are free than it has missing lines, while all 48 park entries are full,
+and while a flush or reload waits for the cache to empty. Parked operations
+keep replaying meanwhile.
+
+A cold lookup holds its miss identifier for about 63 cycles with 60-cycle DRAM
+reads (the read queue, the AR register, the DRAM and the fill) and its park
+entry for a few cycles more. With levels 1 and 2 cached, the 48 identifiers and
+entries therefore sustain about 0.7 cold lookups a cycle. A lookup whose three
+lines all miss needs three reads, which gives about one lookup every 4.5 cycles.
 
 Bitmap DRAM errors
 ~~~~~~~~~~~~~~~~~~
@@ -248,8 +273,8 @@ Ports
      - One record per processed range, in range order, during the second
        pass.
    * - DRAM AXI
-     - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 31 for
-       misses and 32 to 47 for ``RELOAD``. A response with an ID that has
+     - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
+       misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
    * - ``o_err`` / ``o_err_valid``
      - Error log records of bitmap DRAM errors, valid/ready. At the top

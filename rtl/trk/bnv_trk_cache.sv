@@ -55,16 +55,10 @@ module bnv_trk_cache
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
-  localparam int unsigned PARK_DEPTH = 32;
-  localparam int unsigned PARK_W = 5;
-  localparam int unsigned MISS_IDS = 32;
-  localparam int unsigned MISS_ID_W = 5;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BANK_DEPTH = CACHE_LINES / BANKS;
   localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
-  localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
-
 
   // Helpers read only some fields of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,22 +108,6 @@ module bnv_trk_cache
   logic [CACHE_LINES-1:0] tail_valid_r;
   logic [CACHE_LINES-1:0][PARK_W-1:0] tail_r;
 
-  // Miss identifiers, one DRAM read ID each
-  logic [MISS_IDS-1:0] id_busy_r;
-  logic [MISS_IDS-1:0][CLINE_W-1:0] id_cline_r;
-  logic id_free;
-  logic [MISS_ID_W-1:0] free_id;
-
-  always_comb begin
-    id_free = 1'b0;
-    free_id = '0;
-    for (int i = MISS_IDS - 1; i >= 0; i--) begin
-      if (!id_busy_r[i]) begin
-        id_free = 1'b1;
-        free_id = MISS_ID_W'(i);
-      end
-    end
-  end
 
   // Level 3 in flops
   logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
@@ -243,16 +221,52 @@ module bnv_trk_cache
   end
 
   //--------------------------------------------------------------------------------------------
-  // Tag stage
+  // Compare stage
   //--------------------------------------------------------------------------------------------
+
+  logic [2:0] a_hit;
+  logic [2:0][CLINE_W-1:0] a_cline;
+  logic [2:0][LINE_IDX_W-1:0] a_line;
+  logic [2:0][DRAM_ADDR_W-1:0] a_addr;
+
+  bnv_trk_probe u_probe (
+      .i_op       (opq_head),
+      .i_tag_valid(tag_valid_r),
+      .i_tag_level(tag_level_r),
+      .i_tag_line (tag_line_r),
+      .o_hit      (a_hit),
+      .o_cline    (a_cline),
+      .o_line     (a_line)
+  );
+
+  // Add the line addresses here, away from the decide stage
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      a_addr[l] = line_addr(i_base, 2'(l), a_line[l]);
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Decide stage
+  //--------------------------------------------------------------------------------------------
+
+  logic b_valid_r;
+  cop_t b_op_r;
+  logic [2:0] b_hit_r;
+  logic [2:0][CLINE_W-1:0] b_cline_r;
+  logic [2:0][LINE_IDX_W-1:0] b_line_r;
+  logic [2:0][DRAM_ADDR_W-1:0] b_addr_r;
+  logic b_top_bit_r;
+  logic b_leave;
+  logic b_load;
 
   // Parked operations
   logic park_push;
   logic park_full;
   logic [PARK_W-1:0] park_slot;
   logic park_empty;
-  logic [2:0] park_use;
   logic [2:0][CLINE_W-1:0] park_cline;
+  logic [2:0] park_fill;
   logic [2:0] park_pred_valid;
   logic [2:0][PARK_W-1:0] park_pred;
   logic ready_valid;
@@ -261,51 +275,20 @@ module bnv_trk_cache
   logic [2:0][CLINE_W-1:0] ready_cline;
   logic rp_take;
   logic rp_done;
+  logic fill_event;
+  logic [CLINE_W-1:0] fill_cline;
 
-  bnv_trk_park #(
-      .DEPTH(PARK_DEPTH)
-  ) u_park (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_park           (park_push),
-      .i_park_op        (opq_head),
-      .i_park_use       (park_use),
-      .i_park_cline     (park_cline),
-      .i_park_pred_valid(park_pred_valid),
-      .i_park_pred      (park_pred),
-      .o_full           (park_full),
-      .o_free_slot      (park_slot),
-      .o_empty          (park_empty),
-      .i_fill_out       (fill_out_r),
-      .o_ready          (ready_valid),
-      .o_ready_slot     (ready_slot),
-      .o_ready_use      (ready_use),
-      .o_ready_cline    (ready_cline),
-      .i_take           (rp_take),
-      .o_take_op        (rp_op),
-      .i_done           (rp_done),
-      .i_done_slot      (rp_slot_r)
-  );
-
-  // Tag compare, hazards and victim choice
-  logic top_bit;
-  logic [2:0] t_use;
-  logic [2:0][CLINE_W-1:0] t_cline;
-  logic [2:0] t_wait;
-  logic t_hazard;
-  logic [1:0] alloc_level;
-  logic alloc_need;
-  logic [SET_W-1:0] alloc_set;
-  logic [LINE_IDX_W-1:0] alloc_line;
-  logic alloc_zero;
-  logic [DRAM_ADDR_W-1:0] alloc_addr;
-  logic victim_found;
-  logic [WAY_W-1:0] victim_way;
-  logic [CLINE_W-1:0] victim_cline;
-  logic victim_dirty;
+  // Hazards and victims
+  logic [2:0] b_use;
+  logic [2:0] b_miss;
+  logic [2:0] b_wait_fill;
+  logic [2:0] b_wait_held;
+  logic b_hazard;
+  logic [2:0] victim_found;
+  logic [2:0][WAY_W-1:0] victim_way;
+  logic [2:0] victim_dirty;
+  logic [2:0][CLINE_W-1:0] victim_cline;
   logic [CACHE_LINES-1:0] no_evict;
-
-  assign top_bit = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
 
   always_comb begin
     no_evict = busy_lines;
@@ -316,45 +299,69 @@ module bnv_trk_cache
     end
   end
 
-  bnv_trk_probe u_probe (
-      .i_op          (opq_head),
-      .i_top_bit     (top_bit),
-      .i_top_busy    (busy_top[opq_head.glba[35:32]]),
+  bnv_trk_victim u_victim (
+      .i_op          (b_op_r),
+      .i_hit         (b_hit_r),
+      .i_cline       (b_cline_r),
+      .i_top_bit     (b_top_bit_r),
+      .i_top_busy    (busy_top[b_op_r.glba[35:32]]),
       .i_tag_valid   (tag_valid_r),
       .i_tag_dirty   (tag_dirty_r),
-      .i_tag_level   (tag_level_r),
-      .i_tag_line    (tag_line_r),
       .i_victim_ptr  (victim_ptr_r),
       .i_fill_out    (fill_out_r),
       .i_held        (tail_valid_r),
       .i_write_lines (write_lines),
       .i_no_evict    (no_evict),
-      .o_use         (t_use),
-      .o_cline       (t_cline),
-      .o_wait        (t_wait),
-      .o_hazard      (t_hazard),
-      .o_alloc_need  (alloc_need),
-      .o_alloc_level (alloc_level),
-      .o_alloc_set   (alloc_set),
-      .o_alloc_line  (alloc_line),
+      .o_use         (b_use),
+      .o_miss        (b_miss),
+      .o_wait_fill   (b_wait_fill),
+      .o_wait_held   (b_wait_held),
+      .o_hazard      (b_hazard),
       .o_victim_found(victim_found),
       .o_victim_way  (victim_way),
       .o_victim_dirty(victim_dirty)
   );
 
-  assign victim_cline = {alloc_set, victim_way};
-  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
-  assign alloc_zero   = (opq_head.kind == POP_MARK) && !top_bit;
-  assign alloc_addr   = line_addr(i_base, alloc_level, alloc_line);
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      victim_cline[l] = {b_cline_r[l][CLINE_W-1-:SET_W], victim_way[l]};
+    end
+  end
 
-  // Zero fills wait here for a bank write port
-  logic zq_valid_r;
-  logic [CLINE_W-1:0] zq_cline_r;
+  // Pack the missing lines into lanes, lowest level first
+  logic [1:0] miss_count;
+  logic [2:0] lanes;
+  logic [2:0][1:0] lane_level;
+  logic [2:0][CLINE_W-1:0] lane_cline;
+  logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
+
+  always_comb begin
+    miss_count = 2'(b_miss[0]) + 2'(b_miss[1]) + 2'(b_miss[2]);
+    lanes = 3'((4'd1 << miss_count) - 4'd1);
+    lane_level[0] = b_miss[0] ? 2'd0 : (b_miss[1] ? 2'd1 : 2'd2);
+    lane_level[1] = (b_miss[0] && b_miss[1]) ? 2'd1 : 2'd2;
+    lane_level[2] = 2'd2;
+    for (int k = 0; k < 3; k++) begin
+      lane_cline[k] = victim_cline[lane_level[k]];
+      lane_addr[k]  = b_addr_r[lane_level[k]];
+    end
+  end
+
+  // Zero fills wait here for a bank write port, one line of each level
+  logic [2:0] zq_valid_r;
+  logic [2:0][CLINE_W-1:0] zq_cline_r;
+  logic [1:0] zq_level;
   logic zq_take;
+
+  always_comb begin
+    zq_level = zq_valid_r[0] ? 2'd0 : (zq_valid_r[1] ? 2'd1 : 2'd2);
+  end
 
   // Write-back, drain and reload
   logic wb_busy;
   logic wb_start;
+  logic [1:0] wb_level;
+  logic [2:0] dirty_victims;
   logic wb_grant;
   logic [CLINE_W-1:0] wb_cline;
   logic wb_bank_free;
@@ -376,48 +383,163 @@ module bnv_trk_cache
   logic fw_op;
 
   assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && !r_valid_r && !u_valid_r &&
-      !w_valid_r && !zq_valid_r && !wb_busy;
-  assign fw_op = (opq_head.kind == POP_FLUSH) || (opq_head.kind == POP_FWFLUSH) ||
-      (opq_head.kind == POP_RELOAD);
+      !w_valid_r && (zq_valid_r == '0) && !wb_busy;
+  assign fw_op = (b_op_r.kind == POP_FLUSH) || (b_op_r.kind == POP_FWFLUSH) ||
+      (b_op_r.kind == POP_RELOAD);
 
-  // Tag stage decision
+  // Miss identifiers and line reads
+  logic [2:0] miss_room;
+  logic mq_valid;
+  logic mq_take;
+  logic [MISS_ID_W-1:0] mq_id;
+  logic [DRAM_ADDR_W-1:0] mq_addr;
+  logic [CLINE_W-1:0] miss_fill_cline;
+  logic miss_fill_known;
+  logic miss_idle;
+  logic fill_take;
+
+  // Decision
   logic r_take_rp;
   logic r_take_t;
   logic r_free;
+  logic alloc_need;
+  logic alloc_zero;
   logic alloc_go;
-  logic alloc_fill;
+  logic victims_ok;
+  logic lines_ok;
+  logic b_go;
   logic fw_ready;
 
   always_comb begin
-    case (opq_head.kind)
+    case (b_op_r.kind)
       POP_RELOAD: fw_ready = reload_ready;
       POP_FWFLUSH: fw_ready = scan_done;
-      POP_FLUSH: fw_ready = opq_head.drain ? scan_done : quiet;
+      POP_FLUSH: fw_ready = b_op_r.drain ? scan_done : quiet;
       default: fw_ready = 1'b1;
     endcase
   end
 
-  assign alloc_fill = alloc_need && !alloc_zero;
-  assign alloc_go = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
-      !victim_dirty && (alloc_zero ? !zq_valid_r : (id_free && i_rd_ready && !i_query_pending));
-  assign wb_start = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
-      victim_dirty && !wb_busy;
-  assign park_push = opq_valid && !fw_op && !t_hazard && !alloc_need && (t_wait != '0) &&
-      !park_full;
-  assign r_take_t = opq_valid && (opq_head.kind != POP_RELOAD) && !t_hazard && !alloc_need &&
-      (t_wait == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
-  assign opq_pop = park_push || r_take_t ||
-      (opq_valid && (opq_head.kind == POP_RELOAD) && reload_ready);
-  assign o_query_addr = reloading ? fw_rd_addr : alloc_addr;
+  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
+  assign alloc_zero = (b_op_r.kind == POP_MARK) && !b_top_bit_r;
+  assign alloc_need = (b_miss != '0);
+  assign victims_ok = ((b_miss & ~victim_found) == '0) && ((b_miss & victim_dirty) == '0);
+  assign lines_ok = alloc_zero ? (zq_valid_r == '0) : ((miss_count == 2'd0) || miss_room[miss_count-2'd1]);
+  assign b_go = b_valid_r && !fw_op && !b_hazard;
+
+  // Every missing line is allocated and the operation parked in the same cycle
+  assign park_push = b_go && !park_full &&
+      (alloc_need ? (victims_ok && lines_ok) : ((b_wait_fill | b_wait_held) != '0));
+  assign alloc_go = park_push && alloc_need;
+  assign r_take_t = b_valid_r && (b_op_r.kind != POP_RELOAD) && !b_hazard && !alloc_need &&
+      ((b_wait_fill | b_wait_held) == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
+  assign b_leave = park_push || r_take_t ||
+      (b_valid_r && (b_op_r.kind == POP_RELOAD) && reload_ready);
+  assign b_load = opq_valid && (!b_valid_r || b_leave);
+  assign opq_pop = b_load;
+
+  // A dirty victim is written back first, lowest level first
+  assign dirty_victims = b_miss & victim_found & victim_dirty;
+  assign wb_level = dirty_victims[0] ? 2'd0 : (dirty_victims[1] ? 2'd1 : 2'd2);
+  assign wb_start = b_go && (dirty_victims != '0) && !wb_busy;
 
   // Parked lines and the operations ahead on them
   always_comb begin
-    park_use = t_use;
     for (int l = 0; l < 3; l++) begin
-      park_cline[l] = t_cline[l];
-      park_pred_valid[l] = tail_valid_r[t_cline[l]];
-      park_pred[l] = tail_r[t_cline[l]];
+      park_cline[l] = b_miss[l] ? victim_cline[l] : b_cline_r[l];
+      park_fill[l] = b_miss[l] || b_wait_fill[l];
+      park_pred_valid[l] = b_wait_held[l];
+      park_pred[l] = tail_r[b_cline_r[l]];
     end
+  end
+
+  bnv_trk_park #(
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_park           (park_push),
+      .i_park_op        (b_op_r),
+      .i_park_use       (b_use),
+      .i_park_cline     (park_cline),
+      .i_park_fill      (park_fill),
+      .i_park_pred_valid(park_pred_valid),
+      .i_park_pred      (park_pred),
+      .o_full           (park_full),
+      .o_free_slot      (park_slot),
+      .o_empty          (park_empty),
+      .i_fill           (fill_event),
+      .i_fill_cline     (fill_cline),
+      .o_ready          (ready_valid),
+      .o_ready_slot     (ready_slot),
+      .o_ready_use      (ready_use),
+      .o_ready_cline    (ready_cline),
+      .i_take           (rp_take),
+      .o_take_op        (rp_op),
+      .i_done           (rp_done),
+      .i_done_slot      (rp_slot_r)
+  );
+
+  bnv_trk_miss u_miss (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_alloc      ((alloc_go && !alloc_zero) ? lanes : 3'b000),
+      .i_alloc_cline(lane_cline),
+      .i_alloc_addr (lane_addr),
+      .o_room       (miss_room),
+      .o_rd_valid   (mq_valid),
+      .i_rd_take    (mq_take),
+      .o_rd_id      (mq_id),
+      .o_rd_addr    (mq_addr),
+      .i_fill_id    (i_fill_id),
+      .o_fill_cline (miss_fill_cline),
+      .o_fill_known (miss_fill_known),
+      .i_fill_done  (fill_take),
+      .o_idle       (miss_idle)
+  );
+
+  // Load the decide stage. The tags change only when the decide stage allocates, so the compare
+  // results are corrected for the lines it allocates in the same cycle.
+  logic [2:0] load_hit;
+  logic [2:0][CLINE_W-1:0] load_cline;
+  logic [11:0] top_sel;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      load_hit[l]   = a_hit[l];
+      load_cline[l] = a_cline[l];
+      if (alloc_go && b_miss[l]) begin
+        if (a_line[l] == b_line_r[l]) begin
+          load_hit[l]   = 1'b1;
+          load_cline[l] = victim_cline[l];
+        end else if (a_hit[l] && (a_cline[l] == victim_cline[l])) begin
+          load_hit[l] = 1'b0;
+        end
+      end
+    end
+    top_sel = b_load ? opq_head.glba[35:24] : b_op_r.glba[35:24];
+  end
+
+  // Level 3 bit of the operation, one cycle old. A write of it in the cycle before is still in
+  // the write stage and stops the decide stage through busy_top.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_r <= 1'b0;
+    end else if (b_load) begin
+      b_valid_r <= 1'b1;
+    end else if (b_leave) begin
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_load) begin
+      b_op_r    <= opq_head;
+      b_hit_r   <= load_hit;
+      b_cline_r <= load_cline;
+      b_line_r  <= a_line;
+      b_addr_r  <= a_addr;
+    end
+    b_top_bit_r <= top_r[top_sel[11:8]][top_sel[7:0]];
   end
 
   //--------------------------------------------------------------------------------------------
@@ -454,9 +576,7 @@ module bnv_trk_cache
   logic w_on_answer;
   logic w_answer_ok;
   logic [BANKS-1:0] bank_taken;
-  logic fill_take;
   logic fill_bank_free;
-  logic [CLINE_W-1:0] fill_cline;
   logic [LINE_BITS-1:0] fill_data;
   logic fill_dram;
   logic r_issue;
@@ -500,12 +620,13 @@ module bnv_trk_cache
   end
 
   // Zero fills go ahead of DRAM fills
-  assign fill_dram = !zq_valid_r && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
-  assign fill_cline = zq_valid_r ? zq_cline_r : id_cline_r[i_fill_id[MISS_ID_W-1:0]];
-  assign fill_data = zq_valid_r ? '0 : (i_fill_err ? '1 : i_fill_data);
+  assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
+  assign fill_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : miss_fill_cline;
+  assign fill_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
   assign fill_bank_free = !bank_taken[bank_of(fill_cline)];
-  assign zq_take = zq_valid_r && fill_bank_free;
+  assign zq_take = (zq_valid_r != '0) && fill_bank_free;
   assign fill_take = fill_dram && fill_bank_free;
+  assign fill_event = zq_take || fill_take;
   assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
 
   // Write-back read
@@ -697,12 +818,16 @@ module bnv_trk_cache
       o_rd_valid = fw_rd_valid;
       o_rd_id = fw_rd_id;
       o_rd_addr = fw_rd_addr;
-    end else if (alloc_go && alloc_fill) begin
-      o_rd_valid = 1'b1;
-      o_rd_id = DRAM_ID_W'(free_id);
-      o_rd_addr = alloc_addr;
+    end else begin
+      o_rd_valid = mq_valid && !i_query_pending;
+      o_rd_id = DRAM_ID_W'(mq_id);
+      o_rd_addr = mq_addr;
     end
   end
+
+  // A line read waits at the queue head while a write of its line is outstanding
+  assign mq_take = !reloading && mq_valid && !i_query_pending && i_rd_ready;
+  assign o_query_addr = reloading ? fw_rd_addr : mq_addr;
 
   //--------------------------------------------------------------------------------------------
   // State
@@ -773,9 +898,9 @@ module bnv_trk_cache
       r_use_r <= rp_use_r;
       r_cline_r <= rp_cline_r;
     end else if (r_take_t) begin
-      r_op_r <= opq_head;
-      r_use_r <= t_use;
-      r_cline_r <= t_cline;
+      r_op_r <= b_op_r;
+      r_use_r <= b_use;
+      r_cline_r <= b_cline_r;
     end
     if (r_issue) begin
       u_op_r <= r_op_r;
@@ -804,35 +929,33 @@ module bnv_trk_cache
       tag_dirty_r <= '0;
       fill_out_r <= '0;
       tail_valid_r <= '0;
-      id_busy_r <= '0;
       victim_ptr_r <= '0;
       top_r <= '0;
-      zq_valid_r <= 1'b0;
+      zq_valid_r <= '0;
     end else begin
       // Fills land in the line banks, never in an operation
       if (zq_take) begin
-        fill_out_r[zq_cline_r] <= 1'b0;
-        zq_valid_r <= 1'b0;
+        fill_out_r[zq_cline_r[zq_level]] <= 1'b0;
+        zq_valid_r[zq_level] <= 1'b0;
       end
       if (fill_take) begin
         fill_out_r[fill_cline] <= 1'b0;
-        id_busy_r[i_fill_id[MISS_ID_W-1:0]] <= 1'b0;
       end
 
-      // Allocate a line for a miss
+      // Allocate every missing line of the operation
       if (alloc_go) begin
-        tag_valid_r[victim_cline] <= 1'b1;
-        tag_dirty_r[victim_cline] <= 1'b0;
-        tag_level_r[victim_cline] <= alloc_level;
-        tag_line_r[victim_cline]  <= alloc_line;
-        fill_out_r[victim_cline]  <= 1'b1;
-        victim_ptr_r[alloc_set]   <= victim_way + 1'b1;
-        if (alloc_zero) begin
-          zq_valid_r <= 1'b1;
-          zq_cline_r <= victim_cline;
-        end else begin
-          id_busy_r[free_id]  <= 1'b1;
-          id_cline_r[free_id] <= victim_cline;
+        for (int l = 0; l < 3; l++) begin
+          if (b_miss[l]) begin
+            tag_valid_r[victim_cline[l]] <= 1'b1;
+            tag_dirty_r[victim_cline[l]] <= 1'b0;
+            tag_level_r[victim_cline[l]] <= 2'(l);
+            tag_line_r[victim_cline[l]] <= b_line_r[l];
+            fill_out_r[victim_cline[l]] <= 1'b1;
+            victim_ptr_r[victim_cline[l][CLINE_W-1-:SET_W]] <= victim_way[l] + 1'b1;
+            if (alloc_zero) begin
+              zq_valid_r[l] <= 1'b1;
+            end
+          end
         end
       end
 
@@ -846,9 +969,9 @@ module bnv_trk_cache
       end
       if (park_push) begin
         for (int l = 0; l < 3; l++) begin
-          if (t_use[l]) begin
-            tail_valid_r[t_cline[l]] <= 1'b1;
-            tail_r[t_cline[l]] <= park_slot;
+          if (b_use[l]) begin
+            tail_valid_r[park_cline[l]] <= 1'b1;
+            tail_r[park_cline[l]] <= park_slot;
           end
         end
       end
@@ -875,6 +998,14 @@ module bnv_trk_cache
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 3; l++) begin
+      if (alloc_go && alloc_zero && b_miss[l]) begin
+        zq_cline_r[l] <= victim_cline[l];
+      end
+    end
+  end
+
   // Report a failed fill with the address of its line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -896,14 +1027,14 @@ module bnv_trk_cache
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
-      .i_op_valid     (opq_valid),
-      .i_op_kind      (opq_head.kind),
-      .i_op_drain     (opq_head.drain),
+      .i_op_valid     (b_valid_r),
+      .i_op_kind      (b_op_r.kind),
+      .i_op_drain     (b_op_r.drain),
       .i_quiet        (quiet),
       .i_pass         (r_take_t),
-      .i_pop          (opq_pop),
+      .i_pop          (b_leave),
       .i_evict        (wb_start),
-      .i_evict_cline  (victim_cline),
+      .i_evict_cline  (victim_cline[wb_level]),
       .i_tag_valid    (tag_valid_r),
       .i_tag_dirty    (tag_dirty_r),
       .i_tag_level    (tag_level_r),
@@ -932,7 +1063,8 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || !answers_empty || !quiet || !fw_idle;
+  assign o_busy = (opq_count != '0) || b_valid_r || !answers_empty || !quiet || !fw_idle ||
+      !miss_idle;
 
 `ifndef SYNTHESIS
   a_cop_hold :
@@ -942,8 +1074,7 @@ module bnv_trk_cache
   a_ackq_room :
   assert property (@(posedge clk) disable iff (!rst_n) ackq_push |-> ackq_room);
   a_fill_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fill_take |-> id_busy_r[i_fill_id[MISS_ID_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> miss_fill_known);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_take_rp && r_take_t));
   // A line read by the read stage is present and no fill is pending for it
@@ -958,7 +1089,18 @@ module bnv_trk_cache
                                                 !tag_valid_r[rp_cline_r[0]]}) == '0));
   a_victim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_go |-> !fill_out_r[victim_cline] && !tail_valid_r[victim_cline]);
+                   alloc_go |-> ((b_miss & {fill_out_r[victim_cline[2]] || tail_valid_r[victim_cline[2]],
+                                           fill_out_r[victim_cline[1]] || tail_valid_r[victim_cline[1]],
+                                           fill_out_r[victim_cline[0]] || tail_valid_r[victim_cline[0]]})
+                                 == '0));
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
+  // A line held by the decide stage is present and tagged with its own line
+  a_decide_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_valid_r && b_hit_r[0] |-> tag_valid_r[b_cline_r[0]] &&
+                                               (tag_line_r[b_cline_r[0]] == b_line_r[0]) &&
+                                               (tag_level_r[b_cline_r[0]] == 2'd0));
 `endif
 
 endmodule

@@ -58,7 +58,6 @@ module bnv_trk_flush
     output logic o_reload_done
 );
 
-  localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
 
   typedef enum logic [1:0] {
     F_IDLE,

@@ -4,7 +4,7 @@ module bnv_trk_park
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 32,
+    parameter  int unsigned DEPTH = 48,
     localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -15,14 +15,18 @@ module bnv_trk_park
     input  cop_t                          i_park_op,
     input  logic [      2:0]              i_park_use,
     input  logic [      2:0][CLINE_W-1:0] i_park_cline,
+    input  logic [      2:0]              i_park_fill,
     input  logic [      2:0]              i_park_pred_valid,
     input  logic [      2:0][  PTR_W-1:0] i_park_pred,
     output logic                          o_full,
     output logic [PTR_W-1:0]              o_free_slot,
     output logic                          o_empty,
 
+    // Line fills
+    input logic               i_fill,
+    input logic [CLINE_W-1:0] i_fill_cline,
+
     // Pick a ready operation for replay
-    input  logic [CACHE_LINES-1:0]              i_fill_out,
     output logic                                o_ready,
     output logic [      PTR_W-1:0]              o_ready_slot,
     output logic [            2:0]              o_ready_use,
@@ -40,6 +44,7 @@ module bnv_trk_park
   logic [DEPTH-1:0] taken_r;
   logic [DEPTH-1:0][2:0] use_r;
   logic [DEPTH-1:0][2:0][CLINE_W-1:0] cline_r;
+  logic [DEPTH-1:0][2:0] fill_wait_r;
   logic [DEPTH-1:0][2:0] pred_valid_r;
   logic [DEPTH-1:0][2:0][PTR_W-1:0] pred_r;
 
@@ -75,12 +80,7 @@ module bnv_trk_park
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      ready[i] = valid_r[i] && !taken_r[i];
-      for (int l = 0; l < 3; l++) begin
-        if (use_r[i][l] && (i_fill_out[cline_r[i][l]] || pred_valid_r[i][l])) begin
-          ready[i] = 1'b0;
-        end
-      end
+      ready[i] = valid_r[i] && !taken_r[i] && (fill_wait_r[i] == '0) && (pred_valid_r[i] == '0);
     end
   end
 
@@ -103,31 +103,47 @@ module bnv_trk_park
     if (!rst_n) begin
       valid_r <= '0;
       taken_r <= '0;
+      fill_wait_r <= '0;
       pred_valid_r <= '0;
     end else begin
-      // Release the successors of a finished replay
+      // Wake the entries waiting for a fill
+      if (i_fill) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          for (int l = 0; l < 3; l++) begin
+            if (cline_r[i][l] == i_fill_cline) begin
+              fill_wait_r[i][l] <= 1'b0;
+            end
+          end
+        end
+      end
+
       if (i_done) begin
         valid_r[i_done_slot] <= 1'b0;
         taken_r[i_done_slot] <= 1'b0;
+      end
+
+      // Release the successors of an entry as it is taken. The replay stage holds one operation
+      // and passes it on in order, so a successor still reaches the read stage after it.
+      if (i_take) begin
+        taken_r[o_ready_slot] <= 1'b1;
         for (int i = 0; i < DEPTH; i++) begin
           for (int l = 0; l < 3; l++) begin
-            if (pred_r[i][l] == i_done_slot) begin
+            if (pred_r[i][l] == o_ready_slot) begin
               pred_valid_r[i][l] <= 1'b0;
             end
           end
         end
       end
-      if (i_take) begin
-        taken_r[o_ready_slot] <= 1'b1;
-      end
 
-      // A predecessor that leaves in this cycle is never waited for
+      // A predecessor already taken, or a fill in this cycle, is never waited for
       if (i_park) begin
         valid_r[o_free_slot] <= 1'b1;
         taken_r[o_free_slot] <= 1'b0;
         for (int l = 0; l < 3; l++) begin
+          fill_wait_r[o_free_slot][l] <= i_park_use[l] && i_park_fill[l] &&
+              !(i_fill && (i_park_cline[l] == i_fill_cline));
           pred_valid_r[o_free_slot][l] <= i_park_use[l] && i_park_pred_valid[l] &&
-              !(i_done && (i_park_pred[l] == i_done_slot));
+              !taken_r[i_park_pred[l]] && !(i_take && (i_park_pred[l] == o_ready_slot));
         end
       end
     end
@@ -146,6 +162,9 @@ module bnv_trk_park
   assert property (@(posedge clk) disable iff (!rst_n) i_park |-> !o_full);
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_take |-> o_ready);
+  a_fill_then_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_take |-> (fill_wait_r[o_ready_slot] == '0));
   a_done_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_done |-> valid_r[i_done_slot] && taken_r[i_done_slot]);

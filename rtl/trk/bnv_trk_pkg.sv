@@ -28,6 +28,13 @@ package bnv_trk_pkg;
   localparam int unsigned CACHE_LINES = CACHE_WAYS * CACHE_SETS;
   localparam int unsigned CLINE_W = SET_W + WAY_W;
 
+  // Parked operations and line reads in flight
+  localparam int unsigned PARK_DEPTH = 48;
+  localparam int unsigned PARK_W = 6;
+  localparam int unsigned MISS_IDS = 48;
+  localparam int unsigned MISS_ID_W = 6;
+  localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd48;
+
   // Pipeline operations
   typedef enum logic [2:0] {
     POP_LOOKUP  = 3'd0,

@@ -8,6 +8,8 @@ rtl/trk/bnv_trk_dram.sv
 rtl/trk/bnv_trk_park.sv
 rtl/trk/bnv_trk_path.sv
 rtl/trk/bnv_trk_probe.sv
+rtl/trk/bnv_trk_victim.sv
+rtl/trk/bnv_trk_miss.sv
 rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
 rtl/trk/bnv_trk_cache.sv

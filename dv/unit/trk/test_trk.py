@@ -641,7 +641,7 @@ class MissConcurrencyTest(TrkTest):
                  f"{env.dram.max_outstanding}")
 
         # Slow DRAM so that every miss identifier is in use at once
-        lines = [(1 << 16) + i * 256 for i in range(48)]
+        lines = [(1 << 16) + i * 256 for i in range(64)]
         for glba in lines[::2]:
             await env.op(TRK_MARK, glba, 4)
             model.mark(glba, 4)
@@ -654,9 +654,10 @@ class MissConcurrencyTest(TrkTest):
         for glba, (event, answer) in pending:
             await event.wait()
             assert answer["dealloc"] == model.lookup(glba, 8), f"lookup {glba}"
-        log(dut, f"48 lookups with 300-cycle DRAM took {env.cycle - start} cycles, DRAM reads "
+        log(dut, f"64 lookups with 300-cycle DRAM took {env.cycle - start} cycles, DRAM reads "
                  f"outstanding at most {env.dram.max_outstanding}")
-        assert env.dram.max_outstanding == 32
+        assert env.dram.max_outstanding == MISS_IDS, \
+            f"{env.dram.max_outstanding} DRAM reads outstanding, {MISS_IDS} miss identifiers"
 
 
 @pyuvm.test()
@@ -755,6 +756,13 @@ HIT_LATENCY = 40
 RATE_LOOKUPS = 2000
 RATE_MIN = 0.25
 BURST_BOUND = 700
+MISS_IDS = 48
+# Cold bursts of 128 lookups. With levels 1 and 2 cached the tracker must take one cold lookup
+# every two cycles. With every level cold a lookup needs three DRAM reads, so the 48 miss
+# identifiers over a 72-cycle turnaround allow one lookup every 4.5 cycles.
+COLD_BURST = 128
+COLD_LINE_CYCLES = 2 * COLD_BURST
+COLD_PATH_CYCLES = int(4.5 * COLD_BURST) + 72
 
 
 async def warm_bitmap(env, model, lines):
@@ -815,6 +823,65 @@ class CacheRateTest(TrkTest):
         hits = env.cycle - start
         log(dut, f"64 lookups that hit: {hits} cycles")
         assert hits <= 64 + HIT_LATENCY, f"64 hits took {hits} cycles"
+
+
+async def cold_burst(dut, env, model, glbas, what):
+    """Send every lookup at once on a cold cache and return the cycles to the last answer."""
+    env.dram.extra = 0
+    env.dram.max_outstanding = 0
+    reads = env.dram.reads
+    start = env.cycle
+    pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in glbas]
+    for glba, (event, answer) in pending:
+        await event.wait()
+    drain = env.cycle - start
+    for glba, (event, answer) in pending:
+        assert answer["dealloc"] == model.lookup(glba, 8), f"{what}: lookup at {glba}"
+    log(dut, f"{what}: {len(glbas)} lookups in {drain} cycles, "
+             f"{len(glbas) / drain:.3f} lookups a cycle, {env.dram.reads - reads} DRAM reads, "
+             f"at most {env.dram.max_outstanding} outstanding")
+    return drain, env.dram.reads - reads
+
+
+@pyuvm.test()
+class ColdLineBurstTest(TrkTest):
+    """128 lookups over 128 cold level-0 lines under cached level 1 and 2 lines."""
+
+    config = dict(seed=30, busy=0)
+
+    async def body(self, dut, env):
+        rng = random.Random(30)
+        model = AllocModel()
+        base = (5 << 24) + (3 << 16)
+        lines = [base // 256 + i for i in range(COLD_BURST)]
+        await warm_bitmap(env, model, lines)
+        # Bring the level 1 and level 2 lines in through a line outside the burst
+        await env.op(TRK_LOOKUP, base + 200 * 256, 8)
+        await env.idle()
+        glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
+        drain, reads = await cold_burst(dut, env, model, glbas, "cold level-0 lines")
+        assert reads == COLD_BURST, f"{reads} DRAM reads for {COLD_BURST} cold level-0 lines"
+        assert drain <= COLD_LINE_CYCLES, \
+            f"{COLD_BURST} cold lookups took {drain} cycles, bound {COLD_LINE_CYCLES}"
+
+
+@pyuvm.test()
+class ColdPathBurstTest(TrkTest):
+    """128 lookups whose level 0, 1 and 2 lines are all cold."""
+
+    config = dict(seed=31, busy=0)
+
+    async def body(self, dut, env):
+        rng = random.Random(31)
+        model = AllocModel()
+        # Spread the lines of each level over its sets
+        glbas = [(i << 24) + ((i % 16) << 16) + ((i % 32) << 8) + 8 * rng.randrange(32)
+                 for i in range(COLD_BURST)]
+        await warm_bitmap(env, model, [glba // 256 for glba in glbas])
+        drain, reads = await cold_burst(dut, env, model, glbas, "cold paths")
+        assert reads == 3 * COLD_BURST, f"{reads} DRAM reads for {COLD_BURST} cold paths"
+        assert drain <= COLD_PATH_CYCLES, \
+            f"{COLD_BURST} cold paths took {drain} cycles, bound {COLD_PATH_CYCLES}"
 
 
 @pyuvm.test()

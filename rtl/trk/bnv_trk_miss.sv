@@ -1,0 +1,148 @@
+// Bitmap cache miss identifiers and line reads
+
+module bnv_trk_miss
+  import bnv_pkg::*;
+  import bnv_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Missing lines of one operation, packed from lane 0
+    input  logic [2:0]                  i_alloc,
+    input  logic [2:0][    CLINE_W-1:0] i_alloc_cline,
+    input  logic [2:0][DRAM_ADDR_W-1:0] i_alloc_addr,
+    output logic [2:0]                  o_room,
+
+    // Line reads toward DRAM
+    output logic                   o_rd_valid,
+    input  logic                   i_rd_take,
+    output logic [  MISS_ID_W-1:0] o_rd_id,
+    output logic [DRAM_ADDR_W-1:0] o_rd_addr,
+
+    // Fills
+    input  logic [MISS_ID_W-1:0] i_fill_id,
+    output logic [  CLINE_W-1:0] o_fill_cline,
+    output logic                 o_fill_known,
+    input  logic                 i_fill_done,
+
+    output logic o_idle
+);
+
+  localparam int unsigned COUNT_W = MISS_ID_W + 1;
+  localparam int unsigned RQ_DEPTH = 8;
+  localparam int unsigned RQ_PTR_W = 3;
+  localparam int unsigned RQ_COUNT_W = 4;
+
+  function automatic logic [MISS_ID_W-1:0] wrap(input logic [MISS_ID_W:0] index);
+    return (index >= (MISS_ID_W + 1)'(MISS_IDS)) ? MISS_ID_W'(index - (MISS_ID_W + 1)'(MISS_IDS)) :
+        MISS_ID_W'(index);
+  endfunction
+
+  // Free identifiers as a ring, taken from the head and returned at the tail
+  logic [MISS_IDS-1:0][MISS_ID_W-1:0] free_r;
+  logic [MISS_ID_W-1:0] head_r;
+  logic [COUNT_W-1:0] free_count_r;
+  logic [MISS_IDS-1:0] busy_r;
+  logic [MISS_IDS-1:0][CLINE_W-1:0] cline_r;
+  logic [2:0][MISS_ID_W-1:0] lane_id;
+  logic [1:0] taken;
+  logic [MISS_ID_W-1:0] tail;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      lane_id[k] = free_r[wrap({1'b0, head_r} + (MISS_ID_W + 1)'(k))];
+    end
+    taken = 2'(i_alloc[0]) + 2'(i_alloc[1]) + 2'(i_alloc[2]);
+    tail  = wrap({1'b0, head_r} + (MISS_ID_W + 1)'(free_count_r));
+  end
+
+  // Read queue, filled in level order
+  logic [RQ_DEPTH-1:0][MISS_ID_W-1:0] rq_id_r;
+  logic [RQ_DEPTH-1:0][DRAM_ADDR_W-1:0] rq_addr_r;
+  logic [RQ_PTR_W-1:0] rq_wr_r;
+  logic [RQ_PTR_W-1:0] rq_rd_r;
+  logic [RQ_COUNT_W-1:0] rq_count_r;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      o_room[k] = (free_count_r > COUNT_W'(k)) &&
+          (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH - 1 - k));
+    end
+  end
+
+  assign o_rd_valid = (rq_count_r != '0);
+  assign o_rd_id = rq_id_r[rq_rd_r];
+  assign o_rd_addr = rq_addr_r[rq_rd_r];
+  // Identifiers from 48 up belong to RELOAD
+  logic [MISS_ID_W-1:0] fill_index;
+
+  assign fill_index = (i_fill_id < MISS_ID_W'(MISS_IDS)) ? i_fill_id : '0;
+  assign o_fill_cline = cline_r[fill_index];
+  assign o_fill_known = (i_fill_id < MISS_ID_W'(MISS_IDS)) && busy_r[fill_index];
+  assign o_idle = (free_count_r == COUNT_W'(MISS_IDS)) && (rq_count_r == '0);
+
+  // Identifier ring
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MISS_IDS; i++) begin
+        free_r[i] <= MISS_ID_W'(i);
+      end
+      head_r <= '0;
+      free_count_r <= COUNT_W'(MISS_IDS);
+      busy_r <= '0;
+    end else begin
+      if (i_fill_done) begin
+        free_r[tail] <= fill_index;
+        busy_r[fill_index] <= 1'b0;
+      end
+      for (int k = 0; k < 3; k++) begin
+        if (i_alloc[k]) begin
+          busy_r[lane_id[k]] <= 1'b1;
+        end
+      end
+      head_r <= wrap({1'b0, head_r} + (MISS_ID_W + 1)'(taken));
+      free_count_r <= free_count_r - COUNT_W'(taken) + COUNT_W'(i_fill_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 3; k++) begin
+      if (i_alloc[k]) begin
+        cline_r[lane_id[k]] <= i_alloc_cline[k];
+        rq_id_r[rq_wr_r+RQ_PTR_W'(k)] <= lane_id[k];
+        rq_addr_r[rq_wr_r+RQ_PTR_W'(k)] <= i_alloc_addr[k];
+      end
+    end
+  end
+
+  // Read queue pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_wr_r <= '0;
+      rq_rd_r <= '0;
+      rq_count_r <= '0;
+    end else begin
+      rq_wr_r <= rq_wr_r + RQ_PTR_W'(taken);
+      if (i_rd_take) begin
+        rq_rd_r <= rq_rd_r + 1'b1;
+      end
+      rq_count_r <= rq_count_r + RQ_COUNT_W'(taken) - RQ_COUNT_W'(i_rd_take);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!i_alloc[1] || i_alloc[0]) && (!i_alloc[2] || i_alloc[1]));
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken != '0) |-> o_room[taken-2'd1]);
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) i_rd_take |-> o_rd_valid);
+  a_fill_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) i_fill_done |-> o_fill_known);
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (free_count_r <= COUNT_W'(MISS_IDS)) && (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH)));
+`endif
+
+endmodule
