@@ -25,7 +25,7 @@ finishes within about two minutes on a loaded eight-core machine.
    * - ``trk_cache.m``
      - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, one write-back in
        flight, 3 operations of one or two lines
-     - CACHE_STATES
+     - 167,048, no error
 
 Message model
 -------------
@@ -150,10 +150,31 @@ design were settled.
 
    * - Change
      - Failure
-CACHE_TABLE
+   * - No stall at the decide stage for a line that an operation in flight
+       writes
+     - A lookup reads a line before the mark ahead of it has written it
+   * - A parked operation does not wait for the operation parked on its
+       line before it
+     - Two operations on one line apply out of order after a fill
+   * - A line read is issued while the write-back of the same line is in
+       flight
+     - The fill returns the DRAM copy from before the write-back
+   * - The compare result is not corrected for a line that the decide stage
+       allocates in the same cycle
+     - The line is allocated a second time, and an operation on it misses
+       the write of the one ahead
+   * - The compare result is not corrected for a line that the decide stage
+       evicts in the same cycle
+     - The decide stage holds a hit on a way that now holds another line
+   * - A park waits for a predecessor that has already been taken into the
+       replay stage
+     - The new operation waits for a release that has already happened and
+       never wakes
 
 With four operations the cache model ran past five minutes, so it stops at
-three. Three operations are enough for two of them to wait behind a third on
+three. For the same reason the read queue issues its reads as soon as it may
+rather than after a chosen delay, which the fills returning in any order
+make up for. Three operations are enough for two of them to wait behind a third on
 one line, and three lines in two ways are enough to force an eviction.
 
 What the cache model leaves out: the table pipeline (covered by the pipeline
@@ -195,6 +216,13 @@ at the top level.
    * - A fill overtaking the write-back of its line
      - ``LineOrderTest``: a line made dirty by the walker is evicted by
        six lines of its set and read again at once
+   * - A compare result not corrected for the line that the decide stage
+       allocates
+     - ``LineOrderTest``: marks and lookups queued behind one cold line
+   * - A compare result not corrected for the line that the decide stage
+       evicts
+     - ``LineOrderTest``: six lines of one set read one after another, with
+       the decide stage's level 0 hit checked by an assertion
    * - A park waiting for a predecessor that has left
      - ``RandomMixTest``, ``RandomMixWideTest`` and ``RacesTest``
        (timing dependent; a parked operation that never wakes keeps the

@@ -108,7 +108,7 @@ lines use sets 0 to 31 (set = line bits 4:0), level 1 lines sets 32 to 47 and
 level 2 lines sets 48 to 63 (set = line bits 3:0 plus the level offset). The
 line data sits in four single-port banks of 64 x 256 bits, one per 16 sets,
 so the three lines of one path are always in three different banks and are
-read in one cycle. The tags are kept in flops, because the tag stage compares
+read in one cycle. The tags are kept in flops, because the compare stage reads
 three sets in every cycle.
 
 The cache is a pipeline that takes one operation a cycle.
@@ -524,10 +524,11 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All nineteen tests pass with fixed seeds. The build directory is
+All tests but ``ColdLineBurstTest`` pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
-races, which also passed with the offsets 101 and 202.
+races. The offsets 101 and 202 passed before the cache was split into
+compare and decide stages and were not run since.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -536,20 +537,27 @@ races, which also passed with the offsets 101 and 202.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.45 lookups a cycle (4,447 cycles), 32 DRAM reads outstanding
+     - 0.513 lookups a cycle (3,898 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
-     - 89 cycles
+     - 90 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 560 cycles to drain, 32 DRAM reads outstanding
+     - 515 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
+   * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
+       cached (``ColdLineBurstTest``)
+     - 288 cycles (0.444 lookups a cycle), 128 DRAM reads, fails
+     - 256 cycles (0.5 lookups a cycle)
+   * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
+     - 607 cycles (0.211 lookups a cycle), 384 DRAM reads
+     - 648 cycles (4.5 a lookup plus 72)
    * - 32 lookups over cold lines
-     - 232 cycles, 32 DRAM reads outstanding
+     - 186 cycles, 48 DRAM reads outstanding
      -
-   * - 48 cold level-0 lines with 300-cycle DRAM reads
-     - 690 cycles, all 32 miss IDs in use
-     - all 32 IDs in use
+   * - 64 cold level-0 lines with 300-cycle DRAM reads
+     - 684 cycles, all 48 miss IDs in use
+     - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
      - 800 cycles
@@ -557,21 +565,24 @@ races, which also passed with the offsets 101 and 202.
      - 5,711 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 25 cycles to its answer
+     - 28 cycles to its answer
      -
    * - Insert into a full table
-     - 38 cycles from job to done for a four-range DSM
+     - 37 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 915 cycles
+     - 941 cycles
      -
 
-The sustained rate is limited by the 32 miss IDs. A cold lookup needs one
-DRAM read, which takes 60 cycles in the model and about 12 more through the
-AR register, the R stream, the fill write, the replay and the answer stages,
-so 32 lookups complete every 72 cycles at best (0.44 a cycle). The bound of
-0.25 leaves room for the level 1 misses of the first lookups and for set
-conflicts. The back-to-back deallocate costs about 22 cycles a retired entry,
+The sustained rate of cold lookups is limited by the 48 miss IDs and park
+entries (see Parked operations and misses). A cold lookup takes about 80
+cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
+bound of 0.25 for random lookups leaves room for the level 1 misses of the
+first lookups and for set conflicts. ``ColdLineBurstTest`` reaches 0.444
+lookups a cycle against its bound of 0.5 and fails. Its lookups share the
+level 1 and level 2 lines, so they replay in arrival order. Where the
+remaining cycles go has not been measured.
+The back-to-back deallocate costs about 22 cycles a retired entry,
 which is the walker's one step in flight through the three table-pipeline
 stages for each of the entry's line operations.
 

@@ -74,7 +74,7 @@ module bnv_trk_cache
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Operation queue, whose head is the tag stage
+  // Operation queue, whose head is the compare stage
   logic opq_valid;
   cop_t opq_head;
   logic opq_pop;
@@ -96,7 +96,7 @@ module bnv_trk_cache
       .o_count(opq_count)
   );
 
-  // Tags in flops, because the tag stage compares three sets in every cycle
+  // Tags in flops, because the compare stage reads three sets in every cycle
   logic [CACHE_LINES-1:0] tag_valid_r;
   logic [CACHE_LINES-1:0] tag_dirty_r;
   logic [CACHE_LINES-1:0] fill_out_r;

@@ -9,7 +9,7 @@ module bnv_trk_flush
 
     input logic [DRAM_ADDR_W-1:0] i_base,
 
-    // Operation at the tag stage
+    // Operation at the decide stage
     input logic i_op_valid,
     input pop_e i_op_kind,
     input logic i_op_drain,
