@@ -104,12 +104,32 @@ Cache
 ~~~~~
 
 The cache holds 256 lines from all levels in 64 sets of four ways. Level 0
-lines use sets 0 to 31 (set = line bits 4:0), level 1 lines sets 32 to 47 and
-level 2 lines sets 48 to 63 (set = line bits 3:0 plus the level offset). The
-line data sits in four single-port banks of 64 x 256 bits, one per 16 sets,
-so the three lines of one path are always in three different banks and are
-read in one cycle. The tags are kept in flops, because the compare stage reads
-three sets in every cycle.
+lines use sets 0 to 31, level 1 lines sets 32 to 47 and level 2 lines sets 48
+to 63. The line data sits in four single-port banks of 64 x 256 bits, one per
+16 sets, so the three lines of one path are always in three different banks
+and are read in one cycle. The tags are kept in flops, because the compare
+stage reads three sets in every cycle.
+
+.. list-table:: Set of a line
+   :header-rows: 1
+
+   * - Level
+     - Set
+     - Bank
+   * - 0
+     - ``{line[0], line[4:1]}``
+     - 0 for even lines, 1 for odd lines
+   * - 1
+     - ``32 + line[3:0]``
+     - 2
+   * - 2
+     - ``48 + line[3:0]``
+     - 3
+
+Neighbouring level 0 lines sit in different banks. A fill writes its bank in
+the cycle it arrives, and a read that needs the same bank waits, so with
+consecutive lines in one bank the fills of a burst would hold off the reads of
+the lines just before them.
 
 The cache is a pipeline that takes one operation a cycle.
 
@@ -547,7 +567,7 @@ compare and decide stages and were not run since.
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 288 cycles (0.444 lookups a cycle), 128 DRAM reads, fails
+     - 249 cycles (0.514 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
      - 607 cycles (0.211 lookups a cycle), 384 DRAM reads
@@ -578,10 +598,13 @@ The sustained rate of cold lookups is limited by the 48 miss IDs and park
 entries (see Parked operations and misses). A cold lookup takes about 80
 cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
 bound of 0.25 for random lookups leaves room for the level 1 misses of the
-first lookups and for set conflicts. ``ColdLineBurstTest`` reaches 0.444
-lookups a cycle against its bound of 0.5 and fails. Its lookups share the
-level 1 and level 2 lines, so they replay in arrival order. Where the
-remaining cycles go has not been measured.
+first lookups and for set conflicts. In ``ColdLineBurstTest`` the table
+pipeline hands over four lookups in every five cycles, and all 48 park
+entries are in use from the first fill until the last lookup is parked. Its
+lookups share the level 1 and level 2 lines, so they replay in arrival order.
+This costs no cycles there, because the 60-cycle reads return in the order they
+were issued. With the fills out of order, a lookup would wait for the fills of
+every earlier lookup.
 The back-to-back deallocate costs about 22 cycles a retired entry,
 which is the walker's one step in flight through the three table-pipeline
 stages for each of the entry's line operations.

@@ -139,11 +139,13 @@ package bnv_trk_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Level 0 takes sets 0 to 31, level 1 sets 32 to 47 and level 2 sets 48 to 63, so the three
-  // lines of one path always sit in different banks and are read in the same cycle.
+  // lines of one path always sit in different banks and are read in the same cycle. Line bit 0
+  // picks the level 0 bank, so that the fill of one line and the read of its neighbour do not
+  // meet on one bank port.
   function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
                                               input logic [LINE_IDX_W-1:0] line);
     case (level)
-      2'd0: return {1'b0, line[4:0]};
+      2'd0: return {1'b0, line[0], line[4:1]};
       2'd1: return {2'b10, line[3:0]};
       default: return {2'b11, line[3:0]};
     endcase
