@@ -544,7 +544,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All tests but ``ColdLineBurstTest`` pass with fixed seeds. The build directory is
+All 21 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -557,26 +557,26 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.513 lookups a cycle (3,898 cycles), 48 DRAM reads outstanding
+     - 0.518 lookups a cycle (3,864 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
      - 90 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 515 cycles to drain, 48 DRAM reads outstanding
+     - 471 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
      - 249 cycles (0.514 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
-     - 607 cycles (0.211 lookups a cycle), 384 DRAM reads
+     - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
      - 648 cycles (4.5 a lookup plus 72)
    * - 32 lookups over cold lines
      - 186 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 684 cycles, all 48 miss IDs in use
+     - 690 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done

@@ -55,24 +55,6 @@ module bnv_trk_cache
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_W = 2;
-  localparam int unsigned BANK_DEPTH = CACHE_LINES / BANKS;
-  localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
-
-  // Helpers read only some fields of their arguments
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Cache line number {set, way}, and the bank that holds it
-  function automatic logic [BANK_W-1:0] bank_of(input logic [CLINE_W-1:0] cline);
-    return cline[CLINE_W-1-:BANK_W];
-  endfunction
-
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr(input logic [CLINE_W-1:0] cline);
-    return cline[BANK_ADDR_W-1:0];
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Operation queue, whose head is the compare stage
   logic opq_valid;
@@ -112,113 +94,35 @@ module bnv_trk_cache
   // Level 3 in flops
   logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
 
-  // Line banks
-  logic [BANKS-1:0] bank_en;
-  logic [BANKS-1:0] bank_we;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr_w;
-  logic [BANKS-1:0][LINE_BITS-1:0] bank_wdata;
-  logic [BANKS-1:0][LINE_BITS-1:0] bank_rdata;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    bnv_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(LINE_BITS)
-    ) u_lines (
-        .clk    (clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_addr_w[b]),
-        .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
-    );
-  end
-
-  // Answer queues
-  logic lrsp_push;
-  trk_rsp_t lrsp_in;
-  logic lrsp_room;
-  logic ackq_push;
-  ack_t ackq_in;
-  logic ackq_room;
-  logic answers_empty;
-
-  // Stage registers
+  // Replay stage
   logic rp_valid_r;
   logic [PARK_W-1:0] rp_slot_r;
   logic [2:0] rp_use_r;
   logic [2:0][CLINE_W-1:0] rp_cline_r;
   cop_t rp_op;
 
-  logic r_valid_r;
-  cop_t r_op_r;
-  logic [2:0] r_use_r;
-  logic [2:0][CLINE_W-1:0] r_cline_r;
-
-  logic u_valid_r;
-  logic u_first_r;
-  cop_t u_op_r;
-  logic [2:0] u_use_r;
-  logic [2:0][CLINE_W-1:0] u_cline_r;
-  logic [2:0][LINE_BITS-1:0] u_line_r;
-
-  logic w_valid_r;
-  cop_t w_op_r;
-  logic [2:0][CLINE_W-1:0] w_cline_r;
-  logic [2:0][LINE_BITS-1:0] w_line_r;
-  logic [2:0] w_ram_r;
-  logic [2:0] w_dram_r;
-  logic [2:0] w_dirty_r;
-  logic w_top_r;
-  logic [LINE_BITS-1:0] w_top_data_r;
-  logic w_answer_r;
-  logic [UNIT_MASK_W-1:0] w_mask_r;
-
-  // Operations in flight may write these lines and level 3 lines
+  // Read, update and write stages
+  logic r_free;
+  logic lines_empty;
+  logic answers_empty;
   logic [CACHE_LINES-1:0] busy_lines;
   logic [L3_LINES-1:0] busy_top;
-
-  always_comb begin
-    busy_lines = '0;
-    busy_top   = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (r_valid_r && r_use_r[l]) begin
-        busy_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l]) begin
-        busy_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
-        busy_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-    if (r_valid_r && op_writes_top(r_op_r)) begin
-      busy_top[op_top_line(r_op_r)] = 1'b1;
-    end
-    if (u_valid_r && op_writes_top(u_op_r)) begin
-      busy_top[op_top_line(u_op_r)] = 1'b1;
-    end
-    if (w_valid_r && w_top_r) begin
-      busy_top[op_top_line(w_op_r)] = 1'b1;
-    end
-  end
-
-  // Lines that an operation in flight writes must not be read before the write lands
   logic [CACHE_LINES-1:0] write_lines;
-
-  always_comb begin
-    write_lines = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
-        write_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l] && op_writes_lines(u_op_r)) begin
-        write_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && w_ram_r[l]) begin
-        write_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-  end
+  logic top_we;
+  logic [3:0] top_line;
+  logic [LINE_BITS-1:0] top_data;
+  logic line_written;
+  logic [CLINE_W-1:0] line_cline;
+  logic line_through;
+  logic line_dirty;
+  logic fill_valid;
+  logic fill_ready;
+  logic fill_dram;
+  logic [LINE_BITS-1:0] fill_data;
+  logic [LINE_BITS-1:0] wb_rdata;
+  logic r_read;
+  logic [2:0] r_read_use;
+  logic [2:0][CLINE_W-1:0] r_read_cline;
 
   //--------------------------------------------------------------------------------------------
   // Compare stage
@@ -382,8 +286,8 @@ module bnv_trk_cache
   logic quiet;
   logic fw_op;
 
-  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && !r_valid_r && !u_valid_r &&
-      !w_valid_r && (zq_valid_r == '0) && !wb_busy;
+  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && lines_empty &&
+      (zq_valid_r == '0) && !wb_busy;
   assign fw_op = (b_op_r.kind == POP_FLUSH) || (b_op_r.kind == POP_FWFLUSH) ||
       (b_op_r.kind == POP_RELOAD);
 
@@ -401,7 +305,6 @@ module bnv_trk_cache
   // Decision
   logic r_take_rp;
   logic r_take_t;
-  logic r_free;
   logic alloc_need;
   logic alloc_zero;
   logic alloc_go;
@@ -562,253 +465,74 @@ module bnv_trk_cache
   assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
 
   //--------------------------------------------------------------------------------------------
-  // Read stage
+  // Read, update and write stages
   //--------------------------------------------------------------------------------------------
-
-  // Bank use by the write stage, fills and the write-back engine
-  logic w_move;
-  logic u_move;
-  logic [1:0] w_level;
-  logic w_level_ram;
-  logic w_level_dram;
-  logic w_level_go;
-  logic w_on_top;
-  logic w_on_answer;
-  logic w_answer_ok;
-  logic [BANKS-1:0] bank_taken;
-  logic fill_bank_free;
-  logic [LINE_BITS-1:0] fill_data;
-  logic fill_dram;
-  logic r_issue;
-
-  // Write stage order: levels 0 to 2, then level 3, then the answer
-  always_comb begin
-    w_level = 2'd0;
-    w_level_ram = 1'b0;
-    w_level_dram = 1'b0;
-    for (int l = 2; l >= 0; l--) begin
-      if (w_ram_r[l] || w_dram_r[l]) begin
-        w_level = 2'(l);
-        w_level_ram = w_ram_r[l];
-        w_level_dram = w_dram_r[l];
-      end
-    end
-  end
-
-  assign w_on_top = w_valid_r && !(w_ram_r != '0 || w_dram_r != '0) && w_top_r;
-  assign w_on_answer = w_valid_r && (w_ram_r == '0) && (w_dram_r == '0) && !w_top_r;
-  assign w_level_go = w_valid_r && (w_level_ram || w_level_dram) && (!w_level_dram || i_wr_ready);
-
-  always_comb begin
-    if (!w_answer_r) begin
-      w_answer_ok = 1'b1;
-    end else if (w_op_r.kind == POP_LOOKUP) begin
-      w_answer_ok = lrsp_room;
-    end else begin
-      w_answer_ok = ackq_room;
-    end
-  end
-
-  assign w_move = w_on_answer && w_answer_ok;
-  assign u_move = u_valid_r && (!w_valid_r || w_move);
-
-  always_comb begin
-    bank_taken = '0;
-    if (w_level_go && w_level_ram) begin
-      bank_taken[bank_of(w_cline_r[w_level])] = 1'b1;
-    end
-  end
 
   // Zero fills go ahead of DRAM fills
   assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
   assign fill_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : miss_fill_cline;
   assign fill_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
-  assign fill_bank_free = !bank_taken[bank_of(fill_cline)];
-  assign zq_take = (zq_valid_r != '0) && fill_bank_free;
-  assign fill_take = fill_dram && fill_bank_free;
+  assign fill_valid = (zq_valid_r != '0) || fill_dram;
+  assign zq_take = (zq_valid_r != '0) && fill_ready;
+  assign fill_take = fill_dram && fill_ready;
   assign fill_event = zq_take || fill_take;
   assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
 
-  // Write-back read
-  logic [BANKS-1:0] bank_taken2;
-
-  always_comb begin
-    bank_taken2 = bank_taken;
-    if (zq_take || fill_take) begin
-      bank_taken2[bank_of(fill_cline)] = 1'b1;
-    end
-  end
-
-  assign wb_bank_free = !bank_taken2[bank_of(wb_cline)];
-
-  // The read stage issues all its reads in one cycle, and only when the update stage moves
-  logic [BANKS-1:0] bank_taken3;
-  logic r_banks_free;
-
-  always_comb begin
-    bank_taken3 = bank_taken2;
-    if (wb_grant) begin
-      bank_taken3[bank_of(wb_cline)] = 1'b1;
-    end
-    r_banks_free = 1'b1;
-    for (int l = 0; l < 3; l++) begin
-      if (r_use_r[l] && bank_taken3[bank_of(r_cline_r[l])]) begin
-        r_banks_free = 1'b0;
-      end
-    end
-  end
-
-  assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  assign r_free  = !r_valid_r || r_issue;
-
-  // Bank ports
-  always_comb begin
-    bank_en = '0;
-    bank_we = '0;
-    bank_addr_w = '0;
-    bank_wdata = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (r_issue && r_use_r[l]) begin
-        bank_en[bank_of(r_cline_r[l])] = 1'b1;
-        bank_addr_w[bank_of(r_cline_r[l])] = bank_addr(r_cline_r[l]);
-      end
-    end
-    if (wb_grant) begin
-      bank_en[bank_of(wb_cline)] = 1'b1;
-      bank_we[bank_of(wb_cline)] = 1'b0;
-      bank_addr_w[bank_of(wb_cline)] = bank_addr(wb_cline);
-    end
-    if (zq_take || fill_take) begin
-      bank_en[bank_of(fill_cline)] = 1'b1;
-      bank_we[bank_of(fill_cline)] = 1'b1;
-      bank_addr_w[bank_of(fill_cline)] = bank_addr(fill_cline);
-      bank_wdata[bank_of(fill_cline)] = fill_data;
-    end
-    if (w_level_go && w_level_ram) begin
-      bank_en[bank_of(w_cline_r[w_level])] = 1'b1;
-      bank_we[bank_of(w_cline_r[w_level])] = 1'b1;
-      bank_addr_w[bank_of(w_cline_r[w_level])] = bank_addr(w_cline_r[w_level]);
-      bank_wdata[bank_of(w_cline_r[w_level])] = w_line_r[w_level];
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Update stage
-  //--------------------------------------------------------------------------------------------
-
-  logic [2:0][LINE_BITS-1:0] u_lines;
-  logic [11:0] u_top_bit;
-  logic u_top_set;
-  logic [2:0][LINE_BITS-1:0] upd;
-  logic [UNIT_MASK_W-1:0] written_mask;
-  logic [2:0] parent_set;
-  logic [2:0] changed;
-
-  // Read data is used in the cycle after the read and held while the stage waits
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      u_lines[l] = u_first_r ? bank_rdata[bank_of(u_cline_r[l])] : u_line_r[l];
-    end
-  end
-
-  assign u_top_bit = u_op_r.glba[35:24];
-  assign u_top_set = top_r[u_top_bit[11:8]][u_top_bit[7:0]];
-
-  bnv_trk_path u_path (
-      .i_kind        (u_op_r.kind),
-      .i_glba        (u_op_r.glba[23:0]),
-      .i_nblocks     (u_op_r.nblocks),
-      .i_lo          (u_op_r.lo),
-      .i_hi          (u_op_r.hi),
-      .i_lines       (u_lines),
-      .i_use         (u_use_r),
-      .i_top_set     (u_top_set),
-      .o_upd         (upd),
-      .o_changed     (changed),
-      .o_parent_set  (parent_set),
-      .o_written_mask(written_mask)
+  bnv_trk_lines u_stages (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_base         (i_base),
+      .i_op_valid     (r_take_rp || r_take_t),
+      .o_op_ready     (r_free),
+      .i_op           (r_take_rp ? rp_op : b_op_r),
+      .i_op_use       (r_take_rp ? rp_use_r : b_use),
+      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline_r),
+      .o_busy_lines   (busy_lines),
+      .o_busy_top     (busy_top),
+      .o_write_lines  (write_lines),
+      .o_empty        (lines_empty),
+      .i_top          (top_r),
+      .o_top_we       (top_we),
+      .o_top_line     (top_line),
+      .o_top_data     (top_data),
+      .o_line_written (line_written),
+      .o_line_cline   (line_cline),
+      .o_line_through (line_through),
+      .o_line_dirty   (line_dirty),
+      .i_fill_valid   (fill_valid),
+      .o_fill_ready   (fill_ready),
+      .i_fill_cline   (fill_cline),
+      .i_fill_data    (fill_data),
+      .i_wb_cline     (wb_cline),
+      .o_wb_bank_free (wb_bank_free),
+      .i_wb_read      (wb_grant),
+      .o_wb_rdata     (wb_rdata),
+      .i_wb_wr_valid  (wb_wr_valid),
+      .i_wb_wr_addr   (wb_wr_addr),
+      .i_wb_wr_data   (wb_wr_data),
+      .o_wr_free      (wr_free),
+      .o_read         (r_read),
+      .o_read_use     (r_read_use),
+      .o_read_cline   (r_read_cline),
+      .o_lrsp_valid   (o_lrsp_valid),
+      .i_lrsp_ready   (i_lrsp_ready),
+      .o_lrsp         (o_lrsp),
+      .o_arsp_valid   (o_arsp_valid),
+      .i_arsp_ready   (i_arsp_ready),
+      .o_arsp         (o_arsp),
+      .o_fwflush_done (o_fwflush_done),
+      .o_answers_empty(answers_empty),
+      .o_wr_valid     (o_wr_valid),
+      .i_wr_ready     (i_wr_ready),
+      .o_wr_addr      (o_wr_addr),
+      .o_wr_data      (o_wr_data),
+      .i_wr_count     (i_wr_count),
+      .i_b_count      (i_b_count)
   );
 
-  // Level 3 after this operation
-  logic [LINE_BITS-1:0] u_top_new;
-  logic [3:0] u_top_line;
-
-  assign u_top_line = op_top_line(u_op_r);
-
-  always_comb begin
-    u_top_new = top_r[u_top_line];
-    if (u_op_r.kind == POP_MARK) begin
-      u_top_new[u_top_bit[7:0]] = 1'b1;
-    end else if ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3)) begin
-      u_top_new = u_top_new & ~range_bits(u_op_r.lo, u_op_r.hi);
-    end
-  end
-
   //--------------------------------------------------------------------------------------------
-  // Answers
+  // DRAM reads
   //--------------------------------------------------------------------------------------------
-
-
-  bnv_trk_answer u_answer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_lrsp_push   (lrsp_push),
-      .i_lrsp        (lrsp_in),
-      .o_lrsp_room   (lrsp_room),
-      .o_lrsp_valid  (o_lrsp_valid),
-      .i_lrsp_ready  (i_lrsp_ready),
-      .o_lrsp        (o_lrsp),
-      .i_ack_push    (ackq_push),
-      .i_ack         (ackq_in),
-      .o_ack_room    (ackq_room),
-      .i_b_count     (i_b_count),
-      .o_arsp_valid  (o_arsp_valid),
-      .i_arsp_ready  (i_arsp_ready),
-      .o_arsp        (o_arsp),
-      .o_fwflush_done(o_fwflush_done),
-      .o_empty       (answers_empty)
-  );
-
-  always_comb begin
-    lrsp_push = w_move && w_answer_r && (w_op_r.kind == POP_LOOKUP);
-    lrsp_in = '0;
-    lrsp_in.op = TRK_LOOKUP;
-    lrsp_in.uid = w_op_r.uid;
-    lrsp_in.slot = w_op_r.slot;
-    lrsp_in.dealloc = w_mask_r;
-    ackq_push = w_move && w_answer_r && (w_op_r.kind != POP_LOOKUP);
-    ackq_in = '0;
-    ackq_in.uid = w_op_r.uid;
-    ackq_in.slot = w_op_r.slot;
-    ackq_in.respond = w_op_r.respond;
-    ackq_in.mark = (w_op_r.kind == POP_MARK);
-    ackq_in.seq = i_wr_count;
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // DRAM requests
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
-    o_wr_valid = 1'b0;
-    o_wr_addr  = '0;
-    o_wr_data  = '0;
-    if (w_valid_r && w_level_dram) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, w_level, op_line(w_op_r, w_level));
-      o_wr_data  = w_line_r[w_level];
-    end else if (w_on_top) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
-      o_wr_data  = w_top_data_r;
-    end else if (wb_wr_valid) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = wb_wr_addr;
-      o_wr_data  = wb_wr_data;
-    end
-  end
-
-  assign wr_free = !(w_valid_r && w_level_dram) && !w_on_top;
 
   always_comb begin
     o_rd_valid = 1'b0;
@@ -833,57 +557,14 @@ module bnv_trk_cache
   // State
   //--------------------------------------------------------------------------------------------
 
-  // Stage movement
+  // Replay stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rp_valid_r <= 1'b0;
-      r_valid_r <= 1'b0;
-      u_valid_r <= 1'b0;
-      u_first_r <= 1'b0;
-      w_valid_r <= 1'b0;
-      w_ram_r <= '0;
-      w_dram_r <= '0;
-      w_top_r <= 1'b0;
-    end else begin
-      if (rp_take) begin
-        rp_valid_r <= 1'b1;
-      end else if (rp_done) begin
-        rp_valid_r <= 1'b0;
-      end
-
-      if (r_take_rp || r_take_t) begin
-        r_valid_r <= 1'b1;
-      end else if (r_issue) begin
-        r_valid_r <= 1'b0;
-      end
-
-      u_first_r <= r_issue;
-      if (r_issue) begin
-        u_valid_r <= 1'b1;
-      end else if (u_move) begin
-        u_valid_r <= 1'b0;
-      end
-
-      if (u_move) begin
-        w_valid_r <= 1'b1;
-        for (int l = 0; l < 3; l++) begin
-          w_ram_r[l]  <= op_writes_lines(u_op_r) && u_use_r[l] && changed[l];
-          w_dram_r[l] <= (u_op_r.kind == POP_MARK) && u_use_r[l] && (changed[l] || !parent_set[l]);
-        end
-        w_top_r <= ((u_op_r.kind == POP_MARK) && !u_top_set) ||
-            ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3));
-      end else begin
-        if (w_move) begin
-          w_valid_r <= 1'b0;
-        end
-        if (w_level_go) begin
-          w_ram_r[w_level]  <= 1'b0;
-          w_dram_r[w_level] <= 1'b0;
-        end
-        if (w_on_top && i_wr_ready) begin
-          w_top_r <= 1'b0;
-        end
-      end
+    end else if (rp_take) begin
+      rp_valid_r <= 1'b1;
+    end else if (rp_done) begin
+      rp_valid_r <= 1'b0;
     end
   end
 
@@ -892,33 +573,6 @@ module bnv_trk_cache
       rp_slot_r  <= ready_slot;
       rp_use_r   <= ready_use;
       rp_cline_r <= ready_cline;
-    end
-    if (r_take_rp) begin
-      r_op_r <= rp_op;
-      r_use_r <= rp_use_r;
-      r_cline_r <= rp_cline_r;
-    end else if (r_take_t) begin
-      r_op_r <= b_op_r;
-      r_use_r <= b_use;
-      r_cline_r <= b_cline_r;
-    end
-    if (r_issue) begin
-      u_op_r <= r_op_r;
-      u_use_r <= r_use_r;
-      u_cline_r <= r_cline_r;
-    end
-    if (u_valid_r) begin
-      u_line_r <= u_lines;
-    end
-    if (u_move) begin
-      w_op_r <= u_op_r;
-      w_cline_r <= u_cline_r;
-      w_line_r <= upd;
-      w_dirty_r <= changed & u_use_r & {3{u_op_r.kind == POP_STEP}};
-      w_top_data_r <= u_top_new;
-      w_answer_r <= (u_op_r.kind == POP_LOOKUP) || (u_op_r.kind == POP_MARK) ||
-          (u_op_r.kind == POP_FLUSH) || (u_op_r.kind == POP_FWFLUSH);
-      w_mask_r <= u_op_r.tmask | (~written_mask & UNIT_MASK_W'((9'd1 << u_op_r.nblocks) - 9'd1));
     end
   end
 
@@ -977,11 +631,11 @@ module bnv_trk_cache
       end
 
       // Write stage lines
-      if (w_level_go) begin
-        if (w_level_dram) begin
-          tag_dirty_r[w_cline_r[w_level]] <= 1'b0;
-        end else if (w_dirty_r[w_level]) begin
-          tag_dirty_r[w_cline_r[w_level]] <= 1'b1;
+      if (line_written) begin
+        if (line_through) begin
+          tag_dirty_r[line_cline] <= 1'b0;
+        end else if (line_dirty) begin
+          tag_dirty_r[line_cline] <= 1'b1;
         end
       end
       if (wb_write_done) begin
@@ -989,8 +643,8 @@ module bnv_trk_cache
       end
 
       // Level 3 changes in pipeline order at the update stage
-      if (u_move && op_writes_top(u_op_r)) begin
-        top_r[u_top_line] <= u_top_new;
+      if (top_we) begin
+        top_r[top_line] <= top_data;
       end
       if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
         top_r[i_fill_id[3:0]] <= i_fill_err ? '0 : i_fill_data;
@@ -1042,7 +696,7 @@ module bnv_trk_cache
       .o_cline        (wb_cline),
       .i_bank_free    (wb_bank_free),
       .o_read         (wb_grant),
-      .i_rdata        (bank_rdata[bank_of(wb_cline)]),
+      .i_rdata        (wb_rdata),
       .i_wr_free      (wr_free),
       .i_wr_ready     (i_wr_ready),
       .o_wr_valid     (wb_wr_valid),
@@ -1069,10 +723,6 @@ module bnv_trk_cache
 `ifndef SYNTHESIS
   a_cop_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
-  a_lrsp_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
-  a_ackq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ackq_push |-> ackq_room);
   a_fill_known :
   assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> miss_fill_known);
   a_one_source :
@@ -1080,8 +730,8 @@ module bnv_trk_cache
   // A line read by the read stage is present and no fill is pending for it
   a_read_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_issue |-> ((r_use_r & {fill_out_r[r_cline_r[2]], fill_out_r[r_cline_r[1]],
-                                            fill_out_r[r_cline_r[0]]}) == '0));
+                   r_read |-> ((r_read_use & {fill_out_r[r_read_cline[2]], fill_out_r[r_read_cline[1]],
+                                              fill_out_r[r_read_cline[0]]}) == '0));
   a_replay_present :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rp_valid_r |-> ((rp_use_r & {!tag_valid_r[rp_cline_r[2]],
