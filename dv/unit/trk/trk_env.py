@@ -426,8 +426,8 @@ class TrkHarness(uvm_component):
             if self.cycle - start >= limit:
                 cache = self.dut.u_dut.u_cache
                 raise AssertionError(
-                    f"tracker never went idle: firmware state {int(cache.fw_state_r.value)}, "
-                    f"fills {int(cache.fill_out_r.value):x}, ids {int(cache.id_busy_r.value):x}, "
+                    f"tracker never went idle: firmware state {int(cache.u_flush.state_r.value)}, "
+                    f"fills {int(cache.fill_out_r.value):x}, ids {int(cache.u_miss.busy_r.value):x}, "
                     f"parked empty {int(cache.park_empty.value)}, "
                     f"pipe {int(self.dut.u_dut.pipe_busy.value)}, "
                     f"dram idle {int(self.dut.u_dut.dram_idle.value)}, "
