@@ -108,12 +108,32 @@ Cache
 ~~~~~
 
 The cache holds 256 lines from all levels in 64 sets of four ways. Level 0
-lines use sets 0 to 31 (set = line bits 4:0), level 1 lines sets 32 to 47 and
-level 2 lines sets 48 to 63 (set = line bits 3:0 plus the level offset). The
-line data sits in four single-port banks of 64 x 256 bits, one per 16 sets,
-so the three lines of one path are always in three different banks and are
-read in one cycle. The tags are kept in flops, because the tag stage compares
-three sets in every cycle.
+lines use sets 0 to 31, level 1 lines sets 32 to 47 and level 2 lines sets 48
+to 63. The line data sits in four single-port banks of 64 x 256 bits, one per
+16 sets, so the three lines of one path are always in three different banks
+and are read in one cycle. The tags are kept in flops, because the compare
+stage reads three sets in every cycle.
+
+.. list-table:: Set of a line
+   :header-rows: 1
+
+   * - Level
+     - Set
+     - Bank
+   * - 0
+     - ``{line[0], line[4:1]}``
+     - 0 for even lines, 1 for odd lines
+   * - 1
+     - ``32 + line[3:0]``
+     - 2
+   * - 2
+     - ``48 + line[3:0]``
+     - 3
+
+Neighbouring level 0 lines sit in different banks. A fill writes its bank in
+the cycle it arrives, and a read that needs the same bank waits, so with
+consecutive lines in one bank the fills of a burst would hold off the reads of
+the lines just before them.
 
 The cache is a pipeline that takes one operation a cycle.
 
@@ -122,17 +142,19 @@ The cache is a pipeline that takes one operation a cycle.
 
    * - Stage
      - Work
-   * - Tag
+   * - Compare
      - Compares the path lines of the operation at the head of its input
-       queue (a lookup, a mark or a walker step) with the tags. A missing
-       line gets a victim way and a DRAM read, one line a cycle, and the
-       operation is compared again in the next cycle. An operation whose
-       lines are all present and free goes on to the read stage. One that
-       finds a line being filled, or a line held by a parked operation, is
-       parked.
+       queue (a lookup, a mark or a walker step) with the tags of their three
+       sets, and adds the DRAM address of each line.
+   * - Decide
+     - Checks the hazards below and picks a victim way for every missing
+       line. An operation whose lines are all present and free goes on to the
+       read stage. An operation with missing lines has all of them allocated,
+       their DRAM reads queued, and is parked, in one cycle. One that finds a
+       line being filled, or a line held by a parked operation, is parked.
    * - Replay
      - Holds a parked operation that is ready, and sends it to the read
-       stage ahead of the tag stage.
+       stage ahead of the decide stage.
    * - Read
      - Reads every line the operation uses, one bank each, in one cycle.
    * - Update
@@ -143,6 +165,13 @@ The cache is a pipeline that takes one operation a cycle.
        DRAM in the order level 0, 1, 2, 3, one line a cycle, then queues the
        answer.
 
+The tags change only when the decide stage allocates. The compare stage
+therefore corrects its result for the lines that the decide stage allocates in
+the same cycle: a line just allocated counts as a hit on its new way, and a
+line just evicted counts as a miss. The decide stage uses the level 3 bit as
+it was one cycle before. A level 3 write in that cycle is still in the write
+stage, which holds the decide stage (see the rules below).
+
 A lookup reads no line when its level 3 bit is 0 and its level 2 line is not
 in the cache, because no operation ahead of it can then touch that part of the
 bitmap, and it answers all blocks deallocated. Otherwise a lookup or mark uses
@@ -152,26 +181,34 @@ missing lines at zero without a DRAM read.
 Parked operations and misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At most 32 operations are parked and 32 line reads are outstanding (one DRAM
-read ID each). Each parked operation records, for each of its lines, the
-youngest operation parked on that line before it. An operation is ready when
-none of its lines waits for a fill and every operation ahead of it on its
-lines has left the replay stage. Ready operations replay lowest entry first,
-so operations on one line keep their order and operations on other lines pass
-them. A parked operation keeps its lines from eviction.
+At most 48 operations are parked and 48 line reads are outstanding (DRAM read
+IDs 0 to 47). The decide stage takes one miss identifier for each missing line
+of an operation from a free list and queues the line reads in level order. An
+eight-entry read queue issues one read a cycle. A read waits at the head of the
+queue while a DRAM write of its line is outstanding. A fill frees its
+identifier.
+
+Each parked operation records, for each of its lines, whether it waits for a
+fill and the youngest operation parked on that line before it. An operation is
+ready when none of its lines waits for a fill and every operation ahead of it on
+its lines has been taken into the replay stage. The replay stage holds one
+operation and passes operations to the read stage in the order it takes them,
+so operations on one line keep their order. Ready operations are taken lowest
+entry first, and operations on other lines pass a waiting one. A parked
+operation keeps its lines from eviction.
 
 These rules keep the pipeline in order where it matters.
 
-* An operation waits at the tag or replay stage while an operation ahead of
-  it in the read, update or write stage may write one of its lines. A lookup
+* An operation waits at the decide or replay stage while an operation ahead
+  of it in the read, update or write stage may write one of its lines. A lookup
   or mark also waits while an operation ahead may write its level 3 line.
   There is no bypass, so a line is read only after the last write to it has
   reached its bank.
 * A line is never evicted while it is being filled, held by a parked
   operation, or used by an operation in the replay, read, update or write
   stage. A clean way is preferred. A dirty victim is first written back to
-  DRAM, which holds the tag stage for a few cycles.
-* A fill is not requested while a write of the same line is outstanding, so
+  DRAM, which holds the decide stage for a few cycles.
+* A line read is not issued while a write of the same line is outstanding, so
   a fill never overtakes a write-back.
 * A mark writes its changed lines through in the order level 0, 1, 2, 3 on
   one AXI write ID, so a child line reaches DRAM before its parent bit. Its
@@ -179,10 +216,18 @@ These rules keep the pipeline in order where it matters.
   acknowledged.
 * Walker clears are written back when a line is evicted or flushed.
 
-The tag stage stops taking new operations while it allocates a line, while
-the parked operations fill all 32 entries, while it waits for a victim, and
-while a flush or reload waits for the cache to empty. Parked operations keep
-replaying meanwhile.
+The decide stage holds its operation, and the compare stage holds the next,
+while a line it uses may be written ahead of it, while a missing line has no
+victim way or only a dirty one, while fewer miss identifiers or read queue
+entries are free than it has missing lines, while all 48 park entries are full,
+and while a flush or reload waits for the cache to empty. Parked operations
+keep replaying meanwhile.
+
+A cold lookup holds its miss identifier for about 63 cycles with 60-cycle DRAM
+reads (the read queue, the AR register, the DRAM and the fill) and its park
+entry for a few cycles more. With levels 1 and 2 cached, the 48 identifiers and
+entries therefore sustain about 0.7 cold lookups a cycle. A lookup whose three
+lines all miss needs three reads, which gives about one lookup every 4.5 cycles.
 
 Bitmap DRAM errors
 ~~~~~~~~~~~~~~~~~~
@@ -252,8 +297,8 @@ Ports
      - One record per processed range, in range order, during the second
        pass.
    * - DRAM AXI
-     - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 31 for
-       misses and 32 to 47 for ``RELOAD``. A response with an ID that has
+     - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
+       misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
    * - ``o_err`` / ``o_err_valid``
      - Error log records of bitmap DRAM errors, valid/ready. At the top
@@ -732,10 +777,11 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 23 tests pass with fixed seeds. The build directory is
+All 25 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
-races, which also passed with the offsets 101 and 202.
+races. The offsets 101 and 202 passed before the cache was split into
+compare and decide stages and were not run since.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -744,20 +790,27 @@ races, which also passed with the offsets 101 and 202.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.45 lookups a cycle (4,447 cycles), 32 DRAM reads outstanding
+     - 0.518 lookups a cycle (3,864 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
-     - 89 cycles
+     - 90 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 560 cycles to drain, 32 DRAM reads outstanding
+     - 471 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
+   * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
+       cached (``ColdLineBurstTest``)
+     - 249 cycles (0.514 lookups a cycle), 128 DRAM reads
+     - 256 cycles (0.5 lookups a cycle)
+   * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
+     - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
+     - 648 cycles (4.5 a lookup plus 72)
    * - 32 lookups over cold lines
-     - 232 cycles, 32 DRAM reads outstanding
+     - 186 cycles, 48 DRAM reads outstanding
      -
-   * - 48 cold level-0 lines with 300-cycle DRAM reads
-     - 690 cycles, all 32 miss IDs in use
-     - all 32 IDs in use
+   * - 64 cold level-0 lines with 300-cycle DRAM reads
+     - 690 cycles, all 48 miss IDs in use
+     - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
      - 800 cycles
@@ -765,13 +818,13 @@ races, which also passed with the offsets 101 and 202.
      - 5,711 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 25 cycles to its answer
+     - 28 cycles to its answer
      -
    * - Insert into a full table
-     - 38 cycles from job to done for a four-range DSM
+     - 37 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 915 cycles
+     - 941 cycles
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
@@ -781,12 +834,18 @@ races, which also passed with the offsets 101 and 202.
      - 512 cycles
      -
 
-The sustained rate is limited by the 32 miss IDs. A cold lookup needs one
-DRAM read, which takes 60 cycles in the model and about 12 more through the
-AR register, the R stream, the fill write, the replay and the answer stages,
-so 32 lookups complete every 72 cycles at best (0.44 a cycle). The bound of
-0.25 leaves room for the level 1 misses of the first lookups and for set
-conflicts. The back-to-back deallocate costs about 22 cycles a retired entry,
+The sustained rate of cold lookups is limited by the 48 miss IDs and park
+entries (see Parked operations and misses). A cold lookup takes about 80
+cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
+bound of 0.25 for random lookups leaves room for the level 1 misses of the
+first lookups and for set conflicts. In ``ColdLineBurstTest`` the table
+pipeline hands over four lookups in every five cycles, and all 48 park
+entries are in use from the first fill until the last lookup is parked. Its
+lookups share the level 1 and level 2 lines, so they replay in arrival order.
+This costs no cycles there, because the 60-cycle reads return in the order they
+were issued. With the fills out of order, a lookup would wait for the fills of
+every earlier lookup.
+The back-to-back deallocate costs about 22 cycles a retired entry,
 which is the walker's one step in flight through the three table-pipeline
 stages for each of the entry's line operations.
 

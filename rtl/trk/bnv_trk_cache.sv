@@ -55,32 +55,8 @@ module bnv_trk_cache
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
-  localparam int unsigned PARK_DEPTH = 32;
-  localparam int unsigned PARK_W = 5;
-  localparam int unsigned MISS_IDS = 32;
-  localparam int unsigned MISS_ID_W = 5;
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_W = 2;
-  localparam int unsigned BANK_DEPTH = CACHE_LINES / BANKS;
-  localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
-  localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
 
-
-  // Helpers read only some fields of their arguments
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Cache line number {set, way}, and the bank that holds it
-  function automatic logic [BANK_W-1:0] bank_of(input logic [CLINE_W-1:0] cline);
-    return cline[CLINE_W-1-:BANK_W];
-  endfunction
-
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr(input logic [CLINE_W-1:0] cline);
-    return cline[BANK_ADDR_W-1:0];
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Operation queue, whose head is the tag stage
+  // Operation queue, whose head is the compare stage
   logic opq_valid;
   cop_t opq_head;
   logic opq_pop;
@@ -102,7 +78,7 @@ module bnv_trk_cache
       .o_count(opq_count)
   );
 
-  // Tags in flops, because the tag stage compares three sets in every cycle
+  // Tags in flops, because the compare stage reads three sets in every cycle
   logic [CACHE_LINES-1:0] tag_valid_r;
   logic [CACHE_LINES-1:0] tag_dirty_r;
   logic [CACHE_LINES-1:0] fill_out_r;
@@ -114,145 +90,87 @@ module bnv_trk_cache
   logic [CACHE_LINES-1:0] tail_valid_r;
   logic [CACHE_LINES-1:0][PARK_W-1:0] tail_r;
 
-  // Miss identifiers, one DRAM read ID each
-  logic [MISS_IDS-1:0] id_busy_r;
-  logic [MISS_IDS-1:0][CLINE_W-1:0] id_cline_r;
-  logic id_free;
-  logic [MISS_ID_W-1:0] free_id;
-
-  always_comb begin
-    id_free = 1'b0;
-    free_id = '0;
-    for (int i = MISS_IDS - 1; i >= 0; i--) begin
-      if (!id_busy_r[i]) begin
-        id_free = 1'b1;
-        free_id = MISS_ID_W'(i);
-      end
-    end
-  end
 
   // Level 3 in flops
   logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
 
-  // Line banks
-  logic [BANKS-1:0] bank_en;
-  logic [BANKS-1:0] bank_we;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr_w;
-  logic [BANKS-1:0][LINE_BITS-1:0] bank_wdata;
-  logic [BANKS-1:0][LINE_BITS-1:0] bank_rdata;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    bnv_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(LINE_BITS)
-    ) u_lines (
-        .clk    (clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_addr_w[b]),
-        .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
-    );
-  end
-
-  // Answer queues
-  logic lrsp_push;
-  trk_rsp_t lrsp_in;
-  logic lrsp_room;
-  logic ackq_push;
-  ack_t ackq_in;
-  logic ackq_room;
-  logic answers_empty;
-
-  // Stage registers
+  // Replay stage
   logic rp_valid_r;
   logic [PARK_W-1:0] rp_slot_r;
   logic [2:0] rp_use_r;
   logic [2:0][CLINE_W-1:0] rp_cline_r;
   cop_t rp_op;
 
-  logic r_valid_r;
-  cop_t r_op_r;
-  logic [2:0] r_use_r;
-  logic [2:0][CLINE_W-1:0] r_cline_r;
-
-  logic u_valid_r;
-  logic u_first_r;
-  cop_t u_op_r;
-  logic [2:0] u_use_r;
-  logic [2:0][CLINE_W-1:0] u_cline_r;
-  logic [2:0][LINE_BITS-1:0] u_line_r;
-
-  logic w_valid_r;
-  cop_t w_op_r;
-  logic [2:0][CLINE_W-1:0] w_cline_r;
-  logic [2:0][LINE_BITS-1:0] w_line_r;
-  logic [2:0] w_ram_r;
-  logic [2:0] w_dram_r;
-  logic [2:0] w_dirty_r;
-  logic w_top_r;
-  logic [LINE_BITS-1:0] w_top_data_r;
-  logic w_answer_r;
-  logic [UNIT_MASK_W-1:0] w_mask_r;
-
-  // Operations in flight may write these lines and level 3 lines
+  // Read, update and write stages
+  logic r_free;
+  logic lines_empty;
+  logic answers_empty;
   logic [CACHE_LINES-1:0] busy_lines;
   logic [L3_LINES-1:0] busy_top;
-
-  always_comb begin
-    busy_lines = '0;
-    busy_top   = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (r_valid_r && r_use_r[l]) begin
-        busy_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l]) begin
-        busy_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
-        busy_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-    if (r_valid_r && op_writes_top(r_op_r)) begin
-      busy_top[op_top_line(r_op_r)] = 1'b1;
-    end
-    if (u_valid_r && op_writes_top(u_op_r)) begin
-      busy_top[op_top_line(u_op_r)] = 1'b1;
-    end
-    if (w_valid_r && w_top_r) begin
-      busy_top[op_top_line(w_op_r)] = 1'b1;
-    end
-  end
-
-  // Lines that an operation in flight writes must not be read before the write lands
   logic [CACHE_LINES-1:0] write_lines;
+  logic top_we;
+  logic [3:0] top_line;
+  logic [LINE_BITS-1:0] top_data;
+  logic line_written;
+  logic [CLINE_W-1:0] line_cline;
+  logic line_through;
+  logic line_dirty;
+  logic fill_valid;
+  logic fill_ready;
+  logic fill_dram;
+  logic [LINE_BITS-1:0] fill_data;
+  logic [LINE_BITS-1:0] wb_rdata;
+  logic r_read;
+  logic [2:0] r_read_use;
+  logic [2:0][CLINE_W-1:0] r_read_cline;
 
+  //--------------------------------------------------------------------------------------------
+  // Compare stage
+  //--------------------------------------------------------------------------------------------
+
+  logic [2:0] a_hit;
+  logic [2:0][CLINE_W-1:0] a_cline;
+  logic [2:0][LINE_IDX_W-1:0] a_line;
+  logic [2:0][DRAM_ADDR_W-1:0] a_addr;
+
+  bnv_trk_probe u_probe (
+      .i_op       (opq_head),
+      .i_tag_valid(tag_valid_r),
+      .i_tag_level(tag_level_r),
+      .i_tag_line (tag_line_r),
+      .o_hit      (a_hit),
+      .o_cline    (a_cline),
+      .o_line     (a_line)
+  );
+
+  // Add the line addresses here, away from the decide stage
   always_comb begin
-    write_lines = '0;
     for (int l = 0; l < 3; l++) begin
-      if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
-        write_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l] && op_writes_lines(u_op_r)) begin
-        write_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && w_ram_r[l]) begin
-        write_lines[w_cline_r[l]] = 1'b1;
-      end
+      a_addr[l] = line_addr(i_base, 2'(l), a_line[l]);
     end
   end
 
   //--------------------------------------------------------------------------------------------
-  // Tag stage
+  // Decide stage
   //--------------------------------------------------------------------------------------------
+
+  logic b_valid_r;
+  cop_t b_op_r;
+  logic [2:0] b_hit_r;
+  logic [2:0][CLINE_W-1:0] b_cline_r;
+  logic [2:0][LINE_IDX_W-1:0] b_line_r;
+  logic [2:0][DRAM_ADDR_W-1:0] b_addr_r;
+  logic b_top_bit_r;
+  logic b_leave;
+  logic b_load;
 
   // Parked operations
   logic park_push;
   logic park_full;
   logic [PARK_W-1:0] park_slot;
   logic park_empty;
-  logic [2:0] park_use;
   logic [2:0][CLINE_W-1:0] park_cline;
+  logic [2:0] park_fill;
   logic [2:0] park_pred_valid;
   logic [2:0][PARK_W-1:0] park_pred;
   logic ready_valid;
@@ -261,51 +179,20 @@ module bnv_trk_cache
   logic [2:0][CLINE_W-1:0] ready_cline;
   logic rp_take;
   logic rp_done;
+  logic fill_event;
+  logic [CLINE_W-1:0] fill_cline;
 
-  bnv_trk_park #(
-      .DEPTH(PARK_DEPTH)
-  ) u_park (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_park           (park_push),
-      .i_park_op        (opq_head),
-      .i_park_use       (park_use),
-      .i_park_cline     (park_cline),
-      .i_park_pred_valid(park_pred_valid),
-      .i_park_pred      (park_pred),
-      .o_full           (park_full),
-      .o_free_slot      (park_slot),
-      .o_empty          (park_empty),
-      .i_fill_out       (fill_out_r),
-      .o_ready          (ready_valid),
-      .o_ready_slot     (ready_slot),
-      .o_ready_use      (ready_use),
-      .o_ready_cline    (ready_cline),
-      .i_take           (rp_take),
-      .o_take_op        (rp_op),
-      .i_done           (rp_done),
-      .i_done_slot      (rp_slot_r)
-  );
-
-  // Tag compare, hazards and victim choice
-  logic top_bit;
-  logic [2:0] t_use;
-  logic [2:0][CLINE_W-1:0] t_cline;
-  logic [2:0] t_wait;
-  logic t_hazard;
-  logic [1:0] alloc_level;
-  logic alloc_need;
-  logic [SET_W-1:0] alloc_set;
-  logic [LINE_IDX_W-1:0] alloc_line;
-  logic alloc_zero;
-  logic [DRAM_ADDR_W-1:0] alloc_addr;
-  logic victim_found;
-  logic [WAY_W-1:0] victim_way;
-  logic [CLINE_W-1:0] victim_cline;
-  logic victim_dirty;
+  // Hazards and victims
+  logic [2:0] b_use;
+  logic [2:0] b_miss;
+  logic [2:0] b_wait_fill;
+  logic [2:0] b_wait_held;
+  logic b_hazard;
+  logic [2:0] victim_found;
+  logic [2:0][WAY_W-1:0] victim_way;
+  logic [2:0] victim_dirty;
+  logic [2:0][CLINE_W-1:0] victim_cline;
   logic [CACHE_LINES-1:0] no_evict;
-
-  assign top_bit = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
 
   always_comb begin
     no_evict = busy_lines;
@@ -316,45 +203,69 @@ module bnv_trk_cache
     end
   end
 
-  bnv_trk_probe u_probe (
-      .i_op          (opq_head),
-      .i_top_bit     (top_bit),
-      .i_top_busy    (busy_top[opq_head.glba[35:32]]),
+  bnv_trk_victim u_victim (
+      .i_op          (b_op_r),
+      .i_hit         (b_hit_r),
+      .i_cline       (b_cline_r),
+      .i_top_bit     (b_top_bit_r),
+      .i_top_busy    (busy_top[b_op_r.glba[35:32]]),
       .i_tag_valid   (tag_valid_r),
       .i_tag_dirty   (tag_dirty_r),
-      .i_tag_level   (tag_level_r),
-      .i_tag_line    (tag_line_r),
       .i_victim_ptr  (victim_ptr_r),
       .i_fill_out    (fill_out_r),
       .i_held        (tail_valid_r),
       .i_write_lines (write_lines),
       .i_no_evict    (no_evict),
-      .o_use         (t_use),
-      .o_cline       (t_cline),
-      .o_wait        (t_wait),
-      .o_hazard      (t_hazard),
-      .o_alloc_need  (alloc_need),
-      .o_alloc_level (alloc_level),
-      .o_alloc_set   (alloc_set),
-      .o_alloc_line  (alloc_line),
+      .o_use         (b_use),
+      .o_miss        (b_miss),
+      .o_wait_fill   (b_wait_fill),
+      .o_wait_held   (b_wait_held),
+      .o_hazard      (b_hazard),
       .o_victim_found(victim_found),
       .o_victim_way  (victim_way),
       .o_victim_dirty(victim_dirty)
   );
 
-  assign victim_cline = {alloc_set, victim_way};
-  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
-  assign alloc_zero   = (opq_head.kind == POP_MARK) && !top_bit;
-  assign alloc_addr   = line_addr(i_base, alloc_level, alloc_line);
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      victim_cline[l] = {b_cline_r[l][CLINE_W-1-:SET_W], victim_way[l]};
+    end
+  end
 
-  // Zero fills wait here for a bank write port
-  logic zq_valid_r;
-  logic [CLINE_W-1:0] zq_cline_r;
+  // Pack the missing lines into lanes, lowest level first
+  logic [1:0] miss_count;
+  logic [2:0] lanes;
+  logic [2:0][1:0] lane_level;
+  logic [2:0][CLINE_W-1:0] lane_cline;
+  logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
+
+  always_comb begin
+    miss_count = 2'(b_miss[0]) + 2'(b_miss[1]) + 2'(b_miss[2]);
+    lanes = 3'((4'd1 << miss_count) - 4'd1);
+    lane_level[0] = b_miss[0] ? 2'd0 : (b_miss[1] ? 2'd1 : 2'd2);
+    lane_level[1] = (b_miss[0] && b_miss[1]) ? 2'd1 : 2'd2;
+    lane_level[2] = 2'd2;
+    for (int k = 0; k < 3; k++) begin
+      lane_cline[k] = victim_cline[lane_level[k]];
+      lane_addr[k]  = b_addr_r[lane_level[k]];
+    end
+  end
+
+  // Zero fills wait here for a bank write port, one line of each level
+  logic [2:0] zq_valid_r;
+  logic [2:0][CLINE_W-1:0] zq_cline_r;
+  logic [1:0] zq_level;
   logic zq_take;
+
+  always_comb begin
+    zq_level = zq_valid_r[0] ? 2'd0 : (zq_valid_r[1] ? 2'd1 : 2'd2);
+  end
 
   // Write-back, drain and reload
   logic wb_busy;
   logic wb_start;
+  logic [1:0] wb_level;
+  logic [2:0] dirty_victims;
   logic wb_grant;
   logic [CLINE_W-1:0] wb_cline;
   logic wb_bank_free;
@@ -375,49 +286,163 @@ module bnv_trk_cache
   logic quiet;
   logic fw_op;
 
-  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && !r_valid_r && !u_valid_r &&
-      !w_valid_r && !zq_valid_r && !wb_busy;
-  assign fw_op = (opq_head.kind == POP_FLUSH) || (opq_head.kind == POP_FWFLUSH) ||
-      (opq_head.kind == POP_RELOAD);
+  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && lines_empty &&
+      (zq_valid_r == '0) && !wb_busy;
+  assign fw_op = (b_op_r.kind == POP_FLUSH) || (b_op_r.kind == POP_FWFLUSH) ||
+      (b_op_r.kind == POP_RELOAD);
 
-  // Tag stage decision
+  // Miss identifiers and line reads
+  logic [2:0] miss_room;
+  logic mq_valid;
+  logic mq_take;
+  logic [MISS_ID_W-1:0] mq_id;
+  logic [DRAM_ADDR_W-1:0] mq_addr;
+  logic [CLINE_W-1:0] miss_fill_cline;
+  logic miss_fill_known;
+  logic miss_idle;
+  logic fill_take;
+
+  // Decision
   logic r_take_rp;
   logic r_take_t;
-  logic r_free;
+  logic alloc_need;
+  logic alloc_zero;
   logic alloc_go;
-  logic alloc_fill;
+  logic victims_ok;
+  logic lines_ok;
+  logic b_go;
   logic fw_ready;
 
   always_comb begin
-    case (opq_head.kind)
+    case (b_op_r.kind)
       POP_RELOAD: fw_ready = reload_ready;
       POP_FWFLUSH: fw_ready = scan_done;
-      POP_FLUSH: fw_ready = opq_head.drain ? scan_done : quiet;
+      POP_FLUSH: fw_ready = b_op_r.drain ? scan_done : quiet;
       default: fw_ready = 1'b1;
     endcase
   end
 
-  assign alloc_fill = alloc_need && !alloc_zero;
-  assign alloc_go = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
-      !victim_dirty && (alloc_zero ? !zq_valid_r : (id_free && i_rd_ready && !i_query_pending));
-  assign wb_start = opq_valid && !fw_op && !t_hazard && alloc_need && victim_found &&
-      victim_dirty && !wb_busy;
-  assign park_push = opq_valid && !fw_op && !t_hazard && !alloc_need && (t_wait != '0) &&
-      !park_full;
-  assign r_take_t = opq_valid && (opq_head.kind != POP_RELOAD) && !t_hazard && !alloc_need &&
-      (t_wait == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
-  assign opq_pop = park_push || r_take_t ||
-      (opq_valid && (opq_head.kind == POP_RELOAD) && reload_ready);
-  assign o_query_addr = reloading ? fw_rd_addr : alloc_addr;
+  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
+  assign alloc_zero = (b_op_r.kind == POP_MARK) && !b_top_bit_r;
+  assign alloc_need = (b_miss != '0);
+  assign victims_ok = ((b_miss & ~victim_found) == '0) && ((b_miss & victim_dirty) == '0);
+  assign lines_ok = alloc_zero ? (zq_valid_r == '0) : ((miss_count == 2'd0) || miss_room[miss_count-2'd1]);
+  assign b_go = b_valid_r && !fw_op && !b_hazard;
+
+  // Every missing line is allocated and the operation parked in the same cycle
+  assign park_push = b_go && !park_full &&
+      (alloc_need ? (victims_ok && lines_ok) : ((b_wait_fill | b_wait_held) != '0));
+  assign alloc_go = park_push && alloc_need;
+  assign r_take_t = b_valid_r && (b_op_r.kind != POP_RELOAD) && !b_hazard && !alloc_need &&
+      ((b_wait_fill | b_wait_held) == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
+  assign b_leave = park_push || r_take_t ||
+      (b_valid_r && (b_op_r.kind == POP_RELOAD) && reload_ready);
+  assign b_load = opq_valid && (!b_valid_r || b_leave);
+  assign opq_pop = b_load;
+
+  // A dirty victim is written back first, lowest level first
+  assign dirty_victims = b_miss & victim_found & victim_dirty;
+  assign wb_level = dirty_victims[0] ? 2'd0 : (dirty_victims[1] ? 2'd1 : 2'd2);
+  assign wb_start = b_go && (dirty_victims != '0) && !wb_busy;
 
   // Parked lines and the operations ahead on them
   always_comb begin
-    park_use = t_use;
     for (int l = 0; l < 3; l++) begin
-      park_cline[l] = t_cline[l];
-      park_pred_valid[l] = tail_valid_r[t_cline[l]];
-      park_pred[l] = tail_r[t_cline[l]];
+      park_cline[l] = b_miss[l] ? victim_cline[l] : b_cline_r[l];
+      park_fill[l] = b_miss[l] || b_wait_fill[l];
+      park_pred_valid[l] = b_wait_held[l];
+      park_pred[l] = tail_r[b_cline_r[l]];
     end
+  end
+
+  bnv_trk_park #(
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_park           (park_push),
+      .i_park_op        (b_op_r),
+      .i_park_use       (b_use),
+      .i_park_cline     (park_cline),
+      .i_park_fill      (park_fill),
+      .i_park_pred_valid(park_pred_valid),
+      .i_park_pred      (park_pred),
+      .o_full           (park_full),
+      .o_free_slot      (park_slot),
+      .o_empty          (park_empty),
+      .i_fill           (fill_event),
+      .i_fill_cline     (fill_cline),
+      .o_ready          (ready_valid),
+      .o_ready_slot     (ready_slot),
+      .o_ready_use      (ready_use),
+      .o_ready_cline    (ready_cline),
+      .i_take           (rp_take),
+      .o_take_op        (rp_op),
+      .i_done           (rp_done),
+      .i_done_slot      (rp_slot_r)
+  );
+
+  bnv_trk_miss u_miss (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_alloc      ((alloc_go && !alloc_zero) ? lanes : 3'b000),
+      .i_alloc_cline(lane_cline),
+      .i_alloc_addr (lane_addr),
+      .o_room       (miss_room),
+      .o_rd_valid   (mq_valid),
+      .i_rd_take    (mq_take),
+      .o_rd_id      (mq_id),
+      .o_rd_addr    (mq_addr),
+      .i_fill_id    (i_fill_id),
+      .o_fill_cline (miss_fill_cline),
+      .o_fill_known (miss_fill_known),
+      .i_fill_done  (fill_take),
+      .o_idle       (miss_idle)
+  );
+
+  // Load the decide stage. The tags change only when the decide stage allocates, so the compare
+  // results are corrected for the lines it allocates in the same cycle.
+  logic [2:0] load_hit;
+  logic [2:0][CLINE_W-1:0] load_cline;
+  logic [11:0] top_sel;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      load_hit[l]   = a_hit[l];
+      load_cline[l] = a_cline[l];
+      if (alloc_go && b_miss[l]) begin
+        if (a_line[l] == b_line_r[l]) begin
+          load_hit[l]   = 1'b1;
+          load_cline[l] = victim_cline[l];
+        end else if (a_hit[l] && (a_cline[l] == victim_cline[l])) begin
+          load_hit[l] = 1'b0;
+        end
+      end
+    end
+    top_sel = b_load ? opq_head.glba[35:24] : b_op_r.glba[35:24];
+  end
+
+  // Level 3 bit of the operation, one cycle old. A write of it in the cycle before is still in
+  // the write stage and stops the decide stage through busy_top.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_r <= 1'b0;
+    end else if (b_load) begin
+      b_valid_r <= 1'b1;
+    end else if (b_leave) begin
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_load) begin
+      b_op_r    <= opq_head;
+      b_hit_r   <= load_hit;
+      b_cline_r <= load_cline;
+      b_line_r  <= a_line;
+      b_addr_r  <= a_addr;
+    end
+    b_top_bit_r <= top_r[top_sel[11:8]][top_sel[7:0]];
   end
 
   //--------------------------------------------------------------------------------------------
@@ -440,254 +465,74 @@ module bnv_trk_cache
   assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
 
   //--------------------------------------------------------------------------------------------
-  // Read stage
+  // Read, update and write stages
   //--------------------------------------------------------------------------------------------
-
-  // Bank use by the write stage, fills and the write-back engine
-  logic w_move;
-  logic u_move;
-  logic [1:0] w_level;
-  logic w_level_ram;
-  logic w_level_dram;
-  logic w_level_go;
-  logic w_on_top;
-  logic w_on_answer;
-  logic w_answer_ok;
-  logic [BANKS-1:0] bank_taken;
-  logic fill_take;
-  logic fill_bank_free;
-  logic [CLINE_W-1:0] fill_cline;
-  logic [LINE_BITS-1:0] fill_data;
-  logic fill_dram;
-  logic r_issue;
-
-  // Write stage order: levels 0 to 2, then level 3, then the answer
-  always_comb begin
-    w_level = 2'd0;
-    w_level_ram = 1'b0;
-    w_level_dram = 1'b0;
-    for (int l = 2; l >= 0; l--) begin
-      if (w_ram_r[l] || w_dram_r[l]) begin
-        w_level = 2'(l);
-        w_level_ram = w_ram_r[l];
-        w_level_dram = w_dram_r[l];
-      end
-    end
-  end
-
-  assign w_on_top = w_valid_r && !(w_ram_r != '0 || w_dram_r != '0) && w_top_r;
-  assign w_on_answer = w_valid_r && (w_ram_r == '0) && (w_dram_r == '0) && !w_top_r;
-  assign w_level_go = w_valid_r && (w_level_ram || w_level_dram) && (!w_level_dram || i_wr_ready);
-
-  always_comb begin
-    if (!w_answer_r) begin
-      w_answer_ok = 1'b1;
-    end else if (w_op_r.kind == POP_LOOKUP) begin
-      w_answer_ok = lrsp_room;
-    end else begin
-      w_answer_ok = ackq_room;
-    end
-  end
-
-  assign w_move = w_on_answer && w_answer_ok;
-  assign u_move = u_valid_r && (!w_valid_r || w_move);
-
-  always_comb begin
-    bank_taken = '0;
-    if (w_level_go && w_level_ram) begin
-      bank_taken[bank_of(w_cline_r[w_level])] = 1'b1;
-    end
-  end
 
   // Zero fills go ahead of DRAM fills
-  assign fill_dram = !zq_valid_r && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
-  assign fill_cline = zq_valid_r ? zq_cline_r : id_cline_r[i_fill_id[MISS_ID_W-1:0]];
-  assign fill_data = zq_valid_r ? '0 : (i_fill_err ? '1 : i_fill_data);
-  assign fill_bank_free = !bank_taken[bank_of(fill_cline)];
-  assign zq_take = zq_valid_r && fill_bank_free;
-  assign fill_take = fill_dram && fill_bank_free;
+  assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
+  assign fill_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : miss_fill_cline;
+  assign fill_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
+  assign fill_valid = (zq_valid_r != '0) || fill_dram;
+  assign zq_take = (zq_valid_r != '0) && fill_ready;
+  assign fill_take = fill_dram && fill_ready;
+  assign fill_event = zq_take || fill_take;
   assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
 
-  // Write-back read
-  logic [BANKS-1:0] bank_taken2;
-
-  always_comb begin
-    bank_taken2 = bank_taken;
-    if (zq_take || fill_take) begin
-      bank_taken2[bank_of(fill_cline)] = 1'b1;
-    end
-  end
-
-  assign wb_bank_free = !bank_taken2[bank_of(wb_cline)];
-
-  // The read stage issues all its reads in one cycle, and only when the update stage moves
-  logic [BANKS-1:0] bank_taken3;
-  logic r_banks_free;
-
-  always_comb begin
-    bank_taken3 = bank_taken2;
-    if (wb_grant) begin
-      bank_taken3[bank_of(wb_cline)] = 1'b1;
-    end
-    r_banks_free = 1'b1;
-    for (int l = 0; l < 3; l++) begin
-      if (r_use_r[l] && bank_taken3[bank_of(r_cline_r[l])]) begin
-        r_banks_free = 1'b0;
-      end
-    end
-  end
-
-  assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  assign r_free  = !r_valid_r || r_issue;
-
-  // Bank ports
-  always_comb begin
-    bank_en = '0;
-    bank_we = '0;
-    bank_addr_w = '0;
-    bank_wdata = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (r_issue && r_use_r[l]) begin
-        bank_en[bank_of(r_cline_r[l])] = 1'b1;
-        bank_addr_w[bank_of(r_cline_r[l])] = bank_addr(r_cline_r[l]);
-      end
-    end
-    if (wb_grant) begin
-      bank_en[bank_of(wb_cline)] = 1'b1;
-      bank_we[bank_of(wb_cline)] = 1'b0;
-      bank_addr_w[bank_of(wb_cline)] = bank_addr(wb_cline);
-    end
-    if (zq_take || fill_take) begin
-      bank_en[bank_of(fill_cline)] = 1'b1;
-      bank_we[bank_of(fill_cline)] = 1'b1;
-      bank_addr_w[bank_of(fill_cline)] = bank_addr(fill_cline);
-      bank_wdata[bank_of(fill_cline)] = fill_data;
-    end
-    if (w_level_go && w_level_ram) begin
-      bank_en[bank_of(w_cline_r[w_level])] = 1'b1;
-      bank_we[bank_of(w_cline_r[w_level])] = 1'b1;
-      bank_addr_w[bank_of(w_cline_r[w_level])] = bank_addr(w_cline_r[w_level]);
-      bank_wdata[bank_of(w_cline_r[w_level])] = w_line_r[w_level];
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Update stage
-  //--------------------------------------------------------------------------------------------
-
-  logic [2:0][LINE_BITS-1:0] u_lines;
-  logic [11:0] u_top_bit;
-  logic u_top_set;
-  logic [2:0][LINE_BITS-1:0] upd;
-  logic [UNIT_MASK_W-1:0] written_mask;
-  logic [2:0] parent_set;
-  logic [2:0] changed;
-
-  // Read data is used in the cycle after the read and held while the stage waits
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      u_lines[l] = u_first_r ? bank_rdata[bank_of(u_cline_r[l])] : u_line_r[l];
-    end
-  end
-
-  assign u_top_bit = u_op_r.glba[35:24];
-  assign u_top_set = top_r[u_top_bit[11:8]][u_top_bit[7:0]];
-
-  bnv_trk_path u_path (
-      .i_kind        (u_op_r.kind),
-      .i_glba        (u_op_r.glba[23:0]),
-      .i_nblocks     (u_op_r.nblocks),
-      .i_lo          (u_op_r.lo),
-      .i_hi          (u_op_r.hi),
-      .i_lines       (u_lines),
-      .i_use         (u_use_r),
-      .i_top_set     (u_top_set),
-      .o_upd         (upd),
-      .o_changed     (changed),
-      .o_parent_set  (parent_set),
-      .o_written_mask(written_mask)
+  bnv_trk_lines u_stages (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_base         (i_base),
+      .i_op_valid     (r_take_rp || r_take_t),
+      .o_op_ready     (r_free),
+      .i_op           (r_take_rp ? rp_op : b_op_r),
+      .i_op_use       (r_take_rp ? rp_use_r : b_use),
+      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline_r),
+      .o_busy_lines   (busy_lines),
+      .o_busy_top     (busy_top),
+      .o_write_lines  (write_lines),
+      .o_empty        (lines_empty),
+      .i_top          (top_r),
+      .o_top_we       (top_we),
+      .o_top_line     (top_line),
+      .o_top_data     (top_data),
+      .o_line_written (line_written),
+      .o_line_cline   (line_cline),
+      .o_line_through (line_through),
+      .o_line_dirty   (line_dirty),
+      .i_fill_valid   (fill_valid),
+      .o_fill_ready   (fill_ready),
+      .i_fill_cline   (fill_cline),
+      .i_fill_data    (fill_data),
+      .i_wb_cline     (wb_cline),
+      .o_wb_bank_free (wb_bank_free),
+      .i_wb_read      (wb_grant),
+      .o_wb_rdata     (wb_rdata),
+      .i_wb_wr_valid  (wb_wr_valid),
+      .i_wb_wr_addr   (wb_wr_addr),
+      .i_wb_wr_data   (wb_wr_data),
+      .o_wr_free      (wr_free),
+      .o_read         (r_read),
+      .o_read_use     (r_read_use),
+      .o_read_cline   (r_read_cline),
+      .o_lrsp_valid   (o_lrsp_valid),
+      .i_lrsp_ready   (i_lrsp_ready),
+      .o_lrsp         (o_lrsp),
+      .o_arsp_valid   (o_arsp_valid),
+      .i_arsp_ready   (i_arsp_ready),
+      .o_arsp         (o_arsp),
+      .o_fwflush_done (o_fwflush_done),
+      .o_answers_empty(answers_empty),
+      .o_wr_valid     (o_wr_valid),
+      .i_wr_ready     (i_wr_ready),
+      .o_wr_addr      (o_wr_addr),
+      .o_wr_data      (o_wr_data),
+      .i_wr_count     (i_wr_count),
+      .i_b_count      (i_b_count)
   );
 
-  // Level 3 after this operation
-  logic [LINE_BITS-1:0] u_top_new;
-  logic [3:0] u_top_line;
-
-  assign u_top_line = op_top_line(u_op_r);
-
-  always_comb begin
-    u_top_new = top_r[u_top_line];
-    if (u_op_r.kind == POP_MARK) begin
-      u_top_new[u_top_bit[7:0]] = 1'b1;
-    end else if ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3)) begin
-      u_top_new = u_top_new & ~range_bits(u_op_r.lo, u_op_r.hi);
-    end
-  end
-
   //--------------------------------------------------------------------------------------------
-  // Answers
+  // DRAM reads
   //--------------------------------------------------------------------------------------------
-
-
-  bnv_trk_answer u_answer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_lrsp_push   (lrsp_push),
-      .i_lrsp        (lrsp_in),
-      .o_lrsp_room   (lrsp_room),
-      .o_lrsp_valid  (o_lrsp_valid),
-      .i_lrsp_ready  (i_lrsp_ready),
-      .o_lrsp        (o_lrsp),
-      .i_ack_push    (ackq_push),
-      .i_ack         (ackq_in),
-      .o_ack_room    (ackq_room),
-      .i_b_count     (i_b_count),
-      .o_arsp_valid  (o_arsp_valid),
-      .i_arsp_ready  (i_arsp_ready),
-      .o_arsp        (o_arsp),
-      .o_fwflush_done(o_fwflush_done),
-      .o_empty       (answers_empty)
-  );
-
-  always_comb begin
-    lrsp_push = w_move && w_answer_r && (w_op_r.kind == POP_LOOKUP);
-    lrsp_in = '0;
-    lrsp_in.op = TRK_LOOKUP;
-    lrsp_in.uid = w_op_r.uid;
-    lrsp_in.slot = w_op_r.slot;
-    lrsp_in.dealloc = w_mask_r;
-    ackq_push = w_move && w_answer_r && (w_op_r.kind != POP_LOOKUP);
-    ackq_in = '0;
-    ackq_in.uid = w_op_r.uid;
-    ackq_in.slot = w_op_r.slot;
-    ackq_in.respond = w_op_r.respond;
-    ackq_in.mark = (w_op_r.kind == POP_MARK);
-    ackq_in.seq = i_wr_count;
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // DRAM requests
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
-    o_wr_valid = 1'b0;
-    o_wr_addr  = '0;
-    o_wr_data  = '0;
-    if (w_valid_r && w_level_dram) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, w_level, op_line(w_op_r, w_level));
-      o_wr_data  = w_line_r[w_level];
-    end else if (w_on_top) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
-      o_wr_data  = w_top_data_r;
-    end else if (wb_wr_valid) begin
-      o_wr_valid = 1'b1;
-      o_wr_addr  = wb_wr_addr;
-      o_wr_data  = wb_wr_data;
-    end
-  end
-
-  assign wr_free = !(w_valid_r && w_level_dram) && !w_on_top;
 
   always_comb begin
     o_rd_valid = 1'b0;
@@ -697,68 +542,29 @@ module bnv_trk_cache
       o_rd_valid = fw_rd_valid;
       o_rd_id = fw_rd_id;
       o_rd_addr = fw_rd_addr;
-    end else if (alloc_go && alloc_fill) begin
-      o_rd_valid = 1'b1;
-      o_rd_id = DRAM_ID_W'(free_id);
-      o_rd_addr = alloc_addr;
+    end else begin
+      o_rd_valid = mq_valid && !i_query_pending;
+      o_rd_id = DRAM_ID_W'(mq_id);
+      o_rd_addr = mq_addr;
     end
   end
+
+  // A line read waits at the queue head while a write of its line is outstanding
+  assign mq_take = !reloading && mq_valid && !i_query_pending && i_rd_ready;
+  assign o_query_addr = reloading ? fw_rd_addr : mq_addr;
 
   //--------------------------------------------------------------------------------------------
   // State
   //--------------------------------------------------------------------------------------------
 
-  // Stage movement
+  // Replay stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rp_valid_r <= 1'b0;
-      r_valid_r <= 1'b0;
-      u_valid_r <= 1'b0;
-      u_first_r <= 1'b0;
-      w_valid_r <= 1'b0;
-      w_ram_r <= '0;
-      w_dram_r <= '0;
-      w_top_r <= 1'b0;
-    end else begin
-      if (rp_take) begin
-        rp_valid_r <= 1'b1;
-      end else if (rp_done) begin
-        rp_valid_r <= 1'b0;
-      end
-
-      if (r_take_rp || r_take_t) begin
-        r_valid_r <= 1'b1;
-      end else if (r_issue) begin
-        r_valid_r <= 1'b0;
-      end
-
-      u_first_r <= r_issue;
-      if (r_issue) begin
-        u_valid_r <= 1'b1;
-      end else if (u_move) begin
-        u_valid_r <= 1'b0;
-      end
-
-      if (u_move) begin
-        w_valid_r <= 1'b1;
-        for (int l = 0; l < 3; l++) begin
-          w_ram_r[l]  <= op_writes_lines(u_op_r) && u_use_r[l] && changed[l];
-          w_dram_r[l] <= (u_op_r.kind == POP_MARK) && u_use_r[l] && (changed[l] || !parent_set[l]);
-        end
-        w_top_r <= ((u_op_r.kind == POP_MARK) && !u_top_set) ||
-            ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3));
-      end else begin
-        if (w_move) begin
-          w_valid_r <= 1'b0;
-        end
-        if (w_level_go) begin
-          w_ram_r[w_level]  <= 1'b0;
-          w_dram_r[w_level] <= 1'b0;
-        end
-        if (w_on_top && i_wr_ready) begin
-          w_top_r <= 1'b0;
-        end
-      end
+    end else if (rp_take) begin
+      rp_valid_r <= 1'b1;
+    end else if (rp_done) begin
+      rp_valid_r <= 1'b0;
     end
   end
 
@@ -767,33 +573,6 @@ module bnv_trk_cache
       rp_slot_r  <= ready_slot;
       rp_use_r   <= ready_use;
       rp_cline_r <= ready_cline;
-    end
-    if (r_take_rp) begin
-      r_op_r <= rp_op;
-      r_use_r <= rp_use_r;
-      r_cline_r <= rp_cline_r;
-    end else if (r_take_t) begin
-      r_op_r <= opq_head;
-      r_use_r <= t_use;
-      r_cline_r <= t_cline;
-    end
-    if (r_issue) begin
-      u_op_r <= r_op_r;
-      u_use_r <= r_use_r;
-      u_cline_r <= r_cline_r;
-    end
-    if (u_valid_r) begin
-      u_line_r <= u_lines;
-    end
-    if (u_move) begin
-      w_op_r <= u_op_r;
-      w_cline_r <= u_cline_r;
-      w_line_r <= upd;
-      w_dirty_r <= changed & u_use_r & {3{u_op_r.kind == POP_STEP}};
-      w_top_data_r <= u_top_new;
-      w_answer_r <= (u_op_r.kind == POP_LOOKUP) || (u_op_r.kind == POP_MARK) ||
-          (u_op_r.kind == POP_FLUSH) || (u_op_r.kind == POP_FWFLUSH);
-      w_mask_r <= u_op_r.tmask | (~written_mask & UNIT_MASK_W'((9'd1 << u_op_r.nblocks) - 9'd1));
     end
   end
 
@@ -804,35 +583,33 @@ module bnv_trk_cache
       tag_dirty_r <= '0;
       fill_out_r <= '0;
       tail_valid_r <= '0;
-      id_busy_r <= '0;
       victim_ptr_r <= '0;
       top_r <= '0;
-      zq_valid_r <= 1'b0;
+      zq_valid_r <= '0;
     end else begin
       // Fills land in the line banks, never in an operation
       if (zq_take) begin
-        fill_out_r[zq_cline_r] <= 1'b0;
-        zq_valid_r <= 1'b0;
+        fill_out_r[zq_cline_r[zq_level]] <= 1'b0;
+        zq_valid_r[zq_level] <= 1'b0;
       end
       if (fill_take) begin
         fill_out_r[fill_cline] <= 1'b0;
-        id_busy_r[i_fill_id[MISS_ID_W-1:0]] <= 1'b0;
       end
 
-      // Allocate a line for a miss
+      // Allocate every missing line of the operation
       if (alloc_go) begin
-        tag_valid_r[victim_cline] <= 1'b1;
-        tag_dirty_r[victim_cline] <= 1'b0;
-        tag_level_r[victim_cline] <= alloc_level;
-        tag_line_r[victim_cline]  <= alloc_line;
-        fill_out_r[victim_cline]  <= 1'b1;
-        victim_ptr_r[alloc_set]   <= victim_way + 1'b1;
-        if (alloc_zero) begin
-          zq_valid_r <= 1'b1;
-          zq_cline_r <= victim_cline;
-        end else begin
-          id_busy_r[free_id]  <= 1'b1;
-          id_cline_r[free_id] <= victim_cline;
+        for (int l = 0; l < 3; l++) begin
+          if (b_miss[l]) begin
+            tag_valid_r[victim_cline[l]] <= 1'b1;
+            tag_dirty_r[victim_cline[l]] <= 1'b0;
+            tag_level_r[victim_cline[l]] <= 2'(l);
+            tag_line_r[victim_cline[l]] <= b_line_r[l];
+            fill_out_r[victim_cline[l]] <= 1'b1;
+            victim_ptr_r[victim_cline[l][CLINE_W-1-:SET_W]] <= victim_way[l] + 1'b1;
+            if (alloc_zero) begin
+              zq_valid_r[l] <= 1'b1;
+            end
+          end
         end
       end
 
@@ -846,19 +623,19 @@ module bnv_trk_cache
       end
       if (park_push) begin
         for (int l = 0; l < 3; l++) begin
-          if (t_use[l]) begin
-            tail_valid_r[t_cline[l]] <= 1'b1;
-            tail_r[t_cline[l]] <= park_slot;
+          if (b_use[l]) begin
+            tail_valid_r[park_cline[l]] <= 1'b1;
+            tail_r[park_cline[l]] <= park_slot;
           end
         end
       end
 
       // Write stage lines
-      if (w_level_go) begin
-        if (w_level_dram) begin
-          tag_dirty_r[w_cline_r[w_level]] <= 1'b0;
-        end else if (w_dirty_r[w_level]) begin
-          tag_dirty_r[w_cline_r[w_level]] <= 1'b1;
+      if (line_written) begin
+        if (line_through) begin
+          tag_dirty_r[line_cline] <= 1'b0;
+        end else if (line_dirty) begin
+          tag_dirty_r[line_cline] <= 1'b1;
         end
       end
       if (wb_write_done) begin
@@ -866,11 +643,19 @@ module bnv_trk_cache
       end
 
       // Level 3 changes in pipeline order at the update stage
-      if (u_move && op_writes_top(u_op_r)) begin
-        top_r[u_top_line] <= u_top_new;
+      if (top_we) begin
+        top_r[top_line] <= top_data;
       end
       if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
         top_r[i_fill_id[3:0]] <= i_fill_err ? '0 : i_fill_data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 3; l++) begin
+      if (alloc_go && alloc_zero && b_miss[l]) begin
+        zq_cline_r[l] <= victim_cline[l];
       end
     end
   end
@@ -896,14 +681,14 @@ module bnv_trk_cache
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
-      .i_op_valid     (opq_valid),
-      .i_op_kind      (opq_head.kind),
-      .i_op_drain     (opq_head.drain),
+      .i_op_valid     (b_valid_r),
+      .i_op_kind      (b_op_r.kind),
+      .i_op_drain     (b_op_r.drain),
       .i_quiet        (quiet),
       .i_pass         (r_take_t),
-      .i_pop          (opq_pop),
+      .i_pop          (b_leave),
       .i_evict        (wb_start),
-      .i_evict_cline  (victim_cline),
+      .i_evict_cline  (victim_cline[wb_level]),
       .i_tag_valid    (tag_valid_r),
       .i_tag_dirty    (tag_dirty_r),
       .i_tag_level    (tag_level_r),
@@ -911,7 +696,7 @@ module bnv_trk_cache
       .o_cline        (wb_cline),
       .i_bank_free    (wb_bank_free),
       .o_read         (wb_grant),
-      .i_rdata        (bank_rdata[bank_of(wb_cline)]),
+      .i_rdata        (wb_rdata),
       .i_wr_free      (wr_free),
       .i_wr_ready     (i_wr_ready),
       .o_wr_valid     (wb_wr_valid),
@@ -932,25 +717,21 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || !answers_empty || !quiet || !fw_idle;
+  assign o_busy = (opq_count != '0) || b_valid_r || !answers_empty || !quiet || !fw_idle ||
+      !miss_idle;
 
 `ifndef SYNTHESIS
   a_cop_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
-  a_lrsp_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
-  a_ackq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ackq_push |-> ackq_room);
   a_fill_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fill_take |-> id_busy_r[i_fill_id[MISS_ID_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> miss_fill_known);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_take_rp && r_take_t));
   // A line read by the read stage is present and no fill is pending for it
   a_read_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_issue |-> ((r_use_r & {fill_out_r[r_cline_r[2]], fill_out_r[r_cline_r[1]],
-                                            fill_out_r[r_cline_r[0]]}) == '0));
+                   r_read |-> ((r_read_use & {fill_out_r[r_read_cline[2]], fill_out_r[r_read_cline[1]],
+                                              fill_out_r[r_read_cline[0]]}) == '0));
   a_replay_present :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rp_valid_r |-> ((rp_use_r & {!tag_valid_r[rp_cline_r[2]],
@@ -958,7 +739,18 @@ module bnv_trk_cache
                                                 !tag_valid_r[rp_cline_r[0]]}) == '0));
   a_victim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_go |-> !fill_out_r[victim_cline] && !tail_valid_r[victim_cline]);
+                   alloc_go |-> ((b_miss & {fill_out_r[victim_cline[2]] || tail_valid_r[victim_cline[2]],
+                                           fill_out_r[victim_cline[1]] || tail_valid_r[victim_cline[1]],
+                                           fill_out_r[victim_cline[0]] || tail_valid_r[victim_cline[0]]})
+                                 == '0));
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
+  // A line held by the decide stage is present and tagged with its own line
+  a_decide_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_valid_r && b_hit_r[0] |-> tag_valid_r[b_cline_r[0]] &&
+                                               (tag_line_r[b_cline_r[0]] == b_line_r[0]) &&
+                                               (tag_level_r[b_cline_r[0]] == 2'd0));
 `endif
 
 endmodule

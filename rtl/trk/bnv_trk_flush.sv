@@ -9,7 +9,7 @@ module bnv_trk_flush
 
     input logic [DRAM_ADDR_W-1:0] i_base,
 
-    // Operation at the tag stage
+    // Operation at the decide stage
     input logic i_op_valid,
     input pop_e i_op_kind,
     input logic i_op_drain,
@@ -58,7 +58,6 @@ module bnv_trk_flush
     output logic o_reload_done
 );
 
-  localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd32;
 
   typedef enum logic [1:0] {
     F_IDLE,
