@@ -8,8 +8,9 @@ module bnv_fetch_ret
     input logic i_clear,
     input logic i_stop,
 
-    // Outstanding fetch at the head of the descriptor FIFO
+    // Outstanding fetch of the returning beat
     input logic i_desc_valid,
+    input logic i_desc_wait,
     output logic o_desc_pop,
     input logic [QID_W-1:0] i_desc_qid,
     input logic i_desc_admin,
@@ -20,6 +21,7 @@ module bnv_fetch_ret
     input logic i_beat_valid,
     output logic o_beat_ready,
     input host_rd_beat_t i_beat,
+    input logic [FETCH_ENTRY_W-1:0] i_beat_entry,
 
     // Entries and head reports
     output logic o_sqe_valid,
@@ -41,27 +43,28 @@ module bnv_fetch_ret
 
   localparam int unsigned HALF_W = SQE_W / 2;
 
-  logic                       second_r;
-  logic     [FETCH_CNT_W-1:0] index_r;
-  logic                       drop_r;
-  logic     [     HALF_W-1:0] low_r;
+  logic                         second_r;
+  logic     [  FETCH_CNT_W-1:0] index_r;
+  logic                         drop_r;
+  logic     [       HALF_W-1:0] low_r;
+  logic     [FETCH_ENTRY_W-1:0] entry_r;
 
-  logic                       out_valid_r;
-  logic                       out_admin_r;
-  logic                       out_report_r;
-  sqe_t                       out_r;
-  logic     [     QPTR_W-1:0] out_head_r;
+  logic                         out_valid_r;
+  logic                         out_admin_r;
+  logic                         out_report_r;
+  sqe_t                         out_r;
+  logic     [       QPTR_W-1:0] out_head_r;
 
-  logic                       head_valid_r;
-  sq_head_t                   head_r;
+  logic                         head_valid_r;
+  sq_head_t                     head_r;
 
-  logic                       out_block;
-  logic                       out_take;
-  logic                       out_free;
-  logic                       beat_take;
-  logic                       drop_now;
-  logic                       last_entry;
-  logic                       entry_done;
+  logic                         out_block;
+  logic                         out_take;
+  logic                         out_free;
+  logic                         beat_take;
+  logic                         drop_now;
+  logic                         last_entry;
+  logic                         entry_done;
 
   // Hold an entry that reports the head until the report register is free
   assign out_block = out_report_r && head_valid_r;
@@ -72,9 +75,9 @@ module bnv_fetch_ret
   assign out_take = (o_sqe_valid && i_sqe_ready) || (o_asqe_valid && i_asqe_ready);
   assign out_free = !out_valid_r || out_take;
 
-  // Accept beats of the fetch at the FIFO head
+  // Accept beats of one fetch at a time, in any order across fetches
   assign drop_now = i_stop || drop_r || i_beat.err;
-  assign o_beat_ready = rst_n && i_desc_valid && (!second_r || drop_now || out_free);
+  assign o_beat_ready = rst_n && (!second_r || drop_now || out_free);
   assign beat_take = i_beat_valid && o_beat_ready;
   assign last_entry = (index_r == i_desc_count - 1'b1);
   assign entry_done = beat_take && second_r;
@@ -102,7 +105,8 @@ module bnv_fetch_ret
   // Keep the first half of the entry
   always_ff @(posedge clk) begin
     if (beat_take && !second_r) begin
-      low_r <= i_beat.data;
+      low_r   <= i_beat.data;
+      entry_r <= i_beat_entry;
     end
   end
 
@@ -156,11 +160,16 @@ module bnv_fetch_ret
     end
   end
 
-  assign o_idle = !i_desc_valid && !out_valid_r && !head_valid_r;
+  assign o_idle = !out_valid_r && !head_valid_r;
 
 `ifndef SYNTHESIS
   a_beat_has_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) i_beat_valid |-> i_desc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_beat_valid |-> i_desc_valid);
+  a_beat_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_beat_valid |-> !i_desc_wait);
+  a_beat_one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   i_beat_valid && (second_r || index_r != '0) |-> i_beat_entry == entry_r);
   a_last_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_take && !i_beat.err |-> (i_beat.last == (second_r && last_entry)));

@@ -42,9 +42,12 @@ module bnv_sq_arb
     output logic o_fetch_rd_valid,
     input logic i_fetch_rd_ready,
     output host_rd_req_t o_fetch_rd,
+    output logic [FETCH_ENTRY_W-1:0] o_fetch_rd_entry,
+    output logic [FETCH_ENTRIES-1:0] o_fetch_hold,
     input logic i_fetch_beat_valid,
     output logic o_fetch_beat_ready,
     input host_rd_beat_t i_fetch_beat,
+    input logic [FETCH_ENTRY_W-1:0] i_fetch_beat_entry,
 
     // Fetched entries
     output logic o_sqe_valid,
@@ -72,8 +75,6 @@ module bnv_sq_arb
   localparam int unsigned BASE_HI_W = 32;
   localparam int unsigned INFO_W = QID_W + QPTR_W;
   localparam int unsigned CREDIT_W = TAG_W + 1;
-  localparam int unsigned DESC_W = QID_W + 1 + FETCH_CNT_W + QPTR_W;
-  localparam int unsigned DESC_DEPTH = 32;
   localparam logic [CFG_ADDR_W-1:0] ARB_ADDR = 16'h1FF0;
   localparam logic [3:0] SQT_PAGE = 4'h1;
 
@@ -144,16 +145,12 @@ module bnv_sq_arb
   logic [2:0] skip_age_r;
   logic skip_clear;
 
-  // Descriptor FIFO and return path
+  // Fetch entries and return path
   logic desc_ready;
   logic desc_valid;
+  logic desc_wait;
   logic desc_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is not needed, because the fetch waits on the FIFO ready
-  logic [$clog2(DESC_DEPTH+1)-1:0] desc_used;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [DESC_W-1:0] desc_wdata;
-  logic [DESC_W-1:0] desc_rdata;
+  logic track_idle;
   logic [QID_W-1:0] desc_qid;
   logic desc_admin;
   logic [FETCH_CNT_W-1:0] desc_count;
@@ -508,24 +505,29 @@ module bnv_sq_arb
     end
   end
 
-  // Keep outstanding fetches in request order
-  assign desc_wdata = {f_qid, f_admin, f_count, f_next};
-  assign {desc_qid, desc_admin, desc_count, desc_head} = desc_rdata;
-
-  bnv_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
-  ) u_desc_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(i_ctrl.clear),
-      .i_valid(issue_take),
-      .o_ready(desc_ready),
-      .i_data (desc_wdata),
-      .o_valid(desc_valid),
-      .i_ready(desc_pop),
-      .o_data (desc_rdata),
-      .o_count(desc_used)
+  // Give each outstanding fetch an entry, and hold it behind older fetches of its queue
+  bnv_fetch_track u_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_ctrl.clear),
+      .o_ready        (desc_ready),
+      .o_entry        (o_fetch_rd_entry),
+      .i_issue        (issue_take),
+      .i_issue_qid    (f_qid),
+      .i_issue_admin  (f_admin),
+      .i_issue_count  (f_count),
+      .i_issue_head   (f_next),
+      .i_look_entry   (i_fetch_beat_entry),
+      .o_look_valid   (desc_valid),
+      .o_look_wait    (desc_wait),
+      .o_look_qid     (desc_qid),
+      .o_look_admin   (desc_admin),
+      .o_look_count   (desc_count),
+      .o_look_head    (desc_head),
+      .i_release      (desc_pop),
+      .i_release_entry(i_fetch_beat_entry),
+      .o_hold         (o_fetch_hold),
+      .o_idle         (track_idle)
   );
 
   bnv_fetch_ret u_ret (
@@ -534,6 +536,7 @@ module bnv_sq_arb
       .i_clear       (i_ctrl.clear),
       .i_stop        (i_ctrl.stop),
       .i_desc_valid  (desc_valid),
+      .i_desc_wait   (desc_wait),
       .o_desc_pop    (desc_pop),
       .i_desc_qid    (desc_qid),
       .i_desc_admin  (desc_admin),
@@ -542,6 +545,7 @@ module bnv_sq_arb
       .i_beat_valid  (i_fetch_beat_valid),
       .o_beat_ready  (o_fetch_beat_ready),
       .i_beat        (i_fetch_beat),
+      .i_beat_entry  (i_fetch_beat_entry),
       .o_sqe_valid   (o_sqe_valid),
       .i_sqe_ready   (i_sqe_ready),
       .o_sqe         (o_sqe),
@@ -564,7 +568,7 @@ module bnv_sq_arb
     o_evt.host_fetch_err = fetch_err;
   end
 
-  assign o_idle = fetch_idle && ret_idle && !db_valid_r;
+  assign o_idle = fetch_idle && ret_idle && track_idle && !db_valid_r;
 
   // Report queue enables and SQ deletions to the command table
   assign o_sq_enabled = enable_r;

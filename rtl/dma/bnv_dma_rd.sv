@@ -3,11 +3,11 @@
 module bnv_dma_rd
   import bnv_pkg::*;
 #(
-    parameter  int unsigned FETCH_ROB_BEATS = 512,
-    parameter  int unsigned LIST_ROB_BEATS  = 256,
-    parameter  int unsigned LAND_BEATS      = 512,
-    localparam int unsigned TAG_ID_W        = $clog2(HOST_RD_TAGS),
-    localparam int unsigned LAND_W          = TAG_ID_W + 4 + 1 + DATA_W
+    parameter  int unsigned FETCH_ENTRY_BEATS = 16,
+    parameter  int unsigned LIST_ROB_BEATS    = 256,
+    parameter  int unsigned LAND_BEATS        = 512,
+    localparam int unsigned TAG_ID_W          = $clog2(HOST_RD_TAGS),
+    localparam int unsigned LAND_W            = TAG_ID_W + 4 + 1 + DATA_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,9 +33,12 @@ module bnv_dma_rd
     input logic i_fetch_rd_valid,
     output logic o_fetch_rd_ready,
     input host_rd_req_t i_fetch_rd,
+    input logic [FETCH_ENTRY_W-1:0] i_fetch_rd_entry,
+    input logic [FETCH_ENTRIES-1:0] i_fetch_hold,
     output logic o_fetch_beat_valid,
     input logic i_fetch_beat_ready,
     output host_rd_beat_t o_fetch_beat,
+    output logic [FETCH_ENTRY_W-1:0] o_fetch_beat_entry,
 
     // List reads
     input logic i_list_rd_valid,
@@ -67,10 +70,9 @@ module bnv_dma_rd
   localparam int unsigned SRC_FETCH = 0;
   localparam int unsigned SRC_LIST = 1;
   localparam int unsigned SRC_SEG = 2;
-  localparam int unsigned FETCH_ADDR_W = $clog2(FETCH_ROB_BEATS);
+  localparam int unsigned FETCH_ADDR_W = $clog2(FETCH_ENTRIES * FETCH_ENTRY_BEATS);
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_ROB_BEATS);
   localparam int unsigned BASE_W = (FETCH_ADDR_W > LIST_ADDR_W) ? FETCH_ADDR_W : LIST_ADDR_W;
-  localparam int unsigned FETCH_SPACE_W = $clog2(FETCH_ROB_BEATS + 1);
   localparam int unsigned LIST_SPACE_W = $clog2(LIST_ROB_BEATS + 1);
   localparam int unsigned LAND_SPACE_W = $clog2(LAND_BEATS + 1);
 
@@ -93,9 +95,9 @@ module bnv_dma_rd
   logic list_client_idle;
 
   // Return buffers
-  logic [FETCH_SPACE_W-1:0] fetch_space;
-  logic fetch_order_ready;
+  logic [FETCH_ENTRY_W-1:0] fetch_entry_r;
   logic [FETCH_ADDR_W-1:0] fetch_base;
+  logic fetch_done;
   logic fetch_tag_free;
   logic [TAG_ID_W-1:0] fetch_tag_free_id;
   logic fetch_rob_idle;
@@ -171,6 +173,17 @@ module bnv_dma_rd
       .o_idle       (list_client_idle)
   );
 
+  // Keep the entry of the fetch request in the splitter, which never splits an aligned fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_entry_r <= '0;
+    end else if (i_fetch_rd_valid && o_fetch_rd_ready) begin
+      fetch_entry_r <= i_fetch_rd_entry;
+    end
+  end
+
+  assign fetch_base = {fetch_entry_r, $clog2(FETCH_ENTRY_BEATS)'(0)};
+
   // Pick the lowest free tag
   always_comb begin
     tag_found = 1'b0;
@@ -187,8 +200,7 @@ module bnv_dma_rd
   assign ar_free = !o_host_arvalid || i_host_arready;
 
   always_comb begin
-    src_eligible[SRC_FETCH] = fetch_chunk_valid && fetch_order_ready &&
-        (FETCH_SPACE_W'(fetch_chunk_beats) <= fetch_space);
+    src_eligible[SRC_FETCH] = fetch_chunk_valid;
     src_eligible[SRC_LIST] = list_chunk_valid && list_order_ready &&
         (LIST_SPACE_W'(list_chunk_beats) <= list_space);
     src_eligible[SRC_SEG] = i_chunk_valid && (LAND_SPACE_W'(i_chunk_beats) <= land_space);
@@ -338,27 +350,29 @@ module bnv_dma_rd
     end
   end
 
-  bnv_dma_rob #(
-      .DEPTH (FETCH_ROB_BEATS),
-      .ORDERS(32)
-  ) u_fetch_rob (
+  // Fetch reads leave as each completes, in any order except where the client holds an entry
+  assign fetch_done = r_live && r_last_r && (r_kind == KIND_FETCH);
+
+  bnv_dma_fetch_buf #(
+      .ENTRY_BEATS(FETCH_ENTRY_BEATS)
+  ) u_fetch_buf (
       .clk          (clk),
       .rst_n        (rst_n),
-      .o_space      (fetch_space),
-      .o_order_ready(fetch_order_ready),
-      .o_base       (fetch_base),
       .i_issue      (src_grant[SRC_FETCH]),
+      .i_issue_entry(fetch_entry_r),
       .i_issue_tag  (tag_pick),
       .i_issue_beats(fetch_chunk_beats),
-      .i_issue_final(fetch_chunk_final),
       .i_wr_valid   (r_live && r_kind == KIND_FETCH),
       .i_wr_addr    (FETCH_ADDR_W'(r_base) + FETCH_ADDR_W'(r_beat)),
       .i_wr_data    (r_data_r),
-      .i_tag_done   (tag_done_r),
-      .i_tag_err    (tag_err_r),
+      .i_done       (fetch_done),
+      .i_done_entry (r_base[FETCH_ADDR_W-1-:FETCH_ENTRY_W]),
+      .i_done_err   (r_err_r || tag_err_r[r_tag]),
+      .i_hold       (i_fetch_hold),
       .o_beat_valid (o_fetch_beat_valid),
       .i_beat_ready (i_fetch_beat_ready),
       .o_beat       (o_fetch_beat),
+      .o_beat_entry (o_fetch_beat_entry),
       .o_tag_free   (fetch_tag_free),
       .o_tag_free_id(fetch_tag_free_id),
       .o_idle       (fetch_rob_idle)
@@ -426,6 +440,11 @@ module bnv_dma_rd
                    <= 13'(HOST_PAGE_BYTES));
   a_ar_max_beats :
   assert property (@(posedge clk) disable iff (!rst_n) o_host_arvalid |-> o_host_arlen < 8'd16);
+  a_fetch_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_fetch_rd_valid |-> (i_fetch_rd.addr[5:0] == '0) && (i_fetch_rd.len[5:0] == '0));
+  a_fetch_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) src_grant[SRC_FETCH] |-> fetch_chunk_final);
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_grant));
   a_free_only_used :

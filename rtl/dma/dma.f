@@ -1,5 +1,6 @@
 rtl/dma/bnv_dma_land_fifo.sv
 rtl/dma/bnv_dma_rob.sv
+rtl/dma/bnv_dma_fetch_buf.sv
 rtl/dma/bnv_dma_rd_client.sv
 rtl/dma/bnv_dma_rd.sv
 rtl/dma/bnv_dma_place.sv

@@ -10,6 +10,8 @@ package bnv_pkg;
   localparam int unsigned TAG_W = 12;
   localparam int unsigned FETCH_MAX = 8;
   localparam int unsigned FETCH_CNT_W = 4;
+  localparam int unsigned FETCH_ENTRIES = 32;
+  localparam int unsigned FETCH_ENTRY_W = 5;
   localparam int unsigned SQE_W = 512;
   localparam int unsigned CID_W = 16;
 

@@ -236,9 +236,12 @@ module bnv_top
   logic fetch_rd_valid;
   logic fetch_rd_ready;
   host_rd_req_t fetch_rd;
+  logic [FETCH_ENTRY_W-1:0] fetch_rd_entry;
+  logic [FETCH_ENTRIES-1:0] fetch_hold;
   logic fetch_beat_valid;
   logic fetch_beat_ready;
   host_rd_beat_t fetch_beat;
+  logic [FETCH_ENTRY_W-1:0] fetch_beat_entry;
   logic sqe_valid;
   logic sqe_ready;
   sqe_t sqe;
@@ -548,9 +551,12 @@ module bnv_top
       .o_fetch_rd_valid  (fetch_rd_valid),
       .i_fetch_rd_ready  (fetch_rd_ready),
       .o_fetch_rd        (fetch_rd),
+      .o_fetch_rd_entry  (fetch_rd_entry),
+      .o_fetch_hold      (fetch_hold),
       .i_fetch_beat_valid(fetch_beat_valid),
       .o_fetch_beat_ready(fetch_beat_ready),
       .i_fetch_beat      (fetch_beat),
+      .i_fetch_beat_entry(fetch_beat_entry),
       .o_sqe_valid       (sqe_valid),
       .i_sqe_ready       (sqe_ready),
       .o_sqe             (sqe),
@@ -670,9 +676,12 @@ module bnv_top
       .i_fetch_rd_valid  (fetch_rd_valid),
       .o_fetch_rd_ready  (fetch_rd_ready),
       .i_fetch_rd        (fetch_rd),
+      .i_fetch_rd_entry  (fetch_rd_entry),
+      .i_fetch_hold      (fetch_hold),
       .o_fetch_beat_valid(fetch_beat_valid),
       .i_fetch_beat_ready(fetch_beat_ready),
       .o_fetch_beat      (fetch_beat),
+      .o_fetch_beat_entry(fetch_beat_entry),
       .i_list_rd_valid   (list_rd_valid),
       .o_list_rd_ready   (list_rd_ready),
       .i_list_rd         (list_rd),

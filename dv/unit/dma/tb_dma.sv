@@ -196,6 +196,46 @@ module tb_dma
     crd.word = i_crd_word;
   end
 
+  // Drive the fetch entries as one queue would: in turn, each held until the one before it
+  // has left, and at most FETCH_ENTRIES outstanding
+  logic [FETCH_ENTRY_W-1:0] fetch_issue_entry_r;
+  logic [FETCH_ENTRY_W-1:0] fetch_oldest_r;
+  logic [FETCH_ENTRY_W:0] fetch_outstanding_r;
+  logic [FETCH_ENTRY_W-1:0] fetch_beat_entry;
+  logic [FETCH_ENTRIES-1:0] fetch_hold;
+  logic fetch_room;
+  logic fetch_rd_ready;
+  logic fetch_issue;
+  logic fetch_leave;
+
+  assign fetch_room = (fetch_outstanding_r != (FETCH_ENTRY_W + 1)'(FETCH_ENTRIES));
+  assign o_fetch_rd_ready = fetch_rd_ready && fetch_room;
+  assign fetch_issue = i_fetch_rd_valid && o_fetch_rd_ready;
+  assign fetch_leave = o_fetch_beat_valid && i_fetch_beat_ready && fetch_beat.last;
+
+  always_ff @(posedge clk) begin
+    if (!dut_rst_n) begin
+      fetch_issue_entry_r <= '0;
+      fetch_oldest_r      <= '0;
+      fetch_outstanding_r <= '0;
+    end else begin
+      if (fetch_issue) begin
+        fetch_issue_entry_r <= fetch_issue_entry_r + 1'b1;
+      end
+      if (fetch_leave) begin
+        fetch_oldest_r <= fetch_oldest_r + 1'b1;
+      end
+      fetch_outstanding_r <= fetch_outstanding_r + (FETCH_ENTRY_W + 1)'(fetch_issue) -
+                             (FETCH_ENTRY_W + 1)'(fetch_leave);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < FETCH_ENTRIES; e++) begin
+      fetch_hold[e] = (FETCH_ENTRY_W'(e) != fetch_oldest_r);
+    end
+  end
+
   assign o_fetch_beat_data = fetch_beat.data;
   assign o_fetch_beat_last = fetch_beat.last;
   assign o_fetch_beat_err = fetch_beat.err;
@@ -247,12 +287,15 @@ module tb_dma
       .i_host_rdata      (i_host_rdata),
       .i_host_rresp      (i_host_rresp),
       .i_host_rlast      (i_host_rlast),
-      .i_fetch_rd_valid  (i_fetch_rd_valid),
-      .o_fetch_rd_ready  (o_fetch_rd_ready),
+      .i_fetch_rd_valid  (i_fetch_rd_valid && fetch_room),
+      .o_fetch_rd_ready  (fetch_rd_ready),
       .i_fetch_rd        (fetch_rd),
+      .i_fetch_rd_entry  (fetch_issue_entry_r),
+      .i_fetch_hold      (fetch_hold),
       .o_fetch_beat_valid(o_fetch_beat_valid),
       .i_fetch_beat_ready(i_fetch_beat_ready),
       .o_fetch_beat      (fetch_beat),
+      .o_fetch_beat_entry(fetch_beat_entry),
       .i_list_rd_valid   (i_list_rd_valid),
       .o_list_rd_ready   (o_list_rd_ready),
       .i_list_rd         (list_rd),
@@ -331,5 +374,11 @@ module tb_dma
 
   logic unused_tb;
   assign unused_tb = ^{evt, drd_ready, drd_rvalid, drd_rdata, sent.err};
+
+`ifndef SYNTHESIS
+  a_fetch_oldest :
+  assert property (@(posedge clk) disable iff (!dut_rst_n)
+                   o_fetch_beat_valid |-> fetch_beat_entry == fetch_oldest_r);
+`endif
 
 endmodule

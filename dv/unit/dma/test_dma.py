@@ -644,7 +644,7 @@ class ErrorsTest(DmaTest):
         bad_page = 0x30_0000_5000
         env.host.read_error = lambda addr: (addr & ~0xFFF) == bad_page
         env.host.write_error = lambda addr: (addr & ~0xFFF) == 0x90_0000_7000
-        requests = [(0x30_0000_4000, 512), (bad_page + 64, 256), (0x30_0000_6000 + 8, 512)]
+        requests = [(0x30_0000_4000, 512), (bad_page + 64, 256), (0x30_0000_6000 + 64, 448)]
         for addr, length in requests:
             env.fetch.send({"addr": addr, "len": length})
         await env.drain()
