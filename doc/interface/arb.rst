@@ -9,7 +9,8 @@ the completion engine.
 
 The unit is built from ``bnv_sq_pick`` (admin, round robin and weighted
 choice over ``bnv_rr_pick`` instances), ``bnv_fetch_ctl`` (one fetch at a time
-from pick to host read) and ``bnv_fetch_ret`` (SQE assembly, head reports and
+from pick to host read), ``bnv_fetch_track`` (the outstanding-fetch table and
+the order of each SQ) and ``bnv_fetch_ret`` (SQE assembly, head reports and
 drops), with the queue state and configuration in ``bnv_sq_arb`` itself.
 
 Queue state
@@ -181,18 +182,36 @@ Fetch and return
 ----------------
 
 The host read on ``fetch_rd`` is ``64*n`` bytes at ``base + 64*fetch_pointer``.
-It never crosses a 4 KiB boundary and never exceeds 512 bytes. Up to 32 reads
-can be outstanding, held in a descriptor FIFO in request order. One fetch
-takes eight cycles of control plus the wait for the CQ grant, so fetches of
-five or more SQEs keep up with one SQE every two cycles. On an idle block the
-read is issued nine cycles after the doorbell is taken when the grant comes
-one cycle after the request.
+It is 64-byte aligned, never crosses a 4 KiB boundary and never exceeds 512
+bytes, so the DMA engine issues it as one host read. One fetch takes eight
+cycles of control plus the wait for the CQ grant, so fetches of five or more
+SQEs keep up with one SQE every two cycles. On an idle block the read is
+issued nine cycles after the doorbell is taken when the grant comes one cycle
+after the request.
 
-Returned beats must arrive in request order, two beats an SQE with bytes 0 to
-31 first. Each SQE is sent on ``sqe`` (I/O) or ``asqe`` (admin) together with
-its SQ number. After the last SQE of a fetch has been taken downstream, the
-new head is sent on ``sqhead`` and stored in HEAD. An I/O SQE takes one tag
-credit, and credits come back one for each ``tag_free`` pulse.
+Each read takes an entry of the 32-entry outstanding-fetch table (the lowest
+free one), which holds its SQ number, admin flag, count and the head that
+follows it. The entry number goes with the request on ``fetch_rd_entry`` and
+comes back on every beat of the read on ``fetch_beat_entry``. At issue the
+table links the read behind the youngest read of the same SQ still in the
+table, and the read's bit in ``fetch_hold`` stays high until that older read
+has left the table. A read of an SQ whose last outstanding read leaves in the
+issue cycle is linked behind nothing. The DMA engine delivers a read whole,
+once all its beats are in and its hold bit is low, and reads of different
+entries never interleave. A read leaves the table when its last beat is taken.
+
+SQEs therefore reach ``sqe`` and ``asqe`` in fetch order within one SQ and in
+any order across SQs, which is the order in which their reads return. An admin
+SQE and an I/O SQE are in any order as well. Each beat pair is one SQE with
+bytes 0 to 31 first, sent with the SQ number of its entry. After the last SQE
+of a read has been taken downstream, the new head is sent on ``sqhead`` and
+stored in HEAD, so the head of an SQ moves forward in ring order only. An I/O
+SQE takes one tag credit, and credits come back one for each ``tag_free``
+pulse.
+
+A read that returns while an older read of its SQ is outstanding waits in the
+DMA engine's fetch store. Its SQEs are not in flight, so an Abort of one of
+them answers NOT_ABORTED = 1, and the command then runs.
 
 Errors, stop and reset
 ----------------------
@@ -203,25 +222,27 @@ Errors, stop and reset
    * - Condition
      - Behaviour
    * - A returned beat has ``err`` set
-     - The SQE that contains the beat and every later SQE of that fetch are
-       dropped, ``host_fetch_err`` pulses once for the fetch, and the credits
-       of dropped I/O SQEs are returned. SQEs of the same fetch that were
-       already sent before the failing beat stay sent. No head is reported
-       for the fetch. The exception path sets CSTS.CFS.
+     - The DMA engine sets ``err`` on every beat of a failed read. Every SQE
+       of the read is dropped, ``host_fetch_err`` pulses once for it, and the
+       credits of its I/O SQEs are returned. No head is reported for the
+       read. The read still leaves the table in the order of its SQ, so
+       later reads of the SQ are delivered as usual. The exception path sets
+       CSTS.CFS.
    * - ``ctrl.stop``
      - No new pick is made, and a fetch in progress is abandoned at once.
        A read request already presented on ``fetch_rd`` is withdrawn,
        because the DMA takes no new client request during stop. This is the
        one case in which ``o_fetch_rd_valid`` falls without a transfer. Beats
-       of outstanding reads are accepted and their SQEs dropped. ``o_idle`` rises once no read is outstanding, the fetch
+       of outstanding reads are accepted in the order of their SQ and their
+       SQEs dropped. ``o_idle`` rises once the table is empty, the fetch
        control is idle and the output registers are empty.
    * - ``ctrl.shutdown``
      - No new pick is made. A fetch already reserved is still issued and
        delivered.
    * - ``ctrl.clear``
      - Every queue is disabled with tail, fetch pointer, head and in-flight
-       count 0, the credits return to 4,096 and the descriptor FIFO is
-       emptied. The queue RAMs and the arbitration register keep their
+       count 0, the credits return to 4,096 and the outstanding-fetch table
+       is emptied. It is already empty, because clear follows ``o_idle``. The queue RAMs and the arbitration register keep their
        contents.
    * - ENABLE cleared (SQ deletion)
      - The queue is no longer picked, and a fetch of it that has not yet
@@ -295,9 +316,17 @@ Ports
    * - ``tag_free``
      - in
      - One tag credit returned for the SQ named, one-cycle pulse
-   * - ``fetch_rd``, ``fetch_beat``
-     - out, in
-     - Host read request (``host_rd_req_t``) and returned beats in order
+   * - ``fetch_rd``, ``o_fetch_rd_entry``
+     - out
+     - Host read request (``host_rd_req_t``) and its table entry
+   * - ``fetch_beat``, ``i_fetch_beat_entry``
+     - in
+     - Returned beats (``host_rd_beat_t``), one read at a time, with the
+       read's entry
+   * - ``o_fetch_hold``
+     - out
+     - One bit an entry, high while the entry waits for an older read of
+       its SQ
    * - ``sqe``, ``asqe``
      - out
      - I/O and admin SQEs (``sqe_t``)

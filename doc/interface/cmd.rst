@@ -10,6 +10,10 @@ releases the key and the tag and returns the tag credit to the arbiter.
 Pipeline
 --------
 
+SQEs of one SQ arrive on ``sqe`` in fetch order, which is their order in
+the SQ. SQEs of different SQs arrive in any order, the order in which their
+host reads return, so the table keeps no order across SQs.
+
 An SQE is taken on ``sqe`` when a tag is ready and the key stage is empty.
 It then passes through five stages, one clock each when nothing stalls:
 
@@ -511,7 +515,8 @@ stage stayed full or the probes found nothing, ends with NOT_ABORTED = 1
 and changes nothing.
 
 Note that an SQE that has been read from host memory but still waits in the
-arbiter, because the command table is stalled, is not yet in flight.
+arbiter, because the command table is stalled or an older fetch of its SQ
+has not returned, is not yet in flight.
 
 SQ deletion
 -----------

@@ -39,8 +39,8 @@ most.
      - Return space
      - Reads outstanding
    * - Fetch client
-     - Reorder buffer of 512 beats
-     - Up to 32 (32 reads of 512 bytes)
+     - Fetch store of 32 entries of 16 beats
+     - Up to 32, one an entry
    * - List client
      - Reorder buffer of 256 beats
      - Up to 16
@@ -55,11 +55,16 @@ A client request is an address and a length of 1 to 512 bytes that must not
 cross a 4 KiB boundary. The engine takes one request at a time per client.
 When the request starts in the middle of a 32-byte word and is long enough to
 need 17 beats, it is issued as two reads, so that no burst is longer than
-16 beats. The returned beats are delivered on the client's beat stream in
-request order, starting with the beat that holds the first byte, with
-``last`` on the final beat. A read is delivered only once all its beats have
-arrived. If any beat of a read returns SLVERR or DECERR, ``err`` is set on
-every beat of that read.
+16 beats. The list client's beats are delivered in request order, starting
+with the beat that holds the first byte, with ``last`` on the final beat. A
+read is delivered only once all its beats have arrived. If any beat of a read
+returns SLVERR or DECERR, ``err`` is set on every beat of that read.
+
+A fetch request is 64-byte aligned and names an entry of the fetch store on
+``i_fetch_rd_entry``, which the arbiter keeps free until the read has been
+delivered. The read is delivered whole with the entry on every beat, once all
+its beats are in and the entry's bit of ``i_fetch_hold`` is low. Reads ready
+together leave in turn, starting after the entry delivered last.
 
 Placement of host data
 ----------------------
@@ -245,7 +250,8 @@ Requests that meet
    * - ``i_cancel`` for a slot whose unit has all its segments released
      - No effect. ``o_sent`` follows the last W beat as usual.
    * - Fetch and list reads
-     - Independent. Each stream is in its own request order.
+     - Independent. List reads leave in request order, fetch reads in any
+       order that ``i_fetch_hold`` allows.
    * - R beats of different tags
      - Any order and any interleaving is accepted.
 
@@ -263,7 +269,8 @@ Ports
      - Host memory through the PCIe bridge
    * - ``fetch_rd``, ``fetch_beat``
      - ``host_rd_req_t``, ``host_rd_beat_t``
-     - SQE reads for the arbiter
+     - SQE reads for the arbiter, with ``i_fetch_rd_entry``,
+       ``i_fetch_hold`` and ``o_fetch_beat_entry``
    * - ``list_rd``, ``list_beat``
      - ``host_rd_req_t``, ``host_rd_beat_t``
      - List reads for the walker
@@ -345,7 +352,9 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
      - What it checks
    * - ``FetchInOrderTest``
      - 120 SQE-like fetches and 60 list reads, including unaligned 512-byte
-       list reads that need two bursts, return in order with correct data
+       list reads that need two bursts, return in order with correct data.
+       The testbench holds every fetch entry but the oldest, as one SQ
+       would.
    * - ``H2cPlacementTest``
      - 36 units of PRP-like pieces with offsets that are not multiples of
        32 and page boundaries inside slot words, extended-LBA pieces of 512
