@@ -155,6 +155,13 @@ tag. A fetch reads up to eight SQEs in one host read. The arbiter reports
 each new SQ head on ``sqhead`` for the CQE build. I/O SQEs go to the command
 table on ``sqe``, admin SQEs to the mailbox on ``asqe``.
 
+Fetch reads are taken as they return. Each read has an entry in the
+arbiter's outstanding-fetch table and a 16-beat entry of the DMA engine's
+fetch store, and the entry number travels with the request and the beats. A
+read waits in the store only while an older read of its own SQ is
+outstanding, so SQEs keep fetch order within an SQ and no SQE waits for a
+host read of another SQ.
+
 Validation and dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -166,6 +173,66 @@ command, including Dataset Management and Flush, goes to the back-end
 scheduler. The scheduler reports the end of each command on ``done``. The
 command table then builds the ``cpl_t``, releases the key and the tag when
 the completion engine accepts it, and returns the tag credit.
+
+Front-end rate
+~~~~~~~~~~~~~~
+
+SQEs arrive over the 256-bit read channel at two beats each, so the path from
+an SQE's arrival to its unit's first back-end request must take one command
+every two cycles. ``FrontendBurstTest`` (``dv/tests/cocotb_frontend.py``)
+rings 16 SQs of eight 4 KiB reads whose blocks each lie in a bitmap line of
+their own, so every tracker lookup misses the cache. It counts the handshakes
+of each stream through the testbench hierarchy and fails when a stage takes
+fewer than 0.5 transfers a cycle while its input is valid. A stage held back
+by a later one shows the later stage's rate, so the first stage of a run of
+low figures is where you look for the limit.
+
+.. list-table:: ``FrontendBurstTest``, default build, seed 20261
+   :header-rows: 1
+
+   * - Stage (stream)
+     - Transfers a cycle while offered
+     - Transfers a cycle from first to last
+   * - Arbiter hand-off (``sqe``)
+     - 1.000
+     - 0.447
+   * - Tag and key insert (key stage to validator)
+     - 1.000
+     - 0.447
+   * - Validation (validator output)
+     - 1.000
+     - 0.447
+   * - Dispatch queue (``disp``)
+     - 0.370
+     - 0.295
+   * - Unit split (units into the lookahead ring)
+     - 0.348
+     - 0.294
+   * - Tracker lookup (``TRK_LOOKUP`` into the tracker issue)
+     - 0.327
+     - 0.289
+   * - Lookup answers
+     - no ready
+     - 0.275
+   * - Slot bind
+     - 0.373
+     - 0.265
+   * - Tracker operations (lookups and reads into the tracker)
+     - 0.589
+     - 0.449
+   * - Back-end request
+     - 1.000
+     - 0.265
+
+The first three stages see the SQEs at the rate the host returns them (0.447
+a cycle, with gaps between reads) and never hold them. The tracker takes
+0.589 operations a cycle while offered, against the 1.0 that two operations a
+command need, because cold lookups fill its parked operations and miss IDs.
+The lookahead's four-entry lookup queue then fills, and the unit split and
+the dispatch queue wait behind it. The 128th back-end request leaves 296
+cycles after the last SQE, and the test fails on the four stages behind the
+tracker. The key stage and the dispatch queue each run at exactly one command
+every two cycles when they limit, with no margin.
 
 Units and slots
 ~~~~~~~~~~~~~~~
@@ -212,8 +279,9 @@ The DMA engine reports ``placed`` when every byte of a unit's host-to-slot
 segments is written into the slot, and ``sent`` when every write beat of a
 unit's slot-to-host segments has been issued on the host write channel. An
 AXI read error on a placement sets ``err`` in ``placed``. Reads for the
-fetcher and the walker return in request order on their own beat streams,
-beats aligned to 32 bytes starting with the beat that holds the first byte.
+walker return in request order and reads for the fetcher as described under
+Fetch, each on its own beat stream, beats aligned to 32 bytes starting with
+the beat that holds the first byte.
 
 The DMA engine parks the slot-to-host segments of each read unit per slot
 and releases a slot's segments when the scheduler reports its first

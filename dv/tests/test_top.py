@@ -39,6 +39,7 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency 900 over 600: the first 128 reads wait for slots behind the fetch and lookup ramp",
+    "FrontendBurstTest": "the tracker takes 0.59 operations a cycle with cold lookups, so the dispatch, split, lookup and bind stages run under one command every two cycles",
 }
 
 
@@ -293,4 +294,13 @@ RESETS = [
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_resets") for n in RESETS])
 def test_resets(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_frontend: SQE fetch return order and the front-end rate
+FRONTEND = ["FrontendBurstTest", "FetchOrderTest", "FetchErrorOrderTest", "FetchResetHeldTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_frontend") for n in FRONTEND])
+def test_frontend(name, config, module):
     run(name, config, module=module)
