@@ -38,6 +38,8 @@ module bnv_fetch_ret
     output logic o_fetch_err,
     output logic o_io_drop,
     output logic [QID_W-1:0] o_io_drop_qid,
+    output logic o_admin_drop,
+    output logic o_admin_busy,
     output logic o_idle
 );
 
@@ -49,39 +51,57 @@ module bnv_fetch_ret
   logic     [       HALF_W-1:0] low_r;
   logic     [FETCH_ENTRY_W-1:0] entry_r;
 
-  logic                         out_valid_r;
-  logic                         out_admin_r;
-  logic                         out_report_r;
-  sqe_t                         out_r;
-  logic     [       QPTR_W-1:0] out_head_r;
+  // I/O and admin output registers
+  logic                         io_valid_r;
+  logic                         io_report_r;
+  sqe_t                         io_r;
+  logic     [       QPTR_W-1:0] io_head_r;
+  logic                         admin_valid_r;
+  logic                         admin_report_r;
+  sqe_t                         admin_r;
+  logic     [       QPTR_W-1:0] admin_head_r;
 
+  // Head reports waiting for the shared report register
+  logic                         io_report_valid_r;
+  sq_head_t                     io_report_head_r;
+  logic                         admin_report_valid_r;
+  sq_head_t                     admin_report_head_r;
   logic                         head_valid_r;
   sq_head_t                     head_r;
 
-  logic                         out_block;
-  logic                         out_take;
-  logic                         out_free;
+  logic                         io_take;
+  logic                         admin_take;
+  logic                         io_free;
+  logic                         admin_free;
+  logic                         dest_free;
   logic                         beat_take;
   logic                         drop_now;
   logic                         last_entry;
   logic                         entry_done;
+  logic                         load;
+  logic                         head_free;
+  logic                         io_report_move;
+  logic                         admin_report_move;
 
-  // Hold an entry that reports the head until the report register is free
-  assign out_block = out_report_r && head_valid_r;
-  assign o_sqe_valid = out_valid_r && !out_admin_r && !out_block;
-  assign o_asqe_valid = out_valid_r && out_admin_r && !out_block;
-  assign o_sqe = out_r;
-  assign o_asqe = out_r;
-  assign out_take = (o_sqe_valid && i_sqe_ready) || (o_asqe_valid && i_asqe_ready);
-  assign out_free = !out_valid_r || out_take;
+  // Hold an entry that reports the head until its class has no report waiting
+  assign o_sqe_valid = io_valid_r && !(io_report_r && io_report_valid_r);
+  assign o_asqe_valid = admin_valid_r && !(admin_report_r && admin_report_valid_r);
+  assign o_sqe = io_r;
+  assign o_asqe = admin_r;
+  assign io_take = o_sqe_valid && i_sqe_ready;
+  assign admin_take = o_asqe_valid && i_asqe_ready;
+  assign io_free = !io_valid_r || io_take;
+  assign admin_free = !admin_valid_r || admin_take;
+  assign dest_free = i_desc_admin ? admin_free : io_free;
 
   // Accept beats of one fetch at a time, in any order across fetches
   assign drop_now = i_stop || drop_r || i_beat.err;
-  assign o_beat_ready = rst_n && (!second_r || drop_now || out_free);
+  assign o_beat_ready = rst_n && (!second_r || drop_now || dest_free);
   assign beat_take = i_beat_valid && o_beat_ready;
   assign last_entry = (index_r == i_desc_count - 1'b1);
   assign entry_done = beat_take && second_r;
   assign o_desc_pop = entry_done && last_entry;
+  assign load = entry_done && !drop_now;
 
   // Track the position inside the fetch
   always_ff @(posedge clk) begin
@@ -110,35 +130,81 @@ module bnv_fetch_ret
     end
   end
 
-  // Load the output register on the second beat
+  // Load the output register of the entry's class on the second beat
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      out_valid_r  <= 1'b0;
-      out_admin_r  <= 1'b0;
-      out_report_r <= 1'b0;
-      out_head_r   <= '0;
-      out_r        <= '0;
-    end else if (entry_done && !drop_now) begin
-      out_valid_r  <= 1'b1;
-      out_admin_r  <= i_desc_admin;
-      out_report_r <= last_entry;
-      out_head_r   <= i_desc_head;
-      out_r.sqid   <= i_desc_qid;
-      out_r.sqe    <= {i_beat.data, low_r};
-    end else if (out_take) begin
-      out_valid_r <= 1'b0;
+      io_valid_r  <= 1'b0;
+      io_report_r <= 1'b0;
+      io_head_r   <= '0;
+      io_r        <= '0;
+    end else if (load && !i_desc_admin) begin
+      io_valid_r  <= 1'b1;
+      io_report_r <= last_entry;
+      io_head_r   <= i_desc_head;
+      io_r.sqid   <= i_desc_qid;
+      io_r.sqe    <= {i_beat.data, low_r};
+    end else if (io_take) begin
+      io_valid_r <= 1'b0;
     end
   end
 
-  // Report the head once the last entry of a fetch is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      admin_valid_r  <= 1'b0;
+      admin_report_r <= 1'b0;
+      admin_head_r   <= '0;
+      admin_r        <= '0;
+    end else if (load && i_desc_admin) begin
+      admin_valid_r  <= 1'b1;
+      admin_report_r <= last_entry;
+      admin_head_r   <= i_desc_head;
+      admin_r.sqid   <= i_desc_qid;
+      admin_r.sqe    <= {i_beat.data, low_r};
+    end else if (admin_take) begin
+      admin_valid_r <= 1'b0;
+    end
+  end
+
+  // Queue the head report of each class once the last entry of a fetch is taken
+  assign head_free = !head_valid_r || i_sqhead_ready;
+  assign admin_report_move = admin_report_valid_r && head_free;
+  assign io_report_move = io_report_valid_r && head_free && !admin_report_valid_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      io_report_valid_r    <= 1'b0;
+      io_report_head_r     <= '0;
+      admin_report_valid_r <= 1'b0;
+      admin_report_head_r  <= '0;
+    end else begin
+      if (io_take && io_report_r) begin
+        io_report_valid_r     <= 1'b1;
+        io_report_head_r.sqid <= io_r.sqid;
+        io_report_head_r.head <= io_head_r;
+      end else if (io_report_move) begin
+        io_report_valid_r <= 1'b0;
+      end
+      if (admin_take && admin_report_r) begin
+        admin_report_valid_r     <= 1'b1;
+        admin_report_head_r.sqid <= admin_r.sqid;
+        admin_report_head_r.head <= admin_head_r;
+      end else if (admin_report_move) begin
+        admin_report_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Report the head, admin first
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       head_valid_r <= 1'b0;
       head_r       <= '0;
-    end else if (out_take && out_report_r) begin
+    end else if (admin_report_move) begin
       head_valid_r <= 1'b1;
-      head_r.sqid  <= out_r.sqid;
-      head_r.head  <= out_head_r;
+      head_r       <= admin_report_head_r;
+    end else if (io_report_move) begin
+      head_valid_r <= 1'b1;
+      head_r       <= io_report_head_r;
     end else if (i_sqhead_ready) begin
       head_valid_r <= 1'b0;
     end
@@ -146,6 +212,7 @@ module bnv_fetch_ret
 
   assign o_sqhead_valid = head_valid_r;
   assign o_sqhead = head_r;
+  assign o_admin_busy = admin_valid_r;
 
   // Raise queue events
   always_ff @(posedge clk) begin
@@ -153,14 +220,17 @@ module bnv_fetch_ret
       o_fetch_err   <= 1'b0;
       o_io_drop     <= 1'b0;
       o_io_drop_qid <= '0;
+      o_admin_drop  <= 1'b0;
     end else begin
       o_fetch_err   <= beat_take && i_beat.err && !drop_r;
       o_io_drop     <= entry_done && drop_now && !i_desc_admin;
       o_io_drop_qid <= i_desc_qid;
+      o_admin_drop  <= entry_done && drop_now && i_desc_admin;
     end
   end
 
-  assign o_idle = !out_valid_r && !head_valid_r;
+  assign o_idle = !io_valid_r && !admin_valid_r && !io_report_valid_r && !admin_report_valid_r &&
+      !head_valid_r;
 
 `ifndef SYNTHESIS
   a_beat_has_fetch :

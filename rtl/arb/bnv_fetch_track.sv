@@ -31,7 +31,10 @@ module bnv_fetch_track
     input logic i_release,
     input logic [FETCH_ENTRY_W-1:0] i_release_entry,
 
-    // Entries behind an older fetch of their queue
+    // Admin SQE output register full
+    input logic i_admin_busy,
+
+    // Entries behind an older fetch of their queue or waiting for the admin output
     output logic [FETCH_ENTRIES-1:0] o_hold,
     output logic o_idle
 );
@@ -41,7 +44,7 @@ module bnv_fetch_track
   logic [FETCH_ENTRIES-1:0] next_r;
   logic [FETCH_ENTRY_W-1:0] pred_r[FETCH_ENTRIES];
   logic [QID_W-1:0] qid_r[FETCH_ENTRIES];
-  logic admin_r[FETCH_ENTRIES];
+  logic [FETCH_ENTRIES-1:0] admin_r;
   logic [FETCH_CNT_W-1:0] count_r[FETCH_ENTRIES];
   logic [QPTR_W-1:0] head_r[FETCH_ENTRIES];
 
@@ -125,7 +128,8 @@ module bnv_fetch_track
   assign o_look_count = count_r[i_look_entry];
   assign o_look_head = head_r[i_look_entry];
 
-  assign o_hold = wait_r;
+  // Hold admin reads too while the admin output register is full, so that I/O reads pass them
+  assign o_hold = wait_r | (i_admin_busy ? (valid_r & admin_r) : '0);
   assign o_idle = (valid_r == '0);
 
 `ifndef SYNTHESIS

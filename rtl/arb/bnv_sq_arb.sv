@@ -3,7 +3,8 @@
 module bnv_sq_arb
   import bnv_pkg::*;
 #(
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter int unsigned MBOX_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +57,7 @@ module bnv_sq_arb
     output logic o_asqe_valid,
     input logic i_asqe_ready,
     output sqe_t o_asqe,
+    input logic i_mbox_pop,
     output logic o_sqhead_valid,
     input logic i_sqhead_ready,
     output sq_head_t o_sqhead,
@@ -133,7 +135,6 @@ module bnv_sq_arb
   logic pick_valid;
   logic [QID_W-1:0] pick_qid;
   logic pick_take;
-  logic pick_enable;
   logic issue_take;
   logic [QID_W-1:0] f_qid;
   logic f_admin;
@@ -141,6 +142,9 @@ module bnv_sq_arb
   logic [QPTR_W-1:0] f_next;
   logic fetch_idle;
   logic fetch_skip;
+  logic [QID_W-1:0] skip_qid;
+  logic [NUM_QUEUES-1:0] inflight;
+  logic [NUM_QUEUES-1:0] pick_work;
   logic [NUM_QUEUES-1:0] skip_r;
   logic [2:0] skip_age_r;
   logic skip_clear;
@@ -158,11 +162,25 @@ module bnv_sq_arb
   logic fetch_err;
   logic io_drop;
   logic [QID_W-1:0] io_drop_qid;
+  logic admin_drop;
+  logic admin_busy;
   logic db_discard;
   logic fetch_busy_queue;
   logic ret_idle;
 
-  // Tag credit returns
+  // Tag and mailbox credits
+  logic credit_take;
+  logic credit_take_admin;
+  logic [FETCH_CNT_W-1:0] credit_take_count;
+  logic credit_shrink;
+  logic credit_shrink_admin;
+  logic [FETCH_CNT_W-1:0] credit_shrink_count;
+  logic credit_drop;
+  logic credit_drop_admin;
+  logic [FETCH_CNT_W-1:0] credit_drop_count;
+  logic [FETCH_CNT_W:0] io_credit_back;
+  logic [FETCH_CNT_W-1:0] admin_credit_back;
+  logic [FETCH_CNT_W-1:0] admin_credits_r;
   logic tag_free_r;
   logic [QID_W-1:0] tag_free_qid_r;
   logic [FETCH_CNT_W-1:0] busy_up[NUM_QUEUES];
@@ -399,7 +417,7 @@ module bnv_sq_arb
       if (skip_clear) begin
         skip_r <= '0;
       end else if (fetch_skip) begin
-        skip_r[Q_ADDR_W'(f_qid)] <= 1'b1;
+        skip_r[Q_ADDR_W'(skip_qid)] <= 1'b1;
       end
       if (skip_clear) begin
         skip_age_r <= '0;
@@ -409,14 +427,38 @@ module bnv_sq_arb
     end
   end
 
-  // Pick the next queue
+  // Pick among queues with work and no fetch in flight, and the admin SQ only with mailbox credit.
+  // While the admin SQ or an urgent SQ waits for its own fetch to issue, lower classes are not
+  // picked either, so that the pipelined fetch keeps the strict priority of those classes.
+  always_comb begin
+    logic [NUM_QUEUES-1:0] ready_work;
+    logic urgent_waiting;
+    ready_work = work_r & ~skip_r;
+    if (admin_credits_r == '0) begin
+      ready_work[0] = 1'b0;
+    end
+    urgent_waiting = 1'b0;
+    for (int q = 1; q < NUM_QUEUES; q++) begin
+      if (ready_work[q] && inflight[q] && prio_r[q] == 2'd0) begin
+        urgent_waiting = 1'b1;
+      end
+    end
+    pick_work = ready_work & ~inflight;
+    for (int q = 1; q < NUM_QUEUES; q++) begin
+      if ((ready_work[0] && inflight[0]) ||
+          (WRR_EN && (wrr_r || i_ams_wrr) && urgent_waiting && prio_r[q] != 2'd0)) begin
+        pick_work[q] = 1'b0;
+      end
+    end
+  end
+
   bnv_sq_pick #(
       .WRR_EN(WRR_EN)
   ) u_pick (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_clear        (i_ctrl.clear),
-      .i_work         (work_r & ~skip_r),
+      .i_work         (pick_work),
       .i_prio         (prio_r),
       .i_io_ok        (credits_r != '0),
       .i_wrr          (wrr_r || i_ams_wrr),
@@ -428,45 +470,71 @@ module bnv_sq_arb
       .i_take         (pick_take)
   );
 
-  // Run one fetch at a time from pick to host read
-  assign pick_enable = enable_r[Q_ADDR_W'(f_qid)];
-
+  // Pipeline fetches from pick to host read
   bnv_fetch_ctl u_fetch_ctl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_clear          (i_ctrl.clear),
-      .i_stop           (i_ctrl.stop),
-      .i_shutdown       (i_ctrl.shutdown),
-      .i_pick_valid     (pick_valid),
-      .i_pick_qid       (pick_qid),
-      .o_pick_take      (pick_take),
-      .i_pick_ptr       (fetch_ptr_r[Q_ADDR_W'(pick_qid)]),
-      .i_pick_tail      (tail_r[Q_ADDR_W'(pick_qid)]),
-      .i_base           ({base_hi_rdata, base_lo_rdata}),
-      .i_size           (info_rdata[QPTR_W-1:0]),
-      .i_cqid           (info_rdata[INFO_W-1:QPTR_W]),
-      .i_enable         (pick_enable),
-      .i_credits        (credits_r),
-      .i_burst          (burst_r),
-      .o_cqres_valid    (o_cqres_valid),
-      .i_cqres_ready    (i_cqres_ready),
-      .o_cqres          (o_cqres),
-      .i_cqres_rsp_valid(i_cqres_rsp_valid),
-      .i_cqres_rsp_grant(i_cqres_rsp_grant),
-      .i_desc_ready     (desc_ready),
-      .o_fetch_rd_valid (o_fetch_rd_valid),
-      .i_fetch_rd_ready (i_fetch_rd_ready),
-      .o_fetch_rd       (o_fetch_rd),
-      .o_issue          (issue_take),
-      .o_qid            (f_qid),
-      .o_admin          (f_admin),
-      .o_count          (f_count),
-      .o_next           (f_next),
-      .o_skip           (fetch_skip),
-      .o_idle           (fetch_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_clear              (i_ctrl.clear),
+      .i_stop               (i_ctrl.stop),
+      .i_shutdown           (i_ctrl.shutdown),
+      .i_pick_valid         (pick_valid),
+      .i_pick_qid           (pick_qid),
+      .o_pick_take          (pick_take),
+      .i_pick_ptr           (fetch_ptr_r[Q_ADDR_W'(pick_qid)]),
+      .i_pick_tail          (tail_r[Q_ADDR_W'(pick_qid)]),
+      .i_base               ({base_hi_rdata, base_lo_rdata}),
+      .i_size               (info_rdata[QPTR_W-1:0]),
+      .i_cqid               (info_rdata[INFO_W-1:QPTR_W]),
+      .i_enable             (enable_r),
+      .i_credits            (credits_r),
+      .i_admin_credits      (admin_credits_r),
+      .i_burst              (burst_r),
+      .o_credit_take        (credit_take),
+      .o_credit_take_admin  (credit_take_admin),
+      .o_credit_take_count  (credit_take_count),
+      .o_credit_shrink      (credit_shrink),
+      .o_credit_shrink_admin(credit_shrink_admin),
+      .o_credit_shrink_count(credit_shrink_count),
+      .o_credit_drop        (credit_drop),
+      .o_credit_drop_admin  (credit_drop_admin),
+      .o_credit_drop_count  (credit_drop_count),
+      .o_cqres_valid        (o_cqres_valid),
+      .i_cqres_ready        (i_cqres_ready),
+      .o_cqres              (o_cqres),
+      .i_cqres_rsp_valid    (i_cqres_rsp_valid),
+      .i_cqres_rsp_grant    (i_cqres_rsp_grant),
+      .i_desc_ready         (desc_ready),
+      .o_fetch_rd_valid     (o_fetch_rd_valid),
+      .i_fetch_rd_ready     (i_fetch_rd_ready),
+      .o_fetch_rd           (o_fetch_rd),
+      .o_issue              (issue_take),
+      .o_qid                (f_qid),
+      .o_admin              (f_admin),
+      .o_count              (f_count),
+      .o_next               (f_next),
+      .o_skip               (fetch_skip),
+      .o_skip_qid           (skip_qid),
+      .o_inflight           (inflight),
+      .o_idle               (fetch_idle)
   );
 
-  // Count tag credits
+  // Sum the credits that shrunk or dropped fetches give back
+  always_comb begin
+    io_credit_back = '0;
+    admin_credit_back = '0;
+    if (credit_shrink && credit_shrink_admin) begin
+      admin_credit_back = admin_credit_back + credit_shrink_count;
+    end else if (credit_shrink) begin
+      io_credit_back = io_credit_back + (FETCH_CNT_W + 1)'(credit_shrink_count);
+    end
+    if (credit_drop && credit_drop_admin) begin
+      admin_credit_back = admin_credit_back + credit_drop_count;
+    end else if (credit_drop) begin
+      io_credit_back = io_credit_back + (FETCH_CNT_W + 1)'(credit_drop_count);
+    end
+  end
+
+  // Count tag credits, taken when a fetch is sized
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
       tag_free_r     <= 1'b0;
@@ -475,8 +543,21 @@ module bnv_sq_arb
     end else begin
       tag_free_r <= i_tag_free_valid;
       tag_free_qid_r <= i_tag_free_sqid;
-      credits_r <= credits_r + CREDIT_W'(tag_free_r) + CREDIT_W'(io_drop) -
-          ((issue_take && !f_admin) ? CREDIT_W'(f_count) : '0);
+      credits_r <= credits_r + CREDIT_W'(tag_free_r) + CREDIT_W'(io_drop) +
+          CREDIT_W'(io_credit_back) -
+          ((credit_take && !credit_take_admin) ? CREDIT_W'(credit_take_count) : '0);
+    end
+  end
+
+  // Count free mailbox entries less the admin SQEs already on their way to it. The mailbox is
+  // cleared with the controller, so the count starts again from its depth.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      admin_credits_r <= FETCH_CNT_W'(MBOX_DEPTH);
+    end else begin
+      admin_credits_r <= admin_credits_r + FETCH_CNT_W'(i_mbox_pop) + FETCH_CNT_W'(admin_drop) +
+          admin_credit_back -
+          ((credit_take && credit_take_admin) ? credit_take_count : '0);
     end
   end
 
@@ -490,7 +571,7 @@ module bnv_sq_arb
   end
 
   // A picked fetch that has not been issued yet also keeps its queue busy
-  assign fetch_busy_queue = !fetch_idle && (f_qid == QID_W'(cfg_rd_qid));
+  assign fetch_busy_queue = inflight[cfg_rd_qid];
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -526,6 +607,7 @@ module bnv_sq_arb
       .o_look_head    (desc_head),
       .i_release      (desc_pop),
       .i_release_entry(i_fetch_beat_entry),
+      .i_admin_busy   (admin_busy),
       .o_hold         (o_fetch_hold),
       .o_idle         (track_idle)
   );
@@ -558,6 +640,8 @@ module bnv_sq_arb
       .o_fetch_err   (fetch_err),
       .o_io_drop     (io_drop),
       .o_io_drop_qid (io_drop_qid),
+      .o_admin_drop  (admin_drop),
+      .o_admin_busy  (admin_busy),
       .o_idle        (ret_idle)
   );
 
@@ -590,6 +674,12 @@ module bnv_sq_arb
                    tag_free_r |-> busy_r[Q_ADDR_W'(tag_free_qid_r)] != '0);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_r <= CREDIT_W'(NUM_TAGS));
+  a_mbox_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   admin_credits_r <= FETCH_CNT_W'(MBOX_DEPTH));
+  a_asqe_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   o_asqe_valid |-> i_asqe_ready);
 `endif
 
 endmodule

@@ -26,7 +26,8 @@ module bnv_mailbox
     input  logic [FW_DATA_W-1:0] i_wr_data,
     input  logic [          7:0] i_rd_addr,
     output logic [FW_DATA_W-1:0] o_rd_data,
-    output logic                 o_sq_push
+    output logic                 o_sq_push,
+    output logic                 o_sq_pop
 );
 
   localparam logic [7:0] ADDR_SQ_COUNT = 8'h20;
@@ -77,6 +78,7 @@ module bnv_mailbox
 
   assign o_asqe_ready = sq_fifo_ready && rst_n && !i_clear;
   assign o_sq_push = i_asqe_valid && o_asqe_ready;
+  assign o_sq_pop = sq_pop;
 
   // Hold the completion staging words
   always_ff @(posedge clk) begin

@@ -96,6 +96,7 @@ module bnv_regs
     input  logic  i_asqe_valid,
     output logic  o_asqe_ready,
     input  sqe_t  i_asqe,
+    output logic  o_mbox_pop,
     output logic  o_acpl_valid,
     input  logic  i_acpl_ready,
     output acpl_t o_acpl
@@ -250,6 +251,7 @@ module bnv_regs
       .i_asqe_valid   (i_asqe_valid),
       .o_asqe_ready   (o_asqe_ready),
       .i_asqe         (i_asqe),
+      .o_mbox_pop     (o_mbox_pop),
       .o_acpl_valid   (o_acpl_valid),
       .i_acpl_ready   (i_acpl_ready),
       .o_acpl         (o_acpl)

@@ -53,6 +53,7 @@ module bnv_regs_fw
     input  logic  i_asqe_valid,
     output logic  o_asqe_ready,
     input  sqe_t  i_asqe,
+    output logic  o_mbox_pop,
     output logic  o_acpl_valid,
     input  logic  i_acpl_ready,
     output acpl_t o_acpl
@@ -296,7 +297,8 @@ module bnv_regs_fw
       .i_wr_data   (w_data_r),
       .i_rd_addr   ({i_fw_araddr[7:2], 2'b00}),
       .o_rd_data   (mbox_rd_data),
-      .o_sq_push   (mbox_sq_push)
+      .o_sq_push   (mbox_sq_push),
+      .o_sq_pop    (o_mbox_pop)
   );
 
 `ifndef SYNTHESIS

@@ -221,6 +221,7 @@ module bnv_top
   logic asqe_valid;
   logic asqe_ready;
   sqe_t asqe;
+  logic mbox_pop;
   logic acpl_valid;
   logic acpl_ready;
   acpl_t acpl;
@@ -520,6 +521,7 @@ module bnv_top
       .i_asqe_valid  (asqe_valid),
       .o_asqe_ready  (asqe_ready),
       .i_asqe        (asqe),
+      .o_mbox_pop    (mbox_pop),
       .o_acpl_valid  (acpl_valid),
       .i_acpl_ready  (acpl_ready),
       .o_acpl        (acpl)
@@ -563,6 +565,7 @@ module bnv_top
       .o_asqe_valid      (asqe_valid),
       .i_asqe_ready      (asqe_ready),
       .o_asqe            (asqe),
+      .i_mbox_pop        (mbox_pop),
       .o_sqhead_valid    (sqhead_valid),
       .i_sqhead_ready    (sqhead_ready),
       .o_sqhead          (sqhead),
