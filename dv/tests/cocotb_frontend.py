@@ -1,15 +1,23 @@
 """Front-end tests: SQE fetch return order and the command ramp"""
 
+import struct
 import warnings
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
 
 from cocotb_top import NvmeTest
-from model import SUCCESS, status_name
+from env import regmap as R
+from model import ABORT_REQUESTED, CID_CONFLICT, INVALID_OPCODE, SUCCESS, Sqe, status_name
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+# Opcode outside the NVM command set, failed at decode
+BAD_OPCODE = 0x7E
+
+# Admin opcode that the firmware model answers with Invalid Command Opcode
+ADMIN_GET_LOG = 0x02
 
 # Rate that every front-end stage must keep while it has work: one command every two cycles,
 # the rate of SQEs on the 256-bit read channel
@@ -98,6 +106,69 @@ class StageProbe:
 
 class FrontendTest(NvmeTest):
     """Bring-up and helpers for the front-end tests."""
+
+    def watch_fetches(self, qids):
+        """Record the cycle and SQ of every host read that lands in one of the given SQs."""
+        fetches = []
+
+        def hook(addr, length, arid, cycle):
+            for qid in qids:
+                sq = self.host.sqs[qid]
+                if sq.base <= addr < sq.base + 64 * sq.depth:
+                    fetches.append((cycle, qid, length // 64))
+
+        self.p.host_mem.read_hooks.append(hook)
+        return fetches, hook
+
+    def watch_handoff(self):
+        """Record (SQID, CID, cycle) of every SQE taken by the command table."""
+        handed = []
+        top = self.dut.dut
+
+        async def watch():
+            edge = RisingEdge(self.dut.clk)
+            while True:
+                await edge
+                if int(top.sqe_valid.value) and int(top.sqe_ready.value):
+                    raw = int(top.sqe.value)
+                    handed.append((raw >> 512 & 0xFF, raw >> 16 & 0xFFFF, self.now))
+
+        return handed, cocotb.start_soon(watch())
+
+    async def advance(self, qids, count):
+        """Move the fetch pointer of each SQ on by count entries with commands that fail at decode."""
+        exps = []
+        for qid in qids:
+            for _ in range(count):
+                exps.append(self.issue(qid, Sqe(BAD_OPCODE, self.cid(qid), nsid=1)))
+            await self.ring(qid)
+        await self.wait_done(100_000, exps)
+        self.check(all(e.status == INVALID_OPCODE for e in exps), "a filler command did not fail at decode")
+
+    async def ring_together(self, qids):
+        """Write the tail doorbells of several SQs as back-to-back BAR0 writes."""
+        writes = []
+        async with self.host.bar_lock:
+            for qid in qids:
+                sq = self.host.sqs[qid]
+                sq.rung_tail = sq.tail
+                sq.unrung = []
+                data = sq.tail.to_bytes(4, "little")
+                writes.append(cocotb.start_soon(self.host.bar.write(R.sq_doorbell(qid), data)))
+            start = self.now
+            for write in writes:
+                await write
+        for qid in qids:
+            self.host.doorbell_log.append((start, qid, self.host.sqs[qid].tail))
+            for exp in self.pending_ring.pop(qid, []):
+                exp.doorbell = start
+        self.info("%d doorbells written in %d cycles", len(qids), self.now - start)
+
+    @staticmethod
+    def rate(times):
+        if len(times) < 2 or times[-1] == times[0]:
+            return None
+        return (len(times) - 1) / (times[-1] - times[0])
 
     async def spread_reads(self, queues, per_queue, stride=256):
         """Queue reads on namespace 2 whose blocks each sit in a level-0 bitmap line of their own."""
@@ -319,4 +390,279 @@ class FetchResetHeldTest(HeldFetchTest):
         await self.bring_up(queues=(1,), depth=64, program_tables=False)
         exp = await self.rw(1, "r", 1, 64, 8)
         self.check(exp.status == SUCCESS, f"read after the controller reset ended with {status_name(exp.status)}")
+        self.sb.final_check()
+
+
+# Ring wrap on a 16-entry SQ with its second read returned first, and two fetches of 8 on a second SQ
+@pyuvm.test()
+class SqWrapOrderTest(FrontendTest):
+    config = dict(watchdog=300_000)
+
+    async def body(self):
+        await self.bring_up(queues=(10,), depth=64, vectors=12)
+        cqe = await self.host.create_io_queue_pair(9, 16)
+        self.check(cqe is not None and cqe.status == SUCCESS, "SQ 9 with 16 entries not created")
+        self.info("moving the fetch pointer of SQ 9 to entry 12")
+        await self.advance((9,), 12)
+        sq9 = self.host.sqs[9]
+        sq10 = self.host.sqs[10]
+        self.check(sq9.tail == 12, f"SQ 9 tail {sq9.tail}, expected 12")
+        cq9_before = len(self.host.cqs[9].entries)
+        cq10_before = len(self.host.cqs[10].entries)
+
+        # Delay the first read of each SQ so that the read after it returns first
+        delayed = {sq9.slot_address(12): 1000, sq10.slot_address(0): 1000}
+        seen = []
+
+        def delay(addr, length):
+            if addr in delayed:
+                seen.append(addr)
+                return delayed.pop(addr)
+            return 0
+
+        self.p.host_mem.read_delay = delay
+        fetches, hook = self.watch_fetches((9, 10))
+        handed, watcher = self.watch_handoff()
+
+        # Entries 12 to 15 and 0 to 3 of SQ 9: entry 1 repeats the CID of entry 14, entry 0 is bad
+        self.info("SQ 9 entries 12 to 3 across the ring end, SQ 10 two fetches of 8")
+        entries = {}
+        for index in (12, 13, 14, 15):
+            sqe, lists = self.read_cmd(9, 1, 1000 + 8 * index, 8)
+            entries[index] = self.issue(9, sqe, lists)
+        entries[0] = self.issue(9, Sqe(BAD_OPCODE, self.cid(9), nsid=1))
+        sqe, lists = self.read_cmd(9, 1, 1200, 8)
+        sqe.cid = entries[14].sqe.cid
+        entries[1] = self.issue(9, sqe, lists)
+        for index in (2, 3):
+            sqe, lists = self.read_cmd(9, 1, 1200 + 8 * index, 8)
+            entries[index] = self.issue(9, sqe, lists)
+        self.check(entries[1].status == CID_CONFLICT, "model does not predict the CID conflict of entry 1")
+        exps10 = []
+        for index in range(16):
+            sqe, lists = self.read_cmd(10, 1, 2000 + 8 * index, 8)
+            exps10.append(self.issue(10, sqe, lists))
+
+        # Sample RREADY on the host port every cycle
+        rready_low = []
+        top = self.dut
+
+        async def sample():
+            edge = RisingEdge(self.dut.clk)
+            while True:
+                await edge
+                if int(top.rst_n.value) and not int(top.host_axi_rready.value):
+                    rready_low.append(self.now)
+
+        sampler = cocotb.start_soon(sample())
+        await self.ring(9)
+        await self.ring(10)
+        await self.wait_done(60_000, list(entries.values()) + exps10)
+        sampler.cancel()
+        watcher.cancel()
+        self.p.host_mem.read_hooks.remove(hook)
+        self.p.host_mem.read_delay = lambda addr, length: 0
+        self.check(len(seen) == 2, f"{len(seen)} of the two first reads were delayed")
+        self.info("fetch reads: %s", [(qid, count) for _, qid, count in fetches])
+
+        # Entry 14 runs and entry 1 is the conflicting one
+        self.check(entries[14].status == SUCCESS, f"entry 14 ended with {status_name(entries[14].status)}")
+        got = entries[1].cqe.status if entries[1].cqe is not None else None
+        self.check(got == CID_CONFLICT, f"entry 1 ended with {status_name(got) if got else 'no CQE'}, "
+                   "expected Command ID Conflict")
+        self.check(rready_low == [], f"RREADY low in {len(rready_low)} cycles, first {rready_low[:3]}")
+
+        # SQHD moves forward in ring order and never passes an entry not yet taken
+        for qid, start, depth, before in ((9, 12, 16, cq9_before), (10, 0, 64, cq10_before)):
+            taken = [t for q, _, t in handed if q == qid]
+            last = 0
+            for cqe in self.host.cqs[qid].entries[before:]:
+                moved = (cqe.sqhd - start) % depth
+                count = sum(1 for t in taken if t <= cqe.cycle)
+                self.check(moved >= last, f"SQ {qid}: SQHD {cqe.sqhd} moved back in ring order")
+                self.check(moved <= count, f"SQ {qid}: SQHD {cqe.sqhd} at cycle {cqe.cycle} passes "
+                           f"entries not taken ({count} taken)")
+                last = max(last, moved)
+            self.info("SQ %d: last SQHD %d after %d SQEs", qid, (start + last) % depth, len(taken))
+        self.sb.final_check()
+
+
+# Firmware stops popping the mailbox while admin and I/O SQEs are rung
+@pyuvm.test()
+class AdminMailboxStallTest(FrontendTest):
+    config = dict(watchdog=400_000)
+    STALL = 20_000
+
+    async def body(self):
+        queues = tuple(range(1, 17))
+        await self.bring_up(queues=queues, depth=64, vectors=18, parallel=8)
+        await self.cycles(500)
+
+        # Let the firmware loop finish its pass rather than cancel it inside a register access
+        self.fw.serving = False
+        await self.fw._task
+        self.fw._task = None
+        log_before = len(self.fw.admin_log)
+        admin_reads, hook = self.watch_fetches((0,))
+        self.info("firmware stopped, ringing 6 admin SQEs and then 16 SQs of 8 reads")
+        admin_cids = []
+        for _ in range(6):
+            cid = self.host.admin_cid
+            self.host.admin_cid = (cid + 1) & 0xFFFF
+            self.host.admin_done[cid] = Event()
+            words = [ADMIN_GET_LOG | cid << 16] + [0] * 15
+            self.host.submit(0, struct.pack("<16I", *words))
+            admin_cids.append(cid)
+        stall_start = self.now
+        await self.ring(0)
+        exps = []
+        for qid in queues:
+            for index in range(8):
+                sqe, lists = self.read_cmd(qid, 1, 4096 * qid + 8 * index, 8)
+                exps.append(self.issue(qid, sqe, lists))
+        for qid in queues:
+            await self.ring(qid)
+        done = await self.wait_done(self.STALL - (self.now - stall_start), exps)
+        posted = sum(1 for e in exps if e.completed is not None)
+        self.info("%d of 128 I/O CQEs posted %d cycles into the firmware stall", posted, self.now - stall_start)
+        if done:
+            last = max(e.completed for e in exps)
+            self.info("last I/O CQE %d cycles after the admin doorbell", last - stall_start)
+        read_before = sum(count for _, _, count in admin_reads)
+        self.check(read_before <= 4, f"{read_before} admin SQEs read from host memory before the first pop")
+        await self.cycles(max(0, self.STALL - (self.now - stall_start)))
+
+        self.info("firmware resumes after %d cycles", self.now - stall_start)
+        self.fw.start()
+        for cid in admin_cids:
+            event = self.host.admin_done.get(cid)
+            if event is not None:
+                start = self.now
+                while not event.is_set() and self.now - start < 40_000:
+                    await self.cycles(16)
+        self.p.host_mem.read_hooks.remove(hook)
+        popped = [entry["cid"] for entry in self.fw.admin_log[log_before:]]
+        self.check(popped == admin_cids, f"admin SQEs reached firmware as CIDs {popped}, expected {admin_cids}")
+        self.info("admin SQEs read from host memory: %d", sum(count for _, _, count in admin_reads))
+        self.check(all(e.status == SUCCESS for e in exps), "an I/O read did not complete with success")
+        self.sb.final_check()
+
+
+class SmallFetchRate(FrontendTest):
+    """Fetch read rate with fetches of fewer than five SQEs."""
+
+    QUEUES = tuple(range(1, 17))
+
+    async def reads_per_queue(self, count, first_lba):
+        exps = []
+        for qid in self.QUEUES:
+            for index in range(count):
+                sqe, lists = self.read_cmd(qid, 1, first_lba + 4096 * qid + 8 * index, 8)
+                exps.append(self.issue(qid, sqe, lists))
+        return exps
+
+    async def measure(self, label, exps):
+        fetches, hook = self.watch_fetches(self.QUEUES)
+        await self.ring_together(self.QUEUES)
+        await self.wait_done(100_000, exps)
+        self.p.host_mem.read_hooks.remove(hook)
+        self.check(all(e.status == SUCCESS for e in exps), f"{label}: a read did not complete with success")
+        times = [t for t, _, _ in fetches]
+        sizes = sorted({count for _, _, count in fetches})
+        rate = self.rate(times)
+        self.info("%s: %d fetch reads of %s SQEs in %d cycles, %.3f a cycle", label, len(times), sizes,
+                  times[-1] - times[0] if times else 0, rate or 0)
+        gaps = {}
+        for before, after in zip(times[:32], times[1:32]):
+            gaps[after - before] = gaps.get(after - before, 0) + 1
+        self.info("%s: cycles between the first 32 fetch reads and how often: %s", label, dict(sorted(gaps.items())))
+        return times
+
+
+# Fetches of four SQEs split at the page end, and one-SQE fetches with ARB.BURST 0
+@pyuvm.test()
+class FetchSmallBurstRateTest(SmallFetchRate):
+    config = dict(watchdog=600_000)
+
+    async def body(self):
+        await self.bring_up(queues=self.QUEUES, depth=128, vectors=18, parallel=8)
+        self.info("moving every fetch pointer to entry 60")
+        await self.advance(self.QUEUES, 60)
+
+        # Eight SQEs from entry 60 are fetched as 4 + 4 across the 4 KiB page end
+        times = await self.measure("page split", await self.reads_per_queue(8, 0))
+        self.check(len(times) == 32, f"page split: {len(times)} fetch reads, expected 32")
+        rate = self.rate(times)
+        self.check(rate is not None and rate >= STAGE_RATE,
+                   f"page split: {rate or 0:.3f} fetch reads a cycle, under {STAGE_RATE}")
+
+        # One SQE a fetch, over the first 32 reads, which the fetch entries allow in flight at once
+        await self.fw.write(R.ARB, 0)
+        times = await self.measure("burst 0", await self.reads_per_queue(8, 100_000))
+        self.check(len(times) == 128, f"burst 0: {len(times)} fetch reads, expected 128")
+        rate = self.rate(times[:32])
+        self.info("burst 0: first 32 fetch reads at %.3f a cycle", rate or 0)
+        self.check(rate is not None and rate >= STAGE_RATE,
+                   f"burst 0: first 32 fetch reads at {rate or 0:.3f} a cycle, under {STAGE_RATE}")
+        self.sb.final_check()
+
+
+# One-SQE fetches sustained over 128 SQEs with ARB.BURST 0
+@pyuvm.test()
+class FetchOneSqeSustainTest(SmallFetchRate):
+    config = dict(watchdog=400_000)
+
+    async def body(self):
+        await self.bring_up(queues=self.QUEUES, depth=64, vectors=18, parallel=8)
+        await self.fw.write(R.ARB, 0)
+        times = await self.measure("burst 0", await self.reads_per_queue(8, 0))
+        self.check(len(times) == 128, f"{len(times)} fetch reads, expected 128")
+        rate = self.rate(times)
+        self.check(rate is not None and rate >= STAGE_RATE,
+                   f"{rate or 0:.3f} one-SQE fetch reads a cycle from first to last, under {STAGE_RATE}")
+        self.sb.final_check()
+
+
+# Abort of an I/O command whose SQE fetch is outstanding or racing the Abort
+@pyuvm.test()
+class AbortFetchRaceTest(FrontendTest):
+    config = dict(watchdog=300_000)
+
+    async def abort_pair(self, delay):
+        sqe, lists = self.read_cmd(9, 1, 3000 + 64 * len(self.results), 8)
+        target = self.issue(9, sqe, lists)
+        target.alt_status.add(ABORT_REQUESTED)
+        addr = target.sqe_addr
+        self.p.host_mem.read_delay = lambda a, length: delay if a <= addr < a + length else 0
+        await self.ring(9)
+        cqe = await self.host.admin(0x08, 9 | target.cid << 16, timeout=60_000)
+        await self.wait_done(60_000, [target])
+        self.p.host_mem.read_delay = lambda a, length: 0
+        self.check(cqe is not None, f"no CQE for the Abort of CID {target.cid}")
+        if cqe is None or target.cqe is None:
+            return None
+        not_aborted = cqe.dw0 & 1
+        status = target.cqe.status
+        self.info("fetch delay %d: NOT_ABORTED %d, CID %d ended with %s", delay, not_aborted, target.cid,
+                  status_name(status))
+        self.check(status == (SUCCESS if not_aborted else ABORT_REQUESTED),
+                   f"NOT_ABORTED {not_aborted} but the command ended with {status_name(status)}")
+        self.results.append((delay, not_aborted, status))
+        return not_aborted, status
+
+    async def body(self):
+        await self.bring_up(queues=(9,), depth=64, vectors=11)
+        self.results = []
+
+        # The SQE is still in host memory when the Abort runs
+        result = await self.abort_pair(1000)
+        self.check(result is not None and result[0] == 1, "Abort of a command not yet fetched reported aborted")
+
+        # No delay: either outcome, with one CQE each
+        for _ in range(4):
+            await self.abort_pair(0)
+        counts = {}
+        for cqe in self.host.cqs[9].entries:
+            counts[cqe.cid] = counts.get(cqe.cid, 0) + 1
+        self.check(all(n == 1 for n in counts.values()), f"more than one CQE for a CID: {counts}")
         self.sb.final_check()

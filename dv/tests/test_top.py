@@ -39,6 +39,8 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "LoadedReadTest": "loaded-case p99.9 in-controller latency 900 over 600: the first 128 reads wait for slots behind the fetch and lookup ramp",
+    "FetchOneSqeSustainTest": "32 fetch entries over the host round trip cap one-SQE fetches at 0.093 reads a cycle",
+    "FetchSmallBurstRateTest": "fetch reads of one and four SQEs at 0.477 a cycle, because 16 doorbells take 49 cycles through BAR0",
     "FrontendBurstTest": "the tracker takes 0.59 operations a cycle with cold lookups, so the dispatch, split, lookup and bind stages run under one command every two cycles",
 }
 
@@ -298,7 +300,8 @@ def test_resets(name, config, module):
 
 
 # Tests in cocotb_frontend: SQE fetch return order and the front-end rate
-FRONTEND = ["FrontendBurstTest", "FetchOrderTest", "FetchErrorOrderTest", "FetchResetHeldTest"]
+FRONTEND = ["FrontendBurstTest", "FetchOrderTest", "FetchErrorOrderTest", "FetchResetHeldTest", "SqWrapOrderTest",
+            "AdminMailboxStallTest", "FetchSmallBurstRateTest", "FetchOneSqeSustainTest", "AbortFetchRaceTest"]
 
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_frontend") for n in FRONTEND])
