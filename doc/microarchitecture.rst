@@ -151,9 +151,11 @@ already promised. A CQ entry is therefore reserved for every fetched SQE, and
 the completion engine never meets a full CQ for a command it must complete.
 I/O fetches also take tag credits, which ``bnv_cmd_table`` returns on
 ``tag_free`` with the SQ number when a tag is released. Admin SQEs take no
-tag. A fetch reads up to eight SQEs in one host read. The arbiter reports
-each new SQ head on ``sqhead`` for the CQE build. I/O SQEs go to the command
-table on ``sqe``, admin SQEs to the mailbox on ``asqe``.
+tag. Admin fetches take mailbox credits instead, so an admin SQE never waits
+at the arbiter's output for firmware. A fetch reads up to eight SQEs in one
+host read, and the fetch control starts one fetch every second cycle. The
+arbiter reports each new SQ head on ``sqhead`` for the CQE build. I/O SQEs go
+to the command table on ``sqe``, admin SQEs to the mailbox on ``asqe``.
 
 Fetch reads are taken as they return. Each read has an entry in the
 arbiter's outstanding-fetch table and a 16-beat entry of the DMA engine's
@@ -233,6 +235,36 @@ the dispatch queue wait behind it. The 128th back-end request leaves 296
 cycles after the last SQE, and the test fails on the four stages behind the
 tracker. The key stage and the dispatch queue each run at exactly one command
 every two cycles when they limit, with no margin.
+
+The fetch control starts one fetch every second cycle whatever its size, and a
+queue is picked again once its previous fetch has issued, nine cycles after
+its previous pick at the earliest. Small fetches therefore keep up while five or more SQs have work.
+``FetchSmallBurstRateTest`` rings 16 SQs of eight 4 KiB reads, first from
+entry 60, where each SQ's eight SQEs split into two fetches of four at the
+page end, and then with ARB.BURST 0, which gives one SQE a fetch. It counts
+fetch reads on the host AR channel.
+
+.. list-table:: Fetch read rate, default build, seed 20261
+   :header-rows: 1
+
+   * - Case
+     - Fetch reads
+     - Reads a cycle, first to last
+   * - Page split, 16 SQs from entry 60
+     - 32 of four SQEs in 65 cycles
+     - 0.477
+   * - ARB.BURST 0, first 32 reads
+     - 32 of one SQE
+     - 0.477
+   * - ARB.BURST 0, all reads
+     - 128 of one SQE in 1,364 cycles
+     - 0.093
+
+Both small-fetch cases fall short of 0.5 because the 16 doorbells take 49
+cycles through BAR0, so fewer than five SQs have work during the first
+doorbells. One-SQE fetches are held to 32 reads a host round trip by the
+fetch table, and ``FetchOneSqeSustainTest``, which checks that case against
+0.5 reads a cycle, fails for that reason.
 
 Units and slots
 ~~~~~~~~~~~~~~~

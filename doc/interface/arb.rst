@@ -8,7 +8,7 @@ command table and admin SQEs to the mailbox, and reports each new SQ head to
 the completion engine.
 
 The unit is built from ``bnv_sq_pick`` (admin, round robin and weighted
-choice over ``bnv_rr_pick`` instances), ``bnv_fetch_ctl`` (one fetch at a time
+choice over ``bnv_rr_pick`` instances), ``bnv_fetch_ctl`` (the fetch pipeline
 from pick to host read), ``bnv_fetch_track`` (the outstanding-fetch table and
 the order of each SQ) and ``bnv_fetch_ret`` (SQE assembly, head reports and
 drops), with the queue state and configuration in ``bnv_sq_arb`` itself.
@@ -158,7 +158,12 @@ queues are served in round robin order of queue number. With WRR set or
 then the high, medium and low classes take turns. A class receives its
 weight plus one picks, then the next class with work takes over. A class
 with no work is skipped and its turn passes at once. I/O queues are not
-picked while no tag credit is left.
+picked while no tag credit is left, and the admin queue is not picked while
+no mailbox credit is left. A queue is not picked again while a fetch of it is
+between pick and issue. While the admin queue, or in weighted mode an urgent
+queue, has work and waits for its own fetch to issue, the queues of lower
+classes are not picked either, so the pipelined fetch keeps the strict order
+of those classes.
 
 Each pick reads at most ``n`` SQEs, where ``n`` is the smallest of:
 
@@ -167,11 +172,19 @@ Each pick reads at most ``n`` SQEs, where ``n`` is the smallest of:
   ring,
 - the entries left in the 4 KiB page of host memory,
 - the tag credits (I/O queues only, 4,096 after reset or clear),
+- the mailbox credits (admin queue only, four after reset or clear),
 - the CQ grant.
 
-Before the read, the arbiter sends ``cqres`` with the CQ number and ``n``, and
-waits for ``cqres_rsp``. The read then covers exactly the granted number. Only
-one reservation is outstanding at a time.
+Tag and mailbox credits are taken when ``n`` is set, and the part that a
+smaller CQ grant leaves unused is returned with the grant. A mailbox credit
+comes back when firmware pops an entry (``i_mbox_pop``) or when an admin SQE
+is dropped. The mailbox credits are the free mailbox entries less the admin
+SQEs on their way to it, so an admin SQE never waits for the mailbox and
+firmware never holds up an I/O SQE.
+
+The arbiter sends ``cqres`` with the CQ number and ``n``, and the read covers
+exactly the number granted on ``cqres_rsp``. Up to four reservations are
+outstanding, and their grants must come in request order.
 
 A grant of zero means that the CQ is full. The queue is then passed over
 until eight more fetches have been issued or until no other queue has work,
@@ -183,11 +196,16 @@ Fetch and return
 
 The host read on ``fetch_rd`` is ``64*n`` bytes at ``base + 64*fetch_pointer``.
 It is 64-byte aligned, never crosses a 4 KiB boundary and never exceeds 512
-bytes, so the DMA engine issues it as one host read. One fetch takes eight
-cycles of control plus the wait for the CQ grant, so fetches of five or more
-SQEs keep up with one SQE every two cycles. On an idle block the read is
-issued nine cycles after the doorbell is taken when the grant comes one cycle
-after the request.
+bytes, so the DMA engine issues it as one host read. The fetch control is a
+pipeline of pick, queue RAM read, size calculation, limit, reservation and
+issue, and it starts a fetch every second cycle. A queue is picked again nine
+cycles after its previous pick at the earliest, so fetches of any size, down
+to one SQE, are issued at one every two cycles while five or more SQs have
+work and fetch table entries are free. On an idle block the read is issued ten cycles after the
+doorbell is taken when the grant comes two cycles after the request.
+
+A read holds its table entry for the host round trip, so one-SQE fetches
+(ARB.BURST 0 or one SQE a queue) are limited to 32 SQEs a round trip.
 
 Each read takes an entry of the 32-entry outstanding-fetch table (the lowest
 free one), which holds its SQ number, admin flag, count and the head that
@@ -202,8 +220,12 @@ entries never interleave. A read leaves the table when its last beat is taken.
 
 SQEs therefore reach ``sqe`` and ``asqe`` in fetch order within one SQ and in
 any order across SQs, which is the order in which their reads return. An admin
-SQE and an I/O SQE are in any order as well. Each beat pair is one SQE with
-bytes 0 to 31 first, sent with the SQ number of its entry. After the last SQE
+SQE and an I/O SQE are in any order as well. ``sqe`` and ``asqe`` have output
+registers of their own, and an admin read is held in the store while the
+admin register is full, so a waiting admin SQE never stops I/O SQEs.
+
+Each beat pair is one SQE with bytes 0 to 31 first, sent with the SQ number of
+its entry. After the last SQE
 of a read has been taken downstream, the new head is sent on ``sqhead`` and
 stored in HEAD, so the head of an SQ moves forward in ring order only. An I/O
 SQE takes one tag credit, and credits come back one for each ``tag_free``
@@ -237,13 +259,14 @@ Errors, stop and reset
        SQEs dropped. ``o_idle`` rises once the table is empty, the fetch
        control is idle and the output registers are empty.
    * - ``ctrl.shutdown``
-     - No new pick is made. A fetch already reserved is still issued and
+     - No new pick is made. A fetch already picked is still issued and
        delivered.
    * - ``ctrl.clear``
      - Every queue is disabled with tail, fetch pointer, head and in-flight
-       count 0, the credits return to 4,096 and the outstanding-fetch table
-       is emptied. It is already empty, because clear follows ``o_idle``. The queue RAMs and the arbitration register keep their
-       contents.
+       count 0, the tag credits return to 4,096, the mailbox credits to
+       four and the outstanding-fetch table is emptied. It is already
+       empty, because clear follows ``o_idle``. The queue RAMs and the
+       arbitration register keep their contents.
    * - ENABLE cleared (SQ deletion)
      - The queue is no longer picked, and a fetch of it that has not yet
        sent its CQ reservation is abandoned. A fetch whose reservation is
@@ -330,6 +353,9 @@ Ports
    * - ``sqe``, ``asqe``
      - out
      - I/O and admin SQEs (``sqe_t``)
+   * - ``i_mbox_pop``
+     - in
+     - Firmware popped one admin SQE from the mailbox, one-cycle pulse
    * - ``sqhead``
      - out
      - New SQ head after a fetch's SQEs were taken (``sq_head_t``)

@@ -334,7 +334,8 @@ Admin mailbox
 ~~~~~~~~~~~~~
 
 Admin SQEs from the arbiter enter a four-entry FIFO, and ``o_asqe_ready``
-is low while it is full. Firmware serves them like this:
+is low while it is full. Each pop pulses ``o_mbox_pop`` for one cycle, which
+gives the arbiter back one mailbox credit. Firmware serves them like this:
 
 1. Write 1 to IRQ_STATUS bit 0.
 2. While MBOX_SQ_COUNT is not zero, read MBOX_SQ_DATA, then write
