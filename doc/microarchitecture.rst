@@ -262,7 +262,8 @@ fetch reads on the host AR channel.
 
 Both small-fetch cases fall short of 0.5 because the 16 doorbells take 49
 cycles through BAR0, so fewer than five SQs have work during the first
-doorbells. One-SQE fetches are held to 32 reads a host round trip by the
+doorbells. In both, 29 of the 31 gaps between the first 32 reads are two
+cycles, and the other two are three and four cycles. One-SQE fetches are held to 32 reads a host round trip by the
 fetch table, and ``FetchOneSqeSustainTest``, which checks that case against
 0.5 reads a cycle, fails for that reason.
 
