@@ -5,6 +5,31 @@ BNV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # Top module, bnv_top or one unit for a unit-by-unit layout
 BNV_TOP ?= bnv_top
 
+# Units synthesized alone by make synth. The top is then synthesized with
+# every unit as a black box and timed with the unit netlists linked in.
+BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
+  bnv_regs bnv_pi_rd bnv_pi_wr bnv_walker bnv_host_dma bnv_be_sched bnv_alloc_tracker
+BNV_BLACKBOXES_bnv_top = bnv_regs bnv_sq_arb bnv_cmd_table bnv_walker bnv_host_dma \
+  bnv_data_buf bnv_be_sched bnv_alloc_tracker bnv_cpl_engine bnv_exc
+BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr
+
+# Submodules kept as their own modules, so that ABC maps each one alone.
+# Only modules that belong to one unit are listed, because the unit
+# netlists are read together for the top-level timing.
+BNV_KEEP_bnv_cpl_engine = bnv_cq_state bnv_cqe_build bnv_coalesce bnv_msix_table
+BNV_KEEP_bnv_cmd_table = bnv_tag_pool bnv_key_table bnv_ns_table bnv_validator bnv_cmd_cpl \
+  bnv_cmd_abort bnv_cmd_queue
+BNV_KEEP_bnv_sq_arb = bnv_sq_pick bnv_fetch_ctl bnv_fetch_ret
+BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
+BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr
+BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
+BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
+  bnv_be_rd_path bnv_be_wr_path
+BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
+  bnv_trk_dram
+BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw
+BNV_KEEP_bnv_exc = bnv_exc_errlog bnv_exc_wdog
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(BNV_TOP)
 export DESIGN_NICKNAME = $(BNV_TOP)
@@ -23,6 +48,14 @@ export SYNTH_HDL_FRONTEND = slang
 # conditions, so area comes out a little high and timing is not hurt.
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE :=
+# Leave the units below a block as black boxes in the bottom-up runs only,
+# so that a layout of one block still contains all of it
+BNV_BOTTOM_UP ?= 0
+ifeq ($(BNV_BOTTOM_UP),1)
+export SYNTH_BLACKBOXES = $(BNV_BLACKBOXES_$(BNV_TOP))
+endif
+export BNV_KEEP = $(BNV_KEEP_$(BNV_TOP))
+export SYNTH_CANONICALIZE_TCL = $(BNV_ROOT)/syn/keep.tcl
 
 # Corners
 export CORNER = WC
@@ -31,7 +64,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Memory macros
-BNV_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+BNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -1,7 +1,8 @@
-# Static timing of the synthesized netlist at the slow and fast corners
+# Static timing of synthesized netlists at the slow and fast corners
 
 set top $::env(BNV_TOP)
 set out $::env(BNV_REPORT_DIR)
+set children [expr {[info exists ::env(BNV_CHILDREN)] ? $::env(BNV_CHILDREN) : ""}]
 
 # Read both corners
 define_corners wc bc
@@ -11,7 +12,11 @@ foreach lib [lsort -unique $::env(BNV_WC_LIBS)] {
 foreach lib [lsort -unique $::env(BNV_BC_LIBS)] {
   read_liberty -corner bc $lib
 }
-read_verilog $::env(BNV_NETLIST)
+
+# Link the block with the netlists of the units below it
+foreach netlist $::env(BNV_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(BNV_SDC)
 
@@ -20,10 +25,80 @@ read_sdc $::env(BNV_SDC)
 # thousands of loads would hide every real path. Layout runs time it again.
 set_false_path -from [get_ports rst_n]
 
-# Name the unit of a path point from flattened names. A flop that lost its
-# name in synthesis is placed by the nearest named net along the path.
+# Count the cells of this block, leaving out the units linked below it
+proc block_stats {file} {
+  global children
+  set skip {}
+  foreach cell [get_cells *] {
+    if {[lsearch -exact $children [get_property $cell ref_name]] >= 0} {
+      lappend skip "[get_full_name $cell]/"
+    }
+  }
+  set cells 0
+  set area 0.0
+  set macros [dict create]
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    set below 0
+    foreach prefix $skip {
+      if {[string first $prefix $name] == 0} {
+        set below 1
+        break
+      }
+    }
+    if {$below} {
+      continue
+    }
+    incr cells
+    set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+    if {[get_property $cell is_macro]} {
+      dict incr macros [get_property $cell ref_name]
+    }
+  }
+  set flops 0
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    if {[get_property $cell is_macro]} {
+      continue
+    }
+    set below 0
+    foreach prefix $skip {
+      if {[string first $prefix $name] == 0} {
+        set below 1
+        break
+      }
+    }
+    if {!$below} {
+      incr flops
+    }
+  }
+  set macro_list {}
+  dict for {macro count} $macros {
+    lappend macro_list "${count}x$macro"
+  }
+  if {$macro_list eq {}} {
+    set macro_list none
+  }
+  set channel [open $file w]
+  puts $channel [format "cells %d flops %d area_um2 %.1f macros %s" $cells $flops $area \
+      [join $macro_list ","]]
+  close $channel
+  puts [format "sta: %d cells, %d flops, %.1f um2, macros %s" $cells $flops $area \
+      [join $macro_list ","]]
+}
+
+# Name the unit of a path point. Below the top a unit is the first instance
+# in the hierarchy, and inside a flattened unit it is the first part of the
+# dotted name. A flop that lost its name is placed by the nearest named net.
 proc unit_of_name {name} {
-  set name [string trimleft $name "\\"]
+  set name [string map {"\\" ""} $name]
+  set slash [string first "/" $name]
+  if {$slash >= 0} {
+    return [string range $name 0 [expr {$slash - 1}]]
+  }
   if {[regexp {^_[0-9]+_$} $name]} {
     return ""
   }
@@ -119,29 +194,84 @@ proc by_slack {worst a b} {
   expr {[dict get $worst $a] < [dict get $worst $b] ? -1 : 1}
 }
 
-# Summarize slack
-set summary [open $out/${top}_slack.txt w]
+# List the largest kept submodules and register arrays of this block
+proc block_structures {file} {
+  global children
+  set cells [dict create]
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    set name [string map {"\\" ""} [get_full_name $cell]]
+    set parts [split $name "/"]
+    if {[llength $parts] < 2} {
+      set module "(not kept)"
+    } else {
+      set module [get_property [get_cells [lindex $parts 0]] ref_name]
+      if {[lsearch -exact $children $module] >= 0} {
+        continue
+      }
+    }
+    dict incr cells $module
+  }
+  set flops [dict create]
+  foreach cell [all_registers -cells] {
+    if {[get_property $cell is_macro]} {
+      continue
+    }
+    set name [string map {"\\" ""} [get_full_name $cell]]
+    regsub -all {\[[0-9]+\]} $name "" array
+    regsub {\$.*$} $array "" array
+    dict incr flops $array
+  }
+  set channel [open $file w]
+  puts $channel "cells module"
+  foreach {module count} [lsort -stride 2 -index 1 -integer -decreasing $cells] {
+    puts $channel [format "%-8d %s" $count $module]
+  }
+  puts $channel "\nflops register_array"
+  set listed 0
+  foreach {array count} [lsort -stride 2 -index 1 -integer -decreasing $flops] {
+    puts $channel [format "%-8d %s" $count $array]
+    if {[incr listed] == 25} {
+      break
+    }
+  }
+  close $channel
+}
+
+block_stats $out/stats.txt
+block_structures $out/structures.txt
+
+# Summarize slack, which these commands give in ps
+set summary [open $out/slack.txt w]
 foreach corner {wc bc} {
   set setup [sta::worst_slack -corner $corner -max]
   set hold [sta::worst_slack -corner $corner -min]
   set tns [sta::total_negative_slack -corner $corner -max]
-  puts $summary [format "%s setup_wns_ps %.1f setup_tns_ps %.1f hold_wns_ps %.1f" $corner $setup $tns $hold]
-  puts "sta: $corner worst setup slack [format %.1f $setup] ps, worst hold slack [format %.1f $hold] ps"
+  puts $summary [format "%s setup_wns_ps %.1f setup_tns_ps %.1f hold_wns_ps %.1f" $corner $setup \
+      $tns $hold]
+  puts [format "sta: %s worst setup slack %.1f ps, TNS %.1f ps, worst hold slack %.1f ps" $corner \
+      $setup $tns $hold]
 }
 close $summary
 
 # List the worst paths of both kinds
 puts "sta: writing the 20 worst setup and hold paths"
-worst_paths wc max 20 $out/${top}_setup_wc.txt
-worst_paths bc max 20 $out/${top}_setup_bc.txt
-worst_paths bc min 20 $out/${top}_hold_bc.txt
-worst_paths wc min 20 $out/${top}_hold_wc.txt
+worst_paths wc max 20 $out/setup_wc.txt
+worst_paths bc max 20 $out/setup_bc.txt
+worst_paths bc min 20 $out/hold_bc.txt
+worst_paths wc min 20 $out/hold_wc.txt
 
-# Group up to 10,000 failing setup endpoints by unit pair
-set pairs [failing_pairs wc max 10000 $out/${top}_setup_wc_units.txt]
+# Group up to 10,000 failing endpoints by unit pair
+set pairs [failing_pairs wc max 10000 $out/setup_wc_units.txt]
 puts "sta: $pairs unit pairs with failing setup endpoints at wc"
+set pairs [failing_pairs bc min 10000 $out/hold_bc_units.txt]
+puts "sta: $pairs unit pairs with failing hold endpoints at bc"
 
 # Keep full reports of the worst path at each corner
-report_checks -corner wc -path_delay max -fields {fanout cap slew} -digits 1 > $out/${top}_path_setup_wc.rpt
-report_checks -corner bc -path_delay min -fields {fanout cap slew} -digits 1 > $out/${top}_path_hold_bc.rpt
-report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/${top}_drv.rpt
+report_checks -corner wc -path_delay max -fields {fanout cap slew} -digits 1 > $out/path_setup_wc.rpt
+report_checks -corner bc -path_delay min -fields {fanout cap slew} -digits 1 > $out/path_hold_bc.rpt
+report_checks -corner wc -path_delay min -fields {fanout cap slew} -digits 1 > $out/path_hold_wc.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+puts "sta: done"

@@ -16,7 +16,9 @@ module bnv_ram_1r1w #(
 
 `ifdef BNV_ASAP7_MACROS
   // Macro tiling
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+  // An array of 4,096 bits or more goes onto macros, because in flops it
+  // costs a write enable per bit and a read mux over every row.
+  localparam int unsigned MACRO_BITS_MIN = 4096;
   localparam int unsigned SPARE_BITS_MAX = 1024;
   localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
   localparam int unsigned MACRO_WIDTH = 64;
@@ -31,7 +33,7 @@ module bnv_ram_1r1w #(
   localparam int unsigned PAD_WIDTH = COL_TILES * MACRO_WIDTH;
   localparam int unsigned TILE_W = $clog2(ROW_TILES + 2);
 
-  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+  if (DEPTH * WIDTH < MACRO_BITS_MIN) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 

@@ -15,9 +15,11 @@ module bnv_ram_sp #(
 
 `ifdef BNV_ASAP7_MACROS
   // Macro tiling
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+  // An array of 4,096 bits or more goes onto macros, because in flops it
+  // costs a write enable per bit and a read mux over every row.
+  localparam int unsigned MACRO_BITS_MIN = 4096;
   localparam int unsigned SPARE_BITS_MAX = 1024;
-  localparam int unsigned MACRO_DEPTH = 256;
+  localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 256 : 64;
   localparam int unsigned MACRO_WIDTH = 256;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned FULL_TILES = DEPTH / MACRO_DEPTH;
@@ -30,7 +32,7 @@ module bnv_ram_sp #(
   localparam int unsigned PAD_WIDTH = COL_TILES * MACRO_WIDTH;
   localparam int unsigned TILE_W = $clog2(ROW_TILES + 2);
 
-  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+  if (DEPTH * WIDTH < MACRO_BITS_MIN) begin : g_flops
     bnv_ram_sp_model #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -69,14 +71,25 @@ module bnv_ram_sp #(
       assign tile_en = i_en && (tile == TILE_W'(row_tile));
 
       for (genvar col_tile = 0; col_tile < COL_TILES; col_tile++) begin : g_col
-        fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .ce_in  (tile_en),
-            .we_in  (i_we),
-            .addr_in(row),
-            .wd_in  (wdata_pad[col_tile*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_rdata[row_tile][col_tile*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (MACRO_DEPTH == 256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_en),
+              .we_in  (i_we),
+              .addr_in(row),
+              .wd_in  (wdata_pad[col_tile*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row_tile][col_tile*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_en),
+              .we_in  (i_we),
+              .addr_in(row),
+              .wd_in  (wdata_pad[col_tile*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row_tile][col_tile*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 

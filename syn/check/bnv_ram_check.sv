@@ -3,15 +3,16 @@
 module bnv_ram_check;
 
   // Two-port shapes: spare row in flops, deep, wide, flops only, part-filled
-  // tile, and a spare tile that needs its own macro
-  localparam int unsigned TWO_PORT_CASES = 7;
-  localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{129, 4096, 512, 128, 32, 100, 200};
-  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40};
+  // tile, a spare tile that needs its own macro, and the smallest macro array
+  localparam int unsigned TWO_PORT_CASES = 8;
+  localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{129, 4096, 512, 128, 32, 100, 200, 128};
+  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40, 32};
 
-  // Single-port shapes: one macro, spare rows in flops, spare tile, flops only
-  localparam int unsigned ONE_PORT_CASES = 4;
-  localparam int unsigned ONE_PORT_DEPTH[ONE_PORT_CASES] = '{256, 260, 300, 16};
-  localparam int unsigned ONE_PORT_WIDTH[ONE_PORT_CASES] = '{256, 200, 256, 200};
+  // Single-port shapes: one macro, spare rows in flops, spare tile, flops
+  // only, one shallow macro, and a part-filled shallow macro
+  localparam int unsigned ONE_PORT_CASES = 6;
+  localparam int unsigned ONE_PORT_DEPTH[ONE_PORT_CASES] = '{256, 260, 300, 16, 64, 40};
+  localparam int unsigned ONE_PORT_WIDTH[ONE_PORT_CASES] = '{256, 200, 256, 200, 256, 300};
 
   logic clk;
   logic [TWO_PORT_CASES-1:0] two_port_done;
