@@ -259,18 +259,21 @@ above 128 is granted 0.
 
 ``o_cqres_rsp_valid`` pulses two cycles after the request is accepted, or
 three when a head doorbell is applied in the cycle it would have taken. A
-new request can be accepted in the cycle the previous one is answered.
-Reservations never wait for CQE writes or for ``i_cplwr_ready``.
+new request can be accepted in the cycle the previous one is answered,
+except in the one cycle in which a head doorbell reads the CQ's head and
+free count. Reservations never wait for CQE writes or for
+``i_cplwr_ready``.
 
 Head doorbells
 ~~~~~~~~~~~~~~
 
-A doorbell is checked and applied over four cycles, one doorbell at a time.
+A doorbell is read, checked and applied over five cycles, one doorbell at a
+time.
 It is invalid when the queue number is above 128, the CQ is disabled, the
 head is above SIZE, or the head would pass the tail, that is, when
 (new − old head) mod (SIZE + 1) is larger than (TAIL − old head)
 mod (SIZE + 1). An invalid doorbell changes nothing and pulses
-``o_evt.inv_cq_db`` four cycles after it was accepted. A valid one sets the
+``o_evt.inv_cq_db`` five cycles after it was accepted. A valid one sets the
 head, and reservations see the freed entries from the cycle after.
 
 A doorbell that arrives while ``ctrl.stop`` is high or ``ctrl.ready`` is

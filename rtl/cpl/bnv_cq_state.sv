@@ -58,12 +58,18 @@ module bnv_cq_state
   localparam int unsigned HI_W = 32;
   localparam int unsigned DIFF_W = QPTR_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DB_IDLE,
+    DB_READ,
     DB_CHECK,
     DB_WRAP,
     DB_APPLY
   } db_state_e;
+
+  typedef struct packed {
+    logic [QPTR_W-1:0] head;
+    logic [QPTR_W-1:0] avail;
+  } ptr_word_t;
 
   typedef enum logic [1:0] {
     RD_IDLE,
@@ -72,17 +78,19 @@ module bnv_cq_state
     RD_DATA
   } rd_state_e;
 
-  // Hold per-CQ state in flops, because reservations, CQE builds and doorbells
-  // read it in the same cycle
+  // Hold the CQE-side state in flops, because the CQE build, doorbells and
+  // configuration reads take it in the same cycle
   logic [QPTR_W-1:0] size_r[NQ];
   logic [QPTR_W-1:0] tail_r[NQ];
-  logic [QPTR_W-1:0] head_r[NQ];
-  logic [QPTR_W-1:0] avail_r[NQ];
   logic [VEC_W-1:0] iv_r[NQ];
   logic [NQ-1:0] ien_r;
   logic [NQ-1:0] enable_r;
   logic [NQ-1:0] phase_r;
   logic [QID_W-1:0] map_r[NQ];
+
+  // Head and free count live in RAM. A newly enabled CQ reads as head 0 and
+  // a free count of its size until its first write.
+  logic [NQ-1:0] fresh_r;
 
   // Decode configuration writes
   logic cfg_cq_hit;
@@ -177,6 +185,50 @@ module bnv_cq_state
   assign o_cur_base = base_now;
   assign o_map_cqid = (32'(i_map_sqid) < NQ) ? map_r[i_map_sqid] : '1;
 
+  // Read and write the head and free count, one reservation or doorbell at a time
+  db_state_e db_state_r;
+  logic [QID_W-1:0] db_qid_r;
+  logic res_take;
+  logic ptr_re;
+  logic [QID_W-1:0] ptr_raddr;
+  ptr_word_t ptr_rdata;
+  logic ptr_we;
+  logic [QID_W-1:0] ptr_waddr;
+  ptr_word_t ptr_wdata;
+  logic last_we_r;
+  logic [QID_W-1:0] last_waddr_r;
+  ptr_word_t last_wdata_r;
+
+  assign ptr_re = (db_state_r == DB_READ) || res_take;
+  assign ptr_raddr = (db_state_r == DB_READ) ? db_qid_r :
+      (32'(i_cqres.cqid) < NQ) ? i_cqres.cqid : '0;
+
+  bnv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH($bits(ptr_word_t))
+  ) u_ptr (
+      .clk    (clk),
+      .i_we   (ptr_we),
+      .i_waddr(ptr_waddr),
+      .i_wdata(ptr_wdata),
+      .i_re   (ptr_re),
+      .i_raddr(ptr_raddr),
+      .o_rdata(ptr_rdata)
+  );
+
+  // Remember the last write, which a read in the same cycle does not see
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_we_r <= 1'b0;
+      last_waddr_r <= '0;
+      last_wdata_r <= '0;
+    end else begin
+      last_we_r <= ptr_we;
+      last_waddr_r <= ptr_waddr;
+      last_wdata_r <= ptr_wdata;
+    end
+  end
+
   // Advance the tail
   logic adv_en;
   logic adv_wrap;
@@ -186,9 +238,38 @@ module bnv_cq_state
   assign adv_wrap = (o_cur_tail == size_r[i_cur_cqid]);
   assign adv_tail = adv_wrap ? '0 : o_cur_tail + 1'b1;
 
+  // Take the pointer word of a doorbell, kept current by later writes
+  logic db_fresh_r;
+  ptr_word_t db_hold_r;
+  ptr_word_t db_stored;
+  ptr_word_t db_word;
+
+  always_comb begin
+    if (!db_fresh_r) begin
+      db_stored = db_hold_r;
+    end else if (last_we_r && (last_waddr_r == db_qid_r)) begin
+      db_stored = last_wdata_r;
+    end else begin
+      db_stored = ptr_rdata;
+    end
+    db_word = db_stored;
+    if (fresh_r[db_qid_r]) begin
+      db_word.head  = '0;
+      db_word.avail = size_r[db_qid_r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      db_fresh_r <= 1'b0;
+      db_hold_r  <= '0;
+    end else begin
+      db_fresh_r <= (db_state_r == DB_READ);
+      db_hold_r  <= (ptr_we && (ptr_waddr == db_qid_r)) ? ptr_wdata : db_stored;
+    end
+  end
+
   // Check a head doorbell
-  db_state_e db_state_r;
-  logic [QID_W-1:0] db_qid_r;
   logic [QPTR_W-1:0] db_value_r;
   logic db_bad_r;
   logic [QPTR_W-1:0] db_size_r;
@@ -196,12 +277,13 @@ module bnv_cq_state
   logic [DIFF_W-1:0] db_dtail_r;
   logic [QPTR_W-1:0] db_freed_r;
   logic [QPTR_W-1:0] db_used_r;
-  logic db_q_ok;
+  logic db_bad_in_r;
+  logic db_q_in_ok;
   logic db_apply;
   logic db_write;
 
   assign o_cqdb_ready = rst_n && (db_state_r == DB_IDLE);
-  assign db_q_ok = (32'(db_qid_r) < NQ);
+  assign db_q_in_ok = (32'(i_cqdb.qid) < NQ);
   assign db_apply = (db_state_r == DB_APPLY);
   assign db_write = db_apply && !db_bad_r && (db_freed_r <= db_used_r);
 
@@ -209,6 +291,7 @@ module bnv_cq_state
     if (!rst_n) begin
       db_state_r <= DB_IDLE;
       db_qid_r <= '0;
+      db_bad_in_r <= 1'b0;
       db_value_r <= '0;
       db_bad_r <= 1'b0;
       db_size_r <= '0;
@@ -223,18 +306,22 @@ module bnv_cq_state
         // Doorbells that arrive while the controller is not ready or stopping are dropped
         DB_IDLE: begin
           if (i_cqdb_valid && !i_db_discard) begin
-            db_qid_r   <= i_cqdb.qid;
+            db_qid_r <= db_q_in_ok ? i_cqdb.qid : '0;
+            db_bad_in_r <= !db_q_in_ok;
             db_value_r <= i_cqdb.value;
-            db_state_r <= DB_CHECK;
+            db_state_r <= DB_READ;
           end
         end
 
+        // Read the pointer word while reservations wait
+        DB_READ: db_state_r <= i_clear ? DB_IDLE : DB_CHECK;
+
         // Compare against the size and take distances from the head
         DB_CHECK: begin
-          db_bad_r   <= !db_q_ok || !enable_r[db_qid_r] || (db_value_r > size_r[db_qid_r]);
+          db_bad_r   <= db_bad_in_r || !enable_r[db_qid_r] || (db_value_r > size_r[db_qid_r]);
           db_size_r  <= size_r[db_qid_r];
-          db_dhead_r <= {1'b0, db_value_r} - {1'b0, head_r[db_qid_r]};
-          db_dtail_r <= {1'b0, tail_r[db_qid_r]} - {1'b0, head_r[db_qid_r]};
+          db_dhead_r <= {1'b0, db_value_r} - {1'b0, db_word.head};
+          db_dtail_r <= {1'b0, tail_r[db_qid_r]} - {1'b0, db_word.head};
           db_state_r <= i_clear ? DB_IDLE : DB_WRAP;
         end
 
@@ -258,20 +345,42 @@ module bnv_cq_state
     end
   end
 
-  // Grant a reservation
+  // Take the pointer word of a reservation, kept current by later writes
   logic res_valid_r;
   logic [QID_W-1:0] res_cqid_r;
   logic [FETCH_CNT_W-1:0] res_count_r;
+  logic res_fresh_r;
+  ptr_word_t res_hold_r;
+  ptr_word_t res_stored;
+  ptr_word_t res_word;
   logic res_go;
   logic res_q_ok;
   logic [QPTR_W-1:0] res_avail;
   logic [FETCH_CNT_W-1:0] res_grant;
   logic res_short;
 
+  // A doorbell read takes the RAM port, so no reservation is taken in that cycle
   assign res_go = res_valid_r && !db_apply;
-  assign o_cqres_ready = rst_n && (!res_valid_r || res_go);
+  assign o_cqres_ready = rst_n && (!res_valid_r || res_go) && (db_state_r != DB_READ);
+  assign res_take = i_cqres_valid && o_cqres_ready;
   assign res_q_ok = (32'(res_cqid_r) < NQ);
-  assign res_avail = avail_r[res_cqid_r];
+
+  always_comb begin
+    if (!res_fresh_r) begin
+      res_stored = res_hold_r;
+    end else if (last_we_r && (last_waddr_r == res_cqid_r)) begin
+      res_stored = last_wdata_r;
+    end else begin
+      res_stored = ptr_rdata;
+    end
+    res_word = res_stored;
+    if (fresh_r[res_cqid_r]) begin
+      res_word.head  = '0;
+      res_word.avail = size_r[res_cqid_r];
+    end
+  end
+
+  assign res_avail = res_word.avail;
   assign res_short = (res_avail[QPTR_W-1:FETCH_CNT_W] == '0) &&
       (res_avail[FETCH_CNT_W-1:0] < res_count_r);
 
@@ -294,7 +403,7 @@ module bnv_cq_state
       o_cqres_rsp_valid <= 1'b0;
       o_cqres_rsp_grant <= '0;
     end else begin
-      if (i_cqres_valid && o_cqres_ready) begin
+      if (res_take) begin
         res_valid_r <= 1'b1;
         res_cqid_r  <= i_cqres.cqid;
         res_count_r <= i_cqres.count;
@@ -306,12 +415,29 @@ module bnv_cq_state
     end
   end
 
-  // Compute each new free count once, ahead of the per-CQ write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_fresh_r <= 1'b0;
+      res_hold_r  <= '0;
+    end else begin
+      res_fresh_r <= res_take;
+      res_hold_r  <= (ptr_we && (ptr_waddr == res_cqid_r)) ? ptr_wdata : res_stored;
+    end
+  end
+
+  // Write back a doorbell or a reservation, which never meet
   logic [QPTR_W-1:0] db_avail;
   logic [QPTR_W-1:0] res_avail_left;
+  logic res_write;
 
-  assign db_avail = avail_r[db_qid_r] + db_freed_r;
+  assign db_avail = db_word.avail + db_freed_r;
   assign res_avail_left = res_avail - QPTR_W'(res_grant);
+  assign res_write = res_go && res_q_ok && enable_r[res_cqid_r];
+  assign ptr_we = db_write || res_write;
+  assign ptr_waddr = db_write ? db_qid_r : res_cqid_r;
+  assign ptr_wdata = db_write ?
+      '{head: db_value_r, avail: db_avail} :
+      '{head: res_word.head, avail: res_avail_left};
 
   // Update the per-CQ state
   always_ff @(posedge clk) begin
@@ -319,20 +445,17 @@ module bnv_cq_state
       for (int q = 0; q < NQ; q++) begin
         size_r[q] <= '0;
         tail_r[q] <= '0;
-        head_r[q] <= '0;
-        avail_r[q] <= '0;
-        iv_r[q] <= '0;
-        map_r[q] <= '0;
+        iv_r[q]   <= '0;
+        map_r[q]  <= '0;
       end
       ien_r <= '0;
       enable_r <= '0;
       phase_r <= '1;
+      fresh_r <= '0;
     end else if (i_clear) begin
       for (int q = 0; q < NQ; q++) begin
-        tail_r[q]  <= '0;
-        head_r[q]  <= '0;
-        avail_r[q] <= '0;
-        map_r[q]   <= '0;
+        tail_r[q] <= '0;
+        map_r[q]  <= '0;
       end
       enable_r <= '0;
       phase_r  <= '1;
@@ -350,12 +473,10 @@ module bnv_cq_state
         if (cfg_enable_set && (cfg_entry == QID_W'(q))) begin
           enable_r[q] <= 1'b1;
           tail_r[q]   <= '0;
-          head_r[q]   <= '0;
           phase_r[q]  <= 1'b1;
-          avail_r[q]  <= size_r[q];
+          fresh_r[q]  <= 1'b1;
         end else if (cfg_enable_clr && (cfg_entry == QID_W'(q))) begin
           enable_r[q] <= 1'b0;
-          avail_r[q]  <= '0;
         end else begin
           if (adv_en && (i_cur_cqid == QID_W'(q))) begin
             tail_r[q] <= adv_tail;
@@ -363,11 +484,8 @@ module bnv_cq_state
               phase_r[q] <= !phase_r[q];
             end
           end
-          if (db_write && (db_qid_r == QID_W'(q))) begin
-            head_r[q]  <= db_value_r;
-            avail_r[q] <= db_avail;
-          end else if (res_go && (res_cqid_r == QID_W'(q))) begin
-            avail_r[q] <= res_avail_left;
+          if (ptr_we && (ptr_waddr == QID_W'(q))) begin
+            fresh_r[q] <= 1'b0;
           end
         end
       end
@@ -434,6 +552,29 @@ module bnv_cq_state
                        rd_addr_r[15:12], rd_addr_r[1:0]};
 
 `ifndef SYNTHESIS
+  // Mirror the head and free count in flops, updated as the pointer RAM should be
+  logic [QPTR_W-1:0] mirror_head [NQ];
+  logic [QPTR_W-1:0] mirror_avail[NQ];
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) begin
+      if (!rst_n || i_clear) begin
+        mirror_head[q]  <= '0;
+        mirror_avail[q] <= '0;
+      end else if (cfg_enable_set && (cfg_entry == QID_W'(q))) begin
+        mirror_head[q]  <= '0;
+        mirror_avail[q] <= size_r[q];
+      end else if (cfg_enable_clr && (cfg_entry == QID_W'(q))) begin
+        mirror_avail[q] <= '0;
+      end else if (db_write && (db_qid_r == QID_W'(q))) begin
+        mirror_head[q]  <= db_value_r;
+        mirror_avail[q] <= mirror_avail[q] + db_freed_r;
+      end else if (res_go && (res_cqid_r == QID_W'(q))) begin
+        mirror_avail[q] <= mirror_avail[q] - QPTR_W'(res_grant);
+      end
+    end
+  end
+
   // Rebuild the used and reserved counts
   function automatic int unsigned used_of(input int unsigned tail, input int unsigned head,
                                           input int unsigned size);
@@ -444,12 +585,22 @@ module bnv_cq_state
   int unsigned cur_reserved;
   int unsigned res_used;
 
-  assign cur_used = used_of(32'(o_cur_tail), 32'(head_r[i_cur_cqid]), 32'(size_r[i_cur_cqid]));
-  assign cur_reserved = 32'(size_r[i_cur_cqid]) - cur_used - 32'(avail_r[i_cur_cqid]);
-  assign res_used = used_of(
-      32'(tail_r[res_cqid_r]), 32'(head_r[res_cqid_r]), 32'(size_r[res_cqid_r])
-  );
+  assign cur_used = used_of(32'(o_cur_tail), 32'(mirror_head[i_cur_cqid]), 32'(size_r[i_cur_cqid]));
+  assign cur_reserved = 32'(size_r[i_cur_cqid]) - cur_used - 32'(mirror_avail[i_cur_cqid]);
+  assign res_used = used_of(32'(tail_r[res_cqid_r]), 32'(res_word.head), 32'(size_r[res_cqid_r]));
 
+  a_db_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (db_state_r == DB_CHECK) && !db_bad_in_r && enable_r[db_qid_r] |->
+                   db_word.head == mirror_head[db_qid_r]);
+  a_db_write_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   db_write |-> (db_word.head == mirror_head[db_qid_r]) &&
+                   (db_word.avail == mirror_avail[db_qid_r]));
+  a_res_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_write |-> (res_word.head == mirror_head[res_cqid_r]) &&
+                   (res_word.avail == mirror_avail[res_cqid_r]));
   a_cqe_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
                    adv_en |-> (cur_used < 32'(size_r[i_cur_cqid])) && (cur_reserved != 0) &&
