@@ -54,14 +54,14 @@ proc block_stats {file} {
     }
     incr cells
     set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
-    if {[get_property $cell is_macro]} {
+    if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
       dict incr macros [get_property $cell ref_name]
     }
   }
   set flops 0
   foreach cell [all_registers -cells] {
     set name [get_full_name $cell]
-    if {[get_property $cell is_macro]} {
+    if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
       continue
     }
     set below 0
@@ -216,7 +216,7 @@ proc block_structures {file} {
   }
   set flops [dict create]
   foreach cell [all_registers -cells] {
-    if {[get_property $cell is_macro]} {
+    if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
       continue
     }
     set name [string map {"\\" ""} [get_full_name $cell]]

@@ -61,6 +61,10 @@ def main():
               f"{'GiB':>5}  load")
     print(header)
     for block in blocks:
+        if not (out / block / "status").exists():
+            print(f"{block:<18} not run")
+            missing.append(block)
+            continue
         try:
             row = block_row(out, block)
         except (OSError, ValueError, KeyError) as error:
@@ -76,10 +80,14 @@ def main():
               f"{float(row['area_um2']):>10.0f} {row['macros']:<28} {row['wc_wns']:>8.1f} "
               f"{row['wc_tns']:>11.1f} {row['bc_hold']:>8.1f} {row['wc_hold']:>8.1f} "
               f"{row['minutes']:>6.1f} {row['gib']:>5.1f}  {row['load']}")
+        black_boxes = (out / block / "missing.txt").read_text().split()
+        if black_boxes != ["none"]:
+            print(f"{'':<18} timed with no netlist for {' '.join(black_boxes)}")
+            missing.append(block)
 
     # Give the linked top in full
     top = blocks[-1]
-    if top not in missing:
+    if (out / top / "slack.txt").exists():
         slack = read_slack(out / top / "slack.txt")
         print()
         for corner in ("wc", "bc"):

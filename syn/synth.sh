@@ -19,8 +19,10 @@ setting() {
   flow BNV_TOP="$1" "print-$2" | sed -n "s/^$2: //p"
 }
 
-units=${BNV_SYNTH_UNITS:-$(setting bnv_top BNV_UNITS)}
-blocks="$units bnv_top"
+# Every unit and the top are timed, and those in BNV_SYNTH_BLOCKS (all by
+# default) are synthesized again first
+blocks="$(setting bnv_top BNV_UNITS) bnv_top"
+runs=${BNV_SYNTH_BLOCKS:-$blocks}
 netlist() {
   echo "$out/$1/results/asap7/$1/base/1_2_yosys.v"
 }
@@ -34,7 +36,7 @@ verilator --binary --timing -j 2 +define+BNV_ASAP7_MACROS --top-module bnv_ram_c
 "$out/ram_check/ram_check" | grep '^ram_check:' | tee "$out/ram_check.txt"
 grep -q '^ram_check: passed' "$out/ram_check.txt" || { echo "synth: FAILED in the RAM check"; exit 1; }
 
-# Synthesize one block under the time limit, sampling the machine load
+# Synthesize one block to its netlist under the time limit, sampling the machine load
 synth_block() {
   local block=$1
   local dir=$out/$block
@@ -46,7 +48,8 @@ synth_block() {
   echo "synth[$block]: started $(date +%T), log in build/syn/$block/flow.log"
   /usr/bin/time -f "%e %M" -o "$dir/time.txt" timeout "$limit" \
     make -C "$dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    BNV_TOP="$block" BNV_BOTTOM_UP=1 NUM_CORES="$cores" WORK_HOME="$dir" synth >"$dir/flow.log" 2>&1 || status=$?
+    BNV_TOP="$block" BNV_BOTTOM_UP=1 NUM_CORES="$cores" WORK_HOME="$dir" "$(netlist "$block")" \
+    >"$dir/flow.log" 2>&1 || status=$?
   kill "$sampler"
   uptime >>"$dir/load.txt"
   if ((status == 124)); then
@@ -56,12 +59,12 @@ synth_block() {
   else
     echo "done" >"$dir/status"
   fi
-  echo "synth[$block]: $(cat "$dir/status") at $(date +%T) after $(cut -d' ' -f1 "$dir/time.txt") s"
+  echo "synth[$block]: $(cat "$dir/status") at $(date +%T) after $(tail -1 "$dir/time.txt" | cut -d' ' -f1) s"
 }
 
 # Run the blocks, at most $jobs at a time, unless only timing is asked for
 if [ -z "${BNV_STA_ONLY:-}" ]; then
-  for block in $blocks; do
+  for block in $runs; do
     while (($(jobs -rp | wc -l) >= jobs)); do
       wait -n || true
     done
@@ -85,17 +88,25 @@ for block in $blocks; do
   for child in $children; do
     nested="$nested $(setting "$child" "BNV_BLACKBOXES_$child")"
   done
+  # A unit without a netlist stays a black box, so the paths between the
+  # others are still timed, and the block fails
   netlists=""
+  missing=""
   for part in $block $children $nested; do
-    if [ ! -s "$(netlist "$part")" ]; then
-      failed="$failed $block"
-      continue 2
+    if [ "$(cat "$out/$part/status" 2>/dev/null)" != "done" ]; then
+      missing="$missing $part"
+      continue
     fi
     # OpenSTA reads no parameters on an instance, and a black box keeps those of the RTL
     perl -0pe 's/(\n\s*\\?[\w\$]+)\s+#\(\s*(?:\.\w+\([^()]*\)\s*,?\s*)*\)/$1/g' \
       "$(netlist "$part")" >"$dir/sta_$part.v"
     netlists="$netlists $dir/sta_$part.v"
   done
+  echo "${missing:- none}" >"$dir/missing.txt"
+  if [ -n "$missing" ]; then
+    echo "synth[$block]: no netlist for$missing, timed as black boxes"
+    failed="$failed $block"
+  fi
   echo "synth[$block]: OpenSTA at the WC and BC corners"
   rm -f "$dir/slack.txt" "$dir/stats.txt"
   BNV_TOP=$block BNV_REPORT_DIR=$dir BNV_NETLISTS=$netlists BNV_CHILDREN="$children" \

@@ -5,7 +5,16 @@ module bnv_ram_check;
   // Two-port shapes: spare row in flops, deep, wide, flops only, part-filled
   // tile, a spare tile that needs its own macro, and the smallest macro array
   localparam int unsigned TWO_PORT_CASES = 8;
-  localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{129, 4096, 512, 128, 32, 100, 200, 128};
+  localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{
+      129,
+      4096,
+      512,
+      128,
+      32,
+      100,
+      200,
+      128
+  };
   localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40, 32};
 
   // Single-port shapes: one macro, spare rows in flops, spare tile, flops
