@@ -183,6 +183,7 @@ module bnv_cpl_engine
   logic msg_valid;
   logic msg_ready;
   cpl_wr_t msg;
+  logic msg_busy;
   logic msix_idle;
 
   bnv_msix_table u_msix_table (
@@ -201,6 +202,7 @@ module bnv_cpl_engine
       .o_msg_valid  (msg_valid),
       .i_msg_ready  (msg_ready),
       .o_msg        (msg),
+      .o_msg_busy   (msg_busy),
       .o_idle       (msix_idle)
   );
 
@@ -210,10 +212,13 @@ module bnv_cpl_engine
   cpl_wr_t out_in;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
-  assign out_in_valid = msg_valid || cqe_valid;
+  // Hold CQEs back while a message is in its last stage, whether or not it
+  // can be sent. Waiting on the message's own valid would put the MSI-X
+  // enable and function mask ports on the path into the CQ tail.
+  assign out_in_valid = msg_valid || (cqe_valid && !msg_busy);
   assign out_in = msg_valid ? msg : cqe;
   assign msg_ready = out_in_ready;
-  assign cqe_ready = out_in_ready && !msg_valid;
+  assign cqe_ready = out_in_ready && !msg_busy;
 
   bnv_fifo #(
       .WIDTH($bits(cpl_wr_t)),
@@ -251,6 +256,8 @@ module bnv_cpl_engine
                    o_cplwr_valid && !i_cplwr_ready |=> o_cplwr_valid && $stable(
       o_cplwr
   ));
+  a_cqe_after_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_busy);
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
   a_cfg_answer :

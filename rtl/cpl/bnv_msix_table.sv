@@ -24,6 +24,7 @@ module bnv_msix_table
     output logic o_msg_valid,
     input logic i_msg_ready,
     output cpl_wr_t o_msg,
+    output logic o_msg_busy,
 
     output logic o_idle
 );
@@ -274,6 +275,7 @@ module bnv_msix_table
   assign m2_done = (o_msg_valid && i_msg_ready) || m2_park;
   assign m2_free = !m2_valid_r || m2_done;
 
+  assign o_msg_busy = m2_valid_r;
   assign o_msg.addr = m2_entry[63:0];
   assign o_msg.data = {96'd0, m2_entry[95:64]};
   assign o_msg.msix = 1'b1;
