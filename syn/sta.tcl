@@ -52,8 +52,13 @@ proc block_stats {file} {
     if {$below} {
       continue
     }
+    # A unit without a netlist is a black box with no library cell
+    set library_cell [get_property $cell liberty_cell]
+    if {$library_cell in {"" NULL}} {
+      continue
+    }
     incr cells
-    set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+    set area [expr {$area + [get_property $library_cell area]}]
     if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
       dict incr macros [get_property $cell ref_name]
     }
@@ -152,15 +157,43 @@ proc path_pins {path_end} {
   return $pins
 }
 
+# Find the largest fanout along a path, because nets are not buffered before
+# placement and a net with hundreds of loads dominates the path delay
+proc max_fanout {pins} {
+  set fanout 0
+  foreach pin $pins {
+    if {[get_property $pin is_port] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    set loads [llength [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin] \
+        -filter "direction == input"]]
+    if {$loads > $fanout} {
+      set fanout $loads
+    }
+  }
+  return $fanout
+}
+
 proc worst_paths {corner delay count file} {
   set channel [open $file w]
-  puts $channel [format "%-10s %-6s %-18s %-18s %s" "slack_ps" "levels" "start_unit" "end_unit" \
-      "startpoint -> endpoint"]
+  puts $channel [format "%-10s %-6s %-7s %-18s %-18s %s" "slack_ps" "levels" "fanout" \
+      "start_unit" "end_unit" "startpoint -> endpoint"]
+  # Skip further bits of a bus that joins the same two cells
+  set seen [dict create]
   foreach path_end [find_timing_paths -corner $corner -path_delay $delay \
-      -group_path_count $count -endpoint_path_count 1 -unique_paths_to_endpoint] {
+      -group_path_count [expr {$count * 500}] -endpoint_path_count 1 -unique_paths_to_endpoint] {
     set pins [path_pins $path_end]
-    puts $channel [format "%-10.1f %-6d %-18s %-18s %s -> %s" \
-        [expr {[$path_end slack] * 1e12}] [logic_levels $pins] \
+    set pair [regsub -all {\[[0-9]+\]} \
+        "[get_full_name [lindex $pins 0]] [get_full_name [$path_end pin]]" ""]
+    if {[dict exists $seen $pair]} {
+      continue
+    }
+    dict set seen $pair 1
+    if {[dict size $seen] > $count} {
+      break
+    }
+    puts $channel [format "%-10.1f %-6d %-7d %-18s %-18s %s -> %s" \
+        [expr {[$path_end slack] * 1e12}] [logic_levels $pins] [max_fanout $pins] \
         [unit_of_path $pins] [unit_of_path [lreverse $pins]] \
         [get_full_name [lindex $pins 0]] [get_full_name [$path_end pin]]]
   }
@@ -200,6 +233,9 @@ proc block_structures {file} {
   set cells [dict create]
   foreach cell [get_cells -hierarchical *] {
     if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    if {[get_property $cell liberty_cell] in {"" NULL}} {
       continue
     }
     set name [string map {"\\" ""} [get_full_name $cell]]

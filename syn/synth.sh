@@ -73,6 +73,17 @@ if [ -z "${BNV_STA_ONLY:-}" ]; then
   wait
 fi
 
+# Stop here when only synthesis is asked for
+if [ -n "${BNV_SYNTH_NO_STA:-}" ]; then
+  bad=""
+  for block in $runs; do
+    [ "$(cat "$out/$block/status")" = "done" ] || bad="$bad $block"
+  done
+  echo "synth: timing skipped${bad:+, FAILED for$bad}"
+  [ -z "$bad" ]
+  exit
+fi
+
 # Time each block with the netlists of the blocks below it
 wc_libs=$(setting bnv_top WC_LIB_FILES)
 bc_libs=$(setting bnv_top BC_LIB_FILES)
