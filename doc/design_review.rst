@@ -9,8 +9,8 @@ the fix or the reason for none, and the test or run that covers it. Tests
 are named as ``file::test`` for the unit testbenches and by their class for
 the top-level tests in ``dv/tests/``. Every named test passed in the last
 run of ``make test``, and the three models passed in ``make model``, except
-``LoadedReadTest``, which runs to completion but misses its latency target
-(``doc/known_issues.rst``).
+the tests on the expected-failure list of ``doc/known_issues.rst``, which
+run to completion but miss their targets.
 
 Review of the architecture
 --------------------------
@@ -383,6 +383,139 @@ architecture changed with it.
        response, and the record carries them.
      - ``HostWriteErrorTest``, ``HostErrorTest``,
        ``test_dma.py::ErrorsTest``
+
+Review of the fetch return and the front end
+--------------------------------------------
+
+Taking SQE fetch data as each read returns, with fetch order kept only
+within one SQ, was worked through the same way before its RTL was written,
+with these cases: reads of one SQ returning in reverse, a failed read
+between two good ones, resets and SQ deletion with fetches in flight, admin
+SQEs among I/O fetches, and the budget of a burst of 128 cold lookups. The
+later changes it led to (the tracker cache, streamed SGL extents and the
+slot hold in a controller reset) are listed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FR-1
+     - Fetch A (SQ 3) and then fetch C (SQ 5) are issued, and C returns
+       first. Neither the read request nor its beats name the fetch, so C's
+       SQEs are labelled SQ 3, go to SQ 3's CQ, and SQ 3 reports head 8
+       before its own entries were read.
+     - high
+     - A 32-entry table of outstanding fetches replaces the descriptor FIFO.
+       Each fetch request carries its entry number, the DMA engine returns
+       it on every beat, and a read is delivered whole.
+     - ``FetchOrderTest``, ``test_dma.py::FetchInOrderTest``
+   * - FR-2
+     - SQ 9 (SIZE 15) is fetched as entries 12 to 15 and 0 to 3, and the
+       second read returns first. Delivered at once, SQHD moves back from 4
+       to 0, a failed entry 0 posts a CQE with head 4 while entries 12 to 15
+       are still out, and a repeated CID is charged to the earlier command.
+     - high
+     - Each read reserves 16 beats of the 512-beat store. A fetch is linked
+       behind the youngest outstanding fetch of its SQ and delivered only
+       after it. R beats are never stalled.
+     - ``SqWrapOrderTest``, ``FetchOrderTest``
+   * - FR-3
+     - SQ 7 has fetches A, B and C out. C returns, then B with SLVERR, then
+       A. If B is dropped on arrival, C waits for it forever, holds eight
+       tag credits and keeps BUSY set, and CSTS.RDY never clears after the
+       host clears CC.EN.
+     - high
+     - A failed read keeps its entry and leaves in its SQ's order with one
+       fetch error and no head report. The arbiter's idle includes an empty
+       fetch table.
+     - ``FetchErrorOrderTest``, ``FetchResetHeldTest``,
+       ``HardResetFetchTest``, ``SqDeleteFetchTest``
+   * - FR-4
+     - A burst of 128 reads from 16 SQs with every lookup a cold miss. With
+       32 parked operations and 32 miss IDs the tracker sustains one lookup
+       per 2.25 cycles when only level 0 misses, and level 0 fills of
+       neighbouring lines land in one bank and hold up the reads of the
+       lines just filled.
+     - high
+     - The cache tag stage is split into compare and decide stages, 48
+       operations can be parked with 48 misses outstanding, every missing
+       line of an operation is allocated in one cycle, and line bit 0
+       selects the level 0 bank. The stages ahead of the tracker and the
+       burst at the top level still run under one command per two cycles
+       (``doc/known_issues.rst``).
+     - ``test_trk.py::ColdLineBurstTest``,
+       ``test_trk.py::ColdPathBurstTest``, ``FrontendBurstTest``,
+       ``SqeBurstTest``, ``LoadedReadTest``
+   * - FR-5
+     - Firmware stops taking admin SQEs from the mailbox. The fifth admin
+       SQE waits in the fetch return's only output register, and no I/O SQE
+       moves until firmware pops, which puts firmware on the I/O path.
+     - medium
+     - Admin fetches take mailbox credits as I/O fetches take tag credits.
+       Admin and I/O SQEs leave through separate output registers.
+     - ``AdminMailboxStallTest``
+   * - FR-6
+     - The fetch control handles one fetch at a time in at least eight
+       cycles, so fetches of fewer than five SQEs (ARB.BURST 0, one SQE per
+       queue, or a fetch split at a page or at the ring end) cannot sustain
+       one SQE per two cycles.
+     - medium
+     - The fetch control is a pipeline that starts one fetch every second
+       cycle, with an in-flight mask per SQ and up to four CQ reservations
+       outstanding. Lower classes are not picked while the admin SQ, or an
+       urgent SQ, waits for its own fetch. One-SQE fetches remain limited by
+       the 32 fetch entries over the host round trip
+       (``doc/known_issues.rst``).
+     - ``FetchSmallBurstRateTest``, ``FetchOneSqeSustainTest``,
+       ``ArbitrationTest``
+   * - FR-7
+     - The specification still says that fetch data returns in request
+       order and does not say in which order SQEs of different SQs reach
+       the command table, or what an Abort of an SQE held in the fetch
+       store answers.
+     - low
+     - The arbiter, command table and DMA sections give the order within
+       one SQ (fetch order), the free order across SQs, and NOT_ABORTED = 1
+       for a command whose SQE is still held.
+     - ``AbortFetchRaceTest``
+   * - FR-8
+     - An SGL unit has more data descriptors than its lane's 32-entry extent
+       FIFO, and every error must be known before the unit's first segment
+       is issued.
+     - high
+     - The lane checks the rest of the unit in a first pass without storing
+       extents, then walks it again and streams the extents as the
+       segmenter takes them. A descriptor block that fails in the second
+       pass is read again.
+     - ``test_walk.py::test_walk`` (``sgl_descriptor_count``,
+       ``sgl_scatter``, ``sgl_second_pass_read_error``),
+       ``SglScatterTest``, ``SglErrorTest``
+   * - FR-9
+     - CC.EN is cleared while Read units have their data in the slot and
+       wait for their host writes. The stop freed the slot before the DMA
+       engine had read it.
+     - medium
+     - A stopped unit that waits for its data to be sent keeps its slot
+       until the DMA engine is idle in a later cycle of the stop. The data
+       buffer asserts that no slot is read between its free and its next
+       grant.
+     - ``DisableLargeReadTest``, ``DisableStreamTest``
+   * - FR-10
+     - Firmware formats one namespace by writing the bitmap in DRAM while
+       others carry I/O. The level 3 flops and cached lines stay stale, and
+       a later write can read as deallocated after a hard reset.
+     - high
+     - A firmware format command puts the range through the pending table,
+       the back-end request stream and the walker, like a deallocate. The
+       direct write stays for bring-up only.
+     - ``FormatTest``, ``test_trk.py::FormatUnderTrafficTest``,
+       ``test_trk.py::FormatRaceTest``,
+       ``test_trk.py::FormatHardResetTest``
 
 Protocol models
 ---------------
