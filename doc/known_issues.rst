@@ -15,51 +15,51 @@ Failing tests and missed targets
    * - Item
      - Status and reason
    * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
-     - Misses its latency target and meets its utilization target. Best
-       figure, from ``make test``: all 4,096 reads done in 547,327
-       cycles, p99.9 in-controller latency 900 cycles against 600, p50 28
-       cycles, host-write utilization 95.8 % against 90 %. A slot wait is
-       charged to a command only while fewer commands are ahead of it in
-       grant order than there are slots not held on the host or back end
-       (``dv/README.rst``). The 86 reads over 600 cycles are all among the
-       first 128 granted, while slots are still free. They wait for
-       earlier SQE fetches of other queues to return, because fetch data
-       is taken in request order (median 414 cycles), and for the
-       validation, lookups and binds of the reads ahead (median 248). Of
-       the read at p99.9, 796 of its 900 cycles fall between its own SQE
-       read and its slot grant. Taking fetch data out of order across
-       queues would remove the first part and is not built.
-   * - ``stop_request_pacing`` in ``test_walk.py``
-     - Fails, marked as an expected failure. During a stop the walker takes
-       a unit request in every cycle, while the Ports section of its
-       interface specification allows one every other cycle at most, and
-       the Stop section says only that requests are taken and discarded
-       (``make test``, ``test_walk.py::test_walk``). The specification or the
-       walker must change.
+     - @LOADED@
+   * - ``SqeBurstTest`` and ``FrontendBurstTest`` (128 cold reads from 16
+       SQs)
+     - Miss the rate of one command per two cycles from SQE arrival to the
+       first back-end request. @BURST@ The stages up to validation take one
+       command a cycle while offered. The key stage and the dispatch queue
+       run at exactly one command per two cycles with no margin, and the
+       tracker's table pipeline hands the cache four lookups in every five
+       cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
+       cache alone now reaches 0.514 cold lookups a cycle
+       (``ColdLineBurstTest``, 249 cycles for 128 lookups).
+   * - ``FetchSmallBurstRateTest``
+     - Fetch reads of four SQEs (16 SQs from entry 60, split at the page)
+       and with ARB.BURST 0 come at 0.477 a cycle against 0.5 (``make
+       test``). 29 of the 31 gaps are two cycles. The 16 doorbells take 49
+       cycles through BAR0, so fewer than five SQs have work at the start.
+   * - ``FetchOneSqeSustainTest``
+     - 128 fetches of one SQE each run at 0.093 reads a cycle against 0.5
+       (``make test``), because each of the 32 fetch entries is held for
+       the host round trip of 400 cycles.
+   * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
+     - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 953.5
+       cycles a unit against 128 (``make test``, ``test_walk.py``). A lane
+       reads one descriptor block at a time, a unit past 31 descriptors
+       reads its blocks twice, and units are answered in order, so the unit
+       at the head waits a host round trip for each block. Block prefetch
+       per lane and a deeper extent store would remove it.
    * - ``make synth`` of the full design
-     - No figure after three attempts. The full-size runs reached ABC
-       technology mapping after 62 to 100 minutes and were still mapping
-       100 to 115 minutes later, the last one with the flow's area script
-       (``ABC_AREA=1``). Unit runs from the same
-       configuration finished for the protection engine's write and read
-       sides, the register file and the data buffer, with positive setup
-       and hold slack at both corners (``doc/synthesis.rst``). The
-       completion engine, the command table and the SQ arbiter were each
-       stopped after 30 minutes in ABC. The tracker, walker, scheduler and
-       DMA engine have no synthesis run.
-
+     - Fails. Seven units have netlists (``doc/synthesis.rst``): the
+       completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
+       buffer (+176.7 ps), exception path (+730.3 ps), register file
+       (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
+       and the walker, which fails at -1,531.4 ps (lane FIFO count to the
+       context RAM address) and -1,043.5 ps (``xfer_r`` lane decode to
+       every lane's FIFOs), 2,927 failing endpoints. The DMA engine,
+       tracker and scheduler did not finish in 35 minutes run flat, and
+       the command table was stopped after 14 minutes in ABC on
+       ``bnv_cmd_queue``, so the top is timed with those four as black
+       boxes. The runs shared the machine at load averages of 4 to 29 on
+       eight cores, so their run times are not figures. Hold fails by 7.6
+       to 11.9 ps at BC where a flop or port drives a macro pin directly,
+       which the layout's hold repair after clock-tree synthesis is
+       expected to fix, and ``make pnr`` checks.
    * - CI time
-     - ``.ci/run`` in a fresh clone with an empty HOME on eight cores took
-       56 minutes of wall time and 4.3 hours of CPU time (15,462 s user,
-       313 s system), while a full-design synthesis and two other
-       simulations ran on the same machine. ``make test`` took 28 minutes
-       of it for 107 tests and the mutants about 20 minutes. On a two-core
-       machine the same work would need about 130 minutes, over the
-       120-minute limit. The largest single items are ``LoadedReadTest``,
-       ``SqWrapLoadTest``, the 29 reduced-build runs (about 18 minutes of
-       CPU time) and the mutants whose catching test is a whole unit bench
-       (M07 10 minutes, M35 12 minutes), which could be cut by naming the
-       one bench test that catches each.
+     - @CI@
 
 Not built yet
 -------------
@@ -70,16 +70,19 @@ Not built yet
 
    * - Feature
      - Reason
-   * - Format through the tracker
-     - Firmware may write the bitmap directly only while the tracker is
-       unused, followed by ``RELOAD``. An insert of a whole namespace range
-       by firmware is not built.
-   * - ``make pnr`` on the full design and a gate-level test of the netlist
-     - Not run to the end after two attempts. The exception path alone
-       reached global route with positive setup slack at WC both times
-       (+275.7 ps and +263 ps), and both of its detailed routes were
-       stopped by the host running out of memory, the second at 11 GB
-       resident beside a full-design synthesis (``doc/synthesis.rst``).
+   * - ``make pnr`` on every unit and a gate-level test of the netlist
+     - Not run. The exception path alone reached global route with positive
+       setup slack at WC twice (+275.7 ps and +263 ps), and both of its
+       detailed routes were stopped by the host running out of memory
+       beside a full-design synthesis (``doc/synthesis.rst``). Size
+       parameters for laying out large units at a reduced size, a report
+       reader and ``make gls`` are not built.
+   * - Per-command storage written once
+     - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
+       504 bits, about 2.06 Mbit) beside the walker's per-tag context
+       (4,096 x 315) and the completion context (4,096 x 107), so data
+       pointers, the metadata pointer and namespace attributes are stored
+       twice.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -91,18 +94,14 @@ Weaknesses found by reasoning or probes
    * - Unit
      - Weakness
    * - Command table
-     - The dispatch queue that lets 4,096 commands be in flight holds each
-       waiting ``cmd_t`` whole: a 4,096 x 504-bit RAM (about 2.06 Mbit) and
-       8,192 flops for the queued and aborted bits. Keeping the namespace
-       entry out of it would save 86 bits an entry.
-   * - Command table
      - The dispatch queue is in order, so a queued command of a deleted SQ
        completes with 08h only after the live commands ahead of it get
        scheduler contexts, and the SQ's BUSY bit stays set until then.
    * - Command table
      - An SQE that has been read from host memory but still waits in the
-       arbiter while the command table is stalled is not in flight, so an
-       Abort then answers NOT_ABORTED = 1 and the command runs. An Abort
+       fetch store behind an earlier read of its SQ, or in the arbiter while
+       the command table is stalled, is not in flight, so an Abort then
+       answers NOT_ABORTED = 1 and the command runs. An Abort
        that finds no answer within 48 cycles also answers 1 and changes
        nothing, which keeps the answer within 64 cycles.
    * - Exception path
@@ -113,24 +112,41 @@ Weaknesses found by reasoning or probes
        would cost a 4,096 x 24-bit RAM.
    * - Host DMA engine
      - The posted-write table that names the kind and source of each write
-       for its response is a 1,024 x 61-bit RAM (eight
-       ``fakeregfile_128x64`` macros by the wrapper's tiling rule), and no
-       synthesis run has included it yet.
-   * - Back-end scheduler
-     - During a controller reset the slot of a Read unit is freed before the
-       DMA engine's last host writes have read it. No slot is granted again
-       before the controller reset ends, so no data is overwritten, but the
-       buffer has no assertion on that read port.
+       for its response is a 1,024 x 61-bit RAM on eight
+       ``fakeregfile_128x64`` macros, and no synthesis run of the DMA
+       engine has finished yet.
+   * - Host DMA engine
+     - During a controller reset the engine still writes every released
+       segment of a slot that holds data, with no byte strobes, before it
+       reports idle. With the host W channel paused 40 % of cycles, RDY
+       clears 18,577 cycles after the last back-end response
+       (``DisableLargeReadTest``), which the 5,000-cycle target does not
+       cover because that target assumes an unthrottled host.
+   * - SQ arbiter
+     - During a controller reset, fetch reads held in the fetch store leave
+       in their SQ's order rather than as soon as their beats are in, so
+       RDY waits for the slowest outstanding fetch read.
    * - Allocation tracker
      - A failed bitmap write still counts as acknowledged, so the DRAM copy
        of the line stays stale until it is written again. It is reported by
        an error log record and an event. After a hard reset a block on that
        line may read as deallocated, so firmware must rewrite the region.
    * - Allocation tracker
-     - The four 64 x 256 cache banks each map to a ``fakeram7_256x256``
-       macro with three quarters unused, because ``bnv_ram_sp`` tiles only
-       256-deep macros. The cache tag stage (three 4-way compares, hazard
-       and park decision, victim choice) has not been timed at 575 MHz.
+     - The cache's decide stage (victim choice over four ways for three
+       levels, miss IDs and park room, tag write enables) has not been
+       timed at 575 MHz, because the tracker's synthesis has not finished.
+   * - Allocation tracker
+     - Cold lookups that share their level 1 and level 2 lines wait for
+       each other in arrival order. With fills returning out of order (0 to
+       20 random extra DRAM cycles) 128 cold lookups took 317 cycles against
+       306 when lookups do not wait on parked lookups, measured with a
+       changed copy of ``ColdLineBurstTest`` that is not in the suite.
+   * - Allocation tracker
+     - The format engine keeps its own copy of each namespace's size, base,
+       format and active bit (about 2,500 flops), filled by watching
+       firmware writes to the namespace table. Rewriting a namespace entry
+       while its format is busy is not allowed and not checked. A DSM
+       command that arrives during a format waits for the format's DONE.
    * - Allocation tracker
      - A second 256-range deallocate right behind a first takes 5,711 cycles
        in the tracker's testbench (``make test``, ``test_trk.py``), about 22
@@ -142,19 +158,13 @@ Weaknesses found by reasoning or probes
        command alone runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
    * - PRP and SGL walker
-     - The readies inside the walker (``bnv_walk_resolve`` ``o_unit_ready``,
-       ``bnv_walk_seg`` ``o_done_ready`` and ``o_ext_ready``) are not held
-       low in reset. They reach only walker ports that are, so the reset
-       checker sees no fault, and they were left because the change would
-       move the lines of mutant M07 and of M08's equivalence proof.
-   * - PRP and SGL walker
-     - A unit may use at most 31 SGL data descriptors and fails with
-       Invalid SGL Descriptor (0Dh) beyond that, because its extents must
-       fit the lane's 32-entry extent FIFO.
+     - A descriptor block that fails on every read in the second pass of a
+       unit past 31 descriptors is read again without end, so the unit
+       waits until a controller reset or a hard reset. The host must make
+       the SGL unreadable after a good first pass for this to happen.
    * - Data buffer manager
-     - Timed only before placement, with 36.5 ps of setup slack on
-       ``o_hrd_ready`` at the slow corner and no wire delay across the 65
-       macros. A host read loses about two cycles a unit (one at each new
+     - Timed only before placement (+176.7 ps of setup slack at the slow
+       corner, ``make synth``), with no wire delay across the 65 macros. A host read loses about two cycles a unit (one at each new
        slot, one before the metadata words), 0.9916 beats a cycle in
        ``test_buf.py`` RateTest.
    * - Host DMA engine
@@ -162,16 +172,30 @@ Weaknesses found by reasoning or probes
        once, because the 512-beat landing queue limits reads of 16 to 17
        beats.
    * - Completion engine
-     - Per-CQ state is about 10,700 flops, because several paths read it in
-       one cycle.
+     - Still 122,126 cells after the CQ heads and free counts moved into a
+       RAM. The tail, phase, size and interrupt fields and the coalescing
+       counts remain in flops (``bnv_cq_state`` alone is 79,011 cells).
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
-       32, because depth 32 needs about 4 million simulated cycles, and
-       reads there reach 68 to 74 % host-write utilization. The overlap
+       32, because depth 32 needs about 4 million simulated cycles. It is
+       the only test that sets the host model's ``host_back_to_back``
+       option, because the default host model leaves two idle cycles after
+       each read burst, which caps the host read channel at 88.9 %. The overlap
        tests run the back end at 600 cycles plus up to 900 of jitter to stay
        short. The end of a controller reset or a shutdown shows at no port,
        so the tests take the first cycle after it from a FW_STATUS read,
-       a few cycles after the internal end. Of the tests in
-       ``cocotb_errors.py`` and ``cocotb_traffic.py``, 14 and ``DisableTest``
-       also run on the reduced builds (``test_reduced``), and the rest on the
-       default build only, because the omissions do not change them.
+       a few cycles after the internal end. On the reduced builds
+       (``test_reduced``) only the tests whose outcome depends on the omitted
+       feature run, with ``OverlapTrafficTest`` on each as a traffic sample.
+       Seventeen runs of six error, reset and traffic tests on the reduced
+       builds were dropped to fit the CI time, and those tests still run on
+       the default build. The host model never interleaves read beats of
+       different AXI IDs, so the fetch store's handling of interleaved
+       returns is not tested, and the pipelined fetch control has no bench
+       of its own. The long top-level tests have not been shortened by
+       cutting idle cycles.
+   * - Proofs
+     - The proof time-outs count wall-clock time (120 s for ``xerr_reset``
+       and ``buf_alloc``), and ``xerr_reset`` timed out with two proofs at
+       a time on a loaded machine, so ``.ci/run`` runs the proofs alone
+       before the tests.

@@ -746,7 +746,7 @@ class ResetMidTrafficTest(DmaTest):
             env.cplwr.send({"addr": 0x62_0000_0000 + 16 * k, "data": k, "msix": 0})
         await env.bench.wait(150)
         log(dut, "reset: hard reset with traffic in flight")
-        request = (0x63_0000_0000 + 32, 200)
+        request = (0x63_0000_0000 + 64, 192)
         first_cycle = await env.hard_reset(then=lambda: (env.fetch.send({"addr": request[0],
                                                                       "len": request[1]}),
                                                       setattr(env.slots, "want", 1)))

@@ -53,18 +53,20 @@ not work yet.
   firmware, mailbox both ways, firmware port with configuration tables for
   queues, namespaces and Dataset Management.
 - Admin-first round robin and optional weighted round robin with an urgent
-  class (selected by CC.AMS or by firmware), fetch of up to eight SQEs per
-  host read, CQ entries reserved before each fetch, SQ deletion under
+  class (selected by CC.AMS or by firmware), a pipelined fetch control that
+  starts a fetch of up to eight SQEs every second cycle, CQ entries and
+  mailbox space reserved before each fetch, SQE fetch data taken as each
+  read returns with fetch order kept within each SQ, and SQ deletion under
   traffic with a per-SQ busy bit.
 - 4,096 command tags and 4,096 commands in flight through a dispatch queue,
   (SQID, CID) conflict detection, opcode, namespace, LBA range, MDTS, FUSE,
   PSDT and PRP offset checks, Abort by (SQID, CID) with 07h, and 08h for
   the unstarted commands of a deleted SQ.
 - PRP walker with list chaining and SGL walker with data blocks, bit buckets
-  and segments, metadata in extended-LBA and separate (MPTR) formats. Eight
-  lanes park units that wait for list or descriptor reads, so the reads of
-  many commands overlap, and SGL descriptors are read in blocks of up to
-  512 bytes.
+  and segments, any number of descriptors per unit, metadata in
+  extended-LBA and separate (MPTR) formats. Eight lanes park units that
+  wait for list or descriptor reads, so the reads of many commands overlap,
+  and SGL descriptors are read in blocks of up to 512 bytes.
 - Host DMA engine with 128 read tags, completion reordering for in-order
   clients, direct placement into slots through a partial-word merge buffer,
   and one posted-write path that sends read units in the order in which
@@ -77,13 +79,14 @@ not work yet.
   generations, Write Zeroes, Flush, Compare, Verify, deallocated-block fill,
   back-end timeout fencing and a slot trace port.
 - Allocation tracker with a 256-entry pending-deallocate table, a
-  hierarchical bitmap behind a pipelined 256-line cache with 32 misses
+  hierarchical bitmap behind a pipelined 256-line cache with 48 misses
   outstanding, a walker, a Dataset Management engine with DMRL, DMRSL and
-  DMSL clipping, 80h, 82h and 83h, hint records, and error records for
-  bitmap DRAM errors.
+  DMSL clipping, 80h, 82h and 83h, hint records, a firmware command that
+  formats a namespace or a block range of one through the pending table,
+  and error records for bitmap DRAM errors.
 - T10 protection information: 16-bit guard CRC at one beat per cycle,
   reference and application tags for types 1 to 3, insert, check and strip.
-- Completion engine with phase tags, CQ reservation, interrupt coalescing by
+- Completion engine with phase tags, CQ heads in RAM, CQ reservation, interrupt coalescing by
   count and time, MSI-X table and PBA with pending-on-unmask.
 - Exception path with error log records (including posted-write errors,
   which name the failed write's kind and source),
@@ -100,20 +103,22 @@ from `dv/requirements.txt`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j4 lint elab
-make test coverage formal mutants
+make formal
+make top-build
+make test coverage        # beside: make -j2 lint elab, make mutants
 ```
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the four builds |
 | `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
+| `make top-build` | Builds the default top-level testbench once, with every core, for the tests and the mutant builds |
 | `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker) and the top-level tests, with coverage collected |
 | `make coverage` | Line, branch and test-plan cover point coverage of the top-level tests of the last `make test` |
 | `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator, split-versus-walker ordering and the walker's error handshake in reset |
-| `make mutants` | The 30 mutants, each on a copy of `rtl/` against its catching test (`mutants-unit` and `mutants-top` run each half) |
+| `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
-| `make synth` | ASAP7 synthesis and timing of the full design (not run in CI) |
+| `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
 | `make pnr` | ASAP7 place and route, unit by unit (not run in CI) |
 
 ## Results
