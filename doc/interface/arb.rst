@@ -160,7 +160,9 @@ weight plus one picks, then the next class with work takes over. A class
 with no work is skipped and its turn passes at once. I/O queues are not
 picked while no tag credit is left, and the admin queue is not picked while
 no mailbox credit is left. A queue is not picked again while a fetch of it is
-between pick and issue. While the admin queue, or in weighted mode an urgent
+between pick and issue. When the queue next in order is in that state, the
+arbiter waits for it rather than passing to another queue, so the round robin
+order and the class turns are kept exactly. While the admin queue, or in weighted mode an urgent
 queue, has work and waits for its own fetch to issue, the queues of lower
 classes are not picked either, so the pipelined fetch keeps the strict order
 of those classes.

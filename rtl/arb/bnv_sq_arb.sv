@@ -135,6 +135,7 @@ module bnv_sq_arb
   logic pick_valid;
   logic [QID_W-1:0] pick_qid;
   logic pick_take;
+  logic pick_ready;
   logic issue_take;
   logic [QID_W-1:0] f_qid;
   logic f_admin;
@@ -427,9 +428,10 @@ module bnv_sq_arb
     end
   end
 
-  // Pick among queues with work and no fetch in flight, and the admin SQ only with mailbox credit.
-  // While the admin SQ or an urgent SQ waits for its own fetch to issue, lower classes are not
-  // picked either, so that the pipelined fetch keeps the strict priority of those classes.
+  // Pick among queues with work, and the admin SQ only with mailbox credit. A queue whose fetch
+  // is still between pick and issue holds the pick rather than being passed over, so that round
+  // robin order and class turns stay exact. While the admin SQ or an urgent SQ waits for its own
+  // fetch to issue, lower classes are not picked either.
   always_comb begin
     logic [NUM_QUEUES-1:0] ready_work;
     logic urgent_waiting;
@@ -443,7 +445,7 @@ module bnv_sq_arb
         urgent_waiting = 1'b1;
       end
     end
-    pick_work = ready_work & ~inflight;
+    pick_work = ready_work;
     for (int q = 1; q < NUM_QUEUES; q++) begin
       if ((ready_work[0] && inflight[0]) ||
           (WRR_EN && (wrr_r || i_ams_wrr) && urgent_waiting && prio_r[q] != 2'd0)) begin
@@ -451,6 +453,9 @@ module bnv_sq_arb
       end
     end
   end
+
+  // Hold a pick whose queue still has a fetch in flight
+  assign pick_ready = pick_valid && !inflight[Q_ADDR_W'(pick_qid)];
 
   bnv_sq_pick #(
       .WRR_EN(WRR_EN)
@@ -477,7 +482,7 @@ module bnv_sq_arb
       .i_clear              (i_ctrl.clear),
       .i_stop               (i_ctrl.stop),
       .i_shutdown           (i_ctrl.shutdown),
-      .i_pick_valid         (pick_valid),
+      .i_pick_valid         (pick_ready),
       .i_pick_qid           (pick_qid),
       .o_pick_take          (pick_take),
       .i_pick_ptr           (fetch_ptr_r[Q_ADDR_W'(pick_qid)]),
