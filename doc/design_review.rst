@@ -108,9 +108,10 @@ Review of the architecture
      - high
      - One command per two cycles through fetch, validation and dispatch;
        32 tracker misses outstanding.
-     - ``LoadedReadTest`` (the start-up ramp still gives 900 cycles, see
-       ``doc/known_issues.rst``), ``test_trk.py::LookupBurstTest``,
-       ``test_trk.py::CacheRateTest``
+     - ``LoadedReadTest``, ``test_trk.py::LookupBurstTest``,
+       ``test_trk.py::CacheRateTest``, ``SqeBurstTest`` (the rate from SQE
+       arrival to the first back-end request is still missed, see
+       ``doc/known_issues.rst``)
    * - DR-11
      - Slot grant and release are invisible at the ports, so the slot-wait
        exclusion cannot be applied.

@@ -14,18 +14,32 @@ Failing tests and missed targets
 
    * - Item
      - Status and reason
-   * - ``LoadedReadTest`` (128 queues of 32 random 4 KiB reads)
-     - @LOADED@
    * - ``SqeBurstTest`` and ``FrontendBurstTest`` (128 cold reads from 16
        SQs)
      - Miss the rate of one command per two cycles from SQE arrival to the
-       first back-end request. @BURST@ The stages up to validation take one
+       first back-end request (``make test``). The SQEs arrive over 284
+       cycles and the first back-end requests follow over 517 cycles, 4.07
+       cycles a command, and 117 of the 128 are later than the rate-latency
+       bound, the worst by 150 cycles (``SqeBurstTest``). While work is
+       offered, the tracker takes 0.602 operations a cycle against the 1.0
+       that a lookup and a read of each command need, and the lookup, slot
+       bind and dispatch stages run at 0.355, 0.319 and 0.494 a cycle
+       behind it (``FrontendBurstTest``). The stages up to validation take one
        command a cycle while offered. The key stage and the dispatch queue
        run at exactly one command per two cycles with no margin, and the
        tracker's table pipeline hands the cache four lookups in every five
        cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
        cache alone now reaches 0.514 cold lookups a cycle
        (``ColdLineBurstTest``, 249 cycles for 128 lookups).
+   * - ``WrrWeightTest`` and ``ReducedFeatureTest`` on the build without
+       WRR
+     - Fail since the fetch control was pipelined, and pass on the default
+       build. In ``WrrWeightTest`` one pick at the first doorbells differs
+       from round robin order as seen from the fetch reads on the host
+       port: after queue 3, queue 2 is fetched while queue 1 was rung more
+       than 40 cycles earlier. In ``ReducedFeatureTest`` only 48 of 96
+       low-priority commands complete before the last urgent one in plain
+       round robin, against at least 64. The cause has not been found.
    * - ``FetchSmallBurstRateTest``
      - Fetch reads of four SQEs (16 SQs from entry 60, split at the page)
        and with ARB.BURST 0 come at 0.477 a cycle against 0.5 (``make

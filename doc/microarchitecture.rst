@@ -205,36 +205,39 @@ low figures is where you look for the limit.
      - 1.000
      - 0.447
    * - Dispatch queue (``disp``)
-     - 0.370
-     - 0.295
+     - 0.494
+     - 0.347
    * - Unit split (units into the lookahead ring)
-     - 0.348
-     - 0.294
+     - 0.464
+     - 0.347
    * - Tracker lookup (``TRK_LOOKUP`` into the tracker issue)
-     - 0.327
-     - 0.289
+     - 0.355
+     - 0.296
    * - Lookup answers
      - no ready
-     - 0.275
+     - 0.293
    * - Slot bind
-     - 0.373
-     - 0.265
+     - 0.319
+     - 0.246
    * - Tracker operations (lookups and reads into the tracker)
-     - 0.589
-     - 0.449
+     - 0.602
+     - 0.418
    * - Back-end request
      - 1.000
-     - 0.265
+     - 0.246
 
 The first three stages see the SQEs at the rate the host returns them (0.447
 a cycle, with gaps between reads) and never hold them. The tracker takes
-0.589 operations a cycle while offered, against the 1.0 that two operations a
-command need, because cold lookups fill its parked operations and miss IDs.
-The lookahead's four-entry lookup queue then fills, and the unit split and
-the dispatch queue wait behind it. The 128th back-end request leaves 296
-cycles after the last SQE, and the test fails on the four stages behind the
-tracker. The key stage and the dispatch queue each run at exactly one command
-every two cycles when they limit, with no margin.
+0.602 operations a cycle while offered, against the 1.0 that two operations a
+command need. Its cache alone takes 0.514 cold lookups a cycle
+(``test_trk.py``, ``ColdLineBurstTest``), but the table pipeline in front of
+it hands over at most four operations in every five cycles, and reads of
+units that already hold a slot share that input with the lookups. The
+lookahead's four-entry lookup queue then fills, and the unit split and the
+dispatch queue wait behind it. The 128th back-end request leaves 338 cycles
+after the last SQE, and the test fails on the stages behind the tracker. The
+key stage and the dispatch queue each run at exactly one command every two
+cycles when they limit, with no margin.
 
 The fetch control starts one fetch every second cycle whatever its size, and a
 queue is picked again once its previous fetch has issued, nine cycles after

@@ -129,25 +129,49 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 128 cycles | `make test`, `ReadWriteTest` |
-| Idle 4 KiB write, in-controller | at most 200 cycles | 75 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 131 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 76 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 556 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,442 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 900 cycles (missed) | `make test`, `LoadedReadTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,440 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
-| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 48 cycles | `make test`, `DisableTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 94.8 %, 95.7 %, 43 of 43 | `make test coverage` |
-| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.450 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
-| Tracker alone: burst of 128 cold lookups drained | none | 560 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
+| 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | @LT_PRP@ | `make test`, `LargeTransferTest` |
+| Same with SGLs | at least 90 % | @LT_SGL@ | `make test`, `LargeTransferTest` |
+| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 300 cycles | `make test`, `DisableTest` |
+| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.07 cycles a command (missed) | `make test`, `SqeBurstTest` |
+| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | @COV@ | `make test coverage` |
+| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.518 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
+| Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.514 (249 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
+| Tracker alone: burst of 128 cold lookups drained | none | 471 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 26.0 cycles a unit, 16 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
+| Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 953.5 cycles a unit (missed) | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
 
-The loaded case meets its utilization target and misses its latency
-target, and `doc/known_issues.rst` gives the reason. Synthesis and timing
-results, which do not yet cover the full design, are in
+The loaded case meets both its targets. The burst of cold reads, the walker
+with small SGL data blocks and the fetch rate of small fetches miss theirs,
+and `doc/known_issues.rst` gives the reasons. Synthesis results, which do
+not yet cover the DMA engine, tracker, scheduler or command table, are in
 `doc/synthesis.rst`.
+
+## Continuous integration
+
+CI runs `bash .ci/run` on a fresh clone. The script installs the tools that
+are missing and runs the proofs (`make formal`) on their own first, because
+their time-outs count wall-clock time. It then builds the default testbench
+once with every core (`make top-build`) and runs three jobs side by side:
+
+| Job | Priority | Commands |
+| --- | --- | --- |
+| Tests | normal | `make test coverage`, one pytest worker a core, the long tests first |
+| Static checks | `nice -n 5` | `make -j2 lint elab` |
+| Mutants | `nice -n 5` | `make mutants`, each row against the one test that catches it |
+
+The run fails when any job fails. Its last line gives the wall time and the
+CPU time (user and system) of every process that it waited for. The budget
+is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
+that a two-core machine also finishes within two hours. @CIFIG@
 
 ## Documents
 
