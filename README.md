@@ -135,11 +135,11 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Two 256-range deallocates back to back, doorbell to second CQE | none | 6,440 cycles | `make test`, `DsmTest` |
 | 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
-| 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | @LT_PRP@ | `make test`, `LargeTransferTest` |
-| Same with SGLs | at least 90 % | @LT_SGL@ | `make test`, `LargeTransferTest` |
+| 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
+| Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 300 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.07 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | @COV@ | `make test coverage` |
+| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 94.9 %, 96.1 %, 43 of 43 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.518 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.514 (249 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: burst of 128 cold lookups drained | none | 471 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
@@ -171,7 +171,18 @@ once with every core (`make top-build`) and runs three jobs side by side:
 The run fails when any job fails. Its last line gives the wall time and the
 CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
-that a two-core machine also finishes within two hours. @CIFIG@
+that a two-core machine also finishes within two hours. On eight cores
+with the machine otherwise nearly idle, `.ci/run` took 46 minutes 36 seconds
+of wall time and 277.5 minutes of CPU time, over both budgets
+(`doc/known_issues.rst`). To measure a run yourself, use a quiet machine:
+
+```
+/usr/bin/time -v -o ci-time.txt bash .ci/run 2>&1 | tee ci.log
+```
+
+The last `ci:` line of `ci.log` gives both figures. `make test` ends with
+the CPU time of every test (also in `build/test_cpu.tsv`), and `make
+mutants` prints the CPU time of every row and its total.
 
 ## Documents
 
