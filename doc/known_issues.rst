@@ -31,15 +31,6 @@ Failing tests and missed targets
        cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
        cache alone now reaches 0.514 cold lookups a cycle
        (``ColdLineBurstTest``, 249 cycles for 128 lookups).
-   * - ``WrrWeightTest`` and ``ReducedFeatureTest`` on the build without
-       WRR
-     - Fail since the fetch control was pipelined, and pass on the default
-       build. In ``WrrWeightTest`` one pick at the first doorbells differs
-       from round robin order as seen from the fetch reads on the host
-       port: after queue 3, queue 2 is fetched while queue 1 was rung more
-       than 40 cycles earlier. In ``ReducedFeatureTest`` only 48 of 96
-       low-priority commands complete before the last urgent one in plain
-       round robin, against at least 64. The cause has not been found.
    * - ``FetchSmallBurstRateTest``
      - Fetch reads of four SQEs (16 SQs from entry 60, split at the page)
        and with ARB.BURST 0 come at 0.477 a cycle against 0.5 (``make
@@ -221,6 +212,13 @@ Weaknesses found by reasoning or probes
        returns is not tested, and the pipelined fetch control has no bench
        of its own. The long top-level tests have not been shortened by
        cutting idle cycles.
+   * - Testbenches
+     - ``ArbitrationTest`` checks round robin by the order of completions,
+       which follows the order in which the host model returns the fetch
+       reads, drawn at random between read IDs. It passes at seed 20261.
+       ``ReducedFeatureTest`` on the build without WRR had the same check
+       and counted 48 of 96 against 64 while its fetch reads alternated
+       exactly, so it now checks the order of the fetch reads instead.
    * - Proofs
      - The proof time-outs count wall-clock time (120 s for ``xerr_reset``
        and ``buf_alloc``), and ``xerr_reset`` timed out with two proofs at

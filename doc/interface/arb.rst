@@ -167,6 +167,10 @@ queue, has work and waits for its own fetch to issue, the queues of lower
 classes are not picked either, so the pipelined fetch keeps the strict order
 of those classes.
 
+A block built without WRR_EN arbitrates exactly as the default build does
+with ARB.WRR clear and CC.AMS 000b, so one doorbell sequence gives the same
+order of fetch reads on both builds.
+
 Each pick reads at most ``n`` SQEs, where ``n`` is the smallest of:
 
 - eight, and the arbitration burst,

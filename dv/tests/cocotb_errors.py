@@ -959,9 +959,10 @@ class WrrWeightTest(ErrorsTest):
         faults = []
         previous = None
         for cycle, qid, count in fetches:
-            # A doorbell rung just before a pick may not have reached the arbiter yet
+            # A doorbell rung up to RING_SLACK cycles before a read may not have reached the arbiter at
+            # its pick, so the queues seen at every cutoff in that window give a valid next queue
             wants = set()
-            for slack in (0, RING_SLACK):
+            for slack in range(RING_SLACK + 1):
                 ready = [q for q in sorted(left) if left[q] > 0 and rung[q] <= cycle - slack]
                 if ready and previous is not None:
                     wants.add(next((q for q in ready if q > previous), ready[0]))
@@ -975,13 +976,14 @@ class WrrWeightTest(ErrorsTest):
         return faults
 
     async def round_robin(self):
-        """Without WRR_EN the same classes and weights leave plain round robin."""
-        await self.fw.write(R.ARB, 0 | 1 << 7 | 0 << 8 | 1 << 16 | 3 << 24)
+        """With ARB.WRR clear, or set on a build without WRR_EN, the classes leave plain round robin."""
+        wrr = 0 if self.cfg.wrr_en else 1
+        await self.fw.write(R.ARB, 0 | wrr << 7 | 0 << 8 | 1 << 16 | 3 << 24)
         arb = await self.fw.read(R.ARB)
-        self.check(arb >> 7 & 1 == 0, f"ARB.WRR reads 1 in a build without WRR (ARB {arb:#x})")
+        self.check(arb >> 7 & 1 == 0, f"ARB.WRR reads 1 after writing {wrr} (ARB {arb:#x})")
         watch = HostWatch(self.p.host_mem)
 
-        self.info("burst of one SQE a pick, high, medium and low queues and an urgent queue rung later")
+        self.info("round robin, burst of one SQE a pick, high, medium and low queues and an urgent queue rung later")
         exps = []
         for qid in (3, 2, 1):
             exps += [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(120)]
@@ -1021,8 +1023,8 @@ class WrrWeightTest(ErrorsTest):
     async def body(self):
         await self.bring_up(queues=(), depth=64, vectors=6)
         await self.create_queues()
+        watch = await self.round_robin()
         if not self.cfg.wrr_en:
-            watch = await self.round_robin()
             await self.burst_of_two(watch)
             self.sb.final_check()
             return

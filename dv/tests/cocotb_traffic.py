@@ -910,13 +910,39 @@ class ReducedFeatureTest(DirectedTest):
             cqe = await self.host.create_io_queue_pair(qid, 256, prio=prio)
             self.check(cqe is not None and cqe.status == SUCCESS, f"queue pair {qid} not created")
         await self.fw.write(R.ARB, 0x80 | 3)
+        sqs = {qid: self.host.sqs[qid] for qid in (3, 4)}
+        reads = []
+
+        def hook(addr, length, arid, cycle):
+            for qid, sq in sqs.items():
+                if sq.base <= addr < sq.base + 64 * sq.depth:
+                    reads.append((qid, length // 64))
+
+        self.p.host_mem.read_hooks.append(hook)
         low = [self.issue(3, Sqe(0x7E, self.cid(3), nsid=1)) for _ in range(96)]
         urgent = [self.issue(4, Sqe(0x7E, self.cid(4), nsid=1)) for _ in range(96)]
         await self.ring(3)
         await self.ring(4)
         await self.wait_done(40_000, low + urgent)
+        self.p.host_mem.read_hooks.remove(hook)
+
+        # Arbitration decides the order of the fetch reads. Completions follow the order in which
+        # the host returns those reads, which the host model draws at random between read IDs.
+        left = {3: 96, 4: 96}
+        repeats = []
+        previous = None
+        for qid, count in reads:
+            other = 7 - qid
+            if qid == previous and 0 < left[other] < 96:
+                repeats.append(qid)
+            left[qid] -= count
+            previous = qid
+        order = "".join("L" if qid == 3 else "U" for qid, _ in reads)
+        self.info("fetch reads, L low and U urgent: %s", order)
+        self.check(reads and not repeats, f"{len(repeats)} fetch reads repeat a queue while the other has SQEs "
+                   f"left, order {order}")
+        self.check(all(count == 0 for count in left.values()), f"SQEs left unfetched or fetched twice: {left}")
         if all(e.completed for e in low + urgent):
             last_urgent = max(e.completed for e in urgent)
             ahead = sum(1 for e in low if e.completed < last_urgent)
             self.info("%d low-priority commands completed before the last urgent one", ahead)
-            self.check(ahead >= 64, f"only {ahead} low-priority commands ahead: the urgent class was honoured")
