@@ -469,9 +469,10 @@ slot hold in a controller reset) are listed with it.
      - The fetch control is a pipeline that starts one fetch every second
        cycle, with an in-flight mask per SQ and up to four CQ reservations
        outstanding. Lower classes are not picked while the admin SQ, or an
-       urgent SQ, waits for its own fetch. One-SQE fetches remain limited by
-       the 32 fetch entries over the host round trip
-       (``doc/known_issues.rst``).
+       urgent SQ, waits for its own fetch. One-SQE fetches are limited by
+       the 32 fetch entries over the host round trip to about 0.08 reads a
+       cycle, above the 0.00669 commands a cycle that the host link carries
+       with 4 KiB reads.
      - ``FetchSmallBurstRateTest``, ``FetchOneSqeSustainTest``,
        ``ArbitrationTest``
    * - FR-7

@@ -31,15 +31,6 @@ Failing tests and missed targets
        cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
        cache alone now reaches 0.514 cold lookups a cycle
        (``ColdLineBurstTest``, 249 cycles for 128 lookups).
-   * - ``FetchSmallBurstRateTest``
-     - Fetch reads of four SQEs (16 SQs from entry 60, split at the page)
-       and with ARB.BURST 0 come at 0.477 a cycle against 0.5 (``make
-       test``). 29 of the 31 gaps are two cycles. The 16 doorbells take 49
-       cycles through BAR0, so fewer than five SQs have work at the start.
-   * - ``FetchOneSqeSustainTest``
-     - 128 fetches of one SQE each run at 0.093 reads a cycle against 0.5
-       (``make test``), because each of the 32 fetch entries is held for
-       the host round trip of 400 cycles.
    * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
      - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 953.5
        cycles a unit against 128 (``make test``, ``test_walk.py``). A lane

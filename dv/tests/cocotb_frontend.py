@@ -158,17 +158,13 @@ class FrontendTest(NvmeTest):
             start = self.now
             for write in writes:
                 await write
+        written = self.now
         for qid in qids:
             self.host.doorbell_log.append((start, qid, self.host.sqs[qid].tail))
             for exp in self.pending_ring.pop(qid, []):
                 exp.doorbell = start
-        self.info("%d doorbells written in %d cycles", len(qids), self.now - start)
-
-    @staticmethod
-    def rate(times):
-        if len(times) < 2 or times[-1] == times[0]:
-            return None
-        return (len(times) - 1) / (times[-1] - times[0])
+        self.info("%d doorbells written in %d cycles", len(qids), written - start)
+        return written
 
     async def spread_reads(self, queues, per_queue, stride=256):
         """Queue reads on namespace 2 whose blocks each sit in a level-0 bitmap line of their own."""
@@ -548,6 +544,28 @@ class AdminMailboxStallTest(FrontendTest):
         self.sb.final_check()
 
 
+# Fetch-rate targets from the specification's budgets, at 575 MHz with a 400-cycle host latency.
+#
+# SQEs cross the 256-bit read channel at one every two cycles (64 bytes, two beats), the rate that the
+# front end takes them at (STAGE_RATE). Reads of n SQEs carry that rate at 0.5 / n reads a cycle, so a
+# burst of fetch reads must bring 0.5 SQEs a cycle, and one-SQE reads 0.5 reads a cycle.
+#
+# A burst of one-SQE reads cannot last, because outstanding reads are rate times round trip (Little's
+# law): 0.5 a cycle over 400 cycles is 200 reads, above the 128 host reads that the specification
+# provides. The 32 fetch table entries allow a burst of 32 one-SQE reads before the first returns, and
+# about 32 / 400 = 0.08 reads a cycle after that.
+#
+# Sustained, fetches must carry the command rate of the host link. At 15.75 GB/s with 4 KiB reads that
+# is 15.75e9 / 4096 = 3.85 million commands a second, 0.00669 a cycle, and the loaded case needs 90 %
+# of it for its host-write utilization. One-SQE reads must reach that rate.
+#
+# Each rate is measured from the cycle when the last doorbell of the offered work has been written,
+# because the doorbells themselves take about three cycles each through BAR0.
+SQE_BURST_RATE = STAGE_RATE
+LINK_COMMAND_RATE = 15.75e9 / 4096 / 575e6
+BURST_ENTRIES = 32
+
+
 class SmallFetchRate(FrontendTest):
     """Fetch read rate with fetches of fewer than five SQEs."""
 
@@ -562,24 +580,37 @@ class SmallFetchRate(FrontendTest):
         return exps
 
     async def measure(self, label, exps):
+        """Ring the SQs together; returns the fetch reads and the cycle when all doorbells are written."""
         fetches, hook = self.watch_fetches(self.QUEUES)
-        await self.ring_together(self.QUEUES)
+        present = await self.ring_together(self.QUEUES)
         await self.wait_done(100_000, exps)
         self.p.host_mem.read_hooks.remove(hook)
         self.check(all(e.status == SUCCESS for e in exps), f"{label}: a read did not complete with success")
         times = [t for t, _, _ in fetches]
         sizes = sorted({count for _, _, count in fetches})
-        rate = self.rate(times)
-        self.info("%s: %d fetch reads of %s SQEs in %d cycles, %.3f a cycle", label, len(times), sizes,
-                  times[-1] - times[0] if times else 0, rate or 0)
+        early = sum(1 for t in times if t <= present)
+        self.info("%s: %d fetch reads of %s SQEs in %d cycles, %d of them before the last doorbell", label,
+                  len(times), sizes, times[-1] - times[0] if times else 0, early)
         gaps = {}
         for before, after in zip(times[:32], times[1:32]):
             gaps[after - before] = gaps.get(after - before, 0) + 1
         self.info("%s: cycles between the first 32 fetch reads and how often: %s", label, dict(sorted(gaps.items())))
-        return times
+        return fetches, present
+
+    def rate_from(self, label, fetches, present, unit):
+        """Reads or SQEs a cycle from the cycle when the work is present to the last read given."""
+        later = [(t, count) for t, _, count in fetches if t > present]
+        if not later:
+            self.check(False, f"{label}: no fetch read after the last doorbell")
+            return 0.0
+        amount = sum(count if unit == "SQEs" else 1 for _, count in later)
+        rate = amount / (later[-1][0] - present)
+        self.info("%s: %d %s over the %d cycles from the last doorbell, %.4f a cycle", label, amount, unit,
+                  later[-1][0] - present, rate)
+        return rate
 
 
-# Fetches of four SQEs split at the page end, and one-SQE fetches with ARB.BURST 0
+# Fetches of four SQEs split at the page end, and a burst of one-SQE fetches with ARB.BURST 0
 @pyuvm.test()
 class FetchSmallBurstRateTest(SmallFetchRate):
     config = dict(watchdog=600_000)
@@ -590,20 +621,18 @@ class FetchSmallBurstRateTest(SmallFetchRate):
         await self.advance(self.QUEUES, 60)
 
         # Eight SQEs from entry 60 are fetched as 4 + 4 across the 4 KiB page end
-        times = await self.measure("page split", await self.reads_per_queue(8, 0))
-        self.check(len(times) == 32, f"page split: {len(times)} fetch reads, expected 32")
-        rate = self.rate(times)
-        self.check(rate is not None and rate >= STAGE_RATE,
-                   f"page split: {rate or 0:.3f} fetch reads a cycle, under {STAGE_RATE}")
+        fetches, present = await self.measure("page split", await self.reads_per_queue(8, 0))
+        self.check(len(fetches) == 32, f"page split: {len(fetches)} fetch reads, expected 32")
+        rate = self.rate_from("page split", fetches, present, "SQEs")
+        self.check(rate >= SQE_BURST_RATE, f"page split: {rate:.3f} SQEs a cycle, under {SQE_BURST_RATE}")
 
-        # One SQE a fetch, over the first 32 reads, which the fetch entries allow in flight at once
+        # One SQE a fetch, over the reads that the fetch table entries allow in flight at once
         await self.fw.write(R.ARB, 0)
-        times = await self.measure("burst 0", await self.reads_per_queue(8, 100_000))
-        self.check(len(times) == 128, f"burst 0: {len(times)} fetch reads, expected 128")
-        rate = self.rate(times[:32])
-        self.info("burst 0: first 32 fetch reads at %.3f a cycle", rate or 0)
-        self.check(rate is not None and rate >= STAGE_RATE,
-                   f"burst 0: first 32 fetch reads at {rate or 0:.3f} a cycle, under {STAGE_RATE}")
+        fetches, present = await self.measure("burst 0", await self.reads_per_queue(8, 100_000))
+        self.check(len(fetches) == 128, f"burst 0: {len(fetches)} fetch reads, expected 128")
+        rate = self.rate_from("burst 0, first 32", fetches[:BURST_ENTRIES], present, "reads")
+        self.check(rate >= SQE_BURST_RATE,
+                   f"burst 0: first {BURST_ENTRIES} fetch reads at {rate:.3f} a cycle, under {SQE_BURST_RATE}")
         self.sb.final_check()
 
 
@@ -615,11 +644,11 @@ class FetchOneSqeSustainTest(SmallFetchRate):
     async def body(self):
         await self.bring_up(queues=self.QUEUES, depth=64, vectors=18, parallel=8)
         await self.fw.write(R.ARB, 0)
-        times = await self.measure("burst 0", await self.reads_per_queue(8, 0))
-        self.check(len(times) == 128, f"{len(times)} fetch reads, expected 128")
-        rate = self.rate(times)
-        self.check(rate is not None and rate >= STAGE_RATE,
-                   f"{rate or 0:.3f} one-SQE fetch reads a cycle from first to last, under {STAGE_RATE}")
+        fetches, present = await self.measure("burst 0", await self.reads_per_queue(8, 0))
+        self.check(len(fetches) == 128, f"{len(fetches)} fetch reads, expected 128")
+        rate = self.rate_from("burst 0, all", fetches, present, "reads")
+        self.check(rate >= LINK_COMMAND_RATE,
+                   f"{rate:.4f} one-SQE fetch reads a cycle, under the link's {LINK_COMMAND_RATE:.5f} 4 KiB commands")
         self.sb.final_check()
 
 

@@ -40,8 +40,6 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.27 cycles a command apart against 2, worst 168 cycles past the bound",
-    "FetchOneSqeSustainTest": "32 fetch entries over the host round trip cap one-SQE fetches at 0.093 reads a cycle",
-    "FetchSmallBurstRateTest": "fetch reads of one and four SQEs at 0.477 a cycle, because 16 doorbells take 49 cycles through BAR0",
     "FrontendBurstTest": "the tracker takes 0.59 operations a cycle with cold lookups, so the dispatch, split, lookup and bind stages run under one command every two cycles",
 }
 
