@@ -167,6 +167,12 @@ queue, has work and waits for its own fetch to issue, the queues of lower
 classes are not picked either, so the pipelined fetch keeps the strict order
 of those classes.
 
+At most seven fetches are between pick and issue: two in the pointer, table
+and limit stages, one in the reservation stage and four reserved. They are
+issued or dropped in pick order, and at most one of them belongs to each
+queue. While the fetch table is full they wait, so the time from a pick to
+its host read depends on when earlier reads return.
+
 A block built without WRR_EN arbitrates exactly as the default build does
 with ARB.WRR clear and CC.AMS 000b, so one doorbell sequence gives the same
 order of fetch reads on both builds.

@@ -22,6 +22,8 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 ADMIN_ABORT = 0x08
 ABORT_ANSWER_CYCLES = 64
 RING_SLACK = 40
+# Fetches that can wait between pick and issue, in pick order (SQ arbiter interface, Arbitration)
+PICKS_WAITING = 7
 PI_TYPE_NAMES = {1: "type 1", 2: "type 2", 3: "type 3"}
 
 
@@ -958,12 +960,15 @@ class WrrWeightTest(ErrorsTest):
         left = dict(totals)
         faults = []
         previous = None
-        for cycle, qid, count in fetches:
-            # A doorbell rung up to RING_SLACK cycles before a read may not have reached the arbiter at
-            # its pick, so the queues seen at every cutoff in that window give a valid next queue
+        for index, (cycle, qid, count) in enumerate(fetches):
+            # The read was picked after the read PICKS_WAITING places earlier was issued, and a doorbell
+            # takes up to RING_SLACK cycles to reach the arbiter, so the queues rung by any cutoff in that
+            # window give a valid next queue
+            earliest = fetches[index - PICKS_WAITING][0] - RING_SLACK if index >= PICKS_WAITING else 0
+            cutoffs = {earliest, cycle} | {r for r in rung.values() if earliest <= r <= cycle}
             wants = set()
-            for slack in range(RING_SLACK + 1):
-                ready = [q for q in sorted(left) if left[q] > 0 and rung[q] <= cycle - slack]
+            for cutoff in cutoffs:
+                ready = [q for q in sorted(left) if left[q] > 0 and rung[q] <= cutoff]
                 if ready and previous is not None:
                     wants.add(next((q for q in ready if q > previous), ready[0]))
             if wants and qid not in wants:
