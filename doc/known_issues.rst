@@ -169,11 +169,9 @@ Weaknesses found by reasoning or probes
        306 when lookups do not wait on parked lookups, measured with a
        changed copy of ``ColdLineBurstTest`` that is not in the suite.
    * - Allocation tracker
-     - The format engine keeps its own copy of each namespace's size, base,
-       format and active bit (about 2,500 flops), filled by watching
-       firmware writes to the namespace table. Rewriting a namespace entry
-       while its format is busy is not allowed and not checked. A DSM
-       command that arrives during a format waits for the format's DONE.
+     - A DSM command that arrives during a format waits for the format's
+       DONE, because the two engines share the insert and hint ports and
+       their records must not mix.
    * - Allocation tracker
      - A second 256-range deallocate right behind a first takes 5,711 cycles
        in the tracker's testbench (``make test``, ``test_trk.py``), about 22

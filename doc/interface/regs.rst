@@ -353,7 +353,12 @@ Configuration bus
 ~~~~~~~~~~~~~~~~~
 
 A firmware write at 0x0100 or above is sent as one ``o_cfg_wr_valid`` cycle
-with the word address and data, and answered OKAY. A firmware read at
+with the word address and data. The owning unit may refuse the write by
+asserting ``i_cfg_wr_refused`` in that same cycle, and the write is then
+answered SLVERR, otherwise OKAY. The response comes no earlier than the
+cycle after the bus write. Only the namespace table refuses writes, those to
+the entry of a namespace under format (see the tracker's Namespace
+attributes). A firmware read at
 0x0100 or above is sent as one ``o_cfg_rd_valid`` cycle. The owning unit
 must answer with ``i_cfg_rd_valid`` one to 16 cycles later. Without an
 answer in 16 cycles the read returns zero with SLVERR. An answer after that

@@ -436,6 +436,12 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - 3:2
      - RO
      - Outcome of the last format (table below). Cleared by ``START``.
+   * - 0x238
+     - ``FMT_STATUS.NSWR``
+     - 4
+     - RO
+     - A write to the table entry of the namespace under format was refused
+       (see Namespace attributes). Cleared by ``START``.
    * - 0x240 + 8i
      - ``RULE80_MASK[i]``
      - 31:0
@@ -534,13 +540,49 @@ be rewritten at any time, because the values are taken at ``START``.
 Namespace attributes
 ~~~~~~~~~~~~~~~~~~~~
 
-The tracker keeps its own copy of the namespace table fields it needs
-(``NSZE``, ``BASE``, ``LBADS4K``, ``META8`` and ``ACTIVE`` of each of the 32
-entries). It takes them from the firmware writes to the namespace table at
-0x3000 + 32n on the configuration bus, so the copy always equals the table.
-A hard reset clears it together with the table. The entry is read at
-``START``, and you must not rewrite the namespace's table entry while its
-format is ``BUSY``.
+The format engine reads ``NSZE``, ``BASE``, ``LBADS4K``, ``META8`` and
+``ACTIVE`` of the namespace from the namespace table of the command table
+(``i_nsi`` and ``i_ns_active``) in the cycle after ``START``, and keeps only
+those values until ``DONE``. A hard reset clears the table.
+
+While ``BUSY`` is 1 the entry of the namespace under format (0x3000 +
+32(``NSID`` − 1), all eight words) is locked. The tracker drives
+``o_ns_lock_valid`` with ``o_ns_lock_ns`` = ``NSID`` − 1 from the cycle
+after ``START`` until ``BUSY`` clears, and the namespace table refuses every
+firmware write to any word of that entry:
+
+* the entry keeps its old value;
+* the firmware port answers the write with SLVERR;
+* ``FMT_STATUS.NSWR`` is set and stays set until the next ``START``.
+
+Writes to every other entry are taken as usual during the format. A
+``START`` with an ``NSID`` of 0 or above 32 locks no entry. The entry of a
+namespace whose ``ACTIVE`` bit is 0 is locked for the few cycles until the
+format ends with ``ERROR`` 1. A write is judged in the cycle it is on the
+configuration bus, so a write in the cycle after ``START`` is already
+refused, and one in the cycle after ``BUSY`` clears is taken.
+
+.. list-table:: Namespace table ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_nsi[32]``
+     - In
+     - Namespace attributes of every entry (``ns_info_t``)
+   * - ``i_ns_active``
+     - In
+     - ``ACTIVE`` bit of every entry
+   * - ``o_ns_lock_valid``
+     - Out
+     - An entry is locked by the running format
+   * - ``o_ns_lock_ns``
+     - Out
+     - Index (``NSID`` − 1) of the locked entry
+   * - ``i_ns_wr_refused``
+     - In
+     - The namespace table refused the write on the bus in this cycle
 
 Checks and clipping
 ~~~~~~~~~~~~~~~~~~~

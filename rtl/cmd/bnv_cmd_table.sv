@@ -22,6 +22,13 @@ module bnv_cmd_table
     output logic o_cfg_rd_valid,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
+    // Namespace table to the format engine
+    output ns_info_t o_ns_info[NUM_NS],
+    output logic [NUM_NS-1:0] o_ns_active,
+    input logic i_ns_lock_valid,
+    input logic [NS_W-1:0] i_ns_lock_ns,
+    output logic o_ns_wr_refused,
+
     // Submission entries
     input  logic i_sqe_valid,
     output logic o_sqe_ready,
@@ -162,10 +169,16 @@ module bnv_cmd_table
       .i_cfg_rd_addr (i_cfg_rd_addr),
       .o_cfg_rd_valid(o_cfg_rd_valid),
       .o_cfg_rd_data (ns_rd_data),
+      .i_lock_valid  (i_ns_lock_valid),
+      .i_lock_ns     (i_ns_lock_ns),
+      .o_wr_refused  (o_ns_wr_refused),
       .o_nsi         (ns_info),
       .o_active      (ns_active),
       .o_mdts        (mdts)
   );
+
+  assign o_ns_info = ns_info;
+  assign o_ns_active = ns_active;
 
   bnv_tag_pool u_tag_pool (
       .clk         (clk),

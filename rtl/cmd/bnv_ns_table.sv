@@ -17,6 +17,11 @@ module bnv_ns_table
     output logic o_cfg_rd_valid,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
+    // Entry locked by a running format
+    input  logic            i_lock_valid,
+    input  logic [NS_W-1:0] i_lock_ns,
+    output logic            o_wr_refused,
+
     // Table contents
     output ns_info_t o_nsi[NUM_NS],
     output logic [NUM_NS-1:0] o_active,
@@ -35,6 +40,7 @@ module bnv_ns_table
   logic [           3:0] mdts_r;
 
   logic                  wr_entry;
+  logic                  wr_locked;
   logic [      NS_W-1:0] wr_ns;
   logic [           2:0] wr_field;
   logic                  rd_entry;
@@ -45,6 +51,10 @@ module bnv_ns_table
   assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
   assign wr_ns = i_cfg_wr.addr[9:5];
   assign wr_field = i_cfg_wr.addr[4:2];
+
+  // Refuse every word of the entry under format
+  assign wr_locked = wr_entry && i_lock_valid && (wr_ns == i_lock_ns);
+  assign o_wr_refused = wr_locked;
 
   // Write the namespace fields
   always_ff @(posedge clk) begin
@@ -60,7 +70,7 @@ module bnv_ns_table
       if (i_cfg_wr_valid && i_cfg_wr.addr == MDTS_ADDR) begin
         mdts_r <= i_cfg_wr.data[3:0];
       end
-      if (wr_entry) begin
+      if (wr_entry && !wr_locked) begin
         case (wr_field)
           3'd0: nsze_r[wr_ns][31:0] <= i_cfg_wr.data;
           3'd1: nsze_r[wr_ns][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
@@ -126,6 +136,8 @@ module bnv_ns_table
   end
 
 `ifndef SYNTHESIS
+  a_refuse_only_entry_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) o_wr_refused |-> wr_entry && i_lock_valid);
   a_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !o_cfg_rd_valid |-> o_cfg_rd_data == '0);
 `endif

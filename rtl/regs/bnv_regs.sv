@@ -64,6 +64,7 @@ module bnv_regs
     // Configuration bus
     output logic o_cfg_wr_valid,
     output cfg_wr_t o_cfg_wr,
+    input logic i_cfg_wr_refused,
     output logic o_cfg_rd_valid,
     output logic [CFG_ADDR_W-1:0] o_cfg_rd_addr,
     input logic i_cfg_rd_valid,
@@ -232,6 +233,7 @@ module bnv_regs
       .o_cfg_wr_req   (fw_cfg_wr_req),
       .o_cfg_wr       (fw_cfg_wr),
       .i_cfg_wr_grant (fw_cfg_wr_grant),
+      .i_cfg_wr_refused(i_cfg_wr_refused),
       .o_cfg_rd_valid (o_cfg_rd_valid),
       .o_cfg_rd_addr  (o_cfg_rd_addr),
       .i_cfg_rd_valid (i_cfg_rd_valid),

@@ -30,6 +30,7 @@ module bnv_regs_fw
     output logic                     o_cfg_wr_req,
     output cfg_wr_t                  o_cfg_wr,
     input  logic                     i_cfg_wr_grant,
+    input  logic                     i_cfg_wr_refused,
     output logic                     o_cfg_rd_valid,
     output logic    [CFG_ADDR_W-1:0] o_cfg_rd_addr,
     input  logic                     i_cfg_rd_valid,
@@ -78,6 +79,7 @@ module bnv_regs_fw
   typedef enum logic [2:0] {
     FW_IDLE,
     FW_WR_CFG,
+    FW_WR_ANSWER,
     FW_BRESP,
     FW_RD_CFG,
     FW_RRESP
@@ -186,8 +188,13 @@ module bnv_regs_fw
         end
         FW_WR_CFG: begin
           if (i_cfg_wr_grant) begin
-            state_r <= FW_BRESP;
+            state_r <= FW_WR_ANSWER;
           end
+        end
+        // Take the owner's refusal while the write is on the bus
+        FW_WR_ANSWER: begin
+          bresp_r <= i_cfg_wr_refused ? RESP_SLVERR : RESP_OKAY;
+          state_r <= FW_BRESP;
         end
         FW_BRESP: begin
           if (i_fw_bready) begin
@@ -314,6 +321,8 @@ module bnv_regs_fw
   ));
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && (aw_take || w_take)));
+  a_refusal_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) i_cfg_wr_refused |-> (state_r == FW_WR_ANSWER));
   a_cfg_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_cfg_rd_valid |-> (state_r == FW_RD_CFG));
 `endif

@@ -206,6 +206,13 @@ module bnv_top
   logic cfg_rsp_valid;
   logic [CFG_DATA_W-1:0] cfg_rsp_data;
 
+  // Namespace table shared with the format engine
+  ns_info_t ns_info[NUM_NS];
+  logic [NUM_NS-1:0] ns_active;
+  logic ns_lock_valid;
+  logic [NS_W-1:0] ns_lock_ns;
+  logic ns_wr_refused;
+
   // Doorbells, MSI-X access and mailbox
   logic sqdb_valid;
   logic sqdb_ready;
@@ -497,6 +504,7 @@ module bnv_top
       .o_fw_irq      (o_fw_irq),
       .o_cfg_wr_valid(cfg_wr_valid),
       .o_cfg_wr      (cfg_wr),
+      .i_cfg_wr_refused(ns_wr_refused),
       .o_cfg_rd_valid(cfg_rd_valid),
       .o_cfg_rd_addr (cfg_rd_addr),
       .i_cfg_rd_valid(cfg_rsp_valid),
@@ -589,6 +597,11 @@ module bnv_top
       .i_cfg_rd_addr   (cfg_rd_addr),
       .o_cfg_rd_valid  (cmd_cfg_rd_valid),
       .o_cfg_rd_data   (cmd_cfg_rd_data),
+      .o_ns_info       (ns_info),
+      .o_ns_active     (ns_active),
+      .i_ns_lock_valid (ns_lock_valid),
+      .i_ns_lock_ns    (ns_lock_ns),
+      .o_ns_wr_refused (ns_wr_refused),
       .i_sqe_valid     (sqe_valid),
       .o_sqe_ready     (sqe_ready),
       .i_sqe           (sqe),
@@ -868,6 +881,11 @@ module bnv_top
       .i_cfg_rd_addr   (cfg_rd_addr),
       .o_cfg_rd_valid  (trk_cfg_rd_valid),
       .o_cfg_rd_data   (trk_cfg_rd_data),
+      .i_nsi           (ns_info),
+      .i_ns_active     (ns_active),
+      .o_ns_lock_valid (ns_lock_valid),
+      .o_ns_lock_ns    (ns_lock_ns),
+      .i_ns_wr_refused (ns_wr_refused),
       .i_op_valid      (trk_valid),
       .o_op_ready      (trk_ready),
       .i_op            (trk),

@@ -21,6 +21,13 @@ module bnv_alloc_tracker
     output logic o_cfg_rd_valid,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
+    // Namespace table
+    input ns_info_t i_nsi[NUM_NS],
+    input logic [NUM_NS-1:0] i_ns_active,
+    output logic o_ns_lock_valid,
+    output logic [NS_W-1:0] o_ns_lock_ns,
+    input logic i_ns_wr_refused,
+
     // Unit operations
     input logic i_op_valid,
     output logic o_op_ready,
@@ -205,6 +212,11 @@ module bnv_alloc_tracker
       .i_rd_addr         (fmt_rd_addr),
       .o_rd_hit          (fmt_rd_hit),
       .o_rd_data         (fmt_rd_data),
+      .i_nsi             (i_nsi),
+      .i_ns_active       (i_ns_active),
+      .o_ns_lock_valid   (o_ns_lock_valid),
+      .o_ns_lock_ns      (o_ns_lock_ns),
+      .i_ns_wr_refused   (i_ns_wr_refused),
       .i_dsm_busy        (dsm_busy),
       .o_hold_dsm        (fmt_hold_dsm),
       .o_owns_port       (fmt_owns_port),

@@ -14,6 +14,15 @@ module bnv_trk_fmt
     output logic o_rd_hit,
     output logic [CFG_DATA_W-1:0] o_rd_data,
 
+    // Namespace table, of which only size, base and block format are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ns_info_t i_nsi[NUM_NS],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_NS-1:0] i_ns_active,
+    output logic o_ns_lock_valid,
+    output logic [NS_W-1:0] o_ns_lock_ns,
+    input logic i_ns_wr_refused,
+
     // DSM engine hand-over
     input  logic i_dsm_busy,
     output logic o_hold_dsm,
@@ -37,7 +46,6 @@ module bnv_trk_fmt
   localparam logic [CFG_ADDR_W-1:0] A_NLB_HI = 16'h0230;
   localparam logic [CFG_ADDR_W-1:0] A_CTRL = 16'h0234;
   localparam logic [CFG_ADDR_W-1:0] A_STATUS = 16'h0238;
-  localparam logic [5:0] NST_PAGE = 6'(FW_NST_BASE >> 10);
   localparam int unsigned NSID_W = 6;
   localparam int unsigned PIECE_SHIFT = 31;
   localparam int unsigned PENDING_W = 6;
@@ -60,45 +68,6 @@ module bnv_trk_fmt
 
   state_e state_r;
 
-  // Namespace copy, written as the namespace table is
-  logic [NSZE_W-1:0] nsze_r[NUM_NS];
-  logic [GLBA_W-1:0] base_r[NUM_NS];
-  logic [NUM_NS-1:0] lbads4k_r;
-  logic [NUM_NS-1:0] meta8_r;
-  logic [NUM_NS-1:0] active_r;
-  logic ns_write;
-  logic [NS_W-1:0] ns_index;
-  logic [2:0] ns_field;
-
-  assign ns_write = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
-  assign ns_index = i_cfg_wr.addr[9:5];
-  assign ns_field = i_cfg_wr.addr[4:2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lbads4k_r <= '0;
-      meta8_r   <= '0;
-      active_r  <= '0;
-      for (int n = 0; n < NUM_NS; n++) begin
-        nsze_r[n] <= '0;
-        base_r[n] <= '0;
-      end
-    end else if (ns_write) begin
-      case (ns_field)
-        3'd0: nsze_r[ns_index][31:0] <= i_cfg_wr.data;
-        3'd1: nsze_r[ns_index][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
-        3'd2: base_r[ns_index][31:0] <= i_cfg_wr.data;
-        3'd3: base_r[ns_index][GLBA_W-1:32] <= i_cfg_wr.data[GLBA_W-33:0];
-        3'd4: begin
-          lbads4k_r[ns_index] <= i_cfg_wr.data[0];
-          meta8_r[ns_index]   <= i_cfg_wr.data[1];
-          active_r[ns_index]  <= i_cfg_wr.data[31];
-        end
-        default: ;
-      endcase
-    end
-  end
-
   // Format registers
   logic [63:0] slba_r;
   logic [63:0] nlb_r;
@@ -107,9 +76,14 @@ module bnv_trk_fmt
   logic busy_r;
   logic done_r;
   logic [1:0] error_r;
+  logic ns_write_refused_r;
   logic start;
 
+  logic start_ns_valid;
+
   assign start = i_cfg_wr_valid && (i_cfg_wr.addr == A_CTRL) && i_cfg_wr.data[31] && !busy_r;
+  assign start_ns_valid = (i_cfg_wr.data[NSID_W-1:0] != '0) &&
+      (i_cfg_wr.data[NSID_W-1:0] <= NSID_W'(NUM_NS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,13 +115,14 @@ module bnv_trk_fmt
       A_NLB_LO: o_rd_data = nlb_r[31:0];
       A_NLB_HI: o_rd_data = nlb_r[63:32];
       A_CTRL: o_rd_data = {23'd0, hint_r, 2'd0, nsid_r};
-      A_STATUS: o_rd_data = {28'd0, error_r, done_r, busy_r};
+      A_STATUS: o_rd_data = {27'd0, ns_write_refused_r, error_r, done_r, busy_r};
       default: o_rd_hit = 1'b0;
     endcase
   end
 
   // Job taken at START
   logic [NS_W-1:0] job_ns_r;
+  logic job_ns_valid_r;
   logic job_hint_r;
   logic [63:0] job_slba_r;
   logic [64:0] job_end_r;
@@ -187,6 +162,7 @@ module bnv_trk_fmt
       done_r <= 1'b0;
       error_r <= ERR_NONE;
       job_ns_r <= '0;
+      job_ns_valid_r <= 1'b0;
       job_hint_r <= 1'b0;
       job_slba_r <= '0;
       job_end_r <= '0;
@@ -210,23 +186,23 @@ module bnv_trk_fmt
             done_r <= 1'b0;
             error_r <= ERR_NONE;
             job_ns_r <= NS_W'(i_cfg_wr.data[NSID_W-1:0] - 1'b1);
+            job_ns_valid_r <= start_ns_valid;
             job_hint_r <= i_cfg_wr.data[8];
             job_slba_r <= slba_r;
             job_end_r <= {1'b0, slba_r} + {1'b0, nlb_r};
             job_to_end_r <= (nlb_r == '0);
-            ns_ok_r <= (i_cfg_wr.data[NSID_W-1:0] != '0) &&
-                (i_cfg_wr.data[NSID_W-1:0] <= NSID_W'(NUM_NS));
+            ns_ok_r <= start_ns_valid;
             state_r <= S_LOOKUP;
           end
         end
 
-        // Read the namespace copy
+        // Take the namespace entry, locked from here to the end
         S_LOOKUP: begin
-          ns_ok_r <= ns_ok_r && active_r[job_ns_r];
-          ns_nsze_r <= nsze_r[job_ns_r];
-          ns_base_r <= base_r[job_ns_r];
-          ns_lbads4k_r <= lbads4k_r[job_ns_r];
-          ns_meta8_r <= meta8_r[job_ns_r];
+          ns_ok_r <= ns_ok_r && i_ns_active[job_ns_r];
+          ns_nsze_r <= i_nsi[job_ns_r].nsze;
+          ns_base_r <= i_nsi[job_ns_r].base;
+          ns_lbads4k_r <= i_nsi[job_ns_r].lbads4k;
+          ns_meta8_r <= i_nsi[job_ns_r].meta8;
           state_r <= S_CHECK;
         end
 
@@ -284,8 +260,9 @@ module bnv_trk_fmt
         end
 
         S_END: begin
-          busy_r  <= 1'b0;
-          done_r  <= 1'b1;
+          busy_r <= 1'b0;
+          done_r <= 1'b1;
+          job_ns_valid_r <= 1'b0;
           state_r <= S_IDLE;
         end
 
@@ -293,6 +270,20 @@ module bnv_trk_fmt
       endcase
     end
   end
+
+  // Flag a refused write to the locked entry until the next START
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ns_write_refused_r <= 1'b0;
+    end else if (start) begin
+      ns_write_refused_r <= 1'b0;
+    end else if (i_ns_wr_refused) begin
+      ns_write_refused_r <= 1'b1;
+    end
+  end
+
+  assign o_ns_lock_valid = busy_r && job_ns_valid_r;
+  assign o_ns_lock_ns = job_ns_r;
 
   // Deallocates of this format not yet accepted by the back end
   always_ff @(posedge clk) begin
@@ -345,6 +336,10 @@ module bnv_trk_fmt
                    o_ins_valid && !i_ins_ready |=> o_ins_valid && $stable(
       o_ins
   ));
+  a_refused_while_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ns_wr_refused |-> o_ns_lock_valid);
+  a_lock_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) o_ns_lock_valid |-> busy_r);
   a_piece_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len_r != '0);
 `endif

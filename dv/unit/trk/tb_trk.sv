@@ -68,8 +68,42 @@ module tb_trk
     input logic i_err_ready,
     output err_rec_t o_err,
     output exc_evt_t o_evt,
-    output logic o_idle
+    output logic o_idle,
+    output logic o_ns_wr_refused
 );
+
+  // Namespace table, as the command table holds it
+  ns_info_t ns_info[NUM_NS];
+  logic [NUM_NS-1:0] ns_active;
+  logic ns_lock_valid;
+  logic [NS_W-1:0] ns_lock_ns;
+  logic ns_rd_valid;
+  logic [CFG_DATA_W-1:0] ns_rd_data;
+  logic trk_rd_valid;
+  logic [CFG_DATA_W-1:0] trk_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] mdts;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bnv_ns_table u_ns_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr      (i_cfg_wr),
+      .i_cfg_rd_valid(i_cfg_rd_valid),
+      .i_cfg_rd_addr (i_cfg_rd_addr),
+      .o_cfg_rd_valid(ns_rd_valid),
+      .o_cfg_rd_data (ns_rd_data),
+      .i_lock_valid  (ns_lock_valid),
+      .i_lock_ns     (ns_lock_ns),
+      .o_wr_refused  (o_ns_wr_refused),
+      .o_nsi         (ns_info),
+      .o_active      (ns_active),
+      .o_mdts        (mdts)
+  );
+
+  assign o_cfg_rd_valid = trk_rd_valid || ns_rd_valid;
+  assign o_cfg_rd_data  = trk_rd_data | ns_rd_data;
 
   bnv_alloc_tracker u_dut (
       .clk(clk),
@@ -79,8 +113,13 @@ module tb_trk
       .i_cfg_wr(i_cfg_wr),
       .i_cfg_rd_valid(i_cfg_rd_valid),
       .i_cfg_rd_addr(i_cfg_rd_addr),
-      .o_cfg_rd_valid(o_cfg_rd_valid),
-      .o_cfg_rd_data(o_cfg_rd_data),
+      .o_cfg_rd_valid(trk_rd_valid),
+      .o_cfg_rd_data(trk_rd_data),
+      .i_nsi(ns_info),
+      .i_ns_active(ns_active),
+      .o_ns_lock_valid(ns_lock_valid),
+      .o_ns_lock_ns(ns_lock_ns),
+      .i_ns_wr_refused(o_ns_wr_refused),
       .i_op_valid(i_op_valid),
       .o_op_ready(o_op_ready),
       .i_op(i_op),

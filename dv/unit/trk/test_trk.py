@@ -12,7 +12,8 @@ from pyuvm import ConfigDB, uvm_test
 from trk_env import TrkConfig, TrkUvmEnv
 from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMSL_HI,
                        DMSL_LO, DSM_CONFLICT, DSM_CTRL, DSM_READ_ONLY, DSM_SIZE_LIMIT,
-                       FMT_BAD_NAMESPACE, FMT_CTRL, FMT_NLB_HI, FMT_NLB_LO, FMT_OK,
+                       FMT_BAD_NAMESPACE, FMT_BUSY, FMT_CTRL, FMT_NLB_HI, FMT_NLB_LO,
+                       FMT_NSWR, FMT_OK, ns_write_refused,
                        FMT_OUTSIDE, FMT_SLBA_HI, FMT_SLBA_LO, FMT_STATUS, NS_TABLE,
                        LBA_RANGE, SUCCESS, TRK_CTRL, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
                        TRK_READ, TRK_STATUS, AllocModel, Limits, Range, dsm_evaluate,
@@ -1285,7 +1286,7 @@ class FormatHardResetTest(TrkTest):
         assert not env.dealloc_requests(), "a deallocate left before the reset"
         await check_lookups(env, model, range(1000, 4000, 8), "after the reset")
 
-        # The namespace copy is cleared with the table, so firmware programs it again
+        # The hard reset clears the namespace table, so firmware programs it again
         await program_namespace(env, namespaces, 2, 3000, 1000)
         await run_format(env, model, namespaces, 2, 0, 0)
         await check_lookups(env, model, range(1000, 4000, 8), "after the repeated format")
@@ -1293,6 +1294,84 @@ class FormatHardResetTest(TrkTest):
         for block in range(1000, 4000):
             assert not env.dram.block_written(0, block), f"block {block} still written in DRAM"
         log(dut, "format repeated after a hard reset, bitmap clean")
+
+
+async def read_namespace(env, nsid):
+    """Read an entry back from the namespace table as (nsze, base, format word)."""
+    entry = NS_TABLE + 32 * (nsid - 1)
+    words = [await env.cfg_read(entry + 4 * k) for k in range(5)]
+    return words[0] | words[1] << 32, words[2] | words[3] << 32, words[4]
+
+
+@pyuvm.test()
+class FormatNamespaceTableTest(TrkTest):
+    """A format takes the namespace table entry at START, and the entry is locked while BUSY."""
+
+    config = dict(seed=45)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        namespaces = {}
+        await program_namespace(env, namespaces, 6, 3000, 2048, lbads4k=1, meta8=1)
+        await program_namespace(env, namespaces, 7, 1500, 8192)
+        await write_blocks(env, model, 2048, 2048 + 3000)
+        await write_blocks(env, model, 8192, 8192 + 1500)
+
+        # Values at START reach the deallocate request
+        await run_format(env, model, namespaces, 6, 100, 200)
+        last = env.dealloc_requests()[-1]
+        assert (last["lbads4k"], last["meta8"]) == (1, 1), "block format not taken from the table"
+        await program_namespace(env, namespaces, 6, 2500, 4096)
+        await write_blocks(env, model, 4096, 4096 + 2500)
+        await run_format(env, model, namespaces, 6, 0, 0)
+        last = env.dealloc_requests()[-1]
+        assert (last["glba"], last["nblocks"], last["lbads4k"], last["meta8"]) == \
+            (4096, 2500, 0, 0), "rewritten entry not taken at the next START"
+        log(dut, "two formats took the table entry as it stood at START")
+
+        # Every word of the busy namespace's entry is refused, the other entries are written
+        env.be_ready_hold = True
+        before = len(env.dealloc_requests())
+        await start_format(env, 7, 0, 0)
+        assert (await env.cfg_read(FMT_STATUS)) & (FMT_BUSY | FMT_NSWR) == FMT_BUSY, \
+            "format not busy, or NSWR set, before any rewrite"
+        kept = await read_namespace(env, 7)
+        env.ns_refused.clear()
+        tried = []
+        for word, value in enumerate([40, 0, 1 << 20, 0, 3, 0x5A5A, 0xA5A5, 0xFFFF_FFFF]):
+            addr = NS_TABLE + 32 * 6 + 4 * word
+            await env.cfg_write(addr, value)
+            tried.append(addr)
+        other = NS_TABLE + 32 * 5
+        await env.cfg_write(other, 2600)
+        tried.append(other)
+        expect = [addr for addr in tried if ns_write_refused(addr, 7)]
+        assert env.ns_refused == expect, f"refused writes {env.ns_refused}, model {expect}"
+        assert await read_namespace(env, 7) == kept, "locked entry changed"
+        assert (await read_namespace(env, 6))[0] == 2600, "write to another entry refused"
+        namespaces[6] = (2600, 4096, True)
+        status = await env.cfg_read(FMT_STATUS)
+        assert status & (FMT_BUSY | FMT_NSWR) == FMT_BUSY | FMT_NSWR, \
+            f"FMT_STATUS {status:#x} after refused writes"
+        env.be_ready_hold = False
+        assert await wait_format(env) == FMT_OK
+        deallocs = env.dealloc_requests()[before:]
+        assert [(d["ns"], d["glba"], d["nblocks"]) for d in deallocs] == [(6, 8192, 1500)], \
+            "format ran with a refused rewrite"
+        model.deallocate(8192, 1500)
+        assert (await env.cfg_read(FMT_STATUS)) & FMT_NSWR, "NSWR cleared before the next START"
+        log(dut, f"{len(expect)} writes to the busy entry refused and flagged, the other written")
+
+        # Once DONE the entry is written again, and START clears NSWR
+        env.ns_refused.clear()
+        await program_namespace(env, namespaces, 7, 1200, 8192)
+        assert not env.ns_refused, "write after DONE refused"
+        assert (await read_namespace(env, 7))[0] == 1200
+        await run_format(env, model, namespaces, 7, 0, 0)
+        assert not (await env.cfg_read(FMT_STATUS)) & FMT_NSWR, "START left NSWR set"
+        await check_lookups(env, model, list(range(2048, 2048 + 3000, 8)) +
+                            list(range(8192, 8192 + 1500, 8)), "after the formats")
+        log(dut, "entry writable after DONE, NSWR cleared by START")
 
 
 def test_trk():
@@ -1310,7 +1389,7 @@ def test_trk():
     build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "trk").resolve()
     files = [rtl_root / "rtl/pkg/bnv_pkg.sv", rtl_root / "rtl/common/bnv_fifo.sv",
              rtl_root / "rtl/common/bnv_ram_sp_model.sv", rtl_root / "rtl/common/bnv_ram_sp.sv",
-             rtl_root / "rtl/common/bnv_ram_1r1w.sv"]
+             rtl_root / "rtl/common/bnv_ram_1r1w.sv", rtl_root / "rtl/cmd/bnv_ns_table.sv"]
     files += [rtl_root / line.strip()
               for line in (rtl_root / "rtl/trk/trk.f").read_text().split()]
     files += [here / "tb_trk.sv"]

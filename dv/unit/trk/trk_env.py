@@ -164,6 +164,8 @@ class TrkHarness(uvm_component):
         self.cfg_writes = deque()
         self.cfg_read_wait = None
         self.cfg_read_data = None
+        self.cfg_driven = None
+        self.ns_refused = []
         self.enable = 1
         self.rsp_ready_hold = False
         self.be_ready_hold = False
@@ -250,6 +252,11 @@ class TrkHarness(uvm_component):
 
     def _cfg_cycle(self):
         dut = self.dut
+        # The namespace table refuses a write in the cycle it is on the bus
+        if int(dut.o_ns_wr_refused.value):
+            assert self.cfg_driven is not None, "namespace table refused a cycle without a write"
+            self.ns_refused.append(self.cfg_driven)
+        self.cfg_driven = None
         dut.i_cfg_wr_valid.value = 0
         dut.i_cfg_rd_valid.value = 0
         if int(dut.o_cfg_rd_valid.value) and self.cfg_read_wait is not None:
@@ -261,6 +268,7 @@ class TrkHarness(uvm_component):
             if item[0] == "w":
                 dut.i_cfg_wr_valid.value = 1
                 dut.i_cfg_wr.value = CFG_WR.pack(addr=item[1], data=item[2])
+                self.cfg_driven = item[1]
             else:
                 dut.i_cfg_rd_valid.value = 1
                 dut.i_cfg_rd_addr.value = item[1]

@@ -72,8 +72,13 @@ FMT_CTRL = 0x234
 FMT_STATUS = 0x238
 NS_TABLE = 0x3000
 
-# Format outcome codes and piece size
+NS_ENTRY_BYTES = 32
+
+# Format outcome codes, status bits and piece size
 FMT_OK, FMT_BAD_NAMESPACE, FMT_OUTSIDE = range(3)
+FMT_BUSY = 1 << 0
+FMT_DONE = 1 << 1
+FMT_NSWR = 1 << 4
 FMT_PIECE = 1 << 31
 
 
@@ -169,6 +174,17 @@ def format_evaluate(nsid, slba, nlb, namespaces):
         pieces.append((slba, length))
         slba += length
     return FMT_OK, pieces
+
+
+def ns_write_refused(addr, busy_nsid):
+    """True when a write to addr hits the table entry of the namespace whose format is busy.
+
+    busy_nsid is the NSID of the running format, or None when no format is busy.
+    """
+    if busy_nsid is None or not 1 <= busy_nsid <= 32:
+        return False
+    entry = NS_TABLE + NS_ENTRY_BYTES * (busy_nsid - 1)
+    return entry <= addr < entry + NS_ENTRY_BYTES
 
 
 class AllocModel:
