@@ -20,7 +20,7 @@ Every operation passes one in-order pipeline.
      - Work
    * - Issue
      - Picks one operation a cycle. Firmware commands come first, then the
-       unit queue (four entries), then DSM inserts, and the walker takes any
+       unit queue (eight entries), then DSM inserts, and the walker takes any
        cycle left over. The walker goes ahead of units and inserts while an
        operation waits for a free table entry or a drain.
    * - Compare 1
@@ -819,7 +819,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 25 tests pass with fixed seeds. The build directory is
+All 27 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -832,18 +832,23 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.518 lookups a cycle (3,864 cycles), 48 DRAM reads outstanding
+     - 0.511 lookups a cycle (3,915 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
-     - 90 cycles
+     - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
      - 471 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 249 cycles (0.514 lookups a cycle), 128 DRAM reads
+     - 243 cycles (0.527 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
+   * - A lookup and a read of each of 128 commands on cold level-0 lines,
+       offered back to back, each read eight lookups behind its own
+       (``ColdMixBurstTest``)
+     - 256 operations taken in 256 cycles (1.0 a cycle)
+     - 0.95 operations a cycle
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
      - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
      - 648 cycles (4.5 a lookup plus 72)
@@ -851,7 +856,7 @@ compare and decide stages and were not run since.
      - 186 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 690 cycles, all 48 miss IDs in use
+     - 687 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
@@ -860,10 +865,10 @@ compare and decide stages and were not run since.
      - 5,711 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 28 cycles to its answer
+     - 26 cycles to its answer
      -
    * - Insert into a full table
-     - 37 cycles from job to done for a four-range DSM
+     - 50 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
      - 941 cycles
@@ -873,16 +878,23 @@ compare and decide stages and were not run since.
      - 41 cycles
      -
    * - Firmware ``FLUSH`` behind that format and four others
-     - 512 cycles
+     - 525 cycles
      -
 
 The sustained rate of cold lookups is limited by the 48 miss IDs and park
 entries (see Parked operations and misses). A cold lookup takes about 80
 cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
 bound of 0.25 for random lookups leaves room for the level 1 misses of the
-first lookups and for set conflicts. In ``ColdLineBurstTest`` the table
-pipeline hands over four lookups in every five cycles, and all 48 park
-entries are in use from the first fill until the last lookup is parked. Its
+first lookups and for set conflicts. A unit operation holds its place in the
+eight-entry unit queue for four cycles, from the cycle after it is taken
+until it leaves the table stage, because a squash replays the queue from
+its head. Eight entries therefore let the issue stage take one operation a
+cycle while the cache takes each one, and reads go on to the back-end
+queue while the cold lookups ahead of them are parked in the cache. With four
+entries the pipeline took four operations in every five cycles
+(``ColdMixBurstTest`` gave 0.803 a cycle). In ``ColdLineBurstTest`` all 48
+park entries are in use from the first fill until the last lookup is
+parked. Its
 lookups share the level 1 and level 2 lines, so they replay in arrival order.
 This costs no cycles there, because the 60-cycle reads return in the order they
 were issued. With the fills out of order, a lookup would wait for the fills of

@@ -41,8 +41,8 @@ module bnv_trk_pipe
     output logic o_busy
 );
 
-  localparam int unsigned IQ_DEPTH = 4;
-  localparam int unsigned IQ_PTR_W = 3;
+  localparam int unsigned IQ_DEPTH = 8;
+  localparam int unsigned IQ_PTR_W = 4;
 
   // Unit operation queue, replayed from its head after a squash
   trk_op_t iq_mem_r[IQ_DEPTH];

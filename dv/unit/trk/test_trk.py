@@ -765,6 +765,9 @@ MISS_IDS = 48
 # identifiers over a 72-cycle turnaround allow one lookup every 4.5 cycles.
 COLD_BURST = 128
 COLD_LINE_CYCLES = 2 * COLD_BURST
+# Operations a cycle that the front end offers when a command arrives every two cycles
+MIX_RATE_MIN = 0.95
+MIX_READ_LAG = 8
 COLD_PATH_CYCLES = int(4.5 * COLD_BURST) + 72
 
 
@@ -866,6 +869,46 @@ class ColdLineBurstTest(TrkTest):
         assert reads == COLD_BURST, f"{reads} DRAM reads for {COLD_BURST} cold level-0 lines"
         assert drain <= COLD_LINE_CYCLES, \
             f"{COLD_BURST} cold lookups took {drain} cycles, bound {COLD_LINE_CYCLES}"
+
+
+@pyuvm.test()
+class ColdMixBurstTest(TrkTest):
+    """A lookup and a read of each of 128 commands on cold level-0 lines, offered back to back."""
+
+    config = dict(seed=32, busy=0)
+
+    async def body(self, dut, env):
+        rng = random.Random(32)
+        model = AllocModel()
+        base = (6 << 24) + (9 << 16)
+        lines = [base // 256 + i for i in range(COLD_BURST)]
+        await warm_bitmap(env, model, lines)
+        await env.op(TRK_LOOKUP, base + 200 * 256, 8)
+        await env.idle()
+        env.dram.extra = 0
+        glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
+        # The front end sends a command's read a few lookups behind its lookup
+        order = []
+        for i, glba in enumerate(glbas):
+            order.append((TRK_LOOKUP, glba))
+            if i >= MIX_READ_LAG:
+                order.append((TRK_READ, glbas[i - MIX_READ_LAG]))
+        order += [(TRK_READ, glba) for glba in glbas[-MIX_READ_LAG:]]
+        accepts = len(env.op_accepts)
+        reads = len([r for r in env.be_log if r["op"] == BE_READ])
+        pending = [(op, glba, env.send_op(op, glba, 8)) for op, glba in order]
+        for op, glba, (event, answer) in pending:
+            await event.wait()
+            if op == TRK_LOOKUP:
+                assert answer["dealloc"] == model.lookup(glba, 8), f"lookup at {glba}"
+        taken = env.op_accepts[accepts:]
+        span = taken[-1] - taken[0] + 1
+        rate = len(taken) / span
+        log(dut, f"{len(taken)} operations (a cold lookup and a read of each of {COLD_BURST} "
+                 f"commands) taken in {span} cycles: {rate:.3f} a cycle")
+        got = [r["glba"] for r in env.be_log if r["op"] == BE_READ][reads:]
+        assert got == [glba for op, glba in order if op == TRK_READ], "back-end reads out of order"
+        assert rate >= MIX_RATE_MIN, f"{rate:.3f} operations a cycle, bound {MIX_RATE_MIN}"
 
 
 @pyuvm.test()

@@ -166,6 +166,7 @@ class TrkHarness(uvm_component):
         self.cfg_read_data = None
         self.cfg_driven = None
         self.ns_refused = []
+        self.op_accepts = []
         self.enable = 1
         self.rsp_ready_hold = False
         self.be_ready_hold = False
@@ -284,6 +285,8 @@ class TrkHarness(uvm_component):
             dut.i_op.value = TRK_OP.pack(**self.cur_op)
         dut.i_op_valid.value = 1 if self.cur_op is not None else 0
         self.op_sent = self.cur_op is not None and bool(int(dut.o_op_ready.value))
+        if self.op_sent:
+            self.op_accepts.append(self.cycle)
 
     def _rsp_cycle(self):
         dut = self.dut
