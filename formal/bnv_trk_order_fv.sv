@@ -60,8 +60,13 @@ module bnv_trk_order_fv
   logic  [$clog2(ENTRIES):0] used;
   logic                      busy;
 
+  // The unit queue at its product depth
+  localparam int unsigned IQ_DEPTH = 8;
+  localparam int unsigned IQ_PTR_W = $clog2(IQ_DEPTH) + 1;
+
   bnv_trk_pipe #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES (ENTRIES),
+      .IQ_DEPTH(IQ_DEPTH)
   ) u_pipe (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -303,29 +308,30 @@ module bnv_trk_order_fv
         (op.kind == POP_FLUSH);
   endfunction
 
-  logic [2:0] iq_live;
-  logic [2:0] iq_issued;
-  logic [3:0] iq_slot_ok;
+  logic [IQ_PTR_W-1:0] iq_live;
+  logic [IQ_PTR_W-1:0] iq_issued;
+  logic [IQ_DEPTH-1:0] iq_slot_ok;
 
   logic c1_queued;
   logic c2_queued;
   logic t_queued;
-  logic [2:0] iq_in_flight;
+  logic [IQ_PTR_W-1:0] iq_in_flight;
 
   assign iq_live = u_pipe.iq_tail_r - u_pipe.iq_head_r;
   assign iq_issued = u_pipe.iq_issue_r - u_pipe.iq_head_r;
   assign c1_queued = c1_valid && from_queue(c1_op);
   assign c2_queued = c2_valid && from_queue(c2_op);
   assign t_queued = t_valid && from_queue(t_op);
-  assign iq_in_flight = 3'(c1_queued) + 3'(c2_queued) + 3'(t_queued);
+  assign iq_in_flight = IQ_PTR_W'(c1_queued) + IQ_PTR_W'(c2_queued) + IQ_PTR_W'(t_queued);
 
+  // Slots outside the live part of the queue may hold anything
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < IQ_DEPTH; i++) begin
       trk_op_t op;
-      logic [2:0] pos;
+      logic [IQ_PTR_W-1:0] pos;
       op = u_pipe.iq_mem_r[i];
-      pos = 3'(i) - u_pipe.iq_head_r;
-      iq_slot_ok[i] = ((pos[1:0] >= iq_live[1:0]) && !iq_live[2]) ||
+      pos = IQ_PTR_W'(i) - u_pipe.iq_head_r;
+      iq_slot_ok[i] = ((pos[IQ_PTR_W-2:0] >= iq_live[IQ_PTR_W-2:0]) && !iq_live[IQ_PTR_W-1]) ||
           ((op.nblocks != '0) && (op.nblocks <= UNIT_CNT_W'(UNIT_BLOCKS)) &&
            ((9'(op.glba[LINE_SHIFT-1:0]) + 9'(op.nblocks)) <= 9'(LINE_BITS)));
     end
@@ -446,7 +452,7 @@ module bnv_trk_order_fv
   assign c2_ok = stage_ok(c2_valid, c2_op);
   assign t_ok = stage_ok(t_valid, t_op);
   assign flow_stages = c1_ok && c2_ok && t_ok;
-  assign flow_queue = (iq_issued <= iq_live) && (iq_live <= 3'd4) &&
+  assign flow_queue = (iq_issued <= iq_live) && (iq_live <= IQ_PTR_W'(IQ_DEPTH)) &&
       (iq_issued == iq_in_flight) && (iq_slot_ok == '1);
 
   // Every operation that may take an entry has a free one reserved

@@ -55,6 +55,45 @@ module bnv_trk_cache
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
+  localparam int unsigned WAITQ_DEPTH = 28;
+
+  // Operations wait here while the compare stage is held, so that the table stage keeps moving
+  // reads past cold lookups. Only the short queue behind it feeds the compare stage, which keeps
+  // its head a four-way select.
+  logic waitq_valid;
+  logic waitq_ready;
+  cop_t waitq_head;
+  logic waitq_push;
+  logic waitq_pop;
+  logic [$clog2(WAITQ_DEPTH+1)-1:0] waitq_count;
+  logic opq_in_valid;
+  logic opq_in_ready;
+  cop_t opq_in;
+  logic to_opq;
+
+  // Go straight to the head queue while nothing waits
+  assign to_opq = (waitq_count == '0) && opq_in_ready;
+  assign waitq_push = i_cop_valid && !to_opq;
+  assign waitq_pop = !to_opq && waitq_valid && opq_in_ready;
+  assign o_cop_ready = to_opq || waitq_ready;
+  assign opq_in_valid = to_opq ? i_cop_valid : waitq_valid;
+  assign opq_in = to_opq ? i_cop : waitq_head;
+
+  bnv_fifo #(
+      .WIDTH($bits(cop_t)),
+      .DEPTH(WAITQ_DEPTH)
+  ) u_waitq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(waitq_push),
+      .o_ready(waitq_ready),
+      .i_data (i_cop),
+      .o_valid(waitq_valid),
+      .i_ready(waitq_pop),
+      .o_data (waitq_head),
+      .o_count(waitq_count)
+  );
 
   // Operation queue, whose head is the compare stage
   logic opq_valid;
@@ -69,9 +108,9 @@ module bnv_trk_cache
       .clk    (clk),
       .rst_n  (rst_n),
       .i_clear(1'b0),
-      .i_valid(i_cop_valid),
-      .o_ready(o_cop_ready),
-      .i_data (i_cop),
+      .i_valid(opq_in_valid),
+      .o_ready(opq_in_ready),
+      .i_data (opq_in),
       .o_valid(opq_valid),
       .i_ready(opq_pop),
       .o_data (opq_head),
@@ -717,10 +756,12 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || b_valid_r || !answers_empty || !quiet || !fw_idle ||
-      !miss_idle;
+  assign o_busy = (opq_count != '0) || (waitq_count != '0) || b_valid_r || !answers_empty ||
+      !quiet || !fw_idle || !miss_idle;
 
 `ifndef SYNTHESIS
+  a_waitq_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) waitq_valid |-> !to_opq);
   a_cop_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
   a_fill_known :

@@ -5,6 +5,9 @@ module bnv_trk_pipe
   import bnv_trk_pkg::*;
 #(
     parameter  int unsigned ENTRIES = PT_ENTRIES,
+    // Eight entries cover the four cycles that a unit operation holds its entry
+    parameter  int unsigned IQ_DEPTH = 8,
+    localparam int unsigned IQ_PTR_W = $clog2(IQ_DEPTH) + 1,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
 ) (
@@ -40,9 +43,6 @@ module bnv_trk_pipe
     output logic [ENTRY_W:0] o_used,
     output logic o_busy
 );
-
-  localparam int unsigned IQ_DEPTH = 8;
-  localparam int unsigned IQ_PTR_W = 4;
 
   // Unit operation queue, replayed from its head after a squash
   trk_op_t iq_mem_r[IQ_DEPTH];
