@@ -63,8 +63,8 @@ Allocation tracker ordering
 ---------------------------
 
 ``formal/bnv_trk_order_fv.sv`` drives ``bnv_trk_pipe`` (issue, both compare
-stages, the table stage and the table) with ``ENTRIES = 4`` and the full
-36-bit block index. The back-end queue and the bitmap stage are free
+stages, the table stage and the table) with ``ENTRIES = 4``, the unit queue
+at its product depth of eight entries and the full 36-bit block index. The back-end queue and the bitmap stage are free
 ``ready`` inputs, and unit operations, DSM inserts, ``RELOAD`` and firmware
 ``FLUSH`` arrive in any cycle. A unit operation covers one to eight blocks
 inside one 256-block line, and an insert covers a nonempty range whose length
@@ -282,6 +282,10 @@ processes, and the wall time includes the wait for a core.
 The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time. On
 the same machine at a load average of about 22, one run took 6.6 minutes,
 with ``trk_order written`` alone at 259 s, well inside its limit.
+After the unit queue went from four to eight entries, the seven
+``trk_order`` tasks were run again on their own with ``sby`` at a load
+average of about 24, and all passed, taking 8, 18, 54, 19, 124, 5 and 36 s
+of process time in the order of the table.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no

@@ -18,19 +18,20 @@ Failing tests and missed targets
        SQs)
      - Miss the rate of one command per two cycles from SQE arrival to the
        first back-end request (``make test``). The SQEs arrive over 284
-       cycles and the first back-end requests follow over 517 cycles, 4.07
-       cycles a command, and 117 of the 128 are later than the rate-latency
-       bound, the worst by 150 cycles (``SqeBurstTest``). While work is
-       offered, the tracker takes 0.602 operations a cycle against the 1.0
-       that a lookup and a read of each command need, and the lookup, slot
-       bind and dispatch stages run at 0.355, 0.319 and 0.494 a cycle
-       behind it (``FrontendBurstTest``). The stages up to validation take one
-       command a cycle while offered. The key stage and the dispatch queue
-       run at exactly one command per two cycles with no margin, and the
-       tracker's table pipeline hands the cache four lookups in every five
-       cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
-       cache alone now reaches 0.514 cold lookups a cycle
-       (``ColdLineBurstTest``, 249 cycles for 128 lookups).
+       cycles and the first back-end requests follow over 497 cycles, 3.91
+       cycles a command, the worst 130 cycles past the rate-latency bound
+       (``SqeBurstTest``). The limit is the cold lookups' bitmap line reads,
+       one every 3.28 cycles, because the testbench's DRAM model leaves two
+       idle cycles after each single-beat read. Lookup answers therefore
+       leave the tracker at 0.296 a cycle, and slot bind runs at 0.353 a
+       cycle while offered
+       (``FrontendBurstTest``). The tracker takes 0.914 operations a cycle
+       while offered, and 1.0 in its own testbench (``ColdMixBurstTest``).
+       With the DRAM model returning reads back to back, measured with a
+       changed copy of the testbench settings that is not in the suite,
+       ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
+       bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
+       cycle while offered.
    * - ``WrrWeightTest`` and ``ReducedFeatureTest`` on the build without
        WRR
      - Fail since the fetch control was pipelined, and pass on the default

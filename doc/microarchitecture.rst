@@ -205,39 +205,45 @@ low figures is where you look for the limit.
      - 1.000
      - 0.447
    * - Dispatch queue (``disp``)
-     - 0.494
-     - 0.347
+     - 0.908
+     - 0.429
    * - Unit split (units into the lookahead ring)
-     - 0.464
-     - 0.347
+     - 0.889
+     - 0.428
    * - Tracker lookup (``TRK_LOOKUP`` into the tracker issue)
-     - 0.355
-     - 0.296
+     - 0.715
+     - 0.421
    * - Lookup answers
      - no ready
-     - 0.293
+     - 0.296
    * - Slot bind
-     - 0.319
-     - 0.246
+     - 0.353
+     - 0.256
    * - Tracker operations (lookups and reads into the tracker)
-     - 0.602
-     - 0.418
+     - 0.914
+     - 0.431
    * - Back-end request
      - 1.000
-     - 0.246
+     - 0.256
 
 The first three stages see the SQEs at the rate the host returns them (0.447
 a cycle, with gaps between reads) and never hold them. The tracker takes
-0.602 operations a cycle while offered, against the 1.0 that two operations a
-command need. Its cache alone takes 0.514 cold lookups a cycle
-(``test_trk.py``, ``ColdLineBurstTest``), but the table pipeline in front of
-it hands over at most four operations in every five cycles, and reads of
-units that already hold a slot share that input with the lookups. The
-lookahead's four-entry lookup queue then fills, and the unit split and the
-dispatch queue wait behind it. The 128th back-end request leaves 338 cycles
-after the last SQE, and the test fails on the stages behind the tracker. The
-key stage and the dispatch queue each run at exactly one command every two
-cycles when they limit, with no margin.
+0.914 operations a cycle while offered. Its unit queue holds eight
+operations, which covers the four cycles each one holds its place, so the
+table pipeline takes one operation a cycle, and operations wait for the
+cache's compare stage in a 32-entry queue behind the table stage, so reads
+go on to the back end while cold lookups wait. In its own testbench the
+tracker takes a cold lookup and a read of each of 128 commands at 1.0
+operations a cycle (``test_trk.py``, ``ColdMixBurstTest``). Here the lookup
+answers leave at 0.296 a cycle, because every lookup needs a bitmap line
+read and the DRAM model returns one every 3.28 cycles (two idle cycles after
+each single-beat read). Slot bind waits for the answers, and the 128th
+back-end request leaves 319 cycles after the last SQE. With the DRAM model
+set to return reads back to back (a changed copy of the testbench settings,
+not in the suite), the tracker takes 1.0 operations a cycle while offered,
+``SqeBurstTest`` passes, and slot bind at 0.339 a cycle while offered is the
+only stage under the rate. The key stage and the dispatch queue each run at
+exactly one command every two cycles when they limit, with no margin.
 
 The fetch control starts one fetch every second cycle whatever its size, and a
 queue is picked again once its previous fetch has issued, nine cycles after

@@ -135,7 +135,12 @@ the cycle it arrives, and a read that needs the same bank waits, so with
 consecutive lines in one bank the fills of a burst would hold off the reads of
 the lines just before them.
 
-The cache is a pipeline that takes one operation a cycle.
+The cache is a pipeline that takes one operation a cycle. Its input queue
+holds 32 operations in table-stage order. The last four feed the compare
+stage, and the other 28 take operations while the compare stage is held
+(all miss identifiers or park entries in use), so that the table stage
+keeps passing reads, which need no cache operation, to the back-end queue.
+The 28 waiting entries are about 3,300 flops.
 
 .. list-table::
    :header-rows: 1
