@@ -772,7 +772,7 @@ Errors, resets and modes
        finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
    * - Hard reset
      - Table, cache, parked operations, queued error records, level 3, a
-       format in progress and the namespace copy are lost. You must write
+       format in progress and its namespace values are lost. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -815,11 +815,13 @@ Verification
 ------------
 
 The testbench in ``dv/unit/trk`` drives the tracker with cocotb, pyuvm and
-Verilator (``pytest dv/unit/trk/test_trk.py``). Each test is a ``uvm_test``
+Verilator (``pytest dv/unit/trk/test_trk.py``). Its harness also holds the
+namespace table of the command table (``bnv_ns_table``) on the same
+configuration bus, wired to the format engine as at the top level. Each test is a ``uvm_test``
 that puts its seed and backpressure settings in the configuration database,
 and the ``uvm_env`` builds the harness component from them. Its model in ``trk_model.py`` gives the
-deallocated mask of every lookup, the DSM status, hint records and
-deallocate requests, and a back end that applies the request stream per
+deallocated mask of every lookup, the DSM status, hint records,
+deallocate requests and the namespace table writes refused during a format, and a back end that applies the request stream per
 block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
