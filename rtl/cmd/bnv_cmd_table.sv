@@ -177,7 +177,7 @@ module bnv_cmd_table
       .o_mdts        (mdts)
   );
 
-  assign o_ns_info = ns_info;
+  assign o_ns_info   = ns_info;
   assign o_ns_active = ns_active;
 
   bnv_tag_pool u_tag_pool (

@@ -33,9 +33,9 @@ module bnv_ns_table
   localparam logic [3:0] MDTS_RESET = 4'd5;
   localparam logic [12:0] FORMAT_MASK = 13'h1777;
 
-  logic [    NSZE_W-1:0] nsze_r   [NUM_NS];
-  logic [    GLBA_W-1:0] base_r   [NUM_NS];
-  logic [          12:0] format_r [NUM_NS];
+  logic [    NSZE_W-1:0] nsze_r    [NUM_NS];
+  logic [    GLBA_W-1:0] base_r    [NUM_NS];
+  logic [          12:0] format_r  [NUM_NS];
   logic [    NUM_NS-1:0] active_r;
   logic [           3:0] mdts_r;
 

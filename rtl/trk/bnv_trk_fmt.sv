@@ -78,7 +78,6 @@ module bnv_trk_fmt
   logic [1:0] error_r;
   logic ns_write_refused_r;
   logic start;
-
   logic start_ns_valid;
 
   assign start = i_cfg_wr_valid && (i_cfg_wr.addr == A_CTRL) && i_cfg_wr.data[31] && !busy_r;

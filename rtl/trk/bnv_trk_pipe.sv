@@ -4,12 +4,12 @@ module bnv_trk_pipe
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = PT_ENTRIES,
+    parameter  int unsigned ENTRIES  = PT_ENTRIES,
     // Eight entries cover the four cycles that a unit operation holds its entry
     parameter  int unsigned IQ_DEPTH = 8,
     localparam int unsigned IQ_PTR_W = $clog2(IQ_DEPTH) + 1,
-    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
-    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
+    localparam int unsigned ENTRY_W  = $clog2(ENTRIES),
+    localparam int unsigned SCAN_W   = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
 ) (
     input logic clk,
     input logic rst_n,
