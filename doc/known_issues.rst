@@ -18,19 +18,20 @@ Failing tests and missed targets
        SQs)
      - Miss the rate of one command per two cycles from SQE arrival to the
        first back-end request (``make test``). The SQEs arrive over 284
-       cycles and the first back-end requests follow over 517 cycles, 4.07
-       cycles a command, and 117 of the 128 are later than the rate-latency
-       bound, the worst by 150 cycles (``SqeBurstTest``). While work is
-       offered, the tracker takes 0.602 operations a cycle against the 1.0
-       that a lookup and a read of each command need, and the lookup, slot
-       bind and dispatch stages run at 0.355, 0.319 and 0.494 a cycle
-       behind it (``FrontendBurstTest``). The stages up to validation take one
-       command a cycle while offered. The key stage and the dispatch queue
-       run at exactly one command per two cycles with no margin, and the
-       tracker's table pipeline hands the cache four lookups in every five
-       cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
-       cache alone now reaches 0.514 cold lookups a cycle
-       (``ColdLineBurstTest``, 249 cycles for 128 lookups).
+       cycles and the first back-end requests follow over 497 cycles, 3.91
+       cycles a command, the worst 130 cycles past the rate-latency bound
+       (``SqeBurstTest``). The limit is the cold lookups' bitmap line reads,
+       one every 3.28 cycles, because the testbench's DRAM model leaves two
+       idle cycles after each single-beat read. Lookup answers therefore
+       leave the tracker at 0.296 a cycle, and slot bind runs at 0.353 a
+       cycle while offered
+       (``FrontendBurstTest``). The tracker takes 0.914 operations a cycle
+       while offered, and 1.0 in its own testbench (``ColdMixBurstTest``).
+       With the DRAM model returning reads back to back, measured with a
+       changed copy of the testbench settings that is not in the suite,
+       ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
+       bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
+       cycle while offered.
    * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
      - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 953.5
        cycles a unit against 128 (``make test``, ``test_walk.py``). A lane
@@ -151,11 +152,9 @@ Weaknesses found by reasoning or probes
        306 when lookups do not wait on parked lookups, measured with a
        changed copy of ``ColdLineBurstTest`` that is not in the suite.
    * - Allocation tracker
-     - The format engine keeps its own copy of each namespace's size, base,
-       format and active bit (about 2,500 flops), filled by watching
-       firmware writes to the namespace table. Rewriting a namespace entry
-       while its format is busy is not allowed and not checked. A DSM
-       command that arrives during a format waits for the format's DONE.
+     - A DSM command that arrives during a format waits for the format's
+       DONE, because the two engines share the insert and hint ports and
+       their records must not mix.
    * - Allocation tracker
      - A second 256-range deallocate right behind a first takes 5,711 cycles
        in the tracker's testbench (``make test``, ``test_trk.py``), about 22

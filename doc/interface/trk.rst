@@ -20,7 +20,7 @@ Every operation passes one in-order pipeline.
      - Work
    * - Issue
      - Picks one operation a cycle. Firmware commands come first, then the
-       unit queue (four entries), then DSM inserts, and the walker takes any
+       unit queue (eight entries), then DSM inserts, and the walker takes any
        cycle left over. The walker goes ahead of units and inserts while an
        operation waits for a free table entry or a drain.
    * - Compare 1
@@ -135,7 +135,12 @@ the cycle it arrives, and a read that needs the same bank waits, so with
 consecutive lines in one bank the fills of a burst would hold off the reads of
 the lines just before them.
 
-The cache is a pipeline that takes one operation a cycle.
+The cache is a pipeline that takes one operation a cycle. Its input queue
+holds 32 operations in table-stage order. The last four feed the compare
+stage, and the other 28 take operations while the compare stage is held
+(all miss identifiers or park entries in use), so that the table stage
+keeps passing reads, which need no cache operation, to the back-end queue.
+The 28 waiting entries are about 3,300 flops.
 
 .. list-table::
    :header-rows: 1
@@ -436,6 +441,12 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - 3:2
      - RO
      - Outcome of the last format (table below). Cleared by ``START``.
+   * - 0x238
+     - ``FMT_STATUS.NSWR``
+     - 4
+     - RO
+     - A write to the table entry of the namespace under format was refused
+       (see Namespace attributes). Cleared by ``START``.
    * - 0x240 + 8i
      - ``RULE80_MASK[i]``
      - 31:0
@@ -534,13 +545,49 @@ be rewritten at any time, because the values are taken at ``START``.
 Namespace attributes
 ~~~~~~~~~~~~~~~~~~~~
 
-The tracker keeps its own copy of the namespace table fields it needs
-(``NSZE``, ``BASE``, ``LBADS4K``, ``META8`` and ``ACTIVE`` of each of the 32
-entries). It takes them from the firmware writes to the namespace table at
-0x3000 + 32n on the configuration bus, so the copy always equals the table.
-A hard reset clears it together with the table. The entry is read at
-``START``, and you must not rewrite the namespace's table entry while its
-format is ``BUSY``.
+The format engine reads ``NSZE``, ``BASE``, ``LBADS4K``, ``META8`` and
+``ACTIVE`` of the namespace from the namespace table of the command table
+(``i_nsi`` and ``i_ns_active``) in the cycle after ``START``, and keeps only
+those values until ``DONE``. A hard reset clears the table.
+
+While ``BUSY`` is 1 the entry of the namespace under format (0x3000 +
+32(``NSID`` − 1), all eight words) is locked. The tracker drives
+``o_ns_lock_valid`` with ``o_ns_lock_ns`` = ``NSID`` − 1 from the cycle
+after ``START`` until ``BUSY`` clears, and the namespace table refuses every
+firmware write to any word of that entry:
+
+* the entry keeps its old value;
+* the firmware port answers the write with SLVERR;
+* ``FMT_STATUS.NSWR`` is set and stays set until the next ``START``.
+
+Writes to every other entry are taken as usual during the format. A
+``START`` with an ``NSID`` of 0 or above 32 locks no entry. The entry of a
+namespace whose ``ACTIVE`` bit is 0 is locked for the few cycles until the
+format ends with ``ERROR`` 1. A write is judged in the cycle it is on the
+configuration bus, so a write in the cycle after ``START`` is already
+refused, and one in the cycle after ``BUSY`` clears is taken.
+
+.. list-table:: Namespace table ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_nsi[32]``
+     - In
+     - Namespace attributes of every entry (``ns_info_t``)
+   * - ``i_ns_active``
+     - In
+     - ``ACTIVE`` bit of every entry
+   * - ``o_ns_lock_valid``
+     - Out
+     - An entry is locked by the running format
+   * - ``o_ns_lock_ns``
+     - Out
+     - Index (``NSID`` − 1) of the locked entry
+   * - ``i_ns_wr_refused``
+     - In
+     - The namespace table refused the write on the bus in this cycle
 
 Checks and clipping
 ~~~~~~~~~~~~~~~~~~~
@@ -725,7 +772,7 @@ Errors, resets and modes
        finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
    * - Hard reset
      - Table, cache, parked operations, queued error records, level 3, a
-       format in progress and the namespace copy are lost. You must write
+       format in progress and its namespace values are lost. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -768,16 +815,18 @@ Verification
 ------------
 
 The testbench in ``dv/unit/trk`` drives the tracker with cocotb, pyuvm and
-Verilator (``pytest dv/unit/trk/test_trk.py``). Each test is a ``uvm_test``
+Verilator (``pytest dv/unit/trk/test_trk.py``). Its harness also holds the
+namespace table of the command table (``bnv_ns_table``) on the same
+configuration bus, wired to the format engine as at the top level. Each test is a ``uvm_test``
 that puts its seed and backpressure settings in the configuration database,
 and the ``uvm_env`` builds the harness component from them. Its model in ``trk_model.py`` gives the
-deallocated mask of every lookup, the DSM status, hint records and
-deallocate requests, and a back end that applies the request stream per
+deallocated mask of every lookup, the DSM status, hint records,
+deallocate requests and the namespace table writes refused during a format, and a back end that applies the request stream per
 block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 25 tests pass with fixed seeds. The build directory is
+All 27 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -790,18 +839,23 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.518 lookups a cycle (3,864 cycles), 48 DRAM reads outstanding
+     - 0.511 lookups a cycle (3,915 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
-     - 90 cycles
+     - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
      - 471 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 249 cycles (0.514 lookups a cycle), 128 DRAM reads
+     - 243 cycles (0.527 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
+   * - A lookup and a read of each of 128 commands on cold level-0 lines,
+       offered back to back, each read eight lookups behind its own
+       (``ColdMixBurstTest``)
+     - 256 operations taken in 256 cycles (1.0 a cycle)
+     - 0.95 operations a cycle
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
      - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
      - 648 cycles (4.5 a lookup plus 72)
@@ -809,7 +863,7 @@ compare and decide stages and were not run since.
      - 186 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 690 cycles, all 48 miss IDs in use
+     - 687 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
@@ -818,10 +872,10 @@ compare and decide stages and were not run since.
      - 5,711 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 28 cycles to its answer
+     - 26 cycles to its answer
      -
    * - Insert into a full table
-     - 37 cycles from job to done for a four-range DSM
+     - 50 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
      - 941 cycles
@@ -831,16 +885,23 @@ compare and decide stages and were not run since.
      - 41 cycles
      -
    * - Firmware ``FLUSH`` behind that format and four others
-     - 512 cycles
+     - 525 cycles
      -
 
 The sustained rate of cold lookups is limited by the 48 miss IDs and park
 entries (see Parked operations and misses). A cold lookup takes about 80
 cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
 bound of 0.25 for random lookups leaves room for the level 1 misses of the
-first lookups and for set conflicts. In ``ColdLineBurstTest`` the table
-pipeline hands over four lookups in every five cycles, and all 48 park
-entries are in use from the first fill until the last lookup is parked. Its
+first lookups and for set conflicts. A unit operation holds its place in the
+eight-entry unit queue for four cycles, from the cycle after it is taken
+until it leaves the table stage, because a squash replays the queue from
+its head. Eight entries therefore let the issue stage take one operation a
+cycle while the cache takes each one, and reads go on to the back-end
+queue while the cold lookups ahead of them are parked in the cache. With four
+entries the pipeline took four operations in every five cycles
+(``ColdMixBurstTest`` gave 0.803 a cycle). In ``ColdLineBurstTest`` all 48
+park entries are in use from the first fill until the last lookup is
+parked. Its
 lookups share the level 1 and level 2 lines, so they replay in arrival order.
 This costs no cycles there, because the 60-cycle reads return in the order they
 were issued. With the fills out of order, a lookup would wait for the fills of
