@@ -341,6 +341,71 @@ has been acknowledged. The completion engine's CQE and MSI-X writes enter the
 DMA engine's posted-write queue after those data writes have been issued, on
 the one host write ID.
 
+Completion engine state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The completion engine keeps its per-queue fields in RAM behind
+``bnv_ram_1r1w`` and only one-bit flags in flops. Each RAM has one read and
+one write port, and each field is read by as many paths as there are RAM
+copies of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Read by
+     - Written by
+   * - ``u_cq_state.u_cq``, 129 x 94
+     - Base address, SIZE, IV, IEN, tail, phase
+     - CQE lookup, CQ table reads and writes
+     - Tail advance, CQ table writes
+   * - ``u_cq_state.u_view``, 129 x 32
+     - SIZE and tail (a copy of ``u_cq``)
+     - Head doorbells and reservations
+     - Every write of ``u_cq``
+   * - ``u_cq_state.u_ptr``, 129 x 32
+     - Head and free count
+     - Head doorbells and reservations
+     - Head doorbells and reservations
+   * - ``u_cq_state.u_map``, 129 x 8
+     - CQ of each SQ
+     - Completion stage A
+     - SQ table writes (snooped)
+   * - ``u_cqe_build.u_sqhead``, 129 x 16
+     - SQ head
+     - Completion stage A
+     - ``sqhead`` reports
+
+A completion reads ``u_map`` and ``u_sqhead`` as it is taken, and reads
+its CQ's word from ``u_cq`` as it moves into the state stage. The state
+stage computes the next tail and phase and writes the word back as the
+entry leaves, so a CQ's word is read and written once for each CQE. The
+register file returns the old word when a read and a write meet on one
+address, so every reader compares its address with the last write and
+takes that write's data instead. A reader that is held keeps its word in a
+register and replaces it whenever a write hits its address. Consecutive
+CQEs of one CQ therefore go through at one a cycle. A CQ table write from
+firmware is a read-modify-write of ``u_cq`` over two cycles, which takes
+the read port in the first and the write port in the second. Both stall
+the CQE pipeline for that cycle, because firmware writes are rare and the
+configuration bus has no ready.
+
+Reset and ``ctrl.clear`` write no RAM. Per-CQ flags in flops mark the
+fields that hold no value yet: ``attr_set_r`` (SIZE, IV and IEN read as
+0 until written), ``tail_set_r`` (tail 0 and phase 1 until the first CQE
+after enable or clear), ``fresh_r`` (head 0 and a free count of SIZE until
+the first doorbell or reservation) and ``map_set_r`` (CQ 0 until the SQ
+table entry is written). The enable bits also stay in flops, because the
+state stage, the doorbell check and the reservations each read them.
+
+The coalescing block keeps its per-vector count, timer stamp, pending and
+fire bits in flops. The timer sweep reads one stamp a cycle and the CQE
+path reads the count of another vector in the same cycle, so the two fields
+would need separate RAMs of 1,032 and 1,419 bits, both below the size at
+which the wrapper uses a macro (4,096 bits), and would stay flops. The fire
+bits are read by the MSI-X block as a vector every cycle.
+
 Exceptions
 ~~~~~~~~~~
 

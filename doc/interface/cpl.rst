@@ -154,7 +154,12 @@ from 0 to 128, and does not answer reads there.
 
 The CQ table holds entries *y* = 0 to 128. The register file writes entry 0
 from AQA and ACQ when CC.EN is set. You must write BASE and SIZE only while
-the CQ is disabled. The base is kept in RAM and has no reset value.
+the CQ is disabled. A write to the CQ table takes effect two cycles after
+it is on the bus, and writes take effect in bus order. A read is answered
+three cycles after the request, or one cycle later for each table write
+that reads the RAM in the cycle the read would. The base has no reset
+value. SIZE, IV, IEN and TAIL read as their reset values until they are
+written (TAIL by the first CQE after the CQ is enabled).
 
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
@@ -245,7 +250,9 @@ tail and phase, and writes this entry at BASE + 16 × TAIL.
 The tail then advances by one. When it passes SIZE it returns to 0 and the
 phase inverts. With nothing waiting, a CQE is on ``o_cplwr`` three cycles
 after its completion is accepted, and the pipeline accepts one completion
-per cycle. Every CQE consumes one reserved entry of its CQ.
+per cycle, also when consecutive CQEs go to one CQ. Configuration accesses
+of the CQ table can hold it for a cycle (see `Requests that meet`_). Every
+CQE consumes one reserved entry of its CQ.
 
 Reservations
 ~~~~~~~~~~~~
@@ -335,9 +342,14 @@ Requests that meet
        is already in the output FIFO is sent.
    * - BAR0 write to a table entry while its message is being read
      - The message uses either the old or the new address and data.
-   * - Configuration read of BASE while completions flow
-     - The read takes the RAM port for one cycle and the pipeline waits. The
-       answer comes three cycles after the request.
+   * - Configuration read or write of the CQ table while completions flow
+     - A read, or a write to words 0 to 2, takes the CQ RAM's read port for
+       one cycle and the CQE pipeline takes no completion into its state
+       stage in that cycle. A write to words 0 to 2 then holds the tail
+       advance for one cycle as it writes the word back.
+   * - Table write of a CQ while a CQE of that CQ is in the pipeline
+     - The CQE uses the word as it is after every write that was written
+       back before the CQE left the state stage.
 
 Errors and resets
 -----------------

@@ -64,6 +64,8 @@ module bnv_cpl_engine
   logic cq_rd_valid;
   logic [CFG_DATA_W-1:0] cq_rd_data;
   logic inv_cq_db;
+  logic map_re;
+  logic [QID_W-1:0] map_raddr;
   logic [QID_W-1:0] map_sqid;
   logic [QID_W-1:0] map_cqid;
   logic look_stall;
@@ -77,6 +79,7 @@ module bnv_cpl_engine
   logic cur_ien;
   logic [BASE_W-1:0] cur_base;
   logic adv_valid;
+  logic adv_stall;
   logic cq_idle;
 
   bnv_cq_state u_cq_state (
@@ -99,6 +102,8 @@ module bnv_cpl_engine
       .i_cqres          (i_cqres),
       .o_cqres_rsp_valid(o_cqres_rsp_valid),
       .o_cqres_rsp_grant(o_cqres_rsp_grant),
+      .i_map_re         (map_re),
+      .i_map_raddr      (map_raddr),
       .i_map_sqid       (map_sqid),
       .o_map_cqid       (map_cqid),
       .o_look_stall     (look_stall),
@@ -112,6 +117,7 @@ module bnv_cpl_engine
       .o_cur_ien        (cur_ien),
       .o_cur_base       (cur_base),
       .i_adv_valid      (adv_valid),
+      .o_adv_stall      (adv_stall),
       .o_idle           (cq_idle)
   );
 
@@ -136,6 +142,8 @@ module bnv_cpl_engine
       .i_sqhead_valid(i_sqhead_valid),
       .o_sqhead_ready(o_sqhead_ready),
       .i_sqhead      (i_sqhead),
+      .o_map_re      (map_re),
+      .o_map_raddr   (map_raddr),
       .o_map_sqid    (map_sqid),
       .i_map_cqid    (map_cqid),
       .i_look_stall  (look_stall),
@@ -149,6 +157,7 @@ module bnv_cpl_engine
       .i_cur_ien     (cur_ien),
       .i_cur_base    (cur_base),
       .o_adv_valid   (adv_valid),
+      .i_adv_stall   (adv_stall),
       .o_cqe_valid   (cqe_valid),
       .i_cqe_ready   (cqe_ready),
       .o_cqe         (cqe),

@@ -23,6 +23,8 @@ module bnv_cqe_build
     input sq_head_t i_sqhead,
 
     // CQ state
+    output logic o_map_re,
+    output logic [QID_W-1:0] o_map_raddr,
     output logic [QID_W-1:0] o_map_sqid,
     input logic [QID_W-1:0] i_map_cqid,
     input logic i_look_stall,
@@ -36,6 +38,7 @@ module bnv_cqe_build
     input logic i_cur_ien,
     input logic [BASE_W-1:0] i_cur_base,
     output logic o_adv_valid,
+    input logic i_adv_stall,
 
     // CQE writes
     output logic o_cqe_valid,
@@ -81,7 +84,7 @@ module bnv_cqe_build
       .i_waddr(i_sqhead.sqid),
       .i_wdata(i_sqhead.head),
       .i_re   (a_load),
-      .i_raddr((32'(in_sqid) < NQ) ? in_sqid : '0),
+      .i_raddr(o_map_raddr),
       .o_rdata(sqhd_rdata)
   );
 
@@ -143,7 +146,9 @@ module bnv_cqe_build
     end
   end
 
-  // Look up the CQ and start the base read
+  // Read the SQ's CQ with its head, and look up the CQ word
+  assign o_map_re     = a_load;
+  assign o_map_raddr  = (32'(in_sqid) < NQ) ? in_sqid : '0;
   assign o_map_sqid   = a_sqid_r;
   assign o_look_valid = a_to_b;
   assign o_look_cqid  = a_admin_r ? '0 : i_map_cqid;
@@ -160,7 +165,8 @@ module bnv_cqe_build
   logic b_to_c;
   logic c_free;
 
-  assign b_to_c = b_valid_r && c_free;
+  // A CQ table write-back takes the RAM write port, so the tail waits a cycle
+  assign b_to_c = b_valid_r && c_free && !i_adv_stall;
   assign b_free = !b_valid_r || b_to_c;
 
   always_ff @(posedge clk) begin
