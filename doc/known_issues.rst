@@ -58,7 +58,8 @@ Failing tests and missed targets
        per lane and a deeper extent store would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
-       completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
+       completion engine (+100.5 ps WC setup before its CQ state moved
+       into RAM, not timed since), SQ arbiter (+182.1 ps), data
        buffer (+176.7 ps), exception path (+730.3 ps), register file
        (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
        and the walker, which fails at -1,531.4 ps (lane FIFO count to the
@@ -199,9 +200,11 @@ Weaknesses found by reasoning or probes
        once, because the 512-beat landing queue limits reads of 16 to 17
        beats.
    * - Completion engine
-     - Still 122,126 cells after the CQ heads and free counts moved into a
-       RAM. The tail, phase, size and interrupt fields and the coalescing
-       counts remain in flops (``bnv_cq_state`` alone is 79,011 cells).
+     - 60,001 cells and 9,575 flops in ``make synth`` (engine alone, not
+       timed), down from 122,126 cells. The coalescing block (17,412
+       cells, counts and stamps 2,451 flops) and the SQ heads and map
+       (3,096 flops, RAM wrappers below the macro size) remain in flops.
+       The engine has no timing figure since the change.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is

@@ -204,6 +204,14 @@ one ``fakeram7_256x256`` 2,793 um\ :sup:`2`, ``fakeram7_64x256``
    * - CQ head and free count, 129 x 32 (``u_cpl_engine.u_cq_state.u_ptr``)
      - One ``fakeregfile_128x64`` and one row in flops
      - Replaces the per-CQ flops of the completion engine, see below.
+   * - CQ word, 129 x 94 (``u_cpl_engine.u_cq_state.u_cq``)
+     - Two ``fakeregfile_128x64`` and one row in flops
+     - Base address, SIZE, IV, IEN, tail and phase in one word, so the CQE
+       lookup reads one RAM. 34 bits of each macro row are unused.
+   * - SIZE and tail copy, 129 x 32 (``u_cpl_engine.u_cq_state.u_view``)
+     - One ``fakeregfile_128x64`` and one row in flops
+     - A second read port of ``u_cq`` for the doorbell and reservation
+       paths.
 
 RAM instances
 ~~~~~~~~~~~~~
@@ -297,10 +305,10 @@ netlists from ``make synth``.
      - 1r1w
      - 128 x 34
      - 1 ``fakeregfile_128x64``
-   * - ``u_cpl_engine.u_cq_state.u_base_hi``
+   * - ``u_cpl_engine.u_cq_state.u_cq``
      - 1r1w
-     - 129 x 32
-     - 1 ``fakeregfile_128x64`` and 1 row in flops
+     - 129 x 94
+     - 2 ``fakeregfile_128x64`` and 1 row in flops
    * - ``u_sq_arb.u_base_hi``
      - 1r1w
      - 129 x 32
@@ -313,6 +321,10 @@ netlists from ``make synth``.
      - 1r1w
      - 129 x 32
      - 1 ``fakeregfile_128x64`` and 1 row in flops
+   * - ``u_cpl_engine.u_cq_state.u_view``
+     - 1r1w
+     - 129 x 32
+     - 1 ``fakeregfile_128x64`` and 1 row in flops
    * - ``u_alloc_tracker.u_cache.u_park.u_ops``
      - 1r1w
      - 32 x 117
@@ -321,9 +333,9 @@ netlists from ``make synth``.
      - 1r1w
      - 129 x 24
      - flops
-   * - ``u_cpl_engine.u_cq_state.u_base_lo``
+   * - ``u_cpl_engine.u_cq_state.u_map``
      - 1r1w
-     - 129 x 20
+     - 129 x 8
      - flops
    * - ``u_sq_arb.u_base_lo``
      - 1r1w
@@ -345,7 +357,12 @@ with ``uptime`` once a minute during each run, and the machine was
 overloaded for most of them. Setup slack is at WC, hold slack at BC and WC,
 and all slacks are in ps. TNS is the total negative setup slack at WC.
 Cells, flops and area are those of the unit alone, without the units below
-it, and the flops do not include macros.
+it, and the flops do not include macros. The completion engine's first row
+is a later run of the engine alone
+(``BNV_SYNTH_BLOCKS=bnv_cpl_engine BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1
+make synth``, two cores) beside two top-level simulations and other
+workers' runs, so it has no timing. Its rows before are of the RTL before
+its CQ state moved into RAM.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +376,15 @@ it, and the flops do not include macros.
      - Hold WNS, BC / WC
      - Run time, peak memory
      - Load
+   * - ``bnv_cpl_engine`` (CQ state in RAM)
+     - 60,001
+     - 9,575
+     - 9,713
+     - 6 ``fakeregfile_128x64``
+     - not timed
+     - not timed
+     - 20.2 min, 0.22 GiB
+     - 21 to 31 (mean 24)
    * - ``bnv_cpl_engine`` (before the ready fix)
      - 118,041
      - 16,777
@@ -664,7 +690,13 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
    * - Unit
      - Largest structures
    * - ``bnv_cpl_engine``
-     - ``bnv_cq_state`` 77,265 cells, ``bnv_coalesce`` 17,197, ``bnv_cqe_build`` 12,626, ``bnv_msix_table`` 6,217, the rest 4,736. Base address low bits (``u_base_lo``, a RAM below the macro size) 2,580 flops, SIZE and tail 2,064 each, SQ heads (``u_sqhead``) 2,064, coalescing stamps 1,419 and counts 1,032, IV and the SQ-to-CQ map 1,032 each
+     - With the CQ state in RAM: ``bnv_cq_state`` 19,058 cells,
+       ``bnv_coalesce`` 17,412, ``bnv_cqe_build`` 12,636,
+       ``bnv_msix_table`` 6,209, the rest 4,686. SQ heads (``u_sqhead``, a
+       RAM below the macro size) 2,064 flops, coalescing stamps 1,419 and
+       counts 1,032, the SQ-to-CQ map (``u_map``) 1,032, the output FIFO
+       804, five per-CQ flag vectors 645. See `Completion engine`_ for the
+       figures before.
    * - ``bnv_exc``
      - ``bnv_exc_errlog`` 10,269 cells (its record array 1,856 flops),
        ``bnv_exc_wdog`` 1,971 cells, the rest 1,259 cells
@@ -712,19 +744,82 @@ of SIZE until its first write, so enabling a CQ needs no RAM write. A
 simulation mirror of the old flops checks every word that is used
 (``a_db_word``, ``a_db_write_word``, ``a_res_word``).
 
-With its four blocks kept, the engine now maps in about 20 minutes, and
-``bnv_cq_state`` is still its largest block. The next steps, in order of
-the cells they remove, are:
+With its four blocks kept, the engine then mapped in about 20 minutes, to
+122,126 cells with +100.5 ps of WC setup slack, and ``bnv_cq_state`` was
+still its largest block at 77,265 cells. Its largest flop arrays were the
+base address low bits (``u_base_lo``, a RAM below the macro size, 2,580
+flops), SIZE and tail (2,064 each), IV and the SQ-to-CQ map (1,032 each).
 
-- the tail and phase into a RAM read in the lookup stage together with the
-  base address, with a bypass from the advance of the entry ahead, which
-  removes three 129-way read muxes of 16 bits;
-- SIZE, IV and IEN into one RAM word read in the lookup stage, with a copy
-  of SIZE in the pointer word for the doorbell and reservation paths;
-- the two base address RAMs merged into one macro, and the SQ-to-CQ map
-  read in the stage before the lookup, as the SQ head already is;
-- the coalescing count and timer stamp of each vector into a RAM read by
-  the timer sweep, with the entry path updating it through a bypass.
+The tail, phase, SIZE, IV, IEN and base address of every CQ now share one
+129 x 94 word in ``u_cq_state.u_cq``. A completion reads it as it moves
+into the state stage, and the state stage writes it back with the next
+tail and phase as the entry leaves, with the same last-write bypass and
+held copy as the pointer RAM, so consecutive CQEs of one CQ still go
+through at one a cycle. The doorbell and reservation paths read SIZE and
+the tail from ``u_view``, a 129 x 32 copy that takes every write of
+``u_cq`` and is read on the pointer RAM's address. The SQ-to-CQ map is in
+``u_map``, read together with the SQ head as a completion is taken. A CQ
+table write from firmware becomes a read-modify-write of ``u_cq``. Reset
+and ``ctrl.clear`` write no RAM, because five per-CQ flag vectors in flops
+say which fields still read as their reset value. The simulation mirror of
+the old flops checks every word that is used (``a_cur_word``,
+``a_map_word``, ``a_db_view`` and ``a_res_view``, beside the pointer
+checks).
+
+.. list-table:: ``bnv_cpl_engine`` before and after, ``make synth``
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells after
+     - Flops after
+   * - ``bnv_cq_state``
+     - 77,265
+     - 19,058
+     - 2,599
+   * - ``bnv_coalesce``
+     - 17,197
+     - 17,412
+     - 2,919
+   * - ``bnv_cqe_build``
+     - 12,626
+     - 12,636
+     - 2,530
+   * - ``bnv_msix_table``
+     - 6,217
+     - 6,209
+     - 714
+   * - Rest of the engine
+     - 4,736
+     - 4,686
+     - 813
+   * - ``bnv_cpl_engine``
+     - 122,126
+     - 60,001
+     - 9,575
+
+The run before did not record the engine's flops. The run before the ready
+fix had 16,777, and Yosys counts 16,796 flop bits in the RTL before and
+9,625 after (``proc``, ``memory`` and ``stat -width`` on the engine with
+the macros as black boxes, not a make target). The engine now has six
+``fakeregfile_128x64`` instead of four.
+
+These fields stay in flops:
+
+- The SQ heads (``u_sqhead``, 129 x 16) and the map (``u_map``,
+  129 x 8) are RAM wrappers below 4,096 bits, so they are flops with one
+  read mux each. They are read on one address in one cycle, but they have
+  separate writers that cannot wait (the ``sqhead`` port is always ready
+  and the configuration bus has no ready), and the wrapper has no write
+  mask, so they cannot share one macro word.
+- The coalescing counts and timer stamps. The timer sweep reads the stamp
+  of one vector a cycle while the CQE path reads the count of another, so
+  they would need two RAMs of 1,032 and 1,419 bits, which the wrapper also
+  keeps in flops. The pending and fire bits are read by every vector in
+  each cycle.
+- The enable bits and the four flag vectors (``attr_set_r``,
+  ``tail_set_r``, ``fresh_r``, ``map_set_r``), because reset and clear
+  change all 129 at once.
 
 Exception path
 ~~~~~~~~~~~~~~
@@ -755,15 +850,16 @@ clocks, see `Constraints`_.
    * - ``bnv_cpl_engine``
      - ``i_func_mask`` (and ``i_msix_enable``) through the MSI-X send
        check, the output FIFO arbitration and the CQE pipeline's ready
-       chain to ``u_cq_state.tail_r``, the base RAM read and
-       ``o_cpl_ready``, 32 levels
+       chain to the CQ tail flops (``u_cq_state.tail_r``, since moved into
+       ``u_cq_state.u_cq``), the base RAM read and ``o_cpl_ready``, 32
+       levels
      - -258.6 setup (346 endpoints)
      - Fixed in the RTL. A CQE now waits on the registered valid of the
        message stage instead of the message's own valid, so the ports no
-       longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine has not been synthesized again since.
+       longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine was later synthesized with its CQ state in RAM (60,001 cells) but not timed.
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
      - A flop or input port wired straight to a macro address or data pin
-       (``u_cq_state.u_base_hi``, ``u_msix_table.u_table``,
+       (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
        ``u_wdog.u_start_ram``, ``u_block_ram``), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
@@ -824,9 +920,9 @@ The layout state of each unit is:
        optimization pass with 8,512 violations still open. DRC and final
        slack were not measured in either run.
    * - ``bnv_cpl_engine``
-     - 118,041
-     - Synthesized only. It is too large for one layout run on a 24 GiB
-       machine.
+     - 60,001 (118,041 before its CQ state moved into RAM)
+     - Synthesized only. At 60,001 cells a layout run needs about 18 GB,
+       which this shared 24 GiB machine does not have free.
    * - Other units
      - not measured
      - Not run
