@@ -204,7 +204,8 @@ Weaknesses found by reasoning or probes
        timed), down from 122,126 cells. The coalescing block (17,412
        cells, counts and stamps 2,451 flops) and the SQ heads and map
        (3,096 flops, RAM wrappers below the macro size) remain in flops.
-       The engine has no timing figure since the change.
+       The engine has no timing figure since the change, and no test
+       measures its stated rate of one completion a cycle.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is
