@@ -202,9 +202,11 @@ Weaknesses found by reasoning or probes
    * - Completion engine
      - 60,001 cells and 9,575 flops in ``make synth`` (engine alone, not
        timed), down from 122,126 cells. The coalescing block (17,412
-       cells, counts and stamps 2,451 flops) and the SQ heads and map
-       (3,096 flops, RAM wrappers below the macro size) remain in flops.
-       The engine has no timing figure since the change, and no test
+       cells) and the SQ heads and map remain the largest parts. Their
+       RAMs (coalescing counts and stamps 2,451 bits, SQ heads and map
+       3,096) are below the macro size and stay flops. The coalescing
+       RAMs came after that run, so the engine's current cell count is not
+       measured. It has no timing figure since the change, and no test
        measures its stated rate of one completion a cycle.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than

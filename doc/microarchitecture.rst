@@ -399,12 +399,17 @@ the first doorbell or reservation) and ``map_set_r`` (CQ 0 until the SQ
 table entry is written). The enable bits also stay in flops, because the
 state stage, the doorbell check and the reservations each read them.
 
-The coalescing block keeps its per-vector count, timer stamp, pending and
-fire bits in flops. The timer sweep reads one stamp a cycle and the CQE
-path reads the count of another vector in the same cycle, so the two fields
-would need separate RAMs of 1,032 and 1,419 bits, both below the size at
-which the wrapper uses a macro (4,096 bits), and would stay flops. The fire
-bits are read by the MSI-X block as a vector every cycle.
+The coalescing block keeps each vector's count (``u_count``, 129 x 8) and
+timer stamp (``u_stamp``, 129 x 11) in RAM. The CQE build stage gives the
+vector of the entry that it will offer in the next cycle, so the count is
+read a cycle ahead, and the timer sweep reads the stamp of the vector that
+it checks next. Each reader takes a write made in the cycle of its read
+from a register. Both fields hold a value only while the vector's pending
+bit is set, so firing and ``ctrl.clear`` write no RAM. Both RAMs are below
+the size at which the wrapper uses a macro (4,096 bits), so they are flops
+with one read mux each. The pending and fire bits stay in flops, because
+the sweep and the CQE path read the pending bits of two vectors in one
+cycle and the MSI-X block reads every fire bit in each cycle.
 
 Exceptions
 ~~~~~~~~~~

@@ -345,6 +345,14 @@ netlists from ``make synth``.
      - 1r1w
      - 129 x 16
      - flops
+   * - ``u_cpl_engine.u_coalesce.u_stamp``
+     - 1r1w
+     - 129 x 11
+     - flops
+   * - ``u_cpl_engine.u_coalesce.u_count``
+     - 1r1w
+     - 129 x 8
+     - flops
 
 
 Results
@@ -812,11 +820,14 @@ These fields stay in flops:
   separate writers that cannot wait (the ``sqhead`` port is always ready
   and the configuration bus has no ready), and the wrapper has no write
   mask, so they cannot share one macro word.
-- The coalescing counts and timer stamps. The timer sweep reads the stamp
-  of one vector a cycle while the CQE path reads the count of another, so
-  they would need two RAMs of 1,032 and 1,419 bits, which the wrapper also
-  keeps in flops. The pending and fire bits are read by every vector in
-  each cycle.
+- The coalescing counts and timer stamps (1,032 and 1,419 flops in the
+  run above). They moved into ``u_count`` and ``u_stamp`` after this run,
+  read a cycle ahead by the CQE path and by the timer sweep, but at 1,032
+  and 1,419 bits the wrapper keeps them in flops. The engine has not been
+  synthesized since, so the cells of ``bnv_coalesce`` with them are not
+  known. The pending and fire bits stay in flops, because two vectors'
+  pending bits are read in one cycle and the MSI-X block reads every fire
+  bit in each cycle.
 - The enable bits and the four flag vectors (``attr_set_r``,
   ``tail_set_r``, ``fresh_r``, ``map_set_r``), because reset and clear
   change all 129 at once.

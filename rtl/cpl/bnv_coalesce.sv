@@ -15,9 +15,10 @@ module bnv_coalesce
     output logic o_cfg_rd_valid,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
-    // CQE written with interrupts enabled
+    // CQE written with interrupts enabled, and the vector of the next one
     input logic i_irq_valid,
     input logic [VEC_W-1:0] i_irq_vec,
+    input logic [VEC_W-1:0] i_irq_next_vec,
 
     // Vectors due for a message
     output logic [MSIX_VECTORS-1:0] o_fire,
@@ -111,51 +112,127 @@ module bnv_coalesce
   end
 
   // Count entries per vector
-  logic [7:0] count_r[NV];
-  logic [STAMP_W-1:0] stamp_r[NV];
+  // Counts and stamps are kept in RAM and hold a value only while the
+  // vector is pending, so firing and clear need no RAM write. The count is
+  // read a cycle ahead on the vector of the entry about to be offered, and
+  // the stamp on the vector that the sweep checks next.
   logic [NV-1:0] pend_r;
   logic [NV-1:0] fire_r;
   logic irq_ok;
   logic irq_now;
   logic irq_full;
+  logic irq_fire;
   logic [7:0] irq_count;
+  logic [7:0] count_rdata;
+  logic [7:0] count_now;
+  logic count_we;
+  logic count_last_we_r;
+  logic [VEC_W-1:0] count_last_waddr_r;
+  logic [7:0] count_last_wdata_r;
+  logic [VEC_W-1:0] count_raddr;
 
   assign irq_ok = i_irq_valid && (32'(i_irq_vec) < NV);
-  assign irq_now = (i_irq_vec == '0) || dis_r[i_irq_vec];
-  assign irq_full = (count_r[i_irq_vec] >= thr_r);
-  assign irq_count = count_r[i_irq_vec] + 1'b1;
+  assign count_raddr = (32'(i_irq_next_vec) < NV) ? i_irq_next_vec : '0;
+
+  bnv_ram_1r1w #(
+      .DEPTH(NV),
+      .WIDTH(8)
+  ) u_count (
+      .clk    (clk),
+      .i_we   (count_we),
+      .i_waddr(i_irq_vec),
+      .i_wdata(irq_count),
+      .i_re   (1'b1),
+      .i_raddr(count_raddr),
+      .o_rdata(count_rdata)
+  );
+
+  // Take the count, including a write made as it was read
+  always_comb begin
+    if (!irq_ok || !pend_r[i_irq_vec]) begin
+      count_now = '0;
+    end else if (count_last_we_r && (count_last_waddr_r == i_irq_vec)) begin
+      count_now = count_last_wdata_r;
+    end else begin
+      count_now = count_rdata;
+    end
+  end
+
+  assign irq_now   = (i_irq_vec == '0) || dis_r[i_irq_vec];
+  assign irq_full  = (count_now >= thr_r);
+  assign irq_count = count_now + 1'b1;
 
   // Sweep the vectors for expired aggregation time
   logic [VEC_W-1:0] scan_r;
+  logic [VEC_W-1:0] scan_next;
+  logic [VEC_W-1:0] scan_load;
+  logic [STAMP_W-1:0] stamp_rdata;
+  logic [STAMP_W-1:0] stamp_now;
+  logic stamp_we;
+  logic stamp_last_we_r;
+  logic [VEC_W-1:0] stamp_last_waddr_r;
+  logic [STAMP_W-1:0] stamp_last_wdata_r;
   logic [STAMP_W-1:0] scan_age;
   logic scan_due;
   logic scan_fire;
   logic irq_due;
 
-  assign scan_age  = quarter_r - stamp_r[scan_r];
-  assign scan_due  = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
+  // Read the stamp that the sweep checks in the next cycle, vector 0 after reset
+  assign scan_next = (32'(scan_r) == NV - 1) ? '0 : scan_r + 1'b1;
+  assign scan_load = rst_n ? scan_next : '0;
+
+  bnv_ram_1r1w #(
+      .DEPTH(NV),
+      .WIDTH(STAMP_W)
+  ) u_stamp (
+      .clk    (clk),
+      .i_we   (stamp_we),
+      .i_waddr(i_irq_vec),
+      .i_wdata(quarter_r),
+      .i_re   (1'b1),
+      .i_raddr(scan_load),
+      .o_rdata(stamp_rdata)
+  );
+
+  assign stamp_now = (stamp_last_we_r && (stamp_last_waddr_r == scan_r)) ?
+      stamp_last_wdata_r : stamp_rdata;
+  assign scan_age = quarter_r - stamp_now;
+  assign scan_due = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
   assign scan_fire = scan_due && !(irq_ok && (i_irq_vec == scan_r));
 
   // Fire a due vector on its own entry too
   // The entry update wins over the sweep, so without this the vector would
   // wait one more sweep and miss its aggregation time.
-  assign irq_due   = scan_due && (i_irq_vec == scan_r);
+  assign irq_due = scan_due && (i_irq_vec == scan_r);
+
+  // Write the count of an entry that does not fire, and the stamp of the first
+  assign irq_fire = irq_now || irq_full || irq_due;
+  assign count_we = irq_ok && !irq_fire;
+  assign stamp_we = count_we && !pend_r[i_irq_vec];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_r <= '0;
+      count_last_we_r <= 1'b0;
+      count_last_waddr_r <= '0;
+      count_last_wdata_r <= '0;
+      stamp_last_we_r <= 1'b0;
+      stamp_last_waddr_r <= '0;
+      stamp_last_wdata_r <= '0;
     end else begin
-      scan_r <= (32'(scan_r) == NV - 1) ? '0 : scan_r + 1'b1;
+      scan_r <= scan_next;
+      count_last_we_r <= count_we;
+      count_last_waddr_r <= i_irq_vec;
+      count_last_wdata_r <= irq_count;
+      stamp_last_we_r <= stamp_we;
+      stamp_last_waddr_r <= i_irq_vec;
+      stamp_last_wdata_r <= quarter_r;
     end
   end
 
   // Update aggregation state and request messages
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      for (int v = 0; v < NV; v++) begin
-        count_r[v] <= '0;
-        stamp_r[v] <= '0;
-      end
       pend_r <= '0;
       fire_r <= '0;
     end else begin
@@ -165,21 +242,15 @@ module bnv_coalesce
         end
 
         if (irq_ok && (i_irq_vec == VEC_W'(v))) begin
-          if (irq_now || irq_full || irq_due) begin
-            fire_r[v]  <= 1'b1;
-            count_r[v] <= '0;
-            pend_r[v]  <= 1'b0;
+          if (irq_fire) begin
+            fire_r[v] <= 1'b1;
+            pend_r[v] <= 1'b0;
           end else begin
-            count_r[v] <= irq_count;
-            if (!pend_r[v]) begin
-              pend_r[v]  <= 1'b1;
-              stamp_r[v] <= quarter_r;
-            end
+            pend_r[v] <= 1'b1;
           end
         end else if (scan_fire && (scan_r == VEC_W'(v))) begin
-          fire_r[v]  <= 1'b1;
-          count_r[v] <= '0;
-          pend_r[v]  <= 1'b0;
+          fire_r[v] <= 1'b1;
+          pend_r[v] <= 1'b0;
         end
       end
     end
@@ -191,11 +262,39 @@ module bnv_coalesce
   assign unused_cfg = ^{i_cfg_wr.data[31:16], i_cfg_wr.addr[1:0], i_cfg_rd_addr[1:0]};
 
 `ifndef SYNTHESIS
+  // Mirror the counts and stamps in flops, updated as the RAMs should be
+  logic [7:0] mirror_count[NV];
+  logic [STAMP_W-1:0] mirror_stamp[NV];
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NV; v++) begin
+      if (!rst_n || i_clear) begin
+        mirror_count[v] <= '0;
+        mirror_stamp[v] <= '0;
+      end else if (irq_ok && (i_irq_vec == VEC_W'(v))) begin
+        mirror_count[v] <= irq_fire ? '0 : mirror_count[v] + 1'b1;
+        if (!irq_fire && !pend_r[v]) begin
+          mirror_stamp[v] <= quarter_r;
+        end
+      end else if (scan_fire && (scan_r == VEC_W'(v))) begin
+        mirror_count[v] <= '0;
+      end
+    end
+  end
+
+  a_count_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_ok |-> count_now == mirror_count[i_irq_vec]);
+  a_stamp_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pend_r[scan_r] |-> stamp_now == mirror_stamp[scan_r]);
   a_now_has_no_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   irq_ok && (i_irq_vec == '0) |-> !pend_r[0] && (count_r[0] == '0));
+                   irq_ok && (i_irq_vec == '0) |-> !pend_r[0] && (mirror_count[0] == '0));
   a_pend_has_count :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_fire |-> count_r[scan_r] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) scan_fire |-> mirror_count[scan_r] != '0);
+  a_next_vec :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> i_irq_vec == $past(i_irq_next_vec));
 
   // Remember the vector checked last cycle
   logic [VEC_W-1:0] scan_last_r;

@@ -127,6 +127,7 @@ module bnv_cpl_engine
   cpl_wr_t cqe;
   logic irq_valid;
   logic [VEC_W-1:0] irq_vec;
+  logic [VEC_W-1:0] irq_next_vec;
   logic build_idle;
 
   bnv_cqe_build u_cqe_build (
@@ -163,6 +164,7 @@ module bnv_cpl_engine
       .o_cqe         (cqe),
       .o_irq_valid   (irq_valid),
       .o_irq_vec     (irq_vec),
+      .o_irq_next_vec(irq_next_vec),
       .o_idle        (build_idle)
   );
 
@@ -184,6 +186,7 @@ module bnv_cpl_engine
       .o_cfg_rd_data (coal_rd_data),
       .i_irq_valid   (irq_valid),
       .i_irq_vec     (irq_vec),
+      .i_irq_next_vec(irq_next_vec),
       .o_fire        (fire),
       .i_fire_clr    (fire_clr)
   );

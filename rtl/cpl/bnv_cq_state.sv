@@ -155,9 +155,9 @@ module bnv_cq_state
     end
   end
 
-  assign cw1_read = cw1_valid_r && (cw1_word_r != 2'd3);
-  assign cw2_write = cw2_valid_r && (cw2_word_r != 2'd3);
-  assign cw2_ctrl = cw2_valid_r && (cw2_word_r == 2'd3);
+  assign cw1_read   = cw1_valid_r && (cw1_word_r != 2'd3);
+  assign cw2_write  = cw2_valid_r && (cw2_word_r != 2'd3);
+  assign cw2_ctrl   = cw2_valid_r && (cw2_word_r == 2'd3);
   assign enable_set = cw2_ctrl && cw2_data_r[0] && !enable_r[cw2_entry_r];
   assign enable_clr = cw2_ctrl && !cw2_data_r[0];
 
@@ -576,8 +576,7 @@ module bnv_cq_state
       res_view_stored = res_view_hold_r;
     end else begin
       res_stored = (last_we_r && (last_waddr_r == res_cqid_r)) ? last_wdata_r : ptr_rdata;
-      res_view_stored = (cq_last_we_r && (cq_last_waddr_r == res_cqid_r)) ?
-          view_last : view_rdata;
+      res_view_stored = (cq_last_we_r && (cq_last_waddr_r == res_cqid_r)) ? view_last : view_rdata;
     end
     res_size = (res_q_ok && attr_set_r[res_cqid_r]) ? res_view_stored.size : '0;
     res_word = res_stored;
@@ -754,14 +753,14 @@ module bnv_cq_state
 
 `ifndef SYNTHESIS
   // Mirror the CQ fields in flops, updated as the RAM words should be
-  logic [QPTR_W-1:0] mirror_head [NQ];
-  logic [QPTR_W-1:0] mirror_avail[NQ];
-  logic [QPTR_W-1:0] mirror_size [NQ];
-  logic [QPTR_W-1:0] mirror_tail [NQ];
-  logic [ VEC_W-1:0] mirror_iv   [NQ];
+  logic [QPTR_W-1:0] mirror_head  [NQ];
+  logic [QPTR_W-1:0] mirror_avail [NQ];
+  logic [QPTR_W-1:0] mirror_size  [NQ];
+  logic [QPTR_W-1:0] mirror_tail  [NQ];
+  logic [ VEC_W-1:0] mirror_iv    [NQ];
   logic [    NQ-1:0] mirror_ien;
   logic [    NQ-1:0] mirror_phase;
-  logic [ QID_W-1:0] mirror_map  [NQ];
+  logic [ QID_W-1:0] mirror_map   [NQ];
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
@@ -786,12 +785,12 @@ module bnv_cq_state
     for (int q = 0; q < NQ; q++) begin
       if (!rst_n) begin
         mirror_size[q] <= '0;
-        mirror_iv[q] <= '0;
-        mirror_ien[q] <= 1'b0;
+        mirror_iv[q]   <= '0;
+        mirror_ien[q]  <= 1'b0;
       end else if (cw2_write && (cw2_word_r == 2'd2) && (cw2_entry_r == QID_W'(q))) begin
         mirror_size[q] <= cw2_data_r[15:0];
-        mirror_iv[q] <= cw2_data_r[23:16];
-        mirror_ien[q] <= cw2_data_r[24];
+        mirror_iv[q]   <= cw2_data_r[23:16];
+        mirror_ien[q]  <= cw2_data_r[24];
       end
 
       if (!rst_n || i_clear) begin
@@ -825,11 +824,13 @@ module bnv_cq_state
   int unsigned cur_reserved;
   int unsigned res_used;
 
-  assign cur_used = used_of(32'(o_cur_tail), 32'(mirror_head[i_cur_cqid]),
-                            32'(mirror_size[i_cur_cqid]));
+  assign cur_used = used_of(
+      32'(o_cur_tail), 32'(mirror_head[i_cur_cqid]), 32'(mirror_size[i_cur_cqid])
+  );
   assign cur_reserved = 32'(mirror_size[i_cur_cqid]) - cur_used - 32'(mirror_avail[i_cur_cqid]);
-  assign res_used = used_of(32'(mirror_tail[res_cqid_r]), 32'(res_word.head),
-                            32'(mirror_size[res_cqid_r]));
+  assign res_used = used_of(
+      32'(mirror_tail[res_cqid_r]), 32'(res_word.head), 32'(mirror_size[res_cqid_r])
+  );
 
   a_cur_word :
   assert property (@(posedge clk) disable iff (!rst_n)

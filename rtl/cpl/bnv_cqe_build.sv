@@ -48,6 +48,7 @@ module bnv_cqe_build
     // Interrupt events, one per CQE written to a CQ with IEN set
     output logic o_irq_valid,
     output logic [VEC_W-1:0] o_irq_vec,
+    output logic [VEC_W-1:0] o_irq_next_vec,
 
     output logic o_idle
 );
@@ -270,6 +271,17 @@ module bnv_cqe_build
 
   assign o_irq_valid = c_push && c_ien_r;
   assign o_irq_vec = c_iv_r;
+
+  // Give the vector of the next cycle, so the coalescing count can be read ahead
+  always_comb begin
+    if (!rst_n) begin
+      o_irq_next_vec = '0;
+    end else if (!i_stop && b_to_c) begin
+      o_irq_next_vec = i_cur_iv;
+    end else begin
+      o_irq_next_vec = c_iv_r;
+    end
+  end
 
   assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r;
 
