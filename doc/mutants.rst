@@ -95,6 +95,19 @@ and ``--like cpl:data`` with seed 20263 drew M39 in its place. M39
 survived the unit's default test, ``CqFullMsixTest``, whose vectors do not
 use aggregation time, and is killed by ``CoalesceTest``.
 
+M19 and M39 left the table when the coalescing counts and timer stamps
+moved into RAM, which rewrote both lines. ``--like cpl:control,cpl:data``
+with seed 20265 drew two lines of ``bnv_cqe_build`` in their place. The
+script numbered them M41 and M42, and they were renumbered M63 and M64
+because the ids from M41 to M62 are held for other draws. M63 never sets
+the valid bit of the completion stage, so no CQE is written and
+``CqFullMsixTest`` fails. M64 changes the reset value of the CID register
+of the state stage, which is loaded before the stage is valid, and is
+proved equivalent by a sequential miter of ``bnv_cqe_build`` (see below).
+Both rows were run alone with ``scripts/mutants_run.py --ids`` and
+``COVERAGE=0``. ``make mutants`` has not been run on the table since, so
+the results below are those of the rows before.
+
 M07 left the table when the walker resolver's unit ready was held low in
 reset, which changed its line, and ``--like walk:control`` with seed 20264
 drew M40 in its place. M40 reserves two extents too few for a PRP unit in
@@ -166,10 +179,6 @@ for M32.
      - pi
      - data
      - killed by ``insert_then_check`` of ``test_pi.py``
-   * - M19
-     - cpl
-     - control
-     - killed by ``CqFullMsixTest`` (the nearer of two lines with its text)
    * - M21, M22
      - exc
      - control, data
@@ -240,16 +249,21 @@ for M32.
      - trk
      - data
      - killed by ``LookupMarkTest`` of ``test_trk.py``
-   * - M39
-     - cpl
-     - data
-     - survived ``CqFullMsixTest``, killed by ``CoalesceTest``
    * - M40
      - walk
      - control
      - killed by ``prp1_only`` of ``test_walk.py``. A one-page PRP unit
        then reserves 63 extents of the 32 in its lane's FIFO, so the lane
        never takes it and the cycle watchdog fires.
+   * - M63
+     - cpl
+     - control
+     - killed by ``CqFullMsixTest`` (no completion leaves the first stage)
+   * - M64
+     - cpl
+     - data
+     - survived ``CqFullMsixTest``, proved equivalent by a sequential
+       miter of ``bnv_cqe_build`` (see below)
 
 Equivalence proofs
 ------------------
@@ -285,6 +299,12 @@ copy and compares the two in one of two ways:
        FIFO words related by equality and ``hint_sent_r`` by hand
      - proved equivalent (unbounded)
      - 11 s
+   * - M64
+     - miter of ``bnv_cqe_build``, k-induction depth 1, 155 registers and
+       words (the 129 SQ heads among them) related by equality and
+       ``b_cid_r`` by hand
+     - proved equivalent (unbounded)
+     - 54 s
    * - M33
      - not equivalent, see below
      - killed by ``BankMapTest``
@@ -310,6 +330,20 @@ assumed cycle already rule out the one state in which the flags could
 matter. The walker mutant M26, which the
 tracker testbench kills, fails the miter's base case at step 5 (depth 8),
 where its sweep registers first differ.
+
+For M64 the relating invariant is that the two CID registers of the state
+stage are equal or the stage is empty. The register is loaded whenever an
+entry moves into the stage, and the CQE register after it takes the CID
+only as a valid entry leaves, so the reset value never reaches a port. The
+command is
+
+.. code-block:: bash
+
+   scripts/mutant_equiv.py --id M64 --top bnv_cqe_build --miter --depth 1 \
+     --relate "b_cid_r=(gold.b_cid_r == gate.b_cid_r) || !gold.b_valid_r"
+
+Run at depth 2 without ``--relate``, this miter fails in its base case at
+step 1 on the assertion that the two CID registers are equal.
 
 M33 is not equivalent at the ports of ``bnv_data_buf``. The interface
 places data word ``w`` of slot ``s`` in bank ``(w + r(s)) mod 64``, and
