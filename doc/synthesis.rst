@@ -807,9 +807,10 @@ checks).
      - 9,575
 
 The run before did not record the engine's flops. The run before the ready
-fix had 16,777, and Yosys counts 16,796 flop bits in the RTL before and
-9,625 after (``proc``, ``memory`` and ``stat -width`` on the engine with
-the macros as black boxes, not a make target). The engine now has six
+fix had 16,777, and Yosys counts 16,796 flop bits in the RTL before, 9,625
+after and 9,665 with the coalescing RAMs below (``proc``, ``memory`` and
+``stat -width`` on the engine with the macros as black boxes, not a make
+target). The engine now has six
 ``fakeregfile_128x64`` instead of four.
 
 These fields stay in flops:
