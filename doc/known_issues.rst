@@ -207,7 +207,11 @@ Weaknesses found by reasoning or probes
        3,096) are below the macro size and stay flops. The coalescing
        RAMs came after that run, so the engine's current cell count is not
        measured. It has no timing figure since the change, and no test
-       measures its stated rate of one completion a cycle.
+       measures its stated rate of one completion a cycle. A configuration
+       read of the CQ table waits a cycle for each table write that reads
+       the RAM in its place, so 13 or more table writes in consecutive
+       cycles would pass the bus's limit of 16 cycles for the answer. No
+       test writes the table that fast.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is

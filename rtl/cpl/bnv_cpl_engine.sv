@@ -272,10 +272,11 @@ module bnv_cpl_engine
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_busy);
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
+  // Allow the bus limit, because CQ table writes can hold a read back
   a_cfg_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_cfg_rd_valid && ((i_cfg_rd_addr[15:12] == FW_CQT_BASE[15:12]) ||
-                   (i_cfg_rd_addr[15:6] == FW_CPL_BASE[15:6])) |-> ##[1:4] o_cfg_rd_valid);
+                   (i_cfg_rd_addr[15:6] == FW_CPL_BASE[15:6])) |-> ##[1:16] o_cfg_rd_valid);
 `endif
 
 endmodule
