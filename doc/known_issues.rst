@@ -209,7 +209,7 @@ Weaknesses found by reasoning or probes
        measured. It has no timing figure since the change, and no test
        measures its stated rate of one completion a cycle. A configuration
        read of the CQ table waits a cycle for each table write that reads
-       the RAM in its place, so 13 or more table writes in consecutive
+       the RAM in its place, so 14 or more table writes in consecutive
        cycles would pass the bus's limit of 16 cycles for the answer. No
        test writes the table that fast.
    * - Testbenches
