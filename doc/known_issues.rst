@@ -41,7 +41,8 @@ Failing tests and missed targets
        per lane and a deeper extent store would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
-       completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
+       completion engine (+100.5 ps WC setup before its CQ state moved
+       into RAM, not timed since), SQ arbiter (+182.1 ps), data
        buffer (+176.7 ps), exception path (+730.3 ps), register file
        (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
        and the walker, which fails at -1,531.4 ps (lane FIFO count to the
@@ -180,9 +181,18 @@ Weaknesses found by reasoning or probes
        once, because the 512-beat landing queue limits reads of 16 to 17
        beats.
    * - Completion engine
-     - Still 122,126 cells after the CQ heads and free counts moved into a
-       RAM. The tail, phase, size and interrupt fields and the coalescing
-       counts remain in flops (``bnv_cq_state`` alone is 79,011 cells).
+     - 60,001 cells and 9,575 flops in ``make synth`` (engine alone, not
+       timed), down from 122,126 cells. The coalescing block (17,412
+       cells) and the SQ heads and map remain the largest parts. Their
+       RAMs (coalescing counts and stamps 2,451 bits, SQ heads and map
+       3,096) are below the macro size and stay flops. The coalescing
+       RAMs came after that run, so the engine's current cell count is not
+       measured. It has no timing figure since the change, and no test
+       measures its stated rate of one completion a cycle. A configuration
+       read of the CQ table waits a cycle for each table write that reads
+       the RAM in its place, so 14 or more table writes in consecutive
+       cycles would pass the bus's limit of 16 cycles for the answer. No
+       test writes the table that fast.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is

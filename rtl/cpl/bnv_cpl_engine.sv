@@ -64,6 +64,8 @@ module bnv_cpl_engine
   logic cq_rd_valid;
   logic [CFG_DATA_W-1:0] cq_rd_data;
   logic inv_cq_db;
+  logic map_re;
+  logic [QID_W-1:0] map_raddr;
   logic [QID_W-1:0] map_sqid;
   logic [QID_W-1:0] map_cqid;
   logic look_stall;
@@ -77,6 +79,7 @@ module bnv_cpl_engine
   logic cur_ien;
   logic [BASE_W-1:0] cur_base;
   logic adv_valid;
+  logic adv_stall;
   logic cq_idle;
 
   bnv_cq_state u_cq_state (
@@ -99,6 +102,8 @@ module bnv_cpl_engine
       .i_cqres          (i_cqres),
       .o_cqres_rsp_valid(o_cqres_rsp_valid),
       .o_cqres_rsp_grant(o_cqres_rsp_grant),
+      .i_map_re         (map_re),
+      .i_map_raddr      (map_raddr),
       .i_map_sqid       (map_sqid),
       .o_map_cqid       (map_cqid),
       .o_look_stall     (look_stall),
@@ -112,6 +117,7 @@ module bnv_cpl_engine
       .o_cur_ien        (cur_ien),
       .o_cur_base       (cur_base),
       .i_adv_valid      (adv_valid),
+      .o_adv_stall      (adv_stall),
       .o_idle           (cq_idle)
   );
 
@@ -121,6 +127,7 @@ module bnv_cpl_engine
   cpl_wr_t cqe;
   logic irq_valid;
   logic [VEC_W-1:0] irq_vec;
+  logic [VEC_W-1:0] irq_next_vec;
   logic build_idle;
 
   bnv_cqe_build u_cqe_build (
@@ -136,6 +143,8 @@ module bnv_cpl_engine
       .i_sqhead_valid(i_sqhead_valid),
       .o_sqhead_ready(o_sqhead_ready),
       .i_sqhead      (i_sqhead),
+      .o_map_re      (map_re),
+      .o_map_raddr   (map_raddr),
       .o_map_sqid    (map_sqid),
       .i_map_cqid    (map_cqid),
       .i_look_stall  (look_stall),
@@ -149,11 +158,13 @@ module bnv_cpl_engine
       .i_cur_ien     (cur_ien),
       .i_cur_base    (cur_base),
       .o_adv_valid   (adv_valid),
+      .i_adv_stall   (adv_stall),
       .o_cqe_valid   (cqe_valid),
       .i_cqe_ready   (cqe_ready),
       .o_cqe         (cqe),
       .o_irq_valid   (irq_valid),
       .o_irq_vec     (irq_vec),
+      .o_irq_next_vec(irq_next_vec),
       .o_idle        (build_idle)
   );
 
@@ -175,6 +186,7 @@ module bnv_cpl_engine
       .o_cfg_rd_data (coal_rd_data),
       .i_irq_valid   (irq_valid),
       .i_irq_vec     (irq_vec),
+      .i_irq_next_vec(irq_next_vec),
       .o_fire        (fire),
       .i_fire_clr    (fire_clr)
   );
@@ -260,10 +272,11 @@ module bnv_cpl_engine
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_busy);
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
+  // Allow the bus limit, because CQ table writes can hold a read back
   a_cfg_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_cfg_rd_valid && ((i_cfg_rd_addr[15:12] == FW_CQT_BASE[15:12]) ||
-                   (i_cfg_rd_addr[15:6] == FW_CPL_BASE[15:6])) |-> ##[1:4] o_cfg_rd_valid);
+                   (i_cfg_rd_addr[15:6] == FW_CPL_BASE[15:6])) |-> ##[1:16] o_cfg_rd_valid);
 `endif
 
 endmodule
