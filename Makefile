@@ -9,9 +9,12 @@ NPROC := $(shell nproc)
 TEST_JOBS ?= $(NPROC)
 
 # Cache compiled simulator objects, so that a mutant build compiles only the
-# few files that its changed line touches
+# few files that its changed line touches. Verilator compiles every file
+# against a precompiled header, which ccache takes only with this sloppiness
+# and -fpch-preprocess (dv/tests/test_top.py)
 export OBJCACHE := $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath build/ccache)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 FILELIST := rtl/bnv_top.f
 TOP := bnv_top
 

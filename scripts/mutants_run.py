@@ -103,6 +103,7 @@ def run_one(row, timeout):
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
+    (copy / "dv").symlink_to(ROOT / "dv")
     print(f"mutant {ident} ({row['unit']}, {row['operator']}): {row['file']}:{row['line']}",
           flush=True)
     result = dict(id=ident, unit=row["unit"], verdict="", build_s=0.0, test_s=0.0, cpu_s=0.0,

@@ -25,8 +25,40 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 if COVERAGE:
     BUILD = BUILD.parent / "top-cov"
 
-# Every build binds the reset checker on the internal streams and the ports
-HS_CHECK_SOURCES = [DV / "tb" / "bnv_hs_check.sv", DV / "tb" / "bnv_hs_bind.sv"]
+# Verilator options of every build. The precompiled header that Verilator compiles every file
+# against is taken by ccache only with -fpch-preprocess
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+              "--x-initial", "unique", "-O2", "-CFLAGS", "-fpch-preprocess"]
+
+# Every build binds the reset checker on the internal streams and the ports. A mutant copy
+# links dv/ beside its rtl/, so that its sources sit at the same relative paths
+TB = RTL_ROOT / "dv" / "tb"
+HS_CHECK_SOURCES = [TB / "bnv_hs_check.sv", TB / "bnv_hs_bind.sv"]
+
+# Signals that the tests reach through VPI. Everything else stays private
+PUBLIC_SIGNALS = TB / "bnv_tb_public.vlt"
+
+
+class VerilatorRunner(cocotb_runner.Verilator):
+    """The cocotb Verilator runner without --public-flat-rw.
+
+    That option lets VPI write every signal, so Verilator evaluates all
+    combinational logic again whenever the testbench drives an input, and
+    the simulation ran 2.4 times slower. The signals that the tests use are
+    made public in bnv_tb_public.vlt instead.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+
+        # Name the sources relative to the build folder, which Verilator runs in. Assertion
+        # messages carry the source path, so a mutant copy built this way differs from the
+        # default build only where its line changed, and ccache reuses the other objects
+        sources = {str(source.value) for source in self._sources + self._verilog_sources}
+        commands[0] = [os.path.relpath(arg, self.build_dir) if arg in sources else arg
+                       for arg in commands[0]]
+        return commands
 
 # Share the machine: two compile jobs unless a build step asks for more
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("BNV_BUILD_JOBS", "2"))
@@ -63,12 +95,12 @@ def rtl_sources():
                 files.append(RTL_ROOT / line)
 
     expand(RTL_ROOT / "rtl" / "bnv_top.f")
-    return files + HS_CHECK_SOURCES + [DV / "tb" / "bnv_tb_top.sv"]
+    return [PUBLIC_SIGNALS] + files + HS_CHECK_SOURCES + [TB / "bnv_tb_top.sv"]
 
 
 def source_stamp(config, sources):
-    """Hash of every source and the parameters of one build."""
-    digest = hashlib.sha256(repr((sorted(CONFIGS[config].items()), COVERAGE)).encode())
+    """Hash of every source, the parameters and the options of one build."""
+    digest = hashlib.sha256(repr((sorted(CONFIGS[config].items()), COVERAGE, BUILD_ARGS)).encode())
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
@@ -77,7 +109,7 @@ def source_stamp(config, sources):
 
 def build(config):
     """Build one configuration once, even with several pytest workers."""
-    runner = cocotb_runner.get_runner("verilator")
+    runner = VerilatorRunner()
     build_dir = BUILD / config
     build_dir.mkdir(parents=True, exist_ok=True)
     sources = rtl_sources()
@@ -93,9 +125,7 @@ def build(config):
                 sources=sources,
                 hdl_toplevel="bnv_tb_top",
                 parameters=CONFIGS[config],
-                build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "--x-assign", "unique", "--x-initial", "unique", "-O2"]
-                + (COVERAGE_ARGS if COVERAGE else []),
+                build_args=BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else []),
                 build_dir=build_dir,
                 always=True,
             )
