@@ -181,11 +181,17 @@ class AxiLatencyMemory:
             awid = int(aw.awid)
             base = addr - addr % self.data_bytes
             written = []
+            full = (1 << self.data_bytes) - 1
             for beat in range(burst_len):
                 w = await self.w.recv()
                 strb = int(w.wstrb)
                 data = int(w.wdata).to_bytes(self.data_bytes, "little")
                 beat_addr = base + beat * self.data_bytes
+
+                # Take a full beat whole
+                if strb == full:
+                    written.append((beat_addr, data))
+                    continue
                 run_start = None
                 for lane in range(self.data_bytes + 1):
                     on = lane < self.data_bytes and (strb >> lane) & 1

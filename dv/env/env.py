@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 from model import NvmeModel
@@ -90,7 +90,9 @@ class Watchdog(uvm_component):
         self.fired = False
 
     async def run_phase(self):
-        await ClockCycles(cocotb.top.clk, self.limit)
+        # Sleep on a timer rather than count every edge in Python, then end on an edge
+        await Timer(self.limit * CLOCK_NS, unit="ns")
+        await RisingEdge(cocotb.top.clk)
         self.fired = True
         self.logger.error("watchdog: test still running after %d cycles", self.limit)
         raise AssertionError(f"watchdog fired after {self.limit} cycles")
