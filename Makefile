@@ -48,13 +48,14 @@ elab-%:
 	@scripts/elab.sh $* "$(params_$*)"
 
 # The top-level builds are instrumented for coverage unless COVERAGE=0. The
-# mutant builds use the same options, so that they reuse the cached objects
+# mutant runs build without coverage and without C++ optimization, because a
+# mutant's build costs more than the one test that it runs
 COVERAGE ?= 1
 # Coverage targets that are missed and listed in doc/known_issues.rst
 COVERAGE_KNOWN_MISS ?=
 
-# Build the default top-level testbench with every core, so that the tests and
-# the mutant builds that follow find it built and its objects in the cache
+# Build the default top-level testbench with every core, so that the tests
+# that follow find it built
 top-build: venv
 	BNV_COVERAGE=$(COVERAGE) BNV_BUILD_JOBS=$(NPROC) $(VPY) -c "import sys; sys.path.insert(0, 'dv/tests'); import test_top; test_top.build('default')"
 
@@ -78,13 +79,13 @@ MUTANT_TOP_UNITS := regs,arb,cmd,sched,cpl,exc
 MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 1 )))
 
 mutants: venv
-	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS),$(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=0 BNV_QUICK_BUILD=1 PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS),$(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-unit: venv
-	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=0 BNV_QUICK_BUILD=1 PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_UNIT_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-top: venv
-	BNV_COVERAGE=$(COVERAGE) PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
+	BNV_COVERAGE=0 BNV_QUICK_BUILD=1 PATH=$(abspath $(VENV))/bin:$$PATH $(VPY) scripts/mutants_run.py --units $(MUTANT_TOP_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf build

@@ -86,6 +86,18 @@ def build_top(row, env, log):
     return run_measured([sys.executable, "-c", code], ROOT, env, log)
 
 
+def build_reference(jobs):
+    """Build the default top-level testbench from rtl/ once, so that ccache holds every object that a
+    mutant copy shares with it. Returns the exit code and CPU seconds."""
+    env = {key: value for key, value in os.environ.items()
+           if key not in ("BNV_RTL_ROOT", "BNV_BUILD_ROOT")}
+    env["BNV_BUILD_JOBS"] = str(2 * jobs)
+    WORK.mkdir(parents=True, exist_ok=True)
+    code = ("import sys; sys.path.insert(0, 'dv/tests'); import test_top; "
+            "test_top.build('default')")
+    return run_measured([sys.executable, "-c", code], ROOT, env, WORK / "reference-build.log")
+
+
 def failed_results(build_root, since):
     """Count failing test cases in the cocotb result files written after since."""
     failures = 0
@@ -205,6 +217,17 @@ def main():
     selected = [row for row in rows()
                 if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
 
+    # Build the unmutated top-level testbench first, for the cache
+    reference_cpu = 0.0
+    if any(row["test"].startswith(TOP_TEST) for row in selected):
+        print("mutants: building the default top-level testbench from rtl/ for the cache", flush=True)
+        code, reference_cpu = build_reference(jobs)
+        print(f"mutants: reference build {'done' if code == 0 else 'FAILED'}, {reference_cpu:.0f} s CPU "
+              f"(build/mutants/reference-build.log)", flush=True)
+        if code != 0:
+            print("mutants: FAILED", flush=True)
+            return 1
+
     # Start the top-level builds first, because they take longest
     selected.sort(key=lambda row: not row["test"].startswith(TOP_TEST))
     print(f"mutants: {len(selected)} rows, {jobs} at once", flush=True)
@@ -239,7 +262,8 @@ def main():
     counts = ", ".join(f"{len(survivors[kind])} {kind}" for kind in survivors)
     print(f"mutants: {killed} killed, survivors {counts}, {len(stale)} to leave the table, "
           f"{len(errors)} not run, of {len(results)} rows", flush=True)
-    print(f"mutants: {sum(r['cpu_s'] for r in results) / 60:.1f} minutes of CPU time", flush=True)
+    print(f"mutants: {(reference_cpu + sum(r['cpu_s'] for r in results)) / 60:.1f} minutes of CPU time, "
+          f"{reference_cpu / 60:.1f} of them in the reference build", flush=True)
     failing = survivors["open"] + survivors["unlisted"]
     if failing:
         print("mutants: open or unlisted survivors " + " ".join(failing), flush=True)

@@ -25,6 +25,12 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 if COVERAGE:
     BUILD = BUILD.parent / "top-cov"
 
+# The mutant runs compile the model's C++ without optimization (BNV_QUICK_BUILD=1), because a
+# mutant is built for one short test and its build costs more than that test
+QUICK = os.environ.get("BNV_QUICK_BUILD", "0") == "1"
+if QUICK:
+    BUILD = BUILD.parent / (BUILD.name + "-quick")
+
 # Verilator options of every build. The precompiled header that Verilator compiles every file
 # against is taken by ccache only with -fpch-preprocess
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
@@ -58,6 +64,8 @@ class VerilatorRunner(cocotb_runner.Verilator):
         sources = {str(source.value) for source in self._sources + self._verilog_sources}
         commands[0] = [os.path.relpath(arg, self.build_dir) if arg in sources else arg
                        for arg in commands[0]]
+        if QUICK:
+            commands[1] = commands[1] + ["OPT_FAST=-O0"]
         return commands
 
 # Share the machine: two compile jobs unless a build step asks for more
@@ -100,7 +108,7 @@ def rtl_sources():
 
 def source_stamp(config, sources):
     """Hash of every source, the parameters and the options of one build."""
-    digest = hashlib.sha256(repr((sorted(CONFIGS[config].items()), COVERAGE, BUILD_ARGS)).encode())
+    digest = hashlib.sha256(repr((sorted(CONFIGS[config].items()), COVERAGE, QUICK, BUILD_ARGS)).encode())
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
