@@ -4,7 +4,8 @@
 // Harness ports and clock gate
 public_flat_rw -module "bnv_tb_top" -var "*"
 
-// Front-end stage probes of cocotb_frontend.py
+// Front-end stage probes and SQE watchers of cocotb_frontend.py
+public_flat_rd -module "bnv_top" -var "sqe"
 public_flat_rd -module "bnv_top" -var "sqe_valid"
 public_flat_rd -module "bnv_top" -var "sqe_ready"
 public_flat_rd -module "bnv_top" -var "disp_valid"
