@@ -73,20 +73,18 @@ Failing tests and missed targets
        which the layout's hold repair after clock-tree synthesis is
        expected to fix, and ``make pnr`` checks.
    * - CI time
-     - Over budget. ``.ci/run`` in a fresh clone with an empty HOME on eight
-       cores, with the machine otherwise nearly idle, took 46 minutes 36
-       seconds of wall time and 277.5 minutes of CPU time, against 30 and
-       150. The tests took 181 minutes of CPU time (``LoadedReadTest`` 1,019
-       s, ``LargeTransferTest`` 956 s, ``SglScatterTest`` 724 s,
-       ``SqWrapLoadTest`` 461 s, the three ``ReducedBuildTest`` runs with
-       their builds about 400 s each), the mutants 70.5 minutes (each of
-       the 16 top-level rows builds a whole testbench), and lint, elaboration
-       and the proofs the rest. On a two-core machine the run would take
-       about 140 minutes, past the 120-minute limit. The figures are from
-       the tree before the last arbiter and DMA-bench changes, which do not
-       change the set of tests. The run on the final tree passed in 44
-       minutes 7 seconds and 260.9 minutes of CPU time, with up to four
-       other simulations on the machine for its first half.
+     - Not yet measured on a quiet machine after the build changes. The
+       last quiet run, ``.ci/run`` in a fresh clone with an empty HOME on
+       eight cores, took 46 minutes 36 seconds of wall time and 277.5
+       minutes of CPU time, against 30 and 150. The testbench has since been
+       built without ``--public-flat-rw``, and the mutant builds reuse
+       cached objects and compile at ``-O0`` (README, Continuous
+       integration). From the CPU time of single jobs on a shared machine
+       the whole run is estimated at 158 minutes of CPU time, still over the
+       budget. Most of the rest is in the unit testbenches, which are still
+       built with ``--public-flat-rw`` and whose mutant copies find no
+       cached objects. The wall time and the CPU time of a whole run on a
+       quiet machine, which the README must give, are still to be measured.
 
 Not built yet
 -------------

@@ -38,7 +38,8 @@ For each row the script does the following:
    the one nearest the recorded line number is mutated and the script
    says so. A row whose text is gone is reported as "line gone".
 2. It builds the mutant. A top-level row gets its own Verilator build of
-   the testbench, with the same options as ``make test``. A unit row is
+   the testbench, with the options of ``make test`` except coverage and
+   C++ optimization (below). A unit row is
    first linted as part of ``bnv_top`` and then built by its testbench. A
    mutant that does not build is reported as such and is never a kill.
 3. It runs the catching test only (the named case of a unit testbench,
@@ -62,15 +63,19 @@ run. It also reports each row's CPU time, in ``build/mutants/results.tsv``
 and in total.
 
 The Makefile points ``OBJCACHE`` at ``ccache`` when it is installed, and
-``.ci/run`` installs it. The mutant builds take the coverage options of
-``make test`` (``COVERAGE``). ``make top-build`` builds the default
-testbench before the tests and the mutants start, which fills the cache,
-so a mutant build compiles only the files that its changed line touches
-(6 of 28 for M19) and reuses the other objects. The build is
-otherwise the one that the tests use, with the same ``--assert`` and
-optimization options, so a mutant is simulated exactly as the product is.
-``MUTANT_JOBS`` defaults to half the cores, because every top-level build
-compiles with two jobs.
+``.ci/run`` installs it. A top-level mutant is built without coverage and
+with the C++ compiled at ``-O0`` (``BNV_QUICK_BUILD=1``), because its one
+test is short and its build is most of its cost: an unoptimized build of
+the testbench took 105 s of CPU time against 220 s at the default
+``-Os``. Before the rows start, the script builds the unmutated testbench
+the same way into ``build/top-quick``, which fills the cache. The sources
+are named relative to the build folder, so a mutant build compiles only
+the files that its changed line touches and reuses the other objects (2
+of 29 for M19). When Verilator orders the variables of the model's header
+differently (M24), every file misses the cache. The Verilator options are
+those of ``make test``, with the same ``--assert``, so a mutant is
+simulated exactly as the product is. ``MUTANT_JOBS`` defaults to half the
+cores, because every top-level build compiles with two jobs.
 
 Results
 -------
@@ -384,8 +389,11 @@ unit rows, run two at a time on a shared machine, took the times below.
 
 The 14 unit rows take 27 minutes of CPU time together. On the whole
 testbench, M07 and M35 had taken about 10 and 12 minutes each, because
-every test of the bench ran. A top-level row
-took 47 to 187 s to build with the objects of the default build in the
-cache and 4 to 153 s to test. ``.ci/run`` runs the mutants beside the
+every test of the bench ran. When top-level rows were built with the
+coverage options at ``-Os``, and before the sources were named relative to
+the build folder, a top-level row took 47 to 187 s to build and 4 to 153 s
+to test. With the unoptimized builds, rows M19, M13 and M24 took 23, 100
+and 75 s of CPU time each, build and test together, after a reference build
+of 93 s. ``.ci/run`` runs the mutants beside the
 tests at a lower priority, so they take the cores that the tests leave
 idle.

@@ -171,10 +171,73 @@ once with every core (`make top-build`) and runs three jobs side by side:
 The run fails when any job fails. Its last line gives the wall time and the
 CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
-that a two-core machine also finishes within two hours. On eight cores
-with the machine otherwise nearly idle, `.ci/run` took 46 minutes 36 seconds
-of wall time and 277.5 minutes of CPU time, over both budgets
-(`doc/known_issues.rst`). To measure a run yourself, use a quiet machine:
+that a two-core machine also finishes within two hours.
+
+The last run on a quiet eight-core machine took 46 minutes 36 seconds of
+wall time and 277.5 minutes of CPU time, before the build changes below. The
+table gives the CPU time of each job then and after the changes. The later
+figures come from single jobs run on a shared machine (load average 10 to
+25 on eight cores), so they include some slowdown from the other jobs. The
+whole run has not yet been timed on a quiet machine after the changes, and
+its estimate is over the CPU budget (`doc/known_issues.rst`).
+
+Quiet-machine measurement of the whole `.ci/run` after these changes: not
+yet made.
+
+| Job | CPU time before | CPU time after | Measured by |
+| --- | --- | --- | --- |
+| Proofs, `make formal` | part of 26 min for the first three rows | not measured again (no change) | `.ci/run` |
+| Default testbench build, `make top-build` | 310 s | 290 s | the build alone, empty cache |
+| Lint and elaboration, `make -j2 lint elab` | part of 26 min | 10.6 min | `make -j2 lint elab` alone |
+| Tests, `make test` | 181 min | about 86 min | `make test TEST_JOBS=3` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` | 70.5 min | about 46 min | three top-level rows, unit rows from `doc/mutants.rst` |
+| Whole run | 277.5 min | about 158 min (estimate) | sum of the rows above |
+
+The longest tests took, before and after: `LoadedReadTest` 1,019 and 462 s,
+`LargeTransferTest` 956 and 437 s, `SglScatterTest` 724 and 260 s,
+`SqWrapLoadTest` 461 and 249 s, and each reduced build with its first test
+about 400 and 227 s. The unit testbenches keep their own builds: `test_trk`
+took 278 s and `test_walk` 139 s. The CPU time of `test_dma` and
+`QueuedAbortTest` was not recorded in that run, and the tests' figure
+counts an assumed 250 and 20 s for them. In the mutant run the reference
+build took 93 s, and the top-level rows M19, M13 and M24 took 23, 100 and
+75 s (M19 70 s and M24 275 s when built with coverage at `-Os`). The 16
+top-level rows are estimated from these three, and the 14 unit rows, which
+the changes do not touch, at the 27 minutes of `doc/mutants.rst`. The
+remaining excess is mostly in the unit testbenches, which are still built
+with `--public-flat-rw` and whose mutant copies find no cached objects,
+and in the coverage instrumentation of the tests, whose cost was not
+measured.
+
+These changes made the difference:
+
+- The testbench is built without the `--public-flat-rw` option that the
+  cocotb runner passes (`dv/README.rst`). With every signal writable through
+  VPI, Verilator evaluated all combinational logic again whenever the
+  testbench drove an input, which took 46 % of the model's samples in a
+  profile of `ReadWriteTest`. Without it `ReadWriteTest` took 49 s of CPU
+  time against 101 s and `DsmTest` 131 s against 318 s (builds without
+  coverage, same seed, same figures), and a build without coverage 163 s
+  against 224 s.
+- The sources are named relative to the build folder, and ccache takes
+  Verilator's precompiled header (`-fpch-preprocess` and the sloppiness set
+  in the Makefile). Before, the path of every assertion message differed in
+  a mutant copy, so a mutant build reused few objects.
+- A top-level mutant is built without coverage and at `-O0` (105 s of CPU
+  time for a whole build against 220 s at `-Os`), after one such build of
+  the unmutated testbench that fills the cache (`doc/mutants.rst`). Its
+  test runs at least 2.5 times slower, which costs little because a killed
+  mutant fails within seconds.
+- The watchdog sleeps on a timer, and the host memory model takes a write
+  beat with every strobe set whole, instead of waking or looping in Python
+  every cycle and every byte lane.
+
+The simulation itself is most of the test time: after the change, 68 % of
+the samples of `ReadWriteTest` (`perf record`) are in the Verilator model
+and 28 % in Python. Compiling the model at `-O2` instead of `-Os` took 32 %
+more CPU time and ran `ReadWriteTest` no faster (56 s against 51 s).
+
+To measure a run yourself, use a quiet machine:
 
 ```
 /usr/bin/time -v -o ci-time.txt bash .ci/run 2>&1 | tee ci.log
