@@ -186,9 +186,9 @@ yet made.
 
 | Job | CPU time before | CPU time after | Measured by |
 | --- | --- | --- | --- |
-| Proofs, `make formal` | part of 26 min for the first three rows | not measured again (no change) | `.ci/run` |
+| Proofs and the Python environment | about 10 min | not measured again (no change) | the 26 min that `.ci/run` spent outside the tests and mutants, less the next two rows |
 | Default testbench build, `make top-build` | 310 s | 290 s | the build alone, empty cache |
-| Lint and elaboration, `make -j2 lint elab` | part of 26 min | 10.6 min | `make -j2 lint elab` alone |
+| Lint and elaboration, `make -j2 lint elab` | not measured alone (no change) | 10.6 min | `make -j2 lint elab` alone |
 | Tests, `make test` | 181 min | about 86 min | `make test TEST_JOBS=3` (`build/test_cpu.tsv`) |
 | Mutants, `make mutants` | 70.5 min | about 46 min | three top-level rows, unit rows from `doc/mutants.rst` |
 | Whole run | 277.5 min | about 158 min (estimate) | sum of the rows above |
