@@ -55,6 +55,7 @@ PLAN = {
     "path.multi_unit": "Command of more than one 4 KiB unit",
     "path.mdts": "Transfer of the MDTS limit",
     "path.sgl": "Data transfer described by an SGL",
+    "sgl.walk_fail_deep": "SGL walk of 64 descriptors failing in a later descriptor segment",
     "path.meta_separate": "Metadata through MPTR (separate metadata)",
     "path.meta_extended": "Extended-LBA metadata",
     "path.pi_pract": "PI inserted or stripped by the block (PRACT set)",
@@ -67,6 +68,9 @@ PLAN = {
     "queue.sq_wrap": "SQ tail doorbell wrapped past the end of the queue",
     "msix.message": "MSI-X message written",
     "msix.pending_on_unmask": "MSI-X message sent on unmask for a vector masked while its CQE was written",
+    # Arbitration and format
+    "arb.round_robin_order": "Fetch reads of one doorbell sequence compared with round robin order",
+    "fmt.entry_write_busy": "Firmware write to the namespace entry of a namespace under format",
 }
 
 STATUS_POINTS = {

@@ -334,3 +334,40 @@ FRONTEND = ["FrontendBurstTest", "FetchOrderTest", "FetchErrorOrderTest", "Fetch
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_frontend") for n in FRONTEND])
 def test_frontend(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_walk_format_arb: SGL walks that fail in a later descriptor segment, firmware writes to
+# the namespace entry under format, and one doorbell sequence arbitrated by the builds with and without WRR
+WALK_FORMAT_ARB = ["SglWalkFailReadTest", "SglWalkFailWriteTest", "FormatEntryGuardTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_walk_format_arb") for n in WALK_FORMAT_ARB])
+def test_walk_format_arb(name, config, module):
+    run(name, config, module=module)
+
+
+@pytest.mark.parametrize("name,config,module", [case("RoundRobinOrderTest", "default", "cocotb_walk_format_arb")])
+def test_round_robin_identity(name, config, module):
+    """Each build against the round robin model, then the two builds' fetch orders against each other."""
+    import json
+
+    failures = []
+    orders = {}
+    for build_config in ("default", "no_wrr"):
+        try:
+            run(name, build_config, module=module)
+        except (AssertionError, SystemExit) as error:
+            failures.append(f"{build_config}: {error!r}")
+        path = BUILD / build_config / "round_robin_order.json"
+        orders[build_config] = json.loads(path.read_text()) if path.exists() else None
+        path.unlink(missing_ok=True)
+    default, no_wrr = orders["default"], orders["no_wrr"]
+    if default is None or no_wrr is None:
+        failures.append("a build left no fetch order")
+    elif default != no_wrr:
+        index = next((i for i in range(min(len(default), len(no_wrr))) if default[i] != no_wrr[i]),
+                     min(len(default), len(no_wrr)))
+        failures.append(f"fetch {index} of {len(default)} and {len(no_wrr)} differs: default "
+                        f"{default[index:index + 3]}, no_wrr {no_wrr[index:index + 3]} (queue, entry, count)")
+    print(f"round robin identity: {len(default or [])} and {len(no_wrr or [])} fetch reads compared", flush=True)
+    assert not failures, "; ".join(failures)
