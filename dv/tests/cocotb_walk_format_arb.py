@@ -167,6 +167,7 @@ class SglWalkFailTest(VerifyTest):
         mem.read_hooks.remove(hook)
         self.info("%s: host reads of the four segments %s, %d of the second answered with SLVERR", label, counts,
                   sum(answers))
+        self.check(max(counts) <= 1, f"{label}: segments read {counts} times, a block is read at most once")
 
         # The re-read case passes only when no read of the unit failed
         if exp.completed is not None and fault == "segment 2 SLVERR on a second read":
@@ -194,6 +195,7 @@ class SglWalkFailTest(VerifyTest):
         await self.run_one(exp, f"{label}, passing")
         mem.read_hooks.remove(hook)
         self.info("%s, passing: host reads of the four segments %s", label, counts)
+        self.check(counts == [1] * len(spans), f"{label}, passing: segments read {counts} times, once expected")
         if self.opcode == OP_WRITE:
             await self.rw(1, "r", 1, slba, 8)
 
@@ -227,6 +229,7 @@ class FormatEntryGuardTest(VerifyTest):
     config = dict(watchdog=300_000, be_latency=600)
     FMT_NSWR = 1 << 4
     RANGE = (0x1000, 0x100)
+    MOVED_BASE = (1 << 28) + (20 << 22)
 
     def entry(self, nsid):
         return R.NS_TABLE + 32 * (nsid - 1)
@@ -331,10 +334,12 @@ class FormatEntryGuardTest(VerifyTest):
         status = await self.finish_format("format of namespace 3")
         self.check_pieces("format of namespace 3", 3, 0, 16, mark, status)
 
-        self.info("a format started right after namespace 2's size is rewritten clips to the new size")
+        self.info("a format started right after namespace 2's size and base are rewritten uses the new values")
         ns2.nsze = 0x3000
-        resp = await self.fw_write(entry, ns2.nsze)
-        self.check(resp == 0, f"namespace 2 NSZE written with no format running: response {resp}")
+        ns2.base = self.MOVED_BASE
+        for word, value in ((0, ns2.nsze), (8, ns2.base & 0xFFFF_FFFF), (0xC, ns2.base >> 32)):
+            resp = await self.fw_write(entry + word, value)
+            self.check(resp == 0, f"namespace 2 entry +{word:#x} written with no format running: response {resp}")
         mark = await self.start_format(2, 0x2F80, 0x1000)
         status = await self.finish_format("clipped format")
         self.check_pieces("clipped format", 2, 0x2F80, 0x1000, mark, status)
