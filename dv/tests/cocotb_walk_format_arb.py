@@ -199,6 +199,11 @@ class SglWalkFailTest(VerifyTest):
         if self.opcode == OP_WRITE:
             await self.rw(1, "r", 1, slba, 8)
 
+        # Every slot is back once the queue is idle, the failed unit's included
+        slots = (await self.fw.read(R.SLOTS_IN_USE)) & 0xFF
+        self.info("%s: SLOTS_IN_USE %d after the three commands", label, slots)
+        self.check(slots == 0, f"{label}: SLOTS_IN_USE {slots} with no command in flight")
+
     async def body(self):
         await self.bring_up(queues=(1,), depth=64)
         self.env.coverage.hit("sgl.walk_fail_deep")
