@@ -176,8 +176,8 @@ class SglWalkFailTest(VerifyTest):
                        f"reads of segment 2, expected {status_name(want)}")
             if exp.cqe.status != SUCCESS and self.opcode == OP_WRITE:
                 self.restore_blocks(saved)
-        if exp.completed is not None and exp.cqe.status != SUCCESS and self.opcode == OP_READ:
-            # Watch the read's data blocks for host writes after its CQE
+        if exp.completed is not None and exp.cqe.status != SUCCESS:
+            # Watch the command's data blocks for host writes after its CQE
             for addr in addrs:
                 self.sb.buffer_pages.setdefault(addr // PAGE, []).append((addr, addr + PAGE // self.DESCRIPTORS, exp))
 
