@@ -35,6 +35,7 @@ class SglWalkFailTest(VerifyTest):
     DESCRIPTORS = 64
     PER_LIST = 16
     FIRST_LBA = 0x600
+    BYSTANDER_OFFSET = 0x100
 
     def bound(self):
         """Cycles from the doorbell to the CQE of one command of this shape."""
@@ -69,14 +70,15 @@ class SglWalkFailTest(VerifyTest):
         dptr = struct.unpack("<QQ", sgl_descriptor(SGL_SEGMENT, places[0], spans[0][1]))
         return dptr, addrs, spans
 
-    def sgl_command(self, slba, bad_type_at=None):
+    def sgl_command(self, slba, bad_type_at=None, opcode=None):
+        opcode = opcode if opcode is not None else self.opcode
         dptr, addrs, spans = self.layout(bad_type_at)
         size = PAGE // self.DESCRIPTORS
         data = self.pattern(PAGE)
         for index, addr in enumerate(addrs):
-            piece = data[index * size:(index + 1) * size] if self.opcode == OP_WRITE else b"\x5a" * size
+            piece = data[index * size:(index + 1) * size] if opcode == OP_WRITE else b"\x5a" * size
             self.host.fill(addr, piece)
-        sqe = rw_sqe(self.opcode, self.cid(1), 1, slba, 8, dptr[0], dptr[1], psdt=1)
+        sqe = rw_sqe(opcode, self.cid(1), 1, slba, 8, dptr[0], dptr[1], psdt=1)
         return sqe, addrs, spans
 
     def watch_reads(self, spans):
@@ -162,7 +164,15 @@ class SglWalkFailTest(VerifyTest):
             exp.alt_status = {DATA_XFER_ERROR}
         if self.opcode == OP_WRITE and exp.status != SUCCESS:
             self.restore_blocks(saved)
+
+        # Rung with an SGL Read of the same shape on other blocks, which another lane walks meanwhile
+        bystander = self.issue(1, self.sgl_command(slba + self.BYSTANDER_OFFSET, opcode=OP_READ)[0])
         await self.run_one(exp, label)
+        await self.wait_done(self.bound() + 4000, [bystander])
+        if bystander.completed is not None:
+            took = bystander.completed - bystander.doorbell
+            self.info("%s: SGL Read alongside, %s after %d cycles", label, status_name(bystander.cqe.status), took)
+            self.check(took <= self.bound(), f"{label}: SGL Read alongside took {took} cycles, bound {self.bound()}")
         mem.read_error = lambda addr, length: False
         mem.read_hooks.remove(hook)
         self.info("%s: host reads of the four segments %s, %d of the second answered with SLVERR", label, counts,
@@ -209,6 +219,7 @@ class SglWalkFailTest(VerifyTest):
         self.env.coverage.hit("sgl.walk_fail_deep")
         faults = ["segment 2 SLVERR", "segment 2 SLVERR on a second read", "descriptor 41 type 6h"]
         await self.rw(1, "w", 1, self.FIRST_LBA, 8 * len(faults))
+        await self.rw(1, "w", 1, self.FIRST_LBA + self.BYSTANDER_OFFSET, 8 * len(faults))
         for index, fault in enumerate(faults):
             await self.failing_case(self.FIRST_LBA + 8 * index, fault)
         csts = await self.host.read32(R.CSTS)
