@@ -368,7 +368,7 @@ class FormatEntryGuardTest(VerifyTest):
 
 # Round robin order of SQE fetches
 RING_SLACK = 40
-PIPELINE = 6
+PIPELINE = 7
 GATE_DELAY = 1500
 
 
@@ -417,8 +417,9 @@ class RoundRobinOrderTest(VerifyTest):
         faults = []
         order = sorted(rung, key=lambda q: rung[q])
         for index, (cycle, qid, first, count) in enumerate(reads):
-            # A pick can wait in the fetch pipeline for a table entry while later doorbells arrive, so
-            # only a doorbell written before the read PIPELINE reads earlier is sure to be seen
+            # At most seven fetches wait between pick and issue, and they issue in pick order, so a pick
+            # comes after the read PIPELINE reads earlier, and only doorbells written before it are sure
+            # to be seen
             seen_by = reads[max(0, index - PIPELINE)][0] - RING_SLACK
             sure = [q for q in order if rung[q] <= seen_by]
             late = [q for q in order if seen_by < rung[q] <= cycle]
