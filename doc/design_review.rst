@@ -489,12 +489,13 @@ slot hold in a controller reset) are listed with it.
        FIFO, and every error must be known before the unit's first segment
        is issued.
      - high
-     - The lane checks the rest of the unit in a first pass without storing
-       extents, then walks it again and streams the extents as the
-       segmenter takes them. A descriptor block that fails in the second
-       pass is read again.
+     - First fixed with a checking pass and a second streaming pass, which
+       read blocks twice and retried a failed block without bound. Replaced
+       by the streamed walk with descriptor prefetch (SW-1 to SW-7): the
+       segmenter starts a unit before its walk ends, and a unit that fails
+       part way ends with its error and a closing segment.
      - ``test_walk.py::test_walk`` (``sgl_descriptor_count``,
-       ``sgl_scatter``, ``sgl_second_pass_read_error``),
+       ``sgl_scatter``, ``sgl_block_read_once``),
        ``SglScatterTest``, ``SglErrorTest``
    * - FR-9
      - CC.EN is cleared while Read units have their data in the slot and
@@ -517,6 +518,85 @@ slot hold in a controller reset) are listed with it.
      - ``FormatTest``, ``test_trk.py::FormatUnderTrafficTest``,
        ``test_trk.py::FormatRaceTest``,
        ``test_trk.py::FormatHardResetTest``
+
+Review of the streamed SGL walk
+-------------------------------
+
+The walker's streamed SGL units, per-lane descriptor prefetch and the
+handling of units that fail after some of their segments were sent were
+worked through before the RTL was changed, with these cases: a failed
+second descriptor block and an invalid 41st descriptor in 4 KiB reads and
+writes, block reads returning out of order, the closing segment at the DMA
+engine and the scheduler, a command that loses its lane between units, and
+the unit rate of the small-descriptor test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SW-1
+     - DPTR is a Segment descriptor whose list holds only a Segment
+       descriptor that points to itself. The walk never maps data, never
+       fails, and the unit at the head of the segmenter holds every lane.
+     - high
+     - A unit fails with Invalid SGL Descriptor when more than 1,024
+       descriptors in a row map no data.
+     - ``test_walk.py::test_walk`` (``sgl_empty_run_bound``)
+   * - SW-2
+     - The PRP list read that carries a chain pointer fails, and the lane
+       follows the pointer taken from the error beat, so later units of the
+       command read entries from an address the host never gave.
+     - high
+     - A chain pointer from a failed read is never followed. The command's
+       walk state keeps the failure, and every later unit is answered with
+       Data Transfer Error and no read. The prefetch never follows a Segment
+       descriptor from a failed read.
+     - ``test_walk.py::test_walk`` (``prp_chain_pointer_read_error``)
+   * - SW-3
+     - 16 SGL commands of units over 64 small data blocks share 8 lanes.
+       Every unit reloads its lane and needs three blocks of its list and
+       one of the next, so two frames give three serial host round trips a
+       unit.
+     - medium
+     - Four frames a lane, so the blocks of a list are read together, and a
+       list followed ahead of the walk gets one block until the walk reaches
+       it. The 16 list reads of the DMA engine bound the rate.
+     - ``test_walk.py::test_walk`` (``sgl_small_descriptor_rate``)
+   * - SW-4
+     - A lane reads blocks ahead for a command that then loses the lane,
+       and the command reads them again on its next lane.
+     - medium
+     - A lane reads ahead only while it walks an SGL unit or holds a later
+       unit of the command. The rest is stated in the walker's interface
+       section as the exception to reading each block once.
+     - ``test_walk.py::test_walk`` (``sgl_block_read_once``)
+   * - SW-5
+     - Two fields for the failure widen the per-tag walk state past five
+       64-bit macro columns.
+     - low
+     - The walk state keeps a failed bit and a 2-bit code for the four
+       statuses that a walk can end with.
+     - ``make synth`` (walker RAM bits)
+   * - SW-6
+     - A block read ahead fails and is dropped when its command loses the
+       lane. The unit that needs it reads it again, and a host whose error
+       was transient answers it.
+     - low
+     - Stated in the walker's interface section: such a command may end with
+       Data Transfer Error or succeed.
+     - none
+   * - SW-7
+     - The prefetch counts of a lane survive a stop and discard the first
+       block read of the lane's next command.
+     - low
+     - Stop and clear reset every prefetch count, frame and fetch position,
+       as a lane reload does.
+     - ``test_walk.py::test_walk`` (``stop_under_traffic``)
 
 Protocol models
 ---------------

@@ -50,12 +50,14 @@ Failing tests and missed targets
        (``make test``), because each of the 32 fetch entries is held for
        the host round trip of 400 cycles.
    * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
-     - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 953.5
-       cycles a unit against 128 (``make test``, ``test_walk.py``). A lane
-       reads one descriptor block at a time, a unit past 31 descriptors
-       reads its blocks twice, and units are answered in order, so the unit
-       at the head waits a host round trip for each block. Block prefetch
-       per lane and a deeper extent store would remove it.
+     - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 132.1
+       cycles a unit against 128 (``make test``, ``test_walk.py``), with
+       719 list reads for the 128 units. The 16 commands share 8 lanes, so
+       every unit reloads its lane, and its walk needs two dependent host
+       round trips of 400 cycles (three blocks of its own list, then the
+       first block of the next list, whose address is in the last block).
+       A lane therefore holds each unit for about 900 cycles. More lanes, or
+       descriptor storage that survives a lane change, would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
        completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
@@ -180,15 +182,12 @@ Weaknesses found by reasoning or probes
        cycles an entry, because one walker step is in flight at a time.
    * - PRP and SGL walker
      - The eight lanes add about 50 Kbit of flops over a single front end.
-       With more SGL commands than lanes, a command's descriptor block (up
-       to 512 bytes) is read again each time it returns to a lane. One PRP
-       command alone runs at 52.4 cycles a unit (``test_walk.py``,
+       With more SGL commands than lanes, a command reads the rest of its
+       partly used descriptor block again each time it returns to a lane,
+       and the blocks that its lane read ahead during its last unit are
+       discarded (up to four reads a lane change). One PRP command alone
+       runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
-   * - PRP and SGL walker
-     - A descriptor block that fails on every read in the second pass of a
-       unit past 31 descriptors is read again without end, so the unit
-       waits until a controller reset or a hard reset. The host must make
-       the SGL unreadable after a good first pass for this to happen.
    * - Data buffer manager
      - Timed only before placement (+176.7 ps of setup slack at the slow
        corner, ``make synth``), with no wire delay across the 65 macros. A host read loses about two cycles a unit (one at each new

@@ -305,7 +305,18 @@ Host transfers
 The scheduler writes one ``walk_ctx_t`` per data-carrying command on ``ctx``
 and then one ``xfer_req_t`` per unit on ``xfer``, in unit order per command.
 The walker answers each request with the ``seg_t`` segments of that unit, the
-last one marked ``last``, or with one ``xfer_err_t``. A segment moves bytes
+last one marked ``last``. A unit that fails gets one ``xfer_err_t`` and then a
+closing bucket segment marked ``last``, and an SGL unit that fails part way
+has sent the segments walked before the failure ahead of its error. The
+scheduler discards what such a unit placed and frees its slot only after the
+DMA engine reports the unit.
+
+The walker holds up to eight commands in lanes. Each lane streams a walked
+SGL unit's extents to the shared segmenter as it takes the descriptors, and
+reads up to four 512-byte descriptor blocks ahead of its walk into frames of
+its own RAM, following Segment descriptors as their blocks arrive. PRP units
+are resolved whole before the segmenter starts them, because their extents
+fit the lane's extent FIFO. A segment moves bytes
 between a host address and a byte offset of a slot. ``c2h`` segments go from
 the slot to the host, others from the host into the slot. ``bucket`` marks an
 SGL bit bucket, whose slot bytes are skipped. The walker splits segments at

@@ -110,6 +110,15 @@ dropped, the protection result (when ``PI_EN``), ``i_sent`` (Read),
 counted against its command. A slot is never held while its command waits
 for anything else.
 
+A unit that the walker fails is answered on ``i_xerr`` and then ends at the
+DMA engine like any other unit, because the walker closes it with a bucket
+segment that has ``last`` set. The unit therefore still waits for its
+``i_placed`` or ``i_sent``. Its ``i_placed`` is taken like one with ``err``,
+so the data placed is discarded and no back-end write, compare or Dataset
+Management job follows. A Read unit's segments sent before the failure
+write their data to the host once the slot has it, as the DMA engine does
+for any released segment.
+
 Ports
 -----
 

@@ -21,12 +21,11 @@ eight-entry unit queue lets the front end run ahead of the returns, so one
 lane can have list reads of up to eight units outstanding. The resolver
 takes the returned entries or SGL descriptors and writes the unit's host
 extents into the lane's 32-entry extent FIFO. One segmenter, shared by the
-lanes, takes resolved units in the order in which they were accepted and
-cuts their extents into segments. The resolver checks every entry or
-descriptor of a unit before the segmenter starts it, so every error is
-known before the first segment, and a unit is answered either with segments
-or with one error. An SGL unit with more extents than the FIFO holds is
-walked twice, first to check it and then to stream its extents (see SGL).
+lanes, takes units in the order in which they were accepted and cuts their
+extents into segments. A PRP unit is resolved whole before the segmenter
+starts it. A walked SGL unit streams: the segmenter starts it as soon as it
+is at the head and sends each extent as the resolver produces it, so a unit
+can use any number of descriptors (see SGL).
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +63,8 @@ Ports
      - Segments of a unit, the final one with ``last`` set
    * - ``o_xerr_*``, ``i_xerr_ready``
      - ``xfer_err_t`` stream out
-     - One error instead of segments (tag, slot, status)
+     - Error of a failed unit (tag, slot, status), followed by the unit's
+       closing segment (see Errors)
    * - ``o_list_rd_*``, ``i_list_rd_ready``
      - ``host_rd_req_t`` stream out
      - PRP list and SGL descriptor reads
@@ -189,15 +189,30 @@ the next descriptor. The walk state keeps the current descriptor, already
 shortened by what earlier units used, so each unit continues where the
 previous unit of the command stopped.
 
-Descriptors are read in blocks. When the lane has no descriptor of the
-current list buffered, it reads from the next descriptor to the end of the
-list or to the end of the 512-byte aligned block that holds it, whichever
-comes first. A block read is therefore at most 512 bytes (32 descriptors)
-and never crosses a page. The lane keeps the block in the shared block RAM
-and takes the following descriptors from it, also for later units of the
-same command, until the block is used up. A block that a lane drops, because
-the lane was given to another command, is read again from the next
-descriptor when the command returns.
+Descriptors are read in blocks. A read runs from the next descriptor to be
+fetched to the end of its list or to the end of the 512-byte aligned block
+that holds it, whichever comes first, so a block read is at most 512 bytes
+(32 descriptors) and never crosses a page. Each lane has four block frames
+in its own RAM and reads ahead of the walk: whenever a frame is free and the
+list has descriptors left, the lane reads the next block, so it reads
+blocks *n* + 1 to *n* + 3 while the walk takes descriptors from block *n*.
+When the read that ends a list returns without ``err`` and the list's last
+descriptor is a valid Segment or Last Segment descriptor, the lane goes on
+with the list it points to without waiting for the walk, but reads only
+that list's first block until the walk reaches the Segment descriptor. A
+lane reads ahead only while it walks an SGL unit or holds a later unit of
+the same command. Beats of block reads are always taken, and the frames
+keep their descriptors for later units of the same command.
+
+Each descriptor block is read once while its command holds the lane. A
+lane that is given to another command drops its frames and discards the
+beats of block reads still outstanding, and the command's next unit reads
+again from its first descriptor not yet used. Each lane change therefore
+costs at most the rest of the block in use and the blocks read ahead
+during the last unit (up to four reads). A block read ahead that fails and
+is dropped in this way is read again by the unit that needs it, so with a
+host error that does not repeat, such a command can end with Data Transfer
+Error or succeed.
 
 When the current descriptor is a Data Block, or a Bit Bucket on a read, and
 covers the whole unit, the front end maps the unit itself and goes on to
@@ -206,28 +221,41 @@ which reads the blocks it needs. The lane takes no further unit until such
 a unit is walked, because the next unit starts where this one ends.
 
 A walked unit writes one extent for each data block or bit bucket that it
-uses. When its first 31 extents fill the extent FIFO and the unit needs
-more, the resolver notes the position of the next descriptor and walks on
-without writing extents, only to check the rest of the unit. If it finds an
-error, the unit is answered with that error as usual. Otherwise the unit is
-handed to the segmenter with its first 31 extents, and the resolver walks
-again from the noted position and writes the remaining extents as the
-segmenter takes them. If the first pass read a further block after the
-noted position, the second pass reads the blocks again from that position.
-A block read that fails in the second pass is issued again until it
-succeeds, because the unit has already sent segments and can no longer be
-answered with an error. If the SGL in
-host memory changes between the two passes, the data of the unit is
-undefined, but the unit still ends with a segment that has ``last`` set.
+uses, as it takes each descriptor, and its separate metadata extent last.
+The unit waits only when its extent FIFO is full or its next descriptor has
+not arrived, and nothing of it is walked or read twice. A walk that meets
+more than 1,024 descriptors in a row that map no data (Segment and Last
+Segment descriptors and zero-length data blocks or bit buckets) fails with
+Invalid SGL Descriptor, so a list that loops onto itself ends the unit.
 Metadata with an SGL uses MPTR as a contiguous pointer, as with PRPs.
 
 Errors
 ------
 
-A unit that fails is answered with one ``xfer_err_t`` and no segments. Units
-of the same command before it are unaffected. The scheduler should not send
-further units of a command after an error, because the walk state past the
-failing point is not defined.
+A unit that fails is answered with one ``xfer_err_t``, followed by one
+closing segment with ``bucket`` and ``last`` set, ``len`` 1, ``slot_off``
+0 and address 0, which moves no data and ends the unit at the DMA engine.
+A PRP unit and an SGL unit that fails before its first extent send no other
+segment. A walked SGL unit that fails part way has already sent the
+segments of the extents before the failing point, in order and complete,
+and they precede its ``xfer_err_t``. The error is presented only after the
+last of them has been taken, and the closing segment only after the error
+has been taken.
+
+A unit's status is final when its ``last`` segment is taken with no
+``xfer_err_t`` before it (success), or when its ``xfer_err_t`` is taken.
+Before then, a consumer may move the data of the unit's segments as they
+come, as the DMA engine does, but it must not treat any of it as the
+unit's result. Data moved for a unit that ends with an error is not valid,
+and the slot must not be released before the DMA engine reports the unit
+that the closing segment ends.
+
+Once a walked SGL unit fails, or a PRP list read that carries a chain
+pointer fails, the command's walk state keeps the failure, so any later
+unit of the command is answered at once with the same status and its
+closing segment, without a host read. A chain pointer or Segment
+descriptor from a failed read is never followed. Units of the command before
+the failing one are unaffected. No read is issued again after an error.
 
 .. list-table::
    :header-rows: 1
@@ -243,9 +271,13 @@ failing point is not defined.
    * - PRP2 page, list entry or chain pointer used by the unit with a
        non-zero page offset
      - Invalid PRP Offset (13h)
-   * - A list or descriptor block read issued for the unit returned ``err``
+   * - A PRP list read issued for the unit returned ``err``, or an earlier
+       unit of the command failed on the read of a chain pointer
      - Data Transfer Error (04h)
-   * - Bit bucket on a write, bad Segment or Last Segment descriptor
+   * - The unit needs a descriptor from a block whose read returned ``err``
+     - Data Transfer Error (04h)
+   * - Bit bucket on a write, bad Segment or Last Segment descriptor, more
+       than 1,024 descriptors in a row that map no data
      - Invalid SGL Descriptor (0Dh)
    * - SGL data blocks end before the unit
      - Data SGL Length Invalid (0Fh)
@@ -253,12 +285,11 @@ failing point is not defined.
      - SGL Descriptor Type Invalid (11h)
 
 A read error takes priority over an offset error of the same unit. For an
-SGL the first error met along the walk is reported. A failed block read
-fails the unit that issued it, even when the bad bytes hold descriptors
-that only a later unit would use. Because blocks end on 512-byte aligned
-boundaries, the unit that issues the read covering a given descriptor is
-the first unit that needs a descriptor of that block, whatever the lane
-does between units.
+SGL the first error met along the walk is reported. A block that fails is
+reported by the first unit that needs one of its descriptors, and a block
+read ahead that no unit needs fails nothing. Because blocks end on
+512-byte aligned boundaries, the unit that needs a descriptor of a failed
+block is the same whatever the lane does between units.
 
 Ordering
 --------
@@ -270,19 +301,22 @@ its command still has units in the walker. A new context for a tag that a
 lane still holds replaces the lane's copy, which is then never written
 back.
 
-List reads of different lanes are issued in any order, at most 16 at once
+List reads of different lanes are issued in any order, at most 32 at once
 (the list client's reads in the DMA engine). Their returns must come back
 in request order, as the DMA engine delivers them, and the walker routes
-each read's beats to the lane that issued it. A lane's resolver never
-holds the beat stream waiting for room. A lane pushes a PRP unit only when
-its extent FIFO has room for every extent the unit can produce, and a
-walked SGL unit buffers its whole block before it writes an extent.
+each read's beats to the lane that issued it. A lane never holds the beat
+stream waiting for room. A lane pushes a PRP unit only when its extent FIFO
+has room for every extent the unit can produce, and the beats of a
+descriptor block read go into a frame that was free when the read was
+issued.
 
 Throughput
 ----------
 
-A lane's front end takes about eight cycles for each unit and the
-segmenter sends one segment per cycle, with one idle cycle for each extent.
+A lane's front end takes about eight cycles for each unit. The segmenter
+sends one segment per cycle and takes the next extent in the cycle that the
+last segment of the current one is sent. A walked SGL unit takes two cycles
+for each data descriptor in its lane.
 The unit testbench measures the rate with a host that answers every list
 read after exactly 400 cycles and with no backpressure.
 

@@ -378,9 +378,10 @@ module bnv_dma_rd
       .o_idle       (fetch_rob_idle)
   );
 
+  // List reads are often a few descriptors each, so they are bounded by count before beats
   bnv_dma_rob #(
       .DEPTH (LIST_ROB_BEATS),
-      .ORDERS(16)
+      .ORDERS(32)
   ) u_list_rob (
       .clk          (clk),
       .rst_n        (rst_n),

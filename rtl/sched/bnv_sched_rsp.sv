@@ -163,6 +163,7 @@ module bnv_sched_rsp
   slot_vec_t w_placed_r;
   slot_vec_t w_dsm_r;
   slot_vec_t w_land_r;
+  slot_vec_t xfail_r;
   slot_vec_t rd_out_r;
   slot_vec_t rd_started_r;
   slot_vec_t cls_write;
@@ -202,7 +203,6 @@ module bnv_sched_rsp
   slot_vec_t placed_dsm;
   slot_vec_t ack_mark;
   slot_vec_t ack_fail;
-  slot_vec_t xerr_drop;
   slot_vec_t stop_vec;
   slot_vec_t stop_abandon;
   slot_vec_t settled;
@@ -210,6 +210,7 @@ module bnv_sched_rsp
   logic dma_drained_r;
 
   logic placed_ok;
+  logic placed_bad;
   logic placed_take;
   cls_e placed_cls;
   logic opb_ready;
@@ -260,21 +261,21 @@ module bnv_sched_rsp
   assign o_placed_ready = opb_ready && dsm_fifo_ready;
   assign placed_take = i_placed_valid && o_placed_ready && placed_ok;
   assign placed_hit = hit(placed_take, i_placed.slot);
-  assign placed_drop = hit(placed_take && (i_placed.err || i_ctrl.stop), i_placed.slot);
+
+  // A unit that the walker failed is placed as usual and then dropped like a read error
+  assign placed_bad = i_placed.err || i_ctrl.stop || xfail_r[i_placed.slot];
+  assign placed_drop = hit(placed_take && placed_bad, i_placed.slot);
   assign placed_fill = hit(
-      placed_take && !i_placed.err && !i_ctrl.stop &&
-                           (placed_cls == CLS_COMPARE) && fill_r[i_placed.slot],
+      placed_take && !placed_bad && (placed_cls == CLS_COMPARE) && fill_r[i_placed.slot],
       i_placed.slot
   );
   assign placed_op = hit(
-      placed_take && !i_placed.err && !i_ctrl.stop &&
+      placed_take && !placed_bad &&
                          (((placed_cls == CLS_COMPARE) && !fill_r[i_placed.slot]) ||
                           (placed_cls == CLS_WRITE)),
       i_placed.slot
   );
-  assign placed_dsm = hit(
-      placed_take && !i_placed.err && !i_ctrl.stop && (placed_cls == CLS_DSM), i_placed.slot
-  );
+  assign placed_dsm = hit(placed_take && !placed_bad && (placed_cls == CLS_DSM), i_placed.slot);
 
   bnv_fifo #(
       .WIDTH(SLOT_W + GEN_W + 1),
@@ -342,7 +343,6 @@ module bnv_sched_rsp
   assign o_dsm_done_ready = 1'b1;
   assign sent_hit = hit(i_sent_valid, i_sent.slot) & active_r & w_sent_r;
   assign xerr_hit = hit(i_xerr_valid, i_xerr.slot) & active_r;
-  assign xerr_drop = xerr_hit & w_placed_r;
   assign dsm_hit = hit(i_dsm_done_valid, i_dsm_done.slot) & active_r & w_dsm_r;
 
   // Tracker answers
@@ -440,19 +440,19 @@ module bnv_sched_rsp
                       (i_bind.cls == CLS_ZEROES) || (i_bind.cls == CLS_FLUSH)),
           i_bind.slot
       );
-      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~xerr_drop & ~fence_drop & ~stop_abandon &
+      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~fence_drop & ~stop_abandon &
                    ~(ack_fail & ~ack_fill)) |
                   hit(
           i_bind_valid && (i_bind.cls != CLS_FLUSH) && (i_bind.cls != CLS_DSM), i_bind.slot
       );
-      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~xerr_drop & ~fence_drop & ~stop_abandon &
+      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~fence_drop & ~stop_abandon &
                  ~(ack_fail & ~ack_fill)) | hit(
           i_bind_valid && i_bind.pi, i_bind.slot
       );
-      w_sent_r <= (w_sent_r & ~sent_hit & ~xerr_hit & ~stop_vec) | hit(
+      w_sent_r <= (w_sent_r & ~sent_hit & ~stop_vec) | hit(
           i_bind_valid && (i_bind.cls == CLS_READ), i_bind.slot
       );
-      w_placed_r <= (w_placed_r & ~placed_hit & ~xerr_hit & ~fence_hit & ~stop_vec) | hit(
+      w_placed_r <= (w_placed_r & ~placed_hit & ~fence_hit & ~stop_vec) | hit(
           i_bind_valid && ((i_bind.cls == CLS_COMPARE) ||
                                          (i_bind.cls == CLS_WRITE) || (i_bind.cls == CLS_DSM)),
           i_bind.slot
@@ -467,6 +467,15 @@ module bnv_sched_rsp
       fill_req_r <= (fill_req_r & ~fill_take_hit) | bind_fill | placed_fill | ack_fill;
       wr_req_r <= (wr_req_r & ~wr_take_hit & ~(fence_hit & cls_write)) | ack_mark;
       rd_started_r <= (rd_started_r & ~bind_hit) | hit(i_rd_first_valid, i_rd_first_slot);
+    end
+  end
+
+  // Remember a walker error until the DMA reports the unit that it closed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xfail_r <= '0;
+    end else begin
+      xfail_r <= (xfail_r & ~bind_hit) | xerr_hit;
     end
   end
 

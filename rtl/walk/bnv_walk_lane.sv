@@ -38,15 +38,7 @@ module bnv_walk_lane
     output walk_done_t o_done,
     output logic o_ext_valid,
     input logic i_ext_ready,
-    output walk_ext_t o_ext,
-
-    // Descriptor block buffer
-    output logic o_buf_we,
-    output logic [SGL_BLOCK_W-1:0] o_buf_waddr,
-    output logic o_buf_req,
-    input logic i_buf_grant,
-    output logic [SGL_BLOCK_W-1:0] o_buf_raddr,
-    input logic [HOST_DATA_W-1:0] i_buf_rdata
+    output walk_ext_t o_ext
 );
 
   localparam int unsigned PG_W = OFF_W - PAGE_W;
@@ -137,6 +129,8 @@ module bnv_walk_lane
   host_rd_req_t res_rd;
   logic ptr_valid;
   logic [ADDR_W-1:PAGE_W] ptr_page;
+  logic ptr_err;
+  logic more_units;
   logic sgl_done;
   sgl_pos_t sgl_pos;
   logic ext_valid;
@@ -281,12 +275,20 @@ module bnv_walk_lane
           ctx_r.dptr2 <= {ptr_page_r, {PAGE_W{1'b0}}};
           ctx_r.aux_count <= ctx_r.aux_count + AUX_CNT_W'(data_slots);
         end
+        F_WAIT_PTR: begin
+          if (ptr_valid && ptr_err) begin
+            ctx_r.failed <= 1'b1;
+            ctx_r.fail_code <= FAIL_XFER;
+          end
+        end
         F_SAVE: begin
           ctx_r.dptr1 <= sgl_pos_r.desc[63:0];
           ctx_r.dptr2 <= sgl_pos_r.desc[127:64];
           ctx_r.aux_addr <= sgl_pos_r.next_addr;
           ctx_r.aux_count <= sgl_pos_r.remaining;
           ctx_r.aux_flag <= sgl_pos_r.seg_last;
+          ctx_r.failed <= sgl_pos_r.failed;
+          ctx_r.fail_code <= fail_encode(sgl_pos_r.status);
         end
         F_ADVANCE: begin
           ctx_r.dptr1 <= desc_addr_nxt_r;
@@ -300,7 +302,8 @@ module bnv_walk_lane
   always_ff @(posedge clk) begin
     if (!rst_n || i_drop || i_load || i_clean) begin
       dirty_r <= 1'b0;
-    end else if (state_r == F_CHAIN || state_r == F_SAVE || state_r == F_ADVANCE) begin
+    end else if (state_r == F_CHAIN || state_r == F_SAVE || state_r == F_ADVANCE ||
+                 (state_r == F_WAIT_PTR && ptr_valid && ptr_err)) begin
       dirty_r <= 1'b1;
     end
   end
@@ -332,7 +335,10 @@ module bnv_walk_lane
     unit_r.read2_entries = read2_entries;
     unit_r.meta_addr = meta_addr_r;
     unit_r.meta_len = META_LEN_W'({xfer_r.nblocks, 3'b000});
-    if (SGL_EN && ctx_r.psdt[1]) begin
+    if (ctx_r.failed) begin
+      unit_r.err = 1'b1;
+      unit_r.status = fail_decode(ctx_r.fail_code);
+    end else if (SGL_EN && ctx_r.psdt[1]) begin
       unit_r.err = 1'b1;
       unit_r.status = ST_INVALID_FIELD;
     end else if (!sgl && ctx_r.dptr1[1:0] != '0) begin
@@ -350,9 +356,8 @@ module bnv_walk_lane
 
   // Push a unit only when its extents and result are sure to fit, so the
   // resolver never stalls the shared list beat stream on a full FIFO. A walked
-  // SGL unit holds no space ahead. It has read its whole block before it pushes
-  // an extent, and the front end sends no unit behind it, so when it waits for
-  // space no beat of this lane is due.
+  // SGL unit holds no space ahead, because its descriptor blocks are taken into
+  // the prefetch frames whatever the FIFO holds.
   always_comb begin
     if (unit_r.err) begin
       reserve = '0;
@@ -416,9 +421,10 @@ module bnv_walk_lane
             state_r <= unit_r.chain ? F_WAIT_PTR : F_IDLE;
           end
         end
+        // A chain pointer from a failed read is never followed, and the command fails
         F_WAIT_PTR: begin
           if (ptr_valid) begin
-            state_r <= F_CHAIN;
+            state_r <= ptr_err ? F_IDLE : F_CHAIN;
           end
         end
         F_CHAIN: state_r <= F_READ2;
@@ -462,17 +468,21 @@ module bnv_walk_lane
       .rst_n(rst_n),
       .i_drop(i_drop),
       .i_new_cmd(i_load),
+      .i_more_units(more_units),
       .i_unit_valid(uq_valid),
       .o_unit_ready(uq_pop),
       .i_unit(uq_data),
       .o_ptr_valid(ptr_valid),
       .o_ptr_page(ptr_page),
+      .o_ptr_err(ptr_err),
       .i_sgl_pos(
       '{
           desc: {ctx_r.dptr2, ctx_r.dptr1},
           next_addr: ctx_r.aux_addr,
           remaining: ctx_r.aux_count,
-          seg_last: ctx_r.aux_flag
+          seg_last: ctx_r.aux_flag,
+          failed: ctx_r.failed,
+          status: fail_decode(ctx_r.fail_code)
       }
       ),
       .o_sgl_done(sgl_done),
@@ -491,14 +501,11 @@ module bnv_walk_lane
       .o_done(done_in),
       .o_done_reserve(done_reserve),
       .o_unit_sgl(res_sgl),
-      .o_buf_we(o_buf_we),
-      .o_buf_waddr(o_buf_waddr),
-      .o_buf_req(o_buf_req),
-      .i_buf_grant(i_buf_grant),
-      .o_buf_raddr(o_buf_raddr),
-      .i_buf_rdata(i_buf_rdata),
       .o_busy(res_busy)
   );
+
+  // Let the resolver read ahead while the lane holds more units of its command
+  assign more_units = xq_valid || (state_r != F_IDLE);
 
   // Share the lane's read request between the front end and the resolver
   assign o_rd_valid = fe_rd_valid || res_rd_valid;
@@ -584,9 +591,6 @@ module bnv_walk_lane
   a_reserve_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_fire && !res_sgl |-> done_in.ext_count <= done_reserve);
-  a_sgl_no_beats_due :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
-                   ext_valid && !ext_ready |-> !i_beat_valid);
   a_list_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
                    uq_push && unit_r.read1_entries != '0 |->

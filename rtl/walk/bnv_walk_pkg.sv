@@ -17,6 +17,8 @@ package bnv_walk_pkg;
   localparam int unsigned META_LEN_W = 7;
   localparam int unsigned SGL_BLOCK_BEATS = 16;
   localparam int unsigned SGL_BLOCK_W = $clog2(SGL_BLOCK_BEATS);
+  localparam int unsigned SGL_FRAMES = 4;
+  localparam int unsigned FRAME_W = $clog2(SGL_FRAMES);
 
 
   // Per-tag walk state, written at dispatch and updated as units are walked
@@ -34,7 +36,35 @@ package bnv_walk_pkg;
     logic [ADDR_W-1:0]    aux_addr;
     logic [AUX_CNT_W-1:0] aux_count;
     logic                 aux_flag;
+    logic                 failed;
+    logic [1:0]           fail_code;
   } walk_state_t;
+
+  // Walk failure kept in the walk state, coded to keep the RAM word narrow
+  localparam logic [1:0] FAIL_XFER = 2'd0;
+  localparam logic [1:0] FAIL_DESC = 2'd1;
+  localparam logic [1:0] FAIL_LEN = 2'd2;
+  localparam logic [1:0] FAIL_TYPE = 2'd3;
+
+  function automatic logic [1:0] fail_encode(input status_t status);
+    if (status == ST_INVALID_SGL_DESC) begin
+      return FAIL_DESC;
+    end else if (status == ST_DATA_SGL_LEN) begin
+      return FAIL_LEN;
+    end else if (status == ST_SGL_TYPE) begin
+      return FAIL_TYPE;
+    end
+    return FAIL_XFER;
+  endfunction
+
+  function automatic status_t fail_decode(input logic [1:0] code);
+    case (code)
+      FAIL_DESC: return ST_INVALID_SGL_DESC;
+      FAIL_LEN:  return ST_DATA_SGL_LEN;
+      FAIL_TYPE: return ST_SGL_TYPE;
+      default:   return ST_DATA_XFER_ERROR;
+    endcase
+  endfunction
 
   // SGL position carried between units of one command
   typedef struct packed {
@@ -42,6 +72,8 @@ package bnv_walk_pkg;
     logic [ADDR_W-1:0]    next_addr;
     logic [AUX_CNT_W-1:0] remaining;
     logic                 seg_last;
+    logic                 failed;
+    status_t              status;
   } sgl_pos_t;
 
   // Unit handed from the front end to the resolver
@@ -73,12 +105,14 @@ package bnv_walk_pkg;
   } walk_unit_t;
 
   // Host extent of one unit, in data space order
+  // A failure record ends a streamed unit early and carries its status in addr.
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [ULEN_W-1:0] len;
     logic              bucket;
     logic              meta;
     logic              last;
+    logic              fail;
   } walk_ext_t;
 
   // Resolved unit handed to the segmenter
@@ -91,6 +125,7 @@ package bnv_walk_pkg;
     logic                 err;
     status_t              status;
     logic [EXT_CNT_W-1:0] ext_count;
+    logic                 stream;
   } walk_done_t;
 
 endpackage

@@ -8,6 +8,7 @@ module bnv_walk_resolve
     input logic rst_n,
     input logic i_drop,
     input logic i_new_cmd,
+    input logic i_more_units,
 
     // Units from the front end
     input logic i_unit_valid,
@@ -17,11 +18,15 @@ module bnv_walk_resolve
     // PRP chain pointer and SGL position, exchanged with the front end
     output logic o_ptr_valid,
     output logic [ADDR_W-1:PAGE_W] o_ptr_page,
+    output logic o_ptr_err,
+    // The failure fields only travel back to the front end
+    /* verilator lint_off UNUSEDSIGNAL */
     input sgl_pos_t i_sgl_pos,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_sgl_done,
     output sgl_pos_t o_sgl_pos,
 
-    // Descriptor reads for SGL units
+    // Descriptor block reads for SGL units, and list beats
     output logic o_rd_valid,
     input logic i_rd_ready,
     output host_rd_req_t o_rd,
@@ -39,28 +44,19 @@ module bnv_walk_resolve
     output logic [EXT_CNT_W-1:0] o_done_reserve,
     output logic o_unit_sgl,
 
-    // Descriptor block buffer, in the walker's shared block RAM
-    output logic o_buf_we,
-    output logic [SGL_BLOCK_W-1:0] o_buf_waddr,
-    output logic o_buf_req,
-    input logic i_buf_grant,
-    output logic [SGL_BLOCK_W-1:0] o_buf_raddr,
-    input logic [HOST_DATA_W-1:0] i_buf_rdata,
-
     output logic o_busy
 );
+
 
   localparam logic [PAGE_W:0] PAGE_BYTES = (PAGE_W + 1)'(HOST_PAGE_BYTES);
   localparam logic [3:0] SGL_DATA = 4'h0;
   localparam logic [3:0] SGL_BUCKET = 4'h1;
   localparam logic [3:0] SGL_SEGMENT = 4'h2;
   localparam logic [3:0] SGL_LAST_SEGMENT = 4'h3;
-  localparam logic [EXT_CNT_W-1:0] SGL_EXT_MAX = EXT_CNT_W'(EXT_DEPTH - 1);
-  localparam int unsigned BLOCK_W = SGL_BLOCK_W;
-  localparam int unsigned BUF_POS_W = BLOCK_W + 2;
-  localparam logic [BUF_POS_W-1:0] BLOCK_DESCS = BUF_POS_W'(2 * SGL_BLOCK_BEATS);
+  localparam int unsigned EMPTY_MAX = 1024;
+  localparam int unsigned EMPTY_W = $clog2(EMPTY_MAX + 1);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     R_IDLE,
     R_DIRECT,
     R_PRP1,
@@ -69,14 +65,12 @@ module bnv_walk_resolve
     R_LIST2,
     R_META,
     R_DONE,
+    R_SGL_HEAD,
     R_SGL_EVAL,
     R_SGL_TAKE,
     R_SGL_NEXT,
-    R_SGL_WAIT,
-    R_SGL_POP,
-    R_SGL_END,
-    R_SGL_PUSH,
-    R_SGL_PAD
+    R_SGL_FAIL,
+    R_SGL_END
   } state_e;
 
   state_e state_r;
@@ -103,28 +97,22 @@ module bnv_walk_resolve
   logic [ADDR_W-1:0] desc_addr;
   logic [31:0] desc_len;
   logic [3:0] desc_type;
+  logic desc_empty;
+  logic [EMPTY_W-1:0] empty_r;
 
-  // Second pass over a unit with more extents than the FIFO holds
-  logic count_r;
-  logic pass2_r;
-  logic sgl_full;
-  logic sgl_skip;
-  logic [DESC_W-1:0] save_desc_r;
-  logic [ADDR_W-1:0] save_next_r;
-  logic [AUX_CNT_W-1:0] save_remaining_r;
-  logic save_seg_last_r;
-  logic [ULEN_W-1:0] save_need_r;
-  logic [BUF_POS_W-1:0] save_buf_count_r;
-  logic [BUF_POS_W-1:0] save_buf_pos_r;
-  logic reread_r;
-
-  // Descriptor block buffer, kept across units of one command
-  logic [BUF_POS_W-1:0] buf_count_r;
-  logic [BUF_POS_W-1:0] buf_pos_r;
-  logic [BLOCK_W-1:0] buf_beat_r;
-  logic buf_err_r;
-  logic [BUF_POS_W-1:0] block_descs;
-  logic [QWORD_W*2-1:0] buf_desc;
+  // Descriptor prefetch
+  logic fetch_init;
+  logic fetch_enable;
+  logic segment_accept;
+  logic beat_owned;
+  logic prp_beat_valid;
+  logic next_valid;
+  logic next_err;
+  logic [DESC_W-1:0] next_desc;
+  logic next_take;
+  logic next_fail;
+  logic desc_exhausted;
+  logic desc_busy;
 
   // PRP entry to extent
   logic [ADDR_W-1:0] entry;
@@ -146,10 +134,8 @@ module bnv_walk_resolve
   assign desc_addr = desc_r[63:0];
   assign desc_len = desc_r[95:64];
   assign desc_type = desc_r[127:124];
-
-  // Count the rest of a unit once its first extents fill the FIFO
-  assign sgl_full = !pass2_r && (ext_count_r == SGL_EXT_MAX);
-  assign sgl_skip = count_r || sgl_full;
+  assign desc_empty = (desc_type == SGL_SEGMENT) || (desc_type == SGL_LAST_SEGMENT) ||
+      (desc_len == '0);
 
   // Pick the entry being turned into an extent
   assign list_state = (state_r == R_LIST1) || (state_r == R_LIST2);
@@ -171,9 +157,19 @@ module bnv_walk_resolve
   assign entry_len = (ULEN_W'(page_room) < rem_r) ? ULEN_W'(page_room) : rem_r;
   assign entry_bad = entry_from_list && (entry[PAGE_W-1:0] != '0);
 
-  assign list_step = list_state && i_beat_valid && (is_ptr || i_ext_ready);
+  // Beats of descriptor block reads go to the prefetch, the rest are PRP list entries
+  assign prp_beat_valid = i_beat_valid && !beat_owned;
+  assign list_step = list_state && prp_beat_valid && (is_ptr || i_ext_ready);
   assign prp_push = (state_r == R_PRP1 && unit_r.use_prp1) ||
-      (state_r == R_PRP2 && unit_r.use_prp2) || (list_state && i_beat_valid && !is_ptr);
+      (state_r == R_PRP2 && unit_r.use_prp2) || (list_state && prp_beat_valid && !is_ptr);
+
+  // Report transfer errors ahead of descriptor errors
+  always_comb begin
+    unit_status = status_r;
+    if (err_xfer_r) begin
+      unit_status = ST_DATA_XFER_ERROR;
+    end
+  end
 
   // Drive extents
   always_comb begin
@@ -196,54 +192,66 @@ module bnv_walk_resolve
       o_ext.len   = ULEN_W'(unit_r.meta_len);
       o_ext.meta  = 1'b1;
       o_ext.last  = 1'b1;
-    end else if (state_r == R_SGL_TAKE && !sgl_skip) begin
+    end else if (state_r == R_SGL_TAKE) begin
       o_ext_valid = 1'b1;
       o_ext.addr = desc_addr;
       o_ext.len = take_r;
       o_ext.bucket = (desc_type == SGL_BUCKET);
       o_ext.last = (need_r == take_r) && !unit_r.sep_meta;
-    end else if (state_r == R_SGL_PAD) begin
+    end else if (state_r == R_SGL_FAIL) begin
       o_ext_valid = 1'b1;
-      o_ext.len = need_r;
-      o_ext.bucket = 1'b1;
-      o_ext.last = !unit_r.sep_meta;
+      o_ext.addr  = ADDR_W'(unit_status);
+      o_ext.fail  = 1'b1;
     end
   end
 
-  assign o_beat_ready = (list_step && (qword_r == 2'd3 || left_r == ENT_CNT_W'(1))) ||
-      (state_r == R_SGL_WAIT && i_beat_valid);
+  assign o_beat_ready = beat_owned || (list_step && (qword_r == 2'd3 || left_r == ENT_CNT_W'(1)));
 
   assign o_unit_ready = rst_n && (state_r == R_IDLE) && !i_drop;
 
-  // Read up to the end of the list or of its aligned block, whichever comes first
-  // Aligned blocks make the read that covers a descriptor the same whatever
-  // the unit boundaries, so a failed read always fails the same unit.
-  always_comb begin
-    block_descs = BLOCK_DESCS - BUF_POS_W'(next_r[BLOCK_W+4:4]);
-    if (remaining_r < AUX_CNT_W'(block_descs)) begin
-      block_descs = BUF_POS_W'(remaining_r);
-    end
-  end
+  // Read descriptor blocks ahead of the walk
+  assign fetch_init = (state_r == R_IDLE) && i_unit_valid && i_unit.sgl && !i_unit.err;
 
-  assign o_rd_valid = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r == '0);
-  assign o_rd = '{addr: next_r, len: RD_LEN_W'({block_descs, 4'd0})};
+  // Read ahead only for a unit being walked or a later unit of the command already in the lane,
+  // so a command about to lose its lane starts no read it may never use
+  assign fetch_enable = i_more_units || (state_r != R_IDLE && unit_r.sgl);
+  assign segment_accept = (state_r == R_SGL_EVAL) && !flag_valid &&
+      (desc_type == SGL_SEGMENT || desc_type == SGL_LAST_SEGMENT);
 
-  // Hold the block in beats, one descriptor per half beat
-  assign o_buf_we = (state_r == R_SGL_WAIT) && i_beat_valid;
-  assign o_buf_waddr = buf_beat_r;
-  assign o_buf_req = (state_r == R_SGL_NEXT) && (remaining_r != '0) && (buf_count_r != '0);
-  assign o_buf_raddr = buf_pos_r[BLOCK_W:1];
-  assign buf_desc = buf_pos_r[0] ? i_buf_rdata[2*QWORD_W+:DESC_W] : i_buf_rdata[0+:DESC_W];
+  bnv_walk_desc u_desc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_drop         (i_drop),
+      .i_new_cmd      (i_new_cmd),
+      .i_fetch_enable (fetch_enable),
+      .i_init_valid   (fetch_init),
+      .i_init_addr    (i_sgl_pos.next_addr),
+      .i_init_left    (i_sgl_pos.remaining),
+      .i_init_last_seg(i_sgl_pos.seg_last),
+      .i_segment_valid(segment_accept),
+      .i_segment_addr (desc_addr),
+      .i_segment_left (AUX_CNT_W'(desc_len >> 4)),
+      .i_segment_last (desc_type == SGL_LAST_SEGMENT),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd           (o_rd),
+      .i_beat_valid   (i_beat_valid),
+      .o_beat_owned   (beat_owned),
+      .i_beat         (i_beat),
+      .o_next_valid   (next_valid),
+      .o_next_err     (next_err),
+      .o_next         (next_desc),
+      .i_next_take    (next_take),
+      .o_busy         (desc_busy)
+  );
 
-  // Report transfer errors ahead of descriptor errors
-  always_comb begin
-    unit_status = status_r;
-    if (err_xfer_r) begin
-      unit_status = ST_DATA_XFER_ERROR;
-    end
-  end
+  // Take the next descriptor of the segment as soon as the current one is used up
+  assign desc_exhausted = ((state_r == R_SGL_TAKE) && i_ext_ready && (need_r != take_r)) ||
+      (state_r == R_SGL_NEXT);
+  assign next_take = desc_exhausted && (remaining_r != '0) && next_valid && !next_err;
+  assign next_fail = (state_r == R_SGL_NEXT) && (remaining_r != '0) && next_valid && next_err;
 
-  assign o_done_valid = (state_r == R_DONE) || (state_r == R_SGL_PUSH);
+  assign o_done_valid = (state_r == R_DONE) || (state_r == R_SGL_HEAD);
   assign o_done = '{
           tag: unit_r.tag,
           slot: unit_r.slot,
@@ -252,7 +260,8 @@ module bnv_walk_resolve
           ext: unit_r.ext,
           err: err_xfer_r || err_other_r,
           status: unit_status,
-          ext_count: ext_count_r
+          ext_count: ext_count_r,
+          stream: (state_r == R_SGL_HEAD)
       };
 
   assign o_done_reserve = unit_r.reserve;
@@ -260,14 +269,17 @@ module bnv_walk_resolve
 
   assign o_ptr_valid = list_step && is_ptr;
   assign o_ptr_page = qword[ADDR_W-1:PAGE_W];
-  assign o_sgl_done = (state_r == R_SGL_END) && (!count_r || err_xfer_r || err_other_r);
+  assign o_ptr_err = i_beat.err;
+  assign o_sgl_done = (state_r == R_SGL_END);
   assign o_sgl_pos = '{
           desc: desc_r,
           next_addr: next_r,
           remaining: remaining_r,
-          seg_last: seg_last_r
+          seg_last: seg_last_r,
+          failed: err_xfer_r || err_other_r,
+          status: unit_status
       };
-  assign o_busy = (state_r != R_IDLE);
+  assign o_busy = (state_r != R_IDLE) || desc_busy;
 
   // Find descriptor and entry errors in the current step
   always_comb begin
@@ -283,6 +295,7 @@ module bnv_walk_resolve
         flag_status = ST_INVALID_PRP_OFFSET;
       end
       R_SGL_EVAL: begin
+        // Bound a run of descriptors that map no data, such as a chain of segments that loops
         case (desc_type)
           SGL_DATA, SGL_BUCKET: flag_valid = (desc_type == SGL_BUCKET) && !unit_r.c2h;
           SGL_SEGMENT, SGL_LAST_SEGMENT: begin
@@ -294,6 +307,9 @@ module bnv_walk_resolve
             flag_status = ST_SGL_TYPE;
           end
         endcase
+        if (desc_empty && empty_r == EMPTY_W'(EMPTY_MAX)) begin
+          flag_valid = 1'b1;
+        end
       end
       R_SGL_NEXT: begin
         flag_valid  = (remaining_r == '0);
@@ -311,22 +327,21 @@ module bnv_walk_resolve
       err_other_r <= 1'b0;
       status_r <= ST_SUCCESS;
       ext_count_r <= '0;
-      count_r <= 1'b0;
-      pass2_r <= 1'b0;
     end else begin
       if (o_ext_valid && i_ext_ready) begin
         ext_count_r <= ext_count_r + 1'b1;
       end
-      if (flag_valid && !err_other_r && !pass2_r) begin
+      if (flag_valid && !err_other_r) begin
         err_other_r <= 1'b1;
         status_r <= flag_status;
+      end
+      if (next_fail) begin
+        err_xfer_r <= 1'b1;
       end
       case (state_r)
         R_IDLE: begin
           if (i_unit_valid) begin
             ext_count_r <= '0;
-            count_r <= 1'b0;
-            pass2_r <= 1'b0;
             err_xfer_r <= 1'b0;
             err_other_r <= i_unit.err;
             status_r <= i_unit.err ? i_unit.status : ST_SUCCESS;
@@ -335,7 +350,7 @@ module bnv_walk_resolve
             end else if (i_unit.direct) begin
               state_r <= R_DIRECT;
             end else if (i_unit.sgl) begin
-              state_r <= R_SGL_EVAL;
+              state_r <= R_SGL_HEAD;
             end else begin
               state_r <= R_PRP1;
             end
@@ -362,7 +377,8 @@ module bnv_walk_resolve
               err_xfer_r <= 1'b1;
             end
             if (left_r == ENT_CNT_W'(1)) begin
-              if (state_r == R_LIST1 && unit_r.chain) begin
+              // A failed read gives no chain pointer, so the second list page is never read
+              if (state_r == R_LIST1 && unit_r.chain && !i_beat.err) begin
                 state_r <= R_LIST2;
               end else begin
                 state_r <= R_META;
@@ -372,7 +388,7 @@ module bnv_walk_resolve
         end
         R_META: begin
           if (!unit_r.sep_meta || i_ext_ready) begin
-            state_r <= pass2_r ? R_IDLE : R_DONE;
+            state_r <= unit_r.sgl ? R_IDLE : R_DONE;
           end
         end
         R_DONE: begin
@@ -380,9 +396,14 @@ module bnv_walk_resolve
             state_r <= R_IDLE;
           end
         end
+        R_SGL_HEAD: begin
+          if (i_done_ready) begin
+            state_r <= R_SGL_EVAL;
+          end
+        end
         R_SGL_EVAL: begin
           if (flag_valid) begin
-            state_r <= pass2_r ? R_SGL_PAD : R_SGL_END;
+            state_r <= R_SGL_FAIL;
           end else if (desc_type == SGL_SEGMENT || desc_type == SGL_LAST_SEGMENT ||
                        desc_len == '0) begin
             state_r <= R_SGL_NEXT;
@@ -391,59 +412,34 @@ module bnv_walk_resolve
           end
         end
         R_SGL_TAKE: begin
-          if (sgl_full && !count_r) begin
-            count_r <= 1'b1;
-          end
-          if (sgl_skip || i_ext_ready) begin
-            state_r <= (need_r == take_r) ? R_SGL_END : R_SGL_NEXT;
+          if (i_ext_ready) begin
+            if (need_r == take_r) begin
+              state_r <= R_SGL_END;
+            end else begin
+              state_r <= next_take ? R_SGL_EVAL : R_SGL_NEXT;
+            end
           end
         end
         R_SGL_NEXT: begin
-          if (flag_valid) begin
-            state_r <= pass2_r ? R_SGL_PAD : R_SGL_END;
-          end else if (o_buf_req) begin
-            if (i_buf_grant) begin
-              state_r <= R_SGL_POP;
-            end
-          end else if (i_rd_ready) begin
-            state_r <= R_SGL_WAIT;
-          end
-        end
-        R_SGL_WAIT: begin
-          // A block that fails in the second pass is read again, because the unit
-          // has already sent segments and can no longer be answered with an error.
-          if (i_beat_valid && i_beat.last) begin
-            if ((i_beat.err || buf_err_r) && !pass2_r) begin
-              err_xfer_r <= 1'b1;
-              state_r <= R_SGL_END;
-            end else begin
-              state_r <= R_SGL_NEXT;
-            end
-          end
-        end
-        R_SGL_POP: state_r <= R_SGL_EVAL;
-        R_SGL_END: begin
-          if (err_xfer_r || err_other_r) begin
-            state_r <= R_DONE;
-          end else if (count_r) begin
-            state_r <= R_SGL_PUSH;
-          end else begin
-            state_r <= R_META;
-          end
-        end
-        R_SGL_PUSH: begin
-          if (i_done_ready) begin
-            count_r <= 1'b0;
-            pass2_r <= 1'b1;
+          if (flag_valid || next_fail) begin
+            state_r <= R_SGL_FAIL;
+          end else if (next_take) begin
             state_r <= R_SGL_EVAL;
           end
         end
-        R_SGL_PAD: begin
+        R_SGL_FAIL: begin
           if (i_ext_ready) begin
             state_r <= R_SGL_END;
           end
         end
-        default:   state_r <= R_IDLE;
+        R_SGL_END: begin
+          if (err_xfer_r || err_other_r || !unit_r.sep_meta) begin
+            state_r <= R_IDLE;
+          end else begin
+            state_r <= R_META;
+          end
+        end
+        default: state_r <= R_IDLE;
       endcase
     end
   end
@@ -475,6 +471,7 @@ module bnv_walk_resolve
   // Follow the SGL
   always_ff @(posedge clk) begin
     if (state_r == R_IDLE && i_unit_valid) begin
+      empty_r <= '0;
       desc_r <= i_sgl_pos.desc;
       next_r <= i_sgl_pos.next_addr;
       remaining_r <= i_sgl_pos.remaining;
@@ -483,86 +480,22 @@ module bnv_walk_resolve
     end
     if (state_r == R_SGL_EVAL) begin
       take_r <= (desc_len < 32'(need_r)) ? desc_len[ULEN_W-1:0] : need_r;
+      empty_r <= desc_empty ? (empty_r + 1'b1) : '0;
       if ((desc_type == SGL_SEGMENT || desc_type == SGL_LAST_SEGMENT) && remaining_r == '0) begin
         next_r <= desc_addr;
         remaining_r <= AUX_CNT_W'(desc_len >> 4);
         seg_last_r <= (desc_type == SGL_LAST_SEGMENT);
       end
     end
-    if (state_r == R_SGL_TAKE && (sgl_skip || i_ext_ready)) begin
+    if (state_r == R_SGL_TAKE && i_ext_ready) begin
       desc_r[63:0] <= desc_addr + ADDR_W'(take_r);
       desc_r[95:64] <= desc_len - 32'(take_r);
       need_r <= need_r - take_r;
     end
-    if (state_r == R_SGL_POP) begin
-      desc_r <= buf_desc;
+    if (next_take) begin
+      desc_r <= next_desc;
       next_r <= next_r + ADDR_W'(16);
       remaining_r <= remaining_r - 1'b1;
-    end
-    if (state_r == R_SGL_PUSH && i_done_ready) begin
-      desc_r <= save_desc_r;
-      next_r <= save_next_r;
-      remaining_r <= save_remaining_r;
-      seg_last_r <= save_seg_last_r;
-      need_r <= save_need_r;
-    end
-  end
-
-  // Keep the position where the FIFO filled, for the second pass
-  always_ff @(posedge clk) begin
-    if (state_r == R_SGL_TAKE && sgl_full && !count_r) begin
-      save_desc_r <= desc_r;
-      save_next_r <= next_r;
-      save_remaining_r <= remaining_r;
-      save_seg_last_r <= seg_last_r;
-      save_need_r <= need_r;
-      save_buf_count_r <= buf_count_r;
-      save_buf_pos_r <= buf_pos_r;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
-      reread_r <= 1'b0;
-    end else if (state_r == R_SGL_TAKE && sgl_full && !count_r) begin
-      reread_r <= 1'b0;
-    end else if (count_r && o_rd_valid && i_rd_ready) begin
-      reread_r <= 1'b1;
-    end
-  end
-
-  // Fill and drain the descriptor block
-  // A failed block is dropped whole and fails the unit that read it, because
-  // the read returns err on every beat and no descriptor of it can be trusted.
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_drop || i_new_cmd) begin
-      buf_count_r <= '0;
-      buf_beat_r  <= '0;
-      buf_err_r   <= 1'b0;
-    end else begin
-      if (state_r == R_SGL_NEXT && o_rd_valid && i_rd_ready && !flag_valid) begin
-        buf_count_r <= block_descs;
-        buf_pos_r   <= BUF_POS_W'(next_r[4]);
-        buf_beat_r  <= '0;
-        buf_err_r   <= 1'b0;
-      end
-      if (state_r == R_SGL_WAIT && i_beat_valid) begin
-        buf_beat_r <= buf_beat_r + 1'b1;
-        if (i_beat.err) begin
-          buf_err_r <= 1'b1;
-        end
-        if (i_beat.last && (i_beat.err || buf_err_r)) begin
-          buf_count_r <= '0;
-        end
-      end
-      if (state_r == R_SGL_POP) begin
-        buf_count_r <= buf_count_r - 1'b1;
-        buf_pos_r   <= buf_pos_r + 1'b1;
-      end
-      if (state_r == R_SGL_PUSH && i_done_ready) begin
-        buf_count_r <= reread_r ? '0 : save_buf_count_r;
-        buf_pos_r   <= save_buf_pos_r;
-      end
     end
   end
 
@@ -574,33 +507,21 @@ module bnv_walk_resolve
                    o_ext_valid && !i_ext_ready |=> o_ext_valid && $stable(
       o_ext
   ));
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
-                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
-      o_rd
-  ));
   a_prp_covers_unit :
   assert property (@(posedge clk) disable iff (!rst_n || i_drop)
                    state_r == R_META && !err_xfer_r && !err_other_r && !unit_r.sgl && !unit_r.direct
                    |-> rem_r == '0);
-  a_sgl_desc_in_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) o_rd_valid |-> o_rd.addr[3:0] == '0);
   a_read_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   o_beat_ready && list_state |-> i_beat.last == (left_r == ENT_CNT_W'(1)));
-  a_block_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   o_rd_valid |-> block_descs != '0 && 32'(block_descs) <= remaining_r &&
-                   ({1'b0, next_r[PAGE_W-1:0]} + (PAGE_W + 1)'({block_descs, 4'd0})) <= PAGE_BYTES &&
-                   ({1'b0, next_r[BLOCK_W+4:0]} + {block_descs, 4'd0}) <=
-                   (BLOCK_W + 6)'(SGL_BLOCK_BEATS * 32));
-  a_block_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   state_r == R_SGL_WAIT && i_beat_valid && !i_beat.last |->
-                   buf_beat_r != BLOCK_W'(SGL_BLOCK_BEATS - 1));
+                   o_beat_ready && list_state && prp_beat_valid |->
+                   i_beat.last == (left_r == ENT_CNT_W'(1)));
   a_no_stray_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   o_beat_ready |-> list_state || state_r == R_SGL_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
+                   o_beat_ready && !beat_owned |-> list_state);
+  a_owned_beats_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) i_beat_valid && beat_owned |-> o_beat_ready);
+  a_walk_no_prefetch_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) list_step |-> !beat_owned);
 `endif
 
 endmodule

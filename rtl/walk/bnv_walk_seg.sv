@@ -33,13 +33,15 @@ module bnv_walk_seg
   localparam logic [POS_W-1:0] META_BASE = POS_W'(META_WORD_BASE * BEAT_BYTES);
   localparam logic [POS_W-1:0] BLOCK_512 = POS_W'(512);
   localparam logic [POS_W-1:0] META_BYTES = POS_W'(8);
+  localparam int unsigned OUT_DEPTH = 2;
 
   typedef enum logic [2:0] {
     S_IDLE,
     S_LOAD,
     S_EMIT,
     S_DRAIN,
-    S_ERR
+    S_ERR,
+    S_CLOSE
   } state_e;
 
   state_e state_r;
@@ -58,12 +60,17 @@ module bnv_walk_seg
   logic [POS_W-1:0] data_pos_r;
   logic [POS_W-1:0] meta_pos_r;
 
-  logic seg_valid_r;
-  seg_t seg_r;
+  logic out_push;
+  logic out_ready;
+  seg_t out_seg;
   logic xerr_valid_r;
   xfer_err_t xerr_r;
   logic seg_free;
   logic emit;
+  logic close;
+  logic ext_take;
+  logic ext_load;
+  logic raise;
 
   logic [POS_W-1:0] block_bytes;
   logic [POS_W-1:0] page_rem;
@@ -77,11 +84,18 @@ module bnv_walk_seg
   logic [PAGE_W:0] addr_low_nxt;
   logic [ADDR_W-1:PAGE_W] page_inc;
 
-  assign seg_free = !seg_valid_r || i_seg_ready;
+  assign seg_free = out_ready;
   assign emit = (state_r == S_EMIT) && seg_free;
+  assign close = (state_r == S_CLOSE) && !xerr_valid_r && seg_free;
+
+  // Raise a unit error once the unit's earlier segments have been taken
+  assign raise = (state_r == S_ERR) && !o_seg_valid && (!xerr_valid_r || i_xerr_ready);
   assign o_done_ready = rst_n && (state_r == S_IDLE) && !i_drop;
-  assign o_ext_ready = rst_n && ((state_r == S_LOAD) || (state_r == S_DRAIN && ext_left_r != '0)) &&
-      !i_drop;
+
+  // Load the next extent in the cycle the current one ends, so a one-segment extent takes a cycle
+  assign ext_take = (state_r == S_LOAD) || (emit && extent_end && !last_r);
+  assign ext_load = ext_take && i_ext_valid;
+  assign o_ext_ready = rst_n && (ext_take || (state_r == S_DRAIN && ext_left_r != '0)) && !i_drop;
 
   // Map the data space position to slot bytes
   assign block_bytes = unit_r.lbads4k ? PAGE_BYTES : BLOCK_512;
@@ -127,7 +141,9 @@ module bnv_walk_seg
         S_IDLE: begin
           if (i_done_valid) begin
             ext_left_r <= i_done.ext_count;
-            if (i_done.err) begin
+            if (i_done.stream) begin
+              state_r <= S_LOAD;
+            end else if (i_done.err) begin
               state_r <= (i_done.ext_count != '0) ? S_DRAIN : S_ERR;
             end else begin
               state_r <= S_LOAD;
@@ -136,12 +152,18 @@ module bnv_walk_seg
         end
         S_LOAD: begin
           if (i_ext_valid) begin
-            state_r <= S_EMIT;
+            state_r <= i_ext.fail ? S_ERR : S_EMIT;
           end
         end
         S_EMIT: begin
           if (emit && extent_end) begin
-            state_r <= last_r ? S_IDLE : S_LOAD;
+            if (last_r) begin
+              state_r <= S_IDLE;
+            end else if (i_ext_valid) begin
+              state_r <= i_ext.fail ? S_ERR : S_EMIT;
+            end else begin
+              state_r <= S_LOAD;
+            end
           end
         end
         S_DRAIN: begin
@@ -152,7 +174,12 @@ module bnv_walk_seg
           end
         end
         S_ERR: begin
-          if (!xerr_valid_r || i_xerr_ready) begin
+          if (raise) begin
+            state_r <= S_CLOSE;
+          end
+        end
+        S_CLOSE: begin
+          if (close) begin
             state_r <= S_IDLE;
           end
         end
@@ -169,13 +196,6 @@ module bnv_walk_seg
       block_pos_r <= '0;
       data_pos_r <= '0;
       meta_pos_r <= '0;
-    end
-    if (state_r == S_LOAD && i_ext_valid) begin
-      addr_r <= i_ext.addr;
-      rem_r <= i_ext.len;
-      bucket_r <= i_ext.bucket;
-      meta_r <= i_ext.meta;
-      last_r <= i_ext.last;
     end
     if (emit) begin
       addr_r <= {
@@ -194,39 +214,66 @@ module bnv_walk_seg
         end
       end
     end
-  end
-
-  // Hold each segment until taken
-  // A stop withdraws an untaken segment or error, because the DMA takes no segment
-  // during stop and the command is dropped anyway.
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
-      seg_valid_r <= 1'b0;
-    end else if (emit) begin
-      seg_valid_r <= 1'b1;
-    end else if (i_seg_ready) begin
-      seg_valid_r <= 1'b0;
+    if (ext_load) begin
+      addr_r <= i_ext.addr;
+      rem_r <= i_ext.len;
+      bucket_r <= i_ext.bucket;
+      meta_r <= i_ext.meta;
+      last_r <= i_ext.last;
+      if (i_ext.fail) begin
+        unit_r.status <= status_t'(i_ext.addr[$bits(status_t)-1:0]);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      seg_r.c2h <= unit_r.c2h;
-      seg_r.bucket <= bucket_r;
-      seg_r.addr <= addr_r;
-      seg_r.len <= SEG_LEN_W'(step);
-      seg_r.slot <= unit_r.slot;
-      seg_r.slot_off <= slot_off;
-      seg_r.tag <= unit_r.tag;
-      seg_r.last <= extent_end && last_r;
+  // Queue segments, and close every error unit with a bucket segment that ends it
+  // The closing segment follows the unit's error, so the scheduler knows the unit
+  // failed before the DMA reports it. It moves no data.
+  always_comb begin
+    out_seg = '{
+        c2h: unit_r.c2h,
+        bucket: bucket_r,
+        addr: addr_r,
+        len: SEG_LEN_W'(step),
+        slot: unit_r.slot,
+        slot_off: slot_off,
+        tag: unit_r.tag,
+        last: extent_end && last_r
+    };
+    if (state_r == S_CLOSE) begin
+      out_seg.bucket = 1'b1;
+      out_seg.addr = '0;
+      out_seg.len = SEG_LEN_W'(1);
+      out_seg.slot_off = '0;
+      out_seg.last = 1'b1;
     end
   end
+
+  assign out_push = emit || close;
+
+  bnv_fifo #(
+      .WIDTH($bits(seg_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_drop),
+      .i_valid(out_push),
+      .o_ready(out_ready),
+      .i_data (out_seg),
+      .o_valid(o_seg_valid),
+      .i_ready(i_seg_ready),
+      .o_data (o_seg),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Hold each unit error until taken
   always_ff @(posedge clk) begin
     if (!rst_n || i_drop) begin
       xerr_valid_r <= 1'b0;
-    end else if (state_r == S_ERR && !i_drop && (!xerr_valid_r || i_xerr_ready)) begin
+    end else if (raise) begin
       xerr_valid_r <= 1'b1;
     end else if (i_xerr_ready) begin
       xerr_valid_r <= 1'b0;
@@ -234,16 +281,14 @@ module bnv_walk_seg
   end
 
   always_ff @(posedge clk) begin
-    if (state_r == S_ERR && (!xerr_valid_r || i_xerr_ready)) begin
+    if (raise) begin
       xerr_r <= '{tag: unit_r.tag, slot: unit_r.slot, status: unit_r.status};
     end
   end
 
-  assign o_seg_valid = seg_valid_r;
-  assign o_seg = seg_r;
   assign o_xerr_valid = xerr_valid_r;
   assign o_xerr = xerr_r;
-  assign o_busy = (state_r != S_IDLE) || seg_valid_r || xerr_valid_r;
+  assign o_busy = (state_r != S_IDLE) || o_seg_valid || xerr_valid_r;
 
 `ifndef SYNTHESIS
   a_no_ready_in_reset :
@@ -260,10 +305,14 @@ module bnv_walk_seg
   ));
   a_unit_has_extents :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_r == S_IDLE && i_done_valid && !i_done.err |-> i_done.ext_count != '0);
+                   state_r == S_IDLE && i_done_valid && !i_done.err && !i_done.stream |->
+                   i_done.ext_count != '0);
   a_no_empty_extent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   state_r == S_LOAD && i_ext_valid |-> i_ext.len != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ext_load && !i_ext.fail |-> i_ext.len != '0);
+  a_fail_streamed :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_load && i_ext.fail |-> unit_r.err == 1'b0);
+  a_close_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n || i_drop) close |-> !o_xerr_valid);
   a_segment_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
                    emit && !bucket_r |-> ({1'b0, addr_r[PAGE_W-1:0]} + step) <= PAGE_BYTES);

@@ -44,10 +44,10 @@ module bnv_walker
 );
 
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned LIST_READS = 16;
+  localparam int unsigned LIST_READS = 32;
   localparam int unsigned READ_CNT_W = $clog2(LIST_READS + 1);
   localparam int unsigned ORDER_DEPTH = 64;
-  localparam int unsigned OUTSTANDING_W = 9;
+  localparam int unsigned OUTSTANDING_W = 10;
   localparam logic [PAGE_W:0] PAGE_BYTES = (PAGE_W + 1)'(HOST_PAGE_BYTES);
 
   typedef enum logic [1:0] {
@@ -75,7 +75,9 @@ module bnv_walker
   logic [LANES-1:0] lane_valid_r;
   logic [TAG_W-1:0] lane_tag_r[LANES];
   logic [LANES-1:0] hit;
+  logic [LANES-1:0] hit_r;
   logic [LANES-1:0] free;
+  logic [LANES-1:0] free_r;
   logic [LANE_W-1:0] hit_lane;
   logic [LANE_W-1:0] free_lane;
   logic any_free;
@@ -85,6 +87,8 @@ module bnv_walker
 
   // Write-back of lane state
   logic [LANES-1:0] wb_want;
+  logic [LANES-1:0] wb_want_r;
+  logic [LANES-1:0] wb_ok;
   logic [LANE_W-1:0] wb_lane;
   logic wb_any;
 
@@ -108,17 +112,6 @@ module bnv_walker
   logic [LANES-1:0] lane_ext_valid;
   logic [LANES-1:0] lane_ext_ready;
   walk_ext_t lane_ext[LANES];
-  logic [LANES-1:0] lane_buf_we;
-  logic [SGL_BLOCK_W-1:0] lane_buf_waddr[LANES];
-  logic [LANES-1:0] lane_buf_req;
-  logic [LANES-1:0] lane_buf_grant;
-  logic [SGL_BLOCK_W-1:0] lane_buf_raddr[LANES];
-
-  // Shared descriptor block RAM, one block per lane
-  logic [LANE_W-1:0] buf_rr_r;
-  logic buf_pick_valid;
-  logic [LANE_W-1:0] buf_pick;
-  logic [HOST_DATA_W-1:0] buf_rdata;
 
   // List read issue and return
   logic rd_valid_r;
@@ -205,45 +198,65 @@ module bnv_walker
   // every other cycle at most also while they are discarded.
   assign o_xfer_ready = rst_n && (disp_r == D_IDLE);
 
+  // Look the tag up among the lanes as the request is taken
+  // Lane tags change only when this same request loads a lane, so the match
+  // stays right while the request is held. A lane dropped since then is
+  // masked by its valid bit.
   always_ff @(posedge clk) begin
     if (o_xfer_ready && i_xfer_valid && !drop) begin
       xfer_r <= i_xfer;
+      for (int lane = 0; lane < LANES; lane++) begin
+        hit_r[lane] <= lane_valid_r[lane] && (lane_tag_r[lane] == i_xfer.tag);
+      end
     end
   end
 
   // Find the lane that holds the unit's command, or a lane to load it into
+  // Free lanes and write-backs are taken from the previous cycle to keep the
+  // lane FIFO counts off the RAM ports. A lane only becomes busy or dirty
+  // through the held request, so a lane free one cycle ago is still free.
   always_comb begin
-    hit = '0;
     free = '0;
     wb_want = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      hit[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag);
       free[lane] = lane_free[lane] && (!lane_valid_r[lane] || !lane_dirty[lane]);
       wb_want[lane] = lane_valid_r[lane] && lane_free[lane] && lane_dirty[lane];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      free_r <= '0;
+      wb_want_r <= '0;
+    end else begin
+      free_r <= free;
+      wb_want_r <= wb_want;
+    end
+  end
+
+  assign hit = hit_r & lane_valid_r;
+  assign wb_ok = wb_want_r & lane_valid_r & lane_dirty;
 
   always_comb begin
     hit_lane  = '0;
     free_lane = '0;
     wb_lane   = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (hit[lane]) begin
+      if (hit_r[lane]) begin
         hit_lane = LANE_W'(lane);
       end
-      if (free[lane]) begin
+      if (free_r[lane]) begin
         free_lane = LANE_W'(lane);
       end
-      if (wb_want[lane]) begin
+      if (wb_ok[lane]) begin
         wb_lane = LANE_W'(lane);
       end
     end
   end
 
-  assign any_free = |free;
-  assign wb_any = |wb_want;
-  assign disp_hit = (disp_r == D_HELD) && !drop && (|hit) && order_ready &&
-      lane_xfer_ready[hit_lane];
+  assign any_free = |free_r;
+  assign wb_any = |wb_ok;
+  assign disp_hit = (disp_r == D_HELD) && !drop && (|(hit & lane_xfer_ready)) && order_ready;
   assign disp_miss = (disp_r == D_HELD) && !drop && !(|hit) && order_ready && any_free;
   assign ram_re = disp_miss;
   assign order_push = disp_hit || disp_miss;
@@ -310,7 +323,7 @@ module bnv_walker
       lane_xfer_valid[disp_lane_r] = 1'b1;
     end
     if (disp_hit) begin
-      lane_xfer_valid[hit_lane] = 1'b1;
+      lane_xfer_valid = hit;
     end
     if (wb_any) begin
       lane_clean[wb_lane] = 1'b1;
@@ -350,56 +363,9 @@ module bnv_walker
         .o_done      (lane_done[lane]),
         .o_ext_valid (lane_ext_valid[lane]),
         .i_ext_ready (lane_ext_ready[lane]),
-        .o_ext       (lane_ext[lane]),
-        .o_buf_we    (lane_buf_we[lane]),
-        .o_buf_waddr (lane_buf_waddr[lane]),
-        .o_buf_req   (lane_buf_req[lane]),
-        .i_buf_grant (lane_buf_grant[lane]),
-        .o_buf_raddr (lane_buf_raddr[lane]),
-        .i_buf_rdata (buf_rdata)
+        .o_ext       (lane_ext[lane])
     );
   end
-
-  // Grant one lane's descriptor read per cycle in round robin
-  always_comb begin
-    buf_pick_valid = 1'b0;
-    buf_pick = '0;
-    for (int step = LANES; step >= 1; step--) begin
-      if (lane_buf_req[buf_rr_r+LANE_W'(step)]) begin
-        buf_pick_valid = 1'b1;
-        buf_pick = buf_rr_r + LANE_W'(step);
-      end
-    end
-  end
-
-  always_comb begin
-    lane_buf_grant = '0;
-    if (buf_pick_valid) begin
-      lane_buf_grant[buf_pick] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      buf_rr_r <= '0;
-    end else if (buf_pick_valid) begin
-      buf_rr_r <= buf_pick;
-    end
-  end
-
-  // Write the beats of a block read into the block of the lane that owns it
-  bnv_ram_1r1w #(
-      .DEPTH(LANES * SGL_BLOCK_BEATS),
-      .WIDTH(HOST_DATA_W)
-  ) u_block_ram (
-      .clk    (clk),
-      .i_we   (|lane_buf_we),
-      .i_waddr({owner, lane_buf_waddr[owner]}),
-      .i_wdata(i_list_beat.data),
-      .i_re   (buf_pick_valid),
-      .i_raddr({buf_pick, lane_buf_raddr[buf_pick]}),
-      .o_rdata(buf_rdata)
-  );
 
   // Pick the next lane's list read in round robin
   always_comb begin
@@ -561,10 +527,18 @@ module bnv_walker
   );
 
   assign o_idle = (disp_r == D_IDLE) && (&lane_idle) && !(|lane_done_valid) &&
-      !(|lane_ext_valid) && !wb_any && !seg_busy && !order_valid && !rd_valid_r &&
+      !(|lane_ext_valid) && !wb_any && !(|wb_want) && !seg_busy && !order_valid && !rd_valid_r &&
       (outstanding_r == '0);
 
 `ifndef SYNTHESIS
+  logic [LANES-1:0] hit_live;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hit_live[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag);
+    end
+  end
+
   a_ctx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_ctx_valid && !o_ctx_ready |=> i_ctx_valid && $stable(
@@ -587,9 +561,10 @@ module bnv_walker
   assert property (@(posedge clk) disable iff (!rst_n || drop) i_list_beat_valid |-> owner_valid);
   a_one_lane_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
-  a_block_write_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   |lane_buf_we |-> lane_buf_we == (LANES'(1) << owner));
+  a_hit_current :
+  assert property (@(posedge clk) disable iff (!rst_n || drop) disp_r == D_HELD |-> hit == hit_live);
+  a_free_lane_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_miss |-> free[free_lane]);
   a_xfer_pacing :
   assert property (@(posedge clk) disable iff (!rst_n) i_xfer_valid && o_xfer_ready |=> !o_xfer_ready);
   a_reads_bound :

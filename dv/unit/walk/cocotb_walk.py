@@ -12,12 +12,28 @@ from pyuvm import ConfigDB, uvm_test
 from bnv_types import CTRL
 from stream_agent import send
 from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
-from walk_model import PAGE, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command
+from walk_model import PAGE, SGL_BLOCK_BYTES, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, \
+    Command
 from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
     xfer_word
 
 # The test classes keep the names that the test plan and the mutant table use.
 # pylint: disable=invalid-name
+
+
+# Descriptor blocks read ahead may still be on their way when the last unit is
+# answered, so the walker gets two of the slowest host round trips to go idle.
+IDLE_CYCLES = 20 + 2 * 400
+
+
+async def wait_idle(dut, limit=IDLE_CYCLES):
+    """Wait at least 20 and up to limit cycles for o_idle and return whether it rose."""
+    await ClockCycles(dut.clk, 20)
+    for _ in range(limit - 20):
+        await RisingEdge(dut.clk)
+        if int(dut.o_idle.value):
+            return True
+    return False
 
 
 class WalkTest(uvm_test):
@@ -91,8 +107,7 @@ class WalkTest(uvm_test):
         for task in tasks:
             if task.done():
                 task.result()
-        await ClockCycles(dut.clk, 20)
-        if int(dut.o_idle.value) != 1:
+        if not await wait_idle(dut):
             board.fail("walker not idle after traffic")
         self.logger.info(f"{board.units_checked} units ({board.segments_checked} segments, "
                          f"{board.errors_checked} errors), {self.env.host.reads} list reads")
@@ -770,8 +785,8 @@ class sgl_scatter(WalkTest):
 
 
 @pyuvm.test()
-class sgl_second_pass_read_error(WalkTest):
-    """A descriptor block that fails when read again for the second pass is read once more."""
+class sgl_block_read_once(WalkTest):
+    """Each descriptor block of a unit of 512 descriptors is read from the host once."""
 
     seed = 125
 
@@ -779,22 +794,159 @@ class sgl_second_pass_read_error(WalkTest):
         layout, host = self.layout, self.env.host
         tags = layout.unique_tags(4)
         cmds = []
+        watched = []
         for index, tag in enumerate(tags):
             c2h = index % 2 == 1
             cmd = layout.scatter_command(tag, scatter_pieces(layout, 512, c2h), [250], c2h,
                                          lbads4k=True)
-            # Fail the second read of a descriptor well past the first 31
-            first = cmd.dptr1
-            host.fail_once[first + 16 * (200 + 8 * index)] = 2
+            # Fail a descriptor's block on its second read, which must never happen
+            qword = cmd.dptr1 + 16 * (200 + 8 * index)
+            host.fail_once[qword] = 2
+            watched.append(qword)
             cmds.append((cmd, 0, True))
         await self.run_all(cmds)
-        self.logger.info(f"{host.failed_once} block reads failed once in the second pass")
-        assert host.failed_once == len(tags), "the second pass did not read the blocks again"
-        assert self.board.errors_checked == 0, "a unit failed on a second-pass read error"
+        self.logger.info(f"{host.reads} list reads, {host.failed_once} blocks read twice")
+        assert host.failed_once == 0, "a descriptor block was read twice"
+        assert all(host.fail_once.get(q) == 1 for q in watched), "a watched block was not read"
+        assert self.board.errors_checked == 0, "a unit failed"
 
 
-# Each lane reads one descriptor block at a time, and units are answered in order,
-# so the head unit waits a host round trip for each block of its second pass
+async def run_failing_unit(test, cmd, limit):
+    """Run a one-unit command alone and return the cycles until its closing segment."""
+    env = test.env
+    await ctx_sent(env, [cmd])
+    start = get_sim_time("ns")
+    done = await send_unit(env, cmd, 0, 1)
+    try:
+        await with_timeout(done.wait(), limit * CLOCK_NS, "ns")
+    except SimTimeoutError:
+        test.board.fail(f"tag {cmd.tag}: no answer within {limit} cycles")
+        return limit
+    return int((get_sim_time("ns") - start) // CLOCK_NS)
+
+
+class FailingUnitTest(WalkTest):
+    """4 KiB reads and writes over 64 descriptors that fail part way, each followed by a good one.
+
+    The walker is idle before each command and loads the lowest free lane, so
+    the command after a failed one runs on the failed command's lane.
+    """
+
+    limit = 3000
+    expected = None
+
+    def spoil(self, cmd):
+        raise NotImplementedError
+
+    async def body(self):
+        layout, board = self.layout, self.board
+        tags = iter(layout.unique_tags(8))
+        for c2h in (True, False):
+            for _ in range(2):
+                pieces = [(SGL_DATA, 64)] * 64
+                cmd = layout.scatter_command(next(tags), pieces, [64], c2h, lbads4k=True)
+                self.spoil(cmd)
+                errors, segments = board.errors_checked, board.segments_checked
+                cycles = await run_failing_unit(self, cmd, self.limit)
+                sent = board.segments_checked - segments
+                self.logger.info(f"{'read' if c2h else 'write'} tag {cmd.tag}: answered in "
+                                 f"{cycles} cycles after {sent} segments")
+                assert board.errors_checked == errors + 1, "the unit did not fail"
+                assert sent > 0, "no segment went out before the failure"
+                good = layout.scatter_command(next(tags), pieces, [64], c2h, lbads4k=True)
+                units = board.units_checked
+                cycles = await run_failing_unit(self, good, self.limit)
+                self.logger.info(f"next command tag {good.tag}: done in {cycles} cycles")
+                assert board.units_checked == units + 1 and board.errors_checked == errors + 1, \
+                    "the command after the failed one did not complete"
+        assert await wait_idle(self.dut), "walker not idle after the failed units"
+        errors = self.env.errors()
+        assert not errors, errors[0]
+
+
+@pyuvm.test()
+class sgl_failed_block_read(FailingUnitTest):
+    """The read of the second descriptor block fails: Data Transfer Error after the first block."""
+
+    seed = 127
+
+    def spoil(self, cmd):
+        second = (cmd.dptr1 | (SGL_BLOCK_BYTES - 1)) + 1
+        self.env.mem.bad.add(second + 8 * self.rng.randrange(4))
+
+
+@pyuvm.test()
+class sgl_invalid_type_mid_unit(FailingUnitTest):
+    """The 41st descriptor has an invalid type: SGL Descriptor Type Invalid after 40 blocks."""
+
+    seed = 128
+
+    def spoil(self, cmd):
+        addr = cmd.dptr1 + 16 * 40
+        self.layout.write_desc(addr, self.rng.choice([0x6, 0xE]), 64, self.rng.getrandbits(48))
+
+
+@pyuvm.test()
+class sgl_empty_run_bound(WalkTest):
+    """A segment that points to itself fails, a long run of empty descriptors under the bound passes."""
+
+    seed = 129
+
+    async def body(self):
+        layout, board = self.layout, self.board
+        tags = iter(layout.unique_tags(8))
+        cmds = []
+        for c2h in (True, False):
+            # Loop one Segment descriptor onto itself
+            cmd = layout.scatter_command(next(tags), [(SGL_DATA, 4096)], [1], c2h, lbads4k=True)
+            loop = layout.new_page() + 16 * self.rng.randrange(200)
+            layout.write_desc(loop, SGL_SEGMENT, 16, loop)
+            cmd.dptr1, cmd.dptr2 = loop, 16 | (SGL_SEGMENT << 60)
+            cmds.append((cmd, 0, True))
+            # Skip 1,000 and 1,100 zero-length data blocks, with segment descriptors between
+            for empty in (1000, 1100):
+                pieces = [(SGL_DATA, 0)] * empty + [(SGL_DATA, 4096)]
+                cmd = layout.scatter_command(next(tags), pieces, [250], c2h, lbads4k=True)
+                cmds.append((cmd, 0, True))
+        await self.run_all(cmds, limit_cycles=200000)
+        self.logger.info(f"{board.errors_checked} of {len(cmds)} commands failed")
+        assert board.errors_checked == 4, "a run of empty descriptors was not bounded as specified"
+
+
+@pyuvm.test()
+class prp_chain_pointer_read_error(WalkTest):
+    """A failed read of a PRP chain pointer fails its unit and every later unit already issued."""
+
+    seed = 130
+
+    async def body(self):
+        rng, env, layout, board = self.rng, self.env, self.layout, self.board
+        cmds = []
+        for tag in layout.unique_tags(6):
+            cmd = self.command(tag=tag, lbads4k=True, host_meta=False, nlb=11, offset=0,
+                               c2h=rng.random() < 0.5,
+                               list_offset=PAGE - 8 * rng.randint(2, 6))
+            _, pointers = cmd.layout
+            env.mem.bad.add(pointers[0])
+            cmds.append(cmd)
+        await ctx_sent(env, cmds)
+        # Issue every unit, as the scheduler does once they are bound
+        waits = []
+        for cmd in cmds:
+            for first_block, nblocks in cmd.units():
+                waits.append(await send_unit(env, cmd, first_block, nblocks))
+        for done in waits:
+            await with_timeout(done.wait(), 200000, "ns")
+        self.logger.info(f"{board.units_checked} units, {board.errors_checked} failed")
+        assert board.units_checked == len(waits)
+        assert board.errors_checked > len(cmds), "units after the failed pointer did not fail"
+        assert await wait_idle(self.dut), "walker not idle"
+        errors = env.errors()
+        assert not errors, errors[0]
+
+
+# Every unit reloads its lane, and its walk needs two dependent host round trips: the
+# blocks of its list, then the next list, whose address is in the last of them
 @pyuvm.test(expect_fail=True)
 class sgl_small_descriptor_rate(WalkTest):
     """Unit rate of 4 KiB units of 64 data blocks of 64 bytes at 400-cycle host reads."""
@@ -824,7 +976,7 @@ class sgl_small_descriptor_rate(WalkTest):
         self.logger.info(f"{units} units of 64 descriptors ({board.segments_checked} segments) in "
                          f"{cycles} cycles: {per_unit:.1f} cycles per unit, "
                          f"{board.segments_checked / cycles:.2f} segments per cycle, "
-                         f"{host.reads} list reads")
+                         f"{host.reads} list reads, at most {host.max_outstanding} outstanding")
         errors = env.errors()
         assert not errors, errors[0]
         assert board.units_checked == units and board.errors_checked == 0

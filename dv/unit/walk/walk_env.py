@@ -161,7 +161,9 @@ class WalkScoreboard(uvm_scoreboard):
     segment and error monitors. Each cycle's transfers are taken in the order
     contexts, requests, answers, so a request sees a context written in its
     own cycle. Units must be answered in the order they were accepted, and a
-    unit's segments must come out together.
+    unit's segments must come out together. A failed unit sends the segments
+    walked before its failure, then its error, then one bucket segment with
+    last set that closes it.
     """
 
     def build_phase(self):
@@ -177,6 +179,7 @@ class WalkScoreboard(uvm_scoreboard):
         self.enabled = True
         self.contexts = {}
         self.prev_pages = {}
+        self.failed = {}
         self.order = deque()
         self.units = {}
         self.units_checked = 0
@@ -225,15 +228,19 @@ class WalkScoreboard(uvm_scoreboard):
                 continue
 
             # Check that o_xfer_ready is high every other cycle at most
+            # Count whole cycles, since clock edges can drift by a few picoseconds
+            # between tests that each start their own clock
             for transfer in requests:
                 if self.last_request is not None and \
-                        transfer.time - self.last_request < 2 * CLOCK_NS:
-                    self.fail("unit requests taken in two cycles in a row")
+                        round((transfer.time - self.last_request) / CLOCK_NS) < 2:
+                    self.fail(f"unit requests taken in two cycles in a row, at "
+                              f"{self.last_request} and {transfer.time} ns")
                 self.last_request = transfer.time
             for word in contexts:
                 ctx = WALK_CTX.unpack(word)
                 self.contexts[ctx["tag"]] = ctx
                 self.prev_pages[ctx["tag"]] = set()
+                self.failed.pop(ctx["tag"], None)
             for transfer in requests:
                 self.predict(XFER_REQ.unpack(transfer.word))
             self.answer(segments, errors)
@@ -249,11 +256,16 @@ class WalkScoreboard(uvm_scoreboard):
         cmd = Command(ctx["tag"], ctx["psdt"], ctx["dptr1"], ctx["dptr2"], ctx["mptr"],
                       bool(ctx["lbads4k"]), bool(ctx["host_meta"]), bool(ctx["ext_lba"]),
                       ctx["nlb"], bool(req["c2h"]), bool(ctx["dsm"]), ctx["dsm_nr"])
-        status, segments, pages = expect_unit(cmd, self.mem, req["first_block"], req["nblocks"],
-                                              self.prev_pages[cmd.tag], self.cfg.sgl_enabled)
+        status, segments, pages, poison = expect_unit(cmd, self.mem, req["first_block"],
+                                                      req["nblocks"], self.prev_pages[cmd.tag],
+                                                      self.cfg.sgl_enabled)
+        if cmd.tag in self.failed:
+            status, segments, pages = self.failed[cmd.tag], [], set()
+        elif poison:
+            self.failed[cmd.tag] = status
         self.prev_pages[cmd.tag] = pages
         self.units[slot] = dict(cmd=cmd, status=status, segments=segments, got=[],
-                                first_block=req["first_block"])
+                                first_block=req["first_block"], err=None)
         self.order.append(slot)
 
     def answer(self, segments, errors):
@@ -262,7 +274,7 @@ class WalkScoreboard(uvm_scoreboard):
             head = self.order[0] if self.order else None
             if errors and (errors[0]["slot"] == head or not segments):
                 err = errors.popleft()
-                self.close(err["slot"], err)
+                self.fail_unit(err["slot"], err)
                 continue
             seg = segments.popleft()
             unit = self.units.get(seg["slot"])
@@ -272,9 +284,31 @@ class WalkScoreboard(uvm_scoreboard):
             if seg["slot"] != head:
                 self.fail(f"segment for slot {seg['slot']} while the unit of slot {head} "
                           "accepted before it is unanswered")
+            if unit["err"] is not None:
+                closing = dict(bucket=1, len=1, slot_off=0, last=1, tag=unit["cmd"].tag,
+                               c2h=int(unit["cmd"].c2h))
+                if any(seg[key] != value for key, value in closing.items()):
+                    self.fail(f"slot {seg['slot']}: segment after the error is not the closing "
+                              f"bucket segment: {seg}")
+                self.close(seg["slot"], unit["err"])
+                continue
             unit["got"].append(seg)
             if seg["last"]:
                 self.close(seg["slot"], None)
+
+    def fail_unit(self, slot, err):
+        """Check an error against the segments already sent, then wait for the closing segment."""
+        unit = self.units.get(slot)
+        if unit is None:
+            self.fail(f"error for idle slot {slot}")
+            return
+        cmd = unit["cmd"]
+        where = f"tag {cmd.tag} slot {slot} block {unit['first_block']}"
+        if self.order and self.order[0] != slot:
+            self.fail(f"{where}: error ahead of the unit of slot {self.order[0]}")
+        if unit["err"] is not None:
+            self.fail(f"{where}: second error")
+        unit["err"] = err
 
     def close(self, slot, err):
         unit = self.units.get(slot)
@@ -288,11 +322,18 @@ class WalkScoreboard(uvm_scoreboard):
         if slot in self.order:
             self.order.remove(slot)
         if err is not None:
-            if unit["got"]:
-                self.fail(f"{where}: error after {len(unit['got'])} segments")
+            got = [dict(addr=0 if s["bucket"] else s["addr"], len=s["len"], slot_off=s["slot_off"],
+                        bucket=s["bucket"]) for s in unit["got"]]
             if err["tag"] != cmd.tag or err["status"] != unit["status"]:
                 self.fail(f"{where}: error status {err['status']:#x}, expected {unit['status']:#x}")
+            elif got != unit["segments"]:
+                self.fail(f"{where}: segments before the error differ\n  got {got}\n"
+                          f"  exp {unit['segments']}")
+            for seg in unit["got"]:
+                if seg["last"] or seg["tag"] != cmd.tag or seg["c2h"] != int(cmd.c2h):
+                    self.fail(f"{where}: last, tag or direction wrong before the error")
             self.errors_checked += 1
+            self.segments_checked += len(got)
         else:
             got = [dict(addr=0 if s["bucket"] else s["addr"], len=s["len"], slot_off=s["slot_off"],
                         bucket=s["bucket"]) for s in unit["got"]]

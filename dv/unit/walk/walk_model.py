@@ -17,6 +17,8 @@ SGL_BLOCK_BYTES = 512
 ST_INVALID_FIELD = status(0, 0x02, 1)
 
 SGL_DATA, SGL_BUCKET, SGL_SEGMENT, SGL_LAST = 0, 1, 2, 3
+# Descriptors in a row that map no data before the walk gives up
+SGL_EMPTY_MAX = 1024
 
 
 class HostMemory:
@@ -46,9 +48,14 @@ class HostMemory:
 
 
 class UnitError(Exception):
-    def __init__(self, code):
+    """A unit that fails, with the segments it sends before the failure is found."""
+
+    def __init__(self, code, segments=None, poison=False):
         super().__init__(f"status {code:#x}")
         self.code = code
+        self.segments = segments or []
+        # The command's walk state keeps the failure for every later unit
+        self.poison = poison
 
 
 class Command:
@@ -163,14 +170,19 @@ def prp_unit(cmd, mem, first_block, nblocks, prev_pages):
     entries = prp_entries(cmd, mem)
     # Qwords read for this unit: its list entries and any pointer met first by it
     read_qwords = []
+    pointer = None
     for page in range(page_first, page_last + 1):
         value, at, pointer_at = entries[page]
         if at is not None:
             read_qwords.append(at)
         if pointer_at is not None and page not in prev_pages:
             read_qwords.append(pointer_at)
+            pointer = pointer_at
     if any(q in mem.bad for q in read_qwords):
-        raise UnitError(ST_DATA_XFER_ERROR)
+        # A failed read that carries a chain pointer leaves the command with no list to follow
+        chain_lost = pointer is not None and any(
+            q in mem.bad for q in read_qwords if q >> 12 == pointer >> 12 and q <= pointer)
+        raise UnitError(ST_DATA_XFER_ERROR, poison=chain_lost)
     for page in range(max(page_first, 1), page_last + 1):
         value, at, pointer_at = entries[page]
         if value & 0xFFF:
@@ -197,16 +209,24 @@ def sgl_extents(cmd, mem):
     Descriptors are fetched in blocks that run from the next descriptor needed
     to the end of its list or of its aligned 512-byte block, whichever comes
     first. A block read fails as a whole, so a bad descriptor fails the first
-    unit that needs any descriptor of its block.
+    unit that needs any descriptor of its block, and every later unit of the
+    command fails with the same status.
     """
     desc = (cmd.dptr2 << 64) | cmd.dptr1
     next_addr, remaining, last_list = 0, 0, False
     fetched_until = 0
+    empty = 0
     while True:
         addr = desc & ((1 << 64) - 1)
         length = (desc >> 64) & 0xFFFFFFFF
         kind = (desc >> 124) & 0xF
         advance = False
+        if kind in (SGL_SEGMENT, SGL_LAST) or (kind in (SGL_DATA, SGL_BUCKET) and not length):
+            if empty == SGL_EMPTY_MAX:
+                raise UnitError(ST_INVALID_SGL_DESC)
+            empty += 1
+        elif kind in (SGL_DATA, SGL_BUCKET):
+            empty = 0
         if kind in (SGL_DATA, SGL_BUCKET):
             if kind == SGL_BUCKET and not cmd.c2h:
                 raise UnitError(ST_INVALID_SGL_DESC)
@@ -242,12 +262,16 @@ def sgl_unit(cmd, mem, first_block, nblocks):
     spans = []
     walker = sgl_extents(cmd, mem)
     pos = 0
-    while pos < unit_end:
-        length, addr, bucket = next(walker)
-        lo, hi = pos, pos + length
-        if hi > unit_start:
-            spans.append((lo, hi, addr, bucket))
-        pos = hi
+    failure = None
+    try:
+        while pos < unit_end:
+            length, addr, bucket = next(walker)
+            lo, hi = pos, pos + length
+            if hi > unit_start:
+                spans.append((lo, hi, addr, bucket))
+            pos = hi
+    except UnitError as error:
+        failure = error
 
     starts = [span[0] for span in spans]
 
@@ -260,19 +284,25 @@ def sgl_unit(cmd, mem, first_block, nblocks):
             return host, hi - at, True
         return host, min(hi - at, PAGE - host % PAGE), False
 
+    if failure is not None:
+        # Extents walked before the failure have already gone out as segments
+        failure.segments = cut(pieces, locate, pos) if pos > unit_start else []
+        failure.poison = True
+        raise failure
     return cut(pieces, locate)
 
 
 # Shared -------------------------------------------------------------------
 
-def cut(pieces, locate):
-    """Cut slot pieces where the host side (entry, descriptor, page) breaks."""
+def cut(pieces, locate, end=None):
+    """Cut slot pieces where the host side (entry, descriptor, page) breaks, up to end."""
     segments = []
     for start, length, slot_off in pieces:
         pos = start
-        while pos < start + length:
+        stop = start + length if end is None else min(start + length, end)
+        while pos < stop:
             addr, room, bucket = locate(pos)
-            step = min(room, start + length - pos)
+            step = min(room, stop - pos)
             segments.append(dict(addr=0 if bucket else addr, len=step, slot_off=slot_off + pos - start,
                                  bucket=int(bucket)))
             pos += step
@@ -292,7 +322,13 @@ def meta_segments(cmd, first_block, nblocks):
 
 
 def expect_unit(cmd, mem, first_block, nblocks, prev_pages, sgl_enabled=True):
-    """Return (status, segments, pages used) for one unit."""
+    """Return (status, segments, pages used, poison) for one unit.
+
+    A failed unit gives the segments it sends before its error. Its error is
+    followed by one closing bucket segment, which the caller checks. With
+    poison set, every later unit of the command fails with the same status
+    and no segment.
+    """
     try:
         if sgl_enabled and cmd.psdt & 2:
             raise UnitError(ST_INVALID_FIELD)
@@ -301,5 +337,5 @@ def expect_unit(cmd, mem, first_block, nblocks, prev_pages, sgl_enabled=True):
         else:
             segments, pages = prp_unit(cmd, mem, first_block, nblocks, prev_pages)
     except UnitError as error:
-        return error.code, [], set()
-    return ST_SUCCESS, segments + meta_segments(cmd, first_block, nblocks), pages
+        return error.code, error.segments, set(), error.poison
+    return ST_SUCCESS, segments + meta_segments(cmd, first_block, nblocks), pages, False

@@ -193,8 +193,8 @@ class CommandSeq(uvm_sequence):
         prev_pages = set()
         waits = []
         for first_block, nblocks in cmd.units(self.slba):
-            status, _, pages = expect_unit(cmd, env.mem, first_block, nblocks, prev_pages,
-                                           env.cfg.sgl_enabled)
+            status, _, pages, _ = expect_unit(cmd, env.mem, first_block, nblocks, prev_pages,
+                                              env.cfg.sgl_enabled)
             done = await send_unit(env, cmd, first_block, nblocks)
             waits.append(done)
             prev_pages = pages
