@@ -56,8 +56,9 @@ Failing tests and missed targets
        every unit reloads its lane, and its walk needs two dependent host
        round trips of 400 cycles (three blocks of its own list, then the
        first block of the next list, whose address is in the last block).
-       A lane therefore holds each unit for about 900 cycles. More lanes, or
-       descriptor storage that survives a lane change, would remove it.
+       The fastest unit takes 878 cycles from request to answer, and eight
+       lanes cannot overlap enough of that. More lanes, or descriptor
+       storage that survives a lane change, would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
        completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data

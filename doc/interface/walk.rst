@@ -325,32 +325,36 @@ read after exactly 400 cycles and with no backpressure.
 
    * - Case
      - Measured
-   * - One PRP-list command of 64 units of 4 KiB
-     - 3,355 cycles, 52 cycles per unit (78 bytes per cycle)
+   * - One PRP-list command of 64 units of 4 KiB (``list_read_overlap``)
+     - 3,356 cycles, 52.4 cycles per unit (78 bytes per cycle)
    * - Two PRP-list commands and one single-Data-Block SGL command, six
-       units of 4 KiB each, interleaved
+       units of 4 KiB each, interleaved (``sgl_data_block_no_stall``)
      - 471 cycles for the 18 units
    * - Eight PRP-list and eight SGL commands of 128 KiB (SGL lists of eight
-       4 KiB data blocks), units interleaved
-     - 13,332 cycles for 512 units, 26 cycles per unit (157 bytes per
-       cycle), 16 list reads outstanding at most
+       4 KiB data blocks), units interleaved (``list_read_rate``)
+     - 14,606 cycles for 512 units, 28.5 cycles per unit (144 bytes per
+       cycle), 526 list reads, 24 outstanding at most
    * - Eight read and eight write SGL commands of 32 KiB, each 4 KiB unit
        scattered over 64 data blocks of 64 bytes in lists of 63, units
-       interleaved
-     - 122,054 cycles for 128 units, 954 cycles per unit (required: 128)
+       interleaved (``sgl_small_descriptor_rate``)
+     - 16,913 cycles for 128 units, 132.1 cycles per unit (required: 128),
+       719 list reads
 
-A 4 KiB unit moves 128 beats on the host data path, which carries one beat
-a cycle, so the walker must answer a 4 KiB unit in 128 cycles or less on
-average to keep that path busy. PRP commands and SGL commands with large
-data blocks meet this. One command alone is limited by the eight units that
-its lane can hold. More SGL commands than lanes read their blocks again
-each time they return to a lane.
+The figures come from ``make test`` (``test_walk.py``). A 4 KiB unit moves
+128 beats on the host data path, which carries one beat a cycle, so the
+walker must answer a 4 KiB unit in 128 cycles or less on average to keep
+that path busy. PRP commands and SGL commands with large data blocks meet
+this. One command alone is limited by the eight units that its lane can
+hold.
 
-SGL units of many small data blocks miss the rate by a factor of about
-seven. A lane reads one descriptor block at a time, the second pass reads
-again the blocks past the first 31 extents, and units are answered in
-order, so the unit at the head waits a host round trip for each block of
-its second pass.
+SGL units of many small data blocks miss the rate by about 3 %. In the
+test, 16 commands share the eight lanes and their units are interleaved, so
+every unit reloads its lane with empty frames. Its walk then needs two
+dependent host round trips: the blocks of its own list, and the first
+block of the next list, whose address is in the last block of the first.
+The fastest unit takes 878 cycles from request to answer, so a lane holds
+each unit for about two round trips, and eight lanes do not cover that at
+128 cycles a unit.
 
 Stop, clear and reset
 ---------------------

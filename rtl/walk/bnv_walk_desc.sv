@@ -192,6 +192,10 @@ module bnv_walk_desc
       if (final_beat) begin
         final_pend_r <= 1'b0;
       end
+      // Stop reading after a failed block, whose descriptors the walk cannot pass
+      if (keep_last && (i_beat.err || beat_err_r)) begin
+        fetch_left_r <= '0;
+      end
       if (follow) begin
         ahead_read_r <= 1'b0;
         fetch_addr_r <= final_desc[63:0];

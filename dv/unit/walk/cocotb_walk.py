@@ -965,14 +965,22 @@ class sgl_small_descriptor_rate(WalkTest):
         await ctx_sent(env, cmds)
         start = get_sim_time("ns")
         waits = []
+        sent_at = []
         for block in range(units_per_cmd):
             for cmd in cmds:
                 waits.append(await send_unit(env, cmd, block, 1))
+                sent_at.append(get_sim_time("ns"))
+        done_at = []
         for done in waits:
             await with_timeout(done.wait(), 4000000, "ns")
+            done_at.append(get_sim_time("ns"))
         cycles = int((get_sim_time("ns") - start) // CLOCK_NS)
         units = len(waits)
         per_unit = cycles / units
+        # Time from a unit's request to its answer, in order, bounds what a lane can overlap
+        spans = [(end - begin) / CLOCK_NS for begin, end in zip(sent_at, done_at)]
+        self.logger.info(f"request to answer: {sum(spans) / len(spans):.0f} cycles on average, "
+                         f"{min(spans):.0f} at least")
         self.logger.info(f"{units} units of 64 descriptors ({board.segments_checked} segments) in "
                          f"{cycles} cycles: {per_unit:.1f} cycles per unit, "
                          f"{board.segments_checked / cycles:.2f} segments per cycle, "

@@ -65,8 +65,10 @@ not work yet.
 - PRP walker with list chaining and SGL walker with data blocks, bit buckets
   and segments, any number of descriptors per unit, metadata in
   extended-LBA and separate (MPTR) formats. Eight lanes park units that
-  wait for list or descriptor reads, so the reads of many commands overlap,
-  and SGL descriptors are read in blocks of up to 512 bytes.
+  wait for list or descriptor reads, so the reads of many commands overlap.
+  SGL descriptors are read in blocks of up to 512 bytes, up to four blocks
+  ahead of each lane's walk, and a unit's extents stream to the segmenter as
+  its descriptors are taken.
 - Host DMA engine with 128 read tags, completion reordering for in-order
   clients, direct placement into slots through a partial-word merge buffer,
   and one posted-write path that sends read units in the order in which
@@ -146,8 +148,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
-| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 26.0 cycles a unit, 16 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
-| Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 953.5 cycles a unit (missed) | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
+| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 28.5 cycles a unit, 24 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
+| Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 132.1 cycles a unit (missed) | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
 
 The loaded case meets both its targets. The burst of cold reads, the walker
 with small SGL data blocks and the fetch rate of small fetches miss theirs,
