@@ -110,7 +110,7 @@ Not built yet
    * - Per-command storage written once
      - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
        504 bits, about 2.06 Mbit) beside the walker's per-tag context
-       (4,096 x 315) and the completion context (4,096 x 107), so data
+       (4,096 x 318) and the completion context (4,096 x 107), so data
        pointers, the metadata pointer and namespace attributes are stored
        twice.
 

@@ -230,12 +230,13 @@ netlists from ``make synth``.
      - 1 ``fakeram7_64x256`` each
    * - ``u_walker.u_ctx_ram``
      - 1r1w
-     - 4096 x 315
+     - 4096 x 318
      - 160 ``fakeregfile_128x64``
-   * - ``u_walker.u_block_ram``
+   * - ``u_walker.g_lane[0..7].u_lane.u_resolve.u_desc.u_frame_ram`` (8
+       lanes)
      - 1r1w
-     - 128 x 256
-     - 4 ``fakeregfile_128x64``
+     - 64 x 256
+     - 4 ``fakeregfile_64x64`` each
    * - ``u_cmd_table.u_cpl.u_context``
      - 1r1w
      - 4096 x 107
