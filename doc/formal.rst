@@ -270,8 +270,8 @@ processes, and the wall time includes the wait for a core.
    * - ``xerr_reset prove``
      - abc pdr
      - PASS, proved (unbounded)
-     - not recorded
-     - 44 to 50 s
+     - 123 s
+     - 787 s at a load average of about 23
    * - ``xerr_reset cover``
      - smtbmc boolector
      - PASS, an error, a reset while it is held and a new error after that
@@ -279,7 +279,10 @@ processes, and the wall time includes the wait for a core.
      - not recorded
      - 1 to 2 s
 
-The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time. On
+The ``xerr_reset`` rows were measured again after the segment stage gained
+its two-entry output FIFO, one task at a time by ``sby`` beside other work.
+The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time before
+that change. On
 the same machine at a load average of about 22, one run took 6.6 minutes,
 with ``trk_order written`` alone at 259 s, well inside its limit.
 

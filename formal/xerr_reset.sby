@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 20
-timeout 120
+timeout 1200
 
 [engines]
 prove: abc pdr
