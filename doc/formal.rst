@@ -18,8 +18,8 @@ Run ``make formal`` (``scripts/formal.sh``). The script runs every task of
 every ``.sby`` file, prints one line per task with PASS or FAIL and the depth
 or "proved (unbounded)", and exits non-zero when a task fails, errors, times
 out or is undecided. Every task has a wall-clock limit (120 seconds for the
-slot free list, 300 for the tag pool and 600 for the tracker), several
-times its run time, so that a loaded machine does not fail a proof that
+slot free list, 300 for the tag pool, 600 for the tracker and 1,200 for
+the walker's error handshake), several times its run time, so that a loaded machine does not fail a proof that
 decides. Work files and logs go to ``build/formal``.
 
 The harnesses start in reset and allow a reset in any later cycle. Registers
