@@ -64,9 +64,11 @@ Failing tests and missed targets
        completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
        buffer (+176.7 ps), exception path (+730.3 ps), register file
        (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
-       and the walker, which fails at -1,531.4 ps (lane FIFO count to the
+       and the walker, which failed at -1,531.4 ps (lane FIFO count to the
        context RAM address) and -1,043.5 ps (``xfer_r`` lane decode to
-       every lane's FIFOs), 2,927 failing endpoints. The DMA engine,
+       every lane's FIFOs), 2,927 failing endpoints. Both walker paths are
+       restructured in the RTL but not timed again, because the walker's
+       own synthesis was stopped at its 30-minute limit under load. The DMA engine,
        tracker and scheduler did not finish in 35 minutes run flat, and
        the command table was stopped after 14 minutes in ABC on
        ``bnv_cmd_queue``, so the top is timed with those four as black

@@ -775,22 +775,31 @@ clocks, see `Constraints`_.
      - ``g_lane[*].u_lane.u_xfer_fifo.o_count`` to the write address of all
        160 macros of ``u_ctx_ram``, 15 levels, one net with 160 loads
      - -1,531.4 setup (1,120 endpoints)
-     - Proposed: register the lane pick and the context write (address,
-       enable, data) for one cycle before the RAM, with a bypass for a read
-       of the same tag in the next cycle. The placement repair then only
-       has to buffer a net from a flop.
+     - Restructured in the RTL, not yet timed again. The free lanes and the
+       lanes that want a write-back are registered, so the RAM address and
+       write enable come from flops through an 8-way pick. A lane only
+       becomes busy or dirty through the held request, so the registered
+       state is still right one cycle later, and no bypass is needed
+       because a lane keeps its tag after its write-back.
    * - ``bnv_walker``
      - ``xfer_r`` through the lane decode to every lane's
        ``u_xfer_fifo``, ``u_order_fifo`` and the dispatch registers, 13 to
        23 levels, 164 loads
      - -1,043.5 setup (1,807 endpoints)
-     - Proposed: register the one-hot lane select of a transfer, so that
-       the push into the lane FIFOs starts from a flop one cycle later.
+     - Restructured in the RTL, not yet timed again. The tag is compared
+       with the lane tags as the request is taken and the one-hot match is
+       registered, masked by the lanes' valid bits, so the pushes into the
+       lane FIFOs start from flops. ``test_walk.py`` and the top-level SGL
+       tests pass with both changes.
 
 High-fanout nets are not buffered before placement, so the slack of a path
 through one (a RAM address to 160 macros, for example) improves once the
 placement repair has built its buffer tree. The logic depth of the two
-walker paths (15 and 23 levels) is too much for 1.739 ns even so.
+walker paths (15 and 23 levels) is too much for 1.739 ns even so. A
+synthesis of the walker alone after both changes (``BNV_SYNTH_BLOCKS=bnv_walker
+BNV_SYNTH_NO_STA=1 make synth``) was stopped by its 30-minute limit in ABC
+after mapping two of the eight lanes, at a load average of about 23 on the
+eight cores, so the walker has no timing figure after them.
 
 Layout
 ------
