@@ -563,12 +563,11 @@ the unit rate of the small-descriptor test.
        one of the next, so two frames give three serial host round trips a
        unit.
      - medium
-     - Four frames a lane, so the blocks of a list are read together, a
-       list followed ahead of the walk gets one block until the walk reaches
-       it, and the DMA engine's list client takes 32 reads instead of 16.
-       The rate is 132.1 cycles a unit against 128, listed as a known issue.
-     - ``test_walk.py::test_walk`` (``sgl_small_descriptor_rate``, expected
-       failure)
+     - Four frames a lane, so the blocks of a list and of the list it
+       points to are read together, and the DMA engine's list client takes
+       32 reads instead of 16. The rate is 114.8 cycles a unit against
+       128.
+     - ``test_walk.py::test_walk`` (``sgl_small_descriptor_rate``)
    * - SW-4
      - A lane reads blocks ahead for a command that then loses the lane,
        and the command reads them again on its next lane.

@@ -49,16 +49,6 @@ Failing tests and missed targets
      - 128 fetches of one SQE each run at 0.093 reads a cycle against 0.5
        (``make test``), because each of the 32 fetch entries is held for
        the host round trip of 400 cycles.
-   * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
-     - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 132.1
-       cycles a unit against 128 (``make test``, ``test_walk.py``), with
-       719 list reads for the 128 units. The 16 commands share 8 lanes, so
-       every unit reloads its lane, and its walk needs two dependent host
-       round trips of 400 cycles (three blocks of its own list, then the
-       first block of the next list, whose address is in the last block).
-       The fastest unit takes 878 cycles from request to answer, and eight
-       lanes cannot overlap enough of that. More lanes, or descriptor
-       storage that survives a lane change, would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
        completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data

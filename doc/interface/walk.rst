@@ -198,9 +198,7 @@ list has descriptors left, the lane reads the next block, so it reads
 blocks *n* + 1 to *n* + 3 while the walk takes descriptors from block *n*.
 When the read that ends a list returns without ``err`` and the list's last
 descriptor is a valid Segment or Last Segment descriptor, the lane goes on
-with the list it points to without waiting for the walk, but reads only
-that list's first block until the walk reaches the Segment descriptor. A
-lane reads ahead only while it walks an SGL unit or holds a later unit of
+with the list it points to without waiting for the walk. A lane reads ahead only while it walks an SGL unit or holds a later unit of
 the same command. Beats of block reads are always taken, and the frames
 keep their descriptors for later units of the same command.
 
@@ -332,13 +330,13 @@ read after exactly 400 cycles and with no backpressure.
      - 471 cycles for the 18 units
    * - Eight PRP-list and eight SGL commands of 128 KiB (SGL lists of eight
        4 KiB data blocks), units interleaved (``list_read_rate``)
-     - 14,606 cycles for 512 units, 28.5 cycles per unit (144 bytes per
-       cycle), 526 list reads, 24 outstanding at most
+     - 12,911 cycles for 512 units, 25.2 cycles per unit (162 bytes per
+       cycle), 516 list reads, 29 outstanding at most
    * - Eight read and eight write SGL commands of 32 KiB, each 4 KiB unit
        scattered over 64 data blocks of 64 bytes in lists of 63, units
        interleaved (``sgl_small_descriptor_rate``)
-     - 16,913 cycles for 128 units, 132.1 cycles per unit (required: 128),
-       719 list reads
+     - 14,696 cycles for 128 units, 114.8 cycles per unit (required:
+       128), 724 list reads
 
 The figures come from ``make test`` (``test_walk.py``). A 4 KiB unit moves
 128 beats on the host data path, which carries one beat a cycle, so the
@@ -347,14 +345,13 @@ that path busy. PRP commands and SGL commands with large data blocks meet
 this. One command alone is limited by the eight units that its lane can
 hold.
 
-SGL units of many small data blocks miss the rate by about 3 %. In the
+SGL units of many small data blocks meet it with little margin. In the
 test, 16 commands share the eight lanes and their units are interleaved, so
 every unit reloads its lane with empty frames. Its walk then needs two
-dependent host round trips: the blocks of its own list, and the first
-block of the next list, whose address is in the last block of the first.
-The fastest unit takes 878 cycles from request to answer, so a lane holds
-each unit for about two round trips, and eight lanes do not cover that at
-128 cycles a unit.
+dependent host round trips: the blocks of its own list, and the blocks of
+the next list, whose address is in the last block of the first. The
+fastest unit takes 878 cycles from request to answer, so the eight lanes
+cover about 110 cycles a unit at best.
 
 Stop, clear and reset
 ---------------------

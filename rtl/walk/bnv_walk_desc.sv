@@ -61,7 +61,6 @@ module bnv_walk_desc
   logic fetch_last_seg_r;
   logic init_r;
   logic [AHEAD_W-1:0] ahead_r;
-  logic ahead_read_r;
   logic final_pend_r;
   logic final_half_r;
 
@@ -115,11 +114,8 @@ module bnv_walk_desc
     end
   end
 
-  // Read one block of a list followed ahead of the walk, and the rest once the walk gets there,
-  // because a unit often needs only the first descriptors of the next list
   assign o_rd_valid = init_r && i_fetch_enable && (fetch_left_r != '0) &&
-      (frame_r[issue_frame_r] == FR_EMPTY) && (ahead_r == '0 || !ahead_read_r) && !i_new_cmd &&
-      !i_drop;
+      (frame_r[issue_frame_r] == FR_EMPTY) && !i_new_cmd && !i_drop;
   assign o_rd = '{addr: fetch_addr_r, len: RD_LEN_W'({block_descs, 4'd0})};
   assign rd_fire = o_rd_valid && i_rd_ready;
 
@@ -163,7 +159,6 @@ module bnv_walk_desc
     if (!rst_n || i_drop || i_new_cmd) begin
       init_r <= 1'b0;
       ahead_r <= '0;
-      ahead_read_r <= 1'b0;
       final_pend_r <= 1'b0;
       fetch_left_r <= '0;
     end else begin
@@ -181,7 +176,6 @@ module bnv_walk_desc
         fetch_last_seg_r <= i_segment_last;
       end
       if (rd_fire) begin
-        ahead_read_r <= 1'b1;
         fetch_addr_r <= fetch_addr_r + ADDR_W'({block_descs, 4'd0});
         fetch_left_r <= fetch_left_r - AUX_CNT_W'(block_descs);
         if (fetch_left_r == AUX_CNT_W'(block_descs)) begin
@@ -197,7 +191,6 @@ module bnv_walk_desc
         fetch_left_r <= '0;
       end
       if (follow) begin
-        ahead_read_r <= 1'b0;
         fetch_addr_r <= final_desc[63:0];
         fetch_left_r <= AUX_CNT_W'(final_desc[95:68]);
         fetch_last_seg_r <= (final_desc[127:124] == SGL_LAST_SEGMENT);

@@ -945,9 +945,7 @@ class prp_chain_pointer_read_error(WalkTest):
         assert not errors, errors[0]
 
 
-# Every unit reloads its lane, and its walk needs two dependent host round trips: the
-# blocks of its list, then the next list, whose address is in the last of them
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class sgl_small_descriptor_rate(WalkTest):
     """Unit rate of 4 KiB units of 64 data blocks of 64 bytes at 400-cycle host reads."""
 

@@ -148,11 +148,11 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
-| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 28.5 cycles a unit, 24 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
-| Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 132.1 cycles a unit (missed) | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
+| Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
+| Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
 
-The loaded case meets both its targets. The burst of cold reads, the walker
-with small SGL data blocks and the fetch rate of small fetches miss theirs,
+The loaded case meets both its targets. The burst of cold reads and the
+fetch rate of small fetches miss theirs,
 and `doc/known_issues.rst` gives the reasons. Synthesis results, which do
 not yet cover the DMA engine, tracker, scheduler or command table, are in
 `doc/synthesis.rst`.
