@@ -18,8 +18,8 @@ Run ``make formal`` (``scripts/formal.sh``). The script runs every task of
 every ``.sby`` file, prints one line per task with PASS or FAIL and the depth
 or "proved (unbounded)", and exits non-zero when a task fails, errors, times
 out or is undecided. Every task has a wall-clock limit (120 seconds for the
-slot free list, 300 for the tag pool and 600 for the tracker), several
-times its run time, so that a loaded machine does not fail a proof that
+slot free list, 300 for the tag pool, 600 for the tracker and 1,200 for
+the walker's error handshake), several times its run time, so that a loaded machine does not fail a proof that
 decides. Work files and logs go to ``build/formal``.
 
 The harnesses start in reset and allow a reset in any later cycle. Registers
@@ -270,8 +270,8 @@ processes, and the wall time includes the wait for a core.
    * - ``xerr_reset prove``
      - abc pdr
      - PASS, proved (unbounded)
-     - not recorded
-     - 44 to 50 s
+     - 123 s
+     - 787 s at a load average of about 23
    * - ``xerr_reset cover``
      - smtbmc boolector
      - PASS, an error, a reset while it is held and a new error after that
@@ -279,7 +279,10 @@ processes, and the wall time includes the wait for a core.
      - not recorded
      - 1 to 2 s
 
-The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time. On
+The ``xerr_reset`` rows were measured again after the segment stage gained
+its two-entry output FIFO, one task at a time by ``sby`` beside other work.
+The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time before
+that change. On
 the same machine at a load average of about 22, one run took 6.6 minutes,
 with ``trk_order written`` alone at 259 s, well inside its limit.
 After the unit queue went from four to eight entries, the seven

@@ -32,22 +32,17 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
-   * - ``sgl_small_descriptor_rate`` in ``test_walk.py``
-     - 128 SGL units of 4 KiB over 64 data blocks of 64 bytes take 953.5
-       cycles a unit against 128 (``make test``, ``test_walk.py``). A lane
-       reads one descriptor block at a time, a unit past 31 descriptors
-       reads its blocks twice, and units are answered in order, so the unit
-       at the head waits a host round trip for each block. Block prefetch
-       per lane and a deeper extent store would remove it.
    * - ``make synth`` of the full design
      - Fails. Seven units have netlists (``doc/synthesis.rst``): the
        completion engine (+100.5 ps WC setup before its CQ state moved
        into RAM, not timed since), SQ arbiter (+182.1 ps), data
        buffer (+176.7 ps), exception path (+730.3 ps), register file
        (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
-       and the walker, which fails at -1,531.4 ps (lane FIFO count to the
+       and the walker, which failed at -1,531.4 ps (lane FIFO count to the
        context RAM address) and -1,043.5 ps (``xfer_r`` lane decode to
-       every lane's FIFOs), 2,927 failing endpoints. The DMA engine,
+       every lane's FIFOs), 2,927 failing endpoints. Both walker paths are
+       restructured in the RTL but not timed again, because the walker's
+       own synthesis was stopped at its 30-minute limit under load. The DMA engine,
        tracker and scheduler did not finish in 35 minutes run flat, and
        the command table was stopped after 14 minutes in ABC on
        ``bnv_cmd_queue``, so the top is timed with those four as black
@@ -89,7 +84,7 @@ Not built yet
    * - Per-command storage written once
      - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
        504 bits, about 2.06 Mbit) beside the walker's per-tag context
-       (4,096 x 315) and the completion context (4,096 x 107), so data
+       (4,096 x 318) and the completion context (4,096 x 107), so data
        pointers, the metadata pointer and namespace attributes are stored
        twice.
 
@@ -160,15 +155,12 @@ Weaknesses found by reasoning or probes
        cycles an entry, because one walker step is in flight at a time.
    * - PRP and SGL walker
      - The eight lanes add about 50 Kbit of flops over a single front end.
-       With more SGL commands than lanes, a command's descriptor block (up
-       to 512 bytes) is read again each time it returns to a lane. One PRP
-       command alone runs at 52.4 cycles a unit (``test_walk.py``,
+       With more SGL commands than lanes, a command reads the rest of its
+       partly used descriptor block again each time it returns to a lane,
+       and the blocks that its lane read ahead during its last unit are
+       discarded (up to four reads a lane change). One PRP command alone
+       runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
-   * - PRP and SGL walker
-     - A descriptor block that fails on every read in the second pass of a
-       unit past 31 descriptors is read again without end, so the unit
-       waits until a controller reset or a hard reset. The host must make
-       the SGL unreadable after a good first pass for this to happen.
    * - Data buffer manager
      - Timed only before placement (+176.7 ps of setup slack at the slow
        corner, ``make synth``), with no wire delay across the 65 macros. A host read loses about two cycles a unit (one at each new
