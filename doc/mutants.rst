@@ -101,6 +101,16 @@ drew M40 in its place. M40 reserves two extents too few for a PRP unit in
 the lane's extent FIFO. M08's line did not change, and its eqy proof was
 run again on the new ``bnv_walk_seg`` and still holds.
 
+M09 and M23 left the table when the merge entries and the unit accounting
+of the DMA engine's placement moved into ``bnv_dma_merge`` and
+``bnv_dma_units``, and ``--like dma:control,dma:control`` with seed 20265
+drew two lines in their place, numbered M67 and M68. M67 marks every merge
+entry valid in reset, and M68 writes a slot's read count in cycles without
+a placed read. Both are run against ``H2cPlacementTest``, chosen before
+their runs from what each line does. M10's line moved but did not change.
+``scripts/mutants_run.py --ids M10,M67,M68`` was run on this change alone,
+not in a full ``make mutants``, and ``H2cPlacementTest`` kills all three.
+
 The results below are from ``make mutants`` (four at once) in ``.ci/run``
 on this tree in a fresh clone, after ``make test``: 25 rows are killed, 3
 are proved equivalent (M08, M17, M36), 2 are waived (M02, M27) and none is
@@ -142,9 +152,9 @@ for M32.
      - data
      - survived, proved equivalent by eqy (the mutant widens the zero
        padding of a compare)
-   * - M09, M10, M23
+   * - M10, M67, M68
      - dma
-     - control, data, control
+     - data, control, control
      - killed by ``H2cPlacementTest`` of ``test_dma.py``
    * - M13
      - sched
@@ -354,9 +364,9 @@ unit rows, run two at a time on a shared machine, took the times below.
    * - M08 (survivor, whole testbench)
      - ``test_walk.py``
      - 128 s
-   * - M09, M10, M23
+   * - M10, M67, M68
      - ``H2cPlacementTest``
-     - 156, 129 and 126 s
+     - 124, 141 and 149 s
    * - M17 (survivor, whole testbench)
      - ``test_pi.py``
      - 60 s

@@ -21,7 +21,7 @@ BNV_KEEP_bnv_cmd_table = bnv_tag_pool bnv_key_table bnv_ns_table bnv_validator b
   bnv_cmd_abort bnv_cmd_queue
 BNV_KEEP_bnv_sq_arb = bnv_sq_pick bnv_fetch_ctl bnv_fetch_ret
 BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
-BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr
+BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr
 BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
   bnv_be_rd_path bnv_be_wr_path

@@ -10,7 +10,9 @@ writes. It has three parts:
 * the read side (``bnv_dma_rd``), which issues host reads on 128 tags and
   routes every returned beat by the kind of its tag;
 * the placement side (``bnv_dma_place``), which turns host-to-slot segments
-  into reads and writes the returned bytes into the slot;
+  into reads and writes the returned bytes into the slot, with its merge
+  entries (``bnv_dma_merge``) and its unit accounting (``bnv_dma_units``) in
+  modules of their own;
 * the park (``bnv_dma_park``), which holds slot-to-host segments until their
   slot has data;
 * the write side (``bnv_dma_wr``), which keeps one ordered queue of released
@@ -89,6 +91,20 @@ the slot, the command tag of the unit's segments and ``err``, which is set if
 any read of the unit returned an error. ``o_placed`` follows the last slot
 write of the unit, and every slot write is in the RAM once the buffer has
 accepted it.
+
+Placement takes one returned beat a cycle. A beat is rotated into slot
+alignment and becomes one slot word, or two for the last beat of a read
+whose tail word it also closes. Each word then spends two cycles in the
+merge block. In the first, its entry is found by slot and word among the 16
+entries and the entry's data is read from a 16 x 256 RAM. In the second, the
+bytes are joined, and either the whole word goes to the write queue or the
+entry is written back. A word that reads an entry in the cycle in which the
+word ahead of it writes that entry takes the data from a register, because
+the RAM returns the old word. The open words of a finished unit pass
+through the same two stages, one a cycle, followed by the unit's marker.
+The reads in flight are counted per slot, and a flag per slot that is set
+while the count is zero finds the finished units without comparing the
+counts.
 
 Words of the slot that no segment touches are not written. A host-to-slot
 segment with ``bucket`` set reads nothing and writes nothing, but its
@@ -314,22 +330,22 @@ idle cycle when it is loaded, and a read whose slot and host offsets differ
 costs one more cycle to write its tail word. The testbench measures both
 directions with a 400-cycle host and no back-pressure.
 
-.. list-table:: Measured with seed 1
+.. list-table:: Measured by ``ThroughputTest`` and ``C2hDataOrderRateTest`` with seed 1
    :header-rows: 1
 
    * - Case
      - Result
    * - 48 aligned 4 KiB units, host to slot
-     - 6,144 beats placed in 6,200 cycles (0.99 beats per cycle)
+     - 6,144 beats placed in 6,201 cycles (0.991 beats per cycle)
    * - 48 aligned 4 KiB units, slot to host
-     - 6,144 W beats in 6,191 cycles (0.99 beats per cycle)
+     - 6,144 W beats in 6,238 cycles (0.985 beats per cycle)
    * - 64 unaligned 4 KiB units landed, released in random order, CQE and
        message after each
-     - W channel busy 0.973 of 8,614 cycles (bound 0.95)
+     - W channel busy 0.970 of 8,639 cycles (bound 0.95)
    * - 64 unaligned 4 KiB units streamed by the back end in random order,
        cut-through
-     - W channel busy 0.827, back-end stream 0.838 beats per cycle (bound
-       0.95 of the stream)
+     - W channel busy 0.977 of 8,568 cycles, back-end stream 1.000 beats
+       per cycle (bound 0.95 of the stream)
 
 Verification
 ------------

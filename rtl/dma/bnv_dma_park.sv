@@ -71,6 +71,7 @@ module bnv_dma_park
   logic cancel_room;
   logic [SLOT_W:0] cancel_count_unused;
   logic append_same_drain;
+  logic append_head;
 
   // Drain engine
   logic ready_valid;
@@ -184,16 +185,21 @@ module bnv_dma_park
     if (append && listed_r[append_slot]) begin
       next_r[tail_r[append_slot]] <= alloc_ptr;
     end
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (append && (append_slot == SLOT_W'(s)) &&
-          (!listed_r[s] || (drain_read && drain_slot_r == SLOT_W'(s) && drain_last_entry))) begin
-        head_r[s] <= alloc_ptr;
-      end else if (drain_read && drain_slot_r == SLOT_W'(s)) begin
-        head_r[s] <= next_r[drain_ptr];
-      end
-      if (append && (append_slot == SLOT_W'(s))) begin
-        tail_r[s] <= alloc_ptr;
-      end
+    if (append) begin
+      tail_r[append_slot] <= alloc_ptr;
+    end
+  end
+
+  // Restart the head of an empty list, which wins over the drain of its last entry
+  assign append_head = append && (!listed_r[append_slot] ||
+      (drain_read && drain_slot_r == append_slot && drain_last_entry));
+
+  always_ff @(posedge clk) begin
+    if (drain_read) begin
+      head_r[drain_slot_r] <= next_r[drain_ptr];
+    end
+    if (append_head) begin
+      head_r[append_slot] <= alloc_ptr;
     end
   end
 
@@ -205,29 +211,30 @@ module bnv_dma_park
       cancel_r <= '0;
       queued_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (append && (append_slot == SLOT_W'(s))) begin
-          listed_r[s] <= 1'b1;
-        end else if (drain_read && (drain_slot_r == SLOT_W'(s)) && drain_last_entry) begin
-          listed_r[s] <= 1'b0;
-        end
-        if (i_free_valid && (i_free_slot == SLOT_W'(s))) begin
-          open_r[s]   <= 1'b0;
-          cancel_r[s] <= 1'b0;
-        end else begin
-          if (i_avail_valid && (i_avail_slot == SLOT_W'(s))) begin
-            open_r[s] <= 1'b1;
-          end
-          if (i_cancel_valid && (i_cancel_slot == SLOT_W'(s))) begin
-            open_r[s]   <= 1'b1;
-            cancel_r[s] <= 1'b1;
-          end
-        end
-        if (ready_push && (ready_in == SLOT_W'(s))) begin
-          queued_r[s] <= 1'b1;
-        end else if (ready_pop && (ready_slot == SLOT_W'(s))) begin
-          queued_r[s] <= 1'b0;
-        end
+      if (drain_read && drain_last_entry) begin
+        listed_r[drain_slot_r] <= 1'b0;
+      end
+      if (append) begin
+        listed_r[append_slot] <= 1'b1;
+      end
+
+      if (i_avail_valid) begin
+        open_r[i_avail_slot] <= 1'b1;
+      end
+      if (i_cancel_valid) begin
+        open_r[i_cancel_slot]   <= 1'b1;
+        cancel_r[i_cancel_slot] <= 1'b1;
+      end
+      if (i_free_valid) begin
+        open_r[i_free_slot]   <= 1'b0;
+        cancel_r[i_free_slot] <= 1'b0;
+      end
+
+      if (ready_pop) begin
+        queued_r[ready_slot] <= 1'b0;
+      end
+      if (ready_push) begin
+        queued_r[ready_in] <= 1'b1;
       end
     end
   end

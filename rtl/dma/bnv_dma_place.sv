@@ -44,10 +44,10 @@ module bnv_dma_place
     output logic o_idle
 );
 
-  localparam int unsigned ENTRY_W = $clog2(MERGE_ENTRIES);
   localparam int unsigned BYTES = DATA_W / 8;
   localparam int unsigned CHUNK_W = RD_LEN_W + 1;
-  localparam int unsigned OUT_W = 8;
+  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -86,24 +86,7 @@ module bnv_dma_place
   logic seg_head_valid;
   logic seg_pop;
   logic [SLOT_BYTE_W:0] seg_end;
-  logic [WORD_W-1:0] first_word;
-  logic [WORD_W-1:0] final_word;
-  logic first_partial;
-  logic final_partial;
-  logic first_hit;
-  logic final_hit;
-  logic first_need;
-  logic final_need;
-  logic [ENTRY_W-1:0] free_first;
-  logic [ENTRY_W-1:0] free_second;
-  logic [1:0] free_count;
-
-  // Merge entries
-  logic [MERGE_ENTRIES-1:0] entry_valid_r;
-  logic [SLOT_W-1:0] entry_slot_r[MERGE_ENTRIES];
-  logic [WORD_W-1:0] entry_word_r[MERGE_ENTRIES];
-  logic [BYTES-1:0] entry_mask_r[MERGE_ENTRIES];
-  logic [DATA_W-1:0] entry_data_r[MERGE_ENTRIES];
+  logic seg_fits;
 
   // Segment being split into reads
   logic cur_valid_r;
@@ -120,12 +103,13 @@ module bnv_dma_place
   logic chunk_final;
   ctx_t chunk_ctx;
 
-  // Units per slot
-  logic [NUM_SLOTS-1:0] unit_last_r;
-  logic [NUM_SLOTS-1:0] unit_err_r;
-  logic [OUT_W-1:0] unit_out_r[NUM_SLOTS];
-  logic [TAG_W-1:0] unit_tag_r[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] unit_done;
+  // Unit accounting
+  logic flush_active;
+  logic [SLOT_W-1:0] flush_slot;
+  logic [TAG_W-1:0] flush_tag;
+  logic flush_err;
+  logic flush_end;
+  logic unit_done_any;
 
   // Pipeline
   logic adv;
@@ -164,21 +148,9 @@ module bnv_dma_place
   logic [BYTES-1:0] step_mask;
   logic step_go;
   logic step_last;
-  logic [ENTRY_W-1:0] step_entry;
-  logic [BYTES-1:0] merged_mask;
-  logic [DATA_W-1:0] merged_data;
-  logic step_full;
-  logic step_partial;
+  logic step_room;
+  logic merge_idle;
 
-  // Flush of finished units
-  logic flush_active_r;
-  logic [SLOT_W-1:0] flush_slot_r;
-  logic flush_pick_found;
-  logic [SLOT_W-1:0] flush_pick;
-  logic [MERGE_ENTRIES-1:0] flush_match;
-  logic flush_entry_found;
-  logic [ENTRY_W-1:0] flush_entry;
-  logic flush_go;
 
   // Write queue
   logic wq_push;
@@ -187,7 +159,7 @@ module bnv_dma_place
   logic wq_valid;
   wq_t wq_head;
   logic wq_pop;
-  logic [2:0] wq_count;
+  logic [WQ_CNT_W-1:0] wq_count;
   logic placed_push_ready;
   logic [$bits(xfer_evt_t)-1:0] placed_data;
   logic [1:0] placed_count;
@@ -221,44 +193,7 @@ module bnv_dma_place
       .o_count(seg_count_unused)
   );
 
-  // Look up the partly covered words of the next segment
-  always_comb begin
-    first_word = seg_head_ends.first_word;
-    final_word = seg_head_ends.final_word;
-    first_partial = seg_head_ends.first_partial;
-    final_partial = seg_head_ends.final_partial;
-    first_hit = 1'b0;
-    final_hit = 1'b0;
-    for (int e = 0; e < MERGE_ENTRIES; e++) begin
-      if (entry_valid_r[e] && entry_slot_r[e] == seg_head.slot) begin
-        if (entry_word_r[e] == first_word) begin
-          first_hit = 1'b1;
-        end
-        if (entry_word_r[e] == final_word) begin
-          final_hit = 1'b1;
-        end
-      end
-    end
-    first_need = first_partial && !first_hit && !seg_head.bucket;
-    final_need = final_partial && !final_hit && !seg_head.bucket;
-  end
-
-  // Pick up to two free merge entries
-  always_comb begin
-    free_first  = '0;
-    free_second = '0;
-    free_count  = '0;
-    for (int e = MERGE_ENTRIES - 1; e >= 0; e--) begin
-      if (!entry_valid_r[e]) begin
-        free_second = free_first;
-        free_first  = ENTRY_W'(e);
-        free_count  = (free_count == 2'd2) ? 2'd2 : free_count + 1'b1;
-      end
-    end
-  end
-
-  assign seg_pop = seg_head_valid && !cur_valid_r &&
-      (2'(first_need) + 2'(final_need) <= free_count);
+  assign seg_pop = seg_head_valid && !cur_valid_r && seg_fits;
 
   // Size each read so that later reads start on a slot word
   always_comb begin
@@ -437,161 +372,78 @@ module bnv_dma_place
       step_data = c_data_r;
       step_mask = c_mask_r;
     end
-    step_go = c_valid_r && wq_ready && !flush_active_r;
+    step_go   = c_valid_r && step_room && !flush_active;
     step_last = c_phase_r || (c_tail_mask_r == '0);
-    step_entry = '0;
-    for (int e = 0; e < MERGE_ENTRIES; e++) begin
-      if (entry_valid_r[e] && entry_slot_r[e] == c_slot_r && entry_word_r[e] == step_word) begin
-        step_entry = ENTRY_W'(e);
-      end
-    end
-    merged_mask = entry_mask_r[step_entry] | step_mask;
-    for (int j = 0; j < BYTES; j++) begin
-      merged_data[8*j+:8] = step_mask[j] ? step_data[8*j+:8] : entry_data_r[step_entry][8*j+:8];
-    end
-    step_partial = (step_mask != '0) && (step_mask != '1);
-    step_full = (step_mask == '1) || (step_partial && merged_mask == '1);
   end
 
   assign adv = !c_valid_r || (step_go && step_last);
 
-  // Pick a finished unit and write out its open words
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      unit_done[s] = unit_last_r[s] && (unit_out_r[s] == '0);
-    end
-    flush_pick_found = 1'b0;
-    flush_pick = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (unit_done[s]) begin
-        flush_pick_found = 1'b1;
-        flush_pick = SLOT_W'(s);
-      end
-    end
-    flush_entry_found = 1'b0;
-    flush_entry = '0;
-    for (int e = MERGE_ENTRIES - 1; e >= 0; e--) begin
-      flush_match[e] = entry_valid_r[e] && entry_slot_r[e] == flush_slot_r;
-      if (flush_match[e]) begin
-        flush_entry_found = 1'b1;
-        flush_entry = ENTRY_W'(e);
-      end
-    end
-    flush_go = flush_active_r && wq_ready;
-  end
+  bnv_dma_merge #(
+      .ENTRIES (MERGE_ENTRIES),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_clear        (i_clear),
+      .i_seg_slot     (seg_head.slot),
+      .i_seg_bucket   (seg_head.bucket),
+      .i_first_word   (seg_head_ends.first_word),
+      .i_final_word   (seg_head_ends.final_word),
+      .i_first_partial(seg_head_ends.first_partial),
+      .i_final_partial(seg_head_ends.final_partial),
+      .o_seg_fits     (seg_fits),
+      .i_seg_pop      (seg_pop),
+      .o_step_room    (step_room),
+      .i_step_valid   (step_go),
+      .i_step_slot    (c_slot_r),
+      .i_step_word    (step_word),
+      .i_step_data    (step_data),
+      .i_step_mask    (step_mask),
+      .i_flush_active (flush_active),
+      .i_flush_slot   (flush_slot),
+      .i_flush_tag    (flush_tag),
+      .i_flush_err    (flush_err),
+      .o_flush_end    (flush_end),
+      .i_wq_count     (wq_count),
+      .o_wq_push      (wq_push),
+      .o_wq_marker    (wq_in.marker),
+      .o_wq_slot      (wq_in.slot),
+      .o_wq_word      (wq_in.word),
+      .o_wq_data      (wq_in.data),
+      .o_wq_tag       (wq_in.tag),
+      .o_wq_err       (wq_in.err),
+      .o_idle         (merge_idle)
+  );
 
-  // Queue slot writes and unit markers
-  always_comb begin
-    wq_push = 1'b0;
-    wq_in   = '0;
-    if (flush_go) begin
-      wq_push = 1'b1;
-      wq_in.slot = flush_slot_r;
-      if (flush_entry_found) begin
-        wq_in.word = entry_word_r[flush_entry];
-        wq_in.data = entry_data_r[flush_entry];
-      end else begin
-        wq_in.marker = 1'b1;
-        wq_in.tag = unit_tag_r[flush_slot_r];
-        wq_in.err = unit_err_r[flush_slot_r];
-      end
-    end else if (step_go && step_full) begin
-      wq_push = 1'b1;
-      wq_in.slot = c_slot_r;
-      wq_in.word = step_word;
-      wq_in.data = (step_mask == '1) ? step_data : merged_data;
-    end
-  end
-
-  // Update merge entries
-  // A clear drops words of units whose segments stopped arriving
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_clear) begin
-      entry_valid_r <= '0;
-    end else begin
-      if (seg_pop && first_need) begin
-        entry_valid_r[free_first] <= 1'b1;
-      end
-      if (seg_pop && final_need) begin
-        entry_valid_r[first_need?free_second : free_first] <= 1'b1;
-      end
-      if (step_go && step_partial && step_full) begin
-        entry_valid_r[step_entry] <= 1'b0;
-      end
-      if (flush_go && flush_entry_found) begin
-        entry_valid_r[flush_entry] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (seg_pop && first_need) begin
-      entry_slot_r[free_first] <= seg_head.slot;
-      entry_word_r[free_first] <= first_word;
-      entry_mask_r[free_first] <= '0;
-      entry_data_r[free_first] <= '0;
-    end
-    if (seg_pop && final_need) begin
-      entry_slot_r[first_need?free_second : free_first] <= seg_head.slot;
-      entry_word_r[first_need?free_second : free_first] <= final_word;
-      entry_mask_r[first_need?free_second : free_first] <= '0;
-      entry_data_r[first_need?free_second : free_first] <= '0;
-    end
-    if (step_go && step_partial && !step_full) begin
-      entry_mask_r[step_entry] <= merged_mask;
-      entry_data_r[step_entry] <= merged_data;
-    end
-  end
-
-  // Track units per slot
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_clear) begin
-      unit_last_r <= '0;
-      unit_err_r  <= '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        unit_out_r[s] <= '0;
-      end
-      flush_active_r <= 1'b0;
-      flush_slot_r   <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        unit_out_r[s] <= unit_out_r[s] +
-            OUT_W'(i_chunk_issue && cur_slot_r == SLOT_W'(s)) -
-            OUT_W'(step_go && step_last && c_final_r && c_slot_r == SLOT_W'(s));
-      end
-      // A bit bucket moves no data but can still end the unit
-      if (seg_pop && seg_head.bucket && seg_head.last) begin
-        unit_last_r[seg_head.slot] <= 1'b1;
-      end
-      if (i_chunk_issue && chunk_final && cur_last_r) begin
-        unit_last_r[cur_slot_r] <= 1'b1;
-      end
-      if (step_go && c_err_r) begin
-        unit_err_r[c_slot_r] <= 1'b1;
-      end
-      if (!flush_active_r && flush_pick_found) begin
-        flush_active_r <= 1'b1;
-        flush_slot_r <= flush_pick;
-        unit_last_r[flush_pick] <= 1'b0;
-      end else if (flush_go && !flush_entry_found) begin
-        flush_active_r <= 1'b0;
-        unit_err_r[flush_slot_r] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (seg_pop) begin
-      unit_tag_r[seg_head.slot] <= seg_head.tag;
-    end
-  end
+  bnv_dma_units u_units (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (i_clear),
+      .i_open_valid  (seg_pop),
+      .i_open_slot   (seg_head.slot),
+      .i_open_tag    (seg_head.tag),
+      .i_open_last   (seg_head.bucket && seg_head.last),
+      .i_issue       (i_chunk_issue),
+      .i_issue_slot  (cur_slot_r),
+      .i_issue_last  (chunk_final && cur_last_r),
+      .i_retire      (step_go && step_last && c_final_r),
+      .i_retire_slot (c_slot_r),
+      .i_err_valid   (step_go && c_err_r),
+      .i_err_slot    (c_slot_r),
+      .o_flush_active(flush_active),
+      .o_flush_slot  (flush_slot),
+      .o_flush_tag   (flush_tag),
+      .o_flush_err   (flush_err),
+      .i_flush_end   (flush_end),
+      .o_done_any    (unit_done_any)
+  );
 
   assign o_tag_free = step_go && step_last && c_final_r;
   assign o_tag_free_id = c_tag_r;
 
   bnv_fifo #(
       .WIDTH($bits(wq_t)),
-      .DEPTH(4)
+      .DEPTH(WQ_DEPTH)
   ) u_write_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -632,11 +484,11 @@ module bnv_dma_place
   assign o_placed = placed_data;
 
   logic unused_bits;
-  assign unused_bits = ^{seg_head.c2h, wq_count, placed_count};
+  assign unused_bits = ^{seg_head.c2h, placed_count};
 
   // Open words of a unit still waiting for segments are not work in flight
-  assign o_idle = !seg_head_valid && !cur_valid_r && !b_valid_r && !c_valid_r &&
-      (unit_done == '0) && !flush_active_r && !wq_valid && !o_placed_valid;
+  assign o_idle = !seg_head_valid && !cur_valid_r && !b_valid_r && !c_valid_r && merge_idle &&
+      !unit_done_any && !flush_active && !wq_valid && !o_placed_valid;
 
 `ifndef SYNTHESIS
   a_seg_no_page_cross :
@@ -647,19 +499,8 @@ module bnv_dma_place
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_seg_valid |-> i_seg.len != '0 &&
                    (14'(i_seg.slot_off) + 14'(i_seg.len)) <= 14'(SLOT_WORDS * BYTES));
-  logic [MERGE_ENTRIES-1:0] step_hit;
-  always_comb begin
-    for (int e = 0; e < MERGE_ENTRIES; e++) begin
-      step_hit[e] = entry_valid_r[e] && entry_slot_r[e] == c_slot_r && entry_word_r[e] == step_word;
-    end
-  end
-  a_partial_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) step_go && step_partial |-> $onehot(
-      step_hit
-  ));
-  a_merge_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   step_go && step_partial |-> (entry_mask_r[step_entry] & step_mask) == '0);
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_ready);
   a_hwr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_hwr_valid && !i_hwr_ready |=> o_hwr_valid && $stable(
@@ -670,9 +511,6 @@ module bnv_dma_place
                    o_placed_valid && !i_placed_ready |=> o_placed_valid && $stable(
       o_placed
   ));
-  a_out_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   step_go && step_last && c_final_r |-> unit_out_r[c_slot_r] != '0);
 `endif
 
 endmodule

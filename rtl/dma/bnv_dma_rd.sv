@@ -127,6 +127,8 @@ module bnv_dma_rd
   kind_e tag_kind_r[HOST_RD_TAGS];
   logic [BASE_W-1:0] tag_base_r[HOST_RD_TAGS];
   logic [3:0] tag_beat_r[HOST_RD_TAGS];
+  kind_e issue_kind;
+  logic [BASE_W-1:0] issue_base;
   logic tag_found;
   logic [TAG_ID_W-1:0] tag_pick;
 
@@ -305,14 +307,8 @@ module bnv_dma_rd
       tag_busy_r <= '0;
       tag_done_r <= '0;
       tag_err_r  <= '0;
-      for (int t = 0; t < HOST_RD_TAGS; t++) begin
-        tag_kind_r[t] <= KIND_FETCH;
-        tag_base_r[t] <= '0;
-        tag_beat_r[t] <= '0;
-      end
     end else begin
       if (r_live) begin
-        tag_beat_r[r_tag] <= r_last_r ? '0 : r_beat + 1'b1;
         if (r_err_r) begin
           tag_err_r[r_tag] <= 1'b1;
         end
@@ -326,17 +322,6 @@ module bnv_dma_rd
         tag_busy_r[tag_pick] <= 1'b1;
         tag_done_r[tag_pick] <= 1'b0;
         tag_err_r[tag_pick]  <= 1'b0;
-        tag_beat_r[tag_pick] <= '0;
-        if (src_grant[SRC_FETCH]) begin
-          tag_kind_r[tag_pick] <= KIND_FETCH;
-          tag_base_r[tag_pick] <= BASE_W'(fetch_base);
-        end else if (src_grant[SRC_LIST]) begin
-          tag_kind_r[tag_pick] <= KIND_LIST;
-          tag_base_r[tag_pick] <= BASE_W'(list_base);
-        end else begin
-          tag_kind_r[tag_pick] <= KIND_SEG;
-          tag_base_r[tag_pick] <= '0;
-        end
       end
       if (fetch_tag_free) begin
         tag_free_r[fetch_tag_free_id] <= 1'b1;
@@ -347,6 +332,32 @@ module bnv_dma_rd
       if (i_tag_free) begin
         tag_free_r[i_tag_free_id] <= 1'b1;
       end
+    end
+  end
+
+  // Keep the kind, buffer base and beat count of each tag
+  // These are written at issue before any beat of the tag is routed, so they need no reset.
+  always_ff @(posedge clk) begin
+    if (r_live) begin
+      tag_beat_r[r_tag] <= r_last_r ? '0 : r_beat + 1'b1;
+    end
+    if (issue) begin
+      tag_beat_r[tag_pick] <= '0;
+      tag_kind_r[tag_pick] <= issue_kind;
+      tag_base_r[tag_pick] <= issue_base;
+    end
+  end
+
+  always_comb begin
+    if (src_grant[SRC_FETCH]) begin
+      issue_kind = KIND_FETCH;
+      issue_base = BASE_W'(fetch_base);
+    end else if (src_grant[SRC_LIST]) begin
+      issue_kind = KIND_LIST;
+      issue_base = BASE_W'(list_base);
+    end else begin
+      issue_kind = KIND_SEG;
+      issue_base = '0;
     end
   end
 
