@@ -638,9 +638,13 @@ the command table and the arbiter did not:
    * - ``bnv_data_buf`` (kept ``bnv_buf_banks``)
      - 162,233
      - Finished in 9.9 minutes
-   * - ``bnv_host_dma`` (flat)
-     - 124,864
-     - Still in ABC at 35 minutes
+   * - ``bnv_host_dma`` (six parts kept, merge entries and unit accounting
+       split out of the placement)
+     - 27,904 in ``bnv_dma_park``
+     - Stopped at the 30-minute limit of ``make synth``
+       (``BNV_SYNTH_BLOCKS=bnv_host_dma``) after 24 minutes in ABC on
+       ``bnv_dma_park``, the second module mapped, at a load of 20 to 35.
+       ``bnv_dma_merge`` took about a minute
    * - ``bnv_cmd_table`` (kept ``bnv_cmd_queue``)
      - 112,466
      - Stopped by hand after 14 minutes in ABC
