@@ -83,17 +83,11 @@ module bnv_dma_fetch_buf
       busy_r <= '0;
       done_r <= '0;
       err_r  <= '0;
-      for (int e = 0; e < FETCH_ENTRIES; e++) begin
-        tag_r[e]   <= '0;
-        beats_r[e] <= '0;
-      end
     end else begin
       if (i_issue) begin
-        busy_r[i_issue_entry]  <= 1'b1;
-        done_r[i_issue_entry]  <= 1'b0;
-        err_r[i_issue_entry]   <= 1'b0;
-        tag_r[i_issue_entry]   <= i_issue_tag;
-        beats_r[i_issue_entry] <= i_issue_beats;
+        busy_r[i_issue_entry] <= 1'b1;
+        done_r[i_issue_entry] <= 1'b0;
+        err_r[i_issue_entry]  <= 1'b0;
       end
       if (i_done) begin
         done_r[i_done_entry] <= 1'b1;
@@ -103,6 +97,14 @@ module bnv_dma_fetch_buf
         busy_r[cur_r] <= 1'b0;
         done_r[cur_r] <= 1'b0;
       end
+    end
+  end
+
+  // Keep the tag and length of each read, which are only used while its entry is busy
+  always_ff @(posedge clk) begin
+    if (i_issue) begin
+      tag_r[i_issue_entry]   <= i_issue_tag;
+      beats_r[i_issue_entry] <= i_issue_beats;
     end
   end
 
