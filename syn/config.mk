@@ -9,6 +9,14 @@ BNV_TOP ?= bnv_top
 # every unit as a black box and timed with the unit netlists linked in.
 BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
   bnv_regs bnv_pi_rd bnv_pi_wr bnv_walker bnv_host_dma bnv_be_sched bnv_alloc_tracker
+# Units laid out by make pnr, one after another. A unit of more than 40,000
+# cells after synthesis is too large to lay out whole, and the units listed as
+# oversize (cells in make synth) are named and fail without a run until they
+# have size parameters: bnv_cpl_engine 118,041, bnv_data_buf 108,907,
+# bnv_walker 333,865.
+BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
+  bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
+BNV_PNR_OVERSIZE = bnv_cpl_engine bnv_data_buf bnv_walker
 BNV_BLACKBOXES_bnv_top = bnv_regs bnv_sq_arb bnv_cmd_table bnv_walker bnv_host_dma \
   bnv_data_buf bnv_be_sched bnv_alloc_tracker bnv_cpl_engine bnv_exc
 BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr

@@ -1,39 +1,96 @@
 #!/usr/bin/env bash
-# Place and route one unit for ASAP7 with the OpenROAD flow and check it
+# Unit-by-unit layout for ASAP7
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-top=${BNV_TOP:-bnv_exc}
-cores=$(nproc)
-((cores > 4)) && cores=4
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
 out=$root/build/pnr
-work=$out/flow
-mkdir -p "$work"
-flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  BNV_TOP="$top" NUM_CORES="$cores" WORK_HOME="$work")
+cores=${BNV_PNR_CORES:-$(nproc)}
+((cores > 4)) && cores=4
+max_cells=40000
+mkdir -p "$out"
 
-# Run the flow to the final layout
-echo "pnr[$top]: OpenROAD flow on $cores cores, logs in $work/logs"
-/usr/bin/time -f "%e s, %M KiB peak" -o "$out/${top}_time.txt" \
-  "${flow[@]}" finish >"$out/${top}_flow.log" 2>&1 \
-  || { tail -40 "$out/${top}_flow.log"; echo "pnr[$top]: FAILED in the flow"; exit 1; }
-echo "pnr[$top]: flow done in $(cat "$out/${top}_time.txt")"
+flow() {
+  make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$@"
+}
 
-# Check routing, DRC and slack at both corners
-echo "pnr[$top]: checking the routed design"
-logs=$work/logs/asap7/$top/base
-violations=$(grep -oE 'Total number of violations = [0-9]+|violations = [0-9]+' "$logs/5_2_route.log" \
-  | tail -1 | grep -oE '[0-9]+$' || echo unknown)
-echo "pnr[$top]: detailed-route DRC violations: $violations" | tee "$out/${top}_drc.txt"
-BNV_REPORT_DIR=$out "${flow[@]}" --no-print-directory run RUN_SCRIPT="$root/syn/pnr_check.tcl" \
-  RUN_LOG_NAME_STEM=bnv_pnr_check 2>&1 | grep -E '^pnr:|Error' || true
-fail=0
-[ "$violations" = 0 ] || fail=1
-awk '$3 < 0 || $5 < 0 {bad = 1} END {exit bad}' "$out/${top}_slack.txt" || fail=1
-if ((fail)); then
-  echo "pnr[$top]: FAILED, see build/pnr/${top}_*"
-  exit 1
-fi
-echo "pnr[$top]: routed with no DRC violation and no negative slack"
+setting() {
+  flow BNV_TOP="$1" "print-$2" | sed -n "s/^$2: //p"
+}
+
+units=${BNV_TOP:-$(setting bnv_top BNV_PNR_UNITS)}
+oversize=$(setting bnv_top BNV_PNR_OVERSIZE)
+
+# Count the cells of the synthesized unit, kept submodules included
+synth_cells() {
+  python3 - "$1" <<'EOF'
+import re, sys
+text = open(sys.argv[1]).read()
+text = text.split("=== design hierarchy ===")[-1]
+print(re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M).group(1))
+EOF
+}
+
+# Lay out one unit and time it, sampling the machine load once a minute
+layout_unit() {
+  local unit=$1
+  local dir=$out/$unit
+  local work=(-C "$dir" BNV_TOP="$unit" NUM_CORES="$cores" WORK_HOME="$dir")
+  local base=$dir/reports/asap7/$unit/base
+  local status=0
+  mkdir -p "$dir"
+  rm -f "$dir/status" "$dir/check.txt"
+  (while :; do uptime >>"$dir/load.txt"; free -m | sed -n 2p >>"$dir/memory.txt"; sleep 60; done) &
+  local sampler=$!
+  echo "pnr[$unit]: started $(date +%T) on $cores cores, logs in build/pnr/$unit/logs"
+
+  # Synthesize first, and stop a unit that is too large to lay out whole
+  flow "${work[@]}" synth >"$dir/flow.log" 2>&1 || status=$?
+  if ((status == 0)); then
+    local cells
+    cells=$(synth_cells "$base/synth_stat.txt") || cells=unknown
+    echo "pnr[$unit]: $cells cells after synthesis"
+    if [ "$cells" = unknown ] || ((cells > max_cells)); then
+      echo "oversize $cells" >"$dir/status"
+    fi
+  fi
+
+  # Run the flow to the final layout and check it
+  if ((status == 0)) && [ ! -e "$dir/status" ]; then
+    /usr/bin/time -f "%e %M" -o "$dir/time.txt" flow "${work[@]}" finish >>"$dir/flow.log" 2>&1 \
+      || status=$?
+  fi
+  if ((status == 0)) && [ ! -e "$dir/status" ]; then
+    echo "pnr[$unit]: routed at $(date +%T), timing with extracted parasitics"
+    BNV_REPORT_DIR=$dir flow "${work[@]}" run RUN_SCRIPT="$root/syn/pnr_check.tcl" \
+      RUN_LOG_NAME_STEM=bnv_pnr_check >"$dir/check.log" 2>&1 || status=$?
+    grep '^pnr:' "$dir/check.log" | sed "s/^pnr:/pnr[$unit]:/" || true
+  fi
+  kill "$sampler"
+  uptime >>"$dir/load.txt"
+  if [ ! -e "$dir/status" ]; then
+    if ((status == 0)); then
+      echo "done" >"$dir/status"
+    else
+      echo "failed" >"$dir/status"
+      tail -20 "$dir/flow.log"
+    fi
+  fi
+  echo "pnr[$unit]: flow $(cat "$dir/status") at $(date +%T)"
+}
+
+# Lay out the units one after another, because one detailed route of 35,000
+# cells takes about 8 GB
+for unit in $units; do
+  if [[ " $oversize " == *" $unit "* ]]; then
+    echo "pnr[$unit]: over $max_cells cells after synthesis, not laid out at full size"
+    mkdir -p "$out/$unit"
+    echo "oversize listed" >"$out/$unit/status"
+    continue
+  fi
+  layout_unit "$unit"
+done
+
+# Read every unit's reports and fail on any missing figure or violation
+python3 syn/pnr_report.py "$out" $units | tee "$out/summary.txt"
