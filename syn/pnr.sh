@@ -28,7 +28,7 @@ synth_cells() {
 import re, sys
 text = open(sys.argv[1]).read()
 text = text.split("=== design hierarchy ===")[-1]
-print(re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M).group(1))
+print(re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells\s*$", text, re.M).group(1))
 EOF
 }
 
