@@ -11,8 +11,9 @@ cores=${BNV_PNR_CORES:-$(nproc)}
 max_cells=40000
 mkdir -p "$out"
 
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk")
 flow() {
-  make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$@"
+  "${flow[@]}" "$@"
 }
 
 setting() {
@@ -58,7 +59,7 @@ layout_unit() {
 
   # Run the flow to the final layout and check it
   if ((status == 0)) && [ ! -e "$dir/status" ]; then
-    /usr/bin/time -f "%e %M" -o "$dir/time.txt" flow "${work[@]}" finish >>"$dir/flow.log" 2>&1 \
+    /usr/bin/time -f "%e %M" -o "$dir/time.txt" "${flow[@]}" "${work[@]}" finish >>"$dir/flow.log" 2>&1 \
       || status=$?
   fi
   if ((status == 0)) && [ ! -e "$dir/status" ]; then
