@@ -10,13 +10,15 @@ BNV_TOP ?= bnv_top
 BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
   bnv_regs bnv_pi_rd bnv_pi_wr bnv_walker bnv_host_dma bnv_be_sched bnv_alloc_tracker
 # Units laid out by make pnr, one after another. A unit of more than 40,000
-# cells after synthesis is too large to lay out whole, and the units listed as
-# oversize (cells in make synth) are named and fail without a run until they
-# have size parameters: bnv_cpl_engine 118,041, bnv_data_buf 108,907,
-# bnv_walker 333,865.
+# cells after synthesis is too large to lay out whole, and the flow stops it
+# after synthesis. The excluded units are named and fail without a run until
+# they have size parameters. In make synth bnv_cpl_engine has 118,041 cells,
+# bnv_data_buf 108,907 and bnv_walker 333,865. The other four have not
+# finished synthesis within 45 minutes, so their size is not known.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
   bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
-BNV_PNR_OVERSIZE = bnv_cpl_engine bnv_data_buf bnv_walker
+BNV_PNR_EXCLUDED = bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table bnv_be_sched \
+  bnv_host_dma bnv_alloc_tracker
 BNV_BLACKBOXES_bnv_top = bnv_regs bnv_sq_arb bnv_cmd_table bnv_walker bnv_host_dma \
   bnv_data_buf bnv_be_sched bnv_alloc_tracker bnv_cpl_engine bnv_exc
 BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr

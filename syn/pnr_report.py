@@ -47,6 +47,8 @@ def unit_row(out, unit):
     """Return the figures and the violations of one unit."""
     folder = out / unit
     status = (folder / "status").read_text().split()
+    if status[0] == "excluded":
+        return None, ["excluded in syn/config.mk, needs a reduced size"]
     if status[0] == "oversize":
         return None, [f"over 40,000 cells after synthesis ({status[-1]}), needs a reduced size"]
     if status[0] != "done":
