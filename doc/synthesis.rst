@@ -429,8 +429,8 @@ it, and the flops do not include macros.
      -
      -
      -
-     - stopped by hand at 19.8 min, 0.17 GiB
-     - 4 to 11 (mean 6)
+     - stopped at the 45 min limit, in ABC on ``bnv_cmd_queue`` for 41.6 min
+     - 1.4 to 26.9 (mean 21)
    * - ``bnv_sq_arb``
      - no result
      -
@@ -440,41 +440,102 @@ it, and the flops do not include macros.
      -
      - still running, see below
      - 7 to 8
-   * - ``bnv_host_dma`` (flat)
+   * - ``bnv_host_dma``
      - no result
      -
      -
      -
      -
      -
-     - stopped at the 35 min limit, in ABC
-     - 8 to 29 (mean 20)
-   * - ``bnv_be_sched`` (flat, with the protection engine)
+     - stopped at the 45 min limit, in ABC on ``bnv_dma_place`` for 11 min
+     - 1.4 to 26.9 (mean 21)
+   * - ``bnv_be_sched`` (protection engine as black boxes)
      - no result
      -
      -
      -
      -
      -
-     - stopped at the 35 min limit, before ABC, 3.3 GB
-     - 10 to 24 (mean 17)
-   * - ``bnv_alloc_tracker`` (flat)
+     - stopped at the 45 min limit, in ABC on ``bnv_sched_ctl`` for 6 min, after 28 min of coarse passes
+     - 1.4 to 26.9 (mean 21)
+   * - ``bnv_alloc_tracker``
      - no result
      -
      -
      -
      -
      -
-     - stopped at the 35 min limit, in ABC
-     - 10 to 24 (mean 17)
+     - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
+     - 1.4 to 26.9 (mean 21)
 
-``bnv_walker`` and the three units stopped at 35 minutes were run flat
-(without kept submodules) by the earlier single-unit script on the same RTL,
-under a 35-minute limit. The walker's figures come from its netlist, timed
-again by ``make synth``. ``bnv_cmd_table`` was stopped by hand to free a
-run for the completion engine. It had spent 14 minutes in ABC on
-``bnv_cmd_queue`` (112,466 gates into ABC), after ``bnv_cmd_abort`` and
-``bnv_cmd_cpl`` had been mapped.
+``bnv_walker`` was run flat (without kept submodules) by the earlier
+single-unit script on the same RTL, and its figures come from its netlist,
+timed again by ``make synth``. The command table, DMA engine, scheduler
+and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
+these four, four runs at a time with two cores each, a limit of 2,700 s, and
+their submodules kept. All four were stopped at the limit. The load of 21 on eight cores left each
+single-threaded Yosys well under one core, so the times say where each run
+was, not how long it needs. Peak memory is not known, because the limit
+stopped each run before ``time`` could read the Yosys process. One of the
+four reached 2.8 GB resident.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Where the run was at the limit
+   * - ``bnv_cmd_table``
+     - ``bnv_cmd_abort`` and ``bnv_cmd_cpl`` were mapped within 3.5 minutes.
+       ABC then ran on ``bnv_cmd_queue`` (112,466 gates, the same count as the
+       earlier run) for the remaining 41.6 minutes. The validator, key
+       table, tag pool and namespace table were not reached.
+   * - ``bnv_host_dma``
+     - The coarse passes ended in under a minute. ABC had mapped
+       ``bnv_dma_park`` and spent the last 11 minutes on ``bnv_dma_place``
+       (51,836 gates). The read and write sides were not reached.
+   * - ``bnv_be_sched``
+     - The coarse passes took 28 minutes. ABC mapped the two back-end paths
+       and the scheduler's own module, and spent the last 6 minutes on
+       ``bnv_sched_ctl`` (99,238 gates). The lookahead, tracker and response
+       blocks were not reached.
+   * - ``bnv_alloc_tracker``
+     - The coarse passes took 5 minutes and the fine passes before ABC (memory
+       mapping, techmap and optimization) 36 minutes. ABC then spent 3
+       minutes on the tracker's own module (16,116 gates), and none of its
+       six kept blocks was reached.
+
+Each of the four holds per-tag, per-context or per-slot state in flops that
+a loop over every entry reads or writes in one cycle, which Yosys reports as
+arrays with hundreds of ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Largest register arrays (entries x bits, read and write ports)
+   * - ``bnv_cmd_table``
+     - ``u_queue.u_ram`` 4,096 x about 520 (the whole command) on 32 depth
+       tiles, whose read is a 32-way AND-OR per bit. ``u_queue.queued_r``
+       and ``aborted_r``, 4,096 flops each, with three indexed writes and a
+       4,096-way read. In the namespace table ``nsze_r`` 32 x 40 (98 read,
+       49 write) and ``base_r`` 32 x 36 (97 read, 49 write).
+   * - ``bnv_be_sched``
+     - In ``bnv_sched_ctl`` ``status_r`` 256 x 13 (386 read, 384 write),
+       ``count_r`` 256 x 9 (385 read, 512 write, one increment and two
+       decrements a cycle by context number), ``sqid_r`` 256 x 8 (384 read,
+       the cancel compare), and two 256-way priority picks. In
+       ``bnv_sched_rsp`` ``status_r`` 128 x 13 (193 read, 192 write).
+   * - ``bnv_host_dma``
+     - In ``bnv_dma_place`` ``entry_data_r`` 16 x 256 (3 write, byte merge),
+       ``unit_out_r`` 2 x 512 (3 read, 4 write) and ``unit_tag_r`` 128 x 12.
+       In ``bnv_dma_park`` ``head_r`` and ``tail_r`` 128 x 8 (192 write
+       each), and in ``bnv_dma_rd`` ``tag_base_r`` 128 x 9 (193 write).
+   * - ``bnv_alloc_tracker``
+     - In the tracker's own module a second copy of the namespace sizes and
+       bases (``u_fmt.nsze_r`` 32 x 40 and ``u_fmt.base_r`` 32 x 36, 49 write
+       each). In ``bnv_trk_pipe`` ``c2_lo_r`` and ``c2_hi_r`` 2 x 512 (3 read,
+       3 write each), and in ``bnv_trk_dram`` ``pend_addr_r`` 16 x 40 (25
+       read, a 16-way address compare).
 
 Top level
 ~~~~~~~~~
