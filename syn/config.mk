@@ -12,13 +12,14 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # Units laid out by make pnr, one after another. A unit of more than 40,000
 # cells after synthesis is too large to lay out whole, and the flow stops it
 # after synthesis. The excluded units are named and fail without a run until
-# they have size parameters. In make synth bnv_cpl_engine has 118,041 cells,
-# bnv_data_buf 108,907 and bnv_walker 333,865. The other four have not
-# finished synthesis within 45 minutes, so their size is not known.
+# they have size parameters. In make synth bnv_sq_arb has 165,426 cells,
+# bnv_cpl_engine 122,126, bnv_data_buf 108,907 and bnv_walker 333,865. The
+# other four have not finished synthesis within 45 minutes, so their size is
+# not known.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
   bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
-BNV_PNR_EXCLUDED = bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table bnv_be_sched \
-  bnv_host_dma bnv_alloc_tracker
+BNV_PNR_EXCLUDED = bnv_sq_arb bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table \
+  bnv_be_sched bnv_host_dma bnv_alloc_tracker
 BNV_BLACKBOXES_bnv_top = bnv_regs bnv_sq_arb bnv_cmd_table bnv_walker bnv_host_dma \
   bnv_data_buf bnv_be_sched bnv_alloc_tracker bnv_cpl_engine bnv_exc
 BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr
