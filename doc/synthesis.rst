@@ -338,14 +338,16 @@ netlists from ``make synth``.
 Results
 -------
 
-The runs below were made on the RTL of this tree with the flow above, two
-runs at a time with two cores each, on an eight-core machine shared with
-other builds and simulations. Load is the one-minute load average, sampled
-with ``uptime`` once a minute during each run, and the machine was
-overloaded for most of them. Setup slack is at WC, hold slack at BC and WC,
-and all slacks are in ps. TNS is the total negative setup slack at WC.
-Cells, flops and area are those of the unit alone, without the units below
-it, and the flops do not include macros.
+The seven units with a result below were synthesized by ``make synth`` with
+``BNV_SYNTH_BLOCKS`` set to them and ``bnv_top``, two runs at a time with
+two cores each, on the RTL of this tree. The same eight-core machine ran a
+layout on four cores and other builds and simulations, so its load was far
+past its core count and the run times are not run-time figures. Load is the
+one-minute load average, sampled with ``uptime`` once a minute during each
+run. Setup slack is at WC, hold slack at BC and WC, and all slacks are in
+ps. TNS is the total negative setup slack at WC. Cells, flops and area are
+those of the unit alone, without the units below it, and the flops do not
+include macros. Peak memory is that of the largest process of the run.
 
 .. list-table::
    :header-rows: 1
@@ -359,51 +361,24 @@ it, and the flops do not include macros.
      - Hold WNS, BC / WC
      - Run time, peak memory
      - Load
-   * - ``bnv_cpl_engine`` (before the ready fix)
-     - 118,041
+   * - ``bnv_cpl_engine``
+     - 122,126
      - 16,777
-     - 16,304
+     - 16,658
      - 4 ``fakeregfile_128x64``
-     - -258.6 / -53,149.1
+     - +100.5 / 0
      - -10.0 / -10.0
-     - 21.0 min, 0.34 GiB
-     - 4 to 15 (mean 9)
-   * - ``bnv_exc``
-     - 13,499
-     - 2,315
-     - 2,122
+     - 18.0 min, 0.35 GiB
+     - 19 to 35 (mean 26)
+   * - ``bnv_sq_arb``
+     - 165,426
+     - 24,593
+     - 22,151
      - 1 ``fakeregfile_128x64``
-     - +730.3 / 0
-     - -11.9 / -10.0
-     - 2.2 min, 0.17 GiB
-     - 8 to 15 (mean 13)
-   * - ``bnv_regs``
-     - 17,513
-     - 3,249
-     - 2,447
-     - none
-     - +565.5 / 0
-     - +13.2 / +48.2
-     - 2.3 min, 0.17 GiB
-     - 14 to 15 (mean 14)
-   * - ``bnv_pi_rd``
-     - 11,712
-     - 2,093
-     - 1,717
-     - none
-     - +501.7 / 0
-     - +25.4 / +51.6
-     - 2.2 min, 0.17 GiB
-     - 14 to 16 (mean 15)
-   * - ``bnv_pi_wr``
-     - 11,595
-     - 2,093
-     - 1,702
-     - none
-     - +485.2 / 0
-     - +25.5 / +51.6
-     - 2.0 min, 0.17 GiB
-     - 13 to 15 (mean 14)
+     - -92.4 / -7,333.8
+     - -10.0 / -10.0
+     - 22.6 min, 0.56 GiB
+     - 19 to 31 (mean 24)
    * - ``bnv_data_buf``
      - 108,907
      - 3,143
@@ -411,9 +386,45 @@ it, and the flops do not include macros.
      - 65 ``fakeram7_256x256``
      - +176.7 / 0
      - +13.6 / +22.6
-     - 9.9 min, 0.51 GiB
-     - 4 to 7 (mean 5)
-   * - ``bnv_walker`` (flat)
+     - 16.4 min, 0.51 GiB
+     - 21 to 31 (mean 25)
+   * - ``bnv_regs``
+     - 17,584
+     - 3,249
+     - 2,438
+     - none
+     - +559.3 / 0
+     - +13.2 / +48.2
+     - 1.8 min, 0.17 GiB
+     - 20 to 25 (mean 23)
+   * - ``bnv_exc``
+     - 13,499
+     - 2,315
+     - 2,122
+     - 1 ``fakeregfile_128x64``
+     - +730.3 / 0
+     - -11.9 / -10.0
+     - 1.3 min, 0.17 GiB
+     - 20 to 25 (mean 23)
+   * - ``bnv_pi_rd``
+     - 11,712
+     - 2,093
+     - 1,717
+     - none
+     - +501.7 / 0
+     - +25.4 / +51.6
+     - 1.5 min, 0.17 GiB
+     - 23 to 25 (mean 24)
+   * - ``bnv_pi_wr``
+     - 11,595
+     - 2,093
+     - 1,702
+     - none
+     - +485.2 / 0
+     - +25.5 / +51.6
+     - 1.4 min, 0.17 GiB
+     - 21 to 25 (mean 23)
+   * - ``bnv_walker`` (earlier tree, flat)
      - 333,865
      - 57,217
      - 90,765
@@ -431,15 +442,6 @@ it, and the flops do not include macros.
      -
      - stopped at the 45 min limit, in ABC on ``bnv_cmd_queue`` for 41.6 min
      - 1.4 to 26.9 (mean 21)
-   * - ``bnv_sq_arb``
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - still running, see below
-     - 7 to 8
    * - ``bnv_host_dma``
      - no result
      -
@@ -468,9 +470,9 @@ it, and the flops do not include macros.
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
 
-``bnv_walker`` was run flat (without kept submodules) by the earlier
-single-unit script on the same RTL, and its figures come from its netlist,
-timed again by ``make synth``. The command table, DMA engine, scheduler
+``bnv_walker`` was not run again, because its RTL is being changed. Its row
+is from a flat run (without kept submodules) by an earlier single-unit
+script on an earlier tree. The command table, DMA engine, scheduler
 and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
 these four, four runs at a time with two cores each, a limit of 2,700 s, and
 their submodules kept. All four were stopped at the limit. The load of 21 on eight cores left each
