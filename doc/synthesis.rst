@@ -680,11 +680,11 @@ Structures
 ----------
 
 ABC maps a unit's logic in one piece unless its submodules are kept, and
-the speed script makes five delay-driven passes over it. Every unit that
-did not finish has a module of more than 100,000 gates. Size alone does not
-decide it, because the data buffer's bank module, mostly wide AND-OR
-steering, mapped in a few minutes, while the per-queue and per-tag state of
-the command table and the arbiter did not:
+the speed script makes five delay-driven passes over it. Size alone does
+not decide how long a module takes, because the data buffer's bank module,
+mostly wide AND-OR steering, mapped in a few minutes, while the per-queue
+and per-tag state of the command table did not. The runs marked as earlier
+were made on an earlier tree or without kept submodules.
 
 .. list-table::
    :header-rows: 1
@@ -692,30 +692,39 @@ the command table and the arbiter did not:
    * - Unit
      - Gates into ABC in one module
      - Outcome
-   * - ``bnv_alloc_tracker`` (flat)
+   * - ``bnv_alloc_tracker`` (earlier, flat)
      - 770,156
      - Still in ABC at 35 minutes
-   * - ``bnv_walker`` (flat)
+   * - ``bnv_walker`` (earlier, flat)
      - 206,152
      - Finished in 30.7 minutes, 84 % of it in ABC
-   * - ``bnv_data_buf`` (kept ``bnv_buf_banks``)
+   * - ``bnv_data_buf`` (earlier, kept ``bnv_buf_banks``)
      - 162,233
      - Finished in 9.9 minutes
-   * - ``bnv_host_dma`` (flat)
+   * - ``bnv_host_dma`` (earlier, flat)
      - 124,864
      - Still in ABC at 35 minutes
    * - ``bnv_cmd_table`` (kept ``bnv_cmd_queue``)
      - 112,466
-     - Stopped by hand after 14 minutes in ABC
+     - Still in ABC after 41.6 minutes, at the 45-minute limit
    * - ``bnv_sq_arb`` (own module, submodules kept)
-     - 103,003
-     - Still in ABC on it when the runs were stopped, see above
-   * - ``bnv_be_sched`` (flat)
-     - not reached
-     - Still in Yosys coarse optimization at 35 minutes, 3.3 GB resident
-   * - ``bnv_cq_state`` (kept, in ``bnv_cpl_engine``)
+     - 103,003 (earlier run)
+     - The unit finished in 22.6 minutes, with 145,742 cells in its own
+       module
+   * - ``bnv_be_sched`` (kept ``bnv_sched_ctl``)
+     - 99,238
+     - Still in ABC after 6 minutes, at the limit, after 28 minutes of
+       coarse passes
+   * - ``bnv_host_dma`` (kept ``bnv_dma_place``)
+     - 51,836
+     - Still in ABC after 11 minutes, at the limit
+   * - ``bnv_cq_state`` (earlier, kept, in ``bnv_cpl_engine``)
      - 42,234
      - Mapped in about 9 minutes, the coalescing block before it in about 6
+   * - ``bnv_alloc_tracker`` (own module, submodules kept)
+     - 16,116
+     - Reached after 36 minutes of fine passes, still in ABC 3 minutes later
+       at the limit
 
 The largest structures of each unit that finished are listed below, with
 the cells of each kept submodule and the flops of the largest register
@@ -727,7 +736,19 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
    * - Unit
      - Largest structures
    * - ``bnv_cpl_engine``
-     - ``bnv_cq_state`` 77,265 cells, ``bnv_coalesce`` 17,197, ``bnv_cqe_build`` 12,626, ``bnv_msix_table`` 6,217, the rest 4,736. Base address low bits (``u_base_lo``, a RAM below the macro size) 2,580 flops, SIZE and tail 2,064 each, SQ heads (``u_sqhead``) 2,064, coalescing stamps 1,419 and counts 1,032, IV and the SQ-to-CQ map 1,032 each
+     - ``bnv_cq_state`` 79,011 cells, ``bnv_coalesce`` 19,528,
+       ``bnv_cqe_build`` 12,626, ``bnv_msix_table`` 6,275, the rest 4,686.
+       Base address low bits (``u_base_lo``, a RAM below the macro size)
+       2,580 flops, SIZE and tail 2,064 each, SQ heads (``u_sqhead``) 2,064,
+       coalescing stamps 1,419 and counts 1,032, IV and the SQ-to-CQ map
+       1,032 each
+   * - ``bnv_sq_arb``
+     - Its own module 145,742 cells, ``bnv_sq_pick`` 7,572,
+       ``bnv_fetch_ctl`` 6,174, ``bnv_fetch_ret`` 5,938. Per-SQ fetch
+       pointer, head and tail (``fetch_ptr_r``, ``head_r``, ``tail_r``)
+       4,096 flops each, the queue information RAM (``u_info``, in flops)
+       3,096, base address low bits (``u_base_lo``) 2,580, ``busy_r``
+       1,664, the two SQE output registers 520 each
    * - ``bnv_exc``
      - ``bnv_exc_errlog`` 10,269 cells (its record array 1,856 flops),
        ``bnv_exc_wdog`` 1,971 cells, the rest 1,259 cells
@@ -736,13 +757,14 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
        1,024 flops of read data), ``bnv_buf_alloc`` 5,406 cells, the rest
        8,753 cells (1,024 flops of fill data)
    * - ``bnv_regs``
-     - ``bnv_regs_fw`` 14,171 cells (the mailbox SQ FIFO, 2,048 flops),
-       ``bnv_regs_bar0`` 2,893 cells, ``bnv_ctrl_fsm`` 237 cells
+     - ``bnv_regs_fw`` 14,242 cells (the mailbox SQ FIFO, 2,048 flops),
+       ``bnv_regs_bar0`` 2,893 cells, ``bnv_ctrl_fsm`` 237 cells, the rest
+       212 cells
    * - ``bnv_pi_rd``, ``bnv_pi_wr``
      - 11,712 and 11,595 cells, not split. The output FIFO (538 flops),
        the unit context (480) and two beat registers (269 each) of
        ``u_core``
-   * - ``bnv_walker``
+   * - ``bnv_walker`` (earlier tree)
      - Not split (run flat). Eight lanes of flop FIFOs:
        ``u_ext_fifo`` 20,992 flops, ``u_unit_fifo`` 17,024,
        ``u_done_fifo`` 2,688, and the lane state ``o_state`` 2,520
