@@ -542,11 +542,17 @@ arrays with hundreds of ports:
 Top level
 ~~~~~~~~~
 
-The top was linked from its own netlist (316 glue cells) and the
-netlists of the walker, the data buffer, the exception path and the register file. The command table, SQ arbiter, DMA engine,
-scheduler (with the protection engine) and tracker have no netlist yet, so
-they are black boxes and no path into, out of or inside them is timed. The
-figures below are therefore a lower bound on the work left, not a sign-off.
+The top was linked from its own netlist (316 glue cells, 0.7 minutes at a
+load of 20 to 21) and the netlists of the SQ arbiter, the completion
+engine, the data buffer, the exception path and the register file, all
+from the runs above, and timed by the STA step of ``make synth`` (2.7
+minutes, 2.0 GB). The command table, walker, DMA engine, scheduler (with
+the protection engine) and tracker have no netlist on this tree, so they
+are black boxes, and no path into, out of or inside them is timed. A port
+of a linked unit that is driven by a black box is not timed either, which
+is why the SQ arbiter's failing input path from ``i_fetch_beat_entry``
+(driven by the DMA engine) does not show here. The figures below are
+therefore not a sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -556,15 +562,19 @@ figures below are therefore a lower bound on the work left, not a sign-off.
      - Setup TNS
      - Hold WNS
    * - WC
-     - -1,531.4
-     - -3,433,936.0
+     - +138.7
+     - 0
      - +37.9
    * - BC
-     - +298.6
+     - +617.2
      - 0
      - -11.9
 
-Failing setup endpoints at WC: 2,927 in ``u_walker``. Failing hold endpoints at BC: 39 in ``u_exc``. The 20 worst setup paths at WC, one per bus and pair of cells,
+No setup endpoint fails at WC. Hold fails at BC at 39 endpoints in
+``u_exc``, 14 in ``u_cpl_engine`` and 39 from ``u_regs`` to each of
+``u_sq_arb`` and ``u_cpl_engine``, all of them a flop wired to a macro
+address, data or enable pin with no gate between (0 levels, -6.9 to
+-11.9 ps). The 12 worst setup paths at WC, one per bus and pair of cells,
 are:
 
 .. list-table::
@@ -575,106 +585,66 @@ are:
      - Fanout
      - Units
      - Startpoint to endpoint
-   * - -1,531.4
-     - 15
-     - 160
-     - ``u_walker``
-     - ``u_walker/g_lane[6].u_lane.u_xfer_fifo.o_count[0]`` to ``u_walker/u_ctx_ram`` (macro pin)
-   * - -1,043.5
-     - 23
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[5].u_lane.u_xfer_fifo.mem_r[3][0]``
-   * - -990.1
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.mem_r[25][0]``
-   * - -978.5
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.o_count[4]``
-   * - -978.4
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[1].u_lane.u_xfer_fifo.wr_ptr_r[1]``
-   * - -977.5
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[7].u_lane.u_xfer_fifo.o_count[1]``
-   * - -950.9
-     - 20
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.wr_ptr_r[5]``
-   * - -830.0
+   * - +138.7
+     - 35
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_lo.o_rdata[12]``
+   * - +138.7
+     - 35
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_info.o_rdata[10]``
+   * - +198.9
+     - 22
+     - 10
+     - ``port`` to ``u_cpl_engine``
+     - ``i_msix_enable`` to ``u_cpl_engine/u_coalesce/o_fire[83]``
+   * - +224.3
+     - 32
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_spare.spare_rdata_r[22]``
+   * - +271.8
+     - 28
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/busy_r[65][12]``
+   * - +347.0
+     - 26
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[6]``
+   * - +373.3
+     - 26
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[12]``
+   * - +377.2
      - 17
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/disp_r[2]``
-   * - -814.1
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_ctx_ram`` (macro pin)
-   * - -735.8
-     - 15
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/lane_tag_r[0][10]``
-   * - -699.4
-     - 15
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/lane_valid_r[7]``
-   * - -622.0
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/disp_lane_r[0]``
-   * - -614.7
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/u_ctx_ram.g_macro.rtile_r[4]``
-   * - -225.4
-     - 3
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[28]`` to ``u_walker/xfer_r[28]``
-   * - +167.2
+     - 10
+     - ``port`` to ``u_cpl_engine``
+     - ``i_msix_enable`` to ``u_cpl_engine/u_msix_table/pba_r[101]``
+   * - +381.0
      - 28
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.block_pos_r[3]``
-   * - +170.6
-     - 28
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_row[0].g_col[0].g_128x64.u_macro/raddr_in[1]``
+   * - +381.2
+     - 27
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.block_r[1]``
-   * - +190.9
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.next_r[23]``
+   * - +383.3
      - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[2].u_lane.u_resolve.next_r[6]`` to ``u_walker/g_lane[2].u_lane.u_resolve.next_r[63]``
-   * - +194.0
-     - 28
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.addr_r[47]``
-   * - +203.8
-     - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[2].u_lane.o_state[253]`` to ``u_walker/g_lane[2].u_lane.desc_addr_nxt_r[63]``
-   * - +204.1
-     - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[5].u_lane.u_resolve.take_r[1]`` to ``u_walker/g_lane[5].u_lane.u_resolve.desc_r[63]``
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.wait_r[26]``
+   * - +386.7
+     - 27
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.pred_r[10][0]``
 
 Structures
 ----------
@@ -845,7 +815,14 @@ clocks, see `Constraints`_.
      - -258.6 setup (346 endpoints)
      - Fixed in the RTL. A CQE now waits on the registered valid of the
        message stage instead of the message's own valid, so the ports no
-       longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine has not been synthesized again since.
+       longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. Synthesized again on this tree, the engine has +100.5 ps of WC setup slack.
+   * - ``bnv_sq_arb``
+     - ``i_fetch_beat_entry`` (522 ps input delay) through five buffers of
+       its fanout, the entry match in ``u_ret`` and back to the fetch track
+       lists (``u_track.next_r``, ``pred_r``, ``wait_r``), 31 levels
+     - -92.4 setup, TNS -7,333.8 (176 endpoints), in the unit's own run
+     - Proposed: register the entry number of a returning fetch beat, or
+       the match result, before it updates the track lists.
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, ``u_msix_table.u_table``,
