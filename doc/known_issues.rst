@@ -57,21 +57,22 @@ Failing tests and missed targets
        at the head waits a host round trip for each block. Block prefetch
        per lane and a deeper extent store would remove it.
    * - ``make synth`` of the full design
-     - Fails. Seven units have netlists (``doc/synthesis.rst``): the
-       completion engine (+100.5 ps WC setup), SQ arbiter (+182.1 ps), data
-       buffer (+176.7 ps), exception path (+730.3 ps), register file
-       (+565.5 ps), the two protection-engine sides (+501.7 and +485.2 ps),
-       and the walker, which fails at -1,531.4 ps (lane FIFO count to the
-       context RAM address) and -1,043.5 ps (``xfer_r`` lane decode to
-       every lane's FIFOs), 2,927 failing endpoints. The DMA engine,
-       tracker and scheduler did not finish in 35 minutes run flat, and
-       the command table was stopped after 14 minutes in ABC on
-       ``bnv_cmd_queue``, so the top is timed with those four as black
-       boxes. The runs shared the machine at load averages of 4 to 29 on
-       eight cores, so their run times are not figures. Hold fails by 7.6
-       to 11.9 ps at BC where a flop or port drives a macro pin directly,
-       which the layout's hold repair after clock-tree synthesis is
-       expected to fix, and ``make pnr`` checks.
+     - Fails. On this tree seven units have netlists (``doc/synthesis.rst``):
+       the completion engine (+100.5 ps WC setup), data buffer (+176.7 ps),
+       exception path (+730.3 ps), register file (+559.3 ps), the two
+       protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter,
+       which fails at -92.4 ps from ``i_fetch_beat_entry`` through the
+       fetch-return match to the fetch track lists (176 endpoints). The
+       command table, DMA engine, scheduler and tracker did not finish in
+       45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
+       ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for
+       the tracker), and the walker, which is being changed, was not run
+       again, so the top is timed with those five as black boxes (+138.7
+       ps WC setup). The runs shared eight cores at load averages of 19 to
+       35, so their run times are not figures. Hold fails by 6.9 to 11.9
+       ps at BC where a flop drives a macro pin directly, which the
+       layout's hold repair after clock-tree synthesis fixes (``make pnr``
+       of the exception path).
    * - CI time
      - Over budget. ``.ci/run`` in a fresh clone with an empty HOME on eight
        cores, with the machine otherwise nearly idle, took 46 minutes 36
@@ -98,12 +99,17 @@ Not built yet
    * - Feature
      - Reason
    * - ``make pnr`` on every unit and a gate-level test of the netlist
-     - Not run. The exception path alone reached global route with positive
-       setup slack at WC twice (+275.7 ps and +263 ps), and both of its
-       detailed routes were stopped by the host running out of memory
-       beside a full-design synthesis (``doc/synthesis.rst``). Size
-       parameters for laying out large units at a reduced size, a report
-       reader and ``make gls`` are not built.
+     - Fails. ``make pnr`` lays out the units of at most 40,000 cells whole
+       and names the others. The SQ arbiter (165,426 cells), completion
+       engine (122,126), data buffer (108,907) and walker (333,865) are
+       past the limit, and the command table, DMA engine, scheduler and
+       tracker have no finished synthesis, so eight units wait for size
+       parameters, which are not built. Of the four units under the limit
+       only the exception path has been run, and its layout had not
+       finished detailed routing (+471.5 ps WC setup slack after global
+       route, hold repaired after clock-tree synthesis). The
+       protection-engine sides and the register file have not been run.
+       ``make gls`` is not built.
    * - Per-command storage written once
      - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
        504 bits, about 2.06 Mbit) beside the walker's per-tag context

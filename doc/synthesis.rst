@@ -37,8 +37,8 @@ You need Yosys, OpenROAD, OpenSTA and Verilator on the path and
      - Runs at a time (2), cores per run (2) and the limit of one run in
        seconds (1800).
    * - ``make pnr``, ``BNV_TOP=<unit>``
-     - Lays out one unit (``bnv_exc`` by default) and checks it, see
-       `Layout`_.
+     - Lays out the units one after another (or only the one named) and
+       checks every layout, see `Layout`_.
 
 The units, their black boxes and the submodules that each unit keeps are
 listed in ``syn/config.mk``, the one configuration of every run, and the
@@ -856,42 +856,165 @@ walker paths (15 and 23 levels) is too much for 1.739 ns even so.
 Layout
 ------
 
-The full design is far past 40,000 cells, so the release layout is run unit by
-unit with ``BNV_TOP=<unit> make pnr``. The units have no size parameters of
-their own, so a unit is laid out at full size. ``make pnr`` runs the flow to
-the final layout at 40 % core utilization and then checks the detailed-route
-DRC count and the worst setup and hold slack at both corners with extracted
-parasitics. It fails unless all three are clean. Expect about an hour and
-8 GB of memory for 35,000 cells.
+The full design is far past 40,000 cells, so the release layout is run unit
+by unit. ``make pnr`` lays out the units listed in ``BNV_PNR_UNITS`` of
+``syn/config.mk`` one after another, each from the same configuration and
+SDC as synthesis, and ``BNV_TOP=<unit> make pnr`` lays out only that unit.
+The units have no size parameters yet, so a unit is laid out at full size or
+not at all:
 
-The layout state of each unit is:
+- A unit listed in ``BNV_PNR_OVERSIZE`` is past 40,000 cells in ``make
+  synth``. It is not run, and ``make pnr`` names it and fails.
+- Every other unit is synthesized by the layout flow first. If its netlist
+  has more than 40,000 cells, the run stops there, and ``make pnr`` names
+  the unit and fails.
+- A unit under the limit runs to the final layout (floorplan at 40 % core
+  utilization, placement, clock tree, global and detailed routing, fill and
+  RC extraction).
+
+Only one layout runs at a time, on at most four cores (``BNV_PNR_CORES``),
+because one detailed route of 35,000 cells needs about 8 GB. Each unit has a
+folder ``build/pnr/<unit>/`` with the flow's work area, ``flow.log``,
+``time.txt`` (wall time in seconds and peak memory of the largest step in
+KiB), and ``load.txt`` and ``memory.txt`` (``uptime`` and ``free -m`` once
+a minute).
+
+After the flow, ``syn/pnr_check.tcl`` reads the final database with the
+extracted parasitics into OpenROAD and writes ``check.txt``, and
+``syn/pnr_report.py`` reads every unit's reports and writes
+``build/pnr/summary.txt``. The target fails on any of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Passes when
+   * - Every net routed
+     - Signal nets of two or more pins without a wire, counted in the final
+       database
+     - 0
+   * - Detailed-route DRC
+     - The last violation count in ``5_2_route.log``, which must match the
+       violations listed in ``5_route_drc.rpt``
+     - 0
+   * - Setup, WC and BC
+     - Worst and total negative slack with the extracted parasitics and
+       propagated clocks
+     - WNS not negative
+   * - Hold, WC and BC
+     - Worst and total negative slack, as for setup
+     - WNS not negative
+   * - Area and utilization
+     - Standard cells without fill, macros, and their sum over the core
+       area
+     - reported only
+   * - Reports
+     - ``status``, ``check.txt``, the route log and report, ``time.txt``,
+       ``load.txt``
+     - every file present and every line parsed
+
+Unlike the timing in ``make synth``, the layout timing has no exception at
+all. The reset input is timed like any other input, because the floorplan
+repair has buffered its net by then.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The layouts below were run with ``BNV_TOP=<unit> make pnr`` on four cores,
+one at a time, in a copy of this tree. The same eight-core machine ran
+synthesis and simulations beside them, so the load was far past the core
+count and the run times are not run-time figures. Slacks are in ps, with
+the extracted parasitics of the final layout.
+
+The flow's own reports give these figures for ``bnv_exc`` so far. They
+are not the sign-off figures of the check above, which reads only the final
+layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time, peak memory
+   * - Synthesis
+     - 13,499 cells, 1 ``fakeregfile_128x64``
+     - 1.0 min
+   * - Floorplan and placement
+     - 2,104 um\ :sup:`2` of cells and macro on a core at 40 % utilization
+       (41.7 % in global placement)
+     - 7.0 min, 0.64 GB
+   * - Clock tree and repair
+     - Setup WNS +477.6 ps at WC after repair, no setup violation. Hold
+       failed at 1,973 endpoints before repair (worst -179.0 ps) and was
+       repaired with 1,452 buffers (+4.8 % area, worst +0.1 ps)
+     - 1.6 min, 0.45 GB
+   * - Global route
+     - Setup slack +471.5 ps at WC with global-route parasitics
+     - 14.9 min, 0.69 GB
+   * - Detailed route
+     - 2,741 violations after the first pass (mostly M2 end-of-line keep-out
+       and spacing), 1,983 at 40 % of the second pass
+     - past 50 min, 5.3 GB resident so far
+
+The clock-tree step inserts the hold buffers that ``make synth`` expects
+for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells after synthesis
-     - State
+     - Routed nets, DRC
+     - Setup WNS / TNS, WC
+     - Setup WNS / TNS, BC
+     - Hold WNS, WC / BC
+     - Cell / macro area (um\ :sup:`2`), utilization
+     - Run time, peak memory
+     - Load
    * - ``bnv_exc``
-     - 34,869 (13,499 since the watchdog RAM became a macro)
-     - Placed, clock tree built and globally routed, twice. In the first
-       run, after global routing the worst setup slack at WC was +275.7 ps,
-       with no setup or hold violation at either corner and no slew,
-       capacitance or fanout violation, and detailed routing was stopped by
-       the host running out of memory at 40 %. The second run, on the RTL
-       with the posted-write record, ran beside a full-design synthesis and
-       several simulations. Global routing ended with +263 ps of setup
-       slack at WC, and the detailed router was killed by the kernel's
-       out-of-memory handler at 11 GB resident, 10 % into its first
-       optimization pass with 8,512 violations still open. DRC and final
-       slack were not measured in either run.
-   * - ``bnv_cpl_engine``
-     - 118,041
-     - Synthesized only. It is too large for one layout run on a 24 GiB
-       machine.
-   * - Other units
-     - not measured
-     - Not run
+     - in detailed routing, see above
+     -
+     -
+     -
+     -
+     -
+     - 11 to 36 (mean 24)
+   * - ``bnv_pi_rd``, ``bnv_pi_wr``, ``bnv_regs``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
 
-The flow keeps finished steps, so running ``BNV_TOP=bnv_exc make pnr`` again
-resumes at detailed routing as long as the RTL has not changed since.
+Not laid out
+~~~~~~~~~~~~
+
+These units are not laid out. Each one makes ``make pnr`` fail, by name,
+until it has size parameters or, for the last four, a finished synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells in ``make synth``
+     - Reason
+   * - ``bnv_walker``
+     - 333,865
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cpl_engine``
+     - 122,126
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_data_buf``
+     - 108,907
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_host_dma``,
+       ``bnv_alloc_tracker``
+     - not known
+     - Synthesis does not finish in 45 minutes (see the synthesis results), so the
+       layout flow would not get past its first step. Excluded in
+       ``syn/config.mk``.
+   * - ``bnv_sq_arb``
+     - 165,426
+     - Past 40,000 cells, excluded in ``syn/config.mk``
