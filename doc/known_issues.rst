@@ -105,11 +105,11 @@ Not built yet
        past the limit, and the command table, DMA engine, scheduler and
        tracker have no finished synthesis, so eight units wait for size
        parameters, which are not built. Of the four units under the limit
-       only the exception path has been run, and its layout had not
-       finished detailed routing (+471.5 ps WC setup slack after global
-       route, hold repaired after clock-tree synthesis). The
-       protection-engine sides and the register file have not been run.
-       ``make gls`` is not built.
+       the exception path passes ``BNV_TOP=bnv_exc make pnr`` (every net
+       routed, no DRC violation, setup +481.0 ps at WC and +581.0 ps at BC,
+       hold +53.9 ps at WC and +4.6 ps at BC), and the protection-engine
+       sides and the register file have no layout result yet. ``make gls``
+       is not built.
    * - Per-command storage written once
      - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
        504 bits, about 2.06 Mbit) beside the walker's per-tag context

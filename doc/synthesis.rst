@@ -927,9 +927,9 @@ synthesis and simulations beside them, so the load was far past the core
 count and the run times are not run-time figures. Slacks are in ps, with
 the extracted parasitics of the final layout.
 
-The flow's own reports give these figures for ``bnv_exc`` so far. They
-are not the sign-off figures of the check above, which reads only the final
-layout.
+``BNV_TOP=bnv_exc make pnr`` passed every check. The flow's own reports
+give the figures of each step below, and the checked figures of the final
+layout follow in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -954,8 +954,12 @@ layout.
      - 14.9 min, 0.69 GB
    * - Detailed route
      - 2,741 violations after the first pass (mostly M2 end-of-line keep-out
-       and spacing), 1,983 at 40 % of the second pass
-     - past 50 min, 5.3 GB resident so far
+       and spacing), 209 after the second, 83 after the third and 0 after
+       the fourth
+     - 92.3 min, 5.6 GB
+   * - Fill, extraction and final report
+     - Final report with the extracted parasitics
+     - 1.2 min, 0.75 GB
 
 The clock-tree step inserts the hold buffers that ``make synth`` expects
 for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
@@ -972,21 +976,27 @@ for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
      - Run time, peak memory
      - Load
    * - ``bnv_exc``
-     - in detailed routing, see above
-     -
-     -
-     -
-     -
-     -
-     - 11 to 36 (mean 24)
+     - 14,852 of 14,852, 0
+     - +481.0 / 0
+     - +581.0 / 0
+     - +53.9 / +4.6
+     - 2,009 / 281, 43.3 %
+     - 121 min, 5.5 GiB
+     - 11 to 36 (mean 23)
    * - ``bnv_pi_rd``, ``bnv_pi_wr``, ``bnv_regs``
-     - not run
+     - no result yet
      -
      -
      -
      -
      -
      -
+
+Cell area counts every standard cell except fill, so it includes the tap
+cells and the buffers added by repair (15,484 cells in ``bnv_exc``). The
+protection-engine sides and the register file are under the limit and are
+laid out one after another after the exception path. Their layouts had not
+finished when these results were written.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1003,6 +1013,9 @@ until it has size parameters or, for the last four, a finished synthesis.
    * - ``bnv_walker``
      - 333,865
      - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_sq_arb``
+     - 165,426
+     - Past 40,000 cells, excluded in ``syn/config.mk``
    * - ``bnv_cpl_engine``
      - 122,126
      - Past 40,000 cells, excluded in ``syn/config.mk``
@@ -1015,6 +1028,3 @@ until it has size parameters or, for the last four, a finished synthesis.
      - Synthesis does not finish in 45 minutes (see the synthesis results), so the
        layout flow would not get past its first step. Excluded in
        ``syn/config.mk``.
-   * - ``bnv_sq_arb``
-     - 165,426
-     - Past 40,000 cells, excluded in ``syn/config.mk``
