@@ -831,7 +831,9 @@ clocks, see `Constraints`_.
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
        uncertainty. The flow's hold repair after clock tree synthesis adds
-       the delay, and ``make pnr`` checks the hold slack after it.
+       the delay, and ``make pnr`` checks the hold slack after it. In the
+       layout of the exception path the hold slack after that repair is
+       +4.6 ps at BC.
    * - ``bnv_walker``
      - ``g_lane[*].u_lane.u_xfer_fifo.o_count`` to the write address of all
        160 macros of ``u_ctx_ram``, 15 levels, one net with 160 loads
