@@ -107,8 +107,12 @@ Not built yet
        parameters, which are not built. Of the four units under the limit
        the exception path passes ``BNV_TOP=bnv_exc make pnr`` (every net
        routed, no DRC violation, setup +481.0 ps at WC and +581.0 ps at BC,
-       hold +53.9 ps at WC and +4.6 ps at BC), and the protection-engine
-       sides and the register file have no layout result yet. ``make gls``
+       hold +53.9 ps at WC and +4.6 ps at BC). The two protection-engine
+       sides stop in the hold repair after clock-tree synthesis at the
+       buffer limit (-64.5 and -60.8 ps left on inputs registered without
+       logic), because the 50 ps minimum input delay is taken from the
+       ideal clock while the flops see about 200 ps of clock insertion
+       delay, and the register file has no layout result yet. ``make gls``
        is not built.
    * - Per-command storage written once
      - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x

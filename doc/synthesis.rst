@@ -985,7 +985,15 @@ for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
      - 2,009 / 281, 43.3 %
      - 121 min, 5.5 GiB
      - 11 to 36 (mean 23)
-   * - ``bnv_pi_rd``, ``bnv_pi_wr``, ``bnv_regs``
+   * - ``bnv_pi_rd``, ``bnv_pi_wr``
+     - failed in the clock-tree step, see below
+     -
+     -
+     -
+     -
+     - 7 and 8 min to the failure
+     - 5 to 12
+   * - ``bnv_regs``
      - no result yet
      -
      -
@@ -995,9 +1003,23 @@ for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
      -
 
 Cell area counts every standard cell except fill, so it includes the tap
-cells and the buffers added by repair (15,484 cells in ``bnv_exc``). The
-protection-engine sides and the register file are under the limit and are
-laid out one after another after the exception path. Their layouts had not
+cells and the buffers added by repair (15,484 cells in ``bnv_exc``).
+
+``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr make pnr`` stop in
+the hold repair after clock-tree synthesis (``RSZ-0060``, maximum buffer
+count reached). Before repair, 805 and 801 endpoints fail hold at BC, worst
+-163.9 and -162.8 ps, on the input beat register ``u_core.beat0_r`` (loaded
+straight from ``i_beat``) and the unit context ``u_core.unit_r``. After
+2,530 and 2,513 hold buffers (+10.2 % area) the worst hold slack is still
+-64.5 and -60.8 ps. Setup after placement in ``bnv_pi_rd`` is +345.8 ps at the worst corner. The cause is
+in the constraints rather than the RTL: the minimum input delay (50 ps) is
+taken from the ideal clock at the port, while the capturing flops see the
+clock tree's insertion delay of roughly 200 ps, so every input that is
+registered without logic needs about 150 ps of buffers. The exception path
+has few such inputs and passed. The fix is to time the inputs against the
+clock as the neighbour's launching flop sees it (its own insertion delay
+plus clock-to-output), which is a change of the SDC with a written reason,
+and it has not been made or run yet. The register file's layout had not
 finished when these results were written.
 
 Not laid out
