@@ -37,8 +37,8 @@ You need Yosys, OpenROAD, OpenSTA and Verilator on the path and
      - Runs at a time (2), cores per run (2) and the limit of one run in
        seconds (1800).
    * - ``make pnr``, ``BNV_TOP=<unit>``
-     - Lays out one unit (``bnv_exc`` by default) and checks it, see
-       `Layout`_.
+     - Lays out the units one after another (or only the one named) and
+       checks every layout, see `Layout`_.
 
 The units, their black boxes and the submodules that each unit keeps are
 listed in ``syn/config.mk``, the one configuration of every run, and the
@@ -359,19 +359,20 @@ netlists from ``make synth``.
 Results
 -------
 
-The runs below were made on the RTL of this tree with the flow above, two
-runs at a time with two cores each, on an eight-core machine shared with
-other builds and simulations. Load is the one-minute load average, sampled
-with ``uptime`` once a minute during each run, and the machine was
-overloaded for most of them. Setup slack is at WC, hold slack at BC and WC,
-and all slacks are in ps. TNS is the total negative setup slack at WC.
-Cells, flops and area are those of the unit alone, without the units below
-it, and the flops do not include macros. The completion engine's first row
-is a later run of the engine alone
+The seven units with a result below were synthesized by ``make synth`` with
+``BNV_SYNTH_BLOCKS`` set to them and ``bnv_top``, two runs at a time with
+two cores each, on the RTL of this tree. The same eight-core machine ran a
+layout on four cores and other builds and simulations, so its load was far
+past its core count and the run times are not run-time figures. Load is the
+one-minute load average, sampled with ``uptime`` once a minute during each
+run. Setup slack is at WC, hold slack at BC and WC, and all slacks are in
+ps. TNS is the total negative setup slack at WC. Cells, flops and area are
+those of the unit alone, without the units below it, and the flops do not
+include macros. Peak memory is that of the largest process of the run.
+The completion engine's first row is a later run of the engine alone
 (``BNV_SYNTH_BLOCKS=bnv_cpl_engine BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1
-make synth``, two cores) beside two top-level simulations and other
-workers' runs, so it has no timing. Its rows before are of the RTL before
-its CQ state moved into RAM.
+make synth``, two cores) after its CQ state moved into RAM, beside other
+simulations, so it has no timing.
 
 .. list-table::
    :header-rows: 1
@@ -394,51 +395,24 @@ its CQ state moved into RAM.
      - not timed
      - 20.2 min, 0.22 GiB
      - 21 to 31 (mean 24)
-   * - ``bnv_cpl_engine`` (before the ready fix)
-     - 118,041
+   * - ``bnv_cpl_engine`` (CQ state in flops)
+     - 122,126
      - 16,777
-     - 16,304
+     - 16,658
      - 4 ``fakeregfile_128x64``
-     - -258.6 / -53,149.1
+     - +100.5 / 0
      - -10.0 / -10.0
-     - 21.0 min, 0.34 GiB
-     - 4 to 15 (mean 9)
-   * - ``bnv_exc``
-     - 13,499
-     - 2,315
-     - 2,122
+     - 18.0 min, 0.35 GiB
+     - 19 to 35 (mean 26)
+   * - ``bnv_sq_arb``
+     - 165,426
+     - 24,593
+     - 22,151
      - 1 ``fakeregfile_128x64``
-     - +730.3 / 0
-     - -11.9 / -10.0
-     - 2.2 min, 0.17 GiB
-     - 8 to 15 (mean 13)
-   * - ``bnv_regs``
-     - 17,513
-     - 3,249
-     - 2,447
-     - none
-     - +565.5 / 0
-     - +13.2 / +48.2
-     - 2.3 min, 0.17 GiB
-     - 14 to 15 (mean 14)
-   * - ``bnv_pi_rd``
-     - 11,712
-     - 2,093
-     - 1,717
-     - none
-     - +501.7 / 0
-     - +25.4 / +51.6
-     - 2.2 min, 0.17 GiB
-     - 14 to 16 (mean 15)
-   * - ``bnv_pi_wr``
-     - 11,595
-     - 2,093
-     - 1,702
-     - none
-     - +485.2 / 0
-     - +25.5 / +51.6
-     - 2.0 min, 0.17 GiB
-     - 13 to 15 (mean 14)
+     - -92.4 / -7,333.8
+     - -10.0 / -10.0
+     - 22.6 min, 0.56 GiB
+     - 19 to 31 (mean 24)
    * - ``bnv_data_buf``
      - 108,907
      - 3,143
@@ -446,9 +420,45 @@ its CQ state moved into RAM.
      - 65 ``fakeram7_256x256``
      - +176.7 / 0
      - +13.6 / +22.6
-     - 9.9 min, 0.51 GiB
-     - 4 to 7 (mean 5)
-   * - ``bnv_walker`` (flat)
+     - 16.4 min, 0.51 GiB
+     - 21 to 31 (mean 25)
+   * - ``bnv_regs``
+     - 17,584
+     - 3,249
+     - 2,438
+     - none
+     - +559.3 / 0
+     - +13.2 / +48.2
+     - 1.8 min, 0.17 GiB
+     - 20 to 25 (mean 23)
+   * - ``bnv_exc``
+     - 13,499
+     - 2,315
+     - 2,122
+     - 1 ``fakeregfile_128x64``
+     - +730.3 / 0
+     - -11.9 / -10.0
+     - 1.3 min, 0.17 GiB
+     - 20 to 25 (mean 23)
+   * - ``bnv_pi_rd``
+     - 11,712
+     - 2,093
+     - 1,717
+     - none
+     - +501.7 / 0
+     - +25.4 / +51.6
+     - 1.5 min, 0.17 GiB
+     - 23 to 25 (mean 24)
+   * - ``bnv_pi_wr``
+     - 11,595
+     - 2,093
+     - 1,702
+     - none
+     - +485.2 / 0
+     - +25.5 / +51.6
+     - 1.4 min, 0.17 GiB
+     - 21 to 25 (mean 23)
+   * - ``bnv_walker`` (earlier tree, flat)
      - 333,865
      - 57,217
      - 90,765
@@ -464,61 +474,119 @@ its CQ state moved into RAM.
      -
      -
      -
-     - stopped by hand at 19.8 min, 0.17 GiB
-     - 4 to 11 (mean 6)
-   * - ``bnv_sq_arb``
+     - stopped at the 45 min limit, in ABC on ``bnv_cmd_queue`` for 41.6 min
+     - 1.4 to 26.9 (mean 21)
+   * - ``bnv_host_dma``
      - no result
      -
      -
      -
      -
      -
-     - still running, see below
-     - 7 to 8
-   * - ``bnv_host_dma`` (flat)
+     - stopped at the 45 min limit, in ABC on ``bnv_dma_place`` for 11 min
+     - 1.4 to 26.9 (mean 21)
+   * - ``bnv_be_sched`` (protection engine as black boxes)
      - no result
      -
      -
      -
      -
      -
-     - stopped at the 35 min limit, in ABC
-     - 8 to 29 (mean 20)
-   * - ``bnv_be_sched`` (flat, with the protection engine)
+     - stopped at the 45 min limit, in ABC on ``bnv_sched_ctl`` for 6 min, after 28 min of coarse passes
+     - 1.4 to 26.9 (mean 21)
+   * - ``bnv_alloc_tracker``
      - no result
      -
      -
      -
      -
      -
-     - stopped at the 35 min limit, before ABC, 3.3 GB
-     - 10 to 24 (mean 17)
-   * - ``bnv_alloc_tracker`` (flat)
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - stopped at the 35 min limit, in ABC
-     - 10 to 24 (mean 17)
+     - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
+     - 1.4 to 26.9 (mean 21)
 
-``bnv_walker`` and the three units stopped at 35 minutes were run flat
-(without kept submodules) by the earlier single-unit script on the same RTL,
-under a 35-minute limit. The walker's figures come from its netlist, timed
-again by ``make synth``. ``bnv_cmd_table`` was stopped by hand to free a
-run for the completion engine. It had spent 14 minutes in ABC on
-``bnv_cmd_queue`` (112,466 gates into ABC), after ``bnv_cmd_abort`` and
-``bnv_cmd_cpl`` had been mapped.
+``bnv_walker`` was not run again, because its RTL is being changed. Its row
+is from a flat run (without kept submodules) by an earlier single-unit
+script on an earlier tree. The command table, DMA engine, scheduler
+and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
+these four, four runs at a time with two cores each, a limit of 2,700 s, and
+their submodules kept. All four were stopped at the limit. The load of 21 on eight cores left each
+single-threaded Yosys well under one core, so the times say where each run
+was, not how long it needs. Peak memory is not known, because the limit
+stopped each run before ``time`` could read the Yosys process. One of the
+four reached 2.8 GB resident.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Where the run was at the limit
+   * - ``bnv_cmd_table``
+     - ``bnv_cmd_abort`` and ``bnv_cmd_cpl`` were mapped within 3.5 minutes.
+       ABC then ran on ``bnv_cmd_queue`` (112,466 gates, the same count as the
+       earlier run) for the remaining 41.6 minutes. The validator, key
+       table, tag pool and namespace table were not reached.
+   * - ``bnv_host_dma``
+     - The coarse passes ended in under a minute. ABC had mapped
+       ``bnv_dma_park`` and spent the last 11 minutes on ``bnv_dma_place``
+       (51,836 gates). The read and write sides were not reached.
+   * - ``bnv_be_sched``
+     - The coarse passes took 28 minutes. ABC mapped the two back-end paths
+       and the scheduler's own module, and spent the last 6 minutes on
+       ``bnv_sched_ctl`` (99,238 gates). The lookahead, tracker and response
+       blocks were not reached.
+   * - ``bnv_alloc_tracker``
+     - The coarse passes took 5 minutes and the fine passes before ABC (memory
+       mapping, techmap and optimization) 36 minutes. ABC then spent 3
+       minutes on the tracker's own module (16,116 gates), and none of its
+       six kept blocks was reached.
+
+Each of the four holds per-tag, per-context or per-slot state in flops that
+a loop over every entry reads or writes in one cycle, which Yosys reports as
+arrays with hundreds of ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Largest register arrays (entries x bits, read and write ports)
+   * - ``bnv_cmd_table``
+     - ``u_queue.u_ram`` 4,096 x about 520 (the whole command) on 32 depth
+       tiles, whose read is a 32-way AND-OR per bit. ``u_queue.queued_r``
+       and ``aborted_r``, 4,096 flops each, with three indexed writes and a
+       4,096-way read. In the namespace table ``nsze_r`` 32 x 40 (98 read,
+       49 write) and ``base_r`` 32 x 36 (97 read, 49 write).
+   * - ``bnv_be_sched``
+     - In ``bnv_sched_ctl`` ``status_r`` 256 x 13 (386 read, 384 write),
+       ``count_r`` 256 x 9 (385 read, 512 write, one increment and two
+       decrements a cycle by context number), ``sqid_r`` 256 x 8 (384 read,
+       the cancel compare), and two 256-way priority picks. In
+       ``bnv_sched_rsp`` ``status_r`` 128 x 13 (193 read, 192 write).
+   * - ``bnv_host_dma``
+     - In ``bnv_dma_place`` ``entry_data_r`` 16 x 256 (3 write, byte merge),
+       ``unit_out_r`` 2 x 512 (3 read, 4 write) and ``unit_tag_r`` 128 x 12.
+       In ``bnv_dma_park`` ``head_r`` and ``tail_r`` 128 x 8 (192 write
+       each), and in ``bnv_dma_rd`` ``tag_base_r`` 128 x 9 (193 write).
+   * - ``bnv_alloc_tracker``
+     - In the tracker's own module a second copy of the namespace sizes and
+       bases (``u_fmt.nsze_r`` 32 x 40 and ``u_fmt.base_r`` 32 x 36, 49 write
+       each). In ``bnv_trk_pipe`` ``c2_lo_r`` and ``c2_hi_r`` 2 x 512 (3 read,
+       3 write each), and in ``bnv_trk_dram`` ``pend_addr_r`` 16 x 40 (25
+       read, a 16-way address compare).
 
 Top level
 ~~~~~~~~~
 
-The top was linked from its own netlist (316 glue cells) and the
-netlists of the walker, the data buffer, the exception path and the register file. The command table, SQ arbiter, DMA engine,
-scheduler (with the protection engine) and tracker have no netlist yet, so
-they are black boxes and no path into, out of or inside them is timed. The
-figures below are therefore a lower bound on the work left, not a sign-off.
+The top was linked from its own netlist (316 glue cells, 0.7 minutes at a
+load of 20 to 21) and the netlists of the SQ arbiter, the completion
+engine, the data buffer, the exception path and the register file, all
+from the runs above, and timed by the STA step of ``make synth`` (2.7
+minutes, 2.0 GB). The command table, walker, DMA engine, scheduler (with
+the protection engine) and tracker have no netlist on this tree, so they
+are black boxes, and no path into, out of or inside them is timed. A port
+of a linked unit that is driven by a black box is not timed either, which
+is why the SQ arbiter's failing input path from ``i_fetch_beat_entry``
+(driven by the DMA engine) does not show here. The figures below are
+therefore not a sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -528,15 +596,19 @@ figures below are therefore a lower bound on the work left, not a sign-off.
      - Setup TNS
      - Hold WNS
    * - WC
-     - -1,531.4
-     - -3,433,936.0
+     - +138.7
+     - 0
      - +37.9
    * - BC
-     - +298.6
+     - +617.2
      - 0
      - -11.9
 
-Failing setup endpoints at WC: 2,927 in ``u_walker``. Failing hold endpoints at BC: 39 in ``u_exc``. The 20 worst setup paths at WC, one per bus and pair of cells,
+No setup endpoint fails at WC. Hold fails at BC at 39 endpoints in
+``u_exc``, 14 in ``u_cpl_engine`` and 39 from ``u_regs`` to each of
+``u_sq_arb`` and ``u_cpl_engine``, all of them a flop wired to a macro
+address, data or enable pin with no gate between (0 levels, -6.9 to
+-11.9 ps). The 12 worst setup paths at WC, one per bus and pair of cells,
 are:
 
 .. list-table::
@@ -547,116 +619,76 @@ are:
      - Fanout
      - Units
      - Startpoint to endpoint
-   * - -1,531.4
-     - 15
-     - 160
-     - ``u_walker``
-     - ``u_walker/g_lane[6].u_lane.u_xfer_fifo.o_count[0]`` to ``u_walker/u_ctx_ram`` (macro pin)
-   * - -1,043.5
-     - 23
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[5].u_lane.u_xfer_fifo.mem_r[3][0]``
-   * - -990.1
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.mem_r[25][0]``
-   * - -978.5
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.o_count[4]``
-   * - -978.4
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[1].u_lane.u_xfer_fifo.wr_ptr_r[1]``
-   * - -977.5
-     - 21
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/g_lane[7].u_lane.u_xfer_fifo.o_count[1]``
-   * - -950.9
-     - 20
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_order_fifo.wr_ptr_r[5]``
-   * - -830.0
+   * - +138.7
+     - 35
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_lo.o_rdata[12]``
+   * - +138.7
+     - 35
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_info.o_rdata[10]``
+   * - +198.9
+     - 22
+     - 10
+     - ``port`` to ``u_cpl_engine``
+     - ``i_msix_enable`` to ``u_cpl_engine/u_coalesce/o_fire[83]``
+   * - +224.3
+     - 32
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_spare.spare_rdata_r[22]``
+   * - +271.8
+     - 28
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/busy_r[65][12]``
+   * - +347.0
+     - 26
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[6]``
+   * - +373.3
+     - 26
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[12]``
+   * - +377.2
      - 17
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/disp_r[2]``
-   * - -814.1
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[30]`` to ``u_walker/u_ctx_ram`` (macro pin)
-   * - -735.8
-     - 15
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/lane_tag_r[0][10]``
-   * - -699.4
-     - 15
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/lane_valid_r[7]``
-   * - -622.0
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/disp_lane_r[0]``
-   * - -614.7
-     - 13
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[34]`` to ``u_walker/u_ctx_ram.g_macro.rtile_r[4]``
-   * - -225.4
-     - 3
-     - 164
-     - ``u_walker``
-     - ``u_walker/xfer_r[28]`` to ``u_walker/xfer_r[28]``
-   * - +167.2
+     - 10
+     - ``port`` to ``u_cpl_engine``
+     - ``i_msix_enable`` to ``u_cpl_engine/u_msix_table/pba_r[101]``
+   * - +381.0
      - 28
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.block_pos_r[3]``
-   * - +170.6
-     - 28
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_row[0].g_col[0].g_128x64.u_macro/raddr_in[1]``
+   * - +381.2
+     - 27
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.block_r[1]``
-   * - +190.9
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.next_r[23]``
+   * - +383.3
      - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[2].u_lane.u_resolve.next_r[6]`` to ``u_walker/g_lane[2].u_lane.u_resolve.next_r[63]``
-   * - +194.0
-     - 28
      - 10
-     - ``u_walker``
-     - ``u_walker/u_seg.addr_r[3]`` to ``u_walker/u_seg.addr_r[47]``
-   * - +203.8
-     - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[2].u_lane.o_state[253]`` to ``u_walker/g_lane[2].u_lane.desc_addr_nxt_r[63]``
-   * - +204.1
-     - 26
-     - 9
-     - ``u_walker``
-     - ``u_walker/g_lane[5].u_lane.u_resolve.take_r[1]`` to ``u_walker/g_lane[5].u_lane.u_resolve.desc_r[63]``
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.wait_r[26]``
+   * - +386.7
+     - 27
+     - 10
+     - ``u_sq_arb``
+     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.pred_r[10][0]``
 
 Structures
 ----------
 
 ABC maps a unit's logic in one piece unless its submodules are kept, and
-the speed script makes five delay-driven passes over it. Every unit that
-did not finish has a module of more than 100,000 gates. Size alone does not
-decide it, because the data buffer's bank module, mostly wide AND-OR
-steering, mapped in a few minutes, while the per-queue and per-tag state of
-the command table and the arbiter did not:
+the speed script makes five delay-driven passes over it. Size alone does
+not decide how long a module takes, because the data buffer's bank module,
+mostly wide AND-OR steering, mapped in a few minutes, while the per-queue
+and per-tag state of the command table did not. The runs marked as earlier
+were made on an earlier tree or without kept submodules.
 
 .. list-table::
    :header-rows: 1
@@ -664,13 +696,13 @@ the command table and the arbiter did not:
    * - Unit
      - Gates into ABC in one module
      - Outcome
-   * - ``bnv_alloc_tracker`` (flat)
+   * - ``bnv_alloc_tracker`` (earlier, flat)
      - 770,156
      - Still in ABC at 35 minutes
-   * - ``bnv_walker`` (flat)
+   * - ``bnv_walker`` (earlier, flat)
      - 206,152
      - Finished in 30.7 minutes, 84 % of it in ABC
-   * - ``bnv_data_buf`` (kept ``bnv_buf_banks``)
+   * - ``bnv_data_buf`` (earlier, kept ``bnv_buf_banks``)
      - 162,233
      - Finished in 9.9 minutes
    * - ``bnv_host_dma`` (six parts kept, merge entries and unit accounting
@@ -680,18 +712,30 @@ the command table and the arbiter did not:
        (``BNV_SYNTH_BLOCKS=bnv_host_dma``) after 24 minutes in ABC on
        ``bnv_dma_park``, the second module mapped, at a load of 20 to 35.
        ``bnv_dma_merge`` took about a minute
+   * - ``bnv_host_dma`` (earlier, flat)
+     - 124,864
+     - Still in ABC at 35 minutes
    * - ``bnv_cmd_table`` (kept ``bnv_cmd_queue``)
      - 112,466
-     - Stopped by hand after 14 minutes in ABC
+     - Still in ABC after 41.6 minutes, at the 45-minute limit
    * - ``bnv_sq_arb`` (own module, submodules kept)
-     - 103,003
-     - Still in ABC on it when the runs were stopped, see above
-   * - ``bnv_be_sched`` (flat)
-     - not reached
-     - Still in Yosys coarse optimization at 35 minutes, 3.3 GB resident
-   * - ``bnv_cq_state`` (kept, in ``bnv_cpl_engine``)
+     - 103,003 (earlier run)
+     - The unit finished in 22.6 minutes, with 145,742 cells in its own
+       module
+   * - ``bnv_be_sched`` (kept ``bnv_sched_ctl``)
+     - 99,238
+     - Still in ABC after 6 minutes, at the limit, after 28 minutes of
+       coarse passes
+   * - ``bnv_host_dma`` (kept ``bnv_dma_place``)
+     - 51,836
+     - Still in ABC after 11 minutes, at the limit
+   * - ``bnv_cq_state`` (earlier, kept, in ``bnv_cpl_engine``)
      - 42,234
      - Mapped in about 9 minutes, the coalescing block before it in about 6
+   * - ``bnv_alloc_tracker`` (own module, submodules kept)
+     - 16,116
+     - Reached after 36 minutes of fine passes, still in ABC 3 minutes later
+       at the limit
 
 The largest structures of each unit that finished are listed below, with
 the cells of each kept submodule and the flops of the largest register
@@ -710,6 +754,13 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
        counts 1,032, the SQ-to-CQ map (``u_map``) 1,032, the output FIFO
        804, five per-CQ flag vectors 645. See `Completion engine`_ for the
        figures before.
+   * - ``bnv_sq_arb``
+     - Its own module 145,742 cells, ``bnv_sq_pick`` 7,572,
+       ``bnv_fetch_ctl`` 6,174, ``bnv_fetch_ret`` 5,938. Per-SQ fetch
+       pointer, head and tail (``fetch_ptr_r``, ``head_r``, ``tail_r``)
+       4,096 flops each, the queue information RAM (``u_info``, in flops)
+       3,096, base address low bits (``u_base_lo``) 2,580, ``busy_r``
+       1,664, the two SQE output registers 520 each
    * - ``bnv_exc``
      - ``bnv_exc_errlog`` 10,269 cells (its record array 1,856 flops),
        ``bnv_exc_wdog`` 1,971 cells, the rest 1,259 cells
@@ -718,13 +769,14 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
        1,024 flops of read data), ``bnv_buf_alloc`` 5,406 cells, the rest
        8,753 cells (1,024 flops of fill data)
    * - ``bnv_regs``
-     - ``bnv_regs_fw`` 14,171 cells (the mailbox SQ FIFO, 2,048 flops),
-       ``bnv_regs_bar0`` 2,893 cells, ``bnv_ctrl_fsm`` 237 cells
+     - ``bnv_regs_fw`` 14,242 cells (the mailbox SQ FIFO, 2,048 flops),
+       ``bnv_regs_bar0`` 2,893 cells, ``bnv_ctrl_fsm`` 237 cells, the rest
+       212 cells
    * - ``bnv_pi_rd``, ``bnv_pi_wr``
      - 11,712 and 11,595 cells, not split. The output FIFO (538 flops),
        the unit context (480) and two beat registers (269 each) of
        ``u_core``
-   * - ``bnv_walker``
+   * - ``bnv_walker`` (earlier tree)
      - Not split (run flat). Eight lanes of flop FIFOs:
        ``u_ext_fifo`` 20,992 flops, ``u_unit_fifo`` 17,024,
        ``u_done_fifo`` 2,688, and the lane state ``o_state`` 2,520
@@ -874,6 +926,13 @@ clocks, see `Constraints`_.
      - Fixed in the RTL. A CQE now waits on the registered valid of the
        message stage instead of the message's own valid, so the ports no
        longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine was later synthesized with its CQ state in RAM (60,001 cells) but not timed.
+   * - ``bnv_sq_arb``
+     - ``i_fetch_beat_entry`` (522 ps input delay) through five buffers of
+       its fanout, the entry match in ``u_ret`` and back to the fetch track
+       lists (``u_track.next_r``, ``pred_r``, ``wait_r``), 31 levels
+     - -92.4 setup, TNS -7,333.8 (176 endpoints), in the unit's own run
+     - Proposed: register the entry number of a returning fetch beat, or
+       the match result, before it updates the track lists.
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
@@ -882,7 +941,9 @@ clocks, see `Constraints`_.
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
        uncertainty. The flow's hold repair after clock tree synthesis adds
-       the delay, and ``make pnr`` checks the hold slack after it.
+       the delay, and ``make pnr`` checks the hold slack after it. In the
+       layout of the exception path the hold slack after that repair is
+       +4.6 ps at BC.
    * - ``bnv_walker``
      - ``g_lane[*].u_lane.u_xfer_fifo.o_count`` to the write address of all
        160 macros of ``u_ctx_ram``, 15 levels, one net with 160 loads
@@ -916,42 +977,197 @@ eight cores, so the walker has no timing figure after them.
 Layout
 ------
 
-The full design is far past 40,000 cells, so the release layout is run unit by
-unit with ``BNV_TOP=<unit> make pnr``. The units have no size parameters of
-their own, so a unit is laid out at full size. ``make pnr`` runs the flow to
-the final layout at 40 % core utilization and then checks the detailed-route
-DRC count and the worst setup and hold slack at both corners with extracted
-parasitics. It fails unless all three are clean. Expect about an hour and
-8 GB of memory for 35,000 cells.
+The full design is far past 40,000 cells, so the release layout is run unit
+by unit. ``make pnr`` lays out the units listed in ``BNV_PNR_UNITS`` of
+``syn/config.mk`` one after another, each from the same configuration and
+SDC as synthesis, and ``BNV_TOP=<unit> make pnr`` lays out only that unit.
+The units have no size parameters yet, so a unit is laid out at full size or
+not at all:
 
-The layout state of each unit is:
+- A unit listed in ``BNV_PNR_OVERSIZE`` is past 40,000 cells in ``make
+  synth``. It is not run, and ``make pnr`` names it and fails.
+- Every other unit is synthesized by the layout flow first. If its netlist
+  has more than 40,000 cells, the run stops there, and ``make pnr`` names
+  the unit and fails.
+- A unit under the limit runs to the final layout (floorplan at 40 % core
+  utilization, placement, clock tree, global and detailed routing, fill and
+  RC extraction).
+
+Only one layout runs at a time, on at most four cores (``BNV_PNR_CORES``),
+because one detailed route of 35,000 cells needs about 8 GB. Each unit has a
+folder ``build/pnr/<unit>/`` with the flow's work area, ``flow.log``,
+``time.txt`` (wall time in seconds and peak memory of the largest step in
+KiB), and ``load.txt`` and ``memory.txt`` (``uptime`` and ``free -m`` once
+a minute).
+
+After the flow, ``syn/pnr_check.tcl`` reads the final database with the
+extracted parasitics into OpenROAD and writes ``check.txt``, and
+``syn/pnr_report.py`` reads every unit's reports and writes
+``build/pnr/summary.txt``. The target fails on any of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Passes when
+   * - Every net routed
+     - Signal nets of two or more pins without a wire, counted in the final
+       database
+     - 0
+   * - Detailed-route DRC
+     - The last violation count in ``5_2_route.log``, which must match the
+       violations listed in ``5_route_drc.rpt``
+     - 0
+   * - Setup, WC and BC
+     - Worst and total negative slack with the extracted parasitics and
+       propagated clocks
+     - WNS not negative
+   * - Hold, WC and BC
+     - Worst and total negative slack, as for setup
+     - WNS not negative
+   * - Area and utilization
+     - Standard cells without fill, macros, and their sum over the core
+       area
+     - reported only
+   * - Reports
+     - ``status``, ``check.txt``, the route log and report, ``time.txt``,
+       ``load.txt``
+     - every file present and every line parsed
+
+Unlike the timing in ``make synth``, the layout timing has no exception at
+all. The reset input is timed like any other input, because the floorplan
+repair has buffered its net by then.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The layouts below were run with ``BNV_TOP=<unit> make pnr`` on four cores,
+one at a time, in a copy of this tree. The same eight-core machine ran
+synthesis and simulations beside them, so the load was far past the core
+count and the run times are not run-time figures. Slacks are in ps, with
+the extracted parasitics of the final layout.
+
+``BNV_TOP=bnv_exc make pnr`` passed every check. The flow's own reports
+give the figures of each step below, and the checked figures of the final
+layout follow in the second table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time, peak memory
+   * - Synthesis
+     - 13,499 cells, 1 ``fakeregfile_128x64``
+     - 1.0 min
+   * - Floorplan and placement
+     - 2,104 um\ :sup:`2` of cells and macro on a core at 40 % utilization
+       (41.7 % in global placement)
+     - 7.0 min, 0.64 GB
+   * - Clock tree and repair
+     - Setup WNS +477.6 ps at WC after repair, no setup violation. Hold
+       failed at 1,973 endpoints before repair (worst -179.0 ps) and was
+       repaired with 1,452 buffers (+4.8 % area, worst +0.1 ps)
+     - 1.6 min, 0.45 GB
+   * - Global route
+     - Setup slack +471.5 ps at WC with global-route parasitics
+     - 14.9 min, 0.69 GB
+   * - Detailed route
+     - 2,741 violations after the first pass (mostly M2 end-of-line keep-out
+       and spacing), 209 after the second, 83 after the third and 0 after
+       the fourth
+     - 92.3 min, 5.6 GB
+   * - Fill, extraction and final report
+     - Final report with the extracted parasitics
+     - 1.2 min, 0.75 GB
+
+The clock-tree step inserts the hold buffers that ``make synth`` expects
+for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells after synthesis
-     - State
+     - Routed nets, DRC
+     - Setup WNS / TNS, WC
+     - Setup WNS / TNS, BC
+     - Hold WNS, WC / BC
+     - Cell / macro area (um\ :sup:`2`), utilization
+     - Run time, peak memory
+     - Load
    * - ``bnv_exc``
-     - 34,869 (13,499 since the watchdog RAM became a macro)
-     - Placed, clock tree built and globally routed, twice. In the first
-       run, after global routing the worst setup slack at WC was +275.7 ps,
-       with no setup or hold violation at either corner and no slew,
-       capacitance or fanout violation, and detailed routing was stopped by
-       the host running out of memory at 40 %. The second run, on the RTL
-       with the posted-write record, ran beside a full-design synthesis and
-       several simulations. Global routing ended with +263 ps of setup
-       slack at WC, and the detailed router was killed by the kernel's
-       out-of-memory handler at 11 GB resident, 10 % into its first
-       optimization pass with 8,512 violations still open. DRC and final
-       slack were not measured in either run.
-   * - ``bnv_cpl_engine``
-     - 60,001 (118,041 before its CQ state moved into RAM)
-     - Synthesized only. At 60,001 cells a layout run needs about 18 GB,
-       which this shared 24 GiB machine does not have free.
-   * - Other units
-     - not measured
-     - Not run
+     - 14,852 of 14,852, 0
+     - +481.0 / 0
+     - +581.0 / 0
+     - +53.9 / +4.6
+     - 2,009 / 281, 43.3 %
+     - 121 min, 5.5 GiB
+     - 11 to 36 (mean 23)
+   * - ``bnv_pi_rd``, ``bnv_pi_wr``
+     - failed in the clock-tree step, see below
+     -
+     -
+     -
+     -
+     - 7 and 8 min to the failure
+     - 5 to 12
+   * - ``bnv_regs``
+     - no result yet
+     -
+     -
+     -
+     -
+     -
+     -
 
-The flow keeps finished steps, so running ``BNV_TOP=bnv_exc make pnr`` again
-resumes at detailed routing as long as the RTL has not changed since.
+Cell area counts every standard cell except fill, so it includes the tap
+cells and the buffers added by repair (15,484 cells in ``bnv_exc``).
+
+``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr make pnr`` stop in
+the hold repair after clock-tree synthesis (``RSZ-0060``, maximum buffer
+count reached). Before repair, 805 and 801 endpoints fail hold at BC, worst
+-163.9 and -162.8 ps, on the input beat register ``u_core.beat0_r`` (loaded
+straight from ``i_beat``) and the unit context ``u_core.unit_r``. After
+2,530 and 2,513 hold buffers (+10.2 % area) the worst hold slack is still
+-64.5 and -60.8 ps. Setup after placement in ``bnv_pi_rd`` is +345.8 ps at the worst corner. The cause is
+in the constraints rather than the RTL: the minimum input delay (50 ps) is
+taken from the ideal clock at the port, while the capturing flops see the
+clock tree's insertion delay of roughly 200 ps, so every input that is
+registered without logic needs about 150 ps of buffers. The exception path
+has few such inputs and passed. The fix is to time the inputs against the
+clock as the neighbour's launching flop sees it (its own insertion delay
+plus clock-to-output), which is a change of the SDC with a written reason,
+and it has not been made or run yet. The register file's layout had not
+finished when these results were written.
+
+Not laid out
+~~~~~~~~~~~~
+
+These units are not laid out. Each one makes ``make pnr`` fail, by name,
+until it has size parameters or, for the last four, a finished synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells in ``make synth``
+     - Reason
+   * - ``bnv_walker``
+     - 333,865
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_sq_arb``
+     - 165,426
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cpl_engine``
+     - 60,001 (122,126 before its CQ state moved into RAM)
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_data_buf``
+     - 108,907
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_host_dma``,
+       ``bnv_alloc_tracker``
+     - not known
+     - Synthesis does not finish in 45 minutes (see the synthesis results), so the
+       layout flow would not get past its first step. Excluded in
+       ``syn/config.mk``.
