@@ -518,6 +518,60 @@ slot hold in a controller reset) are listed with it.
        ``test_trk.py::FormatRaceTest``,
        ``test_trk.py::FormatHardResetTest``
 
+Review of the per-command storage change
+----------------------------------------
+
+Writing each unit's per-tag fields once, when the command is validated, and
+keeping only the scheduler's fields in the dispatch queue was worked through
+before its RTL landed, with these cases: a tag reused while a walker lane
+still holds the old command, a walker port busy with write-backs during an
+SQE burst, an Abort and an SQ deletion of commands in each place of the
+queue, a controller reset with commands queued, Dataset Management, and a
+namespace entry written while commands wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - PS-1
+     - Namespace 1 has 4 KiB blocks. A Read of eight blocks is validated and
+       waits in the dispatch queue, and firmware then sets 512-byte blocks.
+       The walker context holds the old format and the scheduler reads the
+       new one, so the walker maps a 4 KiB unit as 32 KiB and writes past
+       the slot.
+     - medium
+     - Each namespace entry counts its writes. The count taken with the
+       entry at validation travels with the command, and a command whose
+       entry was written since, or whose namespace is no longer active,
+       completes with 0Bh at the queue head.
+     - ``NamespaceRewriteTest``
+   * - PS-2
+     - A broadcast Flush reads namespace 1's entry at dispatch and can no
+       longer be told from a Flush of NSID 1.
+     - low
+     - The queue entry has a broadcast flag, and the entry sent with it is
+       all zeros.
+     - ``EnableTest`` (a broadcast Flush completes)
+   * - PS-3
+     - A good command offers its walker context while a lane write-back
+       holds the port, and the controller stop in the next cycle drops the
+       command, so the offer is withdrawn without a transfer.
+     - low
+     - The offer does not depend on the stop. A dropped command leaves the
+       validator only in a cycle in which the walker takes its context.
+     - ``DisableTest``, ``HardResetTest`` (assertions on the walker port)
+   * - PS-4
+     - The RAM sizes given for the walker context change when the walker
+       state grows.
+     - low
+     - The documents give the walker context width of this tree.
+     - Review of the RAM table
+
 Protocol models
 ---------------
 

@@ -104,12 +104,6 @@ Not built yet
        beside a full-design synthesis (``doc/synthesis.rst``). Size
        parameters for laying out large units at a reduced size, a report
        reader and ``make gls`` are not built.
-   * - Per-command storage written once
-     - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
-       504 bits, about 2.06 Mbit) beside the walker's per-tag context
-       (4,096 x 315) and the completion context (4,096 x 107), so data
-       pointers, the metadata pointer and namespace attributes are stored
-       twice.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

@@ -170,11 +170,86 @@ Validation and dispatch
 The command table gives each I/O SQE a tag, registers (SQID, CID) and checks
 the command. A failed check ends the command at once with a ``cpl_t`` to the
 completion engine and an ``err_rec_t`` to the exception path. A good command
-is sent on ``disp`` as a ``cmd_t`` with its namespace attributes. Every
+waits in the dispatch queue and is sent on ``disp`` as a ``disp_t``, which
+holds the fields the scheduler reads and the namespace entry. Every
 command, including Dataset Management and Flush, goes to the back-end
 scheduler. The scheduler reports the end of each command on ``done``. The
 command table then builds the ``cpl_t``, releases the key and the tag when
 the completion engine accepts it, and returns the tag credit.
+
+Per-command storage
+~~~~~~~~~~~~~~~~~~~
+
+Each unit keeps the per-tag fields that it reads in a RAM of its own. All of
+them are written in the one cycle in which a good command leaves the
+validator, each through its RAM's single write port, so every RAM has one
+writer and one reader:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Fields
+     - Written by
+     - Read
+   * - Walker context (``u_walker.u_ctx_ram``)
+     - ``walk_ctx_t``: PSDT, PRP1 or SGL1, PRP2, MPTR, NLB, block size,
+       metadata and extended-LBA flags, DSM range count, then the walk state
+     - The command table on ``ctx``. The push waits while a walker lane
+       writes back, because write-backs keep the port.
+     - By the walker when a unit of the command is not in a lane
+   * - Completion context (``u_cmd_table.u_cpl.u_context``)
+     - SQID, CID, namespace, SLBA, key location
+     - The command table
+     - At the command end, by tag, for the CQE, the error log record and
+       the key release
+   * - Dispatch queue (``u_cmd_table.u_queue.u_ram``)
+     - ``disp_cmd_t``: tag, SQID, opcode, namespace with its write count
+       and a broadcast-Flush flag, SLBA bits 35:0, NLB, FUA, DEAC, PRACT,
+       PRCHK, EILBRT, ELBAT, ELBATM, DSM fields
+     - The command table, in arrival order
+     - Once, at the queue head
+
+The namespace attributes are not stored per command. The dispatch queue
+reads the namespace entry by its index when a command moves into the
+``disp`` output register, and the validator reads it in its decode stage. A
+command whose entry was written in between completes with 0Bh at the queue
+head, because the walker context already holds the older format. SQID, namespace and the low SLBA bits are held both in the dispatch
+queue and in the completion context. Reading them from the completion
+context at dispatch would give that RAM a second reader, and a queue entry
+is freed at dispatch. The scheduler's own 256 command contexts, including
+its Dataset Management RAM (``u_be_sched.u_ctl.u_dsm_ram``, 256 x 114 with
+the namespace entry), are written when it takes a command from ``disp``.
+
+.. list-table:: Per-tag RAMs, 4,096 entries each
+   :header-rows: 1
+
+   * - RAM
+     - Bits before
+     - Bits now
+   * - Dispatch queue
+     - 504 a tag (the whole ``cmd_t`` with the key location), 2,064,384
+       in 256 ``fakeregfile_128x64``
+     - 175 a tag, 716,800 in 96 ``fakeregfile_128x64``
+   * - Walker context
+     - 315 a tag, 1,290,240
+     - 315 a tag, 1,290,240
+   * - Completion context
+     - 107 a tag, 438,272
+     - 107 a tag, 438,272
+   * - Total
+     - 3,792,896
+     - 2,445,312
+
+Before this layout the scheduler wrote the walker context when it took the
+command, from the ``cmd_t`` that the dispatch queue had kept whole, so the
+data pointers, the metadata pointer and the namespace attributes were
+stored twice.
+
+A command that leaves the dispatch queue without being dispatched (marked
+by an Abort, its SQ deleted, or the controller stopping) sends only its tag
+and status to the completion stage, which takes it in turn with the
+scheduler's command ends and reads the completion context by tag.
 
 Front-end rate
 ~~~~~~~~~~~~~~
@@ -302,8 +377,9 @@ requests.
 Host transfers
 ~~~~~~~~~~~~~~
 
-The scheduler writes one ``walk_ctx_t`` per data-carrying command on ``ctx``
-and then one ``xfer_req_t`` per unit on ``xfer``, in unit order per command.
+The command table writes one ``walk_ctx_t`` per data-carrying command on
+``ctx`` when it validates the command, and the scheduler sends one
+``xfer_req_t`` per unit on ``xfer``, in unit order per command.
 The walker answers each request with the ``seg_t`` segments of that unit, the
 last one marked ``last``, or with one ``xfer_err_t``. A segment moves bytes
 between a host address and a byte offset of a slot. ``c2h`` segments go from

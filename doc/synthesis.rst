@@ -230,15 +230,20 @@ netlists from ``make synth``.
      - 1 ``fakeram7_64x256`` each
    * - ``u_walker.u_ctx_ram``
      - 1r1w
-     - 4096 x 315
+     - 4096 x 315, unchanged, now written by the command table
      - 160 ``fakeregfile_128x64``
    * - ``u_walker.u_block_ram``
      - 1r1w
      - 128 x 256
      - 4 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_queue.u_ram``
+     - 1r1w
+     - 4096 x 175, before the per-command storage change 4096 x 504
+     - 96 ``fakeregfile_128x64``, before 256, by the tiling rule above. No
+       netlist has confirmed it yet.
    * - ``u_cmd_table.u_cpl.u_context``
      - 1r1w
-     - 4096 x 107
+     - 4096 x 107, unchanged
      - 64 ``fakeregfile_128x64``
    * - ``u_cmd_table.u_tag_pool.u_free_list``
      - 1r1w

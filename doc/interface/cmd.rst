@@ -24,7 +24,8 @@ It then passes through five stages, one clock each when nothing stalls:
 #. Range stage. The end LBA is completed and compared with NSZE, the
    transfer size is compared with MDTS and the first failing check is
    chosen.
-#. Output register. A good command is written to the dispatch queue. A
+#. Output register. A good command writes its walker context on ``ctx``,
+   its completion context and its dispatch queue entry in one cycle. A
    failed one goes to the completion stage.
 #. Completion stage, shared with command ends from ``done``.
 
@@ -39,15 +40,20 @@ The scheduler holds 256 command contexts, while 4,096 commands can be in
 flight. Validated commands therefore wait in a dispatch queue
 (``bnv_cmd_queue``) of 4,096 entries, one per tag, so that every fetched
 command keeps its tag and key while it waits. The queue is a FIFO of
-``cmd_t`` with the key location, held in a ``bnv_ram_1r1w``. It takes one
-command a cycle and hands out one every second cycle, which is the rate at
-which SQEs arrive.
+``disp_cmd_t``, the fields that the scheduler reads when it takes a command,
+held in a ``bnv_ram_1r1w``. It takes one command a cycle and hands out one a
+cycle.
 
-A command that finds the queue, its check stage and the ``disp`` output
-register empty is written straight into the output register. Otherwise it
-is written to the RAM and later leaves it into a check stage and then into
-the output register. The check stage ends the command instead of dispatching it
-in these cases, first match wins:
+A command that finds the queue, its prefetch FIFO and the ``disp`` output
+register empty is written straight into the output register. One that
+finds only the RAM empty is written into the four-entry prefetch FIFO.
+Otherwise it is written to the RAM. The RAM is read while the prefetch
+FIFO has room for the read and the one still in flight (three entries), so
+one read a cycle is kept up with registered counts. The head of the prefetch
+FIFO is checked and moves into the output register, where the namespace
+entry is read from the namespace table by the command's namespace index (all
+zeros for a Flush with NSID FFFFFFFFh). The check ends the command instead of
+dispatching it in these cases, first match wins:
 
 .. list-table::
    :header-rows: 1
@@ -58,13 +64,18 @@ in these cases, first match wins:
      - Completes with 07h
    * - SQ not enabled
      - Completes with 08h
+   * - Namespace entry written since the command was validated, or the
+       namespace no longer active (not checked for a Flush with NSID
+       FFFFFFFFh)
+     - Completes with 0Bh
    * - ``ctrl.stop``
      - Dropped without a completion
 
-Such a command goes to the completion stage ahead of validation failures.
-A command waiting in the queue is not started, so an Abort of it always
+Such a command sends its tag and status to the completion stage, which
+takes it in turn with the command ends on ``done`` and reads its context by
+tag. A command waiting in the queue is not started, so an Abort of it always
 succeeds. Two 4,096-bit flop vectors indexed by tag record which tags are
-queued (RAM or check stage) and which of them an Abort has marked, so that
+queued (RAM or prefetch FIFO) and which of them an Abort has marked, so that
 an Abort never searches the RAM. Note that the queue runs in order, so a
 queued command of a deleted SQ completes only when the commands ahead of it
 have left the queue.
@@ -165,8 +176,12 @@ sampled in the decode stage. Verify, Write Zeroes and Flush carry no data,
 so their PRP1 is not checked. PRP2 and SGL descriptors are checked by the
 walker.
 
-Dispatched command
-------------------
+Validated command
+-----------------
+
+The validator's result is a ``cmd_t``. The command table splits a good one
+into three writes: the ``walk_ctx_t`` on ``ctx``, the completion context
+(SQID, CID, namespace, SLBA and key location) and the dispatch queue entry.
 
 .. list-table:: ``cmd_t`` fields
    :header-rows: 1
@@ -194,17 +209,33 @@ Dispatched command
    * - ``nsi``
      - The namespace entry, or all zeros for Flush with NSID FFFFFFFFh
 
-Note that a broadcast Flush is dispatched with ``ns`` 0 and a zero ``nsi``,
-so you tell it apart from a Flush of NSID 1 by the zero ``nsi.nsze`` only if
-namespace 1 is not empty.
+The walker context is written for Read, Write, Compare and Dataset
+Management. Its ``host_meta`` is set when the namespace has metadata and
+PRACT does not strip protection information. The command leaves the
+validator only in a cycle in which the walker takes its context, and the
+walker gives its lane write-backs the port first.
+
+Dispatched command
+------------------
+
+``disp`` carries a ``disp_t``: the ``disp_cmd_t`` held in the dispatch queue
+and the namespace entry ``nsi`` read when the command entered the output
+register. ``disp_cmd_t`` holds ``tag``, ``sqid``, ``opcode``, ``ns``,
+``nlb``, ``fua``, ``deac``, ``pract``, ``prchk``, ``eilbrt``, ``elbat``,
+``elbatm`` and the four DSM fields as in ``cmd_t``, ``slba`` bits 35:0
+(``GLBA_W``), ``ns_epoch``, and ``ns_all``, set for a Flush with NSID
+FFFFFFFFh, whose ``nsi`` is all zeros. Data pointers and CID are not sent, because the walker
+and the completion stage keep their own copies.
 
 Completions
 -----------
 
 A command end on ``done`` is taken in any cycle in which the previous one
-has moved on. Its SQID, CID, namespace and SLBA come from a per-tag context
-RAM written when the command enters the dispatch queue. The completion stage takes command ends and
-validation failures in turn when both wait. It sends ``cpl_t`` with the
+has moved on. Command ends from ``done`` and commands ended in the dispatch
+queue take turns when both wait. Their SQID, CID, namespace and SLBA come
+from a per-tag context RAM written when the command enters the dispatch
+queue. The completion stage takes command ends and validation failures in
+turn when both wait. It sends ``cpl_t`` with the
 status and DW0 of the end (DW0 0 for a validation failure) and, for any
 status other than success, an ``err_rec_t`` with SQID, CID, status,
 namespace and SLBA on ``err``. The two streams are independent, and the tag
@@ -225,8 +256,12 @@ Ports
    * - ``o_tag_free_valid``, ``o_tag_free_sqid``
      - pulse
      - Tag released, with the SQ it belonged to
+   * - ``ctx``
+     - ``walk_ctx_t`` stream out
+     - Walker context of a validated Read, Write, Compare or Dataset
+       Management command
    * - ``disp``
-     - ``cmd_t`` stream out
+     - ``disp_t`` stream out
      - Validated command to the scheduler, from the dispatch queue
    * - ``done``
      - ``done_t`` stream in
@@ -374,8 +409,15 @@ hard reset clears them, and a controller reset does not. Other addresses
 from 0x100 to 0x13F and from 0x3000 to 0x33FF read as zero.
 Reads are answered one cycle after the request. A change to a namespace
 entry or to MDTS applies to commands that reach the decode stage after the
-write, so you must not change an active namespace while commands to it are
-in flight.
+write, and a namespace entry is read again when a command moves to the
+``disp`` output register, so you must not change an active namespace while
+commands to it are in flight. Each entry has an 8-bit count of the writes
+to its words 0x00 to 0x10. The validator takes the count with the entry
+(``ns_epoch`` in ``cmd_t``), and a command whose count has changed when it
+reaches the dispatch queue head completes with Invalid Namespace or Format
+(0Bh) instead of being dispatched, so a write never leaves the walker and the
+scheduler with different formats for one command. A command that waits
+while its entry is written a multiple of 256 times is not caught.
 
 Errors, stop and reset
 ----------------------
@@ -388,7 +430,7 @@ Errors, stop and reset
    * - ``ctrl.stop``
      - SQEs still arriving are taken and checked. Good commands are not
        queued. The dispatch queue stops reading its RAM, and the commands in
-       its check stage are dropped, while the one presented on ``disp``
+       its prefetch FIFO are dropped, while the one presented on ``disp``
        stays valid until taken. Every command end on ``done`` is taken.
        None of these produces a completion, but each releases its key and
        tag and pulses ``o_tag_free_valid``. A completion already presented
@@ -418,8 +460,10 @@ Where requests meet
   cycle later.
 - A command end and a validation failure that reach the completion stage
   together are taken in turn, so neither waits more than one completion.
-- A released tag can be handed out again at once. Its context word is
-  written again when it next enters the dispatch queue.
+- A released tag can be handed out again at once. Its completion context
+  and walker context are written again when it next leaves the validator.
+  A walker lane still holding the old command's state for that tag drops
+  it when the new context is written.
 - An Abort and the command's own end: whichever reaches the completion
   stage first decides. A cancel that the scheduler applies before it
   presents the end gives 07h and NOT_ABORTED = 0. An end presented first

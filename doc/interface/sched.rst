@@ -21,7 +21,7 @@ The unit is built from these blocks.
    * - ``bnv_sched_ctl``
      - Takes commands, splits them into units, keeps 256 command contexts
        (unit count, first error, tag) and reports command ends. Sends the
-       walker context and the Dataset Management job.
+       Dataset Management job.
    * - ``bnv_sched_lookahead``
      - A 128-entry ring of units in issue order. Sends ``TRK_LOOKUP`` for
        Read, Verify and Compare units as they enter the ring, and binds the
@@ -89,11 +89,10 @@ The unit flow depends on the opcode.
      - Slot, ``o_xfer`` of the range list (``nblocks`` 0, ``first_block``
        0), ``i_placed``, ``o_dsm``, ``i_dsm_done``.
 
-The walker context for Read, Compare, Write and Dataset Management is queued
-when the command is taken. A host transfer request is held back while a
-walker context is still queued, so the walker always sees a command's
-context before its first transfer. ``host_meta`` is set when the namespace
-has metadata and PRACT does not strip protection information.
+The command table writes the walker context of a Read, Compare, Write or
+Dataset Management command before the command enters the dispatch queue, so
+the walker holds it before the scheduler takes the command and sends its
+first transfer.
 
 A lookup mask with every block of the unit set (bits above the unit's block
 count are ignored) means that no back-end read is sent. A Read or Compare
@@ -120,8 +119,8 @@ Ports
      - Type
      - Meaning
    * - ``i_disp_*``, ``o_disp_ready``
-     - ``cmd_t`` stream in
-     - One validated command per tag
+     - ``disp_t`` stream in
+     - One validated command per tag, with its namespace entry
    * - ``o_done_*``, ``i_done_ready``
      - ``done_t`` stream out
      - Command end with the first error status, ``dw0`` 0
@@ -138,9 +137,6 @@ Ports
    * - ``o_cancel_valid``, ``o_cancel_slot``
      - pulse
      - Cancel the host transfer of a Read unit after a watchdog timeout
-   * - ``o_ctx_*``, ``i_ctx_ready``
-     - ``walk_ctx_t`` stream out
-     - Walker context, one per data-carrying command
    * - ``o_xfer_*``, ``i_xfer_ready``
      - ``xfer_req_t`` stream out
      - One host transfer request per unit that moves host data

@@ -55,7 +55,8 @@ Ports
      - Only ``stop`` and ``clear`` are used
    * - ``i_ctx_*``, ``o_ctx_ready``
      - ``walk_ctx_t`` stream in
-     - Walk context of one command, written once at dispatch
+     - Walk context of one command, written once by the command table when
+       it validates the command
    * - ``i_xfer_*``, ``o_xfer_ready``
      - ``xfer_req_t`` stream in
      - One unit: tag, slot, direction, first block and block count

@@ -17,7 +17,7 @@ from env.latency import percentile
 from env.streams import BE_READ, BE_WRITE
 from model import (ABORT_SQ_DELETED, CID_CONFLICT, DATA_XFER_ERROR, INTERNAL_ERROR, UNRECOVERED_READ, WRITE_FAULT,
                    DEALLOCATED, DSM_CONFLICT, DSM_READ_ONLY, DSM_SIZE_LIMIT, GUARD_ERROR,
-                   INVALID_FIELD, LBA_OUT_OF_RANGE, OP_COMPARE, OP_FLUSH, OP_READ, OP_VERIFY,
+                   INVALID_FIELD, INVALID_NAMESPACE, LBA_OUT_OF_RANGE, OP_COMPARE, OP_FLUSH, OP_READ, OP_VERIFY,
                    OP_WRITE, OP_WRITE_ZEROES, SUCCESS, Sqe, dsm_sqe, make_pi, rw_sqe, status_name)
 
 BITMAP_BASE = 0x1000_0000
@@ -1291,6 +1291,54 @@ class QueuedAbortTest(AbortBase):
         late = [e for e in done if cqe is not None and e.completed > cqe.cycle]
         self.check(not late, f"{len(late)} CQEs of SQ 2 after its deletion was reported")
         await self.wait_done(60_000, ahead)
+        self.sb.final_check()
+
+
+# A namespace entry written while commands to it wait in the dispatch queue
+@pyuvm.test()
+class NamespaceRewriteTest(QueuedAbortTest):
+    config = dict(watchdog=300_000)
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=512)
+        await self.fw.read_error_log()
+
+        self.info("500 flushes of NSID 1, more than the scheduler has contexts, all fetched")
+        exps = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(500)]
+        for exp in exps:
+            exp.alt_status = {INVALID_NAMESPACE}
+        await self.ring(1)
+        start = self.now
+        head = 0
+        while self.now - start < 5000:
+            head = await self.sq_head(1)
+            if head == 500:
+                break
+            await self.cycles(32)
+        self.check(head == 500, f"SQ 1 head {head} with 500 flushes rung, expected every SQE fetched")
+
+        self.info("namespace 1 written again with its own values")
+        written = self.now
+        await self.fw.program_namespace(self.namespaces[1])
+        await self.wait_done(60_000, exps)
+        done = [e for e in exps if e.completed is not None]
+        changed = [e for e in done if e.cqe.status == INVALID_NAMESPACE]
+        self.info("%d of 500 flushes completed, %d with 0Bh", len(done), len(changed))
+        self.check(len(done) == 500, f"{500 - len(done)} flushes have no CQE")
+        self.check(len(changed) >= 100, f"only {len(changed)} queued flushes ended with 0Bh")
+        early = [e for e in changed if e.completed < written]
+        self.check(not early, f"{len(early)} flushes ended with 0Bh before the namespace was written")
+        records = [r for r in await self.fw.read_error_log() if r["sqid"] == 1]
+        wanted = {e.cid for e in changed}
+        stray = [r for r in records if (r["sct"], r["sc"]) != INVALID_NAMESPACE or r["cid"] not in wanted
+                 or r["ns"] != 0]
+        self.check(not stray, f"{len(stray)} error log records do not match a 0Bh completion of namespace 1")
+        self.check(len(records) == min(16, len(wanted)), f"error log holds {len(records)} records of SQ 1, "
+                   f"expected the newest {min(16, len(wanted))}")
+
+        self.info("reads and writes of namespace 1 after the write")
+        await self.rw(1, "w", 1, 64, 8)
+        await self.rw(1, "r", 1, 64, 8)
         self.sb.final_check()
 
 

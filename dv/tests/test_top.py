@@ -172,6 +172,7 @@ ORDER = [
     "AbortTest",
     "AbortRandomTest",
     "QueuedAbortTest",
+    "NamespaceRewriteTest",
 ]
 
 # Long tests of any list and unit testbenches start before all others, longest first, because

@@ -4,8 +4,6 @@ module bnv_cmd_queue
   import bnv_pkg::*;
 #(
     parameter  int unsigned DEPTH = NUM_TAGS,
-    parameter  int unsigned SET_W = 10,
-    parameter  int unsigned WAY_W = 3,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned CNT_W = PTR_W + 1
 ) (
@@ -15,26 +13,24 @@ module bnv_cmd_queue
     input logic i_stop,
 
     // Validated commands
-    input  logic             i_push_valid,
-    output logic             o_push_ready,
-    input  cmd_t             i_push_cmd,
-    input  logic             i_push_keyed,
-    input  logic [SET_W-1:0] i_push_set,
-    input  logic [WAY_W-1:0] i_push_way,
+    input  logic      i_push_valid,
+    output logic      o_push_ready,
+    input  disp_cmd_t i_push,
+
+    // Namespace table
+    input ns_info_t i_nsi[NUM_NS],
+    input epoch_t i_epoch[NUM_NS],
+    input logic [NUM_NS-1:0] i_active,
 
     // Dispatch to the scheduler
-    output logic o_disp_valid,
-    input  logic i_disp_ready,
-    output cmd_t o_disp,
+    output logic  o_disp_valid,
+    input  logic  i_disp_ready,
+    output disp_t o_disp,
 
     // Commands ended in the queue
-    output logic                o_fail_valid,
-    input  logic                i_fail_ready,
-    output cmd_t                o_fail_cmd,
-    output status_t             o_fail_status,
-    output logic                o_fail_keyed,
-    output logic    [SET_W-1:0] o_fail_set,
-    output logic    [WAY_W-1:0] o_fail_way,
+    output logic  o_fail_valid,
+    input  logic  i_fail_ready,
+    output done_t o_fail,
 
     // SQ state
     input logic [NUM_QUEUES-1:0] i_sq_enabled,
@@ -48,69 +44,76 @@ module bnv_cmd_queue
     output logic o_idle
 );
 
-  typedef struct packed {
-    cmd_t             cmd;
-    logic             keyed;
-    logic [SET_W-1:0] set;
-    logic [WAY_W-1:0] way;
-  } entry_t;
+  // The RAM read takes a cycle, so a read is issued only while the prefetch FIFO has room
+  // for it and for the read already in flight. Three entries keep one read a cycle with
+  // registered counts, and a fourth takes an entry that finds the RAM empty.
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_CREDIT = 3;
+  localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   // Queue RAM
-  logic   [PTR_W-1:0] wr_ptr_r;
-  logic   [PTR_W-1:0] rd_ptr_r;
-  logic   [CNT_W-1:0] count_r;
-  logic               push;
-  logic               bypass;
-  logic               ram_push;
-  logic               read_issue;
-  logic               read_pend_r;
-  entry_t             push_entry;
-  entry_t             ram_rdata;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic push;
+  logic direct;
+  logic prefetch_push;
+  logic ram_push;
+  logic read_issue;
+  logic read_pend_r;
+  disp_cmd_t ram_rdata;
 
-  // Check stage
-  logic               check_valid_r;
-  entry_t             check_r;
-  logic               check_move;
-  logic               check_aborted;
-  logic               check_sq_gone;
-  logic               check_fail;
+  // Prefetch FIFO and head check
+  logic fifo_in_valid;
+  disp_cmd_t fifo_in;
+  logic fifo_in_ready;
+  logic head_valid;
+  disp_cmd_t head;
+  logic [PREFETCH_CNT_W-1:0] fifo_count;
+  logic head_pop;
+  logic head_aborted;
+  logic head_sq_gone;
+  logic head_ns_changed;
+  logic push_ns_changed;
+  logic head_fail;
 
   // Output to the scheduler
-  logic               out_valid_r;
-  cmd_t               out_cmd_r;
-  logic               out_free;
+  logic out_valid_r;
+  disp_t out_r;
+  logic out_free;
+  logic out_load;
+  disp_cmd_t out_cmd;
 
-  // Tags in the RAM or the check stage, and their Abort marks
-  logic   [DEPTH-1:0] queued_r;
-  logic   [DEPTH-1:0] aborted_r;
-  logic               probe_hit;
+  // Tags in the RAM or the prefetch FIFO, and their Abort marks
+  logic [DEPTH-1:0] queued_r;
+  logic [DEPTH-1:0] aborted_r;
+  logic probe_hit;
 
   assign push = i_push_valid && o_push_ready;
-
-  // Pass a command straight to the output register when nothing waits ahead of it
-  assign bypass = push && (count_r == '0) && !read_pend_r && !check_valid_r && out_free && !i_stop;
-  assign ram_push = push && !bypass;
   assign o_push_ready = rst_n && (count_r != CNT_W'(DEPTH));
 
-  always_comb begin
-    push_entry.cmd   = i_push_cmd;
-    push_entry.keyed = i_push_keyed;
-    push_entry.set   = i_push_set;
-    push_entry.way   = i_push_way;
-  end
+  // Pass a command straight to the output register when nothing waits ahead of it, else
+  // into the prefetch FIFO while the RAM is empty, else into the RAM
+  assign out_free = !out_valid_r || i_disp_ready;
+  assign direct = push && (count_r == '0) && !read_pend_r && !head_valid && out_free &&
+                  !i_stop && !push_ns_changed;
+  assign prefetch_push = push && !direct && (count_r == '0) && !read_pend_r && fifo_in_ready;
+  assign ram_push = push && !direct && !prefetch_push;
 
-  // Read the next entry once the check stage will be free. Reads stop while the controller
-  // stops, and the entries left in the RAM are discarded by the controller reset.
-  assign read_issue = (count_r != '0) && !i_stop && !read_pend_r && (!check_valid_r || check_move);
+  // Read the next entry while the FIFO has room. Reads stop while the controller stops,
+  // and the entries left in the RAM are discarded by the controller reset.
+  assign read_issue = (count_r != '0) && !i_stop &&
+                      ((PREFETCH_CNT_W + 1)'(fifo_count) + (PREFETCH_CNT_W + 1)'(read_pend_r) <
+                       (PREFETCH_CNT_W + 1)'(PREFETCH_CREDIT));
 
   bnv_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(disp_cmd_t))
   ) u_ram (
       .clk    (clk),
       .i_we   (ram_push),
       .i_waddr(wr_ptr_r),
-      .i_wdata(push_entry),
+      .i_wdata(i_push),
       .i_re   (read_issue),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata)
@@ -134,52 +137,63 @@ module bnv_cmd_queue
     end
   end
 
-  // Check the entry for an Abort mark or a deleted SQ
-  assign check_aborted = aborted_r[check_r.cmd.tag];
-  assign check_sq_gone = (check_r.cmd.sqid < QID_W'(NUM_QUEUES)) ?
-                         !i_sq_enabled[check_r.cmd.sqid] : 1'b0;
-  assign check_fail = check_aborted || check_sq_gone || i_stop;
-  assign out_free = !out_valid_r || i_disp_ready;
-  assign check_move = check_valid_r && (check_fail ? i_fail_ready : out_free);
+  // Fill the prefetch FIFO from the RAM or from an entry that found the RAM empty
+  assign fifo_in_valid = read_pend_r || prefetch_push;
+  assign fifo_in = read_pend_r ? ram_rdata : i_push;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_clear) begin
-      check_valid_r <= 1'b0;
-    end else if (read_pend_r) begin
-      check_valid_r <= 1'b1;
-    end else if (check_move) begin
-      check_valid_r <= 1'b0;
-    end
-  end
+  bnv_fifo #(
+      .WIDTH($bits(disp_cmd_t)),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_clear),
+      .i_valid(fifo_in_valid),
+      .o_ready(fifo_in_ready),
+      .i_data (fifo_in),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(fifo_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (read_pend_r) begin
-      check_r <= ram_rdata;
-    end
-  end
+  // Check the head for an Abort mark, a deleted SQ or a namespace entry written since the
+  // command was validated. The namespace entry is read again below, so a command whose entry
+  // changed would see two different formats in the walker and the scheduler.
+  assign head_aborted = aborted_r[head.tag];
+  assign head_sq_gone = (head.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[head.sqid] : 1'b0;
+  assign head_ns_changed = !head.ns_all &&
+                           ((i_epoch[head.ns] != head.ns_epoch) || !i_active[head.ns]);
+  assign push_ns_changed = !i_push.ns_all &&
+                           ((i_epoch[i_push.ns] != i_push.ns_epoch) || !i_active[i_push.ns]);
+  assign head_fail = head_aborted || head_sq_gone || head_ns_changed || i_stop;
+  assign head_pop = head_valid && (head_fail ? i_fail_ready : out_free);
 
-  assign o_fail_valid = check_valid_r && check_fail;
-  assign o_fail_cmd   = check_r.cmd;
-  assign o_fail_keyed = check_r.keyed;
-  assign o_fail_set   = check_r.set;
-  assign o_fail_way   = check_r.way;
+  assign o_fail_valid = head_valid && head_fail;
+  assign o_fail.tag = head.tag;
+  assign o_fail.dw0 = '0;
 
   // An aborted command keeps 07h even if its SQ is deleted later, because Abort has answered
   always_comb begin
-    if (check_aborted) begin
-      o_fail_status = ST_ABORT_REQ;
-    end else if (check_sq_gone) begin
-      o_fail_status = ST_ABORT_SQ_DEL;
+    if (head_aborted) begin
+      o_fail.status = ST_ABORT_REQ;
+    end else if (head_sq_gone) begin
+      o_fail.status = ST_ABORT_SQ_DEL;
+    end else if (head_ns_changed) begin
+      o_fail.status = ST_INVALID_NS;
     end else begin
-      o_fail_status = ST_SUCCESS;
+      o_fail.status = ST_SUCCESS;
     end
   end
 
-  // Present the command to the scheduler
+  // Present the command to the scheduler with its namespace entry
+  assign out_load = direct || (head_pop && !head_fail);
+  assign out_cmd  = direct ? i_push : head;
+
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       out_valid_r <= 1'b0;
-    end else if ((check_move && !check_fail) || bypass) begin
+    end else if (out_load) begin
       out_valid_r <= 1'b1;
     end else if (i_disp_ready) begin
       out_valid_r <= 1'b0;
@@ -187,20 +201,19 @@ module bnv_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    if (bypass) begin
-      out_cmd_r <= i_push_cmd;
-    end else if (check_move && !check_fail) begin
-      out_cmd_r <= check_r.cmd;
+    if (out_load) begin
+      out_r.cmd <= out_cmd;
+      out_r.nsi <= out_cmd.ns_all ? '0 : i_nsi[out_cmd.ns];
     end
   end
 
   assign o_disp_valid = out_valid_r;
-  assign o_disp = out_cmd_r;
+  assign o_disp = out_r;
 
-  // Mark an Abort of a queued command. A command leaving the check stage in this cycle is
-  // missed here and found by the scheduler's own probe.
+  // Mark an Abort of a queued command. A command leaving the head in this cycle is missed
+  // here and found by the scheduler's own probe.
   assign probe_hit = i_probe_valid && queued_r[i_probe_tag] &&
-                     !(check_move && (check_r.cmd.tag == i_probe_tag));
+                     !(head_pop && (head.tag == i_probe_tag));
   assign o_probe_hit = probe_hit;
 
   always_ff @(posedge clk) begin
@@ -208,13 +221,12 @@ module bnv_cmd_queue
       queued_r  <= '0;
       aborted_r <= '0;
     end else begin
-      if (ram_push) begin
-        queued_r[i_push_cmd.tag]  <= 1'b1;
-        aborted_r[i_push_cmd.tag] <= 1'b0;
+      if (push && !direct) begin
+        queued_r[i_push.tag] <= 1'b1;
       end
-      if (check_move) begin
-        queued_r[check_r.cmd.tag]  <= 1'b0;
-        aborted_r[check_r.cmd.tag] <= 1'b0;
+      if (head_pop) begin
+        queued_r[head.tag]  <= 1'b0;
+        aborted_r[head.tag] <= 1'b0;
       end
       if (probe_hit) begin
         aborted_r[i_probe_tag] <= 1'b1;
@@ -222,7 +234,7 @@ module bnv_cmd_queue
     end
   end
 
-  assign o_idle = !read_pend_r && !check_valid_r && !out_valid_r && ((count_r == '0) || i_stop);
+  assign o_idle = !read_pend_r && !head_valid && !out_valid_r && ((count_r == '0) || i_stop);
 
 `ifndef SYNTHESIS
   a_count_bound :
@@ -231,13 +243,18 @@ module bnv_cmd_queue
   assert property (@(posedge clk) disable iff (!rst_n)
                    PTR_W'(wr_ptr_r - rd_ptr_r) == PTR_W'(count_r));
   a_push_new_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) push |-> !queued_r[i_push.tag]);
+  a_read_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) read_pend_r |-> fifo_in_ready);
+  a_fill_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_pend_r && prefetch_push));
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) direct |-> !head_valid);
+  a_head_queued :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   push |-> !queued_r[i_push_cmd.tag]);
-  a_bypass_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !(check_move && !check_fail));
-  a_check_queued :
-  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   check_valid_r |-> queued_r[check_r.cmd.tag]);
+                   head_valid |-> queued_r[head.tag]);
+  a_aborted_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) (aborted_r & ~queued_r) == '0);
   a_disp_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    o_disp_valid && !i_disp_ready |=> o_disp_valid && $stable(
@@ -245,8 +262,8 @@ module bnv_cmd_queue
   ));
   a_fail_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear || i_stop)
-                   o_fail_valid && !i_fail_ready && check_aborted |=> o_fail_valid &&
-                   (o_fail_status == ST_ABORT_REQ));
+                   o_fail_valid && !i_fail_ready && head_aborted |=> o_fail_valid &&
+                   (o_fail.status == ST_ABORT_REQ));
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_push_ready);
 `endif

@@ -31,10 +31,15 @@ module bnv_cmd_table
     output logic o_tag_free_valid,
     output logic [QID_W-1:0] o_tag_free_sqid,
 
+    // Walker context
+    output logic      o_walk_ctx_valid,
+    input  logic      i_walk_ctx_ready,
+    output walk_ctx_t o_walk_ctx,
+
     // Dispatch
-    output logic o_disp_valid,
-    input  logic i_disp_ready,
-    output cmd_t o_disp,
+    output logic  o_disp_valid,
+    input  logic  i_disp_ready,
+    output disp_t o_disp,
 
     // Command end
     input  logic  i_done_valid,
@@ -71,6 +76,7 @@ module bnv_cmd_table
 
   // Namespace table
   ns_info_t ns_info[NUM_NS];
+  epoch_t ns_epoch[NUM_NS];
   logic [NUM_NS-1:0] ns_active;
   logic [3:0] mdts;
 
@@ -101,31 +107,27 @@ module bnv_cmd_table
   logic [SET_W-1:0] check_set;
   logic [WAY_W-1:0] check_way;
   logic route_dispatch;
+  logic data_cmd;
   logic push_valid;
   logic push_ready;
   logic push;
+  disp_cmd_t push_cmd;
   logic check_fail_valid;
   logic check_fail_ready;
 
   // Dispatch queue
   logic queue_fail_valid;
   logic queue_fail_ready;
-  cmd_t queue_fail_cmd;
-  status_t queue_fail_status;
-  logic queue_fail_keyed;
-  logic [SET_W-1:0] queue_fail_set;
-  logic [WAY_W-1:0] queue_fail_way;
+  done_t queue_fail;
   logic queue_probe_hit;
   logic queue_idle;
 
-  // Failed commands to the completion stage
-  logic fail_valid;
-  logic fail_ready;
-  cmd_t fail_cmd;
-  status_t fail_status;
-  logic fail_keyed;
-  logic [SET_W-1:0] fail_set;
-  logic [WAY_W-1:0] fail_way;
+  // Command ends from the scheduler and the queue
+  logic end_valid;
+  logic end_ready;
+  done_t end_data;
+  logic end_queue_first_r;
+  logic end_take_queue;
 
   // Releases
   logic release_valid;
@@ -163,6 +165,7 @@ module bnv_cmd_table
       .o_cfg_rd_valid(o_cfg_rd_valid),
       .o_cfg_rd_data (ns_rd_data),
       .o_nsi         (ns_info),
+      .o_epoch       (ns_epoch),
       .o_active      (ns_active),
       .o_mdts        (mdts)
   );
@@ -251,6 +254,7 @@ module bnv_cmd_table
       .i_set        (key_set),
       .i_way        (key_way),
       .i_nsi        (ns_info),
+      .i_epoch      (ns_epoch),
       .i_active     (ns_active),
       .i_mdts       (mdts),
       .i_sq_enabled (i_sq_enabled),
@@ -267,17 +271,64 @@ module bnv_cmd_table
       .o_busy       (check_busy)
   );
 
-  // Queue good commands for the scheduler, and drop them while the controller stops
+  // Queue good commands for the scheduler, and drop them while the controller stops. A good
+  // command writes its walker context, its completion context and its queue entry in the
+  // same cycle, so each unit's fields are stored once and before the command can dispatch.
   assign route_dispatch = (check_status == ST_SUCCESS) && !i_ctrl.stop;
-  assign push_valid = check_valid && route_dispatch;
+  assign data_cmd = (check_cmd.opcode == OPC_READ) || (check_cmd.opcode == OPC_WRITE) ||
+                    (check_cmd.opcode == OPC_COMPARE) || (check_cmd.opcode == OPC_DSM);
+  assign push_valid = check_valid && route_dispatch && (!data_cmd || i_walk_ctx_ready);
   assign push = push_valid && push_ready;
-  assign check_fail_valid = check_valid && !route_dispatch;
-  assign check_ready_out = route_dispatch ? push_ready : check_fail_ready;
+  assign check_ready_out = route_dispatch ? (push_ready && (!data_cmd || i_walk_ctx_ready)) :
+                           check_fail_ready;
+
+  // Offer the walker context of every good data command, and hold a command dropped by a stop
+  // until the walker takes its context, so that the offer is never withdrawn. The dispatch
+  // queue cannot be full here, because it holds fewer commands than there are tags.
+  assign o_walk_ctx_valid = check_valid && (check_status == ST_SUCCESS) && data_cmd;
+  assign check_fail_valid = check_valid && !route_dispatch &&
+                            (!o_walk_ctx_valid || i_walk_ctx_ready);
+
+  always_comb begin
+    o_walk_ctx.tag = check_cmd.tag;
+    o_walk_ctx.psdt = check_cmd.psdt;
+    o_walk_ctx.dptr1 = check_cmd.dptr1;
+    o_walk_ctx.dptr2 = check_cmd.dptr2;
+    o_walk_ctx.mptr = check_cmd.mptr;
+    o_walk_ctx.lbads4k = check_cmd.nsi.lbads4k;
+    o_walk_ctx.host_meta = check_cmd.nsi.meta8 &&
+                           !(check_cmd.pract && (check_cmd.nsi.pi_type != 2'd0));
+    o_walk_ctx.ext_lba = check_cmd.nsi.ext_lba;
+    o_walk_ctx.nlb = check_cmd.nlb;
+    o_walk_ctx.dsm = (check_cmd.opcode == OPC_DSM);
+    o_walk_ctx.dsm_nr = check_cmd.dsm_nr;
+  end
+
+  // Keep the fields the scheduler reads at dispatch
+  always_comb begin
+    push_cmd.tag = check_cmd.tag;
+    push_cmd.sqid = check_cmd.sqid;
+    push_cmd.opcode = check_cmd.opcode;
+    push_cmd.ns = check_cmd.ns;
+    push_cmd.ns_all = (check_cmd.opcode == OPC_FLUSH) && (check_cmd.nsi == '0);
+    push_cmd.ns_epoch = check_cmd.ns_epoch;
+    push_cmd.slba = check_cmd.slba[GLBA_W-1:0];
+    push_cmd.nlb = check_cmd.nlb;
+    push_cmd.fua = check_cmd.fua;
+    push_cmd.deac = check_cmd.deac;
+    push_cmd.pract = check_cmd.pract;
+    push_cmd.prchk = check_cmd.prchk;
+    push_cmd.eilbrt = check_cmd.eilbrt;
+    push_cmd.elbat = check_cmd.elbat;
+    push_cmd.elbatm = check_cmd.elbatm;
+    push_cmd.dsm_nr = check_cmd.dsm_nr;
+    push_cmd.dsm_ad = check_cmd.dsm_ad;
+    push_cmd.dsm_idw = check_cmd.dsm_idw;
+    push_cmd.dsm_idr = check_cmd.dsm_idr;
+  end
 
   bnv_cmd_queue #(
-      .DEPTH(NUM_TAGS),
-      .SET_W(SET_W),
-      .WAY_W(WAY_W)
+      .DEPTH(NUM_TAGS)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -285,20 +336,16 @@ module bnv_cmd_table
       .i_stop       (i_ctrl.stop),
       .i_push_valid (push_valid),
       .o_push_ready (push_ready),
-      .i_push_cmd   (check_cmd),
-      .i_push_keyed (check_keyed),
-      .i_push_set   (check_set),
-      .i_push_way   (check_way),
+      .i_push       (push_cmd),
+      .i_nsi        (ns_info),
+      .i_epoch      (ns_epoch),
+      .i_active     (ns_active),
       .o_disp_valid (o_disp_valid),
       .i_disp_ready (i_disp_ready),
       .o_disp       (o_disp),
       .o_fail_valid (queue_fail_valid),
       .i_fail_ready (queue_fail_ready),
-      .o_fail_cmd   (queue_fail_cmd),
-      .o_fail_status(queue_fail_status),
-      .o_fail_keyed (queue_fail_keyed),
-      .o_fail_set   (queue_fail_set),
-      .o_fail_way   (queue_fail_way),
+      .o_fail       (queue_fail),
       .i_sq_enabled (i_sq_enabled),
       .i_probe_valid(probe_valid),
       .i_probe_tag  (probe_tag),
@@ -306,24 +353,19 @@ module bnv_cmd_table
       .o_idle       (queue_idle)
   );
 
-  // Give commands ended in the queue the completion stage ahead of validation failures
-  assign fail_valid = queue_fail_valid || check_fail_valid;
-  assign queue_fail_ready = fail_ready;
-  assign check_fail_ready = fail_ready && !queue_fail_valid;
+  // Merge commands ended in the queue with the scheduler's ends, taking turns when both wait.
+  // Both read the completion context by tag.
+  assign end_take_queue = queue_fail_valid && (!i_done_valid || end_queue_first_r);
+  assign end_valid = queue_fail_valid || i_done_valid;
+  assign end_data = end_take_queue ? queue_fail : i_done;
+  assign queue_fail_ready = end_take_queue && end_ready;
+  assign o_done_ready = !end_take_queue && end_ready;
 
-  always_comb begin
-    if (queue_fail_valid) begin
-      fail_cmd    = queue_fail_cmd;
-      fail_status = queue_fail_status;
-      fail_keyed  = queue_fail_keyed;
-      fail_set    = queue_fail_set;
-      fail_way    = queue_fail_way;
-    end else begin
-      fail_cmd    = check_cmd;
-      fail_status = check_status;
-      fail_keyed  = check_keyed;
-      fail_set    = check_set;
-      fail_way    = check_way;
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      end_queue_first_r <= 1'b0;
+    end else if (end_valid && end_ready) begin
+      end_queue_first_r <= !end_take_queue;
     end
   end
 
@@ -342,16 +384,16 @@ module bnv_cmd_table
       .i_ctx_keyed    (check_keyed),
       .i_ctx_set      (check_set),
       .i_ctx_way      (check_way),
-      .i_fail_valid   (fail_valid),
-      .o_fail_ready   (fail_ready),
-      .i_fail_cmd     (fail_cmd),
-      .i_fail_status  (fail_status),
-      .i_fail_keyed   (fail_keyed),
-      .i_fail_set     (fail_set),
-      .i_fail_way     (fail_way),
-      .i_done_valid   (i_done_valid),
-      .o_done_ready   (o_done_ready),
-      .i_done         (i_done),
+      .i_fail_valid   (check_fail_valid),
+      .o_fail_ready   (check_fail_ready),
+      .i_fail_cmd     (check_cmd),
+      .i_fail_status  (check_status),
+      .i_fail_keyed   (check_keyed),
+      .i_fail_set     (check_set),
+      .i_fail_way     (check_way),
+      .i_done_valid   (end_valid),
+      .o_done_ready   (end_ready),
+      .i_done         (end_data),
       .o_cpl_valid    (o_cpl_valid),
       .i_cpl_ready    (i_cpl_ready),
       .o_cpl          (o_cpl),
@@ -388,10 +430,10 @@ module bnv_cmd_table
       .i_key_tag         (abort_tag),
       .o_query_tag       (query_tag),
       .i_query_hit       (query_hit),
-      .i_fail_end_valid  (fail_valid && fail_ready),
-      .i_fail_end_tag    (fail_cmd.tag),
-      .i_done_end_valid  (i_done_valid && o_done_ready),
-      .i_done_end_tag    (i_done.tag),
+      .i_fail_end_valid  (check_fail_valid && check_fail_ready),
+      .i_fail_end_tag    (check_cmd.tag),
+      .i_done_end_valid  (end_valid && end_ready),
+      .i_done_end_tag    (end_data.tag),
       .o_probe_valid     (probe_valid),
       .o_probe_tag       (probe_tag),
       .i_probe_hit       (probe_hit),
@@ -446,6 +488,17 @@ module bnv_cmd_table
   ));
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_sqe_ready);
+  a_walk_ctx_with_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_walk_ctx_valid && i_walk_ctx_ready && !i_ctrl.stop |-> push);
+  a_walk_ctx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   o_walk_ctx_valid && !i_walk_ctx_ready |=> o_walk_ctx_valid && $stable(
+      o_walk_ctx
+  ));
+  a_data_push_with_walk_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push && data_cmd |-> o_walk_ctx_valid && i_walk_ctx_ready);
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ module bnv_ns_table
 
     // Table contents
     output ns_info_t o_nsi[NUM_NS],
+    output epoch_t o_epoch[NUM_NS],
     output logic [NUM_NS-1:0] o_active,
     output logic [3:0] o_mdts
 );
@@ -41,6 +42,9 @@ module bnv_ns_table
   logic                  rd_val;
   logic [      NS_W-1:0] rd_ns;
   logic [CFG_DATA_W-1:0] rd_value;
+
+  // Entry write counts
+  logic [NS_EPOCH_W-1:0] epoch_r  [NUM_NS];
 
   assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
   assign wr_ns = i_cfg_wr.addr[9:5];
@@ -91,6 +95,18 @@ module bnv_ns_table
     end
   end
 
+  // Count writes to each entry, so that a queued command can tell that its entry changed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_NS; n++) begin
+        epoch_r[n] <= '0;
+      end
+    end else if (wr_entry && (wr_field <= 3'd4)) begin
+      epoch_r[wr_ns] <= epoch_r[wr_ns] + 1'b1;
+    end
+  end
+
+  assign o_epoch = epoch_r;
   assign o_active = active_r;
   assign o_mdts = mdts_r;
 

@@ -24,6 +24,7 @@ module bnv_validator
 
     // Namespace table and settings
     input ns_info_t i_nsi[NUM_NS],
+    input epoch_t i_epoch[NUM_NS],
     input logic [NUM_NS-1:0] i_active,
     input logic [3:0] i_mdts,
     input logic [NUM_QUEUES-1:0] i_sq_enabled,
@@ -99,6 +100,7 @@ module bnv_validator
   logic                 b_mdts_cmd_r;
   logic     [ NS_W-1:0] b_ns_r;
   ns_info_t             b_nsi_r;
+  epoch_t               b_epoch_r;
   logic     [     32:0] b_end_low_r;
   logic     [     31:0] b_slba_high_r;
   logic     [     32:0] b_slba_high_inc_r;
@@ -241,6 +243,7 @@ module bnv_validator
       b_mdts_cmd_r <= a_mdts_cmd;
       b_ns_r <= a_ns;
       b_nsi_r <= a_flush_all ? '0 : i_nsi[a_ns];
+      b_epoch_r <= i_epoch[a_ns];
       b_end_low_r <= {1'b0, a_dw10_r} + {17'b0, a_nlb_r} + 33'd1;
       b_slba_high_r <= a_dw11_r;
       b_slba_high_inc_r <= {1'b0, a_dw11_r} + 33'd1;
@@ -346,6 +349,8 @@ module bnv_validator
       b_cmd.dsm_idw = b_dw11_r[1];
       b_cmd.dsm_idr = b_dw11_r[0];
     end
+
+    b_cmd.ns_epoch = b_epoch_r;
   end
 
   always_ff @(posedge clk) begin

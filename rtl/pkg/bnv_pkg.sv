@@ -22,6 +22,7 @@ package bnv_pkg;
   localparam int unsigned NLB_W = 16;
   localparam int unsigned GLBA_W = 36;
   localparam int unsigned NSZE_W = 40;
+  localparam int unsigned NS_EPOCH_W = 8;
   localparam int unsigned UNIT_BLOCKS = 8;
   localparam int unsigned UNIT_MASK_W = 8;
   localparam int unsigned UNIT_CNT_W = 4;
@@ -164,7 +165,10 @@ package bnv_pkg;
     logic              dulbe;
   } ns_info_t;
 
-  // Validated command, dispatched once per tag
+  // Count of writes to a namespace entry
+  typedef logic [NS_EPOCH_W-1:0] epoch_t;
+
+  // Validated command at the validator output
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [QID_W-1:0] sqid;
@@ -189,7 +193,38 @@ package bnv_pkg;
     logic             dsm_idw;
     logic             dsm_idr;
     ns_info_t         nsi;
+    epoch_t           ns_epoch;
   } cmd_t;
+
+  // Fields the scheduler reads at dispatch, one dispatch queue entry. Only the low
+  // GLBA_W bits of SLBA are kept, because the scheduler adds them to the namespace base.
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [QID_W-1:0]  sqid;
+    logic [7:0]        opcode;
+    logic [NS_W-1:0]   ns;
+    logic              ns_all;
+    epoch_t            ns_epoch;
+    logic [GLBA_W-1:0] slba;
+    logic [NLB_W-1:0]  nlb;
+    logic              fua;
+    logic              deac;
+    logic              pract;
+    logic [2:0]        prchk;
+    logic [31:0]       eilbrt;
+    logic [15:0]       elbat;
+    logic [15:0]       elbatm;
+    logic [7:0]        dsm_nr;
+    logic              dsm_ad;
+    logic              dsm_idw;
+    logic              dsm_idr;
+  } disp_cmd_t;
+
+  // Dispatched command with the namespace entry read at the dispatch queue output
+  typedef struct packed {
+    disp_cmd_t cmd;
+    ns_info_t  nsi;
+  } disp_t;
 
   // Completion record for the completion engine
   typedef struct packed {
@@ -331,7 +366,7 @@ package bnv_pkg;
     logic [QID_W-1:0]       index;
   } cpl_wr_t;
 
-  // Walker context written at dispatch
+  // Walker context written when the command is validated
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [1:0]       psdt;

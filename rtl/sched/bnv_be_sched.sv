@@ -24,7 +24,7 @@ module bnv_be_sched
     // Commands
     input  logic  i_disp_valid,
     output logic  o_disp_ready,
-    input  cmd_t  i_disp,
+    input  disp_t i_disp,
     output logic  o_done_valid,
     input  logic  i_done_ready,
     output done_t o_done,
@@ -50,9 +50,6 @@ module bnv_be_sched
     output logic [SLOT_W-1:0] o_cancel_slot,
 
     // Walker
-    output logic o_ctx_valid,
-    input logic i_ctx_ready,
-    output walk_ctx_t o_ctx,
     output logic o_xfer_valid,
     input logic i_xfer_ready,
     output xfer_req_t o_xfer,
@@ -153,7 +150,6 @@ module bnv_be_sched
   logic [CTX_W-1:0] dsm_req_ctx;
   logic [TAG_W-1:0] ctx_tag[CTX_NUM];
   logic ctl_idle;
-  logic ctx_pending;
 
   // Lookahead and bind
   logic lk_valid;
@@ -241,10 +237,6 @@ module bnv_be_sched
       .i_sq_enabled    (i_sq_enabled),
       .i_bind_valid    (bind_valid && !bind_rec.drain),
       .i_bind_ctx      (bind_rec.ctx),
-      .o_ctx_valid     (o_ctx_valid),
-      .i_ctx_ready     (i_ctx_ready),
-      .o_ctx           (o_ctx),
-      .o_ctx_pending   (ctx_pending),
       .o_unit_valid    (unit_valid),
       .i_unit_ready    (unit_ready),
       .o_unit          (unit),
@@ -289,7 +281,6 @@ module bnv_be_sched
       .o_bind        (bind_rec),
       .o_bind_dp     (bind_dp),
       .o_bind_trk    (bind_trk),
-      .i_ctx_pending (ctx_pending),
       .o_xfer_valid  (o_xfer_valid),
       .i_xfer_ready  (i_xfer_ready),
       .o_xfer        (o_xfer),

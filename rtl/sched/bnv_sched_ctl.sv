@@ -16,19 +16,13 @@ module bnv_sched_ctl
     // Commands
     input  logic  i_disp_valid,
     output logic  o_disp_ready,
-    // Queue identifiers stay with the command table
+    // The namespace size is checked by the validator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_t  i_disp,
+    input  disp_t i_disp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic  o_done_valid,
     input  logic  i_done_ready,
     output done_t o_done,
-
-    // Walker context
-    output logic      o_ctx_valid,
-    input  logic      i_ctx_ready,
-    output walk_ctx_t o_ctx,
-    output logic      o_ctx_pending,
 
     // Units to the lookahead stage
     output logic  o_unit_valid,
@@ -69,8 +63,6 @@ module bnv_sched_ctl
     output logic o_idle
 );
 
-  localparam int unsigned WALK_DEPTH = 2;
-
   typedef enum logic {
     SPLIT_IDLE,
     SPLIT_UNITS
@@ -91,13 +83,10 @@ module bnv_sched_ctl
   unit_t cur_unit_r;
   logic [NLB_W:0] remaining_r;
   logic [2:0] lba_off_r;
-  walk_ctx_t walk_in;
-  logic walk_ready;
 
   logic free_found;
   logic [CTX_W-1:0] free_ctx;
   logic disp_take;
-  logic data_cmd;
   cls_e disp_cls;
   logic unit_fire;
   logic unit_last;
@@ -163,7 +152,7 @@ module bnv_sched_ctl
 
   // Classify the dispatched command
   always_comb begin
-    unique case (i_disp.opcode)
+    unique case (i_disp.cmd.opcode)
       OPC_READ: disp_cls = CLS_READ;
       OPC_VERIFY: disp_cls = CLS_VERIFY;
       OPC_COMPARE: disp_cls = CLS_COMPARE;
@@ -172,16 +161,13 @@ module bnv_sched_ctl
       OPC_DSM: disp_cls = CLS_DSM;
       default: disp_cls = CLS_FLUSH;
     endcase
-    data_cmd = (disp_cls == CLS_READ) || (disp_cls == CLS_COMPARE) || (disp_cls == CLS_WRITE) ||
-               (disp_cls == CLS_DSM);
   end
 
   // Accept commands, dropping them while stopped
   // The next command is taken in the cycle the current one ends
   assign disp_take = i_disp_valid && !i_ctrl.stop && ((state_r == SPLIT_IDLE) || split_end) &&
-                     free_found && walk_ready;
-  assign o_disp_ready = i_ctrl.stop || (((state_r == SPLIT_IDLE) || split_end) && free_found &&
-                                        walk_ready);
+                     free_found;
+  assign o_disp_ready = i_ctrl.stop || (((state_r == SPLIT_IDLE) || split_end) && free_found);
 
   // Size the next unit
   assign first_blocks = cur_unit_r.dp.lbads4k ? UNIT_CNT_W'(1) :
@@ -202,42 +188,6 @@ module bnv_sched_ctl
   end
   assign o_unit_valid = (state_r == SPLIT_UNITS) && !cancel;
 
-  // Queue the walker context ahead of every unit of the command
-  always_comb begin
-    walk_in.tag = i_disp.tag;
-    walk_in.psdt = i_disp.psdt;
-    walk_in.dptr1 = i_disp.dptr1;
-    walk_in.dptr2 = i_disp.dptr2;
-    walk_in.mptr = i_disp.mptr;
-    walk_in.lbads4k = i_disp.nsi.lbads4k;
-    walk_in.host_meta = i_disp.nsi.meta8 && !(i_disp.pract && (i_disp.nsi.pi_type != 2'd0));
-    walk_in.ext_lba = i_disp.nsi.ext_lba;
-    walk_in.nlb = i_disp.nlb;
-    walk_in.dsm = (disp_cls == CLS_DSM);
-    walk_in.dsm_nr = i_disp.dsm_nr;
-  end
-
-  bnv_fifo #(
-      .WIDTH($bits(walk_ctx_t)),
-      .DEPTH(WALK_DEPTH)
-  ) u_walk_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(disp_take && data_cmd),
-      .o_ready(walk_ready),
-      .i_data (walk_in),
-      .o_valid(o_ctx_valid),
-      .i_ready(i_ctx_ready),
-      .o_data (o_ctx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level is not needed here
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign o_ctx_pending = o_ctx_valid;
-
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
       state_r <= SPLIT_IDLE;
@@ -253,27 +203,27 @@ module bnv_sched_ctl
     if (disp_take) begin
       cur_ctx_r <= free_ctx;
       cur_unit_r.ctx <= free_ctx;
-      cur_unit_r.tag <= i_disp.tag;
-      cur_unit_r.ns <= i_disp.ns;
-      cur_unit_r.glba <= i_disp.nsi.base + GLBA_W'(i_disp.slba);
+      cur_unit_r.tag <= i_disp.cmd.tag;
+      cur_unit_r.ns <= i_disp.cmd.ns;
+      cur_unit_r.glba <= i_disp.nsi.base + GLBA_W'(i_disp.cmd.slba);
       cur_unit_r.first_block <= '0;
-      cur_unit_r.fua <= i_disp.fua;
-      cur_unit_r.deac <= i_disp.deac;
+      cur_unit_r.fua <= i_disp.cmd.fua;
+      cur_unit_r.deac <= i_disp.cmd.deac;
       cur_unit_r.dp.cls <= disp_cls;
       cur_unit_r.dp.nblocks <= '0;
       cur_unit_r.dp.lbads4k <= i_disp.nsi.lbads4k;
       cur_unit_r.dp.meta8 <= i_disp.nsi.meta8;
       cur_unit_r.dp.pi_type <= i_disp.nsi.pi_type;
-      cur_unit_r.dp.prchk <= i_disp.prchk;
-      cur_unit_r.dp.pract <= i_disp.pract;
+      cur_unit_r.dp.prchk <= i_disp.cmd.prchk;
+      cur_unit_r.dp.pract <= i_disp.cmd.pract;
       cur_unit_r.dp.drb <= i_disp.nsi.drb;
       cur_unit_r.dp.dulbe <= i_disp.nsi.dulbe;
       cur_unit_r.dp.dealloc <= '0;
-      cur_unit_r.dp.reftag <= i_disp.eilbrt;
-      cur_unit_r.dp.apptag <= i_disp.elbat;
-      cur_unit_r.dp.appmask <= i_disp.elbatm;
-      remaining_r <= (NLB_W + 1)'(i_disp.nlb) + 1'b1;
-      lba_off_r <= i_disp.nsi.lbads4k ? 3'd0 : i_disp.slba[2:0];
+      cur_unit_r.dp.reftag <= i_disp.cmd.eilbrt;
+      cur_unit_r.dp.apptag <= i_disp.cmd.elbat;
+      cur_unit_r.dp.appmask <= i_disp.cmd.elbatm;
+      remaining_r <= (NLB_W + 1)'(i_disp.cmd.nlb) + 1'b1;
+      lba_off_r <= i_disp.nsi.lbads4k ? 3'd0 : i_disp.cmd.slba[2:0];
     end else if (unit_fire) begin
       cur_unit_r.glba <= cur_unit_r.glba + GLBA_W'(unit_blocks);
       cur_unit_r.first_block <= cur_unit_r.first_block + NLB_W'(unit_blocks);
@@ -340,8 +290,8 @@ module bnv_sched_ctl
   // First error wins, with the slot side ahead in the same cycle
   always_ff @(posedge clk) begin
     if (disp_take) begin
-      tag_r[free_ctx]  <= i_disp.tag;
-      sqid_r[free_ctx] <= i_disp.sqid;
+      tag_r[free_ctx]  <= i_disp.cmd.tag;
+      sqid_r[free_ctx] <= i_disp.cmd.sqid;
     end
     for (int i = 0; i < CTX_NUM; i++) begin
       if (disp_take && (free_ctx == CTX_W'(i))) begin
@@ -438,12 +388,12 @@ module bnv_sched_ctl
 
   // Catch the command waiting on dispatch, either now or once it is taken
   assign disp_hit_request = cancel_a_valid_r && !cancel_a_r.by_sq && i_disp_valid &&
-                            (i_disp.tag == cancel_a_r.tag);
-  assign disp_hit_armed = armed_r && (i_disp.tag == armed_tag_r);
+                            (i_disp.cmd.tag == cancel_a_r.tag);
+  assign disp_hit_armed = armed_r && (i_disp.cmd.tag == armed_tag_r);
 
   // A second request for the command already armed finds it cancelled
   assign disp_hit_again = disp_hit_request && armed_r && (armed_tag_r == cancel_a_r.tag);
-  assign disp_sq_gone = (i_disp.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[i_disp.sqid] : 1'b0;
+  assign disp_sq_gone = (i_disp.cmd.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[i_disp.cmd.sqid] : 1'b0;
   assign disp_cancel = disp_hit_armed || disp_hit_request || disp_sq_gone;
 
   always_comb begin
@@ -524,12 +474,12 @@ module bnv_sched_ctl
 
   // Keep Dataset Management fields per context
   always_comb begin
-    dsm_wdata.tag = i_disp.tag;
-    dsm_wdata.nr  = i_disp.dsm_nr;
-    dsm_wdata.ad  = i_disp.dsm_ad;
-    dsm_wdata.idr = i_disp.dsm_idr;
-    dsm_wdata.idw = i_disp.dsm_idw;
-    dsm_wdata.ns  = i_disp.ns;
+    dsm_wdata.tag = i_disp.cmd.tag;
+    dsm_wdata.nr  = i_disp.cmd.dsm_nr;
+    dsm_wdata.ad  = i_disp.cmd.dsm_ad;
+    dsm_wdata.idr = i_disp.cmd.dsm_idr;
+    dsm_wdata.idw = i_disp.cmd.dsm_idw;
+    dsm_wdata.ns  = i_disp.cmd.ns;
     dsm_wdata.nsi = i_disp.nsi;
   end
 

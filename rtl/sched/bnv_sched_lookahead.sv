@@ -48,7 +48,6 @@ module bnv_sched_lookahead
     output unit_trk_t o_bind_trk,
 
     // Host transfers and tracker operations
-    input  logic      i_ctx_pending,
     output logic      o_xfer_valid,
     input  logic      i_xfer_ready,
     output xfer_req_t o_xfer,
@@ -114,7 +113,6 @@ module bnv_sched_lookahead
 
   logic xfer_push;
   logic xfer_fifo_valid;
-  logic xfer_shown_r;
   logic xfer_fifo_ready;
   xfer_req_t xfer_in;
   logic op_push;
@@ -347,16 +345,7 @@ module bnv_sched_lookahead
       .o_data (o_xfer)
   );
 
-  // Hold transfers while a walker context is queued, since it may belong to their command
-  assign o_xfer_valid = xfer_fifo_valid && (!i_ctx_pending || xfer_shown_r);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      xfer_shown_r <= 1'b0;
-    end else begin
-      xfer_shown_r <= o_xfer_valid && !i_xfer_ready;
-    end
-  end
+  assign o_xfer_valid = xfer_fifo_valid;
 
   // Queue the tracker operation that follows the bind
   always_comb begin

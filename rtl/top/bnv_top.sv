@@ -253,7 +253,7 @@ module bnv_top
   // Command table
   logic disp_valid;
   logic disp_ready;
-  cmd_t disp;
+  disp_t disp;
   logic done_valid;
   logic done_ready;
   done_t done;
@@ -596,6 +596,9 @@ module bnv_top
       .o_tag_free_sqid (tag_free_sqid),
       .o_disp_valid    (disp_valid),
       .i_disp_ready    (disp_ready),
+      .o_walk_ctx_valid(ctx_valid),
+      .i_walk_ctx_ready(ctx_ready),
+      .o_walk_ctx      (ctx),
       .o_disp          (disp),
       .i_done_valid    (done_valid),
       .o_done_ready    (done_ready),
@@ -794,9 +797,6 @@ module bnv_top
       .o_avail_slot      (avail_slot),
       .o_cancel_valid    (dma_cancel_valid),
       .o_cancel_slot     (dma_cancel_slot),
-      .o_ctx_valid       (ctx_valid),
-      .i_ctx_ready       (ctx_ready),
-      .o_ctx             (ctx),
       .o_xfer_valid      (xfer_valid),
       .i_xfer_ready      (xfer_ready),
       .o_xfer            (xfer),
