@@ -21,12 +21,13 @@ Failing tests and missed targets
        cycles and the first back-end requests follow over 517 cycles, 4.07
        cycles a command, and 117 of the 128 are later than the rate-latency
        bound, the worst by 150 cycles (``SqeBurstTest``). While work is
-       offered, the tracker takes 0.602 operations a cycle against the 1.0
+       offered, the tracker takes 0.645 operations a cycle against the 1.0
        that a lookup and a read of each command need, and the lookup, slot
-       bind and dispatch stages run at 0.355, 0.319 and 0.494 a cycle
+       bind and dispatch stages run at 0.388, 0.354 and 0.430 a cycle
        behind it (``FrontendBurstTest``). The stages up to validation take one
-       command a cycle while offered. The key stage and the dispatch queue
-       run at exactly one command per two cycles with no margin, and the
+       command a cycle while offered, and the dispatch queue supplies one in
+       every cycle in which the scheduler takes one. The key stage runs at
+       exactly one command per two cycles with no margin, and the
        tracker's table pipeline hands the cache four lookups in every five
        cycles (``test_trk.py``, ``ColdLineBurstTest`` trace). The tracker
        cache alone now reaches 0.514 cold lookups a cycle
@@ -118,6 +119,21 @@ Weaknesses found by reasoning or probes
      - The dispatch queue is in order, so a queued command of a deleted SQ
        completes with 08h only after the live commands ahead of it get
        scheduler contexts, and the SQ's BUSY bit stays set until then.
+   * - Command table
+     - SQID, namespace and SLBA bits 35:0 (49 bits a tag) are held both in
+       the dispatch queue and in the completion context, because reading
+       them from the completion context at dispatch would give that RAM a
+       second reader. The scheduler's Dataset Management RAM keeps the
+       namespace entry of each of its 256 contexts (86 bits each).
+   * - Command table
+     - The namespace write count is 8 bits, so a command whose namespace
+       entry is written a multiple of 256 times while it waits in the
+       dispatch queue is dispatched with the new entry while its walker
+       context holds the old format.
+   * - Command table
+     - The dispatch queue still keeps its queued flags and Abort marks in
+       two 4,096-bit flop vectors, each read through a 4,096-way mux, so
+       that an Abort is answered in the cycle it asks.
    * - Command table
      - An SQE that has been read from host memory but still waits in the
        fetch store behind an earlier read of its SQ, or in the arbiter while

@@ -280,39 +280,68 @@ low figures is where you look for the limit.
      - 1.000
      - 0.447
    * - Dispatch queue (``disp``)
-     - 0.494
-     - 0.347
+     - 0.430
+     - 0.326
+   * - Dispatch queue supply (``disp`` transfers in cycles in which the
+       scheduler is ready and the queue holds a command)
+     - 1.000
+     - 0.326
    * - Unit split (units into the lookahead ring)
-     - 0.464
-     - 0.347
+     - 0.427
+     - 0.326
    * - Tracker lookup (``TRK_LOOKUP`` into the tracker issue)
-     - 0.355
-     - 0.296
+     - 0.388
+     - 0.319
    * - Lookup answers
      - no ready
-     - 0.293
+     - 0.299
    * - Slot bind
-     - 0.319
-     - 0.246
+     - 0.354
+     - 0.255
    * - Tracker operations (lookups and reads into the tracker)
-     - 0.602
-     - 0.418
+     - 0.645
+     - 0.430
    * - Back-end request
      - 1.000
-     - 0.246
+     - 0.255
 
 The first three stages see the SQEs at the rate the host returns them (0.447
-a cycle, with gaps between reads) and never hold them. The tracker takes
-0.602 operations a cycle while offered, against the 1.0 that two operations a
+a cycle, with gaps between reads) and never hold them. The dispatch queue
+supplies a command in every cycle in which the scheduler takes one, so its
+figure while offered is the scheduler's. The tracker takes
+0.645 operations a cycle while offered, against the 1.0 that two operations a
 command need. Its cache alone takes 0.514 cold lookups a cycle
 (``test_trk.py``, ``ColdLineBurstTest``), but the table pipeline in front of
 it hands over at most four operations in every five cycles, and reads of
 units that already hold a slot share that input with the lookups. The
 lookahead's four-entry lookup queue then fills, and the unit split and the
-dispatch queue wait behind it. The 128th back-end request leaves 338 cycles
-after the last SQE, and the test fails on the stages behind the tracker. The
-key stage and the dispatch queue each run at exactly one command every two
-cycles when they limit, with no margin.
+dispatch queue wait behind it. The 128th back-end request leaves 321 cycles
+after the last SQE, and the test fails on the stages behind the tracker.
+
+The rates of the command table's stages follow from their structure:
+
+.. list-table:: Command table stage rates
+   :header-rows: 1
+
+   * - Stage
+     - Commands a cycle
+     - Limit
+   * - Key stage
+     - 0.5
+     - Takes an SQE only when empty, which keeps the set compare off the
+       ``sqe`` ready path. An SQE takes two beats, so this is the arrival
+       rate, with no margin.
+   * - Validator input
+     - 0.5
+     - Takes a command only into an empty decode stage.
+   * - Dispatch queue
+     - 1.0
+     - One RAM read a cycle while the prefetch FIFO has room, and one
+       dispatch a cycle from the output register.
+   * - Scheduler intake
+     - 1.0 for single-unit commands
+     - One unit a cycle, and the next command in the cycle the last unit
+       leaves.
 
 The fetch control starts one fetch every second cycle whatever its size, and a
 queue is picked again once its previous fetch has issued, nine cycles after

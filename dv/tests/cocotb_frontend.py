@@ -30,6 +30,9 @@ STAGES = [
     ("tag and key insert", "u_cmd_table.s1_valid_r", "u_cmd_table.s1_move"),
     ("validation", "u_cmd_table.check_valid", "u_cmd_table.check_valid & u_cmd_table.check_ready_out"),
     ("dispatch queue", "disp_valid", "disp_valid & disp_ready"),
+    # The queue's own rate: dispatches in cycles in which the scheduler is ready and the queue
+    # holds a command
+    ("dispatch queue supply", "disp_ready & ~u_cmd_table.queue_idle", "disp_valid & disp_ready"),
     ("unit split", "u_be_sched.u_ctl.o_unit_valid",
      "u_be_sched.u_ctl.o_unit_valid & u_be_sched.u_lookahead.o_unit_ready"),
     ("tracker lookup", "u_be_sched.u_lookahead.o_lk_valid",

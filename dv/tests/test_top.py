@@ -41,10 +41,10 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "no_wrr-WrrWeightTest": "one pick at the first doorbells differs from round robin order by the fetch reads seen on the host port since the fetch control was pipelined",
     "no_wrr-ReducedFeatureTest": "only 48 of 96 low-priority commands complete before the last urgent one in plain round robin, against at least 64, since the fetch control was pipelined",
-    "SqeBurstTest": "first back-end requests of 128 cold reads 4.27 cycles a command apart against 2, worst 168 cycles past the bound",
+    "SqeBurstTest": "first back-end requests of 128 cold reads 4.07 cycles a command apart against 2, worst 150 cycles past the bound",
     "FetchOneSqeSustainTest": "32 fetch entries over the host round trip cap one-SQE fetches at 0.093 reads a cycle",
     "FetchSmallBurstRateTest": "fetch reads of one and four SQEs at 0.477 a cycle, because 16 doorbells take 49 cycles through BAR0",
-    "FrontendBurstTest": "the tracker takes 0.59 operations a cycle with cold lookups, so the dispatch, split, lookup and bind stages run under one command every two cycles",
+    "FrontendBurstTest": "the tracker takes 0.645 operations a cycle with cold lookups, so the dispatch, split, lookup and bind stages run under one command every two cycles",
 }
 
 
