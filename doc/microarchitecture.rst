@@ -182,8 +182,8 @@ Per-command storage
 
 Each unit keeps the per-tag fields that it reads in a RAM of its own. All of
 them are written in the one cycle in which a good command leaves the
-validator, each through its RAM's single write port, so every RAM has one
-writer and one reader:
+validator, each through its RAM's single write port, and each RAM has the
+one reader below:
 
 .. list-table::
    :header-rows: 1
@@ -214,10 +214,12 @@ The namespace attributes are not stored per command. The dispatch queue
 reads the namespace entry by its index when a command moves into the
 ``disp`` output register, and the validator reads it in its decode stage. A
 command whose entry was written in between completes with 0Bh at the queue
-head, because the walker context already holds the older format. SQID, namespace and the low SLBA bits are held both in the dispatch
-queue and in the completion context. Reading them from the completion
-context at dispatch would give that RAM a second reader, and a queue entry
-is freed at dispatch. The scheduler's own 256 command contexts, including
+head, because the walker context already holds the older format.
+
+SQID, namespace and the low SLBA bits are held both in the dispatch queue
+and in the completion context. Reading them from the completion context at
+dispatch would give that RAM a second reader, and a queue entry is freed at
+dispatch. The scheduler's own 256 command contexts, including
 its Dataset Management RAM (``u_be_sched.u_ctl.u_dsm_ram``, 256 x 114 with
 the namespace entry), are written when it takes a command from ``disp``.
 
@@ -247,7 +249,8 @@ data pointers, the metadata pointer and the namespace attributes were
 stored twice.
 
 A command that leaves the dispatch queue without being dispatched (marked
-by an Abort, its SQ deleted, or the controller stopping) sends only its tag
+by an Abort, its SQ deleted, its namespace entry written, or the controller
+stopping) sends only its tag
 and status to the completion stage, which takes it in turn with the
 scheduler's command ends and reads the completion context by tag.
 
