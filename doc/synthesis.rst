@@ -479,7 +479,14 @@ under a 35-minute limit. The walker's figures come from its netlist, timed
 again by ``make synth``. ``bnv_cmd_table`` was stopped by hand to free a
 run for the completion engine. It had spent 14 minutes in ABC on
 ``bnv_cmd_queue`` (112,466 gates into ABC), after ``bnv_cmd_abort`` and
-``bnv_cmd_cpl`` had been mapped.
+``bnv_cmd_cpl`` had been mapped. After the dispatch queue was cut to the
+scheduler's fields, ``bnv_cmd_table`` was run again alone
+(``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1 make
+synth``, one core, 75-minute limit) at a machine load of 15 to 36 on eight
+cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and ABC was still
+mapping it after 60 minutes, when the result was written up. Most of what
+remains is the two 4,096-bit flop vectors of queued flags and Abort marks
+(``doc/known_issues.rst``).
 
 Top level
 ~~~~~~~~~
