@@ -134,9 +134,10 @@ Weaknesses found by reasoning or probes
      - The dispatch queue still keeps its queued flags and Abort marks in
        two 4,096-bit flop vectors, each read through a 4,096-way mux, so
        that an Abort is answered in the cycle it asks. With the narrower
-       queue RAM, ``bnv_cmd_queue`` still hands 83,228 gates to ABC, which
-       had not finished after 60 minutes on a loaded machine (``make
-       synth``, ``doc/synthesis.rst``). Moving the two vectors into a RAM
+       queue RAM, ``bnv_cmd_queue`` still hands 83,228 gates to ABC, and
+       the synthesis of ``bnv_cmd_table`` reached its 75-minute limit after
+       69 minutes in ABC on it, on a loaded machine (``make synth``,
+       ``doc/synthesis.rst``). Moving the two vectors into a RAM
        with a read-modify-write and a bypass is the next step.
    * - Command table
      - An SQE that has been read from host memory but still waits in the

@@ -482,9 +482,9 @@ run for the completion engine. It had spent 14 minutes in ABC on
 ``bnv_cmd_cpl`` had been mapped. After the dispatch queue was cut to the
 scheduler's fields, ``bnv_cmd_table`` was run again alone
 (``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1 make
-synth``, one core, 75-minute limit) at a machine load of 15 to 36 on eight
-cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and ABC was still
-mapping it after 60 minutes, when the result was written up. Most of what
+synth``, one core, 75-minute limit) at a machine load of 4 to 36 on eight
+cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and the run
+reached the limit after 69 minutes in ABC on it, so it has no result. Most of what
 remains is the two 4,096-bit flop vectors of queued flags and Abort marks
 (``doc/known_issues.rst``).
 
