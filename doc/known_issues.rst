@@ -92,12 +92,6 @@ Not built yet
        ideal clock while the flops see about 200 ps of clock insertion
        delay, and the register file has no layout result yet. ``make gls``
        is not built.
-   * - Per-command storage written once
-     - The dispatch queue still holds each waiting ``cmd_t`` whole (4,096 x
-       504 bits, about 2.06 Mbit) beside the walker's per-tag context
-       (4,096 x 318) and the completion context (4,096 x 107), so data
-       pointers, the metadata pointer and namespace attributes are stored
-       twice.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -112,6 +106,26 @@ Weaknesses found by reasoning or probes
      - The dispatch queue is in order, so a queued command of a deleted SQ
        completes with 08h only after the live commands ahead of it get
        scheduler contexts, and the SQ's BUSY bit stays set until then.
+   * - Command table
+     - SQID, namespace and SLBA bits 35:0 (49 bits a tag) are held both in
+       the dispatch queue and in the completion context, because reading
+       them from the completion context at dispatch would give that RAM a
+       second reader. The scheduler's Dataset Management RAM keeps the
+       namespace entry of each of its 256 contexts (86 bits each).
+   * - Command table
+     - The namespace write count is 8 bits, so a command whose namespace
+       entry is written a multiple of 256 times while it waits in the
+       dispatch queue is dispatched with the new entry while its walker
+       context holds the old format.
+   * - Command table
+     - The dispatch queue still keeps its queued flags and Abort marks in
+       two 4,096-bit flop vectors, each read through a 4,096-way mux, so
+       that an Abort is answered in the cycle it asks. With the narrower
+       queue RAM, ``bnv_cmd_queue`` still hands 83,228 gates to ABC, and
+       the synthesis of ``bnv_cmd_table`` reached its 75-minute limit after
+       69 minutes in ABC on it, on a loaded machine (``make synth``,
+       ``doc/synthesis.rst``). Moving the two vectors into a RAM
+       with a read-modify-write and a bypass is the next step.
    * - Command table
      - An SQE that has been read from host memory but still waits in the
        fetch store behind an earlier read of its SQ, or in the arbiter while

@@ -245,9 +245,14 @@ netlists from ``make synth``.
      - 1r1w
      - 64 x 256
      - 4 ``fakeregfile_64x64`` each
+   * - ``u_cmd_table.u_queue.u_ram``
+     - 1r1w
+     - 4096 x 175, before the per-command storage change 4096 x 504
+     - 96 ``fakeregfile_128x64``, before 256, by the tiling rule above. No
+       netlist has confirmed it yet.
    * - ``u_cmd_table.u_cpl.u_context``
      - 1r1w
-     - 4096 x 107
+     - 4096 x 107, unchanged
      - 64 ``fakeregfile_128x64``
    * - ``u_cmd_table.u_tag_pool.u_free_list``
      - 1r1w
@@ -572,6 +577,15 @@ arrays with hundreds of ports:
        each). In ``bnv_trk_pipe`` ``c2_lo_r`` and ``c2_hi_r`` 2 x 512 (3 read,
        3 write each), and in ``bnv_trk_dram`` ``pend_addr_r`` 16 x 40 (25
        read, a 16-way address compare).
+
+After the dispatch queue was cut to the scheduler's fields,
+``bnv_cmd_table`` was run again alone
+(``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1 make
+synth``, one core, 75-minute limit) at a machine load of 4 to 36 on eight
+cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and the run
+reached the limit after 69 minutes in ABC on it, so it has no result. Most of what
+remains is the two 4,096-bit flop vectors of queued flags and Abort marks
+(``doc/known_issues.rst``).
 
 Top level
 ~~~~~~~~~

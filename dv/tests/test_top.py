@@ -206,6 +206,7 @@ ORDER = [
     "AbortTest",
     "AbortRandomTest",
     "QueuedAbortTest",
+    "NamespaceRewriteTest",
 ]
 
 # Long tests of any list and unit testbenches start before all others, longest first, because
