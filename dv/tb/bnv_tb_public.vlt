@@ -14,6 +14,7 @@ public_flat_rd -module "bnv_cmd_table" -var "s1_valid_r"
 public_flat_rd -module "bnv_cmd_table" -var "s1_move"
 public_flat_rd -module "bnv_cmd_table" -var "check_valid"
 public_flat_rd -module "bnv_cmd_table" -var "check_ready_out"
+public_flat_rd -module "bnv_cmd_table" -var "queue_idle"
 public_flat_rd -module "bnv_sched_ctl" -var "o_unit_valid"
 public_flat_rd -module "bnv_sched_lookahead" -var "o_unit_ready"
 public_flat_rd -module "bnv_sched_lookahead" -var "o_lk_valid"
