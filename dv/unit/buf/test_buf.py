@@ -28,11 +28,14 @@ def test_buf():
                rtl / "rtl/common/bnv_ram_sp.sv"]
     sources += [rtl / line.strip() for line in (rtl / "rtl/buf/buf.f").read_text().splitlines()
                 if line.strip()]
-    sources.append(here / "tb_buf.sv")
+    sources += [here / "tb_buf.vlt", here / "tb_buf.sv"]
+    # Cancel the runner's --public-flat-rw, with which the model evaluated all its logic again
+    # whenever the bench drove an input. tb_buf.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_buf", build_dir=build,
                  build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
-                             "--x-assign", "unique", "--x-initial", "unique"],
+                             "--x-assign", "unique", "--x-initial", "unique",
+                             "--no-public-flat-rw"],
                  always=False)
     testcase = os.environ.get("BNV_TESTCASE") or None
     results = runner.test(hdl_toplevel="tb_buf", test_module="cocotb_buf", build_dir=build,

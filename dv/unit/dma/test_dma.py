@@ -1170,11 +1170,14 @@ def test_dma():
     for listing in ("rtl/dma/dma.f", "rtl/buf/buf.f"):
         sources += [rtl / line.strip() for line in (rtl / listing).read_text().splitlines()
                     if line.strip()]
-    sources.append(here / "tb_dma.sv")
+    sources += [here / "tb_dma.vlt", here / "tb_dma.sv"]
+    # Cancel the runner's --public-flat-rw, with which the model evaluated all its logic again
+    # whenever the bench drove an input. tb_dma.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_dma", build_dir=build,
                  build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
-                             "--x-assign", "unique", "--x-initial", "unique"],
+                             "--x-assign", "unique", "--x-initial", "unique",
+                             "--no-public-flat-rw"],
                  always=False)
     results = runner.test(hdl_toplevel="tb_dma", test_module="test_dma", build_dir=build,
                           test_dir=build, seed=seed(),

@@ -1313,11 +1313,13 @@ def test_trk():
              rtl_root / "rtl/common/bnv_ram_1r1w.sv"]
     files += [rtl_root / line.strip()
               for line in (rtl_root / "rtl/trk/trk.f").read_text().split()]
-    files += [here / "tb_trk.sv"]
+    files += [here / "tb_trk.vlt", here / "tb_trk.sv"]
+    # Cancel the runner's --public-flat-rw, with which the model evaluated all its logic again
+    # whenever the bench drove an input. tb_trk.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=files, hdl_toplevel="tb_trk", build_dir=build, always=True,
                  build_args=["--assert", "-Wno-fatal", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDPARAM",
-                             "-j", "2", "-O2"],
+                             "-j", "2", "-O2", "--no-public-flat-rw"],
                  waves=False)
     results = runner.test(hdl_toplevel="tb_trk", test_module="test_trk", build_dir=build,
                           test_dir=build, results_xml=str(build / "results.xml"),
