@@ -80,10 +80,12 @@ Failing tests and missed targets
        built without ``--public-flat-rw``, and the mutant builds reuse
        cached objects and compile at ``-O0`` (README, Continuous
        integration). From the CPU time of single jobs on a shared machine
-       the whole run is estimated at 158 minutes of CPU time, still over the
-       budget. Most of the rest is in the unit testbenches, which are still
-       built with ``--public-flat-rw`` and whose mutant copies find no
-       cached objects. The wall time and the CPU time of a whole run on a
+       the whole run is estimated at 154 minutes of CPU time, still over the
+       budget. The tracker, DMA engine and data buffer testbenches are now
+       built without ``--public-flat-rw`` as well. Most of the rest is in
+       the walker and protection engine testbenches, which are still built
+       with it, and in the unit mutant copies, which find no cached
+       objects. The wall time and the CPU time of a whole run on a
        quiet machine, which the README must give, are still to be measured.
 
 Not built yet

@@ -189,9 +189,12 @@ yet made.
 | Proofs and the Python environment | about 10 min | not measured again (no change) | the 26 min that `.ci/run` spent outside the tests and mutants, less the next two rows |
 | Default testbench build, `make top-build` | 310 s | 290 s | the build alone, empty cache |
 | Lint and elaboration, `make -j2 lint elab` | not measured alone (no change) | 10.6 min | `make -j2 lint elab` alone |
-| Tests, `make test` | 181 min | about 86 min | `make test TEST_JOBS=3` (`build/test_cpu.tsv`) |
+| Tests, `make test` | 181 min | about 82 min | `make test TEST_JOBS=3` (`build/test_cpu.tsv`), less the gain of the next three rows |
+| Tracker testbench, `test_trk.py` | 278 s | 165 s | pytest on the bench's file, before and after (below) |
+| DMA engine testbench, `test_dma.py` | 195 s | 147 s | pytest on the bench's file, before and after (below) |
+| Data buffer testbench, `test_buf.py` | 114 s | 82 s | pytest on the bench's file, before and after (below) |
 | Mutants, `make mutants` | 70.5 min | about 46 min | three top-level rows, unit rows from `doc/mutants.rst` |
-| Whole run | 277.5 min | about 158 min (estimate) | sum of the rows above |
+| Whole run | 277.5 min | about 154 min (estimate) | sum of the job rows above |
 
 The longest tests took, before and after: `LoadedReadTest` 1,019 and 462 s,
 `LargeTransferTest` 956 and 437 s, `SglScatterTest` 724 and 260 s,
@@ -199,15 +202,20 @@ The longest tests took, before and after: `LoadedReadTest` 1,019 and 462 s,
 about 400 and 227 s. The unit testbenches keep their own builds: `test_trk`
 took 278 s and `test_walk` 139 s. The CPU time of `test_dma` and
 `QueuedAbortTest` was not recorded in that run, and the tests' figure
-counts an assumed 250 and 20 s for them. In the mutant run the reference
-build took 93 s, and the top-level rows M19, M13 and M24 took 23, 100 and
-75 s (M19 70 s and M24 275 s when built with coverage at `-Os`). The 16
-top-level rows are estimated from these three, and the 14 unit rows, which
-the changes do not touch, at the 27 minutes of `doc/mutants.rst`. The
-remaining excess is mostly in the unit testbenches, which are still built
-with `--public-flat-rw` and whose mutant copies find no cached objects,
-and in the coverage instrumentation of the tests, whose cost was not
-measured.
+counted an assumed 250 and 20 s for them. The tests' figure after the
+changes is that run less the gain of the tracker, DMA engine and data
+buffer testbenches (113 s, 103 s against the assumed 250 s, and 32 s). In
+the mutant run the reference build took 93 s, and the top-level rows M19,
+M13 and M24 took 23, 100 and 75 s (M19 70 s and M24 275 s when built with
+coverage at `-Os`). The 16 top-level rows are estimated from these three,
+and the 14 unit rows at the 27 minutes of `doc/mutants.rst`, which were
+measured before the unit testbenches changed. After the change the rows
+M26, M09 and M32 took 89, 123 and 66 s against 89, 156 and 124 s there
+(`scripts/mutants_run.py --ids M26,M32,M09 --jobs 2`). The
+remaining excess is mostly in the walker and protection engine
+testbenches, which are still built with `--public-flat-rw`, in the unit
+mutant copies, which find no cached objects, and in the coverage
+instrumentation of the tests, whose cost was not measured.
 
 These changes made the difference:
 
@@ -219,6 +227,20 @@ These changes made the difference:
   time against 101 s and `DsmTest` 131 s against 318 s (builds without
   coverage, same seed, same figures), and a build without coverage 163 s
   against 224 s.
+- The tracker, DMA engine and data buffer testbenches are built without
+  `--public-flat-rw` too, each with the signals that it reaches listed in
+  the `.vlt` file beside it (`dv/unit/trk/tb_trk.vlt` for example). Each
+  bench was run by pytest on its own file under `/usr/bin/time -v` before
+  and after the change, from an empty build folder without ccache, on the
+  same seeds and on the same shared machine (load average 7 to 10, the
+  three benches side by side). The table gives the CPU line
+  that pytest prints, build and run together. Every test kept its outcome
+  and printed the same figures (`CacheRateTest`, `ColdLineBurstTest`,
+  `ThroughputTest`, `C2hDataOrderRateTest` and `RateTest` among them). The
+  simulation alone, which cocotb reports in real time, took 114 s against
+  313 s for the tracker, 60 s against 148 s for the DMA engine and 20 s
+  against 39 s for the data buffer, so the build is now most of the time
+  of the last two.
 - The sources are named relative to the build folder, and ccache takes
   Verilator's precompiled header (`-fpch-preprocess` and the sloppiness set
   in the Makefile). Before, the path of every assertion message differed in
