@@ -24,10 +24,12 @@ def test_pi():
     sources = [rtl / "rtl/pkg/bnv_pkg.sv", rtl / "rtl/common/bnv_fifo.sv"]
     sources += [rtl / line.strip() for line in (rtl / "rtl/pi/pi.f").read_text().splitlines()
                 if line.strip()]
-    sources.append(here / "tb_pi.sv")
+    sources += [here / "tb_pi.vlt", here / "tb_pi.sv"]
+    # Cancel the runner's --public-flat-rw, with which the model evaluated all its logic again
+    # whenever the bench drove an input. tb_pi.vlt makes the harness public
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_pi", build_dir=build,
-                 build_args=["--assert", "-Wno-fatal", "-j", "2"], always=True)
+                 build_args=["--assert", "-Wno-fatal", "-j", "2", "--no-public-flat-rw"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
     testcase = [selected] if selected else list(TESTS)
     results = runner.test(hdl_toplevel="tb_pi", test_module="cocotb_pi", build_dir=build,

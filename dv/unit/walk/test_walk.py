@@ -34,10 +34,13 @@ def run_walker(name, sgl_en, tests):
                rtl / "rtl/common/bnv_ram_1r1w.sv"]
     sources += [rtl / line.strip() for line in (rtl / "rtl/walk/walk.f").read_text().splitlines()
                 if line.strip()]
+    sources.insert(0, here / "bnv_walker.vlt")
+    # Cancel the runner's --public-flat-rw, with which the model evaluated all its logic again
+    # whenever the bench drove an input. bnv_walker.vlt makes the walker's ports public
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="bnv_walker", build_dir=build,
                  parameters={"SGL_EN": sgl_en},
-                 build_args=["--assert", "-Wno-fatal", "-j", "2"], always=True)
+                 build_args=["--assert", "-Wno-fatal", "-j", "2", "--no-public-flat-rw"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
     testcase = selected.split(",") if selected else list(tests)
     results = runner.test(hdl_toplevel="bnv_walker", test_module="cocotb_walk", build_dir=build,
