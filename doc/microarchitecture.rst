@@ -164,6 +164,11 @@ read waits in the store only while an older read of its own SQ is
 outstanding, so SQEs keep fetch order within an SQ and no SQE waits for a
 host read of another SQ.
 
+The returned beats enter the arbiter through a two-entry FIFO, so the table
+lookup by entry number and the release of the entry start from a flop
+instead of the DMA engine's output. This adds one cycle to the fetch return
+and keeps its rate of one beat a cycle.
+
 Validation and dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -761,6 +761,21 @@ clocks, see `Constraints`_.
      - Fixed in the RTL. A CQE now waits on the registered valid of the
        message stage instead of the message's own valid, so the ports no
        longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine has not been synthesized again since.
+   * - ``bnv_sq_arb``
+     - ``i_fetch_beat_entry`` (522 ps input delay) through five buffers of
+       its fanout, the entry lookup and match in ``u_ret`` and back to the
+       fetch table's ``next_r``, ``pred_r`` and ``wait_r`` in ``u_track``,
+       31 levels
+     - -92.4 setup (176 endpoints)
+     - Fixed in the RTL. Returned beats and their entry number now pass a
+       two-entry FIFO (``u_beat``) before the table lookup, so the path
+       starts from a flop, and the fetch return takes one more cycle at
+       the same rate. The fetch order, fetch error order, reset, SQ
+       wrap, admin mailbox stall, fetch rate, abort race, arbitration,
+       read and write, hard reset, SQ deletion and disable tests, and
+       ``WrrWeightTest`` on the default and ``no_wrr`` builds pass with
+       it, run with COVERAGE=0. The arbiter has not been synthesized again
+       since.
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, ``u_msix_table.u_table``,

@@ -151,6 +151,12 @@ module bnv_sq_arb
   logic skip_clear;
 
   // Fetch entries and return path
+  localparam int unsigned BEAT_W = $bits(host_rd_beat_t) + FETCH_ENTRY_W;
+
+  logic beat_valid;
+  logic beat_ready;
+  host_rd_beat_t beat;
+  logic [FETCH_ENTRY_W-1:0] beat_entry;
   logic desc_ready;
   logic desc_valid;
   logic desc_wait;
@@ -591,6 +597,26 @@ module bnv_sq_arb
     end
   end
 
+  // Register returning beats before their entry is looked up
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Occupancy is not needed because o_ready already gives the stall
+  bnv_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_beat (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_ctrl.clear),
+      .i_valid(i_fetch_beat_valid),
+      .o_ready(o_fetch_beat_ready),
+      .i_data ({i_fetch_beat_entry, i_fetch_beat}),
+      .o_valid(beat_valid),
+      .i_ready(beat_ready),
+      .o_data ({beat_entry, beat}),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Give each outstanding fetch an entry, and hold it behind older fetches of its queue
   bnv_fetch_track u_track (
       .clk            (clk),
@@ -603,7 +629,7 @@ module bnv_sq_arb
       .i_issue_admin  (f_admin),
       .i_issue_count  (f_count),
       .i_issue_head   (f_next),
-      .i_look_entry   (i_fetch_beat_entry),
+      .i_look_entry   (beat_entry),
       .o_look_valid   (desc_valid),
       .o_look_wait    (desc_wait),
       .o_look_qid     (desc_qid),
@@ -611,7 +637,7 @@ module bnv_sq_arb
       .o_look_count   (desc_count),
       .o_look_head    (desc_head),
       .i_release      (desc_pop),
-      .i_release_entry(i_fetch_beat_entry),
+      .i_release_entry(beat_entry),
       .i_admin_busy   (admin_busy),
       .o_hold         (o_fetch_hold),
       .o_idle         (track_idle)
@@ -629,10 +655,10 @@ module bnv_sq_arb
       .i_desc_admin  (desc_admin),
       .i_desc_count  (desc_count),
       .i_desc_head   (desc_head),
-      .i_beat_valid  (i_fetch_beat_valid),
-      .o_beat_ready  (o_fetch_beat_ready),
-      .i_beat        (i_fetch_beat),
-      .i_beat_entry  (i_fetch_beat_entry),
+      .i_beat_valid  (beat_valid),
+      .o_beat_ready  (beat_ready),
+      .i_beat        (beat),
+      .i_beat_entry  (beat_entry),
       .o_sqe_valid   (o_sqe_valid),
       .i_sqe_ready   (i_sqe_ready),
       .o_sqe         (o_sqe),
@@ -657,7 +683,7 @@ module bnv_sq_arb
     o_evt.host_fetch_err = fetch_err;
   end
 
-  assign o_idle = fetch_idle && ret_idle && track_idle && !db_valid_r;
+  assign o_idle = fetch_idle && ret_idle && track_idle && !beat_valid && !db_valid_r;
 
   // Report queue enables and SQ deletions to the command table
   assign o_sq_enabled = enable_r;
