@@ -129,8 +129,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 131 cycles | `make test`, `ReadWriteTest` |
-| Idle 4 KiB write, in-controller | at most 200 cycles | 76 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 132 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 77 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 556 cycles | `make test`, `DsmTest` |
 | Two 256-range deallocates back to back, doorbell to second CQE | none | 6,440 cycles | `make test`, `DsmTest` |
 | 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
