@@ -431,15 +431,15 @@ it, and the flops do not include macros.
      -
      - stopped by hand at 19.8 min, 0.17 GiB
      - 4 to 11 (mean 6)
-   * - ``bnv_sq_arb``
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - still running, see below
-     - 7 to 8
+   * - ``bnv_sq_arb`` (registered fetch return)
+     - 167,351
+     - 25,124
+     - 22,459
+     - 1 ``fakeregfile_128x64``
+     - 103.7 / 0.0
+     - -10.0 / -10.0
+     - 13.5 min, 0.6 GiB
+     - 4.7 to 13.0 (mean 9.0)
    * - ``bnv_host_dma`` (flat)
      - no result
      -
@@ -646,7 +646,7 @@ the command table and the arbiter did not:
      - Stopped by hand after 14 minutes in ABC
    * - ``bnv_sq_arb`` (own module, submodules kept)
      - 103,003
-     - Still in ABC on it when the runs were stopped, see above
+     - Still in ABC on it when the first runs were stopped. With the registered fetch return the whole run finished in 13.5 minutes
    * - ``bnv_be_sched`` (flat)
      - not reached
      - Still in Yosys coarse optimization at 35 minutes, 3.3 GB resident
@@ -774,12 +774,16 @@ clocks, see `Constraints`_.
        wrap, admin mailbox stall, fetch rate, abort race, arbitration,
        read and write, hard reset, SQ deletion and disable tests, and
        ``WrrWeightTest`` on the default and ``no_wrr`` builds pass with
-       it, run with COVERAGE=0. The arbiter has not been synthesized again
-       since.
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
+       it, run with COVERAGE=0. Synthesized and timed again
+       (``BNV_SYNTH_BLOCKS=bnv_sq_arb make synth``, then
+       ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
+       slack and no failing setup endpoint. Its worst path now runs from
+       ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
+   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, ``u_msix_table.u_table``,
-       ``u_wdog.u_start_ram``, ``u_block_ram``), 0 levels
+       ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
+       ``u_base_hi`` from ``i_cfg_wr``), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
