@@ -37,9 +37,9 @@ Failing tests and missed targets
        the completion engine (+100.5 ps WC setup before its CQ state moved
        into RAM, 60,001 cells after and not timed since), data buffer (+176.7 ps),
        exception path (+730.3 ps), register file (+559.3 ps), the two
-       protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter,
-       which fails at -92.4 ps from ``i_fetch_beat_entry`` through the
-       fetch-return match to the fetch track lists (176 endpoints). The
+       protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter
+       (+103.7 ps, after its fetch return was registered to fix a -92.4 ps
+       path from ``i_fetch_beat_entry``). The
        command table, DMA engine, scheduler and tracker did not finish in
        45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
        ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for

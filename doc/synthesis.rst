@@ -409,7 +409,7 @@ simulations, so it has no timing.
      - -10.0 / -10.0
      - 18.0 min, 0.35 GiB
      - 19 to 35 (mean 26)
-   * - ``bnv_sq_arb``
+   * - ``bnv_sq_arb`` (fetch return not registered)
      - 165,426
      - 24,593
      - 22,151
@@ -481,6 +481,15 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on ``bnv_cmd_queue`` for 41.6 min
      - 1.4 to 26.9 (mean 21)
+   * - ``bnv_sq_arb`` (registered fetch return)
+     - 167,351
+     - 25,124
+     - 22,459
+     - 1 ``fakeregfile_128x64``
+     - 103.7 / 0.0
+     - -10.0 / -10.0
+     - 13.5 min, 0.6 GiB
+     - 4.7 to 13.0 (mean 9.0)
    * - ``bnv_host_dma``
      - no result
      -
@@ -735,7 +744,7 @@ were made on an earlier tree or without kept submodules.
    * - ``bnv_sq_arb`` (own module, submodules kept)
      - 103,003 (earlier run)
      - The unit finished in 22.6 minutes, with 145,742 cells in its own
-       module
+       module. With the registered fetch return the whole run finished in 13.5 minutes
    * - ``bnv_be_sched`` (kept ``bnv_sched_ctl``)
      - 99,238
      - Still in ABC after 6 minutes, at the limit, after 28 minutes of
@@ -942,15 +951,27 @@ clocks, see `Constraints`_.
        longer reach the CQ state. ``CqFullMsixTest``, ``CoalesceTest``, ``CoalesceTimeTest``, ``ReadWriteTest``, ``DoorbellTest``, ``HostWriteErrorTest``, ``ErrorCompletionTest`` and ``HostErrorTest`` pass with it. The engine was later synthesized with its CQ state in RAM (60,001 cells) but not timed.
    * - ``bnv_sq_arb``
      - ``i_fetch_beat_entry`` (522 ps input delay) through five buffers of
-       its fanout, the entry match in ``u_ret`` and back to the fetch track
-       lists (``u_track.next_r``, ``pred_r``, ``wait_r``), 31 levels
-     - -92.4 setup, TNS -7,333.8 (176 endpoints), in the unit's own run
-     - Proposed: register the entry number of a returning fetch beat, or
-       the match result, before it updates the track lists.
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``
+       its fanout, the entry lookup and match in ``u_ret`` and back to the
+       fetch table's ``next_r``, ``pred_r`` and ``wait_r`` in ``u_track``,
+       31 levels
+     - -92.4 setup (176 endpoints)
+     - Fixed in the RTL. Returned beats and their entry number now pass a
+       two-entry FIFO (``u_beat``) before the table lookup, so the path
+       starts from a flop, and the fetch return takes one more cycle at
+       the same rate. The fetch order, fetch error order, reset, SQ
+       wrap, admin mailbox stall, fetch rate, abort race, arbitration,
+       read and write, hard reset, SQ deletion and disable tests, and
+       ``WrrWeightTest`` on the default and ``no_wrr`` builds pass with
+       it, run with COVERAGE=0. Synthesized and timed again
+       (``BNV_SYNTH_BLOCKS=bnv_sq_arb make synth``, then
+       ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
+       slack and no failing setup endpoint. Its worst path now runs from
+       ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
+   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
-       ``u_wdog.u_start_ram``, ``u_block_ram``), 0 levels
+       ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
+       ``u_base_hi`` from ``i_cfg_wr``), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
