@@ -92,7 +92,8 @@ Not built yet
        buffer limit (-64.5 and -60.8 ps left on inputs registered without
        logic), because the 50 ps minimum input delay is taken from the
        ideal clock while the flops see about 200 ps of clock insertion
-       delay, and the register file has no layout result yet. ``make gls``
+       delay. The register file stops in the same step for the same reason
+       (2,733 endpoints, 3,801 hold buffers). ``make gls``
        is not built.
 
 Weaknesses found by reasoning or probes

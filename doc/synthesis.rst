@@ -1148,13 +1148,13 @@ for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
      - 7 and 8 min to the failure
      - 5 to 12
    * - ``bnv_regs``
-     - no result yet
+     - failed in the clock-tree step, see below
      -
      -
      -
      -
-     -
-     -
+     - 9.5 min to the failure, 0.6 GiB
+     - 7 to 15
 
 Cell area counts every standard cell except fill, so it includes the tap
 cells and the buffers added by repair (15,484 cells in ``bnv_exc``).
@@ -1173,8 +1173,10 @@ registered without logic needs about 150 ps of buffers. The exception path
 has few such inputs and passed. The fix is to time the inputs against the
 clock as the neighbour's launching flop sees it (its own insertion delay
 plus clock-to-output), which is a change of the SDC with a written reason,
-and it has not been made or run yet. The register file's layout had not
-finished when these results were written.
+and it has not been made or run yet. ``BNV_TOP=bnv_regs make pnr`` stops
+in the same step for the same reason: 2,733 endpoints fail hold after the
+clock tree is built, and the repair reaches the buffer limit after 3,801
+hold buffers.
 
 Not laid out
 ~~~~~~~~~~~~
