@@ -776,6 +776,16 @@ class SlotFenceTest(ResetsTest):
     def trace(self):
         return self.env.latency.trace
 
+    def slot_granted_after(self, slot, since):
+        """Cycle of the first grant of a slot after its first release past a cycle, or None."""
+        release = next((c for c, rel, _, s in self.trace() if rel and s == slot and c > since), None)
+        if release is None:
+            return None
+        return next((c for c, rel, _, s in self.trace() if not rel and s == slot and c > release), None)
+
+    def grants_after(self, since):
+        return sum(1 for c, rel, _, _ in self.trace() if not rel and c > since)
+
     def check_trace(self):
         """A slot is never granted again before its release."""
         held = {}
@@ -935,7 +945,15 @@ class FenceTimeoutTest(SlotFenceTest):
                    "host data written for the read that timed out before its data started")
         self.p.host_mem.w.set_pause_generator(ready_pattern(random.Random(self.rng.random()), self.cfg.host_busy))
         await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
+        # Keep the background traffic going until the freed slot comes round again. The free list
+        # hands it out after the other free slots, so allow two turns of the 128 slots
         await self.cycles(2000)
+        for _ in range(200):
+            if fenced_slot is None or self.slot_granted_after(fenced_slot, timed_out.completed) is not None:
+                break
+            if self.grants_after(timed_out.completed) > 2 * 128:
+                break
+            await self.cycles(200)
         await self.stop_traffic()
         if fenced_slot is not None:
             release = next((c for c, rel, _, s in self.trace() if rel and s == fenced_slot
