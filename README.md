@@ -64,7 +64,9 @@ not work yet.
   the unstarted commands of a deleted SQ.
 - PRP walker with list chaining and SGL walker with data blocks, bit buckets
   and segments, any number of descriptors per unit, metadata in
-  extended-LBA and separate (MPTR) formats. Eight lanes park units that
+  extended-LBA and separate (MPTR) formats. A walk that fails part way
+  through a unit (a failed descriptor read, an invalid descriptor, a list
+  that runs out) ends the unit with its status and frees its lane and slot. Eight lanes park units that
   wait for list or descriptor reads, so the reads of many commands overlap.
   SGL descriptors are read in blocks of up to 512 bytes, up to four blocks
   ahead of each lane's walk, and a unit's extents stream to the segmenter as
@@ -121,7 +123,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
-| `make pnr` | ASAP7 place and route, unit by unit (not run in CI) |
+| `make pnr` | ASAP7 place and route of each unit of at most 40,000 cells, one after another, with a check of every report; fails by name for the larger units (not run in CI) |
 
 ## Results
 
@@ -152,11 +154,17 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
 
-The loaded case meets both its targets. The burst of cold reads and the
-fetch rate of small fetches miss theirs,
-and `doc/known_issues.rst` gives the reasons. Synthesis results, which do
-not yet cover the DMA engine, tracker, scheduler or command table, are in
-`doc/synthesis.rst`.
+The loaded case meets both its targets. The burst of cold reads misses its
+rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
+layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
+exception path, register file and both protection-engine sides have timed
+netlists with positive setup slack at the slow corner. The completion
+engine and the walker were changed after their last timing, and the command
+table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
+small enough to be laid out whole, the exception path passes `make pnr`
+(every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
+BC), and the register file and the two protection-engine sides stop in the
+hold repair after clock-tree synthesis.
 
 ## Continuous integration
 
