@@ -53,21 +53,6 @@ Failing tests and missed targets
        ps at BC where a flop drives a macro pin directly, which the
        layout's hold repair after clock-tree synthesis fixes (``make pnr``
        of the exception path).
-   * - CI time
-     - Not yet measured on a quiet machine after the build changes. The
-       last quiet run, ``.ci/run`` in a fresh clone with an empty HOME on
-       eight cores, took 46 minutes 36 seconds of wall time and 277.5
-       minutes of CPU time, against 30 and 150. The testbench has since been
-       built without ``--public-flat-rw``, and the mutant builds reuse
-       cached objects and compile at ``-O0`` (README, Continuous
-       integration). From the CPU time of single jobs on a shared machine
-       the whole run is estimated at 154 minutes of CPU time, still over the
-       budget. The tracker, DMA engine and data buffer testbenches are now
-       built without ``--public-flat-rw`` as well. Most of the rest is in
-       the walker and protection engine testbenches, which are still built
-       with it, and in the unit mutant copies, which find no cached
-       objects. The wall time and the CPU time of a whole run on a
-       quiet machine, which the README must give, are still to be measured.
 
 Not built yet
 -------------

@@ -102,9 +102,9 @@ use aggregation time, and is killed by ``CoalesceTest``.
 
 M19 and M39 left the table when the coalescing counts and timer stamps
 moved into RAM, which rewrote both lines. ``--like cpl:control,cpl:data``
-with seed 20265 drew two lines of ``bnv_cqe_build`` in their place. The
-script numbered them M41 and M42, and they were renumbered M63 and M64
-because the ids from M41 to M62 are held for other draws. M63 never sets
+with seed 20265 drew two lines of ``bnv_cqe_build`` in their place, which
+the table numbers M63 and M64. The numbers M41 to M62, M65 and M66 are not
+used. M63 never sets
 the valid bit of the completion stage, so no CQE is written and
 ``CqFullMsixTest`` fails. M64 changes the reset value of the CID register
 of the state stage, which is loaded before the stage is valid, and is

@@ -143,7 +143,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 300 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.91 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 94.9 %, 96.1 %, 43 of 43 | `make test coverage` |
+| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 95.8 %, 96.5 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.511 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.527 (243 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -184,91 +184,21 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-The last run on a quiet eight-core machine took 46 minutes 36 seconds of
-wall time and 277.5 minutes of CPU time, before the build changes below. The
-table gives the CPU time of each job then and after the changes. The later
-figures come from single jobs run on a shared machine (load average 10 to
-25 on eight cores), so they include some slowdown from the other jobs. The
-whole run has not yet been timed on a quiet machine after the changes, and
-its estimate is over the CPU budget (`doc/known_issues.rst`).
+On eight cores with the machine otherwise idle, `.ci/run` in a fresh clone
+with an empty HOME took 20 minutes 46 seconds of wall time and 138.1 minutes of CPU time.
+The jobs took these CPU times in that run:
 
-Quiet-machine measurement of the whole `.ci/run` after these changes: not
-yet made.
+| Job | CPU time | Reported by |
+| --- | --- | --- |
+| Tests, `make test coverage` (111 tests) | 79.9 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 36.3 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 21.9 min | the rest of the run |
+| Whole run | 138.1 min | the last `ci:` line |
 
-| Job | CPU time before | CPU time after | Measured by |
-| --- | --- | --- | --- |
-| Proofs and the Python environment | about 10 min | not measured again (no change) | the 26 min that `.ci/run` spent outside the tests and mutants, less the next two rows |
-| Default testbench build, `make top-build` | 310 s | 290 s | the build alone, empty cache |
-| Lint and elaboration, `make -j2 lint elab` | not measured alone (no change) | 10.6 min | `make -j2 lint elab` alone |
-| Tests, `make test` | 181 min | about 82 min | `make test TEST_JOBS=3` (`build/test_cpu.tsv`), less the gain of the next three rows |
-| Tracker testbench, `test_trk.py` | 278 s | 165 s | pytest on the bench's file, before and after (below) |
-| DMA engine testbench, `test_dma.py` | 195 s | 147 s | pytest on the bench's file, before and after (below) |
-| Data buffer testbench, `test_buf.py` | 114 s | 82 s | pytest on the bench's file, before and after (below) |
-| Mutants, `make mutants` | 70.5 min | about 46 min | three top-level rows, unit rows from `doc/mutants.rst` |
-| Whole run | 277.5 min | about 154 min (estimate) | sum of the job rows above |
-
-The longest tests took, before and after: `LoadedReadTest` 1,019 and 462 s,
-`LargeTransferTest` 956 and 437 s, `SglScatterTest` 724 and 260 s,
-`SqWrapLoadTest` 461 and 249 s, and each reduced build with its first test
-about 400 and 227 s. The unit testbenches keep their own builds: `test_trk`
-took 278 s and `test_walk` 139 s. The CPU time of `test_dma` and
-`QueuedAbortTest` was not recorded in that run, and the tests' figure
-counted an assumed 250 and 20 s for them. The tests' figure after the
-changes is that run less the gain of the tracker, DMA engine and data
-buffer testbenches (113 s, 103 s against the assumed 250 s, and 32 s). In
-the mutant run the reference build took 93 s, and the top-level rows M19,
-M13 and M24 took 23, 100 and 75 s (M19 70 s and M24 275 s when built with
-coverage at `-Os`). The 16 top-level rows are estimated from these three,
-and the 14 unit rows at the 27 minutes of `doc/mutants.rst`, which were
-measured before the unit testbenches changed. After the change the rows
-M26, M09 and M32 took 89, 123 and 66 s against 89, 156 and 124 s there
-(`scripts/mutants_run.py --ids M26,M32,M09 --jobs 2`). The
-remaining excess is mostly in the walker and protection engine
-testbenches, which are still built with `--public-flat-rw`, in the unit
-mutant copies, which find no cached objects, and in the coverage
-instrumentation of the tests, whose cost was not measured.
-
-These changes made the difference:
-
-- The testbench is built without the `--public-flat-rw` option that the
-  cocotb runner passes (`dv/README.rst`). With every signal writable through
-  VPI, Verilator evaluated all combinational logic again whenever the
-  testbench drove an input, which took 46 % of the model's samples in a
-  profile of `ReadWriteTest`. Without it `ReadWriteTest` took 49 s of CPU
-  time against 101 s and `DsmTest` 131 s against 318 s (builds without
-  coverage, same seed, same figures), and a build without coverage 163 s
-  against 224 s.
-- The tracker, DMA engine and data buffer testbenches are built without
-  `--public-flat-rw` too, each with the signals that it reaches listed in
-  the `.vlt` file beside it (`dv/unit/trk/tb_trk.vlt` for example). Each
-  bench was run by pytest on its own file under `/usr/bin/time -v` before
-  and after the change, from an empty build folder without ccache, on the
-  same seeds and on the same shared machine (load average 7 to 10, the
-  three benches side by side). The table gives the CPU line
-  that pytest prints, build and run together. Every test kept its outcome
-  and printed the same figures (`CacheRateTest`, `ColdLineBurstTest`,
-  `ThroughputTest`, `C2hDataOrderRateTest` and `RateTest` among them). The
-  simulation alone, which cocotb reports in real time, took 114 s against
-  313 s for the tracker, 60 s against 148 s for the DMA engine and 20 s
-  against 39 s for the data buffer, so the build is now most of the time
-  of the last two.
-- The sources are named relative to the build folder, and ccache takes
-  Verilator's precompiled header (`-fpch-preprocess` and the sloppiness set
-  in the Makefile). Before, the path of every assertion message differed in
-  a mutant copy, so a mutant build reused few objects.
-- A top-level mutant is built without coverage and at `-O0` (105 s of CPU
-  time for a whole build against 220 s at `-Os`), after one such build of
-  the unmutated testbench that fills the cache (`doc/mutants.rst`). Its
-  test runs at least 2.5 times slower, which costs little because a killed
-  mutant fails within seconds.
-- The watchdog sleeps on a timer, and the host memory model takes a write
-  beat with every strobe set whole, instead of waking or looping in Python
-  every cycle and every byte lane.
-
-The simulation itself is most of the test time: after the change, 68 % of
-the samples of `ReadWriteTest` (`perf record`) are in the Verilator model
-and 28 % in Python. Compiling the model at `-O2` instead of `-Os` took 32 %
-more CPU time and ran `ReadWriteTest` no faster (56 s against 51 s).
+The testbenches are built without the `--public-flat-rw` option that the
+cocotb runner passes, which halved the CPU time of most tests, and a
+mutant's testbench is built without coverage at `-O0` with ccache reusing
+the objects of an unchanged build (`dv/README.rst`, `doc/mutants.rst`).
 
 To measure a run yourself, use a quiet machine:
 
