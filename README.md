@@ -134,15 +134,15 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 132 cycles | `make test`, `ReadWriteTest` |
-| Idle 4 KiB write, in-controller | at most 200 cycles | 77 cycles | `make test`, `ReadWriteTest` |
-| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 556 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,440 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 416 cycles (met) | `make test`, `LoadedReadTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 78 cycles | `make test`, `ReadWriteTest` |
+| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 557 cycles | `make test`, `DsmTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,453 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
-| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 300 cycles | `make test`, `DisableTest` |
-| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.91 cycles a command (missed) | `make test`, `SqeBurstTest` |
+| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 296 cycles | `make test`, `DisableTest` |
+| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 95.8 %, 96.5 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.511 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.527 (243 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
