@@ -198,8 +198,7 @@ Weaknesses found by reasoning or probes
        RAMs (coalescing counts and stamps 2,451 bits, SQ heads and map
        3,096) are below the macro size and stay flops. The coalescing
        RAMs came after that run, so the engine's current cell count is not
-       measured. It has no timing figure since the change, and no test
-       measures its stated rate of one completion a cycle. A configuration
+       measured. It has no timing figure since the change. A configuration
        read of the CQ table waits a cycle for each table write that reads
        the RAM in its place, so 14 or more table writes in consecutive
        cycles would pass the bus's limit of 16 cycles for the answer. No

@@ -132,6 +132,36 @@ class FtlModel:
             if req.op == BE_READ:
                 self._send_read(req, [self._read_block(req, b) for b in range(req.nblocks)])
 
+    def held(self, op=None):
+        """Requests waiting for an answer, of one operation or all; writes only once their data is in."""
+        return [r for r in self.outstanding if (op is None or r.op == op) and (r.op != BE_WRITE or r.beats)]
+
+    async def answer_burst(self, reqs, order=None, status=None):
+        """Answer held requests back to back, bypassing the answer loop.
+
+        The read data of every read in reqs goes first, one unit after the other, and the responses
+        follow in order (reqs when not given) once the last data beat is taken, one a cycle. status
+        gives the response code of a request, by default its injected fault.
+        """
+        order = list(reqs) if order is None else list(order)
+        for req in reqs:
+            self.outstanding.remove(req)
+        reads = [req for req in reqs if req.op == BE_READ]
+        for req in reads:
+            blocks = [self._read_block(req, b) for b in range(req.nblocks)]
+            if "wait" in blocks:
+                self.errors.append(f"burst read of slot {req.slot} meets a write still in flight")
+            self._send_read(req, [None if b == "wait" else b for b in blocks])
+        if reads:
+            await self.rdata.wait()
+        for req in order:
+            code = status(req) if status is not None else (BE_ST_MEDIA if req.fault == "media" else BE_ST_OK)
+            self.rsp.send_nowait(BeRspTransaction(slot=req.slot, gen=req.gen, status=code))
+        await self.rsp.wait()
+        for req in order:
+            req.answered = self.cycles.now
+            self.answered.append(req)
+
     def hold(self, on=True):
         """Hold back every answer while on; requests are still accepted."""
         self.holding = on

@@ -58,6 +58,7 @@ class FirmwareModel:
         self.aborts = []
         self.deletions = []
         self.delete_timeout = 64000
+        self.batch_deletes = False
         self.serving = False
         self._task = None
 
@@ -196,9 +197,16 @@ class FirmwareModel:
                 await self.write(R.IRQ_STATUS, status & 0x7)
             if status & R.IRQ_ENABLE_CHANGED:
                 await self._enable_changed()
-            count = await self.read(R.MBOX_SQ_COUNT)
-            for _ in range(count & 0xFF):
-                await self._admin_command()
+            # With batch_deletes, Delete I/O SQ commands that follow each other are held back and
+            # their ENABLE bits cleared together once the mailbox has no further command
+            deferred = []
+            while True:
+                count = (await self.read(R.MBOX_SQ_COUNT)) & 0xFF
+                for _ in range(count):
+                    deferred = await self._admin_command(deferred)
+                if not count or not self.batch_deletes:
+                    break
+            await self._finish_deletions(deferred)
 
     async def _enable_changed(self):
         state = await self.read(R.FW_STATUS)
@@ -212,7 +220,9 @@ class FirmwareModel:
             await self.write(R.FW_CTRL, 1)
             self.log.info("firmware: RDY set")
 
-    async def _admin_command(self):
+    async def _admin_command(self, deferred=()):
+        """Serve one mailbox command; returns the Delete I/O SQ commands still held back."""
+        deferred = list(deferred)
         dwords = [await self.read(R.MBOX_SQ_DATA + 4 * i) for i in range(16)]
         await self.write(R.MBOX_SQ_POP, 1)
         opcode = dwords[0] & 0xFF
@@ -223,6 +233,11 @@ class FirmwareModel:
         sct, sc = 0, 0
         dw0 = 0
         self.admin_log.append(dict(opcode=opcode, cid=cid, dwords=dwords, cycle=self.cycles.now))
+        if opcode == ADMIN_DELETE_SQ and self.batch_deletes:
+            deferred.append((qid, cid))
+            return deferred
+        await self._finish_deletions(deferred)
+        deferred = []
         if opcode == ADMIN_CREATE_CQ:
             iv = dwords[11] >> 16
             ien = (dwords[11] >> 1) & 1
@@ -253,11 +268,23 @@ class FirmwareModel:
             self.io_cq.pop(qid, None)
         else:
             sct, sc = 0, 0x01
+        await self._push_admin(opcode, cid, sct, sc, dw0)
+        return deferred
+
+    async def _push_admin(self, opcode, cid, sct, sc, dw0):
         await self.write(R.MBOX_CQ_DW0, dw0)
         await self.write(R.MBOX_CQ_DW1, 0)
         await self.write(R.MBOX_CQ_DW3, cid | sc << 17 | sct << 25)
         await self.write(R.MBOX_CQ_PUSH, 1)
         self.log.info("firmware: admin opcode %#04x cid %d completed (sct %d sc %#x)", opcode, cid, sct, sc)
+
+    async def _finish_deletions(self, deferred):
+        """Delete the held-back SQs together and complete their commands in mailbox order."""
+        if not deferred:
+            return
+        records = await self.delete_sqs([qid for qid, _ in deferred])
+        for (qid, cid), record in zip(deferred, records):
+            await self._push_admin(ADMIN_DELETE_SQ, cid, 0, 0 if record["idle"] is not None else 0x06, 0)
 
     # Abort and SQ deletion
     async def abort(self, sqid, cid, timeout=400):
@@ -279,6 +306,26 @@ class FirmwareModel:
                       "never" if answer is None else f"NOT_ABORTED {int(answer['not_aborted'])} after "
                       f"{answer['answered'] - start} cycles")
         return answer
+
+    async def delete_sqs(self, qids, timeout=None):
+        """Clear ENABLE of several SQs in back-to-back writes, then poll each BUSY; returns the records."""
+        timeout = timeout or self.delete_timeout
+        records = []
+        for qid in qids:
+            await self.write(R.SQ_TABLE + 16 * qid + 12, 0)
+            records.append(dict(qid=qid, cleared=self.cycles.now, idle=None))
+            self.io_sq.pop(qid, None)
+        self.deletions += records
+        for record in records:
+            entry = R.SQ_TABLE + 16 * record["qid"] + 12
+            while self.cycles.now - record["cleared"] < timeout:
+                if not (await self.read(entry)) & R.SQ_BUSY:
+                    record["idle"] = self.cycles.now
+                    break
+                await ClockCycles(self.clock, 8)
+            else:
+                self.log.error("firmware: SQ %d still busy %d cycles after deletion", record["qid"], timeout)
+        return records
 
     async def delete_sq(self, qid, timeout=None):
         """Clear ENABLE and poll BUSY clear; records the cycles and returns False on a time-out."""

@@ -306,6 +306,24 @@ class HostDriver:
             return None
         return self.admin_result.pop(cid)
 
+    async def admin_batch(self, commands, timeout=40000):
+        """Submit admin commands (opcode, cdw10, cdw11) under one doorbell; returns their CQEs, None when missing."""
+        waits = []
+        for opcode, cdw10, cdw11 in commands:
+            cid = self.admin_cid
+            self.admin_cid = (self.admin_cid + 1) & 0xFFFF
+            words = [opcode | cid << 16] + [0] * 9 + [cdw10, cdw11, 0, 0, 0, 0]
+            done = Event()
+            self.admin_done[cid] = done
+            self.admin_result.pop(cid, None)
+            self.submit(0, struct.pack("<16I", *words))
+            waits.append((cid, done))
+        await self.ring(0)
+        start = self.cycles.now
+        while not all(done.is_set() for _, done in waits) and self.cycles.now - start < timeout:
+            await ClockCycles(self.clock, 16)
+        return [self.admin_result.pop(cid) if done.is_set() else None for cid, done in waits]
+
     async def create_io_queue_pair(self, qid, sq_depth, cq_depth=None, vector=None, ien=True, prio=0):
         cq_depth = cq_depth or sq_depth
         vector = qid if vector is None else vector

@@ -90,3 +90,35 @@ class HostPortMonitor:
             if int(dut.host_axi_bvalid.value) and int(dut.host_axi_bready.value):
                 self.b.append(now)
                 self.open_writes -= 1
+
+
+class StreamPortMonitor:
+    """Records the cycle and chosen fields of every transfer on one valid/ready port of the harness."""
+
+    def __init__(self, dut, clock, cycles, prefix, fields=()):
+        self.clock = clock
+        self.cycles = cycles
+        self.reset = dut.rst_n
+        self.valid = getattr(dut, f"{prefix}_valid")
+        self.ready = getattr(dut, f"{prefix}_ready")
+        self.fields = [(name, getattr(dut, f"{prefix}_{name}")) for name in fields]
+        self.transfers = []
+        self._task = None
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+    def since(self, cycle):
+        return [t for t in self.transfers if t[0] >= cycle]
+
+    async def _run(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            if int(self.reset.value) and int(self.valid.value) and int(self.ready.value):
+                self.transfers.append((self.cycles.now,) + tuple(int(handle.value) for _, handle in self.fields))

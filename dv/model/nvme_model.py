@@ -243,6 +243,7 @@ class Expectation:
         self.completed = None
         self.doorbell = None
         self.error_log = False
+        self.cancelled = None
 
     def __repr__(self):
         return f"<cmd sq {self.sqid} cid {self.cid} op {self.sqe.opcode:#04x} {status_name(self.status)}>"
@@ -266,6 +267,7 @@ class NvmeModel:
         self.blocks = {}
         self.unknown = set()
         self.inflight = {}
+        self.deleting = set()
 
     # Configuration
     def add_namespace(self, ns):
@@ -644,8 +646,34 @@ class NvmeModel:
         exp.prior = prior
         return exp
 
+    def abort_request(self, sqid, cid, started=False):
+        """NOT_ABORTED of an Abort by the command table's outcome table, applying its cancel.
+
+        The model does not see slots, so the caller says whether the command is started; None
+        leaves the outcome open and returns None. A command not in flight, already cancelled or
+        of an SQ being deleted answers True and is not affected.
+        """
+        exp = self.inflight.get((sqid, cid))
+        if sqid == 0 or sqid > 128 or exp is None or exp.cancelled or sqid in self.deleting or started:
+            return True
+        if started is None:
+            return None
+        self.cancel(exp, ABORT_REQUESTED)
+        return False
+
+    def delete_sq(self, sqid, started=lambda exp: False):
+        """Cancel every command of the SQ in flight with 08h, except started ones and earlier cancels."""
+        self.deleting.add(sqid)
+        cancelled = []
+        for (key_sqid, _), exp in list(self.inflight.items()):
+            if key_sqid == sqid and not exp.cancelled and not started(exp):
+                self.cancel(exp, ABORT_SQ_DELETED)
+                cancelled.append(exp)
+        return cancelled
+
     def cancel(self, exp, status):
         """The command ends with status and nothing of it reaches the media."""
+        exp.cancelled = status
         exp.status = status
         exp.error_log = True
         exp.checks = []

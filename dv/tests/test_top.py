@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -153,7 +154,9 @@ def run(testcase, config="default", seed=SEED, module="cocotb_top"):
     results = runner.test(
         test_module=module,
         hdl_toplevel="bnv_tb_top",
-        testcase=testcase,
+        # Match the whole name, because the runner's own filter also runs every test whose name
+        # ends with this one (QueuedAbortTest with AbortTest)
+        test_filter=rf"\.{re.escape(testcase)}$",
         build_dir=build_dir,
         test_dir=build_dir,
         hdl_toplevel_lang="verilog",
@@ -368,6 +371,16 @@ FRONTEND = ["FrontendBurstTest", "FetchOrderTest", "FetchErrorOrderTest", "Fetch
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_frontend") for n in FRONTEND])
 def test_frontend(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_hazard: the completion engine rate, Abort and SQ deletion storms, and many commands
+# finishing together
+HAZARD = ["SqDeleteStormTest", "AbortStormTest", "FinishBurstTest", "CplRateTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_hazard") for n in HAZARD])
+def test_hazard(name, config, module):
     run(name, config, module=module)
 
 
