@@ -614,3 +614,68 @@ class FinishBurstTest(HazardTest):
         self.check(slots == 0, f"{slots} slots still in use after every command completed")
         await self.check_error_log("media errors")
         self.sb.final_check()
+
+
+# Abort marks and an SQ deletion cut by a controller reset and by a hard reset
+@pyuvm.test()
+class AbortResetTest(HazardTest):
+    config = dict(watchdog=400_000, be_latency=600)
+
+    async def marked(self, label):
+        """Queue flushes behind held slots, abort every third through the firmware port and delete SQ 3."""
+        self.info("%s: 300 flushes queued on SQs 2 to 4 behind held slots", label)
+        await self.hold_slots(1, SLOTS)
+        queued = []
+        for qid in (2, 3, 4):
+            queued += [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(100)]
+            await self.ring(qid)
+        await self.wait_arrived(queued)
+        await self.cycles(2 * len(queued) + 200)
+        for exp in queued:
+            exp.alt_status |= {ABORT_REQUESTED, ABORT_SQ_DELETED}
+        for exp in queued[::3]:
+            predicted = self.model.abort_request(exp.sqid, exp.cid)
+            answer = await self.abort(exp.sqid, exp.cid, f"{label}, queued flush")
+            self.check(answer is None or answer == predicted, f"{label}: Abort of queued SQ {exp.sqid} CID {exp.cid} "
+                       f"answered NOT_ABORTED {int(bool(answer))}, expected {int(predicted)}")
+        self.model.delete_sq(3)
+        await self.fw.write(R.SQ_TABLE + 16 * 3 + 12, 0)
+        await self.cycles(100)
+        self.info("%s: %d of the flushes ended before the reset", label, sum(e.completed is not None for e in queued))
+
+    async def body(self):
+        queues = (1, 2, 3, 4)
+        await self.bring_up(queues=queues, depth=2048)
+        self.start_monitors()
+
+        await self.marked("controller reset")
+        self.info("clearing CC.EN with the back end held, then releasing it")
+        await self.host.disable()
+        await self.cycles(500)
+        self.p.ftl.hold(False)
+        cleared = await self.host.wait_ready(False, 30_000)
+        self.check(cleared is not None, "RDY not cleared within 30,000 cycles of clearing CC.EN")
+        self.check(not self.p.ftl.outstanding, "back-end requests outstanding after RDY cleared")
+        self.info("%d commands dropped by the controller reset", len(self.sb.drop_outstanding()))
+        self.host.forget_queues()
+        self.model.deleting.clear()
+        await self.bring_up(queues=queues, depth=2048, program_tables=False)
+        self.p.ftl.latency = 100
+        await self.all_tags(queues, "after the controller reset")
+        self.sb.final_check()
+
+        self.p.ftl.latency = 600
+        await self.marked("hard reset")
+        self.info("hard reset with the partner models")
+        self.sb.drop_outstanding()
+        self.p.ftl.hold(False)
+        ready_high = await self.hard_reset()
+        self.check(not ready_high, f"ready asserted while rst_n was low: {sorted(ready_high)}")
+        self.host.forget_queues()
+        self.fw.stop()
+        self.model.deleting.clear()
+        self.next_cid = {}
+        await self.bring_up(queues=queues, depth=2048, reload=True)
+        self.p.ftl.latency = 100
+        await self.all_tags(queues, "after the hard reset")
+        self.sb.final_check()

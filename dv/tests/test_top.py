@@ -376,7 +376,7 @@ def test_frontend(name, config, module):
 
 # Tests in cocotb_hazard: the completion engine rate, Abort and SQ deletion storms, and many commands
 # finishing together
-HAZARD = ["SqDeleteStormTest", "AbortStormTest", "FinishBurstTest", "CplRateTest"]
+HAZARD = ["SqDeleteStormTest", "AbortResetTest", "AbortStormTest", "FinishBurstTest", "CplRateTest"]
 
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_hazard") for n in HAZARD])
