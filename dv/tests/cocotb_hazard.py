@@ -525,47 +525,17 @@ class FinishBurstTest(HazardTest):
     # One queue's commands: opcode, first block within a 4 KiB group, blocks
     SHAPES = [(OP_READ, 0, 1)] * 8 + [(OP_READ, 7, 2)] * 4 + [(OP_READ, 7, 10)] * 2 + [(OP_VERIFY, 7, 18)] * 2
 
-    async def body(self):
-        queues = tuple(range(1, 17))
-        layout = []
-        for position in range(len(queues)):
-            for index, (opcode, offset, blocks) in enumerate(self.SHAPES):
-                layout.append((queues[position], opcode, 32 * (len(self.SHAPES) * position + index) + offset, blocks))
-        blocks = sorted({lba + k for _, _, lba, n in layout for k in range(n)})
-        self.preformat(1, blocks, lambda lba: (lba * 0x9E3779B1 & 0xFFFFFFFF).to_bytes(4, "little") * 128)
-        await self.bring_up(queues=queues, depth=64, reload=True, parallel=8)
-        self.start_monitors()
-        await self.clear_error_log()
-        units_before = await self.fw.read(R.UNITS_ISSUED)
+    # Long Verify commands: namespace, first LBA, units, the units whose blocks are written
+    LONG = [(1, 1 << 20, 160, (0, 1, 50, 100, 158, 159)), (1, (1 << 20) + 2048, 160, (3, 80, 81, 82)),
+            (1, (1 << 20) + 4096, 140, (0, 139)), (1, (1 << 20) + 6144, 150, (10, 20, 30, 40, 149)),
+            (4, 4096, 40, (0, 39)), (4, 8192, 24, (5,))]
 
-        self.info("%d commands on %d queues, the back end held and answered in bursts", len(layout), len(queues))
-        self.p.ftl.hold(True)
-        ns = self.namespaces[1]
-        exps = []
-        owner = {}
-        for qid, opcode, lba, count in layout:
-            sqe, lists = self.read_cmd(qid, 1, lba, count, opcode=opcode)
-            exp = self.issue(qid, sqe, lists)
-            exps.append(exp)
-            for k in range(count):
-                owner[ns.base + lba + k] = exp
-        failing = self.rng.sample([e for e in exps if e.sqe.nlb >= 9], 6)
-        for exp in failing:
-            exp.status = UNRECOVERED_READ
-            exp.checks = []
-            exp.error_log = True
-        failed = set()
-        for qid in queues:
-            await self.ring(qid)
+    def pattern_for(self, lba):
+        return (lba * 0x9E3779B1 & 0xFFFFFFFF).to_bytes(4, "little") * 128
 
-        def status(req):
-            exp = owner[req.glba]
-            if exp in failing and exp not in failed:
-                failed.add(exp)
-                return BE_ST_MEDIA
-            return BE_ST_OK
-
-        bursts = []
+    async def answer_in_bursts(self, exps, owner, status):
+        """Answer the held reads in bursts until every command has its CQE; returns the burst sizes."""
+        sizes = []
         modes = ("shuffled", "reversed", "by command", "interleaved")
         stalled = 0
         while any(e.completed is None for e in exps) and stalled < 100:
@@ -596,14 +566,79 @@ class FinishBurstTest(HazardTest):
                 else:
                     order = [group[k] for k in range(max(map(len, lists))) for group in lists if k < len(group)]
             await self.p.ftl.answer_burst(reqs, order, status)
-            bursts.append((len(reqs), mode))
+            sizes.append(len(reqs))
             await self.cycles(self.rng.randrange(0, 40))
+        return sizes
+
+    async def body(self):
+        queues = tuple(range(1, 17))
+        layout = []
+        for position in range(len(queues)):
+            for index, (opcode, offset, blocks) in enumerate(self.SHAPES):
+                layout.append((queues[position], opcode, 32 * (len(self.SHAPES) * position + index) + offset, blocks))
+        self.preformat(1, sorted({lba + k for _, _, lba, n in layout for k in range(n)}), self.pattern_for)
+        for nsid, first, _, written in self.LONG:
+            self.preformat(nsid, [first + 8 * unit + k for unit in written for k in range(8)], self.pattern_for)
+        await self.bring_up(queues=queues, depth=64, reload=True, parallel=8)
+        self.start_monitors()
+        await self.clear_error_log()
+        units_before = await self.fw.read(R.UNITS_ISSUED)
+
+        self.info("%d commands on %d queues, the back end held and answered in bursts", len(layout), len(queues))
+        self.p.ftl.hold(True)
+        exps = []
+        owner = {}
+        for qid, opcode, lba, count in layout:
+            sqe, lists = self.read_cmd(qid, 1, lba, count, opcode=opcode)
+            exp = self.issue(qid, sqe, lists)
+            exps.append(exp)
+            for k in range(count):
+                owner[self.namespaces[1].base + lba + k] = exp
+        failing = self.rng.sample([e for e in exps if e.sqe.nlb >= 9], 6)
+        for exp in failing:
+            exp.status = UNRECOVERED_READ
+            exp.checks = []
+            exp.error_log = True
+        failed = set()
+        for qid in queues:
+            await self.ring(qid)
+
+        def status(req):
+            exp = owner[req.glba]
+            if exp in failing and exp not in failed:
+                failed.add(exp)
+                return BE_ST_MEDIA
+            return BE_ST_OK
+
+        sizes = await self.answer_in_bursts(exps, owner, status)
         self.p.ftl.hold(False)
         await self.wait_done(20_000, exps)
-        sizes = [n for n, _ in bursts]
-        self.info("%d bursts of %d to %d responses, %d responses in all, %d failing commands", len(bursts),
+        self.info("%d bursts of %d to %d responses, %d responses in all, %d failing commands", len(sizes),
                   min(sizes, default=0), max(sizes, default=0), sum(sizes), len(failed))
         self.check(len(failed) == len(failing), f"{len(failed)} of {len(failing)} chosen commands got a media error")
+
+        # Units over deallocated blocks end without a slot while their command is still being split,
+        # and units with written blocks end later from the held back end
+        self.info("six long Verify commands whose written units are held, one with a media error")
+        self.p.ftl.hold(True)
+        long = []
+        for index, (nsid, first, units, written) in enumerate(self.LONG):
+            sqe, lists = self.read_cmd(1 + index, nsid, first, 8 * units, opcode=OP_VERIFY)
+            exp = self.issue(1 + index, sqe, lists)
+            long.append(exp)
+            for unit in written:
+                owner[self.namespaces[nsid].base + first + 8 * unit] = exp
+        failing = [long[1]]
+        long[1].status = UNRECOVERED_READ
+        long[1].error_log = True
+        failed = set()
+        for index in range(len(self.LONG)):
+            await self.ring(1 + index)
+        sizes = await self.answer_in_bursts(long, owner, status)
+        self.p.ftl.hold(False)
+        await self.wait_done(20_000, long)
+        self.info("long Verify commands: %d bursts, ended with %s", len(sizes),
+                  [status_name(e.cqe.status) for e in long if e.completed is not None])
 
         # Every unit sent to the back end was bound to a slot, and every slot is free again
         requests = [r for r in self.p.ftl.stream if r.op in (BE_READ, BE_WRITE, BE_FLUSH)]
@@ -612,7 +647,7 @@ class FinishBurstTest(HazardTest):
         self.check(units == len(requests), f"{units} units bound for {len(requests)} back-end requests")
         slots = await self.slots_in_use()
         self.check(slots == 0, f"{slots} slots still in use after every command completed")
-        await self.check_error_log("media errors")
+        await self.check_error_log("media errors and DULBE")
         self.sb.final_check()
 
 
