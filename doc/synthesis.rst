@@ -114,6 +114,33 @@ separate minimum and maximum delay.
    * - Output delay, minimum
      - -20 ps
      - The neighbour's capturing flop needs 20 ps of hold with no wire delay
+   * - Port delay reference
+     - Clock pin of the block's first flop by name (``-reference_pin``)
+     - In the chip every neighbour's flop is on the same balanced clock
+       tree, so it launches and captures late by the same insertion delay
+       as the block's own flops, at each corner
+
+Every port delay is measured from the clock as it arrives at one flop of
+the block rather than from the ``clk`` port. Before the clock tree is built
+the clock is ideal and that pin sees the edge at time zero, as the port
+does. After clock-tree synthesis the pin sees the tree's insertion delay,
+so a neighbour's launch and capture move with the block's own flops and an
+input registered without logic keeps the 50 ps minimum delay as its hold
+margin. The SDC picks the first clock pin of a standard-cell flop by name,
+leaving out macros, and the flow writes that pin into every later SDC. Any
+other flop of the block would do, because the tree is balanced and the
+reference pin differs from the capturing flops only by their skew. A
+virtual clock with a fixed source latency was not used, because one
+latency fits only one corner, and the insertion delay of a buffer chain at
+WC is about twice that at BC (299 ps against 148 ps for eight ``BUFx4``
+stages in OpenSTA).
+
+The synthesis timing of ``make synth`` keeps its meaning. The completion
+engine's netlist from ``make synth``, timed by ``syn/sta.tcl`` once with
+the port delays taken from the ``clk`` port and once from the reference pin,
+gave the same slack summary, path lists and failing-endpoint counts at both
+corners. Only the full path reports change, where the reference pin is
+listed as the start of the port's external delay.
 
 The synthesized netlist is timed with ideal clocks and no wire parasitics.
 The reset input ``rst_n`` is excluded from that timing only, because its net
