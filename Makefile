@@ -90,13 +90,16 @@ mutants-top: venv
 clean:
 	rm -rf build
 
-.PHONY: synth pnr
+.PHONY: synth pnr gls
 
 synth:
 	syn/synth.sh
 
 pnr:
 	syn/pnr.sh
+
+gls: venv
+	$(VPY) syn/gls.py
 
 .PHONY: formal
 

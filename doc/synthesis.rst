@@ -39,6 +39,9 @@ You need Yosys, OpenROAD, OpenSTA and Verilator on the path and
    * - ``make pnr``, ``BNV_TOP=<unit>``
      - Lays out the units one after another (or only the one named) and
        checks every layout, see `Layout`_.
+   * - ``make gls``, ``BNV_GLS_TOP=<unit>``
+     - Simulates the synthesized netlists from unknown values in Icarus
+       Verilog, see `Gate-level check`_.
 
 The units, their black boxes and the submodules that each unit keeps are
 listed in ``syn/config.mk``, the one configuration of every run, and the
@@ -1235,3 +1238,118 @@ until it has size parameters or, for the last four, a finished synthesis.
      - Synthesis does not finish in 45 minutes (see the synthesis results), so the
        layout flow would not get past its first step. Excluded in
        ``syn/config.mk``.
+
+Gate-level check
+----------------
+
+``make gls`` simulates the synthesized netlist of the whole design in Icarus
+Verilog. It reads the netlists that ``make synth`` leaves in
+``build/syn/<block>/results/asap7/<block>/base/1_2_yosys.v``, that of
+``bnv_top`` and one for each unit below it, with the instance parameters
+removed as for OpenSTA. The cells are simulated with the platform's models
+(``verilog/stdcell/*RVT*.v`` and ``empty.v`` under ``FLOW_HOME``) and the
+macros with the models in ``syn/models/``. Icarus has no random
+initialization, so every flop and macro word starts unknown.
+
+The testbench is the one of the top-level tests. Icarus cannot read
+``bnv_pkg``, so ``syn/gls.py`` first has Yosys elaborate ``bnv_tb_top``
+into plain Verilog with ``bnv_top`` as a black box. The clock gate's enable
+is left undriven in that copy, because Yosys would turn its initial value
+into a constant, and the test sets it as it does in Verilator. An input
+that no partner model drives at time zero is tied to 0. The tests are in
+``dv/tests/cocotb_gls.py`` and use the top-level environment unchanged,
+with shorter partner latencies (host 40, DRAM 20 and back end 100 cycles)
+because the check is of function and the simulation is slow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ResetKnownTest``
+     - After 16 reset cycles, each of the 31 control outputs of
+       ``bnv_top`` (every output whose name ends in ``valid``, ``ready``,
+       ``resp`` or ``irq``) is 0 or 1 at every falling clock edge for 64
+       cycles
+   * - ``IdleReadWriteTest``
+     - The same check on every cycle of the test, the controller enabled
+       with one I/O queue pair, and an idle 4 KiB write (eight 512-byte
+       blocks) and a read of the same blocks, whose completions and data
+       the scoreboard checks against the model
+
+The target fails when a netlist is missing (it names the blocks), when a
+control output is unknown (it names the outputs and the cycle), when a
+test fails, or when a test runs past ``BNV_GLS_MINUTES`` (60) minutes of
+wall time, which it reports with the simulation speed.
+``BNV_GLS_TOP=<unit> make gls`` instead runs ``UnitResetTest`` on the
+netlist of one unit alone, with every input at 0, and checks the same kind
+of outputs of its ports for 64 cycles after reset. ``BNV_GLS_RTL=1 make
+gls`` runs the two top-level tests on the Verilator build of the RTL
+instead, to check the tests themselves.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+The units below were run with ``BNV_GLS_TOP=<unit> make gls`` on their
+netlists from ``make synth``, one at a time, on a shared eight-core machine
+with a load of about 7. Every one leaves reset with its control outputs
+known. The second column counts the outputs that were unknown before the
+first clock edge, which shows that the check starts from unknown state.
+Speed is that of the 64 idle cycles after reset. The check also fails when
+it should: with the ``o_irq`` flop of ``bnv_exc`` wired to hold its own
+value, ``UnitResetTest`` reports ``o_irq`` unknown in the first cycle after
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, flops
+     - Control outputs, unknown before the first edge
+     - Result
+     - Idle cycles a second
+   * - ``bnv_exc``
+     - 13,499, 2,315
+     - 4, 2
+     - passed
+     - 661
+   * - ``bnv_regs``
+     - 17,482, 3,250
+     - 22, 3
+     - passed
+     - 467
+   * - ``bnv_pi_rd``
+     - 11,712, 2,093
+     - 4, 2
+     - passed
+     - 651
+   * - ``bnv_pi_wr``
+     - 11,595, 2,093
+     - 4, 2
+     - passed
+     - 764
+   * - ``bnv_cpl_engine``
+     - 60,215, 9,623
+     - 10, 4
+     - passed
+     - 57
+   * - ``bnv_data_buf``
+     - 108,907, 3,143
+     - 11, 0
+     - passed
+     - 662
+   * - ``bnv_sq_arb``
+     - 167,351, 25,124
+     - 9, 6
+     - passed
+     - 20
+   * - ``bnv_walker``
+     - 363,587, 60,781
+     - 6, 3
+     - passed
+     - 11
+
+``make gls`` of the whole design has not run, because the command table,
+DMA engine, scheduler and tracker have no netlist yet, and the target
+fails naming them. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
+RTL, and ``IdleReadWriteTest`` takes 1,655 cycles.

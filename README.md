@@ -124,6 +124,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
 | `make pnr` | ASAP7 place and route of each unit of at most 40,000 cells, one after another, with a check of every report; fails by name for the larger units (not run in CI) |
+| `make gls` | Icarus simulation of the synthesized netlists from unknown values: every control output of `bnv_top` known after reset, then an idle 4 KiB write and read; fails by name on a missing netlist (not run in CI) |
 
 ## Results
 
