@@ -1200,13 +1200,12 @@ in the constraints rather than the RTL: the minimum input delay (50 ps) is
 taken from the ideal clock at the port, while the capturing flops see the
 clock tree's insertion delay of roughly 200 ps, so every input that is
 registered without logic needs about 150 ps of buffers. The exception path
-has few such inputs and passed. The fix is to time the inputs against the
-clock as the neighbour's launching flop sees it (its own insertion delay
-plus clock-to-output), which is a change of the SDC with a written reason,
-and it has not been made or run yet. ``BNV_TOP=bnv_regs make pnr`` stops
-in the same step for the same reason: 2,733 endpoints fail hold after the
-clock tree is built, and the repair reaches the buffer limit after 3,801
-hold buffers.
+has few such inputs and passed. ``BNV_TOP=bnv_regs make pnr`` stopped in
+the same step for the same reason: 2,733 endpoints failed hold after the
+clock tree was built, and the repair reached the buffer limit after 3,801
+hold buffers. The constraints now take every port delay from the clock pin
+of one of the block's flops (see `Constraints`_), so the port delays move
+with the clock tree. These three layouts have not been run again since.
 
 Not laid out
 ~~~~~~~~~~~~
