@@ -281,6 +281,10 @@ processes, and the wall time includes the wait for a core.
 
 The ``xerr_reset`` rows were measured again after the segment stage gained
 its two-entry output FIFO, one task at a time by ``sby`` beside other work.
+After the segmenter registered its stop and clear input, both tasks were
+run again the same way at a load average of about 6 to 8. The proof passed
+in 73 s (71 s of CPU time), and the cover task reached every cover by step
+6 in 2 s.
 The whole of ``make formal`` took 2.7 minutes and 197 s of CPU time before
 that change. On
 the same machine at a load average of about 22, one run took 6.6 minutes,

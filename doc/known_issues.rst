@@ -34,21 +34,20 @@ Failing tests and missed targets
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
    * - ``make synth`` of the full design
-     - Fails. On this tree seven units have netlists (``doc/synthesis.rst``):
+     - Fails. On this tree eight units have netlists (``doc/synthesis.rst``):
        the completion engine (+100.5 ps WC setup before its CQ state moved
        into RAM, 60,001 cells after and not timed since), data buffer (+176.7 ps),
        exception path (+730.3 ps), register file (+559.3 ps), the two
-       protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter
+       protection-engine sides (+501.7 and +485.2 ps), the SQ arbiter
        (+103.7 ps, after its fetch return was registered to fix a -92.4 ps
-       path from ``i_fetch_beat_entry``). The
+       path from ``i_fetch_beat_entry``), and the walker (+110.6 ps, after
+       its context RAM write, read address and stop input were registered
+       to fix paths of down to -1,512.6 ps). The
        command table, DMA engine, scheduler and tracker did not finish in
        45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
        ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for
-       the tracker), and the walker was not run again (its two failing paths, -1,531.4 ps
-       from the lane FIFO count to the context RAM address and -1,043.5 ps
-       from the ``xfer_r`` lane decode, are restructured in the RTL but not
-       timed again, because its own run stopped at the 30-minute limit
-       under load), so the top is timed with those five as black boxes (+138.7
+       the tracker). The top was last timed before the walker had a
+       netlist, with the walker and those four as black boxes (+138.7
        ps WC setup). The runs shared eight cores at load averages of 19 to
        35, so their run times are not figures. Hold fails by 6.9 to 11.9
        ps at BC where a flop drives a macro pin directly, which the
@@ -67,7 +66,7 @@ Not built yet
    * - ``make pnr`` on every unit and a gate-level test of the netlist
      - Fails. ``make pnr`` lays out the units of at most 40,000 cells whole
        and names the others. The SQ arbiter (165,426 cells), completion
-       engine (122,126), data buffer (108,907) and walker (333,865) are
+       engine (122,126), data buffer (108,907) and walker (379,071) are
        past the limit, and the command table, DMA engine, scheduler and
        tracker have no finished synthesis, so eight units wait for size
        parameters, which are not built. Of the four units under the limit

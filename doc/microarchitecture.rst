@@ -197,7 +197,7 @@ one reader below:
      - Fields
      - Written by
      - Read
-   * - Walker context (``u_walker.u_ctx_ram``)
+   * - Walker context (``u_walker.g_ctx_bank[0..7].u_ram``)
      - ``walk_ctx_t``: PSDT, PRP1 or SGL1, PRP2, MPTR, NLB, block size,
        metadata and extended-LBA flags, DSM range count, then the walk state
      - The command table on ``ctx``. The push waits while a walker lane
@@ -447,7 +447,31 @@ SGL unit's extents to the shared segmenter as it takes the descriptors, and
 reads up to four 512-byte descriptor blocks ahead of its walk into frames of
 its own RAM, following Segment descriptors as their blocks arrive. PRP units
 are resolved whole before the segmenter starts them, because their extents
-fit the lane's extent FIFO. A segment moves bytes
+fit the lane's extent FIFO.
+
+The walk state of every tag sits in eight banks of 512 x 318 bits, picked by
+the upper three tag bits, 20 ``fakeregfile_128x64`` each. Every write, a
+context from the command table or a lane's write-back, first goes into a
+write stage register and reaches its bank one cycle later. Each bank has
+its own write and read address registers, so no address flop drives more
+than one bank's macros. The read address is loaded as the unit request is
+taken, and the bank is read in every cycle while the request waits for a
+lane. A context taken in the same cycle as the unit request for its tag is
+in the write stage when the bank is read, and the RAM would return the old
+word. The walker then loads the lane from a copy of the write stage instead
+of the RAM, so such a request still sees its context.
+
+The walker registers ``stop`` and ``clear`` before they act. The walker's
+own logic, each lane and the segmenter keep their own copies, which are
+set together one cycle after the input, so everything is emptied one cycle
+later than the input rises. Only the accept of a unit request looks at
+the input itself, so that a request taken in the first cycle of a stop is
+discarded and one taken in the first cycle after it is kept. Segments,
+unit errors and list reads are masked with the registered copy, so
+anything presented but not taken in the first cycle of a stop is still
+withdrawn in the next cycle.
+
+A segment moves bytes
 between a host address and a byte offset of a slot. ``c2h`` segments go from
 the slot to the host, others from the host into the slot. ``bucket`` marks an
 SGL bit bucket, whose slot bytes are skipped. The walker splits segments at

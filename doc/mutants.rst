@@ -117,7 +117,9 @@ M07 left the table when the walker resolver's unit ready was held low in
 reset, which changed its line, and ``--like walk:control`` with seed 20264
 drew M40 in its place. M40 reserves two extents too few for a PRP unit in
 the lane's extent FIFO. M08's line did not change, and its eqy proof was
-run again on the new ``bnv_walk_seg`` and still holds.
+run again on the new ``bnv_walk_seg`` and still holds. It holds again
+after the segmenter registered its stop and clear input, and M40 is still
+killed by ``prp1_only`` (``scripts/mutants_run.py --ids M08,M40``).
 
 M09 and M23 left the table when the merge entries and the unit accounting
 of the DMA engine's placement moved into ``bnv_dma_merge`` and

@@ -236,10 +236,10 @@ netlists from ``make synth``.
      - sp
      - 64 x 256
      - 1 ``fakeram7_64x256`` each
-   * - ``u_walker.u_ctx_ram``
+   * - ``u_walker.g_ctx_bank[0..7].u_ram`` (8 banks)
      - 1r1w
-     - 4096 x 318
-     - 160 ``fakeregfile_128x64``
+     - 512 x 318
+     - 20 ``fakeregfile_128x64`` each, 160 in all
    * - ``u_walker.g_lane[0..7].u_lane.u_resolve.u_desc.u_frame_ram`` (8
        lanes)
      - 1r1w
@@ -463,15 +463,25 @@ simulations, so it has no timing.
      - +25.5 / +51.6
      - 1.4 min, 0.17 GiB
      - 21 to 25 (mean 23)
-   * - ``bnv_walker`` (earlier tree, flat)
-     - 333,865
-     - 57,217
-     - 90,765
-     - 164 ``fakeregfile_128x64``
-     - -1,531.4 / -3,433,936.0
+   * - ``bnv_walker`` (context write from the port)
+     - 363,587
+     - 60,781
+     - 100,681
+     - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
+     - -1,512.6 / -1,774,457.0
      - -10.0 / -10.0
-     - 30.7 min, 1.09 GiB
-     - 8 to 29 (mean 20)
+     - 10.4 min, 0.76 GiB
+     - 0.6 to 6.3 (mean 3.6)
+   * - ``bnv_walker`` (registered context write, banked RAM, registered
+       stop)
+     - 379,071
+     - 61,612
+     - 101,950
+     - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
+     - +110.6 / 0
+     - -10.0 / -10.0
+     - 11.1 min, 0.77 GiB
+     - 4.7 to 9.3 (mean 7.0)
    * - ``bnv_cmd_table``
      - no result
      -
@@ -518,9 +528,13 @@ simulations, so it has no timing.
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
 
-``bnv_walker`` was not run again, because its RTL is being changed. Its row
-is from a flat run (without kept submodules) by an earlier single-unit
-script on an earlier tree. The command table, DMA engine, scheduler
+Both ``bnv_walker`` rows were run alone (``BNV_SYNTH_BLOCKS=bnv_walker
+BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1 BNV_SYNTH_NO_STA=1 make synth``, then
+``BNV_STA_ONLY=1 make synth``) with its lanes and segmenter kept, the first
+on the tree before the timing fixes in `Failing paths`_ and the second after
+them. The load of the second run passed 8 in three of its thirteen samples
+(9.1, 8.8 and 9.3), so its run time is not a clean figure. Its BC setup slack
+is +398.4 ps. The command table, DMA engine, scheduler
 and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
 these four, four runs at a time with two cores each, a limit of 2,700 s, and
 their submodules kept. All four were stopped at the limit. The load of 21 on eight cores left each
@@ -799,10 +813,14 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
      - 11,712 and 11,595 cells, not split. The output FIFO (538 flops),
        the unit context (480) and two beat registers (269 each) of
        ``u_core``
-   * - ``bnv_walker`` (earlier tree)
-     - Not split (run flat). Eight lanes of flop FIFOs:
-       ``u_ext_fifo`` 20,992 flops, ``u_unit_fifo`` 17,024,
-       ``u_done_fifo`` 2,688, and the lane state ``o_state`` 2,520
+   * - ``bnv_walker``
+     - Eight lanes (``bnv_walk_lane``) of 42,581 to 43,025 cells each,
+       the segmenter 3,027 and the rest 33,969 (write stage, bank read
+       select and bypass of the walk state RAM, dispatch and list read
+       issue). The lanes' flop FIFOs: ``u_ext_fifo`` 21,504 flops,
+       ``u_unit_fifo`` 17,344, ``u_done_fifo`` 2,752, and the lane state
+       ``o_state`` 2,544. The write stage and the bypass copy hold 318 flops
+       each
 
 What makes a module slow to map is the same in every case: per-queue,
 per-tag or per-lane state held in flops and read through several 128- or
@@ -970,7 +988,8 @@ clocks, see `Constraints`_.
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
-       ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
+       ``u_wdog.u_start_ram``, the walker lanes' ``u_frame_ram`` from
+       ``i_list_beat``, the arbiter's
        ``u_base_hi`` from ``i_cfg_wr``), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
@@ -980,34 +999,63 @@ clocks, see `Constraints`_.
        layout of the exception path the hold slack after that repair is
        +4.6 ps at BC.
    * - ``bnv_walker``
-     - ``g_lane[*].u_lane.u_xfer_fifo.o_count`` to the write address of all
-       160 macros of ``u_ctx_ram``, 15 levels, one net with 160 loads
-     - -1,531.4 setup (1,120 endpoints)
-     - Restructured in the RTL, not yet timed again. The free lanes and the
-       lanes that want a write-back are registered, so the RAM address and
-       write enable come from flops through an 8-way pick. A lane only
-       becomes busy or dirty through the held request, so the registered
-       state is still right one cycle later, and no bypass is needed
-       because a lane keeps its tag after its write-back.
+     - ``i_ctx`` (522 ps input delay) through the write-back mux to the write
+       address and data of all 160 macros of the context RAM (then one
+       ``u_ctx_ram``), 2 levels, one net with 160 loads
+     - -1,512.6 setup (1,120 endpoints)
+     - Fixed in the RTL. Every RAM write (a context or a lane's write-back)
+       now passes a write stage register, and the RAM is split into eight
+       banks of 512 x 318 by the upper tag bits, each with its own write
+       enable and address registers (20 macros a copy, and each wdata bit
+       drives 32 macro pins). The copies load only on their own bank's
+       writes, and the netlist keeps all eight sets (160 flops). A context taken with
+       the unit request for its tag is still in the write stage when the
+       bank is read, so the lane is loaded from a copy of the write stage
+       then (``a_load_word`` checks every loaded word against a mirror of
+       the RAM without the stage).
    * - ``bnv_walker``
-     - ``xfer_r`` through the lane decode to every lane's
-       ``u_xfer_fifo``, ``u_order_fifo`` and the dispatch registers, 13 to
-       23 levels, 164 loads
-     - -1,043.5 setup (1,807 endpoints)
-     - Restructured in the RTL, not yet timed again. The tag is compared
-       with the lane tags as the request is taken and the one-hot match is
-       registered, masked by the lanes' valid bits, so the pushes into the
-       lane FIFOs start from flops. ``test_walk.py`` and the top-level SGL
-       tests pass with both changes.
+     - ``xfer_r`` tag bit 0 to the read address of all 160 macros, the lane
+       tags and itself, 2 to 3 levels, 193 loads, and on to every lane's
+       ``u_xfer_fifo`` (-49.2, 28 endpoints a lane)
+     - -217.8 setup (63 endpoints), -49.2 (224)
+     - Fixed in the RTL. Each bank has its own read address and read enable
+       registers, loaded as the unit request is taken, and the bank is read
+       in every cycle the request is held. ``xfer_r`` now drives only the
+       lanes and the bypass compare.
+   * - ``bnv_walker``
+     - ``i_ctrl.stop`` through the lanes' list read requests, the read
+       round robin and the grant back into every lane's descriptor
+       prefetch (its read discard count ``drop_r``, ``count_r``,
+       ``fetch_addr_r``, ``state_r``), 29 to 34 levels
+     - -57.0 to -198.8 setup (about 1,100 endpoints)
+     - Fixed in the RTL. Stop and clear are registered in the walker, in
+       each lane and in the segmenter, so everything is emptied one cycle
+       later. The accept of a unit request still uses the input, and
+       segments, unit errors and list reads are masked with the registered
+       copy, so the ports behave as the interface states. The same path
+       from the registered copy has +186.9 ps.
+
+The walker's timing was checked with ``BNV_STA_ONLY=1 make synth`` after a
+synthesis of the walker alone (see `Results`_). It has no failing setup
+endpoint at WC, and its worst path is now ``i_list_beat_valid`` to
+``o_list_beat_ready`` (+110.6 ps, 15 levels), followed by the segmenter's
+extent position to a lane's extent credits (+129.7 ps, 31 levels). The
+lane adds a taken extent back to those credits as a last select, because
+the segmenter's ready arrives late. Hold fails only where an input or flop
+is wired straight to a macro pin (-10.0 ps at BC, ``i_list_beat`` to the
+lanes' frame RAMs). ``test_walk.py`` (all 30 cases with SGL and the six
+without), the walker's mutants M08 and M40, the ``xerr_reset`` proof and
+23 top-level tests that use the walker (``ReadWriteTest``,
+``LargeTransferTest``, the SGL, PRP offset, metadata, disable, hard reset
+and first-cycle reset tests) pass with the three changes, run with
+coverage off.
 
 High-fanout nets are not buffered before placement, so the slack of a path
 through one (a RAM address to 160 macros, for example) improves once the
-placement repair has built its buffer tree. The logic depth of the two
-walker paths (15 and 23 levels) is too much for 1.739 ns even so. A
-synthesis of the walker alone after both changes (``BNV_SYNTH_BLOCKS=bnv_walker
-BNV_SYNTH_NO_STA=1 make synth``) was stopped by its 30-minute limit in ABC
-after mapping two of the eight lanes, at a load average of about 23 on the
-eight cores, so the walker has no timing figure after them.
+placement repair has built its buffer tree. Inside a unit's modules the
+mapper limits fanout to about ten with buffers, but not on a net that
+leaves a kept module or ends on macro pins, so such nets are split in the
+RTL.
 
 Layout
 ------
@@ -1191,7 +1239,7 @@ until it has size parameters or, for the last four, a finished synthesis.
      - Cells in ``make synth``
      - Reason
    * - ``bnv_walker``
-     - 333,865
+     - 379,071
      - Past 40,000 cells, excluded in ``syn/config.mk``
    * - ``bnv_sq_arb``
      - 165,426

@@ -65,6 +65,7 @@ module bnv_walk_lane
     F_ADVANCE
   } fe_state_e;
 
+  logic drop_r;
   fe_state_e state_r;
   xfer_req_t xfer_r;
   walk_state_t ctx_r;
@@ -148,11 +149,22 @@ module bnv_walk_lane
   // Output space held for units past the front end
   logic [EXT_CNT_W-1:0] reserve;
   logic [EXT_CNT_W-1:0] ext_credit_r;
+  logic [EXT_CNT_W-1:0] ext_credit_kept;
   logic [UNIT_CREDIT_W-1:0] unit_credit_r;
   logic room;
   logic ext_pop;
   logic done_pop;
   logic done_fire;
+
+  // Register stop and clear in each lane
+  // A copy per lane keeps the walker's control input off the lane logic.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_r <= 1'b0;
+    end else begin
+      drop_r <= i_drop;
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   bnv_fifo #(
@@ -161,7 +173,7 @@ module bnv_walk_lane
   ) u_xfer_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(i_drop),
+      .i_clear(drop_r),
       .i_valid(i_xfer_valid),
       .o_ready(o_xfer_ready),
       .i_data (i_xfer),
@@ -172,7 +184,7 @@ module bnv_walk_lane
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign xq_pop = (state_r == F_IDLE) && xq_valid && !i_drop;
+  assign xq_pop = (state_r == F_IDLE) && xq_valid && !drop_r;
 
   // Locate the unit in the PRP list
   assign sgl = SGL_EN && (ctx_r.psdt == 2'b01);
@@ -300,7 +312,7 @@ module bnv_walk_lane
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || i_drop || i_load || i_clean) begin
+    if (!rst_n || drop_r || i_load || i_clean) begin
       dirty_r <= 1'b0;
     end else if (state_r == F_CHAIN || state_r == F_SAVE || state_r == F_ADVANCE ||
                  (state_r == F_WAIT_PTR && ptr_valid && ptr_err)) begin
@@ -389,7 +401,7 @@ module bnv_walk_lane
 
   // Sequence the front end
   always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
+    if (!rst_n || drop_r) begin
       state_r <= F_IDLE;
     end else begin
       case (state_r)
@@ -452,7 +464,7 @@ module bnv_walk_lane
   ) u_unit_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(i_drop),
+      .i_clear(drop_r),
       .i_valid(uq_push),
       .o_ready(uq_ready),
       .i_data (uq_in),
@@ -466,7 +478,7 @@ module bnv_walk_lane
   bnv_walk_resolve u_resolve (
       .clk(clk),
       .rst_n(rst_n),
-      .i_drop(i_drop),
+      .i_drop(drop_r),
       .i_new_cmd(i_load),
       .i_more_units(more_units),
       .i_unit_valid(uq_valid),
@@ -518,7 +530,7 @@ module bnv_walk_lane
   ) u_ext_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(i_drop),
+      .i_clear(drop_r),
       .i_valid(ext_valid),
       .o_ready(ext_ready),
       .i_data (ext_in),
@@ -534,7 +546,7 @@ module bnv_walk_lane
   ) u_done_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(i_drop),
+      .i_clear(drop_r),
       .i_valid(done_valid),
       .o_ready(done_ready),
       .i_data (done_in),
@@ -546,19 +558,22 @@ module bnv_walk_lane
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Return held space as extents leave and as resolved units release the unused rest
-  assign ext_pop   = o_ext_valid && i_ext_ready;
-  assign done_pop  = o_done_valid && i_done_ready;
+  assign ext_pop = o_ext_valid && i_ext_ready;
+  assign done_pop = o_done_valid && i_done_ready;
   assign done_fire = done_valid && done_ready;
-  assign ext_push  = ext_valid && ext_ready;
+  assign ext_push = ext_valid && ext_ready;
+
+  // Add the extent taken by the segmenter last, since its ready comes late in the cycle
+  assign ext_credit_kept = ext_credit_r - (uq_push ? reserve : '0) -
+      EXT_CNT_W'(ext_push && res_sgl) +
+      ((done_fire && !res_sgl) ? (done_reserve - done_in.ext_count) : '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
+    if (!rst_n || drop_r) begin
       ext_credit_r  <= EXT_CNT_W'(EXT_DEPTH);
       unit_credit_r <= UNIT_CREDIT_W'(UNIT_DEPTH);
     end else begin
-      ext_credit_r <= ext_credit_r - (uq_push ? reserve : '0) + EXT_CNT_W'(ext_pop) -
-          EXT_CNT_W'(ext_push && res_sgl) +
-          ((done_fire && !res_sgl) ? (done_reserve - done_in.ext_count) : '0);
+      ext_credit_r  <= ext_pop ? (ext_credit_kept + 1'b1) : ext_credit_kept;
       unit_credit_r <= unit_credit_r - UNIT_CREDIT_W'(uq_push) + UNIT_CREDIT_W'(done_pop);
     end
   end
@@ -580,10 +595,10 @@ module bnv_walk_lane
   assert property (@(posedge clk) disable iff (!rst_n)
                    uq_valid && uq_pop && uq_data.sgl |-> state_r == F_WAIT_SGL);
   a_ext_fits :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
                    ext_valid && !res_sgl |-> ext_ready);
   a_done_fits :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop) done_valid |-> done_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r) done_valid |-> done_ready);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ext_credit_r <= EXT_CNT_W'(EXT_DEPTH) &&
@@ -601,7 +616,7 @@ module bnv_walk_lane
   a_sgl_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) sgl_done |-> state_r == F_WAIT_SGL);
   a_ptr_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
                    ptr_valid |-> state_r == F_WAIT_PTR);
 `endif
 

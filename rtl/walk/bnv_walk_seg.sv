@@ -44,6 +44,7 @@ module bnv_walk_seg
     S_CLOSE
   } state_e;
 
+  logic drop_r;
   state_e state_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // Error flag and extent count are taken from i_done when the unit is loaded
@@ -84,18 +85,27 @@ module bnv_walk_seg
   logic [PAGE_W:0] addr_low_nxt;
   logic [ADDR_W-1:PAGE_W] page_inc;
 
+  // Register stop and clear for the segmenter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_r <= 1'b0;
+    end else begin
+      drop_r <= i_drop;
+    end
+  end
+
   assign seg_free = out_ready;
   assign emit = (state_r == S_EMIT) && seg_free;
   assign close = (state_r == S_CLOSE) && !xerr_valid_r && seg_free;
 
   // Raise a unit error once the unit's earlier segments have been taken
   assign raise = (state_r == S_ERR) && !o_seg_valid && (!xerr_valid_r || i_xerr_ready);
-  assign o_done_ready = rst_n && (state_r == S_IDLE) && !i_drop;
+  assign o_done_ready = rst_n && (state_r == S_IDLE) && !drop_r;
 
   // Load the next extent in the cycle the current one ends, so a one-segment extent takes a cycle
   assign ext_take = (state_r == S_LOAD) || (emit && extent_end && !last_r);
   assign ext_load = ext_take && i_ext_valid;
-  assign o_ext_ready = rst_n && (ext_take || (state_r == S_DRAIN && ext_left_r != '0)) && !i_drop;
+  assign o_ext_ready = rst_n && (ext_take || (state_r == S_DRAIN && ext_left_r != '0)) && !drop_r;
 
   // Map the data space position to slot bytes
   assign block_bytes = unit_r.lbads4k ? PAGE_BYTES : BLOCK_512;
@@ -133,7 +143,7 @@ module bnv_walk_seg
 
   // Walk units, extents and segments
   always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
+    if (!rst_n || drop_r) begin
       state_r <= S_IDLE;
       ext_left_r <= '0;
     end else begin
@@ -257,7 +267,7 @@ module bnv_walk_seg
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(i_drop),
+      .i_clear(drop_r),
       .i_valid(out_push),
       .o_ready(out_ready),
       .i_data (out_seg),
@@ -271,7 +281,7 @@ module bnv_walk_seg
 
   // Hold each unit error until taken
   always_ff @(posedge clk) begin
-    if (!rst_n || i_drop) begin
+    if (!rst_n || drop_r) begin
       xerr_valid_r <= 1'b0;
     end else if (raise) begin
       xerr_valid_r <= 1'b1;
@@ -294,12 +304,12 @@ module bnv_walk_seg
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_done_ready && !o_ext_ready);
   a_seg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(
       o_seg
   ));
   a_xerr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
                    o_xerr_valid && !i_xerr_ready |=> o_xerr_valid && $stable(
       o_xerr
   ));
@@ -312,7 +322,7 @@ module bnv_walk_seg
   a_fail_streamed :
   assert property (@(posedge clk) disable iff (!rst_n) ext_load && i_ext.fail |-> unit_r.err == 1'b0);
   a_close_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n || i_drop) close |-> !o_xerr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r) close |-> !o_xerr_valid);
   a_segment_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
                    emit && !bucket_r |-> ({1'b0, addr_r[PAGE_W-1:0]} + step) <= PAGE_BYTES);

@@ -49,6 +49,9 @@ module bnv_walker
   localparam int unsigned ORDER_DEPTH = 64;
   localparam int unsigned OUTSTANDING_W = 10;
   localparam logic [PAGE_W:0] PAGE_BYTES = (PAGE_W + 1)'(HOST_PAGE_BYTES);
+  localparam int unsigned CTX_BANKS = 8;
+  localparam int unsigned BANK_W = $clog2(CTX_BANKS);
+  localparam int unsigned ROW_W = TAG_W - BANK_W;
 
   typedef enum logic [1:0] {
     D_IDLE,
@@ -57,16 +60,24 @@ module bnv_walker
     D_DROP
   } disp_state_e;
 
-  logic drop;
+  logic drop_in;
+  logic drop_r;
   logic ctx_push;
-
-  // Context RAM ports
-  logic ram_we;
-  logic [TAG_W-1:0] ram_waddr;
-  walk_state_t ram_wdata;
-  logic ram_re;
-  walk_state_t ram_rdata;
   walk_state_t ctx_init;
+
+  // Context RAM write stage and banks
+  logic wr_valid_nxt;
+  logic [TAG_W-1:0] wr_tag_nxt;
+  walk_state_t wr_data_nxt;
+  logic wr_valid_r;
+  logic [TAG_W-1:0] wr_tag_r;
+  walk_state_t wr_data_r;
+  logic [CTX_BANKS-1:0] bank_read;
+  walk_state_t bank_rdata[CTX_BANKS];
+  walk_state_t ram_rdata;
+  logic bypass_r;
+  walk_state_t bypass_data_r;
+  walk_state_t load_state;
 
   // Dispatch
   disp_state_e disp_r;
@@ -143,13 +154,26 @@ module bnv_walker
   logic ext_ready;
   walk_ext_t ext_data;
   logic seg_busy;
+  logic seg_valid;
+  logic xerr_valid;
 
   // Lane numbers wrap in the round robin, so the count must be a power of two
   if (LANES < 2 || LANES != (1 << LANE_W)) begin : g_lanes_check
     $error("LANES must be a power of two of at least 2");
   end
 
-  assign drop = i_ctrl.stop || i_ctrl.clear;
+  assign drop_in = i_ctrl.stop || i_ctrl.clear;
+
+  // Register stop and clear
+  // The lanes and the segmenter keep their own copies, so the control input
+  // drives only these flops and the accept of a unit request.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_r <= 1'b0;
+    end else begin
+      drop_r <= drop_in;
+    end
+  end
 
   // Store each command's context, giving lane write-backs the port first
   assign o_ctx_ready = rst_n && !wb_any;
@@ -170,32 +194,132 @@ module bnv_walker
   end
 
   always_comb begin
-    ram_we = ctx_push;
-    ram_waddr = i_ctx.tag;
-    ram_wdata = ctx_init;
+    wr_valid_nxt = ctx_push;
+    wr_tag_nxt   = i_ctx.tag;
+    wr_data_nxt  = ctx_init;
     if (wb_any) begin
-      ram_we = 1'b1;
-      ram_waddr = lane_tag_r[wb_lane];
-      ram_wdata = lane_state[wb_lane];
+      wr_valid_nxt = 1'b1;
+      wr_tag_nxt   = lane_tag_r[wb_lane];
+      wr_data_nxt  = lane_state[wb_lane];
     end
   end
 
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH($bits(walk_state_t))
-  ) u_ctx_ram (
-      .clk    (clk),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_re   (ram_re),
-      .i_raddr(xfer_r.tag),
-      .o_rdata(ram_rdata)
-  );
+  // Register every RAM write
+  // Only reset clears the stage, so a context taken during a stop is still stored.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= wr_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid_nxt) begin
+      wr_tag_r  <= wr_tag_nxt;
+      wr_data_r <= wr_data_nxt;
+    end
+  end
+
+  // Split the walk state RAM into banks by the upper tag bits
+  // Each bank has its own write and read address registers, loaded only on
+  // its own accesses, so synthesis keeps the copies apart and no address
+  // flop drives more than the 20 macros of one bank.
+  for (genvar bank = 0; bank < CTX_BANKS; bank++) begin : g_ctx_bank
+    logic we_r;
+    logic [ROW_W-1:0] waddr_r;
+    logic re_r;
+    logic [ROW_W-1:0] raddr_r;
+    logic write_here;
+    logic take_here;
+
+    assign write_here = wr_valid_nxt && (wr_tag_nxt[TAG_W-1:ROW_W] == BANK_W'(bank));
+    assign take_here = (disp_r == D_IDLE) && i_xfer_valid &&
+        (i_xfer.tag[TAG_W-1:ROW_W] == BANK_W'(bank));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        we_r <= 1'b0;
+      end else begin
+        we_r <= write_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_here) begin
+        waddr_r <= wr_tag_nxt[ROW_W-1:0];
+      end
+    end
+
+    // Read the held request's row in every cycle until it has loaded a lane
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        re_r <= 1'b0;
+      end else if (disp_r == D_IDLE) begin
+        re_r <= take_here;
+      end else if (disp_r != D_HELD) begin
+        re_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take_here) begin
+        raddr_r <= i_xfer.tag[ROW_W-1:0];
+      end
+    end
+
+    assign bank_read[bank] = re_r;
+
+    bnv_ram_1r1w #(
+        .DEPTH(NUM_TAGS / CTX_BANKS),
+        .WIDTH($bits(walk_state_t))
+    ) u_ram (
+        .clk    (clk),
+        .i_we   (we_r),
+        .i_waddr(waddr_r),
+        .i_wdata(wr_data_r),
+        .i_re   (re_r),
+        .i_raddr(raddr_r),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // Select the bank read for the held request
+  always_comb begin
+    ram_rdata = '0;
+    for (int bank = 0; bank < CTX_BANKS; bank++) begin
+      if (bank_read[bank]) begin
+        ram_rdata = ram_rdata | bank_rdata[bank];
+      end
+    end
+  end
+
+  // Bypass a write still in the write stage
+  // The request's state is read in the cycle after the request is taken, so
+  // a context taken with the request reaches its bank in the cycle of the
+  // read, and the RAM returns the old word then. The last held cycle is the
+  // read that the lane loads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_r <= 1'b0;
+    end else if (disp_r == D_HELD) begin
+      bypass_r <= wr_valid_r && (wr_tag_r == xfer_r.tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_r == D_HELD) begin
+      bypass_data_r <= wr_data_r;
+    end
+  end
+
+  assign load_state   = bypass_r ? bypass_data_r : ram_rdata;
 
   // Accept unit requests into one holding register
   // A request taken during stop passes through D_DROP, so requests are taken
-  // every other cycle at most also while they are discarded.
+  // every other cycle at most also while they are discarded. The accept
+  // looks at stop itself, because the registered copy is a cycle late and
+  // would discard a request taken in the first cycle after a stop.
   assign o_xfer_ready = rst_n && (disp_r == D_IDLE);
 
   // Look the tag up among the lanes as the request is taken
@@ -203,7 +327,7 @@ module bnv_walker
   // stays right while the request is held. A lane dropped since then is
   // masked by its valid bit.
   always_ff @(posedge clk) begin
-    if (o_xfer_ready && i_xfer_valid && !drop) begin
+    if (o_xfer_ready && i_xfer_valid) begin
       xfer_r <= i_xfer;
       for (int lane = 0; lane < LANES; lane++) begin
         hit_r[lane] <= lane_valid_r[lane] && (lane_tag_r[lane] == i_xfer.tag);
@@ -225,7 +349,7 @@ module bnv_walker
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n || drop_r) begin
       free_r <= '0;
       wb_want_r <= '0;
     end else begin
@@ -234,8 +358,8 @@ module bnv_walker
     end
   end
 
-  assign hit = hit_r & lane_valid_r;
-  assign wb_ok = wb_want_r & lane_valid_r & lane_dirty;
+  assign hit   = hit_r & lane_valid_r;
+  assign wb_ok = wb_want_r & lane_valid_r & lane_dirty & {LANES{!drop_r}};
 
   always_comb begin
     hit_lane  = '0;
@@ -256,9 +380,8 @@ module bnv_walker
 
   assign any_free = |free_r;
   assign wb_any = |wb_ok;
-  assign disp_hit = (disp_r == D_HELD) && !drop && (|(hit & lane_xfer_ready)) && order_ready;
-  assign disp_miss = (disp_r == D_HELD) && !drop && !(|hit) && order_ready && any_free;
-  assign ram_re = disp_miss;
+  assign disp_hit = (disp_r == D_HELD) && !drop_r && (|(hit & lane_xfer_ready)) && order_ready;
+  assign disp_miss = (disp_r == D_HELD) && !drop_r && !(|hit) && order_ready && any_free;
   assign order_push = disp_hit || disp_miss;
 
   always_ff @(posedge clk) begin
@@ -268,11 +391,11 @@ module bnv_walker
       case (disp_r)
         D_IDLE: begin
           if (i_xfer_valid) begin
-            disp_r <= drop ? D_DROP : D_HELD;
+            disp_r <= drop_in ? D_DROP : D_HELD;
           end
         end
         D_HELD: begin
-          if (drop || disp_hit) begin
+          if (drop_r || disp_hit) begin
             disp_r <= D_IDLE;
           end else if (disp_miss) begin
             disp_r <= D_LOAD;
@@ -294,7 +417,7 @@ module bnv_walker
   // A new context for a held tag drops the lane's copy, because the old
   // command has finished and its state must not be written back.
   always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n || drop_r) begin
       lane_valid_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -318,7 +441,7 @@ module bnv_walker
     lane_load = '0;
     lane_xfer_valid = '0;
     lane_clean = '0;
-    if (disp_r == D_LOAD && !drop) begin
+    if (disp_r == D_LOAD && !drop_r) begin
       lane_load[disp_lane_r] = 1'b1;
       lane_xfer_valid[disp_lane_r] = 1'b1;
     end
@@ -341,9 +464,9 @@ module bnv_walker
     ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
-        .i_drop      (drop),
+        .i_drop      (drop_in),
         .i_load      (lane_load[lane]),
-        .i_load_state(ram_rdata),
+        .i_load_state(load_state),
         .o_state     (lane_state[lane]),
         .o_dirty     (lane_dirty[lane]),
         .i_clean     (lane_clean[lane]),
@@ -380,9 +503,9 @@ module bnv_walker
   end
 
   // Hold at most the DMA's list reads outstanding, counting the one offered
-  assign rd_load = (!rd_valid_r || i_list_rd_ready) && rd_pick_valid && !drop &&
+  assign rd_load = (!rd_valid_r || i_list_rd_ready) && rd_pick_valid && !drop_r &&
       (reads_r < READ_CNT_W'(LIST_READS));
-  assign rd_accept = rd_valid_r && i_list_rd_ready;
+  assign rd_accept = o_list_rd_valid && i_list_rd_ready;
 
   always_comb begin
     lane_rd_ack = '0;
@@ -394,7 +517,7 @@ module bnv_walker
   // A stop withdraws a list read that is still offered, because the DMA takes no
   // request during stop. A read taken in the same cycle is counted and drained.
   always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n || drop_r) begin
       rd_valid_r <= 1'b0;
       rd_rr_r <= '0;
     end else if (rd_load) begin
@@ -412,12 +535,12 @@ module bnv_walker
     end
   end
 
-  assign o_list_rd_valid = rd_valid_r;
+  assign o_list_rd_valid = rd_valid_r && !drop_r;
   assign o_list_rd = rd_r;
 
   // Count reads from offer to last beat
   always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n || drop_r) begin
       reads_r <= '0;
     end else begin
       reads_r <= reads_r + READ_CNT_W'(rd_load) - READ_CNT_W'(owner_pop);
@@ -432,8 +555,8 @@ module bnv_walker
   ) u_owner_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(drop),
-      .i_valid(rd_accept && !drop),
+      .i_clear(drop_r),
+      .i_valid(rd_accept),
       .o_ready(),
       .i_data (rd_lane_r),
       .o_valid(owner_valid),
@@ -445,15 +568,15 @@ module bnv_walker
 
   always_comb begin
     lane_beat_valid = '0;
-    if (i_list_beat_valid && owner_valid && !drop) begin
+    if (i_list_beat_valid && owner_valid && !drop_r) begin
       lane_beat_valid[owner] = 1'b1;
     end
   end
 
   assign o_list_beat_ready = rst_n &&
-      (drop ? (outstanding_r != '0) : (owner_valid && lane_beat_ready[owner]));
+      (drop_r ? (outstanding_r != '0) : (owner_valid && lane_beat_ready[owner]));
   assign beat_accept = i_list_beat_valid && o_list_beat_ready;
-  assign owner_pop = beat_accept && !drop && i_list_beat.last;
+  assign owner_pop = beat_accept && !drop_r && i_list_beat.last;
   assign rd_beats = OUTSTANDING_W'((RD_LEN_W'(o_list_rd.addr[4:0]) + o_list_rd.len - 1'b1) >> 5) +
       1'b1;
 
@@ -474,7 +597,7 @@ module bnv_walker
   ) u_order_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(drop),
+      .i_clear(drop_r),
       .i_valid(order_push),
       .o_ready(order_ready),
       .i_data (disp_hit ? hit_lane : free_lane),
@@ -510,28 +633,55 @@ module bnv_walker
   bnv_walk_seg u_seg (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_drop      (drop),
+      .i_drop      (drop_in),
       .i_done_valid(done_valid),
       .o_done_ready(done_ready),
       .i_done      (done_data),
       .i_ext_valid (ext_valid),
       .o_ext_ready (ext_ready),
       .i_ext       (ext_data),
-      .o_seg_valid (o_seg_valid),
+      .o_seg_valid (seg_valid),
       .i_seg_ready (i_seg_ready),
       .o_seg       (o_seg),
-      .o_xerr_valid(o_xerr_valid),
+      .o_xerr_valid(xerr_valid),
       .i_xerr_ready(i_xerr_ready),
       .o_xerr      (o_xerr),
       .o_busy      (seg_busy)
   );
 
+  // Withdraw segments and errors once the stop is registered, as the segmenter empties
+  assign o_seg_valid = seg_valid && !drop_r;
+  assign o_xerr_valid = xerr_valid && !drop_r;
+
   assign o_idle = (disp_r == D_IDLE) && (&lane_idle) && !(|lane_done_valid) &&
-      !(|lane_ext_valid) && !wb_any && !(|wb_want) && !seg_busy && !order_valid && !rd_valid_r &&
-      (outstanding_r == '0);
+      !(|lane_ext_valid) && !wb_any && !(|wb_want) && !wr_valid_r && !seg_busy && !order_valid &&
+      !rd_valid_r && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
   logic [LANES-1:0] hit_live;
+  walk_state_t mirror[NUM_TAGS];
+  logic [NUM_TAGS-1:0] mirror_set;
+  walk_state_t mirror_word_r;
+  logic mirror_known_r;
+
+  // Mirror the walk state RAM without its write stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mirror_set <= '0;
+    end else if (wr_valid_nxt) begin
+      mirror_set[wr_tag_nxt] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid_nxt) begin
+      mirror[wr_tag_nxt] <= wr_data_nxt;
+    end
+    if (disp_r == D_HELD) begin
+      mirror_word_r  <= mirror[xfer_r.tag];
+      mirror_known_r <= mirror_set[xfer_r.tag];
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -545,7 +695,7 @@ module bnv_walker
       i_ctx
   ));
   a_list_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || drop)
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
                    o_list_rd_valid && !i_list_rd_ready |=> o_list_rd_valid && $stable(
       o_list_rd
   ));
@@ -558,15 +708,21 @@ module bnv_walker
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) beat_accept |-> outstanding_r != '0);
   a_beat_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || drop) i_list_beat_valid |-> owner_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r) i_list_beat_valid |-> owner_valid);
   a_one_lane_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));
   a_hit_current :
-  assert property (@(posedge clk) disable iff (!rst_n || drop) disp_r == D_HELD |-> hit == hit_live);
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r) disp_r == D_HELD |-> hit == hit_live);
   a_free_lane_clean :
   assert property (@(posedge clk) disable iff (!rst_n) disp_miss |-> free[free_lane]);
   a_xfer_pacing :
   assert property (@(posedge clk) disable iff (!rst_n) i_xfer_valid && o_xfer_ready |=> !o_xfer_ready);
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disp_r == D_HELD |-> bank_read == (CTX_BANKS'(1) << xfer_r.tag[TAG_W-1:ROW_W]));
+  a_load_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disp_r == D_LOAD && !drop_r && mirror_known_r |-> load_state == mirror_word_r);
   a_reads_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reads_r <= READ_CNT_W'(LIST_READS));
 `endif

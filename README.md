@@ -157,9 +157,9 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
 layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
-exception path, register file and both protection-engine sides have timed
-netlists with positive setup slack at the slow corner. The completion
-engine and the walker were changed after their last timing, and the command
+walker, exception path, register file and both protection-engine sides have
+timed netlists with positive setup slack at the slow corner. The completion
+engine was changed after its last timing, and the command
 table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
 small enough to be laid out whole, the exception path passes `make pnr`
 (every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
