@@ -453,6 +453,14 @@ class SqDeleteStormTest(HazardTest):
         self.info("ENABLE cleared %s cycles after the doorbells of SQs 2, 3 and 7", cleared)
         self.check(sorted(records) == sorted(deleted), f"ENABLE cleared for SQs {sorted(records)} only while the "
                    "back end was held")
+        # Abort queued commands of live SQ 6 while the contexts freed by the deletions let the
+        # dispatch queue move, so that marks meet entries being read out of its RAM. Every slot
+        # is still held, so each is in flight and not started wherever the Abort finds it
+        for exp in live[10:200:19]:
+            predicted = self.model.abort_request(6, exp.cid)
+            answer = await self.abort(6, exp.cid, "SQ 6 while the queue moves")
+            self.check(answer is None or answer == predicted, f"Abort of SQ 6 CID {exp.cid} while the queue moves: "
+                       f"NOT_ABORTED {int(bool(answer))}, expected {int(predicted)}")
         answer = await self.abort(2, doomed[2][3].cid, "SQ 2 being deleted")
         self.check(answer is None or answer, "Abort of a command of a deleted SQ: NOT_ABORTED 0, expected 1")
         late = []
