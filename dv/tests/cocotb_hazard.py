@@ -387,6 +387,36 @@ class AbortStormTest(HazardTest):
 class SqDeleteStormTest(HazardTest):
     config = dict(watchdog=500_000, be_latency=600)
 
+    async def recreate_rounds(self, qid, rounds):
+        """Create, fill and delete one SQ again and again while every slot is held.
+
+        A command of the new queue must neither end before the deletion nor survive it, so
+        no cancel of an earlier use of the SQ number reaches a later one.
+        """
+        self.info("SQ %d created, rung with 16 flushes and deleted %d times with every slot held", qid, rounds)
+        holders = await self.hold_slots(1, SLOTS)
+        for round_ in range(rounds):
+            base = IO_SQ_BASE + (qid << 23) + (round_ % 4 << 20)
+            entry = R.SQ_TABLE + 16 * qid
+            await self.fw.write64(entry, base)
+            await self.fw.write(entry + 8, 63 | qid << 16)
+            await self.fw.write(entry + 12, 1)
+            self.host.sqs[qid] = SubmissionQueue(qid, base, 64, qid)
+            self.model.deleting.discard(qid)
+            exps = [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(16)]
+            await self.ring(qid)
+            await self.wait_arrived(exps)
+            await self.cycles(100)
+            early = [e for e in exps if e.completed is not None]
+            self.check(not early, f"round {round_}: {len(early)} flushes of the new SQ {qid} ended before its "
+                       "deletion")
+            self.model.delete_sq(qid)
+            record = (await self.fw.delete_sqs([qid]))[0]
+            self.check(record["idle"] is not None, f"round {round_}: SQ {qid} still busy after its deletion")
+            await self.wait_done(2000, exps)
+        self.p.ftl.hold(False)
+        await self.wait_done(20_000, holders)
+
     async def body(self):
         queues = tuple(range(1, 9))
         await self.bring_up(queues=queues, depth=1024, parallel=4)
@@ -512,6 +542,8 @@ class SqDeleteStormTest(HazardTest):
         self.check("inv_sq_db" in events, "the doorbell of a deleted SQ raised no invalid-doorbell event")
         await self.check_error_log("SQ deletions")
         self.sb.final_check()
+
+        await self.recreate_rounds(2, 17)
 
         self.info("SQs 2 to 5 created again, then every tag used")
         for qid in (2, 3, 4, 5):
