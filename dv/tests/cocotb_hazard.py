@@ -570,6 +570,9 @@ class FinishBurstTest(HazardTest):
             (1, (1 << 20) + 4096, 140, (0, 139)), (1, (1 << 20) + 6144, 150, (10, 20, 30, 40, 149)),
             (4, 4096, 40, (0, 39)), (4, 8192, 24, (5,))]
 
+    # First LBA of the 64 SGL reads
+    SGL_BASE = 1 << 21
+
     def pattern_for(self, lba):
         return (lba * 0x9E3779B1 & 0xFFFFFFFF).to_bytes(4, "little") * 128
 
@@ -619,6 +622,7 @@ class FinishBurstTest(HazardTest):
         self.preformat(1, sorted({lba + k for _, _, lba, n in layout for k in range(n)}), self.pattern_for)
         for nsid, first, _, written in self.LONG:
             self.preformat(nsid, [first + 8 * unit + k for unit in written for k in range(8)], self.pattern_for)
+        self.preformat(1, range(self.SGL_BASE, self.SGL_BASE + 8 * 64), self.pattern_for)
         await self.bring_up(queues=queues, depth=64, reload=True, parallel=8)
         self.start_monitors()
         await self.clear_error_log()
@@ -679,6 +683,24 @@ class FinishBurstTest(HazardTest):
         await self.wait_done(20_000, long)
         self.info("long Verify commands: %d bursts, ended with %s", len(sizes),
                   [status_name(e.cqe.status) for e in long if e.completed is not None])
+
+        # The back end answers in 20 cycles, long before the walker has read a segment list from
+        # the host, so the segments of each slot arrive while its data is already being sent
+        if self.cfg.sgl_en:
+            self.info("64 SGL reads of 4 KiB in 3 to 12 data blocks and bit buckets, the back end fast")
+            self.p.ftl.latency = 20
+            scattered = []
+            for index in range(64):
+                cuts = sorted(self.rng.sample(range(1, 4096), self.rng.randrange(2, 12)))
+                lengths = [b - a for a, b in zip([0] + cuts, cuts + [4096])]
+                pieces = [(n, self.rng.random() < 0.2) for n in lengths]
+                dptr1, dptr2, _ = self.host.build_sgl(pieces)
+                qid = 1 + index % 8
+                sqe = rw_sqe(OP_READ, self.cid(qid), 1, self.SGL_BASE + 8 * index, 8, dptr1, dptr2, psdt=1)
+                scattered.append(self.issue(qid, sqe))
+            for qid in range(1, 9):
+                await self.ring(qid)
+            await self.wait_done(40_000, scattered)
 
         # Every unit sent to the back end was bound to a slot, and every slot is free again
         requests = [r for r in self.p.ftl.stream if r.op in (BE_READ, BE_WRITE, BE_FLUSH)]
