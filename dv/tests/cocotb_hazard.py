@@ -387,6 +387,36 @@ class AbortStormTest(HazardTest):
 class SqDeleteStormTest(HazardTest):
     config = dict(watchdog=500_000, be_latency=600)
 
+    async def recreate_rounds(self, qid, rounds):
+        """Create, fill and delete one SQ again and again while every slot is held.
+
+        A command of the new queue must neither end before the deletion nor survive it, so
+        no cancel of an earlier use of the SQ number reaches a later one.
+        """
+        self.info("SQ %d created, rung with 16 flushes and deleted %d times with every slot held", qid, rounds)
+        holders = await self.hold_slots(1, SLOTS)
+        for round_ in range(rounds):
+            base = IO_SQ_BASE + (qid << 23) + (round_ % 4 << 20)
+            entry = R.SQ_TABLE + 16 * qid
+            await self.fw.write64(entry, base)
+            await self.fw.write(entry + 8, 63 | qid << 16)
+            await self.fw.write(entry + 12, 1)
+            self.host.sqs[qid] = SubmissionQueue(qid, base, 64, qid)
+            self.model.deleting.discard(qid)
+            exps = [self.issue(qid, Sqe(OP_FLUSH, self.cid(qid), nsid=1)) for _ in range(16)]
+            await self.ring(qid)
+            await self.wait_arrived(exps)
+            await self.cycles(100)
+            early = [e for e in exps if e.completed is not None]
+            self.check(not early, f"round {round_}: {len(early)} flushes of the new SQ {qid} ended before its "
+                       "deletion")
+            self.model.delete_sq(qid)
+            record = (await self.fw.delete_sqs([qid]))[0]
+            self.check(record["idle"] is not None, f"round {round_}: SQ {qid} still busy after its deletion")
+            await self.wait_done(2000, exps)
+        self.p.ftl.hold(False)
+        await self.wait_done(20_000, holders)
+
     async def body(self):
         queues = tuple(range(1, 9))
         await self.bring_up(queues=queues, depth=1024, parallel=4)
@@ -453,6 +483,14 @@ class SqDeleteStormTest(HazardTest):
         self.info("ENABLE cleared %s cycles after the doorbells of SQs 2, 3 and 7", cleared)
         self.check(sorted(records) == sorted(deleted), f"ENABLE cleared for SQs {sorted(records)} only while the "
                    "back end was held")
+        # Abort queued commands of live SQ 6 while the contexts freed by the deletions let the
+        # dispatch queue move, so that marks meet entries being read out of its RAM. Every slot
+        # is still held, so each is in flight and not started wherever the Abort finds it
+        for exp in live[10:200:19]:
+            predicted = self.model.abort_request(6, exp.cid)
+            answer = await self.abort(6, exp.cid, "SQ 6 while the queue moves")
+            self.check(answer is None or answer == predicted, f"Abort of SQ 6 CID {exp.cid} while the queue moves: "
+                       f"NOT_ABORTED {int(bool(answer))}, expected {int(predicted)}")
         answer = await self.abort(2, doomed[2][3].cid, "SQ 2 being deleted")
         self.check(answer is None or answer, "Abort of a command of a deleted SQ: NOT_ABORTED 0, expected 1")
         late = []
@@ -505,6 +543,8 @@ class SqDeleteStormTest(HazardTest):
         await self.check_error_log("SQ deletions")
         self.sb.final_check()
 
+        await self.recreate_rounds(2, 17)
+
         self.info("SQs 2 to 5 created again, then every tag used")
         for qid in (2, 3, 4, 5):
             base = IO_SQ_BASE + (qid << 23) + (1 << 22)
@@ -529,6 +569,9 @@ class FinishBurstTest(HazardTest):
     LONG = [(1, 1 << 20, 160, (0, 1, 50, 100, 158, 159)), (1, (1 << 20) + 2048, 160, (3, 80, 81, 82)),
             (1, (1 << 20) + 4096, 140, (0, 139)), (1, (1 << 20) + 6144, 150, (10, 20, 30, 40, 149)),
             (4, 4096, 40, (0, 39)), (4, 8192, 24, (5,))]
+
+    # First LBA of the 64 SGL reads
+    SGL_BASE = 1 << 21
 
     def pattern_for(self, lba):
         return (lba * 0x9E3779B1 & 0xFFFFFFFF).to_bytes(4, "little") * 128
@@ -579,6 +622,7 @@ class FinishBurstTest(HazardTest):
         self.preformat(1, sorted({lba + k for _, _, lba, n in layout for k in range(n)}), self.pattern_for)
         for nsid, first, _, written in self.LONG:
             self.preformat(nsid, [first + 8 * unit + k for unit in written for k in range(8)], self.pattern_for)
+        self.preformat(1, range(self.SGL_BASE, self.SGL_BASE + 8 * 64), self.pattern_for)
         await self.bring_up(queues=queues, depth=64, reload=True, parallel=8)
         self.start_monitors()
         await self.clear_error_log()
@@ -639,6 +683,24 @@ class FinishBurstTest(HazardTest):
         await self.wait_done(20_000, long)
         self.info("long Verify commands: %d bursts, ended with %s", len(sizes),
                   [status_name(e.cqe.status) for e in long if e.completed is not None])
+
+        # The back end answers in 20 cycles, long before the walker has read a segment list from
+        # the host, so the segments of each slot arrive while its data is already being sent
+        if self.cfg.sgl_en:
+            self.info("64 SGL reads of 4 KiB in 3 to 12 data blocks and bit buckets, the back end fast")
+            self.p.ftl.latency = 20
+            scattered = []
+            for index in range(64):
+                cuts = sorted(self.rng.sample(range(1, 4096), self.rng.randrange(2, 12)))
+                lengths = [b - a for a, b in zip([0] + cuts, cuts + [4096])]
+                pieces = [(n, self.rng.random() < 0.2) for n in lengths]
+                dptr1, dptr2, _ = self.host.build_sgl(pieces)
+                qid = 1 + index % 8
+                sqe = rw_sqe(OP_READ, self.cid(qid), 1, self.SGL_BASE + 8 * index, 8, dptr1, dptr2, psdt=1)
+                scattered.append(self.issue(qid, sqe))
+            for qid in range(1, 9):
+                await self.ring(qid)
+            await self.wait_done(40_000, scattered)
 
         # Every unit sent to the back end was bound to a slot, and every slot is free again
         requests = [r for r in self.p.ftl.stream if r.op in (BE_READ, BE_WRITE, BE_FLUSH)]
