@@ -36,17 +36,36 @@ module bnv_dma_park
   localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
 
   typedef logic [NUM_SLOTS-1:0] slot_vec_t;
 
-  // Per-slot lists
-  logic [PTR_W-1:0] head_r[NUM_SLOTS];
-  logic [PTR_W-1:0] tail_r[NUM_SLOTS];
-  logic [PTR_W-1:0] next_r[ENTRIES];
+  typedef enum logic [1:0] {
+    PTR_HELD = 2'd0,
+    PTR_HEAD = 2'd1,
+    PTR_NEXT = 2'd2
+  } ptr_sel_e;
+
+  typedef struct packed {
+    seg_t             seg;
+    logic [PTR_W-1:0] ptr;
+  } parked_t;
+
+  // Slot flags
   slot_vec_t listed_r;
   slot_vec_t open_r;
   slot_vec_t cancel_r;
   slot_vec_t queued_r;
+  logic [ENTRIES-1:0] linked_r;
+
+  // Registered slot events
+  logic avail_valid_r;
+  logic [SLOT_W-1:0] avail_slot_r;
+  logic cancel_valid_r;
+  logic [SLOT_W-1:0] cancel_slot_r;
+  logic free_valid_r;
+  logic [SLOT_W-1:0] free_slot_r;
 
   // Entry allocation
   logic [CNT_W-1:0] fresh_r;
@@ -57,35 +76,56 @@ module bnv_dma_park
   logic [PTR_W-1:0] alloc_ptr;
   logic alloc_ok;
   logic alloc_fresh;
+  logic accept;
 
-  // Append and events
-  logic append;
-  logic [SLOT_W-1:0] append_slot;
+  // Input queue and commit stage
+  logic in_room;
+  logic in_valid;
+  parked_t in_head;
+  logic [IN_CNT_W-1:0] in_count_unused;
+  logic move;
+  logic b_valid_r;
+  seg_t b_seg_r;
+  logic [PTR_W-1:0] b_ptr_r;
+  logic [SLOT_W-1:0] b_slot;
+  logic [PTR_W-1:0] tail_rdata;
+  logic tail_bypass_r;
+  logic [PTR_W-1:0] tail_bypass_ptr_r;
+  logic [PTR_W-1:0] b_tail;
+  logic b_listed;
+  logic commit;
+  logic commit_push;
+  logic event_hit_commit;
+
+  // Ready and cancel queues
   logic event_push;
-  logic append_push;
-  logic event_hit_append;
   logic cancel_push;
   logic cancel_try;
   logic [SLOT_W-1:0] cancel_slot;
   logic cancel_take;
   logic cancel_room;
   logic [SLOT_W:0] cancel_count_unused;
-  logic append_same_drain;
-  logic append_head;
-
-  // Drain engine
   logic ready_valid;
   logic [SLOT_W-1:0] ready_slot;
   logic ready_pop;
   logic ready_push;
   logic ready_room;
   logic [SLOT_W-1:0] ready_in;
+  logic [SLOT_W:0] ready_count_unused;
+
+  // Drain engine
   logic drain_active_r;
   logic [SLOT_W-1:0] drain_slot_r;
-  logic drain_read;
+  ptr_sel_e ptr_sel_r;
+  logic [PTR_W-1:0] ptr_r;
+  logic [PTR_W-1:0] head_rdata;
+  logic [PTR_W-1:0] next_rdata;
   logic [PTR_W-1:0] drain_ptr;
+  logic drain_read;
   logic drain_empty;
   logic drain_last_entry;
+  logic commit_same_drain;
+  logic drain_restart;
   logic read_valid_r;
   logic read_cancel_r;
   logic [$bits(seg_t)-1:0] read_data;
@@ -93,17 +133,55 @@ module bnv_dma_park
   logic [OUT_CNT_W-1:0] out_count;
   logic out_room;
   logic out_ready;
-  logic [SLOT_W:0] ready_count_unused;
   logic [PTR_W:0] recycle_count_unused;
 
-  // Pick an entry, fresh ones first after reset
+  // Register the slot events, all by the same cycle so that their order holds
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      avail_valid_r  <= 1'b0;
+      avail_slot_r   <= '0;
+      cancel_valid_r <= 1'b0;
+      cancel_slot_r  <= '0;
+      free_valid_r   <= 1'b0;
+      free_slot_r    <= '0;
+    end else begin
+      avail_valid_r  <= i_avail_valid;
+      avail_slot_r   <= i_avail_slot;
+      cancel_valid_r <= i_cancel_valid;
+      cancel_slot_r  <= i_cancel_slot;
+      free_valid_r   <= i_free_valid;
+      free_slot_r    <= i_free_slot;
+    end
+  end
+
+  // Pick an entry at accept, fresh ones first after reset
   assign alloc_fresh = (fresh_r != CNT_W'(ENTRIES));
   assign alloc_ptr = alloc_fresh ? PTR_W'(fresh_r) : recycle_ptr;
   assign alloc_ok = alloc_fresh || recycle_valid;
 
+  // Take a segment with its entry, so that the queue counts against the park
+  assign o_seg_ready = rst_n && !i_clear && !i_stop && alloc_ok && in_room;
+  assign accept = i_seg_valid && o_seg_ready;
+
+  bnv_fifo #(
+      .WIDTH($bits(parked_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_clear),
+      .i_valid(accept),
+      .o_ready(in_room),
+      .i_data ({i_seg, alloc_ptr}),
+      .o_valid(in_valid),
+      .i_ready(move),
+      .o_data (in_head),
+      .o_count(in_count_unused)
+  );
+
   // Queue a listed slot for draining when its data becomes available
-  assign event_push = rst_n && !i_clear && i_avail_valid && listed_r[i_avail_slot] &&
-      !queued_r[i_avail_slot] && !(drain_active_r && drain_slot_r == i_avail_slot);
+  assign event_push = avail_valid_r && listed_r[avail_slot_r] && !queued_r[avail_slot_r] &&
+      !(drain_active_r && drain_slot_r == avail_slot_r);
 
   // Queue a cancelled slot the same way in a cycle without an avail push.
   // A cancel still queued when its slot is freed finds the flag cleared and is dropped.
@@ -114,9 +192,9 @@ module bnv_dma_park
       .clk    (clk),
       .rst_n  (rst_n),
       .i_clear(i_clear),
-      .i_valid(i_cancel_valid),
+      .i_valid(cancel_valid_r),
       .o_ready(cancel_room),
-      .i_data (i_cancel_slot),
+      .i_data (cancel_slot_r),
       .o_valid(cancel_try),
       .i_ready(cancel_take),
       .o_data (cancel_slot),
@@ -124,21 +202,70 @@ module bnv_dma_park
   );
 
   assign cancel_take = cancel_try && !event_push;
-  assign cancel_push = rst_n && !i_clear && cancel_take && cancel_r[cancel_slot] &&
-      listed_r[cancel_slot] && !queued_r[cancel_slot] &&
-      !(drain_active_r && drain_slot_r == cancel_slot);
+  assign cancel_push = cancel_take && cancel_r[cancel_slot] && listed_r[cancel_slot] &&
+      !queued_r[cancel_slot] && !(drain_active_r && drain_slot_r == cancel_slot);
 
-  // Park a segment, one per cycle, yielding to an event push
-  assign o_seg_ready = rst_n && !i_clear && !i_stop && alloc_ok && !event_push && !cancel_push;
-  assign append = i_seg_valid && o_seg_ready;
-  assign append_slot = i_seg.slot;
-  assign event_hit_append = (i_avail_valid && (i_avail_slot == append_slot)) ||
-      (i_cancel_valid && (i_cancel_slot == append_slot));
-  assign append_push = append && (open_r[append_slot] || event_hit_append) &&
-      !queued_r[append_slot] && !(drain_active_r && drain_slot_r == append_slot);
+  // Read the tail of the next segment's slot as it moves into the commit stage
+  assign move = in_valid && (!b_valid_r || commit);
 
-  assign ready_push = event_push || cancel_push || append_push;
-  assign ready_in = event_push ? i_avail_slot : (cancel_push ? cancel_slot : append_slot);
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      b_valid_r <= 1'b0;
+    end else if (move) begin
+      b_valid_r <= 1'b1;
+    end else if (commit) begin
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      b_seg_r <= in_head.seg;
+      b_ptr_r <= in_head.ptr;
+    end
+  end
+
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(PTR_W)
+  ) u_tail (
+      .clk    (clk),
+      .i_we   (commit),
+      .i_waddr(b_slot),
+      .i_wdata(b_ptr_r),
+      .i_re   (move),
+      .i_raddr(in_head.seg.slot),
+      .o_rdata(tail_rdata)
+  );
+
+  // Take a tail written in the cycle of the read from a register, because the RAM returns the old word
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      tail_bypass_r <= 1'b0;
+    end else if (move) begin
+      tail_bypass_r <= commit && (b_slot == in_head.seg.slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      tail_bypass_ptr_r <= b_ptr_r;
+    end
+  end
+
+  assign b_slot = b_seg_r.slot;
+  assign b_tail = tail_bypass_r ? tail_bypass_ptr_r : tail_rdata;
+  assign b_listed = listed_r[b_slot];
+
+  // Commit one segment per cycle, yielding to an event push
+  assign commit = b_valid_r && !event_push && !cancel_push;
+  assign event_hit_commit = (avail_valid_r && (avail_slot_r == b_slot)) ||
+      (cancel_valid_r && (cancel_slot_r == b_slot));
+  assign commit_push = commit && (open_r[b_slot] || event_hit_commit) && !queued_r[b_slot] &&
+      !(drain_active_r && drain_slot_r == b_slot);
+
+  assign ready_push = event_push || cancel_push || commit_push;
+  assign ready_in = event_push ? avail_slot_r : (cancel_push ? cancel_slot : b_slot);
 
   bnv_fifo #(
       .WIDTH(SLOT_W),
@@ -156,16 +283,67 @@ module bnv_dma_park
       .o_count(ready_count_unused)
   );
 
+  // List pointers
+  // A commit links behind the tail of a live list only, since an empty slot's tail is stale.
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(PTR_W)
+  ) u_head (
+      .clk    (clk),
+      .i_we   (commit && !b_listed),
+      .i_waddr(b_slot),
+      .i_wdata(b_ptr_r),
+      .i_re   (ready_pop),
+      .i_raddr(ready_slot),
+      .o_rdata(head_rdata)
+  );
+
+  bnv_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(PTR_W)
+  ) u_next (
+      .clk    (clk),
+      .i_we   (commit && b_listed),
+      .i_waddr(b_tail),
+      .i_wdata(b_ptr_r),
+      .i_re   (drain_read),
+      .i_raddr(drain_ptr),
+      .o_rdata(next_rdata)
+  );
+
+  // Mark entries that have a successor
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      linked_r <= '0;
+    end else if (commit) begin
+      linked_r[b_ptr_r] <= 1'b0;
+      if (b_listed) begin
+        linked_r[b_tail] <= 1'b1;
+      end
+    end
+  end
+
   // Read one parked entry per cycle while the output has room
-  assign drain_ptr = head_r[drain_slot_r];
+  always_comb begin
+    case (ptr_sel_r)
+      PTR_HEAD: drain_ptr = head_rdata;
+      PTR_NEXT: drain_ptr = next_rdata;
+      default:  drain_ptr = ptr_r;
+    endcase
+  end
+
   assign drain_empty = !listed_r[drain_slot_r];
-  assign drain_last_entry = (head_r[drain_slot_r] == tail_r[drain_slot_r]);
+  assign drain_last_entry = !linked_r[drain_ptr];
   assign out_room = (OUT_CNT_W'(read_valid_r) + out_count) < OUT_CNT_W'(OUT_DEPTH);
   assign drain_read = drain_active_r && !drain_empty && out_room;
-  assign ready_pop = ready_valid && (!drain_active_r || (drain_empty && !append_same_drain));
 
-  // An append to the draining slot keeps the engine on that slot
-  assign append_same_drain = append && drain_active_r && (append_slot == drain_slot_r);
+  // A commit to the draining slot keeps the engine on that slot
+  assign commit_same_drain = commit && drain_active_r && (b_slot == drain_slot_r);
+  assign ready_pop = ready_valid && (!drain_active_r || (drain_empty && !commit_same_drain));
+
+  // Restart at a commit to an empty list or to the entry being drained last, whose next word
+  // is written only now
+  assign drain_restart = commit_same_drain && (drain_empty || (drain_read && drain_last_entry));
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -174,36 +352,29 @@ module bnv_dma_park
     end else if (ready_pop) begin
       drain_active_r <= 1'b1;
       drain_slot_r   <= ready_slot;
-    end else if (drain_active_r && drain_empty && !append_same_drain) begin
+    end else if (drain_active_r && drain_empty && !commit_same_drain) begin
       drain_active_r <= 1'b0;
     end
   end
 
-  // List pointers
   always_ff @(posedge clk) begin
-    // Link behind the tail only of a live list, since an empty slot's tail is stale
-    if (append && listed_r[append_slot]) begin
-      next_r[tail_r[append_slot]] <= alloc_ptr;
-    end
-    if (append) begin
-      tail_r[append_slot] <= alloc_ptr;
+    if (!rst_n || i_clear) begin
+      ptr_sel_r <= PTR_HELD;
+      ptr_r     <= '0;
+    end else if (ready_pop) begin
+      ptr_sel_r <= PTR_HEAD;
+    end else if (drain_restart) begin
+      ptr_sel_r <= PTR_HELD;
+      ptr_r     <= b_ptr_r;
+    end else if (drain_read) begin
+      ptr_sel_r <= PTR_NEXT;
+    end else begin
+      ptr_sel_r <= PTR_HELD;
+      ptr_r     <= drain_ptr;
     end
   end
 
-  // Restart the head of an empty list, which wins over the drain of its last entry
-  assign append_head = append && (!listed_r[append_slot] ||
-      (drain_read && drain_slot_r == append_slot && drain_last_entry));
-
-  always_ff @(posedge clk) begin
-    if (drain_read) begin
-      head_r[drain_slot_r] <= next_r[drain_ptr];
-    end
-    if (append_head) begin
-      head_r[append_slot] <= alloc_ptr;
-    end
-  end
-
-  // Slot flags
+  // Update the slot flags
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       listed_r <= '0;
@@ -214,20 +385,20 @@ module bnv_dma_park
       if (drain_read && drain_last_entry) begin
         listed_r[drain_slot_r] <= 1'b0;
       end
-      if (append) begin
-        listed_r[append_slot] <= 1'b1;
+      if (commit) begin
+        listed_r[b_slot] <= 1'b1;
       end
 
-      if (i_avail_valid) begin
-        open_r[i_avail_slot] <= 1'b1;
+      if (avail_valid_r) begin
+        open_r[avail_slot_r] <= 1'b1;
       end
-      if (i_cancel_valid) begin
-        open_r[i_cancel_slot]   <= 1'b1;
-        cancel_r[i_cancel_slot] <= 1'b1;
+      if (cancel_valid_r) begin
+        open_r[cancel_slot_r]   <= 1'b1;
+        cancel_r[cancel_slot_r] <= 1'b1;
       end
-      if (i_free_valid) begin
-        open_r[i_free_slot]   <= 1'b0;
-        cancel_r[i_free_slot] <= 1'b0;
+      if (free_valid_r) begin
+        open_r[free_slot_r]   <= 1'b0;
+        cancel_r[free_slot_r] <= 1'b0;
       end
 
       if (ready_pop) begin
@@ -245,9 +416,9 @@ module bnv_dma_park
       .WIDTH($bits(seg_t))
   ) u_store (
       .clk    (clk),
-      .i_we   (append),
-      .i_waddr(alloc_ptr),
-      .i_wdata(i_seg),
+      .i_we   (commit),
+      .i_waddr(b_ptr_r),
+      .i_wdata(b_seg_r),
       .i_re   (drain_read),
       .i_raddr(drain_ptr),
       .o_rdata(read_data)
@@ -263,7 +434,7 @@ module bnv_dma_park
 
   always_ff @(posedge clk) begin
     if (drain_read) begin
-      read_cancel_r <= cancel_r[drain_slot_r] || (i_cancel_valid && i_cancel_slot == drain_slot_r);
+      read_cancel_r <= cancel_r[drain_slot_r] || (cancel_valid_r && cancel_slot_r == drain_slot_r);
     end
   end
 
@@ -303,7 +474,7 @@ module bnv_dma_park
       .o_ready(recycle_ready),
       .i_data (drain_ptr),
       .o_valid(recycle_valid),
-      .i_ready(append && !alloc_fresh),
+      .i_ready(accept && !alloc_fresh),
       .o_data (recycle_ptr),
       .o_count(recycle_count_unused)
   );
@@ -313,18 +484,55 @@ module bnv_dma_park
       fresh_r <= '0;
       used_r  <= '0;
     end else begin
-      if (append && alloc_fresh) begin
+      if (accept && alloc_fresh) begin
         fresh_r <= fresh_r + 1'b1;
       end
-      used_r <= used_r + CNT_W'(append) - CNT_W'(drain_read);
+      used_r <= used_r + CNT_W'(accept) - CNT_W'(drain_read);
     end
   end
 
   // Parked entries of slots without data do not hold idle low during stop
-  assign o_idle = !ready_valid && !drain_active_r && !read_valid_r && !o_seg_valid &&
-      ((used_r == '0) || i_stop);
+  assign o_idle = !in_valid && !b_valid_r && !avail_valid_r && !cancel_valid_r && !cancel_try &&
+      !ready_valid && !drain_active_r && !read_valid_r && !o_seg_valid && ((used_r == '0) || i_stop);
 
 `ifndef SYNTHESIS
+  // Mirror of the list pointers in flops, to check the RAMs and their bypasses
+  logic [PTR_W-1:0] mirror_head_r[NUM_SLOTS];
+  logic [PTR_W-1:0] mirror_tail_r[NUM_SLOTS];
+  logic [PTR_W-1:0] mirror_next_r[ENTRIES];
+  logic mirror_head_restart;
+
+  assign mirror_head_restart = commit && (!b_listed ||
+      (drain_read && drain_slot_r == b_slot && drain_last_entry));
+
+  always_ff @(posedge clk) begin
+    if (commit && b_listed) begin
+      mirror_next_r[mirror_tail_r[b_slot]] <= b_ptr_r;
+    end
+    if (commit) begin
+      mirror_tail_r[b_slot] <= b_ptr_r;
+    end
+    if (drain_read) begin
+      mirror_head_r[drain_slot_r] <= mirror_next_r[drain_ptr];
+    end
+    if (mirror_head_restart) begin
+      mirror_head_r[b_slot] <= b_ptr_r;
+    end
+  end
+
+  a_tail_word :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   commit && b_listed |-> b_tail == mirror_tail_r[b_slot]);
+  a_drain_word :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   drain_read |-> drain_ptr == mirror_head_r[drain_slot_r]);
+  a_drain_last :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   drain_read |-> drain_last_entry ==
+                   (mirror_head_r[drain_slot_r] == mirror_tail_r[drain_slot_r]));
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   ready_pop |-> listed_r[ready_slot]);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_r |-> out_ready);
   a_recycle_room :
@@ -334,10 +542,15 @@ module bnv_dma_park
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n) ready_push |-> ready_room);
   a_cancel_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_cancel_valid |-> cancel_room);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid_r |-> cancel_room);
   a_free_drained :
   assert property (@(posedge clk) disable iff (!rst_n || i_stop)
-                   i_free_valid |-> !listed_r[i_free_slot]);
+                   free_valid_r |-> !listed_r[free_slot_r]);
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_stop || i_clear)
+                   i_seg_valid && !o_seg_ready |=> i_seg_valid && $stable(
+      i_seg
+  ));
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(

@@ -82,6 +82,11 @@ module bnv_dma_rd
     KIND_SEG   = 2'd2
   } kind_e;
 
+  typedef struct packed {
+    kind_e             kind;
+    logic [BASE_W-1:0] base;
+  } tag_info_t;
+
   // Client splitters
   logic fetch_chunk_valid;
   logic [HOST_ADDR_W-1:0] fetch_chunk_addr;
@@ -124,9 +129,7 @@ module bnv_dma_rd
   logic [HOST_RD_TAGS-1:0] tag_busy_r;
   logic [HOST_RD_TAGS-1:0] tag_done_r;
   logic [HOST_RD_TAGS-1:0] tag_err_r;
-  kind_e tag_kind_r[HOST_RD_TAGS];
-  logic [BASE_W-1:0] tag_base_r[HOST_RD_TAGS];
-  logic [3:0] tag_beat_r[HOST_RD_TAGS];
+  logic [HOST_RD_TAGS-1:0] tag_fresh_r;
   kind_e issue_kind;
   logic [BASE_W-1:0] issue_base;
   logic tag_found;
@@ -139,6 +142,14 @@ module bnv_dma_rd
   logic r_err_r;
   logic r_last_r;
   logic [TAG_ID_W-1:0] r_tag;
+  logic [TAG_ID_W-1:0] rid_tag;
+  tag_info_t info_rdata;
+  tag_info_t info_bypass_r;
+  logic info_hit_r;
+  logic [3:0] beat_rdata;
+  logic [3:0] beat_next;
+  logic [3:0] beat_bypass_r;
+  logic beat_hit_r;
   logic r_stale;
   logic r_live;
   kind_e r_kind;
@@ -288,14 +299,67 @@ module bnv_dma_rd
     r_last_r <= i_host_rlast;
   end
 
+  // Read the kind, buffer base and beat count of each tag as its beat is registered
+  assign rid_tag = i_host_rid[TAG_ID_W-1:0];
+
+  bnv_ram_1r1w #(
+      .DEPTH(HOST_RD_TAGS),
+      .WIDTH($bits(tag_info_t))
+  ) u_tag_info (
+      .clk    (clk),
+      .i_we   (issue),
+      .i_waddr(tag_pick),
+      .i_wdata({issue_kind, issue_base}),
+      .i_re   (i_host_rvalid),
+      .i_raddr(rid_tag),
+      .o_rdata(info_rdata)
+  );
+
+  bnv_ram_1r1w #(
+      .DEPTH(HOST_RD_TAGS),
+      .WIDTH(4)
+  ) u_tag_beat (
+      .clk    (clk),
+      .i_we   (r_live),
+      .i_waddr(r_tag),
+      .i_wdata(beat_next),
+      .i_re   (i_host_rvalid),
+      .i_raddr(rid_tag),
+      .o_rdata(beat_rdata)
+  );
+
+  // Take a word written in the cycle of the read from a register, because the RAM returns the old word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_hit_r <= 1'b0;
+      beat_hit_r <= 1'b0;
+    end else begin
+      info_hit_r <= issue && (tag_pick == rid_tag);
+      beat_hit_r <= r_live && (r_tag == rid_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    info_bypass_r <= {issue_kind, issue_base};
+    beat_bypass_r <= beat_next;
+  end
+
   // Route the beat by the kind of its tag
+  // The first beat of a tag counts from zero, so the issue writes no beat count.
   always_comb begin
-    r_tag   = r_id_r[TAG_ID_W-1:0];
+    r_tag = r_id_r[TAG_ID_W-1:0];
     r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(HOST_RD_TAGS)) || !tag_busy_r[r_tag]);
-    r_live  = r_valid_r && !r_stale;
-    r_kind  = tag_kind_r[r_tag];
-    r_base  = tag_base_r[r_tag];
-    r_beat  = tag_beat_r[r_tag];
+    r_live = r_valid_r && !r_stale;
+    r_kind = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
+    r_base = info_hit_r ? info_bypass_r.base : info_rdata.base;
+    if (tag_fresh_r[r_tag]) begin
+      r_beat = '0;
+    end else if (beat_hit_r) begin
+      r_beat = beat_bypass_r;
+    end else begin
+      r_beat = beat_rdata;
+    end
+    beat_next = r_last_r ? '0 : r_beat + 1'b1;
   end
 
   assign o_stale_rsp = r_stale;
@@ -335,16 +399,17 @@ module bnv_dma_rd
     end
   end
 
-  // Keep the kind, buffer base and beat count of each tag
-  // These are written at issue before any beat of the tag is routed, so they need no reset.
+  // Mark tags whose first beat is still to come
   always_ff @(posedge clk) begin
-    if (r_live) begin
-      tag_beat_r[r_tag] <= r_last_r ? '0 : r_beat + 1'b1;
-    end
-    if (issue) begin
-      tag_beat_r[tag_pick] <= '0;
-      tag_kind_r[tag_pick] <= issue_kind;
-      tag_base_r[tag_pick] <= issue_base;
+    if (!rst_n) begin
+      tag_fresh_r <= '0;
+    end else begin
+      if (r_live) begin
+        tag_fresh_r[r_tag] <= 1'b0;
+      end
+      if (issue) begin
+        tag_fresh_r[tag_pick] <= 1'b1;
+      end
     end
   end
 
@@ -441,6 +506,26 @@ module bnv_dma_rd
       list_client_idle && fetch_rob_idle && list_rob_idle && land_empty;
 
 `ifndef SYNTHESIS
+  // Mirror of the per-tag fields in flops, to check the RAMs and their bypasses
+  kind_e mirror_kind_r[HOST_RD_TAGS];
+  logic [BASE_W-1:0] mirror_base_r[HOST_RD_TAGS];
+  logic [3:0] mirror_beat_r[HOST_RD_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (r_live) begin
+      mirror_beat_r[r_tag] <= r_last_r ? '0 : mirror_beat_r[r_tag] + 1'b1;
+    end
+    if (issue) begin
+      mirror_beat_r[tag_pick] <= '0;
+      mirror_kind_r[tag_pick] <= issue_kind;
+      mirror_base_r[tag_pick] <= issue_base;
+    end
+  end
+
+  a_tag_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_live |-> r_kind == mirror_kind_r[r_tag] && r_base == mirror_base_r[r_tag] &&
+                   r_beat == mirror_beat_r[r_tag]);
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_host_arvalid && !i_host_arready |=> o_host_arvalid && $stable(
