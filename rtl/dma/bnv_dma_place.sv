@@ -59,6 +59,13 @@ module bnv_dma_place
   } ctx_t;
 
   typedef struct packed {
+    logic [CHUNK_W-1:0] len;
+    logic               final_read;
+    logic [4:0]         beats;
+    ctx_t               ctx;
+  } chunk_t;
+
+  typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [BYTES-1:0]  mask;
   } carry_t;
@@ -95,13 +102,12 @@ module bnv_dma_place
   logic [SLOT_BYTE_W-1:0] cur_offset_r;
   logic [SLOT_W-1:0] cur_slot_r;
   logic cur_last_r;
-  logic [4:0] chunk_head;
-  logic [4:0] chunk_lead;
-  logic [CHUNK_W-1:0] chunk_max;
-  logic [CHUNK_W-1:0] chunk_len;
-  logic [CHUNK_W-1:0] chunk_span;
-  logic chunk_final;
-  ctx_t chunk_ctx;
+  chunk_t chunk_r;
+  chunk_t chunk_first;
+  chunk_t chunk_next;
+  logic [HOST_ADDR_W-1:0] next_addr;
+  logic [SEG_LEN_W-1:0] next_remain;
+  logic [SLOT_BYTE_W-1:0] next_offset;
 
   // Unit accounting
   logic flush_active;
@@ -196,34 +202,51 @@ module bnv_dma_place
   assign seg_pop = seg_head_valid && !cur_valid_r && seg_fits;
 
   // Size each read so that later reads start on a slot word
+  function automatic chunk_t size_chunk(input logic [4:0] head, input logic [SLOT_BYTE_W-1:0] offset,
+                                        input logic [SEG_LEN_W-1:0] remain,
+                                        input logic [SLOT_W-1:0] slot);
+    chunk_t chunk;
+    logic [4:0] lead;
+    logic [CHUNK_W-1:0] len_max;
+    logic [CHUNK_W-1:0] span;
+    lead = offset[4:0];
+    if (head <= lead) begin
+      len_max = CHUNK_W'(HOST_RD_MAX_BYTES) - CHUNK_W'(lead);
+    end else begin
+      len_max = CHUNK_W'(HOST_RD_MAX_BYTES - BYTES) - CHUNK_W'(lead);
+    end
+    if (remain <= SEG_LEN_W'(len_max)) begin
+      chunk.len = CHUNK_W'(remain);
+      chunk.final_read = 1'b1;
+    end else begin
+      chunk.len = len_max;
+      chunk.final_read = 1'b0;
+    end
+    span = CHUNK_W'(head) + chunk.len - 1'b1;
+    chunk.beats = 5'(span >> 5) + 1'b1;
+    chunk.ctx.slot = slot;
+    chunk.ctx.word_base = WORD_W'(((SLOT_BYTE_W + 1)'(offset) + (SLOT_BYTE_W + 1)'(BYTES) -
+                                   (SLOT_BYTE_W + 1)'(head)) >> 5);
+    chunk.ctx.rotate = lead - head;
+    chunk.ctx.head = head;
+    chunk.ctx.last_beat = 4'(span >> 5);
+    chunk.ctx.tail = span[4:0];
+    return chunk;
+  endfunction
+
+  // Size the first read of the queued segment and the read after the current one, so that
+  // the read offered to the host side comes from a register
   always_comb begin
-    chunk_head = cur_addr_r[4:0];
-    chunk_lead = cur_offset_r[4:0];
-    if (chunk_head <= chunk_lead) begin
-      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES) - CHUNK_W'(chunk_lead);
-    end else begin
-      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES - BYTES) - CHUNK_W'(chunk_lead);
-    end
-    if (cur_remain_r <= SEG_LEN_W'(chunk_max)) begin
-      chunk_len   = CHUNK_W'(cur_remain_r);
-      chunk_final = 1'b1;
-    end else begin
-      chunk_len   = chunk_max;
-      chunk_final = 1'b0;
-    end
-    chunk_span = CHUNK_W'(chunk_head) + chunk_len - 1'b1;
-    chunk_ctx.slot = cur_slot_r;
-    chunk_ctx.word_base = WORD_W'(((SLOT_BYTE_W + 1)'(cur_offset_r) + (SLOT_BYTE_W + 1)'(BYTES) -
-                                   (SLOT_BYTE_W + 1)'(chunk_head)) >> 5);
-    chunk_ctx.rotate = chunk_lead - chunk_head;
-    chunk_ctx.head = chunk_head;
-    chunk_ctx.last_beat = 4'(chunk_span >> 5);
-    chunk_ctx.tail = chunk_span[4:0];
+    next_addr = cur_addr_r + HOST_ADDR_W'(chunk_r.len);
+    next_remain = cur_remain_r - SEG_LEN_W'(chunk_r.len);
+    next_offset = cur_offset_r + SLOT_BYTE_W'(chunk_r.len);
+    chunk_first = size_chunk(seg_head.addr[4:0], seg_head.slot_off, seg_head.len, seg_head.slot);
+    chunk_next = size_chunk(next_addr[4:0], next_offset, next_remain, cur_slot_r);
   end
 
   assign o_chunk_valid = cur_valid_r;
   assign o_chunk_addr  = {cur_addr_r[HOST_ADDR_W-1:5], 5'd0};
-  assign o_chunk_beats = 5'(chunk_span >> 5) + 1'b1;
+  assign o_chunk_beats = chunk_r.beats;
 
   // Advance through the current segment
   always_ff @(posedge clk) begin
@@ -234,6 +257,7 @@ module bnv_dma_place
       cur_offset_r <= '0;
       cur_slot_r   <= '0;
       cur_last_r   <= 1'b0;
+      chunk_r      <= '0;
     end else if (seg_pop) begin
       cur_valid_r  <= !seg_head.bucket;
       cur_addr_r   <= seg_head.addr;
@@ -241,11 +265,13 @@ module bnv_dma_place
       cur_offset_r <= seg_head.slot_off;
       cur_slot_r   <= seg_head.slot;
       cur_last_r   <= seg_head.last;
+      chunk_r      <= chunk_first;
     end else if (i_chunk_issue) begin
-      cur_valid_r  <= !chunk_final;
-      cur_addr_r   <= cur_addr_r + HOST_ADDR_W'(chunk_len);
-      cur_remain_r <= cur_remain_r - SEG_LEN_W'(chunk_len);
-      cur_offset_r <= cur_offset_r + SLOT_BYTE_W'(chunk_len);
+      cur_valid_r  <= !chunk_r.final_read;
+      cur_addr_r   <= next_addr;
+      cur_remain_r <= next_remain;
+      cur_offset_r <= next_offset;
+      chunk_r      <= chunk_next;
     end
   end
 
@@ -257,7 +283,7 @@ module bnv_dma_place
       .clk    (clk),
       .i_we   (i_chunk_issue),
       .i_waddr(i_chunk_tag),
-      .i_wdata(chunk_ctx),
+      .i_wdata(chunk_r.ctx),
       .i_re   (adv && i_land_valid),
       .i_raddr(land_tag),
       .o_rdata(b_ctx)
@@ -425,7 +451,7 @@ module bnv_dma_place
       .i_open_last   (seg_head.bucket && seg_head.last),
       .i_issue       (i_chunk_issue),
       .i_issue_slot  (cur_slot_r),
-      .i_issue_last  (chunk_final && cur_last_r),
+      .i_issue_last  (chunk_r.final_read && cur_last_r),
       .i_retire      (step_go && step_last && c_final_r),
       .i_retire_slot (c_slot_r),
       .i_err_valid   (step_go && c_err_r),
