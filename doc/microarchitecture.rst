@@ -474,6 +474,84 @@ data words have been written into that slot from the back-end side since
 allocation, and of a metadata word only after the back-end side wrote the
 beat marked ``last``.
 
+Host DMA storage
+~~~~~~~~~~~~~~~~
+
+The park keeps its per-slot lists in RAM behind ``bnv_ram_1r1w``, each
+with one read and one write a cycle, and only one-bit flags in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Read by
+     - Written by
+   * - ``u_park.u_store``, 256 x 112
+     - Parked segment
+     - Drain read
+     - Commit
+   * - ``u_park.u_next``, 256 x 8
+     - Entry that follows in its slot's list
+     - Drain read
+     - Commit to a list that is not empty
+   * - ``u_park.u_tail``, 128 x 8
+     - Last entry of the slot's list
+     - A segment moving into the commit stage
+     - Every commit
+   * - ``u_park.u_head``, 128 x 8
+     - First entry of the slot's list
+     - The drain engine as it takes a slot from the ready queue
+     - Commit to an empty list
+   * - ``u_rd.u_tag_info``, 128 x 11
+     - Kind and return buffer base of a read tag
+     - The R beat, as it is registered
+     - Read issue
+   * - ``u_rd.u_tag_beat``, 128 x 4
+     - Beats of the read received so far
+     - The R beat, as it is registered
+     - The registered R beat
+
+A slot-to-host segment is taken into a two-entry input queue together with
+a park entry, which is allocated as the segment is accepted, so the queue
+counts against the 256 entries of the park. The segment then moves into the
+commit stage, reading the tail of its slot on the way, and is committed
+there: it is written into ``u_store``, becomes the slot's tail, and is
+linked behind the old tail, or becomes the head of an empty list. A commit
+yields to a push of the ready queue by an avail or cancel event, as the
+ready queue takes one slot a cycle. The avail, cancel and free pulses are
+registered once, all three in the same cycle, so their order among
+themselves and against the segments of a slot is kept.
+
+The drain engine stays on one slot until its list is empty and keeps the
+entry that it reads next in a register, so it reads ``u_head`` once when
+it takes the slot and then follows ``u_next``, one entry a cycle. A flag per
+entry (``linked_r``) is set when a successor is linked behind the entry, so
+the engine knows the last entry without comparing it with the tail.
+
+Every RAM returns the old word when a read meets a write to the same word,
+so each reader handles that case itself:
+
+- A segment that reads its tail in the cycle in which the segment ahead of
+  it commits to the same slot takes that segment's entry from a register.
+- When a commit links behind the entry that the engine reads last in the
+  same cycle, or commits to the slot that the engine is on after its list
+  ran empty, the engine takes the committed entry directly.
+- ``u_head`` is written at least one cycle before its slot leaves the ready
+  queue, and ``u_next`` of an entry at least one cycle before the engine
+  finds that entry linked, so neither read needs a bypass.
+- An R beat takes the kind and base from a register when its tag is issued
+  in the cycle of the beat, and the beat count when the beat ahead of it
+  belongs to the same tag. A per-tag flag set at issue makes the first beat
+  of a read count from zero, so ``u_tag_beat`` has one writer.
+
+Reset and ``ctrl.clear`` write no RAM, because no word is read before it
+is written: a head only after its list was started, a tail only while its
+list is not empty, a next word only after its entry was linked and a tag
+word only after its issue. A simulation mirror of the old flops checks every
+word used (``a_tail_word``, ``a_drain_word``, ``a_drain_last`` and
+``a_tag_word``).
+
 Completion ordering
 ~~~~~~~~~~~~~~~~~~~
 

@@ -36,8 +36,6 @@ module bnv_dma_park
   localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned IN_DEPTH = 2;
-  localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
 
   typedef logic [NUM_SLOTS-1:0] slot_vec_t;
 
@@ -78,11 +76,12 @@ module bnv_dma_park
   logic alloc_fresh;
   logic accept;
 
-  // Input queue and commit stage
-  logic in_room;
-  logic in_valid;
-  parked_t in_head;
-  logic [IN_CNT_W-1:0] in_count_unused;
+  // Input queue of two entries and commit stage
+  logic in0_valid_r;
+  parked_t in0_r;
+  logic in1_valid_r;
+  parked_t in1_r;
+  parked_t in_new;
   logic move;
   logic b_valid_r;
   seg_t b_seg_r;
@@ -125,6 +124,8 @@ module bnv_dma_park
   logic drain_empty;
   logic drain_last_entry;
   logic commit_same_drain;
+  logic drain_list_empty;
+  logic pop_restart;
   logic drain_restart;
   logic read_valid_r;
   logic read_cancel_r;
@@ -160,28 +161,43 @@ module bnv_dma_park
   assign alloc_ok = alloc_fresh || recycle_valid;
 
   // Take a segment with its entry, so that the queue counts against the park
-  assign o_seg_ready = rst_n && !i_clear && !i_stop && alloc_ok && in_room;
+  assign o_seg_ready = rst_n && !i_clear && !i_stop && alloc_ok && !in1_valid_r;
   assign accept = i_seg_valid && o_seg_ready;
+  assign in_new = '{seg: i_seg, ptr: alloc_ptr};
 
-  bnv_fifo #(
-      .WIDTH($bits(parked_t)),
-      .DEPTH(IN_DEPTH)
-  ) u_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(i_clear),
-      .i_valid(accept),
-      .o_ready(in_room),
-      .i_data ({i_seg, alloc_ptr}),
-      .o_valid(in_valid),
-      .i_ready(move),
-      .o_data (in_head),
-      .o_count(in_count_unused)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      in0_valid_r <= 1'b0;
+      in1_valid_r <= 1'b0;
+    end else if (move) begin
+      in0_valid_r <= in1_valid_r || accept;
+      in1_valid_r <= 1'b0;
+    end else if (accept) begin
+      in0_valid_r <= 1'b1;
+      in1_valid_r <= in0_valid_r;
+    end
+  end
 
-  // Queue a listed slot for draining when its data becomes available
-  assign event_push = avail_valid_r && listed_r[avail_slot_r] && !queued_r[avail_slot_r] &&
-      !(drain_active_r && drain_slot_r == avail_slot_r);
+  always_ff @(posedge clk) begin
+    if (move) begin
+      in0_r <= in1_valid_r ? in1_r : in_new;
+    end else if (accept && !in0_valid_r) begin
+      in0_r <= in_new;
+    end
+    if (accept && in0_valid_r && !move) begin
+      in1_r <= in_new;
+    end
+  end
+
+  // A segment that is accepted but not yet committed counts as parked
+  function automatic logic in_flight(input logic [SLOT_W-1:0] slot);
+    return (in0_valid_r && in0_r.seg.slot == slot) || (in1_valid_r && in1_r.seg.slot == slot) ||
+        (b_valid_r && b_seg_r.slot == slot);
+  endfunction
+
+  // Queue a parked slot for draining when its data becomes available
+  assign event_push = avail_valid_r && (listed_r[avail_slot_r] || in_flight(avail_slot_r)) &&
+      !queued_r[avail_slot_r] && !(drain_active_r && drain_slot_r == avail_slot_r);
 
   // Queue a cancelled slot the same way in a cycle without an avail push.
   // A cancel still queued when its slot is freed finds the flag cleared and is dropped.
@@ -202,11 +218,12 @@ module bnv_dma_park
   );
 
   assign cancel_take = cancel_try && !event_push;
-  assign cancel_push = cancel_take && cancel_r[cancel_slot] && listed_r[cancel_slot] &&
-      !queued_r[cancel_slot] && !(drain_active_r && drain_slot_r == cancel_slot);
+  assign cancel_push = cancel_take && cancel_r[cancel_slot] &&
+      (listed_r[cancel_slot] || in_flight(cancel_slot)) && !queued_r[cancel_slot] &&
+      !(drain_active_r && drain_slot_r == cancel_slot);
 
   // Read the tail of the next segment's slot as it moves into the commit stage
-  assign move = in_valid && (!b_valid_r || commit);
+  assign move = in0_valid_r && (!b_valid_r || commit);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -220,8 +237,8 @@ module bnv_dma_park
 
   always_ff @(posedge clk) begin
     if (move) begin
-      b_seg_r <= in_head.seg;
-      b_ptr_r <= in_head.ptr;
+      b_seg_r <= in0_r.seg;
+      b_ptr_r <= in0_r.ptr;
     end
   end
 
@@ -234,16 +251,17 @@ module bnv_dma_park
       .i_waddr(b_slot),
       .i_wdata(b_ptr_r),
       .i_re   (move),
-      .i_raddr(in_head.seg.slot),
+      .i_raddr(in0_r.seg.slot),
       .o_rdata(tail_rdata)
   );
 
-  // Take a tail written in the cycle of the read from a register, because the RAM returns the old word
+  // Take a tail written in the cycle of the read from a register, because the RAM returns the old word.
+  // Both are loaded with the segment and held while it waits, when no other commit can happen.
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       tail_bypass_r <= 1'b0;
     end else if (move) begin
-      tail_bypass_r <= commit && (b_slot == in_head.seg.slot);
+      tail_bypass_r <= commit && (b_slot == in0_r.seg.slot);
     end
   end
 
@@ -332,18 +350,21 @@ module bnv_dma_park
     endcase
   end
 
-  assign drain_empty = !listed_r[drain_slot_r];
+  // The engine waits on its slot while a segment of the slot is still on its way in
+  assign drain_list_empty = !listed_r[drain_slot_r];
+  assign drain_empty = drain_list_empty && !in_flight(drain_slot_r);
   assign drain_last_entry = !linked_r[drain_ptr];
   assign out_room = (OUT_CNT_W'(read_valid_r) + out_count) < OUT_CNT_W'(OUT_DEPTH);
-  assign drain_read = drain_active_r && !drain_empty && out_room;
+  assign drain_read = drain_active_r && !drain_list_empty && out_room;
 
   // A commit to the draining slot keeps the engine on that slot
   assign commit_same_drain = commit && drain_active_r && (b_slot == drain_slot_r);
-  assign ready_pop = ready_valid && (!drain_active_r || (drain_empty && !commit_same_drain));
+  assign ready_pop = ready_valid && (!drain_active_r || drain_empty);
 
   // Restart at a commit to an empty list or to the entry being drained last, whose next word
-  // is written only now
-  assign drain_restart = commit_same_drain && (drain_empty || (drain_read && drain_last_entry));
+  // is written only now. A slot taken in the cycle of the commit that starts its list does the same.
+  assign drain_restart = commit_same_drain && (drain_list_empty || (drain_read && drain_last_entry));
+  assign pop_restart = commit && !b_listed && (b_slot == ready_slot);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -352,7 +373,7 @@ module bnv_dma_park
     end else if (ready_pop) begin
       drain_active_r <= 1'b1;
       drain_slot_r   <= ready_slot;
-    end else if (drain_active_r && drain_empty && !commit_same_drain) begin
+    end else if (drain_active_r && drain_empty) begin
       drain_active_r <= 1'b0;
     end
   end
@@ -361,6 +382,9 @@ module bnv_dma_park
     if (!rst_n || i_clear) begin
       ptr_sel_r <= PTR_HELD;
       ptr_r     <= '0;
+    end else if (ready_pop && pop_restart) begin
+      ptr_sel_r <= PTR_HELD;
+      ptr_r     <= b_ptr_r;
     end else if (ready_pop) begin
       ptr_sel_r <= PTR_HEAD;
     end else if (drain_restart) begin
@@ -434,11 +458,13 @@ module bnv_dma_park
 
   always_ff @(posedge clk) begin
     if (drain_read) begin
-      read_cancel_r <= cancel_r[drain_slot_r] || (cancel_valid_r && cancel_slot_r == drain_slot_r);
+      read_cancel_r <= cancel_r[drain_slot_r] || (cancel_valid_r && cancel_slot_r == drain_slot_r) ||
+          (i_cancel_valid && i_cancel_slot == drain_slot_r);
     end
   end
 
-  // A cancelled unit still passes its segments, so the last one reports the unit
+  // A cancelled unit still passes its segments, so the last one reports the unit. The cancel
+  // pulse itself is compared too, so that every read from its cycle on writes nothing.
   always_comb begin
     read_seg = read_data;
     if (read_cancel_r) begin
@@ -492,7 +518,7 @@ module bnv_dma_park
   end
 
   // Parked entries of slots without data do not hold idle low during stop
-  assign o_idle = !in_valid && !b_valid_r && !avail_valid_r && !cancel_valid_r && !cancel_try &&
+  assign o_idle = !in0_valid_r && !b_valid_r && !avail_valid_r && !cancel_valid_r && !cancel_try &&
       !ready_valid && !drain_active_r && !read_valid_r && !o_seg_valid && ((used_r == '0) || i_stop);
 
 `ifndef SYNTHESIS
@@ -530,9 +556,11 @@ module bnv_dma_park
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    drain_read |-> drain_last_entry ==
                    (mirror_head_r[drain_slot_r] == mirror_tail_r[drain_slot_r]));
-  a_pop_listed :
+  a_pop_parked :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   ready_pop |-> listed_r[ready_slot]);
+                   ready_pop |-> listed_r[ready_slot] || in_flight(ready_slot));
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear) in1_valid_r |-> in0_valid_r);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_r |-> out_ready);
   a_recycle_room :

@@ -1151,6 +1151,86 @@ class ParkFullTest(DmaTest):
         log(dut, f"park: all {count} units written after their data, {len(env.host.aw_log)} bursts")
 
 
+
+@pyuvm.test()
+class ParkRaceTest(DmaTest):
+    """Avail pulses for three slots meet a middle slot's segments on their way into the park."""
+
+    seed_scale = (67, 15)
+    options = dict(busy=0.0, latency=(30, 30))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        env.bwr.busy = 0.0
+        rng = env.rng
+        base = 0x7B_0000_0000
+        checked = 0
+        for round_index, offset in enumerate(range(-3, 9)):
+            slots = await env.alloc(3)
+            middle = slots[1]
+            contents = {}
+            for slot in slots:
+                contents[slot] = bytes(rng.getrandbits(8) for _ in range(1024))
+                await env.fill_slot(slot, contents[slot], list(range(32)))
+            await env.bench.wait_until(lambda: env.bwr.idle(), 2000, "slot fill")
+            first_sent = len(env.sent.items)
+            first_seg = len(env.seg.sent)
+            first_avail = len(env.avail.log)
+            addr = {slot: base + (round_index * 3 + k) * 0x1000 for k, slot in enumerate(slots)}
+            tag = {slot: round_index * 3 + k for k, slot in enumerate(slots)}
+
+            # Park the outer slots first
+            for slot in (slots[0], slots[2]):
+                env.seg.send({"c2h": 1, "bucket": 0, "addr": addr[slot], "len": 512, "slot": slot,
+                              "slot_off": 0, "tag": tag[slot], "last": 1})
+            await env.bench.wait_until(lambda: env.seg.idle(), 1000, "outer segments")
+            await env.bench.wait(8)
+
+            # Offer two back-to-back segments of the middle slot around the three pulses
+            def send_middle():
+                for piece in range(2):
+                    env.seg.send({"c2h": 1, "bucket": 0, "addr": addr[middle] + piece * 512,
+                                  "len": 512, "slot": middle, "slot_off": piece * 512,
+                                  "tag": tag[middle], "last": piece})
+
+            def send_pulses():
+                for slot in slots:
+                    env.avail.send(slot)
+
+            if offset < 0:
+                send_pulses()
+                await env.bench.wait(-offset)
+                send_middle()
+            else:
+                send_middle()
+                await env.bench.wait(offset)
+                send_pulses()
+            await env.bench.wait_until(lambda: len(env.sent.items) == first_sent + 3, 5000,
+                                       "sent events")
+
+            # A source logs the edge of its transfer, a pulser the edge before its pulse. The
+            # order is owed only when the middle slot had a segment parked at its pulse.
+            taken = min(cycle for cycle, item in env.seg.sent[first_seg:] if item["slot"] == middle)
+            pulse = next(cycle for cycle, slot in env.avail.log[first_avail:] if slot == middle) + 1
+            order = [item["tag"] for item in env.sent.items[first_sent:]]
+            if taken <= pulse:
+                checked += 1
+                assert order == [tag[slot] for slot in slots], \
+                    (f"offset {offset}: units sent as tags {order}, pulses named "
+                     f"{[tag[slot] for slot in slots]}, middle segment taken at {taken}, "
+                     f"its pulse at {pulse}")
+            log(dut, f"park: offset {offset}, middle segment taken {taken - pulse:+d} cycles from "
+                     f"its pulse, sent order {order}")
+            for slot in slots:
+                length = 1024 if slot == middle else 512
+                assert env.mem.read(addr[slot], length) == contents[slot][:length], \
+                    f"offset {offset}: host data of slot {slot}"
+                env.slots.free_queue.append(slot)
+            await env.bench.wait(5)
+        await env.drain()
+        assert checked >= 9, f"only {checked} offsets had the middle segment parked at its pulse"
+        log(dut, f"park: units sent in avail order at all {checked} offsets with a parked segment")
+
 def test_dma():
     import cocotb_tools.runner
     from cocotb_tools.check_results import get_results
@@ -1186,5 +1266,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 14
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 15
     assert tests >= expected and failed == 0
