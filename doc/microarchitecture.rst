@@ -523,23 +523,42 @@ ready queue takes one slot a cycle. The avail, cancel and free pulses are
 registered once, all three in the same cycle, so their order among
 themselves and against the segments of a slot is kept.
 
-The drain engine stays on one slot until its list is empty and keeps the
-entry that it reads next in a register, so it reads ``u_head`` once when
-it takes the slot and then follows ``u_next``, one entry a cycle. A flag per
-entry (``linked_r``) is set when a successor is linked behind the entry, so
-the engine knows the last entry without comparing it with the tail.
+A segment counts as parked from the cycle in which it is accepted. An avail
+or cancel event therefore queues a slot whose list is still empty when one
+of its segments is in the input queue or the commit stage (the three slots
+there are compared with the event's slot), so slots leave in the order of
+their pulses. The input queue is two registers rather than a FIFO for that
+reason. A segment that arrives after its slot's avail reaches the write
+queue two cycles later than with the lists in flops (input queue and
+commit stage), and a segment parked before the avail one cycle later (the
+registered event).
+
+The drain engine stays on one slot until its list is empty and no segment
+of the slot is on its way in, and keeps the entry that it reads next in a
+register, so it reads ``u_head`` once when it takes the slot and then
+follows ``u_next``, one entry a cycle. A flag per entry (``linked_r``) is
+set when a successor is linked behind the entry, so the engine knows the
+last entry without comparing it with the tail.
 
 Every RAM returns the old word when a read meets a write to the same word,
 so each reader handles that case itself:
 
 - A segment that reads its tail in the cycle in which the segment ahead of
   it commits to the same slot takes that segment's entry from a register.
+- The tail read and its bypass flag are loaded with the segment and held
+  while the commit waits, which is safe because the commit stage is the
+  only writer of ``u_tail``.
 - When a commit links behind the entry that the engine reads last in the
-  same cycle, or commits to the slot that the engine is on after its list
-  ran empty, the engine takes the committed entry directly.
-- ``u_head`` is written at least one cycle before its slot leaves the ready
-  queue, and ``u_next`` of an entry at least one cycle before the engine
-  finds that entry linked, so neither read needs a bypass.
+  same cycle, commits to the slot that the engine is on while its list is
+  empty, or starts the list of the slot that the engine takes from the
+  ready queue in that cycle, the engine takes the committed entry directly.
+- Apart from that case ``u_head`` is written at least one cycle before its
+  slot leaves the ready queue, and ``u_next`` of an entry at least one
+  cycle before the engine finds that entry linked, so neither read needs a
+  bypass.
+- A drain read in the cycle of a cancel pulse, or of the registered cancel,
+  is bucketed, as the cancel flag is set only a cycle after the registered
+  event.
 - An R beat takes the kind and base from a register when its tag is issued
   in the cycle of the beat, and the beat count when the beat ahead of it
   belongs to the same tag. A per-tag flag set at issue makes the first beat

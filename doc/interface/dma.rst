@@ -416,6 +416,11 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
      - 100 units of five or six segments with no slot data fill the park's
        256 entries, the rest wait at the input, and every unit is written
        once its data arrives in random order
+   * - ``ParkRaceTest``
+     - Avail pulses for three slots in consecutive cycles, at twelve offsets
+       from two back-to-back segments of the middle slot. Wherever the middle
+       slot's first segment was taken by the cycle of its pulse, the units
+       are sent in pulse order
    * - ``MergeStressTest``
      - 192 unaligned PRP and extended-LBA units in rounds of 64 with short
        fetch and list reads beside them, reads returned in random order after

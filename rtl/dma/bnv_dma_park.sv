@@ -196,8 +196,9 @@ module bnv_dma_park
   endfunction
 
   // Queue a parked slot for draining when its data becomes available
-  assign event_push = avail_valid_r && (listed_r[avail_slot_r] || in_flight(avail_slot_r)) &&
-      !queued_r[avail_slot_r] && !(drain_active_r && drain_slot_r == avail_slot_r);
+  assign event_push = avail_valid_r && (listed_r[avail_slot_r] || in_flight(
+      avail_slot_r
+  )) && !queued_r[avail_slot_r] && !(drain_active_r && drain_slot_r == avail_slot_r);
 
   // Queue a cancelled slot the same way in a cycle without an avail push.
   // A cancel still queued when its slot is freed finds the flag cleared and is dropped.
@@ -218,9 +219,9 @@ module bnv_dma_park
   );
 
   assign cancel_take = cancel_try && !event_push;
-  assign cancel_push = cancel_take && cancel_r[cancel_slot] &&
-      (listed_r[cancel_slot] || in_flight(cancel_slot)) && !queued_r[cancel_slot] &&
-      !(drain_active_r && drain_slot_r == cancel_slot);
+  assign cancel_push = cancel_take && cancel_r[cancel_slot] && (listed_r[cancel_slot] || in_flight(
+      cancel_slot
+  )) && !queued_r[cancel_slot] && !(drain_active_r && drain_slot_r == cancel_slot);
 
   // Read the tail of the next segment's slot as it moves into the commit stage
   assign move = in0_valid_r && (!b_valid_r || commit);
@@ -558,7 +559,9 @@ module bnv_dma_park
                    (mirror_head_r[drain_slot_r] == mirror_tail_r[drain_slot_r]));
   a_pop_parked :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   ready_pop |-> listed_r[ready_slot] || in_flight(ready_slot));
+                   ready_pop |-> listed_r[ready_slot] || in_flight(
+      ready_slot
+  ));
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear) in1_valid_r |-> in0_valid_r);
   a_out_room :

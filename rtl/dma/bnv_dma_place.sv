@@ -88,10 +88,14 @@ module bnv_dma_place
 
   // Segment queue and merge allocation
   seg_ends_t seg_in_ends;
-  seg_ends_t seg_head_ends;
-  seg_t seg_head;
-  logic seg_head_valid;
+  seg_ends_t seg_head_ends_r;
+  seg_t seg_head_r;
+  logic seg_head_valid_r;
   logic seg_pop;
+  logic seg_take;
+  logic seg_spare_valid_r;
+  seg_t seg_spare_r;
+  seg_ends_t seg_spare_ends_r;
   logic [SLOT_BYTE_W:0] seg_end;
   logic seg_fits;
 
@@ -116,6 +120,10 @@ module bnv_dma_place
   logic flush_err;
   logic flush_end;
   logic unit_done_any;
+  logic open_valid_r;
+  logic [SLOT_W-1:0] open_slot_r;
+  logic [TAG_W-1:0] open_tag_r;
+  logic open_last_r;
 
   // Pipeline
   logic adv;
@@ -170,7 +178,6 @@ module bnv_dma_place
   logic [$bits(xfer_evt_t)-1:0] placed_data;
   logic [1:0] placed_count;
 
-  logic [1:0] seg_count_unused;
 
   // Find the partly covered words before the segment is queued
   always_comb begin
@@ -183,28 +190,43 @@ module bnv_dma_place
         (seg_in_ends.final_word != seg_in_ends.first_word);
   end
 
-  bnv_fifo #(
-      .WIDTH($bits(seg_t) + $bits(seg_ends_t)),
-      .DEPTH(2)
-  ) u_seg_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(i_seg_valid),
-      .o_ready(o_seg_ready),
-      .i_data ({i_seg, seg_in_ends}),
-      .o_valid(seg_head_valid),
-      .i_ready(seg_pop),
-      .o_data ({seg_head, seg_head_ends}),
-      .o_count(seg_count_unused)
-  );
+  // Queue segments in two registers, the head of which drives the merge lookup without a mux
+  assign o_seg_ready = rst_n && !seg_spare_valid_r;
+  assign seg_take = i_seg_valid && o_seg_ready;
 
-  assign seg_pop = seg_head_valid && !cur_valid_r && seg_fits;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_head_valid_r  <= 1'b0;
+      seg_spare_valid_r <= 1'b0;
+    end else if (seg_pop) begin
+      seg_head_valid_r  <= seg_spare_valid_r || seg_take;
+      seg_spare_valid_r <= 1'b0;
+    end else if (seg_take) begin
+      seg_head_valid_r  <= 1'b1;
+      seg_spare_valid_r <= seg_head_valid_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop) begin
+      seg_head_r      <= seg_spare_valid_r ? seg_spare_r : i_seg;
+      seg_head_ends_r <= seg_spare_valid_r ? seg_spare_ends_r : seg_in_ends;
+    end else if (seg_take && !seg_head_valid_r) begin
+      seg_head_r      <= i_seg;
+      seg_head_ends_r <= seg_in_ends;
+    end
+    if (seg_take && seg_head_valid_r && !seg_pop) begin
+      seg_spare_r      <= i_seg;
+      seg_spare_ends_r <= seg_in_ends;
+    end
+  end
+
+  assign seg_pop = seg_head_valid_r && !cur_valid_r && seg_fits;
 
   // Size each read so that later reads start on a slot word
-  function automatic chunk_t size_chunk(input logic [4:0] head, input logic [SLOT_BYTE_W-1:0] offset,
-                                        input logic [SEG_LEN_W-1:0] remain,
-                                        input logic [SLOT_W-1:0] slot);
+  function automatic chunk_t size_chunk(
+      input logic [4:0] head, input logic [SLOT_BYTE_W-1:0] offset,
+      input logic [SEG_LEN_W-1:0] remain, input logic [SLOT_W-1:0] slot);
     chunk_t chunk;
     logic [4:0] lead;
     logic [CHUNK_W-1:0] len_max;
@@ -240,7 +262,8 @@ module bnv_dma_place
     next_addr = cur_addr_r + HOST_ADDR_W'(chunk_r.len);
     next_remain = cur_remain_r - SEG_LEN_W'(chunk_r.len);
     next_offset = cur_offset_r + SLOT_BYTE_W'(chunk_r.len);
-    chunk_first = size_chunk(seg_head.addr[4:0], seg_head.slot_off, seg_head.len, seg_head.slot);
+    chunk_first =
+        size_chunk(seg_head_r.addr[4:0], seg_head_r.slot_off, seg_head_r.len, seg_head_r.slot);
     chunk_next = size_chunk(next_addr[4:0], next_offset, next_remain, cur_slot_r);
   end
 
@@ -259,12 +282,12 @@ module bnv_dma_place
       cur_last_r   <= 1'b0;
       chunk_r      <= '0;
     end else if (seg_pop) begin
-      cur_valid_r  <= !seg_head.bucket;
-      cur_addr_r   <= seg_head.addr;
-      cur_remain_r <= seg_head.len;
-      cur_offset_r <= seg_head.slot_off;
-      cur_slot_r   <= seg_head.slot;
-      cur_last_r   <= seg_head.last;
+      cur_valid_r  <= !seg_head_r.bucket;
+      cur_addr_r   <= seg_head_r.addr;
+      cur_remain_r <= seg_head_r.len;
+      cur_offset_r <= seg_head_r.slot_off;
+      cur_slot_r   <= seg_head_r.slot;
+      cur_last_r   <= seg_head_r.last;
       chunk_r      <= chunk_first;
     end else if (i_chunk_issue) begin
       cur_valid_r  <= !chunk_r.final_read;
@@ -411,12 +434,12 @@ module bnv_dma_place
       .clk            (clk),
       .rst_n          (rst_n),
       .i_clear        (i_clear),
-      .i_seg_slot     (seg_head.slot),
-      .i_seg_bucket   (seg_head.bucket),
-      .i_first_word   (seg_head_ends.first_word),
-      .i_final_word   (seg_head_ends.final_word),
-      .i_first_partial(seg_head_ends.first_partial),
-      .i_final_partial(seg_head_ends.final_partial),
+      .i_seg_slot     (seg_head_r.slot),
+      .i_seg_bucket   (seg_head_r.bucket),
+      .i_first_word   (seg_head_ends_r.first_word),
+      .i_final_word   (seg_head_ends_r.final_word),
+      .i_first_partial(seg_head_ends_r.first_partial),
+      .i_final_partial(seg_head_ends_r.final_partial),
       .o_seg_fits     (seg_fits),
       .i_seg_pop      (seg_pop),
       .o_step_room    (step_room),
@@ -441,14 +464,32 @@ module bnv_dma_place
       .o_idle         (merge_idle)
   );
 
+  // Pass the accepted segment to the unit accounting a cycle later, off the merge lookup path.
+  // A unit ends only after its last segment is accepted, so the delay only postpones its flush.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      open_valid_r <= 1'b0;
+    end else begin
+      open_valid_r <= seg_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop) begin
+      open_slot_r <= seg_head_r.slot;
+      open_tag_r  <= seg_head_r.tag;
+      open_last_r <= seg_head_r.bucket && seg_head_r.last;
+    end
+  end
+
   bnv_dma_units u_units (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (i_clear),
-      .i_open_valid  (seg_pop),
-      .i_open_slot   (seg_head.slot),
-      .i_open_tag    (seg_head.tag),
-      .i_open_last   (seg_head.bucket && seg_head.last),
+      .i_open_valid  (open_valid_r),
+      .i_open_slot   (open_slot_r),
+      .i_open_tag    (open_tag_r),
+      .i_open_last   (open_last_r),
       .i_issue       (i_chunk_issue),
       .i_issue_slot  (cur_slot_r),
       .i_issue_last  (chunk_r.final_read && cur_last_r),
@@ -510,10 +551,10 @@ module bnv_dma_place
   assign o_placed = placed_data;
 
   logic unused_bits;
-  assign unused_bits = ^{seg_head.c2h, placed_count};
+  assign unused_bits = ^{seg_head_r.c2h, placed_count};
 
   // Open words of a unit still waiting for segments are not work in flight
-  assign o_idle = !seg_head_valid && !cur_valid_r && !b_valid_r && !c_valid_r && merge_idle &&
+  assign o_idle = !seg_head_valid_r && !open_valid_r && !cur_valid_r && !b_valid_r && !c_valid_r && merge_idle &&
       !unit_done_any && !flush_active && !wq_valid && !o_placed_valid;
 
 `ifndef SYNTHESIS

@@ -347,11 +347,11 @@ module bnv_dma_rd
   // Route the beat by the kind of its tag
   // The first beat of a tag counts from zero, so the issue writes no beat count.
   always_comb begin
-    r_tag = r_id_r[TAG_ID_W-1:0];
+    r_tag   = r_id_r[TAG_ID_W-1:0];
     r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(HOST_RD_TAGS)) || !tag_busy_r[r_tag]);
-    r_live = r_valid_r && !r_stale;
-    r_kind = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
-    r_base = info_hit_r ? info_bypass_r.base : info_rdata.base;
+    r_live  = r_valid_r && !r_stale;
+    r_kind  = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
+    r_base  = info_hit_r ? info_bypass_r.base : info_rdata.base;
     if (tag_fresh_r[r_tag]) begin
       r_beat = '0;
     end else if (beat_hit_r) begin
