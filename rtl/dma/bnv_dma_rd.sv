@@ -150,6 +150,7 @@ module bnv_dma_rd
   logic [3:0] beat_next;
   logic [3:0] beat_bypass_r;
   logic beat_hit_r;
+  logic fresh_r;
   logic r_stale;
   logic r_live;
   kind_e r_kind;
@@ -339,6 +340,16 @@ module bnv_dma_rd
     end
   end
 
+  // Read the first-beat flag with the RAMs, with this cycle's updates applied as in the flag vector
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_r <= 1'b0;
+    end else begin
+      fresh_r <= (issue && (tag_pick == rid_tag)) ||
+          (tag_fresh_r[rid_tag] && !(r_live && (r_tag == rid_tag)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     info_bypass_r <= {issue_kind, issue_base};
     beat_bypass_r <= beat_next;
@@ -352,7 +363,7 @@ module bnv_dma_rd
     r_live  = r_valid_r && !r_stale;
     r_kind  = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
     r_base  = info_hit_r ? info_bypass_r.base : info_rdata.base;
-    if (tag_fresh_r[r_tag]) begin
+    if (fresh_r) begin
       r_beat = '0;
     end else if (beat_hit_r) begin
       r_beat = beat_bypass_r;
@@ -522,6 +533,8 @@ module bnv_dma_rd
     end
   end
 
+  a_fresh_word :
+  assert property (@(posedge clk) disable iff (!rst_n) r_live |-> fresh_r == tag_fresh_r[r_tag]);
   a_tag_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    r_live |-> r_kind == mirror_kind_r[r_tag] && r_base == mirror_base_r[r_tag] &&
