@@ -654,6 +654,69 @@ namespace entry written while commands wait.
      - The documents give the walker context width of this tree.
      - Review of the RAM table
 
+Review of the DMA park in RAM
+-----------------------------
+
+Moving the park's per-slot lists into RAM, with a registered input queue, a
+commit stage and registered slot events, was worked through before it
+landed, with these cases: avail pulses for several slots while a slot's
+segments are on their way in, two segments of one slot back to back with
+the second commit held by an event push, a cancel in the cycle of a drain
+read, the drain of a list's last entry in the cycle of a commit to it, and
+the latency of a segment that arrives after its slot's avail. The tests
+named below were run alone on this change (``test_dma.py`` whole and the
+top-level tests one by one), not through ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DM-1
+     - Slots 0 and 2 have parked segments. A segment of slot 1 is accepted
+       as avail pulses for slots 0, 1 and 2 follow in consecutive cycles.
+       The segment has not reached its list when slot 1's event is handled,
+       so the event only opens the slot, the commit then yields to slot 2's
+       push, and slot 1 is released after slot 2.
+     - medium
+     - A segment counts as parked from its accept. An avail or cancel event
+       also queues a slot that has a segment in the input queue or the
+       commit stage, and the drain engine waits on such a slot for the
+       commit. The input queue is two registers whose slots are compared
+       with the event.
+     - ``test_dma.py::ParkRaceTest`` (fails on the first RAM version of the
+       park, passes on this one and on the flop version)
+   * - DM-2
+     - Two segments of one slot follow each other. The second reads the
+       tail in the cycle in which the first commits, and its own commit is
+       then held for a cycle by an event push. A bypass flag that lasts one
+       cycle is lost, and the second segment links behind a stale tail.
+     - high
+     - The tail bypass flag and entry are loaded with the segment and held
+       while it waits. The commit stage is the only writer of the tail RAM.
+     - ``test_dma.py::ParkRaceTest`` with ``a_tail_word`` (a one-cycle flag
+       fails it)
+   * - DM-3
+     - With the cancel pulse registered, a drain read in the cycle of the
+       pulse and in the next cycle is released without ``bucket`` and
+       writes slot data to the host.
+     - low
+     - The drain read compares the pulse itself and the registered event
+       with its slot, as well as the cancel flag.
+     - ``test_dma.py::CancelFenceTest``, which does not time a cancel into
+       the cycle of a drain read, so the bypass is not forced by a test
+   * - DM-4
+     - A segment that arrives after its slot's avail reaches the write queue
+       two cycles later than with the lists in flops, not one.
+     - low
+     - The figure is corrected in the microarchitecture.
+     - ``ReadWriteTest`` (idle 4 KiB read in-controller latency),
+       ``test_dma.py::ThroughputTest``
+
 Protocol models
 ---------------
 

@@ -129,17 +129,11 @@ Weaknesses found by reasoning or probes
        the data's write response returns. A per-tag copy of SQID and CID
        would cost a 4,096 x 24-bit RAM.
    * - Host DMA engine
-     - The posted-write table that names the kind and source of each write
-       for its response is a 1,024 x 61-bit RAM on eight
-       ``fakeregfile_128x64`` macros, and no synthesis run of the DMA
-       engine has finished yet. With its six parts kept, the run stopped
-       at the 30-minute limit in ABC on ``bnv_dma_park`` (27,904 gates),
-       whose list heads and tails per slot, 256 next pointers and entry
-       recycle FIFO are flops read through 128- and 256-way muxes, with the
-       append decided from the slot flags in the same cycle. The merge
-       entries' 16 x 256 RAM uses a quarter of each of four
+     - The merge entries' 16 x 256 RAM uses a quarter of each of four
        ``fakeregfile_64x64`` macros, because an entry is read and written
-       whole in one cycle and 64 rows is the smallest macro.
+       whole in one cycle and 64 rows is the smallest macro. The posted-write
+       table (1,024 x 61 bits) fills 95 % of its eight
+       ``fakeregfile_128x64`` macros.
    * - Host DMA engine
      - During a controller reset the engine still writes every released
        segment of a slot that holds data, with no byte strobes, before it

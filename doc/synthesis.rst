@@ -196,7 +196,21 @@ one ``fakeram7_256x256`` 2,793 um\ :sup:`2`, ``fakeram7_64x256``
      - Eight ``fakeregfile_128x64``, 95 % of their bits used
      - The table is read and written in the same cycle, so it needs the
        two-port register file. ``fakeram7_2048x39`` has one port, and two
-       of them side by side would be half empty and three times the area.
+       of them side by side would be half empty and three times the area
+       (6,774 um\ :sup:`2` against 2,248). The depth follows from the
+       1,023 bursts that may await their B response. The netlist of
+       ``make synth`` has the eight macros.
+   * - Park entries, 256 x 112 (``u_host_dma.u_park.u_store``)
+     - Four ``fakeregfile_128x64``, 88 % of their bits used
+     - Read by the drain and written by the commit in one cycle. In flops
+       the 28,672 bits would cost a write enable per bit and a 256-way
+       read mux.
+   * - Merge entry data, 16 x 256 (``u_host_dma.u_place.u_merge.u_data_ram``)
+     - Four ``fakeregfile_64x64``, a quarter of their rows used
+     - An entry is read and written whole in one cycle, and 64 rows is the
+       smallest two-port macro. The four macros take 917 um\ :sup:`2`,
+       less than the 4,096 flops with their write enables and 16-way read
+       mux that they replace.
    * - Watchdog start times, 128 x 32 (``u_exc.u_wdog.u_start_ram``)
      - One ``fakeregfile_128x64``
      - In flops the 4,096 bits cost a write enable per bit and a 128-way
@@ -218,8 +232,8 @@ RAM instances
 
 The instances were listed from the elaborated design (Yosys ``read_slang``
 with both wrappers as black boxes). The macro counts of the walker, data
-buffer, completion engine and exception path were confirmed in their
-netlists from ``make synth``.
+buffer, completion engine, exception path and DMA engine were confirmed in
+their netlists from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +280,7 @@ netlists from ``make synth``.
      - 1r1w
      - 512 x 268
      - 20 ``fakeregfile_128x64``
-   * - ``u_host_dma.u_rd.u_fetch_rob.u_ram``
+   * - ``u_host_dma.u_rd.u_fetch_buf.u_ram``
      - 1r1w
      - 512 x 256
      - 16 ``fakeregfile_128x64``
@@ -277,8 +291,15 @@ netlists from ``make synth``.
    * - ``u_host_dma.u_wr.u_write_table``
      - 1r1w
      - 1024 x 61
-     - 8 ``fakeregfile_128x64``, by the tiling rule above. No netlist has
-       confirmed it yet.
+     - 8 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_park.u_store``
+     - 1r1w
+     - 256 x 112
+     - 4 ``fakeregfile_128x64``
+   * - ``u_host_dma.u_place.u_merge.u_data_ram``
+     - 1r1w
+     - 16 x 256
+     - 4 ``fakeregfile_64x64``
    * - ``u_host_dma.u_place.u_carry_ram``
      - 1r1w
      - 128 x 288
@@ -338,6 +359,22 @@ netlists from ``make synth``.
    * - ``u_sq_arb.u_info``
      - 1r1w
      - 129 x 24
+     - flops
+   * - ``u_host_dma.u_park.u_next``
+     - 1r1w
+     - 256 x 8
+     - flops
+   * - ``u_host_dma.u_park.u_head``, ``u_host_dma.u_park.u_tail``
+     - 1r1w
+     - 128 x 8
+     - flops
+   * - ``u_host_dma.u_rd.u_tag_info``
+     - 1r1w
+     - 128 x 11
+     - flops
+   * - ``u_host_dma.u_rd.u_tag_beat``
+     - 1r1w
+     - 128 x 4
      - flops
    * - ``u_cpl_engine.u_cq_state.u_map``
      - 1r1w
@@ -490,7 +527,16 @@ simulations, so it has no timing.
      - -10.0 / -10.0
      - 13.5 min, 0.6 GiB
      - 4.7 to 13.0 (mean 9.0)
-   * - ``bnv_host_dma``
+   * - ``bnv_host_dma`` (park lists in RAM)
+     - 175,944
+     - 27,754
+     - 41,582
+     - 62 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
+     - +131.5 / 0
+     - -12.0 / +22.6
+     - 6.8 min, 0.49 GiB
+     - 5.2 to 9.0 (mean 6.6)
+   * - ``bnv_host_dma`` (lists in flops)
      - no result
      -
      -
@@ -523,7 +569,12 @@ is from a flat run (without kept submodules) by an earlier single-unit
 script on an earlier tree. The command table, DMA engine, scheduler
 and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
 these four, four runs at a time with two cores each, a limit of 2,700 s, and
-their submodules kept. All four were stopped at the limit. The load of 21 on eight cores left each
+their submodules kept. All four were stopped at the limit. The DMA
+engine's first row is a later run of the engine alone on one core
+(``BNV_SYNTH_BLOCKS=bnv_host_dma BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
+BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth``) after
+the changes under `Host DMA engine`_. Its load stayed at or below 8 for
+all but the last two of its eight samples (8.2 and 9.0). The load of 21 on eight cores left each
 single-threaded Yosys well under one core, so the times say where each run
 was, not how long it needs. Peak memory is not known, because the limit
 stopped each run before ``time`` could read the Yosys process. One of the
@@ -539,7 +590,7 @@ four reached 2.8 GB resident.
        ABC then ran on ``bnv_cmd_queue`` (112,466 gates, the same count as the
        earlier run) for the remaining 41.6 minutes. The validator, key
        table, tag pool and namespace table were not reached.
-   * - ``bnv_host_dma``
+   * - ``bnv_host_dma`` (lists in flops)
      - The coarse passes ended in under a minute. ABC had mapped
        ``bnv_dma_park`` and spent the last 11 minutes on ``bnv_dma_place``
        (51,836 gates). The read and write sides were not reached.
@@ -575,7 +626,7 @@ arrays with hundreds of ports:
        decrements a cycle by context number), ``sqid_r`` 256 x 8 (384 read,
        the cancel compare), and two 256-way priority picks. In
        ``bnv_sched_rsp`` ``status_r`` 128 x 13 (193 read, 192 write).
-   * - ``bnv_host_dma``
+   * - ``bnv_host_dma`` (lists in flops)
      - In ``bnv_dma_place`` ``entry_data_r`` 16 x 256 (3 write, byte merge),
        ``unit_out_r`` 2 x 512 (3 read, 4 write) and ``unit_tag_r`` 128 x 12.
        In ``bnv_dma_park`` ``head_r`` and ``tail_r`` 128 x 8 (192 write
@@ -728,6 +779,11 @@ were made on an earlier tree or without kept submodules.
    * - ``bnv_data_buf`` (earlier, kept ``bnv_buf_banks``)
      - 162,233
      - Finished in 9.9 minutes
+   * - ``bnv_host_dma`` (six parts kept, park lists and read tag fields in
+       RAM)
+     - 54,220 cells in ``bnv_dma_park`` after mapping, the largest kept part
+     - The whole run finished in 6.8 minutes on one core, with every part
+       mapped in under two minutes
    * - ``bnv_host_dma`` (six parts kept, merge entries and unit accounting
        split out of the placement)
      - 27,904 in ``bnv_dma_park``
@@ -784,6 +840,15 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
        4,096 flops each, the queue information RAM (``u_info``, in flops)
        3,096, base address low bits (``u_base_lo``) 2,580, ``busy_r``
        1,664, the two SQE output registers 520 each
+   * - ``bnv_host_dma``
+     - ``bnv_dma_park`` 54,220 cells, ``bnv_dma_rd`` 37,756, ``bnv_dma_wr``
+       36,637, ``bnv_dma_place`` 19,425 with ``bnv_dma_units`` 17,880 and
+       ``bnv_dma_merge`` 10,008 below it, the rest 18. The park's next
+       pointers (``u_next``) and entry recycle FIFO 2,048 flops each, its
+       head and tail pointers 1,024 each, its ready and cancel queues 896
+       each, the write side's slot data FIFO 2,048, the placement's unit
+       tags 1,536 and read counts 1,024, the read side's tag fields
+       (``u_tag_info``) 1,408
    * - ``bnv_exc``
      - ``bnv_exc_errlog`` 10,269 cells (its record array 1,856 flops),
        ``bnv_exc_wdog`` 1,971 cells, the rest 1,259 cells
@@ -913,6 +978,39 @@ These fields stay in flops:
   ``tail_set_r``, ``fresh_r``, ``map_set_r``), because reset and clear
   change all 129 at once.
 
+Host DMA engine
+~~~~~~~~~~~~~~~
+
+With its six parts kept and its state in flops, the DMA engine stopped at
+the 30-minute limit after 24 minutes in ABC on ``bnv_dma_park`` (27,904
+gates). The park held the head and tail of every slot's list (128 x 8
+each) and 256 next pointers in flops, and in one cycle it read the next
+pointer of the head of the draining slot, linked an appended segment
+behind the tail of another slot and decided both from the slot flags, so
+every pointer sat behind cascaded 128- and 256-way muxes with 192 write
+ports. The read side wrote the kind, base and beat count of a tag
+(``tag_base_r`` 128 x 9 with 193 write ports) at the tag picked by a
+128-way priority encoder.
+
+The park's pointers are now ``bnv_ram_1r1w`` instances with one read and
+one write a cycle (``u_head``, ``u_tail``, ``u_next``), a segment is
+registered in a two-entry input queue with its entry before it reaches any
+slot mux, and the read side reads a tag's fields from two RAMs addressed by
+the R channel ID (``u_tag_info``, ``u_tag_beat``). The microarchitecture
+describes the pipeline and its bypasses. All five RAMs are below 4,096 bits,
+so the wrapper keeps them in flops, but each has a single write decoder
+and a single read mux. The engine then mapped in 6.8 minutes.
+
+The first timed netlist of this tree failed setup at WC, and the failing
+paths were fixed in the RTL in three rounds (see `Failing paths`_). The
+placement, the fetch and list clients and the placement segment queue now
+offer their next read and their queue head from registers, the unit
+accounting takes an accepted segment a cycle later, and the read side reads
+its first-beat flag with the tag RAMs. ``test_dma.py`` and the top-level
+tests of the DMA engine keep their figures, except that the idle 4 KiB
+read takes one more cycle in the controller (133 instead of 132) and the
+99.9th percentile of ``LoadedReadTest`` rises from 415 to 416 cycles.
+
 Exception path
 ~~~~~~~~~~~~~~
 
@@ -967,11 +1065,14 @@ clocks, see `Constraints`_.
        ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
        slack and no failing setup endpoint. Its worst path now runs from
        ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
+   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``,
+       ``bnv_host_dma``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
        ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
-       ``u_base_hi`` from ``i_cfg_wr``), 0 levels
+       ``u_base_hi`` from ``i_cfg_wr``, and in the DMA engine 334 pins of
+       ``u_place.u_ctx_ram``, ``u_park.u_store`` and the read side's return
+       buffers), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
@@ -979,6 +1080,34 @@ clocks, see `Constraints`_.
        the delay, and ``make pnr`` checks the hold slack after it. In the
        layout of the exception path the hold slack after that repair is
        +4.6 ps at BC.
+   * - ``bnv_host_dma``
+     - The placement's read state (``cur_addr_r``) through the read sizing,
+       the AR arbitration of ``u_rd`` and ``o_chunk_issue`` to the per-slot
+       read counts of ``u_place.u_units``, 40 levels
+     - -255.4 setup (1,808 endpoints)
+     - Fixed in the RTL. The next placement read is sized a cycle ahead from
+       registers (the queued segment's first read and the read after the
+       current one), so the read offered to the arbiter comes from flops.
+   * - ``bnv_host_dma``
+     - The placement segment queue's read pointer through a chain of eight
+       buffers to its 150-bit read mux, the merge lookup, ``seg_pop`` and the
+       merge entry and unit tag writes, 40 levels, and the list client's
+       ``remain_r`` through its read sizing and the AR arbitration to the
+       placement read state, 36 levels
+     - -85.7 setup (after the fix above)
+     - Fixed in the RTL. The segment queue is two registers with the head
+       in flops, the unit accounting takes an accepted segment a cycle
+       later, and the fetch and list clients size their next read a cycle
+       ahead.
+   * - ``bnv_host_dma``
+     - ``u_rd.r_id_r`` through the 128-way mux of the first-beat flags and
+       the beat adder to the write address of the fetch store and list
+       reorder buffer macros, 18 levels
+     - -37.3 setup (after the fixes above)
+     - Fixed in the RTL. The flag is read with the tag RAMs in the cycle of
+       the R beat. The engine then has +131.5 ps of WC setup slack and no
+       failing setup endpoint. Its worst path runs from ``i_host_arready``
+       through the AR arbitration to the placement read state, 22 levels.
    * - ``bnv_walker``
      - ``g_lane[*].u_lane.u_xfer_fifo.o_count`` to the write address of all
        160 macros of ``u_ctx_ram``, 15 levels, one net with 160 loads
@@ -1182,7 +1311,7 @@ Not laid out
 ~~~~~~~~~~~~
 
 These units are not laid out. Each one makes ``make pnr`` fail, by name,
-until it has size parameters or, for the last four, a finished synthesis.
+until it has size parameters or, for the last three, a finished synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1202,8 +1331,10 @@ until it has size parameters or, for the last four, a finished synthesis.
    * - ``bnv_data_buf``
      - 108,907
      - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_host_dma``,
-       ``bnv_alloc_tracker``
+   * - ``bnv_host_dma``
+     - 175,944
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_alloc_tracker``
      - not known
      - Synthesis does not finish in 45 minutes (see the synthesis results), so the
        layout flow would not get past its first step. Excluded in
