@@ -59,6 +59,13 @@ module bnv_dma_place
   } ctx_t;
 
   typedef struct packed {
+    logic [CHUNK_W-1:0] len;
+    logic               final_read;
+    logic [4:0]         beats;
+    ctx_t               ctx;
+  } chunk_t;
+
+  typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [BYTES-1:0]  mask;
   } carry_t;
@@ -81,10 +88,14 @@ module bnv_dma_place
 
   // Segment queue and merge allocation
   seg_ends_t seg_in_ends;
-  seg_ends_t seg_head_ends;
-  seg_t seg_head;
-  logic seg_head_valid;
+  seg_ends_t seg_head_ends_r;
+  seg_t seg_head_r;
+  logic seg_head_valid_r;
   logic seg_pop;
+  logic seg_take;
+  logic seg_spare_valid_r;
+  seg_t seg_spare_r;
+  seg_ends_t seg_spare_ends_r;
   logic [SLOT_BYTE_W:0] seg_end;
   logic seg_fits;
 
@@ -95,13 +106,12 @@ module bnv_dma_place
   logic [SLOT_BYTE_W-1:0] cur_offset_r;
   logic [SLOT_W-1:0] cur_slot_r;
   logic cur_last_r;
-  logic [4:0] chunk_head;
-  logic [4:0] chunk_lead;
-  logic [CHUNK_W-1:0] chunk_max;
-  logic [CHUNK_W-1:0] chunk_len;
-  logic [CHUNK_W-1:0] chunk_span;
-  logic chunk_final;
-  ctx_t chunk_ctx;
+  chunk_t chunk_r;
+  chunk_t chunk_first;
+  chunk_t chunk_next;
+  logic [HOST_ADDR_W-1:0] next_addr;
+  logic [SEG_LEN_W-1:0] next_remain;
+  logic [SLOT_BYTE_W-1:0] next_offset;
 
   // Unit accounting
   logic flush_active;
@@ -110,6 +120,10 @@ module bnv_dma_place
   logic flush_err;
   logic flush_end;
   logic unit_done_any;
+  logic open_valid_r;
+  logic [SLOT_W-1:0] open_slot_r;
+  logic [TAG_W-1:0] open_tag_r;
+  logic open_last_r;
 
   // Pipeline
   logic adv;
@@ -164,7 +178,6 @@ module bnv_dma_place
   logic [$bits(xfer_evt_t)-1:0] placed_data;
   logic [1:0] placed_count;
 
-  logic [1:0] seg_count_unused;
 
   // Find the partly covered words before the segment is queued
   always_comb begin
@@ -177,53 +190,86 @@ module bnv_dma_place
         (seg_in_ends.final_word != seg_in_ends.first_word);
   end
 
-  bnv_fifo #(
-      .WIDTH($bits(seg_t) + $bits(seg_ends_t)),
-      .DEPTH(2)
-  ) u_seg_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(i_seg_valid),
-      .o_ready(o_seg_ready),
-      .i_data ({i_seg, seg_in_ends}),
-      .o_valid(seg_head_valid),
-      .i_ready(seg_pop),
-      .o_data ({seg_head, seg_head_ends}),
-      .o_count(seg_count_unused)
-  );
+  // Queue segments in two registers, the head of which drives the merge lookup without a mux
+  assign o_seg_ready = rst_n && !seg_spare_valid_r;
+  assign seg_take = i_seg_valid && o_seg_ready;
 
-  assign seg_pop = seg_head_valid && !cur_valid_r && seg_fits;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_head_valid_r  <= 1'b0;
+      seg_spare_valid_r <= 1'b0;
+    end else if (seg_pop) begin
+      seg_head_valid_r  <= seg_spare_valid_r || seg_take;
+      seg_spare_valid_r <= 1'b0;
+    end else if (seg_take) begin
+      seg_head_valid_r  <= 1'b1;
+      seg_spare_valid_r <= seg_head_valid_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop) begin
+      seg_head_r      <= seg_spare_valid_r ? seg_spare_r : i_seg;
+      seg_head_ends_r <= seg_spare_valid_r ? seg_spare_ends_r : seg_in_ends;
+    end else if (seg_take && !seg_head_valid_r) begin
+      seg_head_r      <= i_seg;
+      seg_head_ends_r <= seg_in_ends;
+    end
+    if (seg_take && seg_head_valid_r && !seg_pop) begin
+      seg_spare_r      <= i_seg;
+      seg_spare_ends_r <= seg_in_ends;
+    end
+  end
+
+  assign seg_pop = seg_head_valid_r && !cur_valid_r && seg_fits;
 
   // Size each read so that later reads start on a slot word
+  function automatic chunk_t size_chunk(
+      input logic [4:0] head, input logic [SLOT_BYTE_W-1:0] offset,
+      input logic [SEG_LEN_W-1:0] remain, input logic [SLOT_W-1:0] slot);
+    chunk_t chunk;
+    logic [4:0] lead;
+    logic [CHUNK_W-1:0] len_max;
+    logic [CHUNK_W-1:0] span;
+    lead = offset[4:0];
+    if (head <= lead) begin
+      len_max = CHUNK_W'(HOST_RD_MAX_BYTES) - CHUNK_W'(lead);
+    end else begin
+      len_max = CHUNK_W'(HOST_RD_MAX_BYTES - BYTES) - CHUNK_W'(lead);
+    end
+    if (remain <= SEG_LEN_W'(len_max)) begin
+      chunk.len = CHUNK_W'(remain);
+      chunk.final_read = 1'b1;
+    end else begin
+      chunk.len = len_max;
+      chunk.final_read = 1'b0;
+    end
+    span = CHUNK_W'(head) + chunk.len - 1'b1;
+    chunk.beats = 5'(span >> 5) + 1'b1;
+    chunk.ctx.slot = slot;
+    chunk.ctx.word_base = WORD_W'(((SLOT_BYTE_W + 1)'(offset) + (SLOT_BYTE_W + 1)'(BYTES) -
+                                   (SLOT_BYTE_W + 1)'(head)) >> 5);
+    chunk.ctx.rotate = lead - head;
+    chunk.ctx.head = head;
+    chunk.ctx.last_beat = 4'(span >> 5);
+    chunk.ctx.tail = span[4:0];
+    return chunk;
+  endfunction
+
+  // Size the first read of the queued segment and the read after the current one, so that
+  // the read offered to the host side comes from a register
   always_comb begin
-    chunk_head = cur_addr_r[4:0];
-    chunk_lead = cur_offset_r[4:0];
-    if (chunk_head <= chunk_lead) begin
-      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES) - CHUNK_W'(chunk_lead);
-    end else begin
-      chunk_max = CHUNK_W'(HOST_RD_MAX_BYTES - BYTES) - CHUNK_W'(chunk_lead);
-    end
-    if (cur_remain_r <= SEG_LEN_W'(chunk_max)) begin
-      chunk_len   = CHUNK_W'(cur_remain_r);
-      chunk_final = 1'b1;
-    end else begin
-      chunk_len   = chunk_max;
-      chunk_final = 1'b0;
-    end
-    chunk_span = CHUNK_W'(chunk_head) + chunk_len - 1'b1;
-    chunk_ctx.slot = cur_slot_r;
-    chunk_ctx.word_base = WORD_W'(((SLOT_BYTE_W + 1)'(cur_offset_r) + (SLOT_BYTE_W + 1)'(BYTES) -
-                                   (SLOT_BYTE_W + 1)'(chunk_head)) >> 5);
-    chunk_ctx.rotate = chunk_lead - chunk_head;
-    chunk_ctx.head = chunk_head;
-    chunk_ctx.last_beat = 4'(chunk_span >> 5);
-    chunk_ctx.tail = chunk_span[4:0];
+    next_addr = cur_addr_r + HOST_ADDR_W'(chunk_r.len);
+    next_remain = cur_remain_r - SEG_LEN_W'(chunk_r.len);
+    next_offset = cur_offset_r + SLOT_BYTE_W'(chunk_r.len);
+    chunk_first =
+        size_chunk(seg_head_r.addr[4:0], seg_head_r.slot_off, seg_head_r.len, seg_head_r.slot);
+    chunk_next = size_chunk(next_addr[4:0], next_offset, next_remain, cur_slot_r);
   end
 
   assign o_chunk_valid = cur_valid_r;
   assign o_chunk_addr  = {cur_addr_r[HOST_ADDR_W-1:5], 5'd0};
-  assign o_chunk_beats = 5'(chunk_span >> 5) + 1'b1;
+  assign o_chunk_beats = chunk_r.beats;
 
   // Advance through the current segment
   always_ff @(posedge clk) begin
@@ -234,18 +280,21 @@ module bnv_dma_place
       cur_offset_r <= '0;
       cur_slot_r   <= '0;
       cur_last_r   <= 1'b0;
+      chunk_r      <= '0;
     end else if (seg_pop) begin
-      cur_valid_r  <= !seg_head.bucket;
-      cur_addr_r   <= seg_head.addr;
-      cur_remain_r <= seg_head.len;
-      cur_offset_r <= seg_head.slot_off;
-      cur_slot_r   <= seg_head.slot;
-      cur_last_r   <= seg_head.last;
+      cur_valid_r  <= !seg_head_r.bucket;
+      cur_addr_r   <= seg_head_r.addr;
+      cur_remain_r <= seg_head_r.len;
+      cur_offset_r <= seg_head_r.slot_off;
+      cur_slot_r   <= seg_head_r.slot;
+      cur_last_r   <= seg_head_r.last;
+      chunk_r      <= chunk_first;
     end else if (i_chunk_issue) begin
-      cur_valid_r  <= !chunk_final;
-      cur_addr_r   <= cur_addr_r + HOST_ADDR_W'(chunk_len);
-      cur_remain_r <= cur_remain_r - SEG_LEN_W'(chunk_len);
-      cur_offset_r <= cur_offset_r + SLOT_BYTE_W'(chunk_len);
+      cur_valid_r  <= !chunk_r.final_read;
+      cur_addr_r   <= next_addr;
+      cur_remain_r <= next_remain;
+      cur_offset_r <= next_offset;
+      chunk_r      <= chunk_next;
     end
   end
 
@@ -257,7 +306,7 @@ module bnv_dma_place
       .clk    (clk),
       .i_we   (i_chunk_issue),
       .i_waddr(i_chunk_tag),
-      .i_wdata(chunk_ctx),
+      .i_wdata(chunk_r.ctx),
       .i_re   (adv && i_land_valid),
       .i_raddr(land_tag),
       .o_rdata(b_ctx)
@@ -385,12 +434,12 @@ module bnv_dma_place
       .clk            (clk),
       .rst_n          (rst_n),
       .i_clear        (i_clear),
-      .i_seg_slot     (seg_head.slot),
-      .i_seg_bucket   (seg_head.bucket),
-      .i_first_word   (seg_head_ends.first_word),
-      .i_final_word   (seg_head_ends.final_word),
-      .i_first_partial(seg_head_ends.first_partial),
-      .i_final_partial(seg_head_ends.final_partial),
+      .i_seg_slot     (seg_head_r.slot),
+      .i_seg_bucket   (seg_head_r.bucket),
+      .i_first_word   (seg_head_ends_r.first_word),
+      .i_final_word   (seg_head_ends_r.final_word),
+      .i_first_partial(seg_head_ends_r.first_partial),
+      .i_final_partial(seg_head_ends_r.final_partial),
       .o_seg_fits     (seg_fits),
       .i_seg_pop      (seg_pop),
       .o_step_room    (step_room),
@@ -415,17 +464,35 @@ module bnv_dma_place
       .o_idle         (merge_idle)
   );
 
+  // Pass the accepted segment to the unit accounting a cycle later, off the merge lookup path.
+  // A unit ends only after its last segment is accepted, so the delay only postpones its flush.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      open_valid_r <= 1'b0;
+    end else begin
+      open_valid_r <= seg_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_pop) begin
+      open_slot_r <= seg_head_r.slot;
+      open_tag_r  <= seg_head_r.tag;
+      open_last_r <= seg_head_r.bucket && seg_head_r.last;
+    end
+  end
+
   bnv_dma_units u_units (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (i_clear),
-      .i_open_valid  (seg_pop),
-      .i_open_slot   (seg_head.slot),
-      .i_open_tag    (seg_head.tag),
-      .i_open_last   (seg_head.bucket && seg_head.last),
+      .i_open_valid  (open_valid_r),
+      .i_open_slot   (open_slot_r),
+      .i_open_tag    (open_tag_r),
+      .i_open_last   (open_last_r),
       .i_issue       (i_chunk_issue),
       .i_issue_slot  (cur_slot_r),
-      .i_issue_last  (chunk_final && cur_last_r),
+      .i_issue_last  (chunk_r.final_read && cur_last_r),
       .i_retire      (step_go && step_last && c_final_r),
       .i_retire_slot (c_slot_r),
       .i_err_valid   (step_go && c_err_r),
@@ -484,10 +551,10 @@ module bnv_dma_place
   assign o_placed = placed_data;
 
   logic unused_bits;
-  assign unused_bits = ^{seg_head.c2h, placed_count};
+  assign unused_bits = ^{seg_head_r.c2h, placed_count};
 
   // Open words of a unit still waiting for segments are not work in flight
-  assign o_idle = !seg_head_valid && !cur_valid_r && !b_valid_r && !c_valid_r && merge_idle &&
+  assign o_idle = !seg_head_valid_r && !open_valid_r && !cur_valid_r && !b_valid_r && !c_valid_r && merge_idle &&
       !unit_done_any && !flush_active && !wq_valid && !o_placed_valid;
 
 `ifndef SYNTHESIS
