@@ -654,6 +654,53 @@ namespace entry written while commands wait.
      - The documents give the walker context width of this tree.
      - Review of the RAM table
 
+Review of the walker timing change
+----------------------------------
+
+Registering the walker's context RAM write, its read address and its stop
+input was worked through with these cases: a context taken with the unit
+request for its tag, writes to one bank in consecutive cycles, a write-back
+meeting a context, a request held for a lane, a reset in the cycle after a
+write, and stop and clear at each cycle around a request and an offer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - WK-1
+     - The stop boundary rules that the change rebuilds had no test. A
+       request accepted on the registered stop is discarded in the first
+       cycle after a one-cycle stop and never answered, and outputs left
+       unmasked are still offered in the second stop cycle. Both faults,
+       applied to a copy of the RTL, passed ``stop_under_traffic``,
+       ``stop_request_pacing``, ``reset_under_traffic`` and
+       ``context_and_unit_same_cycle``.
+     - medium
+     - A directed test of the four boundary cases. The RTL is unchanged.
+     - ``test_walk.py::test_walk`` (``stop_boundary``), which fails on
+       both faults
+   * - WK-2
+     - The walker's synthesis figure comes from a run whose machine load
+       passed 8 in three samples, so it does not count under the project's
+       rule for synthesis figures.
+     - low
+     - None yet. The run is to be repeated at a load of 8 or less.
+     - ``make synth`` of the walker
+   * - WK-3
+     - ``o_idle`` fell for one cycle after every context taken by an idle
+       walker, against its definition (no unit in progress and no list
+       read outstanding).
+     - low
+     - The write stage is left out of ``o_idle``. Its write reaches the
+       bank at the next edge even when reset is asserted, and stop and
+       clear never drop it.
+     - ``test_walk.py::test_walk`` (``stop_boundary``)
+
 Protocol models
 ---------------
 

@@ -653,9 +653,12 @@ module bnv_walker
   assign o_seg_valid = seg_valid && !drop_r;
   assign o_xerr_valid = xerr_valid && !drop_r;
 
+  // Leave the write stage out of idle
+  // A write in the stage reaches its bank at the next edge even when reset
+  // is asserted in that cycle, and stop and clear never drop it.
   assign o_idle = (disp_r == D_IDLE) && (&lane_idle) && !(|lane_done_valid) &&
-      !(|lane_ext_valid) && !wb_any && !(|wb_want) && !wr_valid_r && !seg_busy && !order_valid &&
-      !rd_valid_r && (outstanding_r == '0);
+      !(|lane_ext_valid) && !wb_any && !(|wb_want) && !seg_busy && !order_valid && !rd_valid_r &&
+      (outstanding_r == '0);
 
 `ifndef SYNTHESIS
   logic [LANES-1:0] hit_live;

@@ -5,7 +5,8 @@ import random
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Combine, RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge, SimTimeoutError, Timer, \
+    with_timeout
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_test
 
@@ -13,7 +14,7 @@ from bnv_types import CTRL
 from stream_agent import send
 from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
 from walk_model import PAGE, SGL_BLOCK_BYTES, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, \
-    Command
+    Command, expect_unit
 from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
     xfer_word
 
@@ -470,6 +471,209 @@ class stop_request_pacing(WalkTest):
                          "in the cycle after the one before")
         self.cancel_background()
         assert min(gaps) >= 2, "unit requests taken in two cycles in a row during a stop"
+
+
+@pyuvm.test()
+class stop_boundary(WalkTest):
+    """Requests, contexts and outputs in the first and last cycles of a stop or clear."""
+
+    seed = 131
+    busy = 0.0
+
+    async def body(self):
+        await self.context_keeps_idle()
+        for kind in ("stop", "clear"):
+            await self.request_after_drop(kind, 1, True)
+        await self.request_in_first_stop_cycle()
+        await self.offers_withdrawn("segment")
+        await self.offers_withdrawn("error")
+        await self.request_after_drop("stop", 6, False)
+        errors = self.env.errors()
+        assert not errors, errors[0]
+
+    async def settled(self):
+        """Move to the middle of the next cycle, where outputs are settled."""
+        await FallingEdge(self.dut.clk)
+
+    async def context_keeps_idle(self):
+        """An idle walker stays idle while it takes a context and in the cycle after."""
+        dut = self.dut
+        cmd = self.command(lbads4k=False, nlb=3)
+        await self.settled()
+        assert int(dut.o_idle.value) == 1, "walker not idle at the start"
+        (item,) = await send(self.env.seqr("ctx"), ctx_word(cmd), at_once=True)
+        assert int(dut.o_ctx_ready.value) == 1, "context port not ready on an idle walker"
+        for cycle in range(3):
+            await self.settled()
+            assert int(dut.o_idle.value) == 1, f"o_idle low in cycle {cycle + 1} after a context"
+        assert item.accepted.is_set(), "context not taken"
+        self.logger.info("o_idle stayed high while a context was taken and after it")
+
+    async def request_after_drop(self, kind, length, with_context):
+        """Drop for length cycles, then request a unit in the first cycle after."""
+        dut, env, rng = self.dut, self.env, self.rng
+        tag = rng.randrange(4096)
+        old = self.command(tag=tag, lbads4k=False, host_meta=False, nlb=7)
+        await self.run_all([(old, 0, True)])
+        cmd = self.command(tag=tag, lbads4k=False, host_meta=False, nlb=rng.randint(0, 7))
+        first_block, nblocks = cmd.units()[0]
+        expected = expect_unit(cmd, env.mem, first_block, nblocks, set(), True)[1]
+        stale = expect_unit(Command(tag, 0, old.dptr1, old.dptr2, old.mptr, False, False,
+                                    old.ext_lba, cmd.nlb, cmd.c2h),
+                            env.mem, first_block, nblocks, set(), True)[1]
+        assert expected != stale, "old and new context give the same segments"
+        if not with_context:
+            await ctx_sent(env, [cmd])
+            await ClockCycles(dut.clk, 4)
+        slot, done = await env.slots.alloc()
+        units = self.board.units_checked
+
+        # Raise stop or clear on an idle walker
+        await self.settled()
+        assert int(dut.o_idle.value) == 1, "walker not idle before the drop"
+        dut.i_ctrl.value = CTRL.pack(**{kind: 1})
+        for _ in range(length):
+            await self.settled()
+        dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+
+        # Offer the request, with its context when asked, in the first cycle after
+        items = []
+        if with_context:
+            items += await send(env.seqr("ctx"), ctx_word(cmd), at_once=True)
+        items += await send(env.seqr("xfer"), xfer_word(cmd, slot, first_block, nblocks),
+                            at_once=True)
+        taken = int(dut.o_xfer_ready.value) == 1 and \
+            (not with_context or int(dut.o_ctx_ready.value) == 1)
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        assert taken and all(item.accepted.is_set() for item in items), \
+            f"request not taken in the first cycle after a {length}-cycle {kind}"
+        try:
+            await with_timeout(done.wait(), 2000 * CLOCK_NS, "ns")
+        except SimTimeoutError:
+            self.board.fail(f"request after a {length}-cycle {kind} not answered in 2000 cycles")
+            raise AssertionError(f"request after a {length}-cycle {kind} not answered") from None
+        errors = env.errors()
+        assert not errors, errors[0]
+        assert self.board.units_checked == units + 1
+        what = "context and request" if with_context else "request"
+        self.logger.info(f"{what} in the first cycle after a {length}-cycle {kind}: answered "
+                         f"from the new context, segments: {len(expected)}")
+
+    async def request_in_first_stop_cycle(self):
+        """A request offered in the first cycle of a stop is taken and never answered."""
+        dut, env, board = self.dut, self.env, self.board
+        cmd = self.command(lbads4k=False, host_meta=False, nlb=7)
+        await ctx_sent(env, [cmd])
+        await ClockCycles(dut.clk, 4)
+        seg_monitor, xerr_monitor = env.agents["seg"].monitor, env.agents["xerr"].monitor
+        answers = seg_monitor.transfers + xerr_monitor.transfers
+        board.enabled = False
+
+        await self.settled()
+        assert int(dut.o_idle.value) == 1 and int(dut.o_xfer_ready.value) == 1
+        dut.i_ctrl.value = CTRL.pack(stop=1)
+        (item,) = await send(env.seqr("xfer"), xfer_word(cmd, 0, 0, 8), at_once=True)
+        await self.settled()
+        assert item.accepted.is_set(), "request in the first stop cycle not taken"
+        dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+
+        # Give a kept unit ample time to come out
+        await ClockCycles(dut.clk, 200)
+        assert await wait_idle(dut), "walker not idle after the stop"
+        got = seg_monitor.transfers + xerr_monitor.transfers - answers
+        assert got == 0, f"{got} segments or errors for a request taken in the first stop cycle"
+        board.restart()
+        board.enabled = True
+        self.logger.info("request taken in the first stop cycle, no segment in 200 cycles")
+
+    async def offer_units(self, kind):
+        """Write two commands and request a unit of each, the first in cycle 0.
+
+        The first unit gives a segment or a unit error, the second a list read.
+        Returns the names of the valids that these units raise.
+        """
+        env, layout = self.env, self.layout
+        tags = layout.unique_tags(2)
+        first = self.command(tag=tags[0], lbads4k=False, host_meta=False, nlb=3, offset=0)
+        if kind == "error":
+            first.dptr1 += 1
+        listed = self.command(tag=tags[1], lbads4k=False, host_meta=False, nlb=40,
+                              offset=4 * self.rng.randrange(1, 1024))
+        await ctx_sent(env, [first, listed])
+        await ClockCycles(self.dut.clk, 4)
+        await self.settled()
+        words = [xfer_word(first, 1, 0, 4), xfer_word(listed, 2, 0, 8)]
+        await send(env.seqr("xfer"), *words, at_once=True)
+        return ("o_seg_valid" if kind == "segment" else "o_xerr_valid", "o_list_rd_valid")
+
+    async def drop_all(self):
+        """Stop until the walker is idle again, and forget what it held."""
+        dut = self.dut
+        dut.i_ctrl.value = CTRL.pack(stop=1)
+        await ClockCycles(dut.clk, 4)
+        dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+        assert await wait_idle(dut), "walker not idle after the stop"
+        self.board.restart()
+
+    async def offers_withdrawn(self, kind):
+        """Valids held against low readies fall in the second stop cycle, and none rises then.
+
+        A unit error is presented only once the unit's earlier segments are
+        taken, and the next segment only after the error, so a segment and a
+        unit error are never offered together. Each goes with a list read.
+        """
+        dut, env = self.dut, self.env
+        readies = ("i_seg_ready", "i_xerr_ready", "i_list_rd_ready")
+        valids = ("o_seg_valid", "o_xerr_valid", "o_list_rd_valid")
+        self.board.enabled = False
+        for name in readies:
+            getattr(dut, name).value = 0
+
+        # Find the cycle in which each valid first rises, with no stop
+        wanted = await self.offer_units(kind)
+        first_rise = {}
+        for cycle in range(1, 200):
+            await self.settled()
+            for name in wanted:
+                if name not in first_rise and int(getattr(dut, name).value):
+                    first_rise[name] = cycle
+            if len(first_rise) == len(wanted):
+                break
+        assert len(first_rise) == len(wanted), f"not all of {wanted} offered: {first_rise}"
+        self.logger.info(f"{kind} round, first offered in cycle: {first_rise}")
+
+        # Raise stop with every offer held, then with stop rising at each cycle before
+        onsets = [None] + list(range(max(first_rise.values()) + 1))
+        boundary = set()
+        for onset in onsets:
+            if onset is not None:
+                await self.drop_all()
+                await self.offer_units(kind)
+                for _ in range(onset):
+                    await self.settled()
+            dut.i_ctrl.value = CTRL.pack(stop=1)
+            before = {name: int(getattr(dut, name).value) for name in valids}
+            if onset is None:
+                assert all(before[name] for name in wanted), f"offers not held: {before}"
+            for name in wanted:
+                if onset == first_rise[name] - 1:
+                    assert not before[name], f"{name} offered early in cycle {onset}"
+                    boundary.add(name)
+            for stop_cycle in range(2, 7):
+                await self.settled()
+                high = [name for name in valids if int(getattr(dut, name).value)]
+                assert not high, (f"{high} high in stop cycle {stop_cycle}, stop raised in "
+                                  f"cycle {onset if onset is not None else 'held'}, "
+                                  f"valid in the first stop cycle: {before}")
+            dut.i_ctrl.value = CTRL.pack(enable=1, ready=1)
+        assert boundary == set(wanted), "a valid's first offer was not met by the stop"
+        await self.drop_all()
+        for name in readies:
+            getattr(dut, name).value = 1
+        self.board.enabled = True
+        self.logger.info(f"{kind} round: {len(onsets)} stops, every valid low from the second "
+                         "stop cycle")
 
 
 @pyuvm.test()
