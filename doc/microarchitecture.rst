@@ -239,14 +239,14 @@ the namespace entry), are written when it takes a command from ``disp``.
        in 256 ``fakeregfile_128x64``
      - 175 a tag, 716,800 in 96 ``fakeregfile_128x64``
    * - Walker context
-     - 315 a tag, 1,290,240
-     - 315 a tag, 1,290,240
+     - 318 a tag, 1,302,528
+     - 318 a tag, 1,302,528
    * - Completion context
      - 107 a tag, 438,272
      - 107 a tag, 438,272
    * - Total
-     - 3,792,896
-     - 2,445,312
+     - 3,805,184
+     - 2,457,600
 
 Before this layout the scheduler wrote the walker context when it took the
 command, from the ``cmd_t`` that the dispatch queue had kept whole, so the
