@@ -350,7 +350,7 @@ The rates of the command table's stages follow from their structure:
      - Takes a command only into an empty decode stage.
    * - Dispatch queue
      - 1.0
-     - One RAM read a cycle while the prefetch FIFO has room, and one
+     - One RAM read a cycle while the prefetch buffer has room, and one
        dispatch a cycle from the output register.
    * - Scheduler intake
      - 1.0 for single-unit commands

@@ -44,13 +44,15 @@ command keeps its tag and key while it waits. The queue is a FIFO of
 held in a ``bnv_ram_1r1w``. It takes one command a cycle and hands out one a
 cycle.
 
-A command that finds the queue, its prefetch FIFO and the ``disp`` output
+A command that finds the queue, its prefetch buffer and the ``disp`` output
 register empty is written straight into the output register. One that
-finds only the RAM empty is written into the four-entry prefetch FIFO.
-Otherwise it is written to the RAM. The RAM is read while the prefetch
-FIFO has room for the read and the one still in flight (three entries), so
-one read a cycle is kept up with registered counts. The head of the prefetch
-FIFO is checked and moves into the output register, where the namespace
+finds only the RAM empty is written into the four-entry prefetch buffer.
+Otherwise it is written to the RAM. An entry read from the RAM spends one
+cycle in a flag stage, where its Abort mark is read, and then enters the
+prefetch buffer. The RAM is read while the buffer has room for the read and
+the two still in flight, so one read a cycle is kept up with registered
+counts. The head of the prefetch
+buffer is checked and moves into the output register, where the namespace
 entry is read from the namespace table by the command's namespace index (all
 zeros for a Flush with NSID FFFFFFFFh). The check ends the command instead of
 dispatching it in these cases, first match wins:
@@ -74,11 +76,39 @@ dispatching it in these cases, first match wins:
 Such a command sends its tag and status to the completion stage, which
 takes it in turn with the command ends on ``done`` and reads its context by
 tag. A command waiting in the queue is not started, so an Abort of it always
-succeeds. Two 4,096-bit flop vectors indexed by tag record which tags are
-queued (RAM or prefetch FIFO) and which of them an Abort has marked, so that
-an Abort never searches the RAM. Note that the queue runs in order, so a
-queued command of a deleted SQ completes only when the commands ahead of it
-have left the queue.
+succeeds. An Abort never searches the RAM. Two flag RAMs indexed by tag say
+which tags are in the queue RAM and which of them an Abort has marked, and
+the entries of the flag stage and the prefetch buffer are compared with the
+Abort tag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Shape
+     - Bits of a tag
+   * - ``u_push_flags``
+     - 64 x 64, 64 tags a row
+     - P, inverted when the tag is written to the queue RAM
+   * - ``u_pop_flags``
+     - 128 x 64, 32 tags a row
+     - O, inverted when the tag is read back, and M, the Abort mark
+
+A tag is in the queue RAM while P and O differ. Each flag is changed by a
+read-modify-write, read in one cycle and written in the next, and a read of
+the row being written takes the new word from a bypass register. Pushes keep
+the push flags to themselves, and entries read back keep the pop flags, so
+the queue still takes one command and hands out one a cycle. When an Abort
+has found the tag of the command, the queue reads the tag's flags once (at
+most three cycles, in cycles without a push or a read-back) and then follows
+every change of them, so the probe is still answered in the cycle it is
+made. A mark for a command in the queue RAM is written to M in a cycle
+without a read-back, and the queue RAM reads wait up to two cycles for it.
+An entry read back takes M, and a mark still waiting for its write, into its
+prefetch buffer entry, and M is cleared. A flag row that has not been
+written since reset or ``ctrl.clear`` reads as zero, so neither needs a RAM
+sweep. Note that the queue runs in order, so a queued command of a deleted
+SQ completes only when the commands ahead of it have left the queue.
 
 Tags
 ----
@@ -107,13 +137,17 @@ completion, and the existing entry is not touched. Otherwise the key is
 written into the lowest free way with its tag, and it is cleared when the
 tag is released. Only the Abort lookup reads the tags.
 
-The 8,192 valid bits are flops, so that a clear empties the table in one
-cycle. They are written as eight packed 1,024-bit vectors, one a way, and
-not as an unpacked array. Yosys infers a memory only from an unpacked
-array, so the synthesis flow keeps them as flops and does not count them
-against its 4,096-bit limit for memories that are not macros. A generation
-scheme behind a RAM wrapper was not chosen because it needs a sweep or a
-wider RAM word to retire old generations.
+A way is valid while its insert flag and its release flag differ. Both
+live in RAMs of 128 rows of 64 bits, each row the eight ways of eight sets.
+An insert inverts the insert flag of its way (``u_insert_flags``, read with
+the set's line and written with it). A release inverts the release flag
+(``u_release_flags``), read in the release cycle and written in the next
+with a bypass for back-to-back releases of one row, and writes the same word
+to a copy (``u_release_copy``) that is read with the set's line, so that
+releases keep a read port of their own. The key stage follows every release
+of its set while it waits, and a release counts from the cycle after it. A
+row that has not been written since reset or ``ctrl.clear`` reads as zero,
+so a clear empties the table in one cycle with no RAM sweep.
 
 When all eight ways of the set are valid and none matches, the SQE waits in
 the key stage, and no further SQE is taken, until a command of that set is
@@ -430,7 +464,7 @@ Errors, stop and reset
    * - ``ctrl.stop``
      - SQEs still arriving are taken and checked. Good commands are not
        queued. The dispatch queue stops reading its RAM, and the commands in
-       its prefetch FIFO are dropped, while the one presented on ``disp``
+       its flag stage and prefetch buffer are dropped, while the one presented on ``disp``
        stays valid until taken. Every command end on ``done`` is taken.
        None of these produces a completion, but each releases its key and
        tag and pulses ``o_tag_free_valid``. A completion already presented
@@ -439,9 +473,9 @@ Errors, stop and reset
        pipeline, the queue is empty apart from its RAM, and no completion
        or release is pending.
    * - ``ctrl.clear``
-     - Every tag becomes free, every key is removed (the valid bits are
-       cleared in one cycle) and the pipeline and the dispatch queue are
-       emptied. A busy Abort
+     - Every tag becomes free, every key is removed (every flag row reads
+       as zero from the next cycle) and the pipeline and the dispatch queue
+       are emptied. A busy Abort
        request ends with NOT_ABORTED = 1. The namespace table, MDTS and
        ABORT_STATUS are kept.
    * - Hard reset

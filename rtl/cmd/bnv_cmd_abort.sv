@@ -36,7 +36,9 @@ module bnv_cmd_abort
     input logic i_done_end_valid,
     input logic [TAG_W-1:0] i_done_end_tag,
 
-    // Probes of the validator and the scheduler
+    // Probes of the validator, the dispatch queue and the scheduler
+    output logic o_probe_arm,
+    input logic i_probe_ready,
     output logic o_probe_valid,
     output logic [TAG_W-1:0] o_probe_tag,
     input logic i_probe_hit,
@@ -96,9 +98,11 @@ module bnv_cmd_abort
   assign ended_now = (i_fail_end_valid && (i_fail_end_tag == tag_r)) ||
                      (i_done_end_valid && (i_done_end_tag == tag_r));
 
-  // Probe the validator and the scheduler together
+  // Let the dispatch queue load the flags of the tag, then probe the validator, the queue and
+  // the scheduler together
+  assign o_probe_arm = (state_r == AB_TAG);
   assign o_probe_valid = (state_r == AB_PROBE) && !stopping && !ended_r && !ended_now &&
-                         (age_r < AGE_LIMIT) && i_cancel_ready;
+                         (age_r < AGE_LIMIT) && i_cancel_ready && i_probe_ready;
   assign o_probe_tag = tag_r;
 
   // Decide the answer

@@ -155,6 +155,8 @@ module bnv_cmd_table
   logic [TAG_W-1:0] abort_tag;
   logic [TAG_W-1:0] query_tag;
   logic query_hit;
+  logic probe_arm;
+  logic probe_ready;
   logic probe_valid;
   logic [TAG_W-1:0] probe_tag;
   logic probe_hit;
@@ -360,6 +362,8 @@ module bnv_cmd_table
       .i_fail_ready (queue_fail_ready),
       .o_fail       (queue_fail),
       .i_sq_enabled (i_sq_enabled),
+      .i_probe_arm  (probe_arm),
+      .o_probe_ready(probe_ready),
       .i_probe_valid(probe_valid),
       .i_probe_tag  (probe_tag),
       .o_probe_hit  (queue_probe_hit),
@@ -447,6 +451,8 @@ module bnv_cmd_table
       .i_fail_end_tag    (check_cmd.tag),
       .i_done_end_valid  (end_valid && end_ready),
       .i_done_end_tag    (end_data.tag),
+      .o_probe_arm       (probe_arm),
+      .i_probe_ready     (probe_ready),
       .o_probe_valid     (probe_valid),
       .o_probe_tag       (probe_tag),
       .i_probe_hit       (probe_hit),
