@@ -237,7 +237,8 @@ module bnv_cmd_queue
   end
 
   // Invert the push flag of every tag pushed into the RAM, read in the push cycle and
-  // written in the next
+  // written in the next. The watch reads in the first cycle without such a push, which
+  // comes within a few cycles because the validator takes a command every two.
   assign watch_push_read = watch_push_req_r && !ram_push;
   assign push_flag_read = ram_push || watch_push_read;
   assign push_flag_raddr = ram_push ? i_push.tag[TAG_W-1:PUSH_LANE_W] :
@@ -295,8 +296,6 @@ module bnv_cmd_queue
 
   // Use the pop flags for the entry read from the RAM first, then a waiting mark, then the
   // watch. The mark and the watch hold the RAM reads, so they wait at most two cycles.
-  // The watch reads the push flags in the first cycle without a push into the RAM, which the
-  // validator leaves within a few cycles because it takes a command every two.
   assign mark_read = mark_pend_r && !read_pend_r;
   assign watch_pop_read = watch_pop_req_r && !read_pend_r && !mark_pend_r;
   assign pop_flag_read = read_pend_r || mark_read || watch_pop_read;
