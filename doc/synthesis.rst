@@ -171,10 +171,10 @@ must be ordered with read-before-write behaviour. The macro simulation models
 in ``syn/models/`` behave as listed, and ``syn/macros.f`` adds them to a build
 compiled with ``+define+BNV_ASAP7_MACROS``. ``make synth`` first runs
 ``syn/check/bnv_ram_check.sv`` in Verilator, which drives random reads, writes
-and collisions into fourteen wrapper shapes (single tile, many tiles, spare
-rows in flops, spare tile, flops only, the smallest macro array, and one or
-two shallow single-port tiles) and compares every read with a reference
-array.
+and collisions into fifteen wrapper shapes (single tile, many tiles, spare
+rows in flops, spare tile, flops only, the smallest macro array, one shallow
+two-port tile, and one or two shallow single-port tiles) and compares every
+read with a reference array.
 
 The mapping choices below were made on area, from the macro views (area of
 one ``fakeram7_256x256`` 2,793 um\ :sup:`2`, ``fakeram7_64x256``

@@ -3,8 +3,9 @@
 module bnv_ram_check;
 
   // Two-port shapes: spare row in flops, deep, wide, flops only, part-filled
-  // tile, a spare tile that needs its own macro, and the smallest macro array
-  localparam int unsigned TWO_PORT_CASES = 8;
+  // tile, a spare tile that needs its own macro, the smallest macro array, and
+  // one shallow macro
+  localparam int unsigned TWO_PORT_CASES = 9;
   localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{
       129,
       4096,
@@ -13,9 +14,10 @@ module bnv_ram_check;
       32,
       100,
       200,
-      128
+      128,
+      64
   };
-  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40, 32};
+  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40, 32, 64};
 
   // Single-port shapes: one macro, spare rows in flops, spare tile, flops
   // only, one shallow macro, and a part-filled shallow macro
