@@ -28,8 +28,9 @@ BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr
 # Only modules that belong to one unit are listed, because the unit
 # netlists are read together for the top-level timing.
 BNV_KEEP_bnv_cpl_engine = bnv_cq_state bnv_cqe_build bnv_coalesce bnv_msix_table
-BNV_KEEP_bnv_cmd_table = bnv_tag_pool bnv_key_table bnv_ns_table bnv_validator bnv_cmd_cpl \
-  bnv_cmd_abort bnv_cmd_queue
+# The command table keeps only its namespace table and tag pool, because ABC
+# buffers no net across a kept boundary and its stages share wide control nets.
+BNV_KEEP_bnv_cmd_table = bnv_tag_pool bnv_ns_table
 BNV_KEEP_bnv_sq_arb = bnv_sq_pick bnv_fetch_ctl bnv_fetch_ret
 BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
 BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr

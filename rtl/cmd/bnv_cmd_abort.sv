@@ -22,6 +22,7 @@ module bnv_cmd_abort
 
     // Key table lookup
     input logic i_key_free,
+    output logic o_key_claim,
     output logic o_key_read,
     output logic [QID_W-1:0] o_key_sqid,
     output logic [CID_W-1:0] o_key_cid,
@@ -40,6 +41,7 @@ module bnv_cmd_abort
     output logic o_probe_arm,
     input logic i_probe_ready,
     output logic o_probe_valid,
+    output logic o_probe_cancel,
     output logic [TAG_W-1:0] o_probe_tag,
     input logic i_probe_hit,
     input logic i_cancel_ready,
@@ -85,7 +87,9 @@ module bnv_cmd_abort
   assign sqid_bad = (sqid_r == '0) || (sqid_r >= QID_W'(NUM_QUEUES)) ||
                     !i_sq_enabled[(sqid_r < QID_W'(NUM_QUEUES)) ? sqid_r : '0];
 
-  // Read the key set once the key stage is empty
+  // Claim the key RAM port for the whole lookup, and read the key set once the key stage is
+  // empty
+  assign o_key_claim = (state_r == AB_LOOKUP);
   assign o_key_read = (state_r == AB_LOOKUP) && !stopping && !sqid_bad && (age_r < AGE_LIMIT) &&
                       i_key_free;
   assign o_key_sqid = sqid_r;
@@ -99,10 +103,13 @@ module bnv_cmd_abort
                      (i_done_end_valid && (i_done_end_tag == tag_r));
 
   // Let the dispatch queue load the flags of the tag, then probe the validator, the queue and
-  // the scheduler together
+  // the scheduler together. A command whose end enters the completion stage in this cycle is
+  // in neither the validator nor the queue, so only the cancel to the scheduler waits for
+  // that check, which keeps the command end ports off the probe paths.
   assign o_probe_arm = (state_r == AB_TAG);
-  assign o_probe_valid = (state_r == AB_PROBE) && !stopping && !ended_r && !ended_now &&
-                         (age_r < AGE_LIMIT) && i_cancel_ready && i_probe_ready;
+  assign o_probe_valid = (state_r == AB_PROBE) && !stopping && !ended_r && (age_r < AGE_LIMIT) &&
+                         i_cancel_ready && i_probe_ready;
+  assign o_probe_cancel = o_probe_valid && !ended_now;
   assign o_probe_tag = tag_r;
 
   // Decide the answer
@@ -240,6 +247,8 @@ module bnv_cmd_abort
   assert property (@(posedge clk) disable iff (!rst_n) busy_r |-> age_r < AGE_W'(63));
   a_probe_known_tag :
   assert property (@(posedge clk) disable iff (!rst_n) o_probe_valid |-> !ended_r);
+  a_no_hit_on_end :
+  assert property (@(posedge clk) disable iff (!rst_n) o_probe_valid && ended_now |-> !i_probe_hit);
 `endif
 
 endmodule

@@ -75,6 +75,11 @@ module bnv_cmd_cpl
   context_t             ctx_rdata;
   logic                 done_take;
 
+  logic                 e_valid_r;
+  done_t                e_done_r;
+  logic                 e_move;
+  logic                 d_ready;
+
   logic                 d_valid_r;
   logic                 d_fresh_r;
   context_t             d_ctx_r;
@@ -116,25 +121,45 @@ module bnv_cmd_cpl
       .i_we   (i_ctx_we),
       .i_waddr(i_ctx_cmd.tag),
       .i_wdata(ctx_wdata),
-      .i_re   (done_take),
-      .i_raddr(i_done.tag),
+      .i_re   (e_move),
+      .i_raddr(e_done_r.tag),
       .o_rdata(ctx_rdata)
   );
 
-  // Hold a command end while its context is read
-  assign o_done_ready = rst_n && (!d_valid_r || d_move);
+  // Register a command end before its context is read, because the context RAM's read
+  // address reaches every one of its macros
+  assign d_ready = !d_valid_r || d_move;
+  assign e_move = e_valid_r && d_ready;
+  assign o_done_ready = rst_n && (!e_valid_r || e_move);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      e_valid_r <= 1'b0;
+    end else if (done_take) begin
+      e_valid_r <= 1'b1;
+    end else if (e_move) begin
+      e_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_take) begin
+      e_done_r <= i_done;
+    end
+  end
+
+  // Hold a command end while its context is read
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       d_valid_r <= 1'b0;
       d_fresh_r <= 1'b0;
       d_done_r  <= '0;
     end else begin
-      d_fresh_r <= done_take;
-      if (o_done_ready) begin
-        d_valid_r <= i_done_valid;
-        if (i_done_valid) begin
-          d_done_r <= i_done;
+      d_fresh_r <= e_move;
+      if (d_ready) begin
+        d_valid_r <= e_valid_r;
+        if (e_valid_r) begin
+          d_done_r <= e_done_r;
         end
       end
     end
@@ -245,11 +270,12 @@ module bnv_cmd_cpl
   end
 
   // Report a tag whose end has entered the completion stage
-  assign o_query_hit = (d_valid_r && (d_done_r.tag == i_query_tag)) ||
+  assign o_query_hit = (e_valid_r && (e_done_r.tag == i_query_tag)) ||
+                       (d_valid_r && (d_done_r.tag == i_query_tag)) ||
                        (c_valid_r && (c_tag_r == i_query_tag)) ||
                        (o_release && (o_release_tag == i_query_tag));
 
-  assign o_idle = !d_valid_r && !c_valid_r && !o_release;
+  assign o_idle = !e_valid_r && !d_valid_r && !c_valid_r && !o_release;
 
 `ifndef SYNTHESIS
   a_cpl_hold :

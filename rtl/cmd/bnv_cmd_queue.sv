@@ -104,6 +104,9 @@ module bnv_cmd_queue
   logic head_ns_changed;
   logic push_ns_changed;
   logic head_fail;
+  status_t head_status;
+  logic fail_valid_r;
+  done_t fail_r;
 
   // Output to the scheduler
   logic out_valid_r;
@@ -111,6 +114,8 @@ module bnv_cmd_queue
   logic out_free;
   logic out_load;
   disp_cmd_t out_cmd;
+  ns_info_t push_nsi;
+  ns_info_t head_nsi;
 
   // Push flags, one read-modify-write a cycle
   logic push_flag_read;
@@ -435,28 +440,47 @@ module bnv_cmd_queue
   assign push_ns_changed = !i_push.ns_all &&
                            ((i_epoch[i_push.ns] != i_push.ns_epoch) || !i_active[i_push.ns]);
   assign head_fail = head_aborted || head_sq_gone || head_ns_changed || i_stop;
-  assign head_pop = head_valid && (head_fail ? i_fail_ready : out_free);
-
-  assign o_fail_valid = head_valid && head_fail;
-  assign o_fail.tag = head.tag;
-  assign o_fail.dw0 = '0;
+  assign head_pop = head_valid && (head_fail ? (!fail_valid_r || i_fail_ready) : out_free);
 
   // An aborted command keeps 07h even if its SQ is deleted later, because Abort has answered
   always_comb begin
     if (head_aborted) begin
-      o_fail.status = ST_ABORT_REQ;
+      head_status = ST_ABORT_REQ;
     end else if (head_sq_gone) begin
-      o_fail.status = ST_ABORT_SQ_DEL;
+      head_status = ST_ABORT_SQ_DEL;
     end else if (head_ns_changed) begin
-      o_fail.status = ST_INVALID_NS;
+      head_status = ST_INVALID_NS;
     end else begin
-      o_fail.status = ST_SUCCESS;
+      head_status = ST_SUCCESS;
     end
   end
 
+  // Hand ended commands to the completion stage from a register, so that the head check
+  // does not reach the completion context RAM
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      fail_valid_r <= 1'b0;
+    end else if (head_pop && head_fail) begin
+      fail_valid_r <= 1'b1;
+    end else if (i_fail_ready) begin
+      fail_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && head_fail) begin
+      fail_r.tag    <= head.tag;
+      fail_r.status <= head_status;
+      fail_r.dw0    <= '0;
+    end
+  end
+
+  assign o_fail_valid = fail_valid_r;
+  assign o_fail = fail_r;
+
   // Present the command to the scheduler with its namespace entry
   assign out_load = direct || (head_pop && !head_fail);
-  assign out_cmd  = direct ? i_push : head;
+  assign out_cmd = direct ? i_push : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -468,10 +492,14 @@ module bnv_cmd_queue
     end
   end
 
+  // Read the namespace entry for both sources, so that the choice comes last
+  assign push_nsi = i_push.ns_all ? '0 : i_nsi[i_push.ns];
+  assign head_nsi = head.ns_all ? '0 : i_nsi[head.ns];
+
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_r.cmd <= out_cmd;
-      out_r.nsi <= out_cmd.ns_all ? '0 : i_nsi[out_cmd.ns];
+      out_r.nsi <= direct ? push_nsi : head_nsi;
     end
   end
 
@@ -577,6 +605,7 @@ module bnv_cmd_queue
   end
 
   assign o_idle = !read_pend_r && !flag_pend_r && !mark_pend_r && !mark_write_r && !head_valid &&
+                  !fail_valid_r &&
                   !out_valid_r &&
                   ((count_r == '0) || i_stop);
 
@@ -668,9 +697,10 @@ module bnv_cmd_queue
       o_disp
   ));
   a_fail_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_clear || i_stop)
-                   o_fail_valid && !i_fail_ready && head_aborted |=> o_fail_valid &&
-                   (o_fail.status == ST_ABORT_REQ));
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   o_fail_valid && !i_fail_ready |=> o_fail_valid && $stable(
+      o_fail
+  ));
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_push_ready);
 `endif

@@ -97,6 +97,12 @@ module bnv_cmd_table
   logic [WAY_W-1:0] key_way;
   logic key_insert;
 
+  // Entry stage, which holds an SQE until the key stage is free
+  logic s0_valid_r;
+  logic [TAG_W-1:0] s0_tag_r;
+  sqe_t s0_sqe_r;
+  logic s0_move;
+
   // Key stage
   logic s1_valid_r;
   logic [TAG_W-1:0] s1_tag_r;
@@ -110,6 +116,7 @@ module bnv_cmd_table
   logic check_ready_out;
   cmd_t check_cmd;
   status_t check_status;
+  logic check_success;
   logic check_keyed;
   logic [SET_W-1:0] check_set;
   logic [WAY_W-1:0] check_way;
@@ -133,8 +140,7 @@ module bnv_cmd_table
   logic end_valid;
   logic end_ready;
   done_t end_data;
-  logic end_queue_first_r;
-  logic end_take_queue;
+  logic end_take_queue_r;
 
   // Releases
   logic release_valid;
@@ -148,6 +154,7 @@ module bnv_cmd_table
   // Abort and SQ deletion
   logic [CFG_DATA_W-1:0] ns_rd_data;
   logic [CFG_DATA_W-1:0] abort_rd_data;
+  logic abort_key_claim;
   logic abort_key_read;
   logic [QID_W-1:0] abort_sqid;
   logic [CID_W-1:0] abort_cid;
@@ -158,11 +165,15 @@ module bnv_cmd_table
   logic probe_arm;
   logic probe_ready;
   logic probe_valid;
+  logic probe_cancel;
   logic [TAG_W-1:0] probe_tag;
   logic probe_hit;
   logic validator_probe_hit;
   logic sweep_valid_r;
   logic [QID_W-1:0] sweep_qid_r;
+  logic cancel_valid_r;
+  cancel_req_t cancel_nxt;
+  cancel_req_t cancel_r;
 
   bnv_ns_table u_ns_table (
       .clk           (clk),
@@ -196,19 +207,39 @@ module bnv_cmd_table
       .i_free_tag  (release_tag)
   );
 
-  // Accept an entry only into an empty key stage, which keeps the set compare off the ready
-  // path and still takes one entry every two cycles. While the controller stops, an entry
-  // passes a full set without a key, because it will be dropped and the commands holding
-  // that set may never end.
-  assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
-  assign o_sqe_ready = rst_n && tag_valid && !s1_valid_r && !abort_key_read;
+  // Take an SQE into the entry stage and move it into the key stage once that is empty, reading
+  // its key set on the way. The entry stage keeps the set hash and the Abort port choice off
+  // the key RAM address, and the key stage still takes one entry every two cycles while the
+  // set compare stays off the ready path. While the controller stops, an entry passes a full
+  // set without a key, because it will be dropped and the commands holding that set may
+  // never end.
+  assign o_sqe_ready = rst_n && tag_valid && !s0_valid_r;
   assign sqe_take = i_sqe_valid && o_sqe_ready;
+  assign s0_move = s0_valid_r && !s1_valid_r && !abort_key_claim;
+  assign s1_move = s1_valid_r && (!key_full || i_ctrl.stop) && check_ready;
   assign key_insert = s1_move && !key_conflict && !key_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
-      s1_valid_r <= 1'b0;
+      s0_valid_r <= 1'b0;
     end else if (sqe_take) begin
+      s0_valid_r <= 1'b1;
+    end else if (s0_move) begin
+      s0_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_take) begin
+      s0_tag_r <= tag_next;
+      s0_sqe_r <= i_sqe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      s1_valid_r <= 1'b0;
+    end else if (s0_move) begin
       s1_valid_r <= 1'b1;
     end else if (s1_move) begin
       s1_valid_r <= 1'b0;
@@ -216,9 +247,9 @@ module bnv_cmd_table
   end
 
   always_ff @(posedge clk) begin
-    if (sqe_take) begin
-      s1_tag_r <= tag_next;
-      s1_sqe_r <= i_sqe;
+    if (s0_move) begin
+      s1_tag_r <= s0_tag_r;
+      s1_sqe_r <= s0_sqe_r;
     end
   end
 
@@ -230,9 +261,9 @@ module bnv_cmd_table
       .clk          (clk),
       .rst_n        (rst_n),
       .i_clear      (i_ctrl.clear),
-      .i_read       (sqe_take),
-      .i_read_sqid  (i_sqe.sqid),
-      .i_read_cid   (i_sqe.sqe[31:16]),
+      .i_read       (s0_move),
+      .i_read_sqid  (s0_sqe_r.sqid),
+      .i_read_cid   (s0_sqe_r.sqe[31:16]),
       .i_check_sqid (s1_sqe_r.sqid),
       .i_check_cid  (s1_sqe_r.sqe[31:16]),
       .o_conflict   (key_conflict),
@@ -244,6 +275,7 @@ module bnv_cmd_table
       .i_release    (release_valid && release_keyed),
       .i_release_set(release_set),
       .i_release_way(release_way),
+      .i_abort_claim(abort_key_claim),
       .i_abort_read (abort_key_read),
       .i_abort_sqid (abort_sqid),
       .i_abort_cid  (abort_cid),
@@ -280,6 +312,7 @@ module bnv_cmd_table
       .i_ready      (check_ready_out),
       .o_cmd        (check_cmd),
       .o_status     (check_status),
+      .o_success    (check_success),
       .o_keyed      (check_keyed),
       .o_set        (check_set),
       .o_way        (check_way),
@@ -289,7 +322,7 @@ module bnv_cmd_table
   // Queue good commands for the scheduler, and drop them while the controller stops. A good
   // command writes its walker context, its completion context and its queue entry in the
   // same cycle, so each unit's fields are stored once and before the command can dispatch.
-  assign route_dispatch = (check_status == ST_SUCCESS) && !i_ctrl.stop;
+  assign route_dispatch = check_success && !i_ctrl.stop;
   assign data_cmd = (check_cmd.opcode == OPC_READ) || (check_cmd.opcode == OPC_WRITE) ||
                     (check_cmd.opcode == OPC_COMPARE) || (check_cmd.opcode == OPC_DSM);
   assign push_valid = check_valid && route_dispatch && (!data_cmd || i_walk_ctx_ready);
@@ -300,7 +333,7 @@ module bnv_cmd_table
   // Offer the walker context of every good data command, and hold a command dropped by a stop
   // until the walker takes its context, so that the offer is never withdrawn. The dispatch
   // queue cannot be full here, because it holds fewer commands than there are tags.
-  assign o_walk_ctx_valid = check_valid && (check_status == ST_SUCCESS) && data_cmd;
+  assign o_walk_ctx_valid = check_valid && check_success && data_cmd;
   assign check_fail_valid = check_valid && !route_dispatch &&
                             (!o_walk_ctx_valid || i_walk_ctx_ready);
 
@@ -370,19 +403,21 @@ module bnv_cmd_table
       .o_idle       (queue_idle)
   );
 
-  // Merge commands ended in the queue with the scheduler's ends, taking turns when both wait.
-  // Both read the completion context by tag.
-  assign end_take_queue = queue_fail_valid && (!i_done_valid || end_queue_first_r);
-  assign end_valid = queue_fail_valid || i_done_valid;
-  assign end_data = end_take_queue ? queue_fail : i_done;
-  assign queue_fail_ready = end_take_queue && end_ready;
-  assign o_done_ready = !end_take_queue && end_ready;
+  // Merge commands ended in the queue with the scheduler's ends. The turn is a flop, because
+  // it steers every bit of the merged end into the completion stage. A waiting failure takes
+  // the next cycle, and a scheduler end takes the cycle after it, so neither waits long.
+  assign end_valid = end_take_queue_r ? queue_fail_valid : i_done_valid;
+  assign end_data = end_take_queue_r ? queue_fail : i_done;
+  assign queue_fail_ready = end_take_queue_r && end_ready;
+  assign o_done_ready = !end_take_queue_r && end_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
-      end_queue_first_r <= 1'b0;
-    end else if (end_valid && end_ready) begin
-      end_queue_first_r <= !end_take_queue;
+      end_take_queue_r <= 1'b0;
+    end else if (end_take_queue_r) begin
+      end_take_queue_r <= queue_fail_valid && !end_ready;
+    end else begin
+      end_take_queue_r <= queue_fail_valid;
     end
   end
 
@@ -440,6 +475,7 @@ module bnv_cmd_table
       .o_cfg_rd_data     (abort_rd_data),
       .i_sq_enabled      (i_sq_enabled),
       .i_key_free        (!s1_valid_r),
+      .o_key_claim       (abort_key_claim),
       .o_key_read        (abort_key_read),
       .o_key_sqid        (abort_sqid),
       .o_key_cid         (abort_cid),
@@ -454,6 +490,7 @@ module bnv_cmd_table
       .o_probe_arm       (probe_arm),
       .i_probe_ready     (probe_ready),
       .o_probe_valid     (probe_valid),
+      .o_probe_cancel    (probe_cancel),
       .o_probe_tag       (probe_tag),
       .i_probe_hit       (probe_hit),
       .i_cancel_ready    (!sweep_valid_r),
@@ -474,32 +511,51 @@ module bnv_cmd_table
     end
   end
 
-  // A probe that marks a queued command is not passed on
-  assign o_cancel_valid = sweep_valid_r || (probe_valid && !queue_probe_hit);
-
-  always_comb begin
-    o_cancel = '0;
-    if (sweep_valid_r) begin
-      o_cancel.by_sq  = 1'b1;
-      o_cancel.sqid   = sweep_qid_r;
-      o_cancel.status = ST_ABORT_SQ_DEL;
+  // Register the cancel requests, so that no Abort probe reaches the port in the cycle it is
+  // decided. A probe that marks a queued command is not passed on.
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      cancel_valid_r <= 1'b0;
     end else begin
-      o_cancel.tag    = probe_tag;
-      o_cancel.status = ST_ABORT_REQ;
+      cancel_valid_r <= sweep_valid_r || (probe_cancel && !queue_probe_hit);
     end
   end
+
+  always_comb begin
+    cancel_nxt = '0;
+    if (sweep_valid_r) begin
+      cancel_nxt.by_sq  = 1'b1;
+      cancel_nxt.sqid   = sweep_qid_r;
+      cancel_nxt.status = ST_ABORT_SQ_DEL;
+    end else begin
+      cancel_nxt.tag    = probe_tag;
+      cancel_nxt.status = ST_ABORT_REQ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cancel_r <= cancel_nxt;
+  end
+
+  assign o_cancel_valid = cancel_valid_r;
+  assign o_cancel = cancel_r;
 
   // Return the tag credit to the arbiter
   assign o_tag_free_valid = release_valid;
   assign o_tag_free_sqid = release_sqid;
 
-  assign o_idle = !s1_valid_r && !check_busy && cpl_idle && queue_idle;
+  assign o_idle = !s0_valid_r && !s1_valid_r && !check_busy && cpl_idle && queue_idle;
 
 `ifndef SYNTHESIS
   a_probe_not_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !(sweep_valid_r && probe_valid));
   a_sqe_tag :
   assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> tag_valid);
+  a_entry_stage_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   s0_valid_r && !s0_move |=> s0_valid_r && $stable(
+      s0_sqe_r
+  ));
   a_key_stage_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    s1_valid_r && !s1_move |=> s1_valid_r && $stable(

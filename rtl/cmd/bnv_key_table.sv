@@ -32,7 +32,10 @@ module bnv_key_table
     input logic [SET_W-1:0] i_release_set,
     input logic [WAY_W-1:0] i_release_way,
 
-    // Abort lookup, which the caller never requests together with a read or an insert
+    // Abort lookup, which the caller never requests together with a read or an insert. The
+    // claim is held from a flop for the whole lookup and selects the read address, so that
+    // the address pins of every macro are driven early.
+    input logic i_abort_claim,
     input logic i_abort_read,
     input logic [QID_W-1:0] i_abort_sqid,
     input logic [CID_W-1:0] i_abort_cid,
@@ -68,6 +71,7 @@ module bnv_key_table
   logic       [   LINE_W-1:0] line_new;
   logic       [    SET_W-1:0] read_set;
   logic       [    SET_W-1:0] check_set;
+  logic       [    SET_W-1:0] key_raddr;
   logic       [    KEY_W-1:0] check_key;
   logic       [     WAYS-1:0] set_valid;
   logic       [     WAYS-1:0] match;
@@ -122,8 +126,15 @@ module bnv_key_table
 
   assign read_set  = set_hash(i_read_sqid, i_read_cid);
   assign abort_set = set_hash(i_abort_sqid, i_abort_cid);
-  assign check_set = set_hash(i_check_sqid, i_check_cid);
   assign check_key = {i_check_sqid, i_check_cid};
+  assign key_raddr = i_abort_claim ? abort_set : read_set;
+
+  // Keep the set of the command read last, which the key stage then holds
+  always_ff @(posedge clk) begin
+    if (i_read) begin
+      check_set <= read_set;
+    end
+  end
 
   bnv_ram_1r1w #(
       .DEPTH(SETS),
@@ -134,7 +145,7 @@ module bnv_key_table
       .i_waddr(check_set),
       .i_wdata(line_new),
       .i_re   (i_read || i_abort_read),
-      .i_raddr(i_abort_read ? abort_set : read_set),
+      .i_raddr(key_raddr),
       .o_rdata(ram_rdata)
   );
 
@@ -185,7 +196,7 @@ module bnv_key_table
   // Read the insert flags and the copy of the release flags with the line. Neither RAM is
   // read again while the key stage holds a command, so their outputs hold too.
   assign flag_read = i_read || i_abort_read;
-  assign flag_raddr = i_abort_read ? abort_set[SET_W-1:ROW_SEL_W] : read_set[SET_W-1:ROW_SEL_W];
+  assign flag_raddr = key_raddr[SET_W-1:ROW_SEL_W];
   assign check_row = check_set[SET_W-1:ROW_SEL_W];
 
   // Invert the insert flag of the way taken. Only the key stage inserts, and the row was read
@@ -391,6 +402,14 @@ module bnv_key_table
   assert property (@(posedge clk) disable iff (!rst_n) !(i_read && i_insert));
   a_abort_alone :
   assert property (@(posedge clk) disable iff (!rst_n) i_abort_read |-> !i_read && !i_insert);
+  a_abort_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) i_abort_read |-> i_abort_claim);
+  a_read_unclaimed :
+  assert property (@(posedge clk) disable iff (!rst_n) i_read |-> !i_abort_claim);
+  a_check_set :
+  assert property (@(posedge clk) disable iff (!rst_n) check_set == set_hash(
+      i_check_sqid, i_check_cid
+  ) || !(fresh_r || track_r));
   a_abort_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) abort_fresh_r |-> $onehot0(abort_match));
   a_one_match :

@@ -50,7 +50,7 @@ module bnv_ns_table
   logic [CFG_DATA_W-1:0] rd_value;
 
   // Entry write counts
-  logic [NS_EPOCH_W-1:0] epoch_r  [NUM_NS];
+  logic [NS_EPOCH_W-1:0] epoch_r   [NUM_NS];
 
   assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
   assign wr_ns = i_cfg_wr.addr[9:5];

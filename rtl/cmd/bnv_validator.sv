@@ -39,6 +39,7 @@ module bnv_validator
     input logic i_ready,
     output cmd_t o_cmd,
     output status_t o_status,
+    output logic o_success,
     output logic o_keyed,
     output logic [SET_W-1:0] o_set,
     output logic [WAY_W-1:0] o_way,
@@ -109,6 +110,7 @@ module bnv_validator
   logic                 c_valid_r;
   cmd_t                 c_cmd_r;
   status_t              c_status_r;
+  logic                 c_success_r;
   logic                 c_keyed_r;
   logic     [SET_W-1:0] c_set_r;
   logic     [WAY_W-1:0] c_way_r;
@@ -143,7 +145,8 @@ module bnv_validator
   assign o_ready = rst_n && !a_valid_r;
   assign a_take  = i_valid && !a_valid_r;
 
-  // Register the entry fields
+  // Register the entry fields. They load in every cycle in which the stage is empty, so the
+  // key compare that decides the take drives only the valid flop.
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       a_valid_r <= 1'b0;
@@ -155,7 +158,7 @@ module bnv_validator
   end
 
   always_ff @(posedge clk) begin
-    if (a_take) begin
+    if (!a_valid_r) begin
       a_tag_r      <= i_tag;
       a_sqid_r     <= i_sqe.sqid;
       a_conflict_r <= i_conflict;
@@ -363,17 +366,19 @@ module bnv_validator
 
   always_ff @(posedge clk) begin
     if (c_ready && b_valid_r) begin
-      c_cmd_r    <= b_cmd;
-      c_status_r <= b_status;
-      c_keyed_r  <= b_keyed_r;
-      c_set_r    <= b_set_r;
-      c_way_r    <= b_way_r;
+      c_cmd_r     <= b_cmd;
+      c_status_r  <= b_status;
+      c_success_r <= (b_status == ST_SUCCESS);
+      c_keyed_r   <= b_keyed_r;
+      c_set_r     <= b_set_r;
+      c_way_r     <= b_way_r;
     end
   end
 
   assign o_valid  = c_valid_r;
   assign o_cmd    = c_cmd_r;
   assign o_status = c_status_r;
+  assign o_success = c_success_r;
   assign o_keyed  = c_keyed_r;
   assign o_set    = c_set_r;
   assign o_way    = c_way_r;
