@@ -654,6 +654,56 @@ namespace entry written while commands wait.
      - The documents give the walker context width of this tree.
      - Review of the RAM table
 
+Review of the command table flag RAMs
+-------------------------------------
+
+Moving the dispatch queue's queued flags and Abort marks and the key table's
+valid bits from flops into RAMs was worked through before its RTL landed,
+with these cases: pushes and read-backs of tags of one flag row in
+consecutive cycles, an Abort mark against the read-back of the same command,
+a probe in each cycle of the read pipeline, a release in the cycle in which
+the key stage checks its set, a stall on a full set, and reset and clear with
+flags set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CT-1
+     - The Abort's first read of the push flags holds pushes into the queue
+       RAM for a cycle, so push ready falls while the walker takes a
+       Read's context, and the walker takes the same context again a cycle
+       later.
+     - high
+     - Push ready is "not full" only. The read takes the first cycle
+       without a push into the queue RAM, which comes within a few cycles,
+       and an assertion bounds the wait to eight cycles.
+     - ``QueuedAbortTest``, ``AbortRandomTest`` (assertions
+       ``a_walk_ctx_with_push`` and ``a_watch_push_wait``)
+   * - CT-2
+     - The read path gains a flag stage. A push two cycles after the last
+       read from the queue RAM sees the RAM empty and no read pending, and
+       enters the prefetch buffer in the same cycle as the entry from the
+       flag stage, or overtakes it.
+     - high
+     - A push goes into the queue RAM while a read is pending in either
+       stage or the buffer is full, so the direct and prefetch paths wait
+       for both stages.
+     - ``DeepQueueTest``, ``FrontendBurstTest`` (assertion
+       ``a_fill_one_source``)
+   * - CT-3
+     - The queue reports idle while an entry is in the flag stage or a mark
+       waits for its write.
+     - low
+     - The idle flag covers the flag stage, a waiting mark and the failure
+       register.
+     - ``DisableTest``
+
 Protocol models
 ---------------
 

@@ -14,11 +14,14 @@ SQEs of one SQ arrive on ``sqe`` in fetch order, which is their order in
 the SQ. SQEs of different SQs arrive in any order, the order in which their
 host reads return, so the table keeps no order across SQs.
 
-An SQE is taken on ``sqe`` when a tag is ready and the key stage is empty.
-It then passes through five stages, one clock each when nothing stalls:
+An SQE is taken on ``sqe`` when a tag is ready and the entry stage is
+empty. It then passes through six stages, one clock each when nothing
+stalls:
 
-#. Key stage. The key set is read and compared with the SQE's key. The key
-   is inserted unless it conflicts.
+#. Entry stage. The SQE waits here until the key stage is empty and no Abort
+   lookup holds the key RAM, and its key set is read as it moves on.
+#. Key stage. The key set is compared with the SQE's key. The key is
+   inserted unless it conflicts.
 #. Decode stage. Opcode, FUSE, PSDT, NSID and PRP1 offset are checked, the
    namespace is looked up and the low half of ``SLBA + NLB + 1`` is formed.
 #. Range stage. The end LBA is completed and compared with NSZE, the
@@ -27,10 +30,11 @@ It then passes through five stages, one clock each when nothing stalls:
 #. Output register. A good command writes its walker context on ``ctx``,
    its completion context and its dispatch queue entry in one cycle. A
    failed one goes to the completion stage.
-#. Completion stage, shared with command ends from ``done``.
+#. Completion stage, shared with command ends from ``done``. A command end
+   is registered before its completion context is read.
 
 An SQE is taken at most every second cycle, which matches the rate at which
-SQEs arrive (two beats each). From an SQE taken to ``disp`` valid is five
+SQEs arrive (two beats each). From an SQE taken to ``disp`` valid is six
 cycles when the dispatch queue is empty.
 
 Dispatch queue
@@ -73,9 +77,11 @@ dispatching it in these cases, first match wins:
    * - ``ctrl.stop``
      - Dropped without a completion
 
-Such a command sends its tag and status to the completion stage, which
-takes it in turn with the command ends on ``done`` and reads its context by
-tag. A command waiting in the queue is not started, so an Abort of it always
+Such a command leaves the check through a one-entry register and sends its
+tag and status to the completion stage, which takes it in turn with the
+command ends on ``done`` and reads its context by tag. A waiting end of this
+kind takes the completion stage in the next cycle, and an end on ``done``
+takes the cycle after that. A command waiting in the queue is not started, so an Abort of it always
 succeeds. An Abort never searches the RAM. Two flag RAMs indexed by tag say
 which tags are in the queue RAM and which of them an Abort has marked, and
 the entries of the flag stage and the prefetch buffer are compared with the
@@ -155,7 +161,7 @@ released. While ``ctrl.stop`` is set the SQE passes without a key instead,
 because it will be dropped and the commands that hold the set may never
 end. Note that with CIDs that the hash does not spread evenly, a set can
 still fill while the table is far from full, and the stall then lasts until
-a command of that set completes. Because only the key stage writes the RAM and a new SQE is read
+a command of that set completes. Because only the key stage writes the RAM and a new SQE's set is read
 only while the key stage is empty, a set is never read while an insert to it
 is pending, so no forwarding is needed.
 
@@ -315,7 +321,7 @@ Ports
        (deletion, 08h)
    * - ``i_cancel_rsp_valid``, ``i_cancel_rsp``
      - pulse
-     - Answer to a request by tag, three cycles after it
+     - Answer to a request by tag, three cycles after the request
    * - ``o_idle``
      - level
      - No SQE in the pipeline and no completion or release pending
@@ -571,8 +577,9 @@ The request first reads the key set on the key RAM's read port, which it
 takes ahead of a new SQE once the key stage is empty, and compares the key
 with every valid way. A miss answers NOT_ABORTED = 1, and so does a way that
 is released in the compare cycle. A hit gives the tag, and a tag found in
-the completion stage answers NOT_ABORTED = 1. Otherwise the validator and
-the scheduler are probed in the same cycle:
+the completion stage answers NOT_ABORTED = 1. Otherwise, once the dispatch
+queue has loaded the flags of the tag (two or three cycles later), the
+validator, the dispatch queue and the scheduler are probed in one cycle:
 
 - A command in the validator's decode or range stage is marked and leaves
   the range stage with 07h, whatever its checks say. The answer is
@@ -581,7 +588,9 @@ the scheduler are probed in the same cycle:
   with 07h when it reaches the check stage. The answer is NOT_ABORTED = 0,
   and the scheduler is not probed. A command leaving the check stage in the
   probe cycle is not marked, and the scheduler finds it on ``disp``.
-- The scheduler answers cancelled, started or not held three cycles later.
+- The cancel request leaves on ``o_cancel`` in the cycle after the probe,
+  and the scheduler answers cancelled, started or not held three cycles
+  after that.
   A command presented on ``disp`` but not yet taken counts as cancelled,
   and the scheduler cancels it when it takes it.
 - A command that neither holds is between them or entering the completion

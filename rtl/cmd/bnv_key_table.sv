@@ -72,6 +72,11 @@ module bnv_key_table
   logic       [    SET_W-1:0] read_set;
   logic       [    SET_W-1:0] check_set;
   logic       [    SET_W-1:0] key_raddr;
+  logic                       write_valid_r;
+  logic       [    SET_W-1:0] write_set_r;
+  logic       [   LINE_W-1:0] write_line_r;
+  logic                       forward_r;
+  logic       [   LINE_W-1:0] read_line;
   logic       [    KEY_W-1:0] check_key;
   logic       [     WAYS-1:0] set_valid;
   logic       [     WAYS-1:0] match;
@@ -136,23 +141,48 @@ module bnv_key_table
     end
   end
 
+  // Write an inserted line one cycle late from flops, because the write data and address
+  // reach every macro of the RAM
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= i_insert;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_insert) begin
+      write_set_r  <= check_set;
+      write_line_r <= line_new;
+    end
+  end
+
   bnv_ram_1r1w #(
       .DEPTH(SETS),
       .WIDTH(LINE_W)
   ) u_keys (
       .clk    (clk),
-      .i_we   (i_insert),
-      .i_waddr(check_set),
-      .i_wdata(line_new),
+      .i_we   (write_valid_r),
+      .i_waddr(write_set_r),
+      .i_wdata(write_line_r),
       .i_re   (i_read || i_abort_read),
       .i_raddr(key_raddr),
       .o_rdata(ram_rdata)
   );
 
+  // Forward the line written in the read cycle, which the RAM returns old. The write
+  // registers still hold it in the next cycle, because only the key stage inserts.
+  always_ff @(posedge clk) begin
+    if (i_read || i_abort_read) begin
+      forward_r <= write_valid_r && (write_set_r == key_raddr);
+    end
+  end
 
+  assign read_line = forward_r ? write_line_r : ram_rdata;
 
-  // Hold the read line while the command waits. The caller never reads a set in the cycle
-  // it inserts, so the line is never stale.
+  // Hold the read line while the command waits. No set is read while the key stage holds a
+  // command, so the line stays current.
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       fresh_r <= 1'b0;
@@ -163,11 +193,11 @@ module bnv_key_table
 
   always_ff @(posedge clk) begin
     if (fresh_r) begin
-      line_r <= ram_rdata;
+      line_r <= read_line;
     end
   end
 
-  assign line = fresh_r ? ram_rdata : line_r;
+  assign line = fresh_r ? read_line : line_r;
 
   // Compare every way and find a free one
   always_comb begin
@@ -344,7 +374,7 @@ module bnv_key_table
   always_comb begin
     abort_way = '0;
     for (int w = 0; w < WAYS; w++) begin
-      abort_match[w] = abort_valid[w] && (ram_rdata[w*ENTRY_W+:KEY_W] == abort_key_r) &&
+      abort_match[w] = abort_valid[w] && (read_line[w*ENTRY_W+:KEY_W] == abort_key_r) &&
                        !(i_release && (i_release_set == abort_set_r) &&
                          (i_release_way == WAY_W'(w)));
       if (abort_match[w]) begin
@@ -354,13 +384,35 @@ module bnv_key_table
   end
 
   assign o_abort_hit = abort_fresh_r && (abort_match != '0);
-  assign o_abort_tag = ram_rdata[abort_way*ENTRY_W+KEY_W+:TAG_W];
+  assign o_abort_tag = read_line[abort_way*ENTRY_W+KEY_W+:TAG_W];
 
 `ifndef SYNTHESIS
   // Valid flops of the earlier table, kept in simulation to check the flag RAMs. The held
   // set is followed from its read until the next read or insert.
   logic [WAYS-1:0] valid_mirror_r[SETS];
+  logic [LINE_W-1:0] line_mirror_r[SETS];
+  logic [SET_W-1:0] mirror_set;
+  logic line_current;
   logic track_r;
+
+  always_ff @(posedge clk) begin
+    if (i_insert) begin
+      line_mirror_r[check_set] <= line_new;
+    end
+  end
+
+  // Compare every valid way of the set read last with the lines inserted
+  assign mirror_set = abort_fresh_r ? abort_set_r : check_set;
+
+  always_comb begin
+    line_current = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (valid_mirror_r[mirror_set][w] &&
+          (read_line[w*ENTRY_W+:ENTRY_W] != line_mirror_r[mirror_set][w*ENTRY_W+:ENTRY_W])) begin
+        line_current = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -391,6 +443,9 @@ module bnv_key_table
   a_set_valid :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    (fresh_r || track_r) && !abort_fresh_r |-> set_valid == valid_mirror_r[check_set]);
+  a_line_current :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   fresh_r || abort_fresh_r |-> line_current);
   a_abort_valid :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    abort_fresh_r |-> abort_valid == valid_mirror_r[abort_set_r]);
