@@ -107,15 +107,6 @@ Weaknesses found by reasoning or probes
        dispatch queue is dispatched with the new entry while its walker
        context holds the old format.
    * - Command table
-     - The dispatch queue still keeps its queued flags and Abort marks in
-       two 4,096-bit flop vectors, each read through a 4,096-way mux, so
-       that an Abort is answered in the cycle it asks. With the narrower
-       queue RAM, ``bnv_cmd_queue`` still hands 83,228 gates to ABC, and
-       the synthesis of ``bnv_cmd_table`` reached its 75-minute limit after
-       69 minutes in ABC on it, on a loaded machine (``make synth``,
-       ``doc/synthesis.rst``). Moving the two vectors into a RAM
-       with a read-modify-write and a bypass is the next step.
-   * - Command table
      - An SQE that has been read from host memory but still waits in the
        fetch store behind an earlier read of its SQ, or in the arbiter while
        the command table is stalled, is not in flight, so an Abort then

@@ -248,6 +248,12 @@ the namespace entry), are written when it takes a command from ``disp``.
      - 3,792,896
      - 2,445,312
 
+The dispatch queue also keeps three flag bits a tag in two RAMs of 64 bits
+a row (whether the tag is in the queue RAM, and its Abort mark), and the key
+table keeps its valid bits as insert and release flags in three such RAMs,
+where there were 16,384 flops before. The command table's interface
+document describes how they are read and written.
+
 Before this layout the scheduler wrote the walker context when it took the
 command, from the ``cmd_t`` that the dispatch queue had kept whole, so the
 data pointers, the metadata pointer and the namespace attributes were
@@ -340,10 +346,14 @@ The rates of the command table's stages follow from their structure:
    * - Stage
      - Commands a cycle
      - Limit
+   * - Entry stage
+     - 0.5
+     - Takes an SQE only when empty, so ``sqe`` ready comes from flops. The
+       SQE moves on in the next cycle when the key stage is empty.
    * - Key stage
      - 0.5
-     - Takes an SQE only when empty, which keeps the set compare off the
-       ``sqe`` ready path. An SQE takes two beats, so this is the arrival
+     - Takes an entry only when empty, which keeps the set compare off the
+       entry stage's path. An SQE takes two beats, so this is the arrival
        rate, with no margin.
    * - Validator input
      - 0.5

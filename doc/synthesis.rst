@@ -218,8 +218,9 @@ RAM instances
 
 The instances were listed from the elaborated design (Yosys ``read_slang``
 with both wrappers as black boxes). The macro counts of the walker, data
-buffer, completion engine and exception path were confirmed in their
-netlists from ``make synth``.
+buffer, completion engine, exception path and command table (236
+``fakeregfile_128x64`` and one ``fakeregfile_64x64``) were confirmed in
+their netlists from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -248,8 +249,7 @@ netlists from ``make synth``.
    * - ``u_cmd_table.u_queue.u_ram``
      - 1r1w
      - 4096 x 175, before the per-command storage change 4096 x 504
-     - 96 ``fakeregfile_128x64``, before 256, by the tiling rule above. No
-       netlist has confirmed it yet.
+     - 96 ``fakeregfile_128x64``, before 256
    * - ``u_cmd_table.u_cpl.u_context``
      - 1r1w
      - 4096 x 107, unchanged
@@ -260,8 +260,21 @@ netlists from ``make synth``.
      - 32 ``fakeregfile_128x64``
    * - ``u_cmd_table.u_key_table.u_keys``
      - 1r1w
-     - 1024 x 192
-     - 24 ``fakeregfile_128x64``
+     - 1024 x 288
+     - 40 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_key_table.u_insert_flags``,
+       ``u_release_flags``, ``u_release_copy``
+     - 1r1w
+     - 128 x 64 each
+     - 1 ``fakeregfile_128x64`` each
+   * - ``u_cmd_table.u_queue.u_pop_flags``
+     - 1r1w
+     - 128 x 64
+     - 1 ``fakeregfile_128x64``
+   * - ``u_cmd_table.u_queue.u_push_flags``
+     - 1r1w
+     - 64 x 64
+     - 1 ``fakeregfile_64x64``
    * - ``u_host_dma.u_rd.u_land.u_ram``
      - 1r1w
      - 512 x 268
@@ -472,7 +485,25 @@ simulations, so it has no timing.
      - -10.0 / -10.0
      - 30.7 min, 1.09 GiB
      - 8 to 29 (mean 20)
-   * - ``bnv_cmd_table``
+   * - ``bnv_cmd_table`` (flags in RAM, control paths registered)
+     - 74,347
+     - 8,735
+     - 74,467
+     - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
+     - +24.3 / 0
+     - -11.9 / +37.9
+     - 2.8 min, 0.33 GiB
+     - 5.3 to 6.5 (mean 5.8)
+   * - ``bnv_cmd_table`` (flags in RAM, first run)
+     - 66,528
+     - 8,013
+     - 73,600
+     - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
+     - -2,906.0 / -4,507,289.8
+     - -11.9 / +37.9
+     - 2.5 min, 0.24 GiB
+     - 5.7 to 6.3 (mean 6.0)
+   * - ``bnv_cmd_table`` (flags in flops)
      - no result
      -
      -
@@ -517,6 +548,15 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
+
+The two command table rows with the flags in RAM were run alone
+(``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
+BNV_SYNTH_NO_STA=1 make synth``, one core), then timed with
+``BNV_STA_ONLY=1`` in the same command, at a load of about six on the eight
+cores. The first of them kept seven submodules. The second keeps only the
+tag pool and the namespace table, see `Command table`_. Its BC setup slack
+is +573.1 ps, and every failing hold endpoint is a flop wired straight to a
+macro pin.
 
 ``bnv_walker`` was not run again, because its RTL is being changed. Its row
 is from a flat run (without kept submodules) by an earlier single-unit
@@ -593,8 +633,8 @@ After the dispatch queue was cut to the scheduler's fields,
 synth``, one core, 75-minute limit) at a machine load of 4 to 36 on eight
 cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and the run
 reached the limit after 69 minutes in ABC on it, so it has no result. Most of what
-remains is the two 4,096-bit flop vectors of queued flags and Abort marks
-(``doc/known_issues.rst``).
+remained was the two 4,096-bit flop vectors of queued flags and Abort marks,
+which have since moved into RAMs (see `Command table`_).
 
 Top level
 ~~~~~~~~~
@@ -741,6 +781,10 @@ were made on an earlier tree or without kept submodules.
    * - ``bnv_cmd_table`` (kept ``bnv_cmd_queue``)
      - 112,466
      - Still in ABC after 41.6 minutes, at the 45-minute limit
+   * - ``bnv_cmd_table`` (flags in RAM, tag pool and namespace table
+       kept)
+     - 55,720 cells in its own module after mapping
+     - The whole run finished in 2.8 minutes, 117 s of it in ABC
    * - ``bnv_sq_arb`` (own module, submodules kept)
      - 103,003 (earlier run)
      - The unit finished in 22.6 minutes, with 145,742 cells in its own
@@ -795,6 +839,14 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
      - ``bnv_regs_fw`` 14,242 cells (the mailbox SQ FIFO, 2,048 flops),
        ``bnv_regs_bar0`` 2,893 cells, ``bnv_ctrl_fsm`` 237 cells, the rest
        212 cells
+   * - ``bnv_cmd_table``
+     - Its own module 55,720 cells (queue, validator, key table,
+       completion stage and Abort together), ``bnv_ns_table`` 17,652,
+       ``bnv_tag_pool`` 975. Namespace sizes and bases (``nsze_r``,
+       ``base_r``) 1,280 and 1,152 flops, the prefetch buffer 700, the
+       validator output 498, the entry and key stage SQE registers 410 each.
+       See `Command table`_ for the split by block before the control paths
+       were registered.
    * - ``bnv_pi_rd``, ``bnv_pi_wr``
      - 11,712 and 11,595 cells, not split. The output FIFO (538 flops),
        the unit context (480) and two beat registers (269 each) of
@@ -810,6 +862,79 @@ per-tag or per-lane state held in flops and read through several 128- or
 every flop. The walker keeps 8 lanes of flop FIFOs (38,016 flops in
 ``u_ext_fifo`` and ``u_unit_fifo``), and the tracker's one module contains
 its cache tag and range tables.
+
+Command table
+~~~~~~~~~~~~~
+
+The command table never finished synthesis while the dispatch queue kept
+its queued flags and Abort marks and the key table kept its valid bits in
+flops. Each was read through a 4,096-way or 1,024-way mux in the same cycle
+in which its result decided the writes to the same flops. ``bnv_cmd_queue``
+handed ABC 83,228 gates and did not map in 69 minutes, and
+``bnv_key_table`` synthesized alone with the same flow (a size probe, not a
+make target) was still in ABC when its 30-minute limit stopped it.
+
+.. list-table:: Per-tag and per-way flags of ``bnv_cmd_table``
+   :header-rows: 1
+
+   * - Flags
+     - Before
+     - Now
+   * - Dispatch queue, queued and Abort mark per tag
+     - ``queued_r``, ``aborted_r``, 8,192 flops
+     - P (``u_push_flags``, 64 x 64) and O with the mark M
+       (``u_pop_flags``, 128 x 64), 12,288 RAM bits in one
+       ``fakeregfile_64x64`` and one ``fakeregfile_128x64``
+   * - Key table, valid per way
+     - eight 1,024-bit vectors, 8,192 flops
+     - insert flags and release flags (with a copy for the set reads),
+       three 128 x 64 RAMs, 24,576 RAM bits in three
+       ``fakeregfile_128x64``
+   * - Rows written since reset or clear
+     - none
+     - 448 flops (``push_fresh_r``, ``pop_fresh_r``, ``insert_fresh_r``,
+       ``release_fresh_r``)
+
+Each flag is changed by a read-modify-write with a one-deep bypass, and
+each RAM has one writing stream, so the rates of the queue and the key
+table are unchanged. ``doc/interface/cmd.rst`` describes both. The first
+run after the change, with seven submodules kept, mapped in 2.5 minutes:
+
+.. list-table:: ``bnv_cmd_table`` by kept block, flags in RAM, first run
+   :header-rows: 1
+
+   * - Block
+     - Cells
+   * - ``bnv_cmd_queue``
+     - 19,587
+   * - ``bnv_ns_table``
+     - 17,708
+   * - ``bnv_validator``
+     - 11,476
+   * - ``bnv_key_table``
+     - 9,552
+   * - ``bnv_cmd_cpl``
+     - 4,546
+   * - ``bnv_tag_pool``
+     - 998
+   * - ``bnv_cmd_abort``
+     - 639
+   * - Rest of the table
+     - 2,022
+   * - ``bnv_cmd_table``
+     - 66,528
+
+That run failed setup at WC by up to 2.9 ns (see `Failing paths`_). ABC
+buffers no net that crosses a kept boundary, and no net into a macro pin,
+so the failing paths were combinational chains that ended in such fanouts.
+The fixes registered those paths and keep only the tag pool and the
+namespace table as separate blocks, so that ABC sees the control nets of the
+queue, validator, key table, completion stage and Abort in one module and
+buffers them. They added 7,819 cells (the entry stage, the key RAM's write
+registers, a second namespace entry mux and the buffers) and cost two cycles of latency
+per command (the entry stage and the registered command end) and one cycle
+for a command ended in the queue or an Abort's cancel. The namespace table
+keeps its 32 entries in flops, because ``o_ns_info`` presents every entry.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~
@@ -967,11 +1092,50 @@ clocks, see `Constraints`_.
        ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
        slack and no failing setup endpoint. Its worst path now runs from
        ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
+   * - ``bnv_cmd_table``
+     - ``i_sq_enabled`` through the dispatch queue's head check, the merge of
+       queue failures with ``done`` (one net of 66 loads) and the Abort's
+       same-cycle end check to ``o_probe_valid``, the queue's and the
+       validator's probe marks, the Abort state and ``o_cancel_valid``, 24
+       to 34 levels
+     - -2,906.0 setup (about 50 endpoints)
+     - Fixed in the RTL. The queue hands failures on from a register, the
+       merge takes its turn from a flop, ``o_cancel`` is registered, and a
+       probe waits for a same-cycle command end only in its cancel, because
+       such a command is in neither the validator nor the queue.
+   * - ``bnv_cmd_table``
+     - The merged command end to the read address of all 64 macros of the
+       completion context RAM, and the SQE port through the set hash and
+       the Abort's port choice to the read address of all 40 macros of the
+       key RAM
+     - -1,926.7 and -657.0 setup (455 and 291 endpoints)
+     - Fixed in the RTL. The completion stage registers the end before the
+       context read, and an entry stage holds each SQE, so the key RAM is
+       read from flops, steered by the Abort's lookup state.
+   * - ``bnv_cmd_table``
+     - The key stage's set hash (47 loads, 40 of them write address pins)
+       through the compare to the key RAM's write data, the validator's
+       438 first-stage enables and ``s1_valid_r``, and the validator's
+       status through ``route_dispatch`` (38 loads across kept blocks) to
+       the dispatch queue's output register
+     - -1,157.5 to -670.3 setup (about 4,500 endpoints)
+     - Fixed in the RTL. The set is registered at its read, the validator's
+       first stage loads whenever it is empty, the validator gives a
+       registered success flag, both namespace entries are read before the
+       choice, and only the tag pool and namespace table stay kept. A
+       second run still failed by -40.3 ps from the registered set through
+       the compare to the key RAM's write data (8 macro pins a bit), so the
+       inserted line is now written one cycle later from flops and forwarded
+       to a read in that cycle. The third run has +24.3 ps of WC setup
+       slack. Its worst path runs from the validator's output register
+       through the push decision to the prefetch buffer, 20 levels.
+   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``,
+       ``bnv_cmd_table``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
        ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
-       ``u_base_hi`` from ``i_cfg_wr``), 0 levels
+       ``u_base_hi`` from ``i_cfg_wr``, the command table's flag RAMs), 0
+       levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
@@ -1182,7 +1346,7 @@ Not laid out
 ~~~~~~~~~~~~
 
 These units are not laid out. Each one makes ``make pnr`` fail, by name,
-until it has size parameters or, for the last four, a finished synthesis.
+until it has size parameters or, for the last three, a finished synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1202,8 +1366,10 @@ until it has size parameters or, for the last four, a finished synthesis.
    * - ``bnv_data_buf``
      - 108,907
      - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_host_dma``,
-       ``bnv_alloc_tracker``
+   * - ``bnv_cmd_table``
+     - 74,347
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_be_sched``, ``bnv_host_dma``, ``bnv_alloc_tracker``
      - not known
      - Synthesis does not finish in 45 minutes (see the synthesis results), so the
        layout flow would not get past its first step. Excluded in

@@ -13,9 +13,9 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # cells after synthesis is too large to lay out whole, and the flow stops it
 # after synthesis. The excluded units are named and fail without a run until
 # they have size parameters. In make synth bnv_sq_arb has 165,426 cells,
-# bnv_cpl_engine 122,126, bnv_data_buf 108,907 and bnv_walker 333,865. The
-# other four have not finished synthesis within 45 minutes, so their size is
-# not known.
+# bnv_cpl_engine 122,126, bnv_data_buf 108,907, bnv_walker 333,865 and
+# bnv_cmd_table 74,347. The other three have not finished synthesis within
+# 45 minutes, so their size is not known.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
   bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
 BNV_PNR_EXCLUDED = bnv_sq_arb bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table \
