@@ -137,7 +137,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Idle 4 KiB write, in-controller | at most 200 cycles | 80 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 557 cycles | `make test`, `DsmTest` |
 | Two 256-range deallocates back to back, doorbell to second CQE | none | 6,453 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 416 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
