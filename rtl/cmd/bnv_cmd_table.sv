@@ -405,7 +405,8 @@ module bnv_cmd_table
 
   // Merge commands ended in the queue with the scheduler's ends. The turn is a flop, because
   // it steers every bit of the merged end into the completion stage. A waiting failure takes
-  // the next cycle, and a scheduler end takes the cycle after it, so neither waits long.
+  // the next cycle, and a scheduler end takes the cycle after it, so neither waits long. The
+  // queue keeps the turn while no scheduler end waits, so its failures leave at one a cycle.
   assign end_valid = end_take_queue_r ? queue_fail_valid : i_done_valid;
   assign end_data = end_take_queue_r ? queue_fail : i_done;
   assign queue_fail_ready = end_take_queue_r && end_ready;
@@ -415,7 +416,7 @@ module bnv_cmd_table
     if (!rst_n || i_ctrl.clear) begin
       end_take_queue_r <= 1'b0;
     end else if (end_take_queue_r) begin
-      end_take_queue_r <= queue_fail_valid && !end_ready;
+      end_take_queue_r <= queue_fail_valid && (!end_ready || !i_done_valid);
     end else begin
       end_take_queue_r <= queue_fail_valid;
     end
