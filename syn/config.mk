@@ -13,9 +13,9 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # cells after synthesis is too large to lay out whole, and the flow stops it
 # after synthesis. The excluded units are named and fail without a run until
 # they have size parameters. In make synth bnv_sq_arb has 165,426 cells,
-# bnv_cpl_engine 122,126, bnv_data_buf 108,907 and bnv_walker 333,865. The
-# other four have not finished synthesis within 45 minutes, so their size is
-# not known.
+# bnv_cpl_engine 122,126, bnv_data_buf 108,907, bnv_walker 333,865 and
+# bnv_be_sched 164,504. The other three have not finished synthesis within
+# 45 minutes, so their size is not known.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
   bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
 BNV_PNR_EXCLUDED = bnv_sq_arb bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table \
@@ -35,7 +35,8 @@ BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
 BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr
 BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
-  bnv_be_rd_path bnv_be_wr_path
+  bnv_be_rd_path bnv_be_wr_path bnv_sched_cam bnv_sched_slot_status \
+  bnv_sched_count
 BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
   bnv_trk_dram
 BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw

@@ -340,6 +340,56 @@ class AbortRaceTest(ErrorsTest):
         self.sb.final_check()
 
 
+# Abort of an eight-unit read in every cycle of its split
+@pyuvm.test()
+class AbortSplitTest(ErrorsTest):
+    config = dict(watchdog=400_000)
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        await self.fw.read_error_log()
+        watch = HostWatch(self.p.host_mem)
+
+        self.info("timing one eight-unit read from its doorbell")
+        sqe, lists = self.read_cmd(1, 1, 40_000, 64)
+        exp = self.issue(1, sqe, lists)
+        doorbell = await self.ring(1)
+        await self.wait_done(20_000, [exp])
+        fetch = min((c for a, n, c in watch.reads if a <= exp.sqe_addr < a + n and c >= doorbell), default=doorbell)
+        first = fetch - doorbell + self.cfg.host_latency - 12
+        self.info("SQE fetch issued %d cycles after the doorbell, Abort written from +%d to +%d",
+                  fetch - doorbell, first, first + 39)
+
+        # Each read takes cold bitmap lines, so no unit binds a slot before its lookup
+        # returns and the command is not started while it is being split
+        outcomes = {}
+        for step, offset in enumerate(range(first, first + 40)):
+            sqe, lists = self.read_cmd(1, 1, 80_000 + 4096 * step, 64)
+            exp = self.issue(1, sqe, lists)
+            exp.alt_status.add(ABORT_REQUESTED)
+            doorbell = await self.ring(1)
+            if doorbell + offset > self.now:
+                await self.cycles(doorbell + offset - self.now)
+            answer = await self.abort(1, exp.cid, f"read at +{offset}")
+            await self.wait_done(20_000, [exp])
+            await self.cycles(100)
+            if answer is None or exp.completed is None:
+                await self.fw.read_error_log()
+                continue
+            aborted = exp.cqe.status == ABORT_REQUESTED
+            self.check(aborted == (not answer), f"read, Abort at +{offset}: NOT_ABORTED {int(answer)} but CQE "
+                       f"status {status_name(exp.cqe.status)}")
+            self.check(self.cqe_count(1, exp.cid) == 1, f"read at +{offset}: {self.cqe_count(1, exp.cid)} CQEs")
+            key = "aborted" if aborted else "own status"
+            outcomes[key] = outcomes.get(key, 0) + 1
+            want = [] if exp.cqe.status == SUCCESS else [(1, exp.cid, *exp.cqe.status)]
+            await self.expect_records(want, f"read at +{offset}")
+        self.info("outcomes: %s", ", ".join(f"{k}: {n}" for k, n in sorted(outcomes.items())))
+        self.check(outcomes.get("aborted", 0) >= 4, f"only {outcomes.get('aborted', 0)} reads aborted")
+        self.check(outcomes.get("own status", 0) >= 1, "no read ran to its own status")
+        self.sb.final_check()
+
+
 # SQ deletion under traffic
 @pyuvm.test()
 class SqDeleteTest(ErrorsTest):

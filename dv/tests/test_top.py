@@ -228,6 +228,7 @@ ERRORS_ORDER = [
     "AbortIdleTest",
     "AbortHeldTest",
     "AbortRaceTest",
+    "AbortSplitTest",
     "SqDeleteTest",
     "DoorbellResetTest",
     "PiMatrixTest",

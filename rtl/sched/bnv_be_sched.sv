@@ -30,11 +30,11 @@ module bnv_be_sched
     output done_t o_done,
 
     // Cancel requests
-    input  logic                  i_cancel_valid,
-    input  cancel_req_t           i_cancel,
-    output logic                  o_cancel_rsp_valid,
-    output cancel_rsp_e           o_cancel_rsp,
-    input  logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input  logic                         i_cancel_valid,
+    input  cancel_req_t                  i_cancel,
+    output logic                         o_cancel_rsp_valid,
+    output cancel_rsp_e                  o_cancel_rsp,
+    input  logic        [NUM_QUEUES-1:0] i_sq_enabled,
 
     // Slots
     input logic i_alloc_valid,
@@ -139,16 +139,20 @@ module bnv_be_sched
   logic unit_valid;
   logic unit_ready;
   unit_t unit;
-  logic [CTX_NUM-1:0] ctx_err;
+  logic [CTX_W-1:0] head_ctx;
+  logic [QID_W-1:0] head_sqid;
+  logic [EPOCH_W-1:0] head_epoch;
+  logic head_cancel;
   logic fin_slot_valid;
+  logic fin_slot_ready;
   fin_t fin_slot;
   logic fin_none_valid;
+  logic fin_none_ready;
   fin_t fin_none;
   logic dsm_req_valid;
   logic dsm_req_ready;
   slot_t dsm_req;
   logic [CTX_W-1:0] dsm_req_ctx;
-  logic [TAG_W-1:0] ctx_tag[CTX_NUM];
   logic ctl_idle;
 
   // Lookahead and bind
@@ -221,39 +225,43 @@ module bnv_be_sched
   logic wr_idle;
 
   bnv_sched_ctl u_ctl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_ctrl          (i_ctrl),
-      .i_disp_valid    (i_disp_valid),
-      .o_disp_ready    (disp_ready_int),
-      .i_disp          (i_disp),
-      .o_done_valid    (o_done_valid),
-      .i_done_ready    (i_done_ready),
-      .o_done          (o_done),
-      .i_cancel_valid  (i_cancel_valid),
-      .i_cancel        (i_cancel),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_ctrl            (i_ctrl),
+      .i_disp_valid      (i_disp_valid),
+      .o_disp_ready      (disp_ready_int),
+      .i_disp            (i_disp),
+      .o_done_valid      (o_done_valid),
+      .i_done_ready      (i_done_ready),
+      .o_done            (o_done),
+      .i_cancel_valid    (i_cancel_valid),
+      .i_cancel          (i_cancel),
       .o_cancel_rsp_valid(o_cancel_rsp_valid),
-      .o_cancel_rsp    (o_cancel_rsp),
-      .i_sq_enabled    (i_sq_enabled),
-      .i_bind_valid    (bind_valid && !bind_rec.drain),
-      .i_bind_ctx      (bind_rec.ctx),
-      .o_unit_valid    (unit_valid),
-      .i_unit_ready    (unit_ready),
-      .o_unit          (unit),
-      .i_fin_slot_valid(fin_slot_valid),
-      .i_fin_slot      (fin_slot),
-      .i_fin_none_valid(fin_none_valid),
-      .i_fin_none      (fin_none),
-      .o_ctx_err       (ctx_err),
-      .o_ctx_tag       (ctx_tag),
-      .i_dsm_req_valid (dsm_req_valid),
-      .o_dsm_req_ready (dsm_req_ready),
-      .i_dsm_req       (dsm_req),
-      .i_dsm_req_ctx   (dsm_req_ctx),
-      .o_dsm_valid     (o_dsm_valid),
-      .i_dsm_ready     (i_dsm_ready),
-      .o_dsm           (o_dsm),
-      .o_idle          (ctl_idle)
+      .o_cancel_rsp      (o_cancel_rsp),
+      .i_sq_enabled      (i_sq_enabled),
+      .i_bind_valid      (bind_valid && !bind_rec.drain),
+      .i_bind_ctx        (bind_rec.ctx),
+      .o_unit_valid      (unit_valid),
+      .i_unit_ready      (unit_ready),
+      .o_unit            (unit),
+      .i_fin_slot_valid  (fin_slot_valid),
+      .o_fin_slot_ready  (fin_slot_ready),
+      .i_fin_slot        (fin_slot),
+      .i_fin_none_valid  (fin_none_valid),
+      .o_fin_none_ready  (fin_none_ready),
+      .i_fin_none        (fin_none),
+      .i_head_ctx        (head_ctx),
+      .i_head_sqid       (head_sqid),
+      .i_head_epoch      (head_epoch),
+      .o_head_cancel     (head_cancel),
+      .i_dsm_req_valid   (dsm_req_valid),
+      .o_dsm_req_ready   (dsm_req_ready),
+      .i_dsm_req         (dsm_req),
+      .i_dsm_req_ctx     (dsm_req_ctx),
+      .o_dsm_valid       (o_dsm_valid),
+      .i_dsm_ready       (i_dsm_ready),
+      .o_dsm             (o_dsm),
+      .o_idle            (ctl_idle)
   );
 
   bnv_sched_lookahead #(
@@ -270,8 +278,12 @@ module bnv_be_sched
       .o_lk          (lk),
       .i_lk_rsp_valid(lk_rsp_valid),
       .i_lk_rsp      (lk_rsp),
-      .i_ctx_err     (ctx_err),
+      .o_head_ctx    (head_ctx),
+      .o_head_sqid   (head_sqid),
+      .o_head_epoch  (head_epoch),
+      .i_head_cancel (head_cancel),
       .o_fin_valid   (fin_none_valid),
+      .i_fin_ready   (fin_none_ready),
       .o_fin         (fin_none),
       .i_alloc_valid (i_alloc_valid),
       .o_alloc_ready (alloc_ready_int),
@@ -402,13 +414,13 @@ module bnv_be_sched
       .o_wd_timeout_ready(wd_timeout_ready_int),
       .i_wd_timeout_slot (i_wd_timeout_slot),
       .o_fin_valid       (fin_slot_valid),
+      .i_fin_ready       (fin_slot_ready),
       .o_fin             (fin_slot),
       .o_free_valid      (o_free_valid),
       .o_free_slot       (o_free_slot),
       .o_release_busy    (release_busy),
       .o_trace_valid     (release_valid),
       .o_trace           (release_trace),
-      .i_ctx_tag         (ctx_tag),
       .o_flush_done      (o_flush_done),
       .o_stale_rsp       (stale_rsp),
       .o_kept            (o_kept),

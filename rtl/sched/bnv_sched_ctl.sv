@@ -30,10 +30,12 @@ module bnv_sched_ctl
     output unit_t o_unit,
 
     // Finished units
-    input logic i_fin_slot_valid,
-    input fin_t i_fin_slot,
-    input logic i_fin_none_valid,
-    input fin_t i_fin_none,
+    input  logic i_fin_slot_valid,
+    output logic o_fin_slot_ready,
+    input  fin_t i_fin_slot,
+    input  logic i_fin_none_valid,
+    output logic o_fin_none_ready,
+    input  fin_t i_fin_none,
 
     // Cancel requests from the command table
     input  logic                         i_cancel_valid,
@@ -46,9 +48,11 @@ module bnv_sched_ctl
     input logic             i_bind_valid,
     input logic [CTX_W-1:0] i_bind_ctx,
 
-    // Context error flags
-    output logic [CTX_NUM-1:0] o_ctx_err,
-    output logic [  TAG_W-1:0] o_ctx_tag[CTX_NUM],
+    // Cancel check of the ring head unit
+    input  logic [  CTX_W-1:0] i_head_ctx,
+    input  logic [  QID_W-1:0] i_head_sqid,
+    input  logic [EPOCH_W-1:0] i_head_epoch,
+    output logic               o_head_cancel,
 
     // Dataset Management jobs
     input  logic                 i_dsm_req_valid,
@@ -63,29 +67,52 @@ module bnv_sched_ctl
     output logic o_idle
 );
 
+  localparam int unsigned END_DEPTH = 2;
+
+  typedef logic [CTX_NUM-1:0] ctx_vec_t;
+
   typedef enum logic {
     SPLIT_IDLE,
     SPLIT_UNITS
   } split_state_e;
 
+  // One-hot context select
+  function automatic ctx_vec_t hit(input logic valid, input logic [CTX_W-1:0] ctx);
+    ctx_vec_t vec;
+    vec = '0;
+    vec[ctx] = valid;
+    return vec;
+  endfunction
+
   split_state_e state_r;
 
-  // Context table
-  logic [CTX_NUM-1:0] alive_r;
-  logic [CTX_NUM-1:0] split_done_r;
-  logic [CTX_NUM-1:0] err_r;
-  logic [UCNT_W-1:0] count_r[CTX_NUM];
-  logic [TAG_W-1:0] tag_r[CTX_NUM];
-  status_t status_r[CTX_NUM];
+  // Context flags
+  ctx_vec_t alive_r;
+  ctx_vec_t started_r;
+  ctx_vec_t err_r;
+  ctx_vec_t cancelled_r;
+  ctx_vec_t queued_r;
+  ctx_vec_t alive_nxt;
+  ctx_vec_t take_hit;
+
+  // Free context
+  logic free_found_r;
+  logic [CTX_W-1:0] free_ctx_r;
+  logic free_found_nxt;
+  logic [CTX_W-1:0] free_ctx_nxt;
 
   // Current command
   logic [CTX_W-1:0] cur_ctx_r;
   unit_t cur_unit_r;
   logic [NLB_W:0] remaining_r;
   logic [2:0] lba_off_r;
+  logic [UCNT_W-1:0] cur_count_r;
+  status_t cur_status_r;
+  logic [UCNT_W-1:0] cur_count_nxt;
+  status_t cur_status_nxt;
+  logic cur_stale;
+  logic splitting;
 
-  logic free_found;
-  logic [CTX_W-1:0] free_ctx;
   logic disp_take;
   cls_e disp_cls;
   logic unit_fire;
@@ -94,59 +121,97 @@ module bnv_sched_ctl
   logic [UNIT_CNT_W-1:0] unit_blocks;
   logic [UNIT_CNT_W-1:0] first_blocks;
   logic split_end;
+  logic end_ready;
+  logic end_now;
+  end_rec_t end_rec;
+  logic [EPOCH_W-1:0] disp_epoch;
 
-  logic done_found;
-  logic [CTX_W-1:0] done_pick;
+  // Finished units
+  logic fin_slot_take;
+  logic fin_none_take;
+  logic cur_slot_valid;
+  status_t cur_slot_status;
+  logic cur_none_valid;
+  status_t cur_none_status;
+  logic [QID_W-1:0] lookup_sqid;
+  logic [EPOCH_W-1:0] lookup_epoch;
+  logic ended_valid;
+  logic [CTX_W-1:0] ended_ctx;
+
+  // Command ends
+  logic end_a_valid;
+  end_rec_t end_a;
+  logic end_a_pop;
+  logic end_b_valid;
+  end_rec_t end_b;
+  logic end_b_pop;
   logic done_valid_r;
   logic [CTX_W-1:0] done_ctx_r;
   done_t done_r;
-  logic done_pop;
-  logic done_fast;
   logic done_load;
-  logic [CTX_W-1:0] fin_ctx;
-  logic [CTX_W-1:0] done_ctx_nxt;
-  done_t done_nxt;
+  logic done_pop;
 
   logic dsm_valid_r;
   slot_t dsm_slot_r;
   dsm_info_t dsm_rdata;
   dsm_info_t dsm_wdata;
 
+  // SQ deletion epochs
+  logic [NUM_QUEUES-1:0][EPOCH_W-1:0] sq_epoch_r;
+  status_t [NUM_QUEUES-1:0] sq_status_r;
+  logic [NUM_QUEUES-1:0] sq_armed_r;
+  logic sq_bump;
+
   // Cancel state
-  logic [QID_W-1:0] sqid_r[CTX_NUM];
-  logic [CTX_NUM-1:0] started_r;
-  logic [CTX_NUM-1:0] cancelled_r;
   logic cancel_a_valid_r;
   cancel_req_t cancel_a_r;
-  logic [CTX_NUM-1:0] cancel_match;
+  logic tag_read;
+  logic cam_hit;
+  logic [CTX_W-1:0] cam_ctx;
   logic cancel_b_valid_r;
   logic cancel_b_by_sq_r;
   logic cancel_b_disp_r;
+  logic cancel_b_again_r;
+  logic cancel_b_hit_r;
+  logic [CTX_W-1:0] cancel_b_ctx_r;
   status_t cancel_b_status_r;
-  logic [CTX_NUM-1:0] cancel_b_match_r;
-  logic [CTX_NUM-1:0] done_held;
-  logic [CTX_NUM-1:0] cancel_apply;
-  logic cancel_started;
+  logic tc_base;
+  logic tc_open;
+  logic tc_open_cur;
+  logic tc_stale;
+  logic tc_apply;
+  logic tc_started;
+  logic tc_cur;
+  logic tc_event;
   logic armed_r;
   logic [TAG_W-1:0] armed_tag_r;
   status_t armed_status_r;
   logic disp_hit_armed;
   logic disp_hit_request;
   logic disp_hit_again;
-  logic cancel_b_again_r;
   logic disp_sq_gone;
   logic disp_cancel;
   status_t disp_cancel_status;
 
-  // Pick a free context
+  // Pick the lowest free context for the next take
   always_comb begin
-    free_found = 1'b0;
-    free_ctx   = '0;
+    free_found_nxt = 1'b0;
+    free_ctx_nxt   = '0;
     for (int i = CTX_NUM - 1; i >= 0; i--) begin
-      if (!alive_r[i]) begin
-        free_found = 1'b1;
-        free_ctx   = CTX_W'(i);
+      if (!alive_nxt[i]) begin
+        free_found_nxt = 1'b1;
+        free_ctx_nxt   = CTX_W'(i);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      free_found_r <= 1'b1;
+      free_ctx_r   <= '0;
+    end else begin
+      free_found_r <= free_found_nxt;
+      free_ctx_r   <= free_ctx_nxt;
     end
   end
 
@@ -166,8 +231,17 @@ module bnv_sched_ctl
   // Accept commands, dropping them while stopped
   // The next command is taken in the cycle the current one ends
   assign disp_take = i_disp_valid && !i_ctrl.stop && ((state_r == SPLIT_IDLE) || split_end) &&
-                     free_found;
-  assign o_disp_ready = i_ctrl.stop || (((state_r == SPLIT_IDLE) || split_end) && free_found);
+                     free_found_r;
+  assign o_disp_ready = i_ctrl.stop || (((state_r == SPLIT_IDLE) || split_end) && free_found_r);
+
+  // Snapshot the SQ epoch, counting a deletion registered in this cycle
+  always_comb begin
+    disp_epoch = '0;
+    if (i_disp.cmd.sqid < QID_W'(NUM_QUEUES)) begin
+      disp_epoch = sq_epoch_r[i_disp.cmd.sqid] +
+                   EPOCH_W'(sq_bump && (cancel_a_r.sqid == i_disp.cmd.sqid));
+    end
+  end
 
   // Size the next unit
   assign first_blocks = cur_unit_r.dp.lbads4k ? UNIT_CNT_W'(1) :
@@ -177,16 +251,21 @@ module bnv_sched_ctl
   assign unit_blocks = (cur_unit_r.dp.cls == CLS_FLUSH) || (cur_unit_r.dp.cls == CLS_DSM) ? '0 :
                        unit_last ? UNIT_CNT_W'(remaining_r) : first_blocks;
 
-  // Stop splitting after an error or when the controller stops
-  assign cancel = err_r[cur_ctx_r] || i_ctrl.stop;
-  assign unit_fire = (state_r == SPLIT_UNITS) && !cancel && i_unit_ready;
-  assign split_end = (state_r == SPLIT_UNITS) && (cancel || (unit_fire && unit_last));
+  // Stop splitting after an error, an SQ deletion or when the controller stops
+  // A split ends only with room for its end record, because the end may be due now.
+  assign splitting = (state_r == SPLIT_UNITS);
+  assign cur_stale = sq_moved(
+      cur_unit_r.sqid, cur_unit_r.epoch, sq_epoch_r
+  ) && !started_r[cur_ctx_r] && !cancelled_r[cur_ctx_r];
+  assign cancel = err_r[cur_ctx_r] || cur_stale || i_ctrl.stop;
+  assign unit_fire = splitting && !cancel && i_unit_ready && (end_ready || !unit_last);
+  assign split_end = splitting && end_ready && (cancel || (unit_fire && unit_last));
 
   always_comb begin
     o_unit = cur_unit_r;
     o_unit.dp.nblocks = unit_blocks;
   end
-  assign o_unit_valid = (state_r == SPLIT_UNITS) && !cancel;
+  assign o_unit_valid = splitting && !cancel;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -201,9 +280,11 @@ module bnv_sched_ctl
   // Latch the command and advance per unit
   always_ff @(posedge clk) begin
     if (disp_take) begin
-      cur_ctx_r <= free_ctx;
-      cur_unit_r.ctx <= free_ctx;
+      cur_ctx_r <= free_ctx_r;
+      cur_unit_r.ctx <= free_ctx_r;
       cur_unit_r.tag <= i_disp.cmd.tag;
+      cur_unit_r.sqid <= i_disp.cmd.sqid;
+      cur_unit_r.epoch <= disp_epoch;
       cur_unit_r.ns <= i_disp.cmd.ns;
       cur_unit_r.glba <= i_disp.nsi.base + GLBA_W'(i_disp.cmd.slba);
       cur_unit_r.first_block <= '0;
@@ -233,116 +314,120 @@ module bnv_sched_ctl
     end
   end
 
-  // Count units per context and record the first error
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_ctrl.clear) begin
-      alive_r <= '0;
-      split_done_r <= '0;
-      err_r <= '0;
-      started_r <= '0;
-      cancelled_r <= '0;
-    end else begin
-      err_r <= err_r | cancel_apply;
-      cancelled_r <= cancelled_r | cancel_apply;
-      if (i_bind_valid) begin
-        started_r[i_bind_ctx] <= 1'b1;
-      end
-      if (disp_take) begin
-        alive_r[free_ctx] <= 1'b1;
-        split_done_r[free_ctx] <= 1'b0;
-        err_r[free_ctx] <= disp_cancel;
-        started_r[free_ctx] <= 1'b0;
-        cancelled_r[free_ctx] <= disp_cancel;
-      end
-      if (split_end) begin
-        split_done_r[cur_ctx_r] <= 1'b1;
-      end
-      if (i_fin_slot_valid && (i_fin_slot.status != ST_SUCCESS)) begin
-        err_r[i_fin_slot.ctx] <= 1'b1;
-      end
-      if (i_fin_none_valid && (i_fin_none.status != ST_SUCCESS)) begin
-        err_r[i_fin_none.ctx] <= 1'b1;
-      end
-      if (done_load) begin
-        split_done_r[done_ctx_nxt] <= 1'b0;
-      end
-      if (done_pop) begin
-        alive_r[done_ctx_r] <= 1'b0;
+  // Count finished units, those of the current context here and the others in RAM
+  assign fin_slot_take = i_fin_slot_valid && o_fin_slot_ready;
+  assign fin_none_take = i_fin_none_valid && o_fin_none_ready;
+
+  bnv_sched_count u_count (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_clear          (i_ctrl.clear),
+      .i_fin_slot_valid (i_fin_slot_valid),
+      .o_fin_slot_ready (o_fin_slot_ready),
+      .i_fin_slot       (i_fin_slot),
+      .i_fin_none_valid (i_fin_none_valid),
+      .o_fin_none_ready (o_fin_none_ready),
+      .i_fin_none       (i_fin_none),
+      .i_splitting      (splitting),
+      .i_cur_ctx        (cur_ctx_r),
+      .o_cur_slot_valid (cur_slot_valid),
+      .o_cur_slot_status(cur_slot_status),
+      .o_cur_none_valid (cur_none_valid),
+      .o_cur_none_status(cur_none_status),
+      .i_take_valid     (disp_take),
+      .i_take_ctx       (free_ctx_r),
+      .i_take_info      ({i_disp.cmd.tag, i_disp.cmd.sqid, disp_epoch}),
+      .i_end_valid      (split_end && !end_now),
+      .i_end_ctx        (cur_ctx_r),
+      .i_end_word       ({cur_count_nxt, cur_status_nxt}),
+      .i_lookup_valid   (tag_read),
+      .i_lookup_ctx     (cam_ctx),
+      .o_lookup_sqid    (lookup_sqid),
+      .o_lookup_epoch   (lookup_epoch),
+      .i_cancel_valid   (tc_event),
+      .i_cancel_apply   (tc_apply),
+      .i_cancel_ctx     (cancel_b_ctx_r),
+      .i_cancel_status  (cancel_b_status_r),
+      .i_started        (started_r),
+      .i_cancelled      (cancelled_r),
+      .i_sq_epoch       (sq_epoch_r),
+      .i_sq_status      (sq_status_r),
+      .o_ended_valid    (ended_valid),
+      .o_ended_ctx      (ended_ctx),
+      .o_end_valid      (end_b_valid),
+      .i_end_ready      (end_b_pop),
+      .o_end            (end_b)
+  );
+
+  // Count the current context
+  always_comb begin
+    cur_count_nxt = cur_count_r + UCNT_W'(unit_fire) - UCNT_W'(cur_slot_valid) -
+                    UCNT_W'(cur_none_valid);
+    cur_status_nxt = cur_status_r;
+    if (tc_cur) begin
+      cur_status_nxt = cancel_b_status_r;
+    end else if (cur_status_r == ST_SUCCESS) begin
+      if (cur_slot_valid && (cur_slot_status != ST_SUCCESS)) begin
+        cur_status_nxt = cur_slot_status;
+      end else if (cur_none_valid) begin
+        cur_status_nxt = cur_none_status;
       end
     end
   end
 
-  // Unit counters take one increment and two decrements a cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_ctrl.clear) begin
-      for (int i = 0; i < CTX_NUM; i++) begin
-        count_r[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < CTX_NUM; i++) begin
-        count_r[i] <= count_r[i] + UCNT_W'(unit_fire && (cur_ctx_r == CTX_W'(i)))
-                      - UCNT_W'(i_fin_slot_valid && (i_fin_slot.ctx == CTX_W'(i)))
-                      - UCNT_W'(i_fin_none_valid && (i_fin_none.ctx == CTX_W'(i)));
-      end
-    end
-  end
-
-  // First error wins, with the slot side ahead in the same cycle
   always_ff @(posedge clk) begin
     if (disp_take) begin
-      tag_r[free_ctx]  <= i_disp.cmd.tag;
-      sqid_r[free_ctx] <= i_disp.cmd.sqid;
-    end
-    for (int i = 0; i < CTX_NUM; i++) begin
-      if (disp_take && (free_ctx == CTX_W'(i))) begin
-        status_r[i] <= disp_cancel ? disp_cancel_status : ST_SUCCESS;
-      end else if (cancel_apply[i]) begin
-        status_r[i] <= cancel_b_status_r;
-      end else if (status_r[i] == ST_SUCCESS) begin
-        if (i_fin_slot_valid && (i_fin_slot.ctx == CTX_W'(i))) begin
-          status_r[i] <= i_fin_slot.status;
-        end else if (i_fin_none_valid && (i_fin_none.ctx == CTX_W'(i))) begin
-          status_r[i] <= i_fin_none.status;
-        end
-      end
+      cur_count_r  <= '0;
+      cur_status_r <= disp_cancel ? disp_cancel_status : ST_SUCCESS;
+    end else begin
+      cur_count_r  <= cur_count_nxt;
+      cur_status_r <= cur_status_nxt;
     end
   end
 
-  // Show a cancel to the lookahead in the cycle it is applied, so no unit of it binds then
-  assign o_ctx_err = err_r | cancel_apply;
-  assign o_ctx_tag = tag_r;
-
-  // Pick a finished command
-  always_comb begin
-    done_found = 1'b0;
-    done_pick  = '0;
-    for (int i = CTX_NUM - 1; i >= 0; i--) begin
-      if (alive_r[i] && split_done_r[i] && (count_r[i] == '0) && !cancel_apply[i]) begin
-        done_found = 1'b1;
-        done_pick  = CTX_W'(i);
-      end
-    end
-  end
-
-  // A command whose last unit finishes now skips the pick
-  assign fin_ctx = i_fin_slot.ctx;
-  assign done_fast = i_fin_slot_valid && alive_r[fin_ctx] && split_done_r[fin_ctx] &&
-                     (count_r[fin_ctx] == UCNT_W'(1)) &&
-                     !(i_fin_none_valid && (i_fin_none.ctx == fin_ctx));
-  assign done_load = !done_valid_r && (done_fast || done_found);
-  assign done_ctx_nxt = done_fast ? fin_ctx : done_pick;
+  // End the split, at once when no unit is left, or else park the count
+  assign end_now = split_end && (cur_count_nxt == '0);
 
   always_comb begin
-    done_nxt.tag = tag_r[done_ctx_nxt];
-    done_nxt.status = status_r[done_ctx_nxt];
-    done_nxt.dw0 = '0;
-    if (done_fast && (status_r[fin_ctx] == ST_SUCCESS)) begin
-      done_nxt.status = i_fin_slot.status;
+    end_rec.ctx = cur_ctx_r;
+    end_rec.tag = cur_unit_r.tag;
+    end_rec.status = cur_status_nxt;
+    if (tc_cur) begin
+      end_rec.status = cancel_b_status_r;
+    end else if (cur_stale) begin
+      end_rec.status = sq_status_r[cur_unit_r.sqid];
     end
   end
 
-  // Report the command end, or drop it while stopped
-  assign done_pop = done_valid_r && (i_done_ready || i_ctrl.stop);
+  bnv_fifo #(
+      .WIDTH($bits(end_rec_t)),
+      .DEPTH(END_DEPTH)
+  ) u_end_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(i_ctrl.clear),
+      .i_valid(end_now),
+      .o_ready(end_ready),
+      .i_data (end_rec),
+      .o_valid(end_a_valid),
+      .i_ready(end_a_pop),
+      .o_data (end_a),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level is not needed here
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Take a cancel of a parked context to the RAM port
+  // The event takes the port before its SQ check is known, to keep the check off
+  // the RAM address. If the check then fails, the event is dropped after the read.
+  assign tc_event  = tc_open && !tc_open_cur;
+
+  // Present the next command end
+  assign done_load = !done_valid_r && (end_a_valid || end_b_valid);
+  assign end_a_pop = done_load && end_a_valid;
+  assign end_b_pop = done_load && !end_a_valid;
+  assign done_pop  = done_valid_r && (i_done_ready || i_ctrl.stop);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -356,15 +441,57 @@ module bnv_sched_ctl
 
   always_ff @(posedge clk) begin
     if (done_load) begin
-      done_ctx_r <= done_ctx_nxt;
-      done_r <= done_nxt;
+      done_ctx_r    <= end_a_valid ? end_a.ctx : end_b.ctx;
+      done_r.tag    <= end_a_valid ? end_a.tag : end_b.tag;
+      done_r.status <= end_a_valid ? end_a.status : end_b.status;
+      done_r.dw0    <= '0;
     end
   end
 
   assign o_done_valid = done_valid_r && !i_ctrl.stop;
   assign o_done = done_r;
 
-  // Register a cancel request and compare it with every live context
+  // Context flags
+  assign take_hit = hit(disp_take, free_ctx_r);
+  assign alive_nxt = (alive_r & ~hit(done_pop, done_ctx_r)) | take_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      alive_r     <= '0;
+      started_r   <= '0;
+      err_r       <= '0;
+      cancelled_r <= '0;
+      queued_r    <= '0;
+    end else begin
+      alive_r <= alive_nxt;
+      started_r <= (started_r | hit(i_bind_valid, i_bind_ctx)) & ~take_hit;
+      err_r <= ((err_r | hit(
+          fin_slot_take && (i_fin_slot.status != ST_SUCCESS), i_fin_slot.ctx
+      ) | hit(
+          fin_none_take && (i_fin_none.status != ST_SUCCESS), i_fin_none.ctx
+      ) | hit(
+          tc_apply, cancel_b_ctx_r
+      )) & ~take_hit) | hit(
+          disp_take && disp_cancel, free_ctx_r
+      );
+      cancelled_r <= ((cancelled_r | hit(
+          tc_apply, cancel_b_ctx_r
+      )) & ~take_hit) | hit(
+          disp_take && disp_cancel, free_ctx_r
+      );
+      queued_r <= (queued_r | hit(end_now, cur_ctx_r) | hit(ended_valid, ended_ctx)) & ~take_hit;
+    end
+  end
+
+  // Check the ring head, with a cancel applied now counted at once
+  // The cancel's own SQ check is left out because a context that fails it is
+  // cancelled by its SQ deletion, which the last term covers.
+  assign o_head_cancel = err_r[i_head_ctx] || (tc_open && (cancel_b_ctx_r == i_head_ctx)) ||
+                         (sq_moved(
+      i_head_sqid, i_head_epoch, sq_epoch_r
+  ) && !started_r[i_head_ctx] && !cancelled_r[i_head_ctx]);
+
+  // Register a cancel request
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
       cancel_a_valid_r <= 1'b0;
@@ -379,12 +506,47 @@ module bnv_sched_ctl
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < CTX_NUM; i++) begin
-      cancel_match[i] = alive_r[i] && (cancel_a_r.by_sq ? (sqid_r[i] == cancel_a_r.sqid) :
-                                                          (tag_r[i] == cancel_a_r.tag));
+  // Advance the SQ's epoch, unless no command of it was taken since the last deletion
+  // A deletion of an SQ that has not been enabled since its last one finds every
+  // context of it taken since then already cancelled at take, so it changes nothing.
+  assign sq_bump = cancel_a_valid_r && cancel_a_r.by_sq &&
+                   (cancel_a_r.sqid < QID_W'(NUM_QUEUES)) && sq_armed_r[cancel_a_r.sqid];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_epoch_r <= '0;
+      sq_armed_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (sq_bump && (cancel_a_r.sqid == QID_W'(q))) begin
+          sq_epoch_r[q] <= sq_epoch_r[q] + 1'b1;
+        end
+      end
+      sq_armed_r <= (sq_armed_r & ~(NUM_QUEUES'(sq_bump) << cancel_a_r.sqid)) | i_sq_enabled;
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (sq_bump && (cancel_a_r.sqid == QID_W'(q))) begin
+        sq_status_r[q] <= cancel_a_r.status;
+      end
+    end
+  end
+
+  // Look the tag up among the live contexts
+  assign tag_read = cancel_a_valid_r && !cancel_a_r.by_sq;
+
+  bnv_sched_cam u_cam (
+      .clk    (clk),
+      .i_we   (disp_take),
+      .i_waddr(free_ctx_r),
+      .i_wtag (i_disp.cmd.tag),
+      .i_live (alive_r),
+      .i_tag  (cancel_a_r.tag),
+      .o_hit  (cam_hit),
+      .o_ctx  (cam_ctx)
+  );
 
   // Catch the command waiting on dispatch, either now or once it is taken
   assign disp_hit_request = cancel_a_valid_r && !cancel_a_r.by_sq && i_disp_valid &&
@@ -437,23 +599,23 @@ module bnv_sched_ctl
       cancel_b_disp_r   <= disp_hit_request && !disp_hit_again;
       cancel_b_again_r  <= disp_hit_again;
       cancel_b_status_r <= cancel_a_r.status;
-      cancel_b_match_r  <= cancel_match;
+      cancel_b_hit_r    <= cam_hit;
+      cancel_b_ctx_r    <= cam_ctx;
     end
   end
 
-  // Apply the cancel to matching contexts that have not started. A context whose end is
-  // already presented is left alone, because the command table may take that end now.
-  always_comb begin
-    done_held = '0;
-    if (done_valid_r) begin
-      done_held[done_ctx_r] = 1'b1;
-    end
-  end
-
-  assign cancel_apply = cancel_b_valid_r ?
-                        (cancel_b_match_r & alive_r & ~started_r & ~cancelled_r & ~done_held) :
-                        '0;
-  assign cancel_started = |(cancel_b_match_r & alive_r & (started_r | cancelled_r) & ~done_held);
+  // Apply the cancel to the matching context if it has not started. A context whose
+  // end is already queued for o_done is left alone, and so is one that an SQ deletion
+  // has cancelled. The context word read in the lookup cycle gives its SQ and epoch.
+  assign tc_base = cancel_b_valid_r && !cancel_b_by_sq_r && cancel_b_hit_r &&
+                   alive_r[cancel_b_ctx_r] && !queued_r[cancel_b_ctx_r];
+  assign tc_stale = sq_moved(lookup_sqid, lookup_epoch, sq_epoch_r);
+  assign tc_open = tc_base && !started_r[cancel_b_ctx_r] && !cancelled_r[cancel_b_ctx_r];
+  assign tc_open_cur = splitting && (cancel_b_ctx_r == cur_ctx_r);
+  assign tc_apply = tc_open && !tc_stale;
+  assign tc_started = tc_base && (started_r[cancel_b_ctx_r] || cancelled_r[cancel_b_ctx_r] ||
+                                  tc_stale);
+  assign tc_cur = tc_apply && tc_open_cur;
 
   // Answer a request by tag
   always_ff @(posedge clk) begin
@@ -462,9 +624,9 @@ module bnv_sched_ctl
       o_cancel_rsp <= CANCEL_ABSENT;
     end else begin
       o_cancel_rsp_valid <= cancel_b_valid_r && !cancel_b_by_sq_r;
-      if (cancel_b_disp_r || (cancel_apply != '0)) begin
+      if (cancel_b_disp_r || tc_apply) begin
         o_cancel_rsp <= CANCEL_DONE;
-      end else if (cancel_started || cancel_b_again_r) begin
+      end else if (tc_started || cancel_b_again_r) begin
         o_cancel_rsp <= CANCEL_STARTED;
       end else begin
         o_cancel_rsp <= CANCEL_ABSENT;
@@ -489,7 +651,7 @@ module bnv_sched_ctl
   ) u_dsm_ram (
       .clk    (clk),
       .i_we   (disp_take && (disp_cls == CLS_DSM)),
-      .i_waddr(free_ctx),
+      .i_waddr(free_ctx_r),
       .i_wdata(dsm_wdata),
       .i_re   (i_dsm_req_valid && o_dsm_req_ready),
       .i_raddr(i_dsm_req_ctx),
@@ -529,16 +691,125 @@ module bnv_sched_ctl
   assign o_idle = (state_r == SPLIT_IDLE) && (alive_r == '0) && !dsm_valid_r;
 
 `ifndef SYNTHESIS
-  a_unit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
-      o_unit
-  )) || cancel);
+  // Mirror of the flop-per-context model, updated from the port events in their
+  // arrival order. Counts and cancel results must match exactly. Of several
+  // different errors of one command any may be reported.
+  logic [UCNT_W-1:0] m_count[CTX_NUM];
+  status_t m_err[CTX_NUM];
+  status_t m_cstatus[CTX_NUM];
+  logic [QID_W-1:0] m_sqid[CTX_NUM];
+  ctx_vec_t m_multi;
+  ctx_vec_t m_cancelled;
+  ctx_vec_t m_split_done;
+  ctx_vec_t m_sq_match_r;
+  ctx_vec_t m_sq_apply;
+  status_t m_expect;
+
+  always_comb begin
+    m_sq_apply = '0;
+    if (cancel_b_valid_r && cancel_b_by_sq_r) begin
+      m_sq_apply = m_sq_match_r & alive_r & ~started_r & ~m_cancelled & ~queued_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_ctrl.clear) begin
+      m_cancelled  <= '0;
+      m_split_done <= '0;
+      m_multi      <= '0;
+      m_sq_match_r <= '0;
+      for (int i = 0; i < CTX_NUM; i++) begin
+        m_count[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < CTX_NUM; i++) begin
+        m_sq_match_r[i] <= cancel_a_valid_r && cancel_a_r.by_sq && alive_r[i] &&
+                           (m_sqid[i] == cancel_a_r.sqid);
+        if (m_sq_apply[i]) begin
+          m_cancelled[i] <= 1'b1;
+          m_cstatus[i]   <= cancel_b_status_r;
+        end
+      end
+      if (tc_apply) begin
+        m_cancelled[cancel_b_ctx_r] <= 1'b1;
+        m_cstatus[cancel_b_ctx_r]   <= cancel_b_status_r;
+      end
+      if (fin_slot_take && (i_fin_slot.status != ST_SUCCESS)) begin
+        if (m_err[i_fin_slot.ctx] == ST_SUCCESS) begin
+          m_err[i_fin_slot.ctx] <= i_fin_slot.status;
+        end else if (m_err[i_fin_slot.ctx] != i_fin_slot.status) begin
+          m_multi[i_fin_slot.ctx] <= 1'b1;
+        end
+      end
+      if (fin_none_take && (i_fin_none.status != ST_SUCCESS)) begin
+        if ((m_err[i_fin_none.ctx] == ST_SUCCESS) && !(fin_slot_take &&
+            (i_fin_slot.ctx == i_fin_none.ctx) && (i_fin_slot.status != ST_SUCCESS))) begin
+          m_err[i_fin_none.ctx] <= i_fin_none.status;
+        end else if (m_err[i_fin_none.ctx] != i_fin_none.status) begin
+          m_multi[i_fin_none.ctx] <= 1'b1;
+        end
+      end
+      if (split_end) begin
+        m_split_done[cur_ctx_r] <= 1'b1;
+      end
+      for (int i = 0; i < CTX_NUM; i++) begin
+        m_count[i] <= m_count[i] + UCNT_W'(unit_fire && (cur_ctx_r == CTX_W'(i))) -
+                      UCNT_W'(fin_slot_take && (i_fin_slot.ctx == CTX_W'(i))) -
+                      UCNT_W'(fin_none_take && (i_fin_none.ctx == CTX_W'(i)));
+      end
+      if (disp_take) begin
+        m_sqid[free_ctx_r]       <= i_disp.cmd.sqid;
+        m_err[free_ctx_r]        <= ST_SUCCESS;
+        m_multi[free_ctx_r]      <= 1'b0;
+        m_split_done[free_ctx_r] <= 1'b0;
+        m_cancelled[free_ctx_r]  <= disp_cancel;
+        m_cstatus[free_ctx_r]    <= disp_cancel_status;
+        m_count[free_ctx_r]      <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    m_expect = m_cancelled[done_ctx_r] ? m_cstatus[done_ctx_r] : m_err[done_ctx_r];
+  end
+
   a_done_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.stop)
                    o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
   ));
+  a_done_count :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
+      done_valid_r
+  ) |-> (m_count[done_ctx_r] == '0) && m_split_done[done_ctx_r]);
+  a_done_status :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
+      done_valid_r
+  ) && !m_multi[done_ctx_r] |-> done_r.status == m_expect);
+  a_done_error :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
+      done_valid_r
+  ) && m_multi[done_ctx_r] && !m_cancelled[done_ctx_r] |-> done_r.status != ST_SUCCESS);
+  a_queued_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   ended_valid |-> (m_count[ended_ctx] == '0) && m_split_done[ended_ctx]);
+  a_end_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) end_now |=> m_count[$past(
+      cur_ctx_r
+  )] == '0);
+  a_tag_apply_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   tc_base |-> tc_apply == (!started_r[cancel_b_ctx_r] &&
+                                            !m_cancelled[cancel_b_ctx_r]));
+  a_stale_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   splitting |-> cur_stale == ((m_cancelled[cur_ctx_r] || m_sq_apply[cur_ctx_r]) &&
+                                               !cancelled_r[cur_ctx_r]));
+  a_unit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
+      o_unit
+  )) || cancel);
   a_dsm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_dsm_valid && !i_dsm_ready |=> o_dsm_valid && $stable(
@@ -546,22 +817,18 @@ module bnv_sched_ctl
   ));
   a_fin_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_fin_slot_valid |-> alive_r[i_fin_slot.ctx] && (count_r[i_fin_slot.ctx] != '0));
+                   fin_slot_take |-> alive_r[i_fin_slot.ctx] && (m_count[i_fin_slot.ctx] != '0));
   a_fin_none_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_fin_none_valid |-> alive_r[i_fin_none.ctx] && (count_r[i_fin_none.ctx] != '0));
+                   fin_none_take |-> alive_r[i_fin_none.ctx] && (m_count[i_fin_none.ctx] != '0));
   a_cancel_not_started :
-  assert property (@(posedge clk) disable iff (!rst_n) (cancel_apply & started_r) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) tc_apply |-> !started_r[cancel_b_ctx_r]);
   a_bind_not_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_bind_valid |-> !err_r[i_bind_ctx] && !cancel_apply[i_bind_ctx]);
-  a_tag_cancel_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cancel_b_valid_r && !cancel_b_by_sq_r |-> $onehot0(
-      cancel_apply
-  ));
+                   i_bind_valid |-> !err_r[i_bind_ctx] && !m_cancelled[i_bind_ctx] &&
+                                    !(tc_apply && (cancel_b_ctx_r == i_bind_ctx)));
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_fire |-> count_r[cur_ctx_r] != '1);
+  assert property (@(posedge clk) disable iff (!rst_n) unit_fire |-> cur_count_r != '1);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_dsm_req_ready);
 `endif

@@ -31,8 +31,12 @@ module bnv_sched_lookahead
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Command context state
-    input  logic [CTX_NUM-1:0] i_ctx_err,
+    output logic [  CTX_W-1:0] o_head_ctx,
+    output logic [  QID_W-1:0] o_head_sqid,
+    output logic [EPOCH_W-1:0] o_head_epoch,
+    input  logic               i_head_cancel,
     output logic               o_fin_valid,
+    input  logic               i_fin_ready,
     output fin_t               o_fin,
 
     // Slots
@@ -93,7 +97,6 @@ module bnv_sched_lookahead
 
   // Head decisions
   logic head_valid;
-  logic head_rsp;
   logic head_err;
   logic [UNIT_MASK_W-1:0] head_raw_mask;
   cls_e head_cls;
@@ -115,7 +118,9 @@ module bnv_sched_lookahead
   logic xfer_fifo_valid;
   logic xfer_fifo_ready;
   xfer_req_t xfer_in;
+  logic xfer_held;
   logic op_push;
+  logic op_held;
   logic op_fifo_ready;
   trk_op_t op_in;
 
@@ -155,7 +160,11 @@ module bnv_sched_lookahead
       .i_data (lk_op),
       .o_valid(lk_fifo_valid),
       .i_ready(i_lk_ready || i_ctrl.stop),
-      .o_data (lk_fifo_out)
+      .o_data (lk_fifo_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Idle reads the pass-through valid of this FIFO
+      .o_held ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Lookups still queued when the controller stops are dropped
@@ -216,7 +225,7 @@ module bnv_sched_lookahead
         ready_r[RING_W'(lk_fifo_out.uid)] <= 1'b1;
       end
 
-      // An answer used in its arrival cycle must not leave the entry ready
+      // Clear the entry as it leaves the head
       if (pop) begin
         ready_r[head_idx] <= 1'b0;
       end
@@ -239,18 +248,21 @@ module bnv_sched_lookahead
   end
 
   // Decide what the head unit needs
-  // A lookup answer for the head is used in the cycle it arrives
-  assign head_rsp = i_lk_rsp_valid && (RING_W'(i_lk_rsp.uid) == head_idx);
-  assign head_valid = !ring_empty && (ready_r[head_idx] || head_rsp);
-  assign head_raw_mask = head_rsp ? i_lk_rsp.dealloc : lk_mask_r[head_idx];
-  assign head_err = head_rsp ? i_lk_rsp.err : lk_err_r[head_idx];
+  // A lookup answer is used from the cycle after it arrives, so the tracker's
+  // answer port does not reach the bind and the slot table behind it.
+  assign head_valid = !ring_empty && ready_r[head_idx];
+  assign head_raw_mask = lk_mask_r[head_idx];
+  assign head_err = lk_err_r[head_idx];
   assign head_cls = head_unit.dp.cls;
   assign head_lookup = (head_cls == CLS_READ) || (head_cls == CLS_VERIFY) ||
                        (head_cls == CLS_COMPARE);
   assign head_mask = head_raw_mask & block_mask(head_unit.dp.nblocks);
   assign head_any = (head_mask != '0);
   assign head_all = (head_mask == block_mask(head_unit.dp.nblocks));
-  assign head_cancel = i_ctrl.stop || i_ctx_err[head_unit.ctx];
+  assign o_head_ctx = head_unit.ctx;
+  assign o_head_sqid = head_unit.sqid;
+  assign o_head_epoch = head_unit.epoch;
+  assign head_cancel = i_ctrl.stop || i_head_cancel;
 
   // Units that end without a slot
   always_comb begin
@@ -279,7 +291,7 @@ module bnv_sched_lookahead
   // The shutdown flush goes ahead of queued units
   assign drain_fire = flush_pend_r && i_alloc_valid && !i_release_busy && op_fifo_ready;
   assign bind_fire = !flush_pend_r && head_valid && !head_none && res_ok;
-  assign pop = head_valid && (head_none || bind_fire);
+  assign pop = head_valid && ((head_none && i_fin_ready) || bind_fire);
   assign o_alloc_ready = bind_fire || drain_fire;
 
   always_ff @(posedge clk) begin
@@ -303,6 +315,7 @@ module bnv_sched_lookahead
     o_bind.slot = i_alloc.slot;
     o_bind.gen = i_alloc.gen;
     o_bind.ctx = head_unit.ctx;
+    o_bind.tag = head_unit.tag;
     o_bind.cls = drain_fire ? CLS_FLUSH : head_cls;
     o_bind.drain = drain_fire;
     o_bind.fill = !drain_fire && head_lookup && head_all;
@@ -342,7 +355,8 @@ module bnv_sched_lookahead
       .i_data (xfer_in),
       .o_valid(xfer_fifo_valid),
       .i_ready(i_xfer_ready && o_xfer_valid),
-      .o_data (o_xfer)
+      .o_data (o_xfer),
+      .o_held (xfer_held)
   );
 
   assign o_xfer_valid = xfer_fifo_valid;
@@ -383,7 +397,8 @@ module bnv_sched_lookahead
       .i_data (op_in),
       .o_valid(o_op_valid),
       .i_ready(i_op_ready),
-      .o_data (o_op)
+      .o_data (o_op),
+      .o_held (op_held)
   );
 
   // Report the grant
@@ -405,9 +420,18 @@ module bnv_sched_lookahead
 
   assign o_trace_valid = trace_valid_r;
   assign o_trace = trace_r;
-  assign o_issued = bind_fire;
+  // Count issued units a cycle late, off the bind path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_issued <= 1'b0;
+    end else begin
+      o_issued <= bind_fire;
+    end
+  end
 
-  assign o_idle = ring_empty && !lk_fifo_valid && !xfer_fifo_valid && !o_op_valid && !flush_pend_r;
+  // Idle takes the queued transfer and operation, not the ones passing through,
+  // which a bind sends only from a ring that is not empty
+  assign o_idle = ring_empty && !lk_fifo_valid && !xfer_held && !op_held && !flush_pend_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :

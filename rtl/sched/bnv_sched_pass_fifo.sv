@@ -11,7 +11,8 @@ module bnv_sched_pass_fifo #(
     input  logic [WIDTH-1:0] i_data,
     output logic             o_valid,
     input  logic             i_ready,
-    output logic [WIDTH-1:0] o_data
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_held
 );
 
   logic held_valid;
@@ -41,6 +42,7 @@ module bnv_sched_pass_fifo #(
   );
 
   assign o_valid = held_valid || i_valid;
+  assign o_held  = held_valid;
   assign o_data  = held_valid ? held_data : i_data;
 
 `ifndef SYNTHESIS

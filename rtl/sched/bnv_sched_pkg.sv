@@ -11,6 +11,9 @@ package bnv_sched_pkg;
   localparam int unsigned RING_W = 7;
   localparam int unsigned UCNT_W = 9;
 
+  // SQ deletion epoch carried by each context
+  localparam int unsigned EPOCH_W = 4;
+
   // Data beats of a full unit
   localparam int unsigned UNIT_DATA_BEATS = 128;
   localparam int unsigned BEAT_IDX_W = 8;
@@ -44,14 +47,16 @@ package bnv_sched_pkg;
 
   // Unit as produced by the splitter
   typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [TAG_W-1:0]  tag;
-    logic [NS_W-1:0]   ns;
-    logic [GLBA_W-1:0] glba;
-    logic [NLB_W-1:0]  first_block;
-    logic              fua;
-    logic              deac;
-    unit_dp_t          dp;
+    logic [CTX_W-1:0]   ctx;
+    logic [TAG_W-1:0]   tag;
+    logic [QID_W-1:0]   sqid;
+    logic [EPOCH_W-1:0] epoch;
+    logic [NS_W-1:0]    ns;
+    logic [GLBA_W-1:0]  glba;
+    logic [NLB_W-1:0]   first_block;
+    logic               fua;
+    logic               deac;
+    unit_dp_t           dp;
   } unit_t;
 
   // Tracker fields of a unit, kept per slot
@@ -81,6 +86,7 @@ package bnv_sched_pkg;
     logic [SLOT_W-1:0]     slot;
     logic [GEN_W-1:0]      gen;
     logic [CTX_W-1:0]      ctx;
+    logic [TAG_W-1:0]      tag;
     cls_e                  cls;
     logic                  drain;
     logic                  fill;
@@ -110,6 +116,41 @@ package bnv_sched_pkg;
     logic [SLOT_W-1:0] slot;
     status_t           status;
   } slot_evt_t;
+
+  // Context word written at take
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [QID_W-1:0]   sqid;
+    logic [EPOCH_W-1:0] epoch;
+  } ctx_info_t;
+
+  // Units left when the split ended, and the status so far
+  typedef struct packed {
+    logic [UCNT_W-1:0] remaining;
+    status_t           status;
+  } ctx_end_t;
+
+  // Units finished since the split ended, and the status so far
+  typedef struct packed {
+    logic [UCNT_W-1:0] finished;
+    status_t           status;
+  } ctx_fin_t;
+
+  // Command end waiting for o_done
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [TAG_W-1:0] tag;
+    status_t          status;
+  } end_rec_t;
+
+  // Tell whether a context taken with this epoch was cancelled by an SQ deletion since
+  function automatic logic sq_moved(input logic [QID_W-1:0] sqid, input logic [EPOCH_W-1:0] epoch,
+                                    input logic [NUM_QUEUES-1:0][EPOCH_W-1:0] sq_epoch);
+    if (sqid >= QID_W'(NUM_QUEUES)) begin
+      return 1'b0;
+    end
+    return epoch != sq_epoch[sqid];
+  endfunction
 
   // Data beats of a unit
   function automatic logic [BEAT_IDX_W-1:0] data_beats(input logic [UNIT_CNT_W-1:0] nblocks,

@@ -115,13 +115,13 @@ module bnv_sched_rsp
 
     // Retirement
     output logic                o_fin_valid,
+    input  logic                i_fin_ready,
     output fin_t                o_fin,
     output logic                o_free_valid,
     output logic   [SLOT_W-1:0] o_free_slot,
     output logic                o_release_busy,
     output logic                o_trace_valid,
     output trace_t              o_trace,
-    input  logic   [ TAG_W-1:0] i_ctx_tag     [CTX_NUM],
     output logic                o_flush_done,
     output logic                o_stale_rsp,
     output logic                o_idle,
@@ -171,11 +171,12 @@ module bnv_sched_rsp
   slot_vec_t wr_req_r;
   logic [NUM_SLOTS-1:0][GEN_W-1:0] gen_r;
   logic [CTX_W-1:0] ctx_r[NUM_SLOTS];
-  cls_e cls_r[NUM_SLOTS];
+  cls_e [NUM_SLOTS-1:0] cls_r;
   logic [UNIT_CNT_W-1:0] nblocks_r[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] lbads4k_r;
   logic [NUM_SLOTS-1:0] meta8_r;
-  status_t status_r[NUM_SLOTS];
+  status_t retire_status;
+  logic [TAG_W-1:0] retire_tag;
 
   // Events this cycle
   slot_vec_t bind_hit;
@@ -223,12 +224,16 @@ module bnv_sched_rsp
   logic timeout_take;
   logic release_take;
 
-  logic src_valid[STATUS_SRC];
-  logic [SLOT_W-1:0] src_slot[STATUS_SRC];
-  status_t src_status[STATUS_SRC];
+  logic [STATUS_SRC-1:0] src_valid;
+  logic [STATUS_SRC-1:0][SLOT_W-1:0] src_slot;
+  status_t [STATUS_SRC-1:0] src_status;
 
+  slot_vec_t retire_ready;
   logic retire_found;
+  logic retire_take;
   logic [SLOT_W-1:0] retire_pick;
+  logic pick_found;
+  logic [SLOT_W-1:0] pick_next;
   logic retire_frees;
   logic retire_valid_r;
   logic retire_free_r;
@@ -542,19 +547,19 @@ module bnv_sched_rsp
   end
 
   // Record the first error of a unit
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (bind_hit[s]) begin
-        status_r[s] <= ST_SUCCESS;
-      end else if (status_r[s] == ST_SUCCESS) begin
-        for (int k = STATUS_SRC - 1; k >= 0; k--) begin
-          if (src_valid[k] && (src_slot[k] == SLOT_W'(s)) && (src_status[k] != ST_SUCCESS)) begin
-            status_r[s] <= src_status[k];
-          end
-        end
-      end
-    end
-  end
+  bnv_sched_slot_status #(
+      .SOURCES(STATUS_SRC)
+  ) u_status (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_bind_valid(i_bind_valid),
+      .i_bind_slot (i_bind.slot),
+      .i_src_valid (src_valid),
+      .i_src_slot  (src_slot),
+      .i_src_status(src_status),
+      .i_rd_slot   (retire_pick),
+      .o_rd_status (retire_status)
+  );
 
   // Pick a slot with fill work
   always_comb begin
@@ -598,23 +603,40 @@ module bnv_sched_rsp
   assign o_fenced = fenced_r;
   assign o_gen = gen_r;
 
-  // Pick a finished unit or a released fenced slot
+  // Pick a finished unit or a released fenced slot, to retire in the next cycle
+  // A slot stays ready until it is retired, because only the retire clears its
+  // readiness, so the registered pick is still valid one cycle later. The slot
+  // retiring now is left out of the next pick.
+  assign retire_ready = active_r & (~done_ctx_r | release_r) & ~w_trk_r & ~w_rsp_r & ~w_data_r &
+                        ~w_pi_r & ~w_sent_r & ~w_placed_r & ~w_dsm_r & ~w_land_r & ~fill_req_r &
+                        ~wr_req_r & ~retire_hit;
+
   always_comb begin
-    retire_found = 1'b0;
-    retire_pick  = '0;
+    pick_found = 1'b0;
+    pick_next  = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (active_r[s] && (!done_ctx_r[s] || release_r[s]) && !w_trk_r[s] && !w_rsp_r[s] &&
-          !w_data_r[s] && !w_pi_r[s] && !w_sent_r[s] && !w_placed_r[s] && !w_dsm_r[s] &&
-          !w_land_r[s] && !fill_req_r[s] && !wr_req_r[s]) begin
-        retire_found = 1'b1;
-        retire_pick  = SLOT_W'(s);
+      if (retire_ready[s]) begin
+        pick_found = 1'b1;
+        pick_next  = SLOT_W'(s);
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_found <= 1'b0;
+      retire_pick  <= '0;
+    end else if (!retire_found || retire_take) begin
+      retire_found <= pick_found;
+      retire_pick  <= pick_next;
+    end
+  end
+
+  // Retire only while the context side can take the unit
+  assign retire_take = retire_found && i_fin_ready;
   assign retire_frees = !fenced_r[retire_pick] || release_r[retire_pick];
-  assign retire_hit = hit(retire_found, retire_pick);
-  assign o_release_busy = retire_found && retire_frees;
+  assign retire_hit = hit(retire_take, retire_pick);
+  assign o_release_busy = retire_take && retire_frees;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -622,28 +644,42 @@ module bnv_sched_rsp
       retire_free_r  <= 1'b0;
       retire_drain_r <= 1'b0;
     end else begin
-      retire_valid_r <= retire_found;
-      retire_free_r  <= retire_found && retire_frees;
-      retire_drain_r <= retire_found && !done_ctx_r[retire_pick] && drain_r[retire_pick];
+      retire_valid_r <= retire_take;
+      retire_free_r  <= retire_take && retire_frees;
+      retire_drain_r <= retire_take && !done_ctx_r[retire_pick] && drain_r[retire_pick];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (retire_found) begin
+    if (retire_take) begin
       retire_slot_r <= retire_pick;
     end
   end
 
-  // Count the unit against its command in the cycle it is picked
+  // Keep each slot's tag for the release trace
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(TAG_W)
+  ) u_tag_ram (
+      .clk    (clk),
+      .i_we   (i_bind_valid),
+      .i_waddr(i_bind.slot),
+      .i_wdata(i_bind.tag),
+      .i_re   (retire_take),
+      .i_raddr(retire_pick),
+      .o_rdata(retire_tag)
+  );
+
+  // Count the unit against its command in the cycle it retires
   assign o_fin_valid = retire_found && !done_ctx_r[retire_pick] && !drain_r[retire_pick];
   assign o_fin.ctx = ctx_r[retire_pick];
-  assign o_fin.status = status_r[retire_pick];
+  assign o_fin.status = retire_status;
   assign o_free_valid = retire_free_r;
   assign o_free_slot = retire_slot_r;
   assign o_flush_done = retire_drain_r;
   assign o_trace_valid = retire_free_r;
   assign o_trace.release_evt = 1'b1;
-  assign o_trace.tag = drain_r[retire_slot_r] ? '0 : i_ctx_tag[ctx_r[retire_slot_r]];
+  assign o_trace.tag = drain_r[retire_slot_r] ? '0 : retire_tag;
   assign o_trace.slot = retire_slot_r;
 
   // Disarm the watchdog on every accepted response
@@ -693,9 +729,9 @@ module bnv_sched_rsp
       issued_r <= '0;
     end else begin
       in_use_r <= in_use_r + (SLOT_W + 1)'(i_bind_valid) -
-                  (SLOT_W + 1)'(retire_found && retire_frees);
+                  (SLOT_W + 1)'(retire_take && retire_frees);
       fenced_count_r <= fenced_count_r + (SLOT_W + 1)'(timeout_take) -
-                        (SLOT_W + 1)'(retire_found && fenced_r[retire_pick] &&
+                        (SLOT_W + 1)'(retire_take && fenced_r[retire_pick] &&
                                       release_r[retire_pick]);
       issued_r <= issued_r + 32'(i_issued);
     end
@@ -728,7 +764,8 @@ module bnv_sched_rsp
   // so it holds neither idle nor the buffer's idle
   assign kept = active_r & fenced_r & done_ctx_r;
   assign o_kept = kept;
-  assign o_idle = ((active_r & ~kept) == '0) && !retire_valid_r && !o_opb_valid && !o_dsm_req_valid;
+  assign o_idle = ((active_r & ~kept) == '0) && !retire_found && !retire_valid_r && !o_opb_valid &&
+                  !o_dsm_req_valid;
 
 `ifndef SYNTHESIS
   a_bind_free :
@@ -741,6 +778,9 @@ module bnv_sched_rsp
   assert property (@(posedge clk) disable iff (!rst_n) fenced_count_r <= in_use_r);
   a_free_active :
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> active_r[retire_pick]);
+  a_pick_still_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_found |-> retire_ready[retire_pick] || retire_hit[retire_pick]);
   a_free_after_sent :
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> !w_sent_r[retire_pick]);
   a_opb_no_loss :

@@ -1,5 +1,9 @@
 rtl/sched/bnv_sched_pkg.sv
 rtl/sched/bnv_sched_pass_fifo.sv
+rtl/sched/bnv_sched_ram_fifo.sv
+rtl/sched/bnv_sched_cam.sv
+rtl/sched/bnv_sched_slot_status.sv
+rtl/sched/bnv_sched_count.sv
 rtl/sched/bnv_sched_ctl.sv
 rtl/sched/bnv_sched_lookahead.sv
 rtl/sched/bnv_sched_trk.sv
