@@ -654,6 +654,49 @@ namespace entry written while commands wait.
      - The documents give the walker context width of this tree.
      - Review of the RAM table
 
+Review of the scheduler's context RAMs
+--------------------------------------
+
+Moving the scheduler's unit counts and statuses into RAM with a two-stage
+update, queueing command ends, and replacing the SQ compare with epochs was
+worked through before its RTL landed, with these cases: unit ends of one
+context in consecutive cycles, an Abort against a completion in the same
+cycle, an Abort of a context freed and taken again, takes in the cycles of
+an SQ deletion, and the end FIFO filling.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SC-1
+     - An Abort of a command that is not started applies in the cycle its
+       last unit enters the ring, and the next command is taken in that
+       cycle. The cancel status goes to the flops of the command being
+       split, which are loaded with the next command, so the command ends
+       with success while the Abort answers that it was aborted.
+     - high
+     - A cancel of the command being split in its last cycle goes into the
+       end word written in that cycle and into the end record when no unit
+       is left, ahead of the take.
+     - ``AbortSplitTest`` (Abort swept cycle by cycle over the split of an
+       eight-unit read that cannot start during it), the status mirror in
+       ``bnv_sched_ctl`` checked on every command end
+   * - SC-2
+     - A Verify ends without a slot and its end is queued behind another
+       end. An SQ deletion arrives before the end is presented. Marking
+       every context at the deletion would end it with 08h, while the
+       queued end keeps its own status.
+     - low
+     - An end queued for ``o_done`` is left alone by an Abort and by an SQ
+       deletion. The rule is stated in the scheduler's interface.
+     - ``SqDeleteTest``, which accepts either status for a command in
+       flight at the deletion
+
 Protocol models
 ---------------
 

@@ -40,16 +40,19 @@ Failing tests and missed targets
        exception path (+730.3 ps), register file (+559.3 ps), the two
        protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter
        (+103.7 ps, after its fetch return was registered to fix a -92.4 ps
-       path from ``i_fetch_beat_entry``). The
-       command table, DMA engine, scheduler and tracker did not finish in
-       45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
-       ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for
-       the tracker), and the walker was not run again (its two failing paths, -1,531.4 ps
+       path from ``i_fetch_beat_entry``), and the back-end scheduler
+       (+29.9 ps, 7.1 minutes at a load under 8, after its command
+       contexts moved into RAM).
+       The command table, DMA engine and tracker did not finish in
+       45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``
+       and ``bnv_dma_place``, and in the fine passes for the tracker), and
+       the walker was not run again (its two failing paths, -1,531.4 ps
        from the lane FIFO count to the context RAM address and -1,043.5 ps
        from the ``xfer_r`` lane decode, are restructured in the RTL but not
        timed again, because its own run stopped at the 30-minute limit
        under load), so the top is timed with those five as black boxes (+138.7
-       ps WC setup). The runs shared eight cores at load averages of 19 to
+       ps WC setup). That top run came before the scheduler's netlist, so
+       the scheduler was one of the black boxes. The runs shared eight cores at load averages of 19 to
        35, so their run times are not figures. Hold fails by 6.9 to 11.9
        ps at BC where a flop drives a macro pin directly, which the
        layout's hold repair after clock-tree synthesis fixes (``make pnr``
@@ -67,9 +70,10 @@ Not built yet
    * - ``make pnr`` on every unit and a gate-level test of the netlist
      - Fails. ``make pnr`` lays out the units of at most 40,000 cells whole
        and names the others. The SQ arbiter (165,426 cells), completion
-       engine (122,126), data buffer (108,907) and walker (333,865) are
-       past the limit, and the command table, DMA engine, scheduler and
-       tracker have no finished synthesis, so eight units wait for size
+       engine (122,126), data buffer (108,907), walker (333,865) and
+       back-end scheduler (164,504) are past the limit, and the command
+       table, DMA engine and tracker have no finished synthesis, so eight
+       units wait for size
        parameters, which are not built. Of the four units under the limit
        the exception path passes ``BNV_TOP=bnv_exc make pnr`` (every net
        routed, no DRC violation, setup +481.0 ps at WC and +581.0 ps at BC,

@@ -483,6 +483,75 @@ has been acknowledged. The completion engine's CQE and MSI-X writes enter the
 DMA engine's posted-write queue after those data writes have been issued, on
 the one host write ID.
 
+Scheduler command contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnv_sched_ctl`` keeps the command being split in flops: its unit count
+(one up for each unit into the ring, one down for each of its units that
+ends) and its first error. When the split ends with units still out, the
+count and status go into the end RAM, and later unit ends of that context
+are counted in RAM by ``bnv_sched_count``. Per context only one-bit flags
+stay in flops (live, started, error, cancelled, end queued, fin word
+written), each set or cleared at one or two indices a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Written
+     - Read
+   * - ``u_count.u_info_ram``
+     - 256 x 24: tag, SQID, SQ epoch
+     - when the command is taken
+     - by the counting pipeline, or by an Abort lookup in its first cycle
+   * - ``u_count.u_end_ram``
+     - 256 x 22: units left at the end of the split, status
+     - when the split ends with units left
+     - by the counting pipeline
+   * - ``u_count.u_fin_ram``
+     - 256 x 22: units ended since the split, status
+     - by the counting pipeline
+     - by the counting pipeline
+   * - ``u_count.u_end_fifo``
+     - 256 x 33: context, tag, final status
+     - when the last unit is counted
+     - when ``o_done`` takes the next end
+
+Unit ends from the slot side and from the ring head each wait in a
+two-entry FIFO. In each cycle the ends of the current context go to its
+flops, and one end of another context (or both, when they are for one
+context) goes to the RAMs. The pipeline reads the three words in its first
+cycle and writes the fin word in its second. A word written in one cycle is
+read again in the next through a bypass register, because the RAM returns
+the old word when a read meets a write. The fin word counts from zero and
+starts from the end word's status the first time it is written after a
+take, which a flag per context records, so no RAM is cleared at reset or
+at ``ctrl.clear``. The end FIFO holds one entry per live context and
+never fills, so counting never waits for ``o_done``. A command that ends
+with no unit left when its split ends goes through a two-entry FIFO of its
+own. ``o_done`` is loaded from the two FIFOs in turn, one end every two
+cycles as before.
+
+An Abort compares its tag with the 256 context tags in flops
+(``bnv_sched_cam``), which is the one search over all contexts. Tags are
+unique among live contexts. An SQ deletion compares nothing: each SQ has a
+4-bit epoch that a deletion advances, and a context records its SQ's epoch
+when it is taken. A context whose epoch is behind, and that is neither
+started nor cancelled, counts as cancelled by the deletion wherever the
+scheduler looks: at the splitter, at the ring head (a unit carries its
+SQID and epoch), at the end of its count and in an Abort lookup. Because
+started and cancelled never clear during a context's life and every bind
+checks the epoch, this gives the same result as marking every context at
+the deletion. An SQ is enabled again only after every command of it has
+completed, and a deletion of an SQ not enabled since its last one leaves
+the epoch alone, so an epoch cannot wrap onto a live context.
+
+``bnv_sched_rsp`` keeps the first error of each slot's unit in
+``bnv_sched_slot_status``, a packed array in flops with one write port per
+status source, and the tag of each slot's unit in a 128 x 12 RAM for the
+release trace.
+
 Completion engine state
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -289,8 +289,24 @@ netlists from ``make synth``.
      - 4 ``fakeregfile_128x64``
    * - ``u_be_sched.u_lookahead.u_ring_ram``
      - 1r1w
-     - 128 x 170
+     - 128 x 182
      - 3 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_ctl.u_count.u_end_fifo.u_ram``
+     - 1r1w
+     - 256 x 33
+     - 2 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_ctl.u_count.u_info_ram``
+     - 1r1w
+     - 256 x 24
+     - 2 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_ctl.u_count.u_end_ram``
+     - 1r1w
+     - 256 x 22
+     - 2 ``fakeregfile_128x64``
+   * - ``u_be_sched.u_ctl.u_count.u_fin_ram``
+     - 1r1w
+     - 256 x 22
+     - 2 ``fakeregfile_128x64``
    * - ``u_be_sched.u_rd_path.u_ctx_ram``
      - 1r1w
      - 128 x 91
@@ -499,7 +515,16 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on ``bnv_dma_place`` for 11 min
      - 1.4 to 26.9 (mean 21)
-   * - ``bnv_be_sched`` (protection engine as black boxes)
+   * - ``bnv_be_sched`` (contexts in RAM, protection engine as black boxes)
+     - 164,504
+     - 21,064
+     - 26,796
+     - 20 ``fakeregfile_128x64``
+     - +29.9 / 0
+     - -11.9 / -10.0
+     - 7.1 min, 0.70 GiB
+     - 4.6 to 7.3 (mean 5.7)
+   * - ``bnv_be_sched`` (contexts in flops, earlier tree)
      - no result
      -
      -
@@ -517,6 +542,18 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
+
+The scheduler's first row is a run of the scheduler alone
+(``BNV_SYNTH_BLOCKS=bnv_be_sched BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
+BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth``) after
+its command contexts moved into RAM, at a load that stayed under 8. Three
+runs before it, at loads up to 13, took 8.3 to 10.4 minutes each, and each
+of their timings found a failing path that was then fixed (see `Failing
+paths`_). A fourth run of the final RTL gave the same netlist and slacks in
+10.4 minutes at a load of up to 12.3, with ABC taking 8.9 minutes of it and
+the coarse passes before ABC under one. All 507 failing hold endpoints at
+BC and 268 at WC are 0-level paths from a flop or an input port to a macro
+pin, the accepted class.
 
 ``bnv_walker`` was not run again, because its RTL is being changed. Its row
 is from a flat run (without kept submodules) by an earlier single-unit
@@ -543,7 +580,7 @@ four reached 2.8 GB resident.
      - The coarse passes ended in under a minute. ABC had mapped
        ``bnv_dma_park`` and spent the last 11 minutes on ``bnv_dma_place``
        (51,836 gates). The read and write sides were not reached.
-   * - ``bnv_be_sched``
+   * - ``bnv_be_sched`` (earlier tree)
      - The coarse passes took 28 minutes. ABC mapped the two back-end paths
        and the scheduler's own module, and spent the last 6 minutes on
        ``bnv_sched_ctl`` (99,238 gates). The lookahead, tracker and response
@@ -569,7 +606,7 @@ arrays with hundreds of ports:
        and ``aborted_r``, 4,096 flops each, with three indexed writes and a
        4,096-way read. In the namespace table ``nsze_r`` 32 x 40 (98 read,
        49 write) and ``base_r`` 32 x 36 (97 read, 49 write).
-   * - ``bnv_be_sched``
+   * - ``bnv_be_sched`` (earlier tree)
      - In ``bnv_sched_ctl`` ``status_r`` 256 x 13 (386 read, 384 write),
        ``count_r`` 256 x 9 (385 read, 512 write, one increment and two
        decrements a cycle by context number), ``sqid_r`` 256 x 8 (384 read,
@@ -745,10 +782,13 @@ were made on an earlier tree or without kept submodules.
      - 103,003 (earlier run)
      - The unit finished in 22.6 minutes, with 145,742 cells in its own
        module. With the registered fetch return the whole run finished in 13.5 minutes
-   * - ``bnv_be_sched`` (kept ``bnv_sched_ctl``)
+   * - ``bnv_be_sched`` (earlier, kept ``bnv_sched_ctl``, contexts in flops)
      - 99,238
      - Still in ABC after 6 minutes, at the limit, after 28 minutes of
        coarse passes
+   * - ``bnv_be_sched`` (contexts in RAM, nine parts kept)
+     - 36,806 cells in ``bnv_sched_slot_status``, the largest part
+     - The unit finished in 7.1 minutes
    * - ``bnv_host_dma`` (kept ``bnv_dma_place``)
      - 51,836
      - Still in ABC after 11 minutes, at the limit
@@ -784,6 +824,17 @@ arrays (all lanes, rows or entries together), from ``structures.txt``:
        4,096 flops each, the queue information RAM (``u_info``, in flops)
        3,096, base address low bits (``u_base_lo``) 2,580, ``busy_r``
        1,664, the two SQE output registers 520 each
+   * - ``bnv_be_sched``
+     - ``bnv_sched_rsp`` 46,741 cells of its own (128 slots of wait flags,
+       slot fields and three 128-way picks), ``bnv_sched_slot_status``
+       36,806 (the first error of each slot, one write port per status
+       source), ``bnv_sched_ctl`` 30,314 (context flags, per-SQ epochs and
+       statuses, the splitter), ``bnv_sched_cam`` 15,604, the lookahead
+       10,048, the read path 9,828, ``bnv_sched_count`` 8,245, the write
+       path 6,267, the tracker port 547. Context tags in the Abort match
+       (``u_cam.tag_r``) 3,072 flops, per-SQ deletion statuses 1,677, slot
+       statuses 1,664, slot tags (``u_tag_ram``, below the macro size)
+       1,536
    * - ``bnv_exc``
      - ``bnv_exc_errlog`` 10,269 cells (its record array 1,856 flops),
        ``bnv_exc_wdog`` 1,971 cells, the rest 1,259 cells
@@ -967,11 +1018,13 @@ clocks, see `Constraints`_.
        ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
        slack and no failing setup endpoint. Its worst path now runs from
        ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
+   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``,
+       ``bnv_be_sched``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,
        ``u_wdog.u_start_ram``, ``u_block_ram``, the arbiter's
-       ``u_base_hi`` from ``i_cfg_wr``), 0 levels
+       ``u_base_hi`` from ``i_cfg_wr``, the scheduler's ring RAM from
+       ``u_ctl.o_unit`` and its context RAMs from ``i_disp``), 0 levels
      - -8.6 to -11.9 hold at BC
      - Not an RTL path. The macro views ask for 50 ps of hold, more than a
        flop's clock-to-output at BC (48 ps) less the 10 ps of hold
@@ -999,6 +1052,41 @@ clocks, see `Constraints`_.
        registered, masked by the lanes' valid bits, so the pushes into the
        lane FIFOs start from flops. ``test_walk.py`` and the top-level SGL
        tests pass with both changes.
+   * - ``bnv_be_sched``
+     - ``u_rsp.w_trk_r`` through the 128-way retire pick, ``o_release_busy``,
+       the lookahead's bind and ``o_issued`` to the 32-bit ``issued_r``
+       adder, and through the bind to every slot field and the context
+       error flags, 28 to 44 levels
+     - -428.1 setup (6,559 endpoints)
+     - Fixed in the RTL. The retire pick is registered and the slot
+       retires in the next cycle. Only the retire clears a slot's
+       readiness, so the pick is still valid then, and the slot retiring
+       now is left out of the next pick. The issued-unit pulse is
+       registered before the counter.
+   * - ``bnv_be_sched``
+     - ``i_be_rsp`` through the generation match to the per-slot first
+       error (``u_rsp.u_status.status_r``), 30 levels
+     - -257.3 setup (1,662 endpoints)
+     - Fixed in the RTL. The ten status sources are registered before the
+       per-slot write. A slot retires at least two cycles after its last
+       event, so the status is in place when it is read.
+   * - ``bnv_be_sched``
+     - ``i_trk_rsp_valid`` through the lookahead's pass-through FIFOs to
+       ``o_idle``, 18 levels, input to output
+     - -23.6 setup (1 endpoint)
+     - Fixed in the RTL. Idle looks at the queued entries of those FIFOs,
+       because an entry passing through comes from a bind, which needs a
+       ring that is not empty.
+   * - ``bnv_be_sched``
+     - ``i_trk_rsp`` (the lookup answer's unit number) through the compare
+       with the ring head, the bind and ``o_alloc_ready``, and on to every
+       slot field, 17 to 25 levels
+     - -114.3 setup (6,140 endpoints)
+     - Fixed in the RTL. A lookup answer is used from the cycle after it
+       arrives. The idle 4 KiB read takes 137 cycles in the controller
+       with it (136 before), and the last two runs have +29.9 ps of WC
+       setup slack with no failing endpoint. Its worst path runs from the ring
+       RAM's read clock through the bind to ``u_rsp.in_use_r``, 31 levels.
 
 High-fanout nets are not buffered before placement, so the slack of a path
 through one (a RAM address to 160 macros, for example) improves once the
@@ -1182,7 +1270,7 @@ Not laid out
 ~~~~~~~~~~~~
 
 These units are not laid out. Each one makes ``make pnr`` fail, by name,
-until it has size parameters or, for the last four, a finished synthesis.
+until it has size parameters or, for the last three, a finished synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1202,8 +1290,10 @@ until it has size parameters or, for the last four, a finished synthesis.
    * - ``bnv_data_buf``
      - 108,907
      - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_cmd_table``, ``bnv_be_sched``, ``bnv_host_dma``,
-       ``bnv_alloc_tracker``
+   * - ``bnv_be_sched``
+     - 164,504
+     - Past 40,000 cells, excluded in ``syn/config.mk``
+   * - ``bnv_cmd_table``, ``bnv_host_dma``, ``bnv_alloc_tracker``
      - not known
      - Synthesis does not finish in 45 minutes (see the synthesis results), so the
        layout flow would not get past its first step. Excluded in

@@ -466,11 +466,15 @@ cancelled. The command table drives the cancel port.
      - A command taken for an SQ whose bit is clear is cancelled with 08h
 
 A request is registered in its first cycle, where it is also compared with
-the command on ``disp``. In the second cycle the registered match against
-every live context is applied. A context that matches, is not started and
-has not been cancelled before gets its error flag set and its status
-replaced by the request's status. A context whose command end is already
-presented on ``o_done`` is left alone and counts as absent. The cancel mask
+the command on ``disp``. In the second cycle it is applied to the live
+contexts that it matches: the one context with the tag, or every context of
+the SQ taken before the request was registered. A context that matches, is
+not started and has not been cancelled before gets its error flag set and
+its status replaced by the request's status. A context whose command end is
+already queued for ``o_done`` is left alone and counts as absent. An end is
+queued in the cycle after its last unit is counted, which can be a few
+cycles before it is presented, so an Abort or an SQ deletion that arrives in
+that window finds the command ended with its own status. The cancel mask
 is ORed into the error flags that the lookahead reads in the same cycle, so
 a unit of the command cannot be bound in the cycle the cancel is applied.
 The units of a cancelled command still in the ring are dropped as they reach
@@ -482,6 +486,11 @@ A request by tag that finds the command on ``disp`` but not yet taken answers
 context already cancelled. ``CANCEL_STARTED`` is answered for a started
 command and for one that was cancelled before. A request by SQ gets no
 answer. Commands of the SQ taken after it are caught by ``i_sq_enabled``.
+A request by SQ for an SQ whose ``i_sq_enabled`` bit has not been high since
+the previous request for it changes nothing, because every command of the SQ
+taken since then was cancelled when it was taken. Its status is then not
+taken either, so every command cancelled by an SQ deletion ends with the
+status of the first request that reached it.
 
 Ordering
 --------

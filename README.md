@@ -133,11 +133,11 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 132 cycles | `make test`, `ReadWriteTest` |
-| Idle 4 KiB write, in-controller | at most 200 cycles | 78 cycles | `make test`, `ReadWriteTest` |
-| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 557 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,453 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 415 cycles (met) | `make test`, `LoadedReadTest` |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 137 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 82 cycles | `make test`, `ReadWriteTest` |
+| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 561 cycles | `make test`, `DsmTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,458 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 417 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
@@ -157,10 +157,11 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
 layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
-exception path, register file and both protection-engine sides have timed
-netlists with positive setup slack at the slow corner. The completion
-engine and the walker were changed after their last timing, and the command
-table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
+exception path, register file, both protection-engine sides and the
+back-end scheduler have timed netlists with positive setup slack at the
+slow corner. The completion engine and the walker were changed after their
+last timing, and the command table, DMA engine and tracker do not finish
+synthesis yet. Of the units
 small enough to be laid out whole, the exception path passes `make pnr`
 (every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
 BC), and the register file and the two protection-engine sides stop in the
