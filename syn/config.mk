@@ -14,8 +14,8 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # after synthesis. The excluded units are named and fail without a run until
 # they have size parameters. In make synth bnv_sq_arb has 165,426 cells,
 # bnv_cpl_engine 60,215, bnv_data_buf 108,907, bnv_walker 379,071,
-# bnv_host_dma 175,944 and bnv_cmd_table 74,347 (doc/synthesis.rst gives the
-# figures of every unit).
+# bnv_host_dma 175,944, bnv_be_sched 164,504 and bnv_cmd_table 74,347
+# (doc/synthesis.rst gives the figures of every unit).
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
   bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
 BNV_PNR_EXCLUDED = bnv_sq_arb bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table \
@@ -36,7 +36,8 @@ BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
 BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr
 BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
-  bnv_be_rd_path bnv_be_wr_path
+  bnv_be_rd_path bnv_be_wr_path bnv_sched_cam bnv_sched_slot_status \
+  bnv_sched_count
 BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
   bnv_trk_dram
 BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw

@@ -231,6 +231,7 @@ ERRORS_ORDER = [
     "AbortIdleTest",
     "AbortHeldTest",
     "AbortRaceTest",
+    "AbortSplitTest",
     "SqDeleteTest",
     "DoorbellResetTest",
     "PiMatrixTest",
