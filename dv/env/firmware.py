@@ -190,23 +190,34 @@ class FirmwareModel:
 
     async def _serve(self):
         while self.serving:
-            if not int(self.dut.fw_irq.value):
-                await First(RisingEdge(self.dut.fw_irq), ClockCycles(self.clock, 256))
-            status = await self.read(R.IRQ_STATUS)
-            if status & (R.IRQ_ADMIN_SQE | R.IRQ_ENABLE_CHANGED | R.IRQ_SHUTDOWN):
-                await self.write(R.IRQ_STATUS, status & 0x7)
-            if status & R.IRQ_ENABLE_CHANGED:
-                await self._enable_changed()
-            # With batch_deletes, Delete I/O SQ commands that follow each other are held back and
-            # their ENABLE bits cleared together once the mailbox has no further command
-            deferred = []
-            while True:
-                count = (await self.read(R.MBOX_SQ_COUNT)) & 0xFF
-                for _ in range(count):
-                    deferred = await self._admin_command(deferred)
-                if not count or not self.batch_deletes:
-                    break
-            await self._finish_deletions(deferred)
+            try:
+                await self._serve_once()
+            except Exception:
+                # A transfer cut by a hard reset gets no answer. Give up the command in service, as
+                # firmware would, and serve again once the reset has ended
+                if int(self.dut.rst_n.value):
+                    raise
+                self.log.info("firmware: mailbox service cut by a hard reset")
+                await RisingEdge(self.dut.rst_n)
+
+    async def _serve_once(self):
+        if not int(self.dut.fw_irq.value):
+            await First(RisingEdge(self.dut.fw_irq), ClockCycles(self.clock, 256))
+        status = await self.read(R.IRQ_STATUS)
+        if status & (R.IRQ_ADMIN_SQE | R.IRQ_ENABLE_CHANGED | R.IRQ_SHUTDOWN):
+            await self.write(R.IRQ_STATUS, status & 0x7)
+        if status & R.IRQ_ENABLE_CHANGED:
+            await self._enable_changed()
+        # With batch_deletes, Delete I/O SQ commands that follow each other are held back and
+        # their ENABLE bits cleared together once the mailbox has no further command
+        deferred = []
+        while True:
+            count = (await self.read(R.MBOX_SQ_COUNT)) & 0xFF
+            for _ in range(count):
+                deferred = await self._admin_command(deferred)
+            if not count or not self.batch_deletes:
+                break
+        await self._finish_deletions(deferred)
 
     async def _enable_changed(self):
         state = await self.read(R.FW_STATUS)

@@ -766,9 +766,6 @@ class AbortResetTest(HazardTest):
         self.info("hard reset with the partner models")
         self.sb.drop_outstanding()
         self.p.ftl.hold(False)
-
-        # Stop the mailbox service first, because a firmware read cut by the reset fails its task
-        self.fw.stop()
         ready_high = await self.hard_reset()
         self.check(not ready_high, f"ready asserted while rst_n was low: {sorted(ready_high)}")
         self.host.forget_queues()
