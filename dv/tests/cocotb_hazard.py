@@ -769,7 +769,6 @@ class AbortResetTest(HazardTest):
         ready_high = await self.hard_reset()
         self.check(not ready_high, f"ready asserted while rst_n was low: {sorted(ready_high)}")
         self.host.forget_queues()
-        self.fw.stop()
         self.model.deleting.clear()
         self.next_cid = {}
         await self.bring_up(queues=queues, depth=2048, reload=True)
