@@ -63,7 +63,8 @@ Allocation tracker ordering
 ---------------------------
 
 ``formal/bnv_trk_order_fv.sv`` drives ``bnv_trk_pipe`` (issue, both compare
-stages, the table stage and the table) with ``ENTRIES = 4``, the unit queue
+stages, the table stage and the table) with ``ENTRIES = 4``, which is one
+table group of four entries, the unit queue
 at its product depth of eight entries and the full 36-bit block index. The back-end queue and the bitmap stage are free
 ``ready`` inputs, and unit operations, DSM inserts, ``RELOAD`` and firmware
 ``FLUSH`` arrive in any cycle. A unit operation covers one to eight blocks
@@ -119,12 +120,15 @@ with the macro ``FV_GROUP``.
        table stage works on a valid entry that is not young.
      - ``a_insert_owns_entry``, ``a_t_mark_current``, ``a_step_entry_old``
    * - ``ranges``
-     - Every entry is a nonempty range that ends at or below block 2^36. The
-       search holds the largest end over the bits searched so far, and a
-       finished search names a containing entry with that end. A live step
+     - Every entry is a nonempty range that ends at or below block 2^36.
+       Each table group holds the largest end of its containing entries
+       over the bits searched so far, the four-group step holds the largest
+       of its groups, and a finished search holds the largest end of all,
+       which a containing entry has. A live step
        at the table stage clears a nonempty piece of its entry and leaves a
        nonempty part or retires the entry.
-     - ``a_entry_nonempty``, ``a_max_search``, ``a_max_found``,
+     - ``a_entry_nonempty``, ``a_max_groups``, ``a_max_quads``,
+       ``a_max_found``,
        ``a_step_leaves_part``
    * - ``written``
      - While ``b`` is written, no valid entry holds ``b`` except a young one
@@ -288,7 +292,10 @@ with ``trk_order written`` alone at 259 s, well inside its limit.
 After the unit queue went from four to eight entries, the seven
 ``trk_order`` tasks were run again on their own with ``sby`` at a load
 average of about 24, and all passed, taking 8, 18, 54, 19, 124, 5 and 36 s
-of process time in the order of the table.
+of process time in the order of the table. After the table was split into
+groups with the new search for the largest end, the seven tasks were run
+again on their own with ``sby``, one at a time at a load average of 6 to 10,
+and all passed in 4, 11, 10, 18, 24, 3 and 18 s of wall time.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no

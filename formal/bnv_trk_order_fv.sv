@@ -198,8 +198,8 @@ module bnv_trk_order_fv
   logic [  KEY_W-1:0] clear_end;
 
   assign step_entry = u_pipe.t_op_r.entry[ENTRY_W-1:0];
-  assign entry_lo   = KEY_W'(u_pipe.u_table.start_r[step_entry]);
-  assign entry_hi   = KEY_W'(u_pipe.u_table.end_r[step_entry]);
+  assign entry_lo   = KEY_W'(u_pipe.u_table.entry_start[step_entry]);
+  assign entry_hi   = KEY_W'(u_pipe.u_table.entry_end[step_entry]);
 
   always_comb begin
     case (cop.level)
@@ -227,9 +227,9 @@ module bnv_trk_order_fv
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      entry_holds_block[k] = u_pipe.u_table.valid_r[k] &&
-          (i_block >= u_pipe.u_table.start_r[k]) &&
-          (KEY_W'(i_block) < KEY_W'(u_pipe.u_table.end_r[k]));
+      entry_holds_block[k] = u_pipe.u_table.entry_valid[k] &&
+          (i_block >= u_pipe.u_table.entry_start[k]) &&
+          (KEY_W'(i_block) < KEY_W'(u_pipe.u_table.entry_end[k]));
     end
   end
 
@@ -238,7 +238,7 @@ module bnv_trk_order_fv
   logic written_outside;
 
   assign no_undo = !(step_pass && written_r && step_covers);
-  assign step_inside = !step_pass || (u_pipe.u_table.valid_r[step_entry] &&
+  assign step_inside = !step_pass || (u_pipe.u_table.entry_valid[step_entry] &&
                                       (clear_first >= entry_lo) && (clear_end <= entry_hi) &&
                                       (clear_first < clear_end));
   assign written_outside = !written_r || ((entry_holds_block & ~young) == '0);
@@ -275,12 +275,12 @@ module bnv_trk_order_fv
   assign c1_valid = u_pipe.c1_valid_r;
   assign c2_valid = u_pipe.c2_valid_r;
   assign t_valid = u_pipe.t_valid_r;
-  assign table_valid = u_pipe.u_table.valid_r;
+  assign table_valid = u_pipe.u_table.entry_valid;
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      table_start[k] = u_pipe.u_table.start_r[k];
-      table_end[k]   = u_pipe.u_table.end_r[k];
+      table_start[k] = u_pipe.u_table.entry_start[k];
+      table_end[k]   = u_pipe.u_table.entry_end[k];
     end
   end
 
@@ -403,23 +403,44 @@ module bnv_trk_order_fv
   assign step_first = KEY_W'({t_step.line, t_step.lo}) << (8 * t_step.level);
   assign step_end = (KEY_W'({t_step.line, 8'b0}) + KEY_W'(t_step.hi)) << (8 * t_step.level);
 
-  // Largest end among the containing entries, over the bits searched so far
-  logic [  END_W-1:0] max_mask;
-  logic [  END_W-1:0] max_part;
+  // Largest end among the containing entries of each table group, over the bits searched so far
+  localparam int unsigned GROUPS = (ENTRIES >= 64) ? 16 : 1;
+  localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
+  localparam int unsigned QUADS = (GROUPS + 3) / 4;
+
+  logic [END_W-1:0] max_mask;
+  logic [GROUPS-1:0][END_W-1:0] max_part;
+  logic [QUADS-1:0][END_W-1:0] max_quad;
+  logic [END_W-1:0] max_all;
   logic [ENTRIES-1:0] max_cand;
+  logic max_named;
 
   always_comb begin
     logic [5:0] searched;
-    searched = (u_pipe.u_table.max_done_r ? 6'(END_W) : 6'(u_pipe.u_table.max_cnt_r) * 6'd4);
+    searched = u_pipe.u_table.max_run_r ? 6'(u_pipe.u_table.max_count_r) * 6'(MAX_BITS) : 6'(END_W);
     max_mask = (searched >= 6'(END_W)) ? '1 : ~(END_W'('1) >> searched);
     max_part = '0;
+    max_all = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      if (t_contain[k] && ((table_end[k] & max_mask) > max_part)) begin
-        max_part = table_end[k] & max_mask;
+      if (t_contain[k] && ((table_end[k] & max_mask) > max_part[k/GROUP_SIZE])) begin
+        max_part[k/GROUP_SIZE] = table_end[k] & max_mask;
+      end
+      if (t_contain[k] && (table_end[k] > max_all)) begin
+        max_all = table_end[k];
       end
     end
+    max_quad = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (max_part[g] > max_quad[g/4]) begin
+        max_quad[g/4] = max_part[g];
+      end
+    end
+    max_named = 1'b0;
     for (int k = 0; k < ENTRIES; k++) begin
-      max_cand[k] = t_contain[k] && ((table_end[k] & max_mask) == max_part);
+      max_cand[k] = t_contain[k] && ((table_end[k] & max_mask) == max_part[k/GROUP_SIZE]);
+      if (t_contain[k] && (table_end[k] == u_pipe.u_table.max_end_r)) begin
+        max_named = 1'b1;
+      end
     end
   end
 
@@ -443,7 +464,7 @@ module bnv_trk_order_fv
   logic ranges_found;
   logic ranges_step;
 
-  assign max_busy = u_pipe.u_table.max_active_r || u_pipe.u_table.max_done_r;
+  assign max_busy = u_pipe.u_table.max_busy;
   assign t_mark = t_valid && (t_op.kind == POP_MARK);
   assign t_live_step = t_valid && (t_op.kind == POP_STEP) && t_step.live;
 
@@ -458,18 +479,17 @@ module bnv_trk_order_fv
   // Every operation that may take an entry has a free one reserved
   assign flow_reserved = ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs;
 
-  // The search for the largest end runs only under a splitting write
-  assign flow_search = !(u_pipe.u_table.max_active_r && u_pipe.u_table.max_done_r) &&
-      (!max_busy || (t_mark && u_pipe.u_table.t_contain_any_r)) &&
-      (!u_pipe.u_table.max_active_r ||
-       (u_pipe.u_table.max_cnt_r < 4'(u_pipe.u_table.MAX_CYCLES)));
+  // The search for the largest end runs only under a splitting write, one phase at a time
+  assign flow_search = ((3'(u_pipe.u_table.max_run_r) + 3'(u_pipe.u_table.max_quad_r) +
+                         3'(u_pipe.u_table.max_final_r) + 3'(u_pipe.u_table.max_done_r)) <= 3'd1) &&
+      (!max_busy || (t_mark && u_pipe.u_table.t_contain_any_r));
 
   // A write at compare stage 2 holds the compare of the table as it stands
   assign compare_mark = !(c2_valid && (c2_op.kind == POP_MARK)) ||
-      ((u_pipe.u_table.c2_valid_r == table_valid) &&
+      ((u_pipe.u_table.c2_valid == table_valid) &&
        (((u_pipe.u_table.c2_overlap ^ c2_found) & table_ok) == '0) &&
-       (((u_pipe.u_table.c2_lt_r ^ c2_below) & c2_found & table_ok) == '0) &&
-       (((u_pipe.u_table.c2_gt_r ^ c2_beyond) & c2_found & table_ok) == '0));
+       (((u_pipe.u_table.c2_lt ^ c2_below) & c2_found & table_ok) == '0) &&
+       (((u_pipe.u_table.c2_gt ^ c2_beyond) & c2_found & table_ok) == '0));
 
   // A step at compare stage 2 holds its entry as it stands
   assign compare_step = !(c2_valid && (c2_op.kind == POP_STEP)) ||
@@ -489,10 +509,10 @@ module bnv_trk_order_fv
 
   // A write at the table stage holds its classes against every entry but the young ones
   assign stage_mark = !t_mark ||
-      ((((u_pipe.u_table.t_set_end_r ^ (t_found & t_below)) & table_ok) == '0) &&
-       (((u_pipe.u_table.t_set_start_r ^ (t_found & ~t_below & t_beyond)) & table_ok) == '0) &&
-       (((u_pipe.u_table.t_kill_r ^ (t_found & ~t_below & ~t_beyond)) & table_ok) == '0) &&
-       (((u_pipe.u_table.t_contain_r ^ t_contain) & table_ok) == '0) &&
+      ((((u_pipe.u_table.t_set_end ^ (t_found & t_below)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_set_start ^ (t_found & ~t_below & t_beyond)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_kill ^ (t_found & ~t_below & ~t_beyond)) & table_ok) == '0) &&
+       (((u_pipe.u_table.t_contain ^ t_contain) & table_ok) == '0) &&
        ((table_ok != '1) ||
         ((u_pipe.u_table.t_overlap_any_r == (t_found != '0)) &&
          (u_pipe.u_table.t_contain_any_r == (t_contain != '0)))));
@@ -500,11 +520,13 @@ module bnv_trk_order_fv
   // A live step at the table stage works on an old entry
   assign stage_step = !t_live_step || (table_valid[step_entry] && !young[step_entry]);
 
-  // The search holds the largest end over the bits searched so far, and a finished search
-  // names a containing entry with that end
+  // Each group holds the largest end of its containing entries over the bits searched so far,
+  // and a finished search holds the largest end of all, which a containing entry has
   assign ranges_search = !max_busy ||
-      ((u_pipe.u_table.max_end_r == max_part) && (u_pipe.u_table.max_cand_r == max_cand));
-  assign ranges_found = !u_pipe.u_table.max_done_r || ((max_cand & t_contain) != '0);
+      ((u_pipe.u_table.g_max_end == max_part) && (u_pipe.u_table.max_cand == max_cand) &&
+       (!u_pipe.u_table.max_final_r || (u_pipe.u_table.quad_end_r == max_quad)));
+  assign ranges_found = !u_pipe.u_table.max_done_r ||
+      ((u_pipe.u_table.max_end_r == max_all) && max_named);
 
   // A live step at the table stage cuts a piece of its entry
   assign ranges_step = !t_live_step ||

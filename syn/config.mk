@@ -37,7 +37,7 @@ BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
   bnv_be_rd_path bnv_be_wr_path
 BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
-  bnv_trk_dram
+  bnv_trk_dram bnv_trk_group bnv_trk_table bnv_trk_lines bnv_trk_park bnv_trk_fmt
 BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw
 BNV_KEEP_bnv_exc = bnv_exc_errlog bnv_exc_wdog
 
@@ -66,6 +66,9 @@ ifeq ($(BNV_BOTTOM_UP),1)
 export SYNTH_BLACKBOXES = $(BNV_BLACKBOXES_$(BNV_TOP))
 endif
 export BNV_KEEP = $(BNV_KEEP_$(BNV_TOP))
+# Kept submodules whose instances are all alike share one module, mapped once
+BNV_SHARE_bnv_alloc_tracker = bnv_trk_group
+export BNV_SHARE = $(BNV_SHARE_$(BNV_TOP))
 export SYNTH_CANONICALIZE_TCL = $(BNV_ROOT)/syn/keep.tcl
 
 # Corners

@@ -41,6 +41,18 @@ operations in the two compare stages, except inserts, and they are issued
 again. A mark that lies inside one or more entries holds the table stage for
 ten cycles while the largest end among them is found.
 
+The entries sit in flops in 16 groups of 16, because every entry is compared
+with the operation in every cycle. Each group compares, classifies and writes
+its own entries, finds its lowest free entry, and finds the largest end among
+its own containing entries five bits a cycle (eight cycles). The table then
+takes the largest of four groups and, a cycle later, of the four results, so
+the search still takes ten cycles. Compare 1 places each edge of an entry
+against the unit by equality of its upper bits with those of the unit and of
+the unit's next 16-block step, which gives the same offsets as a subtraction.
+At most one of a mark commit, a step commit and an insert writes the table in
+a cycle, because an insert waits at compare 1 while a mark or a step is at the
+table stage, so all three share one write bus.
+
 The pending-deallocate table holds 256 entries of ``[start, end)`` global
 block indices. An insert takes the lowest free entry without a search, so
 entries may overlap. A mark trims every entry that contains it to its left
@@ -161,7 +173,9 @@ The 28 waiting entries are about 3,300 flops.
      - Holds a parked operation that is ready, and sends it to the read
        stage ahead of the decide stage.
    * - Read
-     - Reads every line the operation uses, one bank each, in one cycle.
+     - Reads every line the operation uses, one bank each, in one cycle. A
+       second entry behind it takes an operation that meets a fill on one of
+       its banks in the cycle it arrives.
    * - Update
      - Applies the path rule, sets or clears bits and builds the lookup
        answer. Level 3 is read and written here, in pipeline order.
@@ -169,6 +183,18 @@ The 28 waiting entries are about 3,300 flops.
      - Writes changed lines back to their banks and, for a mark, through to
        DRAM in the order level 0, 1, 2, 3, one line a cycle, then queues the
        answer.
+
+The decide stage takes an operation when the read stage will move, judged
+from the write stage and the write-back engine only. A fill writes its bank in
+the cycle it arrives unless the write stage writes a bank in that cycle, and a
+read that needs the bank of a fill waits in the read stage's second entry.
+
+The victim ways of an operation are chosen one cycle ahead, while it is in the
+compare stage or while it waits in the decide stage, from the lines that are
+still in flight after that cycle. The decide stage's own operation is the only
+one that can make a way unusable in between, so its lines are left out of the
+choice for the operation behind it. A way freed in that cycle is used a cycle
+later.
 
 The tags change only when the decide stage allocates. The compare stage
 therefore corrects its result for the lines that the decide stage allocates in

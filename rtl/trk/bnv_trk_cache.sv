@@ -121,7 +121,6 @@ module bnv_trk_cache
   logic [CACHE_LINES-1:0] tag_valid_r;
   logic [CACHE_LINES-1:0] tag_dirty_r;
   logic [CACHE_LINES-1:0] fill_out_r;
-  logic [CACHE_LINES-1:0][1:0] tag_level_r;
   logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] tag_line_r;
   logic [CACHE_SETS-1:0][WAY_W-1:0] victim_ptr_r;
 
@@ -145,6 +144,7 @@ module bnv_trk_cache
   logic lines_empty;
   logic answers_empty;
   logic [CACHE_LINES-1:0] busy_lines;
+  logic [CACHE_LINES-1:0] busy_next;
   logic [L3_LINES-1:0] busy_top;
   logic [CACHE_LINES-1:0] write_lines;
   logic top_we;
@@ -175,7 +175,6 @@ module bnv_trk_cache
   bnv_trk_probe u_probe (
       .i_op       (opq_head),
       .i_tag_valid(tag_valid_r),
-      .i_tag_level(tag_level_r),
       .i_tag_line (tag_line_r),
       .o_hit      (a_hit),
       .o_cline    (a_cline),
@@ -227,47 +226,116 @@ module bnv_trk_cache
   logic [2:0] b_wait_fill;
   logic [2:0] b_wait_held;
   logic b_hazard;
-  logic [2:0] victim_found;
-  logic [2:0][WAY_W-1:0] victim_way;
-  logic [2:0] victim_dirty;
+  logic [2:0] victim_found_r;
+  logic [2:0][WAY_W-1:0] victim_way_r;
+  logic [2:0] victim_dirty_r;
   logic [2:0][CLINE_W-1:0] victim_cline;
   logic [CACHE_LINES-1:0] no_evict;
+  logic [CACHE_LINES-1:0] no_evict_next;
 
   always_comb begin
     no_evict = busy_lines;
+    no_evict_next = busy_next;
     for (int l = 0; l < 3; l++) begin
       if (rp_valid_r && rp_use_r[l]) begin
         no_evict[rp_cline_r[l]] = 1'b1;
+        no_evict_next[rp_cline_r[l]] = 1'b1;
       end
     end
   end
 
-  bnv_trk_victim u_victim (
-      .i_op          (b_op_r),
-      .i_hit         (b_hit_r),
-      .i_cline       (b_cline_r),
-      .i_top_bit     (b_top_bit_r),
-      .i_top_busy    (busy_top[b_op_r.glba[35:32]]),
-      .i_tag_valid   (tag_valid_r),
-      .i_tag_dirty   (tag_dirty_r),
-      .i_victim_ptr  (victim_ptr_r),
-      .i_fill_out    (fill_out_r),
-      .i_held        (tail_valid_r),
-      .i_write_lines (write_lines),
-      .i_no_evict    (no_evict),
-      .o_use         (b_use),
-      .o_miss        (b_miss),
-      .o_wait_fill   (b_wait_fill),
-      .o_wait_held   (b_wait_held),
-      .o_hazard      (b_hazard),
-      .o_victim_found(victim_found),
-      .o_victim_way  (victim_way),
-      .o_victim_dirty(victim_dirty)
+  bnv_trk_hazard u_hazard (
+      .i_op         (b_op_r),
+      .i_hit        (b_hit_r),
+      .i_cline      (b_cline_r),
+      .i_top_bit    (b_top_bit_r),
+      .i_top_busy   (busy_top[b_op_r.glba[35:32]]),
+      .i_fill_out   (fill_out_r),
+      .i_held       (tail_valid_r),
+      .i_write_lines(write_lines),
+      .o_use        (b_use),
+      .o_miss       (b_miss),
+      .o_wait_fill  (b_wait_fill),
+      .o_wait_held  (b_wait_held),
+      .o_hazard     (b_hazard)
   );
+
+  // Victim ways are chosen a cycle ahead, for the operation that the decide stage holds next,
+  // from the lines still in flight after this cycle. A way can only become unusable through the
+  // decide stage's own operation, whose lines are spared when the next one loads, so the choice
+  // still holds in the decide cycle. Fills, releases and write-backs that end in between are seen
+  // a cycle late.
+  logic [2:0][SET_W-1:0] next_set;
+  logic [2:0][SET_W-1:0] held_set;
+  logic [5:0] spare_valid;
+  logic [5:0][CLINE_W-1:0] spare;
+  logic [2:0] next_found;
+  logic [2:0][WAY_W-1:0] next_way;
+  logic [2:0] next_dirty;
+  logic [2:0] held_found;
+  logic [2:0][WAY_W-1:0] held_way;
+  logic [2:0] held_dirty;
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
-      victim_cline[l] = {b_cline_r[l][CLINE_W-1-:SET_W], victim_way[l]};
+      next_set[l] = a_cline[l][CLINE_W-1-:SET_W];
+      held_set[l] = b_cline_r[l][CLINE_W-1-:SET_W];
+      spare_valid[l] = b_valid_r;
+      spare_valid[3+l] = b_valid_r;
+      spare[l] = b_cline_r[l];
+      spare[3+l] = victim_cline[l];
+    end
+  end
+
+  bnv_trk_victim u_victim_next (
+      .i_set        (next_set),
+      .i_tag_valid  (tag_valid_r),
+      .i_tag_dirty  (tag_dirty_r),
+      .i_victim_ptr (victim_ptr_r),
+      .i_fill_out   (fill_out_r),
+      .i_held       (tail_valid_r),
+      .i_no_evict   (no_evict_next),
+      .i_spare_valid(spare_valid),
+      .i_spare      (spare),
+      .o_found      (next_found),
+      .o_way        (next_way),
+      .o_dirty      (next_dirty)
+  );
+
+  bnv_trk_victim u_victim_held (
+      .i_set        (held_set),
+      .i_tag_valid  (tag_valid_r),
+      .i_tag_dirty  (tag_dirty_r),
+      .i_victim_ptr (victim_ptr_r),
+      .i_fill_out   (fill_out_r),
+      .i_held       (tail_valid_r),
+      .i_no_evict   (no_evict_next),
+      .i_spare_valid('0),
+      .i_spare      ('0),
+      .o_found      (held_found),
+      .o_way        (held_way),
+      .o_dirty      (held_dirty)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_found_r <= '0;
+      victim_way_r   <= '0;
+      victim_dirty_r <= '0;
+    end else if (b_load) begin
+      victim_found_r <= next_found;
+      victim_way_r   <= next_way;
+      victim_dirty_r <= next_dirty;
+    end else begin
+      victim_found_r <= held_found;
+      victim_way_r   <= held_way;
+      victim_dirty_r <= held_dirty;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      victim_cline[l] = {b_cline_r[l][CLINE_W-1-:SET_W], victim_way_r[l]};
     end
   end
 
@@ -305,6 +373,7 @@ module bnv_trk_cache
   logic wb_start;
   logic [1:0] wb_level;
   logic [2:0] dirty_victims;
+  logic wb_want;
   logic wb_grant;
   logic [CLINE_W-1:0] wb_cline;
   logic wb_bank_free;
@@ -364,7 +433,7 @@ module bnv_trk_cache
   // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
   assign alloc_zero = (b_op_r.kind == POP_MARK) && !b_top_bit_r;
   assign alloc_need = (b_miss != '0);
-  assign victims_ok = ((b_miss & ~victim_found) == '0) && ((b_miss & victim_dirty) == '0);
+  assign victims_ok = ((b_miss & ~victim_found_r) == '0) && ((b_miss & victim_dirty_r) == '0);
   assign lines_ok = alloc_zero ? (zq_valid_r == '0) : ((miss_count == 2'd0) || miss_room[miss_count-2'd1]);
   assign b_go = b_valid_r && !fw_op && !b_hazard;
 
@@ -380,7 +449,7 @@ module bnv_trk_cache
   assign opq_pop = b_load;
 
   // A dirty victim is written back first, lowest level first
-  assign dirty_victims = b_miss & victim_found & victim_dirty;
+  assign dirty_victims = b_miss & victim_found_r & victim_dirty_r;
   assign wb_level = dirty_victims[0] ? 2'd0 : (dirty_victims[1] ? 2'd1 : 2'd2);
   assign wb_start = b_go && (dirty_victims != '0) && !wb_busy;
 
@@ -443,7 +512,8 @@ module bnv_trk_cache
   // results are corrected for the lines it allocates in the same cycle.
   logic [2:0] load_hit;
   logic [2:0][CLINE_W-1:0] load_cline;
-  logic [11:0] top_sel;
+  logic top_bit_head;
+  logic top_bit_held;
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
@@ -458,10 +528,11 @@ module bnv_trk_cache
         end
       end
     end
-    top_sel = b_load ? opq_head.glba[35:24] : b_op_r.glba[35:24];
+    top_bit_head = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
+    top_bit_held = top_r[b_op_r.glba[35:32]][b_op_r.glba[31:24]];
   end
 
-  // Level 3 bit of the operation, one cycle old. A write of it in the cycle before is still in
+  // Level 3 bit of the operation, one cycle old, read for both operations that may be there next. A write of it in the cycle before is still in
   // the write stage and stops the decide stage through busy_top.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -481,7 +552,7 @@ module bnv_trk_cache
       b_line_r  <= a_line;
       b_addr_r  <= a_addr;
     end
-    b_top_bit_r <= top_r[top_sel[11:8]][top_sel[7:0]];
+    b_top_bit_r <= b_load ? top_bit_head : top_bit_held;
   end
 
   //--------------------------------------------------------------------------------------------
@@ -500,8 +571,8 @@ module bnv_trk_cache
   end
 
   assign r_take_rp = rp_valid_r && !rp_hazard && r_free;
-  assign rp_done   = r_take_rp;
-  assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
+  assign rp_done = r_take_rp;
+  assign rp_take = ready_valid && (!rp_valid_r || rp_done);
 
   //--------------------------------------------------------------------------------------------
   // Read, update and write stages
@@ -527,6 +598,7 @@ module bnv_trk_cache
       .i_op_use       (r_take_rp ? rp_use_r : b_use),
       .i_op_cline     (r_take_rp ? rp_cline_r : b_cline_r),
       .o_busy_lines   (busy_lines),
+      .o_busy_next    (busy_next),
       .o_busy_top     (busy_top),
       .o_write_lines  (write_lines),
       .o_empty        (lines_empty),
@@ -544,6 +616,7 @@ module bnv_trk_cache
       .i_fill_data    (fill_data),
       .i_wb_cline     (wb_cline),
       .o_wb_bank_free (wb_bank_free),
+      .i_wb_want      (wb_want),
       .i_wb_read      (wb_grant),
       .o_wb_rdata     (wb_rdata),
       .i_wb_wr_valid  (wb_wr_valid),
@@ -615,7 +688,23 @@ module bnv_trk_cache
     end
   end
 
-  // Tags, fills, parked lines and level 3
+  // Tags, fills, parked lines and level 3. A line of a set is only ever allocated and parked by
+  // the level that owns the set, so every line takes its tag from that one level.
+  logic [CACHE_LINES-1:0] alloc_line;
+  logic [CACHE_LINES-1:0] park_line;
+  logic [CACHE_LINES-1:0] unpark_line;
+
+  always_comb begin
+    for (int k = 0; k < CACHE_LINES; k++) begin
+      logic [1:0] level;
+      level = line_level(CLINE_W'(k));
+      alloc_line[k] = alloc_go && b_miss[level] && (victim_cline[level] == CLINE_W'(k));
+      park_line[k] = park_push && b_use[level] && (park_cline[level] == CLINE_W'(k));
+      unpark_line[k] = rp_done && rp_use_r[level] && (rp_cline_r[level] == CLINE_W'(k)) &&
+          (tail_r[k] == rp_slot_r);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid_r <= '0;
@@ -626,67 +715,82 @@ module bnv_trk_cache
       top_r <= '0;
       zq_valid_r <= '0;
     end else begin
-      // Fills land in the line banks, never in an operation
-      if (zq_take) begin
-        fill_out_r[zq_cline_r[zq_level]] <= 1'b0;
-        zq_valid_r[zq_level] <= 1'b0;
-      end
-      if (fill_take) begin
-        fill_out_r[fill_cline] <= 1'b0;
-      end
+      for (int k = 0; k < CACHE_LINES; k++) begin
+        // Fills land in the line banks, never in an operation
+        if ((zq_take && (zq_cline_r[zq_level] == CLINE_W'(k))) ||
+            (fill_take && (fill_cline == CLINE_W'(k)))) begin
+          fill_out_r[k] <= 1'b0;
+        end
 
-      // Allocate every missing line of the operation
-      if (alloc_go) begin
-        for (int l = 0; l < 3; l++) begin
-          if (b_miss[l]) begin
-            tag_valid_r[victim_cline[l]] <= 1'b1;
-            tag_dirty_r[victim_cline[l]] <= 1'b0;
-            tag_level_r[victim_cline[l]] <= 2'(l);
-            tag_line_r[victim_cline[l]] <= b_line_r[l];
-            fill_out_r[victim_cline[l]] <= 1'b1;
-            victim_ptr_r[victim_cline[l][CLINE_W-1-:SET_W]] <= victim_way[l] + 1'b1;
-            if (alloc_zero) begin
-              zq_valid_r[l] <= 1'b1;
-            end
+        // Allocate every missing line of the operation
+        if (alloc_line[k]) begin
+          tag_valid_r[k] <= 1'b1;
+          fill_out_r[k]  <= 1'b1;
+        end
+
+        // A replay that leaves drops its hold, then a new park takes the line
+        if (unpark_line[k]) begin
+          tail_valid_r[k] <= 1'b0;
+        end
+        if (park_line[k]) begin
+          tail_valid_r[k] <= 1'b1;
+        end
+
+        // Dirty after a walker clear, clean after an allocation, a write-through or a write-back
+        if (alloc_line[k]) begin
+          tag_dirty_r[k] <= 1'b0;
+        end
+        if (line_written && (line_cline == CLINE_W'(k))) begin
+          if (line_through) begin
+            tag_dirty_r[k] <= 1'b0;
+          end else if (line_dirty) begin
+            tag_dirty_r[k] <= 1'b1;
           end
         end
-      end
-
-      // A replay that leaves drops its hold, then a new park takes the lines
-      if (rp_done) begin
-        for (int l = 0; l < 3; l++) begin
-          if (rp_use_r[l] && (tail_r[rp_cline_r[l]] == rp_slot_r)) begin
-            tail_valid_r[rp_cline_r[l]] <= 1'b0;
-          end
-        end
-      end
-      if (park_push) begin
-        for (int l = 0; l < 3; l++) begin
-          if (b_use[l]) begin
-            tail_valid_r[park_cline[l]] <= 1'b1;
-            tail_r[park_cline[l]] <= park_slot;
-          end
+        if (wb_write_done && (wb_cline == CLINE_W'(k))) begin
+          tag_dirty_r[k] <= 1'b0;
         end
       end
 
-      // Write stage lines
-      if (line_written) begin
-        if (line_through) begin
-          tag_dirty_r[line_cline] <= 1'b0;
-        end else if (line_dirty) begin
-          tag_dirty_r[line_cline] <= 1'b1;
+      for (int set = 0; set < CACHE_SETS; set++) begin
+        logic [1:0] level;
+        level = line_level(CLINE_W'(set << WAY_W));
+        if (alloc_go && b_miss[level] &&
+            (victim_cline[level][CLINE_W-1-:SET_W] == SET_W'(set))) begin
+          victim_ptr_r[set] <= victim_way_r[level] + 1'b1;
         end
       end
-      if (wb_write_done) begin
-        tag_dirty_r[wb_cline] <= 1'b0;
+
+      for (int l = 0; l < 3; l++) begin
+        if (zq_take && (zq_level == 2'(l))) begin
+          zq_valid_r[l] <= 1'b0;
+        end
+        if (alloc_go && alloc_zero && b_miss[l]) begin
+          zq_valid_r[l] <= 1'b1;
+        end
       end
 
       // Level 3 changes in pipeline order at the update stage
-      if (top_we) begin
-        top_r[top_line] <= top_data;
+      for (int i = 0; i < L3_LINES; i++) begin
+        if (top_we && (top_line == 4'(i))) begin
+          top_r[i] <= top_data;
+        end
+        if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE) &&
+            (i_fill_id[3:0] == 4'(i))) begin
+          top_r[i] <= i_fill_err ? '0 : i_fill_data;
+        end
       end
-      if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE)) begin
-        top_r[i_fill_id[3:0]] <= i_fill_err ? '0 : i_fill_data;
+    end
+  end
+
+  // Tag lines and hold tails carry no control state
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < CACHE_LINES; k++) begin
+      if (alloc_line[k]) begin
+        tag_line_r[k] <= b_line_r[line_level(CLINE_W'(k))];
+      end
+      if (park_line[k]) begin
+        tail_r[k] <= park_slot;
       end
     end
   end
@@ -707,7 +811,7 @@ module bnv_trk_cache
     end else begin
       o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
       if (fill_take) begin
-        o_rd_err_addr <= line_addr(i_base, tag_level_r[fill_cline], tag_line_r[fill_cline]);
+        o_rd_err_addr <= line_addr(i_base, line_level(fill_cline), tag_line_r[fill_cline]);
       end else begin
         o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));
       end
@@ -730,10 +834,10 @@ module bnv_trk_cache
       .i_evict_cline  (victim_cline[wb_level]),
       .i_tag_valid    (tag_valid_r),
       .i_tag_dirty    (tag_dirty_r),
-      .i_tag_level    (tag_level_r),
       .i_tag_line     (tag_line_r),
       .o_cline        (wb_cline),
       .i_bank_free    (wb_bank_free),
+      .o_read_want    (wb_want),
       .o_read         (wb_grant),
       .i_rdata        (wb_rdata),
       .i_wr_free      (wr_free),
@@ -784,14 +888,66 @@ module bnv_trk_cache
                                            fill_out_r[victim_cline[1]] || tail_valid_r[victim_cline[1]],
                                            fill_out_r[victim_cline[0]] || tail_valid_r[victim_cline[0]]})
                                  == '0));
+  // A park holds every line it uses, and a parked operation not yet taken finds its lines held
+  logic [PARK_DEPTH-1:0] park_unheld;
+
+  always_comb begin
+    for (int i = 0; i < PARK_DEPTH; i++) begin
+      park_unheld[i] = 1'b0;
+      for (int l = 0; l < 3; l++) begin
+        if (u_park.valid_r[i] && !u_park.taken_r[i] && u_park.use_r[i][l] &&
+            !tail_valid_r[u_park.cline_r[i][l]]) begin
+          park_unheld[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_parked_held :
+  assert property (@(posedge clk) disable iff (!rst_n) park_unheld == '0);
+  for (genvar l = 0; l < 3; l++) begin : g_park_check
+    a_park_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     park_push && b_use[l] |=> tail_valid_r[$past(
+        park_cline[l]
+    )]);
+  end
+
+  // The victim chosen a cycle ahead is still free of every operation, and no dirtier than seen
+  for (genvar l = 0; l < 3; l++) begin : g_victim_check
+    a_victim_usable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     b_valid_r && b_miss[l] && victim_found_r[l] |->
+                     !fill_out_r[victim_cline[l]] && !tail_valid_r[victim_cline[l]] &&
+                     !no_evict[victim_cline[l]] &&
+                     (victim_dirty_r[l] || !tag_valid_r[victim_cline[l]] ||
+                      !tag_dirty_r[victim_cline[l]]));
+  end
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
+  // Every level allocates, parks and replays lines of its own sets only
+  for (genvar l = 0; l < 3; l++) begin : g_level_sets
+    a_alloc_level :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_go && b_miss[l] |-> line_level(
+        victim_cline[l]
+    ) == 2'(l));
+    a_park_level :
+    assert property (@(posedge clk) disable iff (!rst_n) park_push && b_use[l] |-> line_level(
+        park_cline[l]
+    ) == 2'(l));
+    a_replay_level :
+    assert property (@(posedge clk) disable iff (!rst_n) rp_valid_r && rp_use_r[l] |-> line_level(
+        rp_cline_r[l]
+    ) == 2'(l));
+  end
   // A line held by the decide stage is present and tagged with its own line
   a_decide_present :
   assert property (@(posedge clk) disable iff (!rst_n)
                    b_valid_r && b_hit_r[0] |-> tag_valid_r[b_cline_r[0]] &&
                                                (tag_line_r[b_cline_r[0]] == b_line_r[0]) &&
-                                               (tag_level_r[b_cline_r[0]] == 2'd0));
+                                               (line_level(
+      b_cline_r[0]
+  ) == 2'd0));
 `endif
 
 endmodule

@@ -24,12 +24,12 @@ module bnv_trk_flush
     // Tags
     input logic [CACHE_LINES-1:0]                 i_tag_valid,
     input logic [CACHE_LINES-1:0]                 i_tag_dirty,
-    input logic [CACHE_LINES-1:0][           1:0] i_tag_level,
     input logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
 
     // Bank read of the line being written back
     output logic [  CLINE_W-1:0] o_cline,
     input  logic                 i_bank_free,
+    output logic                 o_read_want,
     output logic                 o_read,
     input  logic [LINE_BITS-1:0] i_rdata,
 
@@ -80,9 +80,10 @@ module bnv_trk_flush
   assign scan_cline = scan_r[CLINE_W-1:0];
   assign scan_hit = (state_r == F_SCAN) && !scan_r[CLINE_W] && !o_wb_busy &&
       i_tag_valid[scan_cline] && i_tag_dirty[scan_cline];
-  assign o_read = o_wb_busy && !read_r && !data_r && i_bank_free;
+  assign o_read_want = o_wb_busy && !read_r && !data_r;
+  assign o_read = o_read_want && i_bank_free;
   assign o_wr_valid = data_r && i_wr_free;
-  assign o_wr_addr = line_addr(i_base, i_tag_level[o_cline], i_tag_line[o_cline]);
+  assign o_wr_addr = line_addr(i_base, line_level(o_cline), i_tag_line[o_cline]);
   assign o_wr_data = line_r;
   assign o_wr_done = o_wr_valid && i_wr_ready;
 

@@ -18,15 +18,16 @@ module bnv_trk_lines
 
     // Lines and level 3 lines that operations in flight use or write
     output logic [CACHE_LINES-1:0] o_busy_lines,
+    output logic [CACHE_LINES-1:0] o_busy_next,
     output logic [   L3_LINES-1:0] o_busy_top,
     output logic [CACHE_LINES-1:0] o_write_lines,
     output logic                   o_empty,
 
     // Level 3, written in pipeline order at the update stage
-    input  logic [L3_LINES-1:0][LINE_BITS-1:0] i_top,
-    output logic                               o_top_we,
-    output logic [         3:0]                o_top_line,
-    output logic [LINE_BITS-1:0]               o_top_data,
+    input  logic [ L3_LINES-1:0][LINE_BITS-1:0] i_top,
+    output logic                                o_top_we,
+    output logic [          3:0]                o_top_line,
+    output logic [LINE_BITS-1:0]                o_top_data,
 
     // Line written by the write stage, for its dirty flag
     output logic               o_line_written,
@@ -43,6 +44,7 @@ module bnv_trk_lines
     // Write-back reads and DRAM writes
     input  logic [    CLINE_W-1:0] i_wb_cline,
     output logic                   o_wb_bank_free,
+    input  logic                   i_wb_want,
     input  logic                   i_wb_read,
     output logic [  LINE_BITS-1:0] o_wb_rdata,
     input  logic                   i_wb_wr_valid,
@@ -124,7 +126,13 @@ module bnv_trk_lines
   ack_t ackq_in;
   logic ackq_room;
 
-  // Stage registers
+  // Stage registers. The read stage has a second entry behind it, so that the decide stage can
+  // hand over an operation whatever the banks do in that cycle.
+  logic next_valid_r;
+  cop_t next_op_r;
+  logic [2:0] next_use_r;
+  logic [2:0][CLINE_W-1:0] next_cline_r;
+
   logic r_valid_r;
   cop_t r_op_r;
   logic [2:0] r_use_r;
@@ -149,13 +157,16 @@ module bnv_trk_lines
   logic w_answer_r;
   logic [UNIT_MASK_W-1:0] w_mask_r;
 
-  assign o_empty = !r_valid_r && !u_valid_r && !w_valid_r;
+  assign o_empty = !next_valid_r && !r_valid_r && !u_valid_r && !w_valid_r;
 
   // Operations in flight may write these lines and level 3 lines
   always_comb begin
     o_busy_lines = '0;
     o_busy_top   = '0;
     for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l]) begin
+        o_busy_lines[next_cline_r[l]] = 1'b1;
+      end
       if (r_valid_r && r_use_r[l]) begin
         o_busy_lines[r_cline_r[l]] = 1'b1;
       end
@@ -165,6 +176,9 @@ module bnv_trk_lines
       if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
         o_busy_lines[w_cline_r[l]] = 1'b1;
       end
+    end
+    if (next_valid_r && op_writes_top(next_op_r)) begin
+      o_busy_top[op_top_line(next_op_r)] = 1'b1;
     end
     if (r_valid_r && op_writes_top(r_op_r)) begin
       o_busy_top[op_top_line(r_op_r)] = 1'b1;
@@ -181,6 +195,9 @@ module bnv_trk_lines
   always_comb begin
     o_write_lines = '0;
     for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l] && op_writes_lines(next_op_r)) begin
+        o_write_lines[next_cline_r[l]] = 1'b1;
+      end
       if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
         o_write_lines[r_cline_r[l]] = 1'b1;
       end
@@ -242,6 +259,32 @@ module bnv_trk_lines
   assign w_move = w_on_answer && w_answer_ok;
   assign u_move = u_valid_r && (!w_valid_r || w_move);
 
+  // Lines still in flight after this cycle, leaving out those that an operation reaching the read
+  // stage brings. Only a lookup leaving the update stage frees its lines at once.
+  logic u_frees;
+
+  assign u_frees = u_move && !op_writes_lines(u_op_r);
+
+  always_comb begin
+    o_busy_next = o_busy_lines;
+    for (int l = 0; l < 3; l++) begin
+      if (u_valid_r && u_use_r[l] && u_frees) begin
+        o_busy_next[u_cline_r[l]] = 1'b0;
+      end
+    end
+    for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l]) begin
+        o_busy_next[next_cline_r[l]] = 1'b1;
+      end
+      if (r_valid_r && r_use_r[l]) begin
+        o_busy_next[r_cline_r[l]] = 1'b1;
+      end
+      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
+        o_busy_next[w_cline_r[l]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     bank_taken = '0;
     if (w_level_go && w_level_ram) begin
@@ -249,9 +292,10 @@ module bnv_trk_lines
     end
   end
 
-  // Fills go after the write stage
-  assign o_fill_ready = !bank_taken[bank_of(i_fill_cline)];
-  assign fill_write = i_fill_valid && o_fill_ready;
+  // Fills go after the write stage. A fill waits while the write stage writes any bank, so that
+  // the ready of the DRAM read channel does not wait for the line of the fill to be looked up.
+  assign o_fill_ready = (bank_taken == '0);
+  assign fill_write   = i_fill_valid && o_fill_ready;
 
   // Write-back read
   logic [BANKS-1:0] bank_taken2;
@@ -284,7 +328,25 @@ module bnv_trk_lines
   end
 
   assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  assign o_op_ready = !r_valid_r || r_issue;
+  // Take a new operation when the read stage will move, judged without the fills, whose line is
+  // known late. One that then meets a fill on its bank waits in the second entry.
+  logic [BANKS-1:0] bank_held;
+  logic r_will_issue;
+
+  always_comb begin
+    bank_held = bank_taken;
+    if (i_wb_want) begin
+      bank_held[bank_of(i_wb_cline)] = 1'b1;
+    end
+    r_will_issue = r_valid_r && (!u_valid_r || u_move);
+    for (int l = 0; l < 3; l++) begin
+      if (r_use_r[l] && bank_held[bank_of(r_cline_r[l])]) begin
+        r_will_issue = 1'b0;
+      end
+    end
+  end
+
+  assign o_op_ready = !next_valid_r && (!r_valid_r || r_will_issue);
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;
@@ -372,7 +434,7 @@ module bnv_trk_lines
     end
   end
 
-  assign o_top_we   = u_move && op_writes_top(u_op_r);
+  assign o_top_we = u_move && op_writes_top(u_op_r);
   assign o_top_line = u_top_line;
   assign o_top_data = u_top_new;
 
@@ -381,9 +443,9 @@ module bnv_trk_lines
   //--------------------------------------------------------------------------------------------
 
   assign o_line_written = w_level_go;
-  assign o_line_cline   = w_cline_r[w_level];
+  assign o_line_cline = w_cline_r[w_level];
   assign o_line_through = w_level_dram;
-  assign o_line_dirty   = w_dirty_r[w_level];
+  assign o_line_dirty = w_dirty_r[w_level];
 
   bnv_trk_answer u_answer (
       .clk           (clk),
@@ -450,6 +512,7 @@ module bnv_trk_lines
   // Stage movement
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      next_valid_r <= 1'b0;
       r_valid_r <= 1'b0;
       u_valid_r <= 1'b0;
       u_first_r <= 1'b0;
@@ -458,10 +521,11 @@ module bnv_trk_lines
       w_dram_r <= '0;
       w_top_r <= 1'b0;
     end else begin
-      if (i_op_valid) begin
-        r_valid_r <= 1'b1;
-      end else if (r_issue) begin
-        r_valid_r <= 1'b0;
+      if (!r_valid_r || r_issue) begin
+        r_valid_r <= next_valid_r || i_op_valid;
+        next_valid_r <= 1'b0;
+      end else if (i_op_valid) begin
+        next_valid_r <= 1'b1;
       end
 
       u_first_r <= r_issue;
@@ -496,10 +560,21 @@ module bnv_trk_lines
 
   // Stage payloads
   always_ff @(posedge clk) begin
+    if (!r_valid_r || r_issue) begin
+      if (next_valid_r) begin
+        r_op_r <= next_op_r;
+        r_use_r <= next_use_r;
+        r_cline_r <= next_cline_r;
+      end else begin
+        r_op_r <= i_op;
+        r_use_r <= i_op_use;
+        r_cline_r <= i_op_cline;
+      end
+    end
     if (i_op_valid) begin
-      r_op_r <= i_op;
-      r_use_r <= i_op_use;
-      r_cline_r <= i_op_cline;
+      next_op_r <= i_op;
+      next_use_r <= i_op_use;
+      next_cline_r <= i_op_cline;
     end
     if (r_issue) begin
       u_op_r <= r_op_r;
@@ -524,6 +599,8 @@ module bnv_trk_lines
 `ifndef SYNTHESIS
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
+  a_next_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid_r |-> r_valid_r);
   a_lrsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
   a_ackq_room :

@@ -50,7 +50,7 @@ module bnv_trk_miss
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      lane_id[k] = free_r[wrap({1'b0, head_r} + (MISS_ID_W + 1)'(k))];
+      lane_id[k] = free_r[wrap({1'b0, head_r}+(MISS_ID_W+1)'(k))];
     end
     taken = 2'(i_alloc[0]) + 2'(i_alloc[1]) + 2'(i_alloc[2]);
     tail  = wrap({1'b0, head_r} + (MISS_ID_W + 1)'(free_count_r));
@@ -65,8 +65,7 @@ module bnv_trk_miss
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      o_room[k] = (free_count_r > COUNT_W'(k)) &&
-          (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH - 1 - k));
+      o_room[k] = (free_count_r > COUNT_W'(k)) && (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH - 1 - k));
     end
   end
 
@@ -91,13 +90,17 @@ module bnv_trk_miss
       free_count_r <= COUNT_W'(MISS_IDS);
       busy_r <= '0;
     end else begin
-      if (i_fill_done) begin
-        free_r[tail] <= fill_index;
-        busy_r[fill_index] <= 1'b0;
-      end
-      for (int k = 0; k < 3; k++) begin
-        if (i_alloc[k]) begin
-          busy_r[lane_id[k]] <= 1'b1;
+      for (int i = 0; i < MISS_IDS; i++) begin
+        if (i_fill_done && (tail == MISS_ID_W'(i))) begin
+          free_r[i] <= fill_index;
+        end
+        if (i_fill_done && (fill_index == MISS_ID_W'(i))) begin
+          busy_r[i] <= 1'b0;
+        end
+        for (int k = 0; k < 3; k++) begin
+          if (i_alloc[k] && (lane_id[k] == MISS_ID_W'(i))) begin
+            busy_r[i] <= 1'b1;
+          end
         end
       end
       head_r <= wrap({1'b0, head_r} + (MISS_ID_W + 1)'(taken));
@@ -106,11 +109,19 @@ module bnv_trk_miss
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < 3; k++) begin
-      if (i_alloc[k]) begin
-        cline_r[lane_id[k]] <= i_alloc_cline[k];
-        rq_id_r[rq_wr_r+RQ_PTR_W'(k)] <= lane_id[k];
-        rq_addr_r[rq_wr_r+RQ_PTR_W'(k)] <= i_alloc_addr[k];
+    for (int i = 0; i < MISS_IDS; i++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (i_alloc[k] && (lane_id[k] == MISS_ID_W'(i))) begin
+          cline_r[i] <= i_alloc_cline[k];
+        end
+      end
+    end
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (i_alloc[k] && ((rq_wr_r + RQ_PTR_W'(k)) == RQ_PTR_W'(i))) begin
+          rq_id_r[i]   <= lane_id[k];
+          rq_addr_r[i] <= i_alloc_addr[k];
+        end
       end
     end
   end

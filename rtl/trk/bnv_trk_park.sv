@@ -27,12 +27,12 @@ module bnv_trk_park
     input logic [CLINE_W-1:0] i_fill_cline,
 
     // Pick a ready operation for replay
-    output logic                                o_ready,
-    output logic [      PTR_W-1:0]              o_ready_slot,
-    output logic [            2:0]              o_ready_use,
-    output logic [            2:0][CLINE_W-1:0] o_ready_cline,
-    input  logic                                i_take,
-    output cop_t                                o_take_op,
+    output logic                          o_ready,
+    output logic [PTR_W-1:0]              o_ready_slot,
+    output logic [      2:0]              o_ready_use,
+    output logic [      2:0][CLINE_W-1:0] o_ready_cline,
+    input  logic                          i_take,
+    output cop_t                          o_take_op,
 
     // Replay leaves for the line read
     input logic             i_done,
@@ -106,54 +106,55 @@ module bnv_trk_park
       fill_wait_r <= '0;
       pred_valid_r <= '0;
     end else begin
-      // Wake the entries waiting for a fill
-      if (i_fill) begin
-        for (int i = 0; i < DEPTH; i++) begin
-          for (int l = 0; l < 3; l++) begin
-            if (cline_r[i][l] == i_fill_cline) begin
-              fill_wait_r[i][l] <= 1'b0;
-            end
+      for (int i = 0; i < DEPTH; i++) begin
+        // Wake the entry when a line it waits for is filled
+        for (int l = 0; l < 3; l++) begin
+          if (i_fill && (cline_r[i][l] == i_fill_cline)) begin
+            fill_wait_r[i][l] <= 1'b0;
           end
         end
-      end
 
-      if (i_done) begin
-        valid_r[i_done_slot] <= 1'b0;
-        taken_r[i_done_slot] <= 1'b0;
-      end
+        if (i_done && (i_done_slot == PTR_W'(i))) begin
+          valid_r[i] <= 1'b0;
+          taken_r[i] <= 1'b0;
+        end
 
-      // Release the successors of an entry as it is taken. The replay stage holds one operation
-      // and passes it on in order, so a successor still reaches the read stage after it.
-      if (i_take) begin
-        taken_r[o_ready_slot] <= 1'b1;
-        for (int i = 0; i < DEPTH; i++) begin
+        // Release the successors of an entry as it is taken. The replay stage holds one
+        // operation and passes it on in order, so a successor still reaches the read stage
+        // after it.
+        if (i_take) begin
+          if (o_ready_slot == PTR_W'(i)) begin
+            taken_r[i] <= 1'b1;
+          end
           for (int l = 0; l < 3; l++) begin
             if (pred_r[i][l] == o_ready_slot) begin
               pred_valid_r[i][l] <= 1'b0;
             end
           end
         end
-      end
 
-      // A predecessor already taken, or a fill in this cycle, is never waited for
-      if (i_park) begin
-        valid_r[o_free_slot] <= 1'b1;
-        taken_r[o_free_slot] <= 1'b0;
-        for (int l = 0; l < 3; l++) begin
-          fill_wait_r[o_free_slot][l] <= i_park_use[l] && i_park_fill[l] &&
-              !(i_fill && (i_park_cline[l] == i_fill_cline));
-          pred_valid_r[o_free_slot][l] <= i_park_use[l] && i_park_pred_valid[l] &&
-              !taken_r[i_park_pred[l]] && !(i_take && (i_park_pred[l] == o_ready_slot));
+        // A predecessor already taken, or a fill in this cycle, is never waited for
+        if (i_park && (o_free_slot == PTR_W'(i))) begin
+          valid_r[i] <= 1'b1;
+          taken_r[i] <= 1'b0;
+          for (int l = 0; l < 3; l++) begin
+            fill_wait_r[i][l] <= i_park_use[l] && i_park_fill[l] &&
+                !(i_fill && (i_park_cline[l] == i_fill_cline));
+            pred_valid_r[i][l] <= i_park_use[l] && i_park_pred_valid[l] &&
+                !taken_r[i_park_pred[l]] && !(i_take && (i_park_pred[l] == o_ready_slot));
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (i_park) begin
-      use_r[o_free_slot]   <= i_park_use;
-      cline_r[o_free_slot] <= i_park_cline;
-      pred_r[o_free_slot]  <= i_park_pred;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i_park && (o_free_slot == PTR_W'(i))) begin
+        use_r[i]   <= i_park_use;
+        cline_r[i] <= i_park_cline;
+        pred_r[i]  <= i_park_pred;
+      end
     end
   end
 

@@ -478,7 +478,7 @@ module bnv_trk_pipe
   // Every operation that may take an entry has a free one reserved
   logic [ENTRY_W:0] free_count;
 
-  assign free_count = (ENTRY_W + 1)'($countones(~u_table.valid_r));
+  assign free_count = (ENTRY_W + 1)'($countones(~u_table.entry_valid));
 
   a_entries_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_count >= (ENTRY_W + 1)'(pending_allocs));
@@ -537,12 +537,12 @@ module bnv_trk_pipe
 
   a_insert_owns_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (!c2_insert || (u_table.valid_r[c2_ins_entry_r] &&
-                                   (u_table.start_r[c2_ins_entry_r] == c2_op_r.glba) &&
-                                   (u_table.end_r[c2_ins_entry_r] == c2_op_r.glba_end))) &&
-                   (!t_insert || (u_table.valid_r[t_ins_entry_r] &&
-                                  (u_table.start_r[t_ins_entry_r] == t_op_r.glba) &&
-                                  (u_table.end_r[t_ins_entry_r] == t_op_r.glba_end))) &&
+                   (!c2_insert || (u_table.entry_valid[c2_ins_entry_r] &&
+                                   (u_table.entry_start[c2_ins_entry_r] == c2_op_r.glba) &&
+                                   (u_table.entry_end[c2_ins_entry_r] == c2_op_r.glba_end))) &&
+                   (!t_insert || (u_table.entry_valid[t_ins_entry_r] &&
+                                  (u_table.entry_start[t_ins_entry_r] == t_op_r.glba) &&
+                                  (u_table.entry_end[t_ins_entry_r] == t_op_r.glba_end))) &&
                    (!(c2_insert && t_insert) || (c2_ins_entry_r != t_ins_entry_r)));
 
   // Overlap classes of the writes at compare stage 2 and the table stage, from the table
@@ -557,15 +557,16 @@ module bnv_trk_pipe
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      c2_found[k] = u_table.valid_r[k] && (END_W'(u_table.start_r[k]) < c2_op_r.glba_end) &&
-          (u_table.end_r[k] > END_W'(c2_op_r.glba));
-      c2_below[k] = u_table.start_r[k] < c2_op_r.glba;
-      c2_beyond[k] = u_table.end_r[k] > c2_op_r.glba_end;
-      t_found[k] = u_table.valid_r[k] && !young[k] &&
-          (END_W'(u_table.start_r[k]) < t_op_r.glba_end) &&
-          (u_table.end_r[k] > END_W'(t_op_r.glba));
-      t_below[k] = u_table.start_r[k] < t_op_r.glba;
-      t_beyond[k] = u_table.end_r[k] > t_op_r.glba_end;
+      c2_found[k] = u_table.entry_valid[k] &&
+          (END_W'(u_table.entry_start[k]) < c2_op_r.glba_end) &&
+          (u_table.entry_end[k] > END_W'(c2_op_r.glba));
+      c2_below[k] = u_table.entry_start[k] < c2_op_r.glba;
+      c2_beyond[k] = u_table.entry_end[k] > c2_op_r.glba_end;
+      t_found[k] = u_table.entry_valid[k] && !young[k] &&
+          (END_W'(u_table.entry_start[k]) < t_op_r.glba_end) &&
+          (u_table.entry_end[k] > END_W'(t_op_r.glba));
+      t_below[k] = u_table.entry_start[k] < t_op_r.glba;
+      t_beyond[k] = u_table.entry_end[k] > t_op_r.glba_end;
     end
   end
 
@@ -576,29 +577,29 @@ module bnv_trk_pipe
   a_c2_mark_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    c2_valid_r && (c2_op_r.kind == POP_MARK) |->
-                   (u_table.c2_valid_r == u_table.valid_r) &&
+                   (u_table.c2_valid == u_table.entry_valid) &&
                    (u_table.c2_overlap == c2_found) &&
-                   (((u_table.c2_lt_r ^ c2_below) & c2_found) == '0) &&
-                   (((u_table.c2_gt_r ^ c2_beyond) & c2_found) == '0));
+                   (((u_table.c2_lt ^ c2_below) & c2_found) == '0) &&
+                   (((u_table.c2_gt ^ c2_beyond) & c2_found) == '0));
 
   // A step at compare stage 2 holds its entry as it stands
   a_c2_step_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    c2_valid_r && (c2_op_r.kind == POP_STEP) |->
-                   (u_table.c2_entry_valid_r == u_table.valid_r[c2_entry]) &&
-                   (!u_table.valid_r[c2_entry] ||
-                    ((u_table.c2_entry_start_r == u_table.start_r[c2_entry]) &&
-                     (u_table.c2_entry_end_r == u_table.end_r[c2_entry]) &&
-                     (u_table.c2_entry_last_r == u_table.end_r[c2_entry] - 1'b1))));
+                   (u_table.c2_entry_valid_r == u_table.entry_valid[c2_entry]) &&
+                   (!u_table.entry_valid[c2_entry] ||
+                    ((u_table.c2_entry_start_r == u_table.entry_start[c2_entry]) &&
+                     (u_table.c2_entry_end_r == u_table.entry_end[c2_entry]) &&
+                     (u_table.c2_entry_last_r == u_table.entry_end[c2_entry] - 1'b1))));
 
   // A write at the table stage holds its classes against every entry but the young ones
   a_t_mark_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    t_valid_r && (t_op_r.kind == POP_MARK) |->
-                   (u_table.t_set_end_r == (t_found & t_below)) &&
-                   (u_table.t_set_start_r == (t_found & ~t_below & t_beyond)) &&
-                   (u_table.t_kill_r == (t_found & ~t_below & ~t_beyond)) &&
-                   (u_table.t_contain_r == t_contain) &&
+                   (u_table.t_set_end == (t_found & t_below)) &&
+                   (u_table.t_set_start == (t_found & ~t_below & t_beyond)) &&
+                   (u_table.t_kill == (t_found & ~t_below & ~t_beyond)) &&
+                   (u_table.t_contain == t_contain) &&
                    (u_table.t_overlap_any_r == (t_found != '0)) &&
                    (u_table.t_contain_any_r == (t_contain != '0)));
 
@@ -606,7 +607,7 @@ module bnv_trk_pipe
   a_step_entry_old :
   assert property (@(posedge clk) disable iff (!rst_n)
                    t_valid_r && (t_op_r.kind == POP_STEP) && t_step.live |->
-                   u_table.valid_r[t_op_r.entry[ENTRY_W-1:0]] &&
+                   u_table.entry_valid[t_op_r.entry[ENTRY_W-1:0]] &&
                    !young[t_op_r.entry[ENTRY_W-1:0]]);
 
   a_no_ready_in_reset :

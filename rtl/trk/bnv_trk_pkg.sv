@@ -14,6 +14,10 @@ package bnv_trk_pkg;
   localparam int unsigned BIT_W = 8;
   localparam int unsigned BIT_END_W = 9;
 
+  // Search for the largest end under a split, bits a cycle and cycles in each table group
+  localparam int unsigned MAX_BITS = 5;
+  localparam int unsigned MAX_STEPS = (END_W + MAX_BITS - 1) / MAX_BITS;
+
   // Fixed byte offsets of each level from BITMAP_BASE
   localparam logic [DRAM_ADDR_W-1:0] L0_OFFSET = 40'h00_0400_0000;
   localparam logic [DRAM_ADDR_W-1:0] L1_OFFSET = 40'h00_0100_0000;
@@ -149,6 +153,11 @@ package bnv_trk_pkg;
       2'd1: return {2'b10, line[3:0]};
       default: return {2'b11, line[3:0]};
     endcase
+  endfunction
+
+  // Level of the lines of a set, by the set ranges above
+  function automatic logic [1:0] line_level(input logic [CLINE_W-1:0] cline);
+    return !cline[CLINE_W-1] ? 2'd0 : (!cline[CLINE_W-2] ? 2'd1 : 2'd2);
   endfunction
 
   function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,

@@ -10,7 +10,6 @@ module bnv_trk_probe
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [CACHE_LINES-1:0]                 i_tag_valid,
-    input logic [CACHE_LINES-1:0][           1:0] i_tag_level,
     input logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
 
     output logic [2:0]                 o_hit,
@@ -20,7 +19,8 @@ module bnv_trk_probe
 
   logic [2:0][SET_W-1:0] set;
 
-  // Compare the path line of each level with the four ways of its set
+  // Compare the path line of each level with the four ways of its set, which hold lines of that
+  // level only
   always_comb begin
     for (int l = 0; l < 3; l++) begin
       o_line[l] = op_line(i_op, 2'(l));
@@ -30,7 +30,7 @@ module bnv_trk_probe
       for (int w = 0; w < CACHE_WAYS; w++) begin
         logic [CLINE_W-1:0] idx;
         idx = {set[l], WAY_W'(w)};
-        if (i_tag_valid[idx] && (i_tag_level[idx] == 2'(l)) && (i_tag_line[idx] == o_line[l])) begin
+        if (i_tag_valid[idx] && (i_tag_line[idx] == o_line[l])) begin
           o_hit[l]   = 1'b1;
           o_cline[l] = idx;
         end

@@ -49,54 +49,198 @@ module bnv_trk_table
 
   localparam int unsigned GROUPS = (ENTRIES >= 64) ? 16 : 1;
   localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
-  localparam int unsigned MAX_BITS_PER_CYCLE = 4;
-  localparam int unsigned MAX_CYCLES = (END_W + MAX_BITS_PER_CYCLE - 1) / MAX_BITS_PER_CYCLE;
-  localparam int unsigned MAX_CNT_W = $clog2(MAX_CYCLES + 1);
+  localparam int unsigned INDEX_W = $clog2(GROUP_SIZE);
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned QUAD_W = (INDEX_W > 2) ? INDEX_W - 2 : 1;
+  localparam int unsigned QUADS = (GROUPS + 3) / 4;
+  localparam int unsigned HIGH_W = GLBA_W - 4;
+  localparam int unsigned MAX_COUNT_W = $clog2(MAX_STEPS);
 
-  // Entries, in packed vectors so that synthesis keeps them in flops for the parallel compare
-  logic [ENTRIES-1:0] valid_r;
-  logic [ENTRIES-1:0][GLBA_W-1:0] start_r;
-  logic [ENTRIES-1:0][END_W-1:0] end_r;
+  // Group of an entry, whose low bits are its index in the group
+  function automatic logic [GROUP_W-1:0] group_of(input logic [ENTRY_W-1:0] entry);
+    return (GROUPS > 1) ? GROUP_W'(entry >> INDEX_W) : '0;
+  endfunction
 
-  // Compare stage 2 registers
-  logic [ENTRIES-1:0] c2_valid_r;
-  logic [ENTRIES-1:0] c2_lt_r;
-  logic [ENTRIES-1:0] c2_gt_r;
-  logic [3:0] c2_lo_r[ENTRIES];
-  logic [3:0] c2_hi_r[ENTRIES];
-  logic c2_entry_valid_r;
-  logic [GLBA_W-1:0] c2_entry_start_r;
-  logic [END_W-1:0] c2_entry_end_r;
-  logic [END_W-1:0] c2_entry_last_r;
+  // Group ports
+  logic [GROUPS-1:0] group_step;
+  logic [GROUPS-1:0] group_alloc;
+  logic [GROUPS-1:0] g_c1_valid;
+  logic [GROUPS-1:0][GLBA_W-1:0] g_c1_start;
+  logic [GROUPS-1:0][END_W-1:0] g_c1_end;
+  logic [GROUPS-1:0][UNIT_MASK_W-1:0] g_c2_mask;
+  logic [GROUPS-1:0] g_c2_overlap;
+  logic [GROUPS-1:0] g_c2_contain;
+  logic [GROUPS-1:0][INDEX_W-1:0] g_free_index;
+  logic [GROUPS-1:0][END_W-1:0] g_max_end;
+  logic [GROUPS-1:0][3:0] g_scan_valid;
+  logic [GROUPS-1:0][3:0][GLBA_W-1:0] g_scan_start;
+  logic [GROUPS-1:0][3:0][END_W-1:0] g_scan_end;
+
+  // Entry and compare state of all groups, for the checks
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0][GLBA_W-1:0] entry_start;
+  logic [ENTRIES-1:0][END_W-1:0] entry_end;
+  logic [ENTRIES-1:0] c2_valid;
+  logic [ENTRIES-1:0] c2_lt;
+  logic [ENTRIES-1:0] c2_gt;
+  logic [ENTRIES-1:0] c2_overlap;
+  logic [ENTRIES-1:0] t_set_end;
+  logic [ENTRIES-1:0] t_set_start;
+  logic [ENTRIES-1:0] t_kill;
+  logic [ENTRIES-1:0] t_contain;
+  logic [ENTRIES-1:0] max_cand;
 
   // Table stage registers
-  logic [ENTRIES-1:0] t_set_end_r;
-  logic [ENTRIES-1:0] t_set_start_r;
-  logic [ENTRIES-1:0] t_kill_r;
-  logic [ENTRIES-1:0] t_contain_r;
   logic t_overlap_any_r;
   logic t_contain_any_r;
   logic [UNIT_MASK_W-1:0] t_mask_part_r[GROUPS];
   step_t t_step_r;
 
-  // Free entry search
+  // Compare stage 1 operand and the next 16-block step after it
+  logic [HIGH_W:0] c1_next;
+  logic [ENTRY_W-1:0] c1_entry;
+  logic [ENTRY_W-1:0] t_entry;
+
+  assign c1_next  = {1'b0, i_c1_op.glba[GLBA_W-1:4]} + 1'b1;
+  assign c1_entry = i_c1_op.entry[ENTRY_W-1:0];
+  assign t_entry  = i_t_op.entry[ENTRY_W-1:0];
+
+  // Writes of the table stage, and the one write bus they share with inserts
+  logic t_is_mark;
+  logic t_is_step;
+  logic mark_commit;
+  logic step_commit;
+  logic split;
+  logic [GLBA_W-1:0] wr_start;
+  logic [END_W-1:0] wr_end;
+  logic [END_W-1:0] max_end_r;
+
+  assign t_is_mark = i_t_valid && (i_t_op.kind == POP_MARK);
+  assign t_is_step = i_t_valid && (i_t_op.kind == POP_STEP);
+  assign mark_commit = i_t_commit && t_is_mark && t_overlap_any_r;
+  assign step_commit = i_t_commit && t_is_step && t_step_r.live;
+  assign split = mark_commit && t_contain_any_r;
+  assign o_t_writes = (t_is_mark && t_overlap_any_r) || (t_is_step && t_step_r.live);
+  assign o_t_step = t_step_r;
+
+  // An insert is held while a mark or a step is at the table stage, so the bus carries one write
+  always_comb begin
+    if (t_is_mark) begin
+      wr_start = GLBA_W'(i_t_op.glba_end);
+      wr_end   = max_end_r;
+    end else if (t_is_step) begin
+      wr_start = t_step_r.new_start;
+      wr_end   = t_step_r.new_end;
+    end else begin
+      wr_start = i_c1_op.glba;
+      wr_end   = i_c1_op.glba_end;
+    end
+  end
+
+  // Lowest free entry, in the lowest group that has one
+  logic [GROUP_W-1:0] free_group;
   logic [ENTRY_W-1:0] free_idx;
-  logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0] group_ge2;
 
   always_comb begin
-    free_idx = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_r[i]) begin
-        free_idx = ENTRY_W'(i);
+    free_group = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (entry_valid[g*GROUP_SIZE+:GROUP_SIZE] != '1) begin
+        free_group = GROUP_W'(g);
       end
     end
+    free_idx = (GROUPS > 1) ? ENTRY_W'({free_group, g_free_index[free_group]}) :
+        ENTRY_W'(g_free_index[0]);
   end
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
+      group_step[g]  = step_commit && (group_of(t_entry) == GROUP_W'(g));
+      group_alloc[g] = (i_ins_we || split) && (free_group == GROUP_W'(g));
+    end
+  end
+
+  // Largest end of the containing entries: each group searches its own, then two steps of
+  // four-way maxima pick the largest, eleven cycles in all
+  logic max_run_r;
+  logic max_quad_r;
+  logic max_final_r;
+  logic max_done_r;
+  logic [MAX_COUNT_W-1:0] max_count_r;
+  logic [QUADS-1:0][END_W-1:0] quad_end_r;
+  logic [QUADS-1:0][END_W-1:0] quad_best;
+  logic [END_W-1:0] max_best;
+  logic max_busy;
+  logic max_load;
+
+  assign max_busy = max_run_r || max_quad_r || max_final_r || max_done_r;
+  assign max_load = t_is_mark && t_contain_any_r && !max_busy;
+
+  // Scan port of each group and the quad it reads
+  logic [ENTRY_W-1:0] scan_base;
+  logic [ QUAD_W-1:0] scan_quad;
+
+  assign scan_base = ENTRY_W'({i_scan_group, 2'b00});
+  assign scan_quad = (INDEX_W > 2) ? QUAD_W'(scan_base[INDEX_W-1:0] >> 2) : '0;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    bnv_trk_group #(
+        .SIZE(GROUP_SIZE)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_c1_adv     (i_c1_adv),
+        .i_c1_glba    (i_c1_op.glba),
+        .i_c1_nblocks (i_c1_op.nblocks),
+        .i_c1_next    (c1_next),
+        .i_c1_index   (c1_entry[INDEX_W-1:0]),
+        .o_c1_valid   (g_c1_valid[g]),
+        .o_c1_start   (g_c1_start[g]),
+        .o_c1_end     (g_c1_end[g]),
+        .i_c2_adv     (i_c2_adv),
+        .i_c2_nblocks (i_c2_op.nblocks),
+        .o_c2_mask    (g_c2_mask[g]),
+        .o_c2_overlap (g_c2_overlap[g]),
+        .o_c2_contain (g_c2_contain[g]),
+        .i_mark       (mark_commit),
+        .i_trim_end   (i_t_op.glba),
+        .i_step       (group_step[g]),
+        .i_step_index (t_entry[INDEX_W-1:0]),
+        .i_retire     (t_step_r.retire),
+        .i_alloc      (group_alloc[g]),
+        .i_wr_start   (wr_start),
+        .i_wr_end     (wr_end),
+        .o_free_index (g_free_index[g]),
+        .i_max_load   (max_load),
+        .i_max_run    (max_run_r),
+        .i_max_count  (max_count_r),
+        .o_max_end    (g_max_end[g]),
+        .i_scan_quad  (scan_quad),
+        .o_scan_valid (g_scan_valid[g]),
+        .o_scan_start (g_scan_start[g]),
+        .o_scan_end   (g_scan_end[g]),
+        .o_valid      (entry_valid[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_start      (entry_start[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_end        (entry_end[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_c2_valid   (c2_valid[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_c2_lt      (c2_lt[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_c2_gt      (c2_gt[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_c2_found   (c2_overlap[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_t_set_end  (t_set_end[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_t_set_start(t_set_start[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_t_kill     (t_kill[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_t_contain  (t_contain[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_max_cand   (max_cand[g*GROUP_SIZE+:GROUP_SIZE])
+    );
+  end
+
+  // Free entries
+  logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0] group_ge2;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
       logic [GROUP_SIZE-1:0] free_bits;
-      free_bits = ~valid_r[g*GROUP_SIZE+:GROUP_SIZE];
+      free_bits = ~entry_valid[g*GROUP_SIZE+:GROUP_SIZE];
       group_any[g] = |free_bits;
       group_ge2[g] = (free_bits & (free_bits - 1'b1)) != '0;
     end
@@ -104,10 +248,10 @@ module bnv_trk_table
 
   assign o_any_free = |group_any;
   assign o_free_ge2 = (|group_ge2) || ((group_any & (group_any - 1'b1)) != '0);
-  assign o_empty = (valid_r == '0);
+  assign o_empty = (entry_valid == '0);
 
   // Count entries in use over two cycles
-  logic [4:0] group_count_r[GROUPS];
+  logic [INDEX_W:0] group_count_r[GROUPS];
   logic [ENTRY_W:0] used_r;
   logic [ENTRY_W:0] used_sum;
 
@@ -126,7 +270,7 @@ module bnv_trk_table
       used_r <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        group_count_r[g] <= 5'($countones(valid_r[g*GROUP_SIZE+:GROUP_SIZE]));
+        group_count_r[g] <= (INDEX_W + 1)'($countones(entry_valid[g*GROUP_SIZE+:GROUP_SIZE]));
       end
       used_r <= used_sum;
     end
@@ -134,74 +278,18 @@ module bnv_trk_table
 
   assign o_used = used_r;
 
-  // Entry fields of the operations at compare stage 1 and the table stage
-  logic [ENTRY_W-1:0] c1_entry;
-  logic [ENTRY_W-1:0] t_entry;
-
-  assign c1_entry = i_c1_op.entry[ENTRY_W-1:0];
-  assign t_entry  = i_t_op.entry[ENTRY_W-1:0];
-
-  // Offsets of every entry from the unit
-  logic [ENTRIES-1:0] c1_lt;
-  logic [ENTRIES-1:0] c1_gt;
-  logic [3:0] c1_lo[ENTRIES];
-  logic [3:0] c1_hi[ENTRIES];
-
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [GLBA_W:0] start_diff;
-      logic [ END_W:0] end_diff;
-      start_diff = {1'b0, start_r[k]} - {1'b0, i_c1_op.glba};
-      end_diff = {1'b0, end_r[k]} - {2'b0, i_c1_op.glba};
-      c1_lt[k] = start_diff[GLBA_W];
-      c1_lo[k] = start_diff[GLBA_W] ? 4'd0 :
-          (start_diff[GLBA_W-1:3] == '0) ? {1'b0, start_diff[2:0]} : 4'd8;
-      c1_hi[k] = end_diff[END_W] ? 4'd0 :
-          (end_diff[END_W-1:3] == '0) ? {1'b0, end_diff[2:0]} : 4'd8;
-      c1_gt[k] = !end_diff[END_W] &&
-          ((end_diff[END_W-1:4] != '0) || (end_diff[3:0] > 4'(i_c1_op.nblocks)));
-    end
-  end
+  // Step entry read at compare stage 1
+  logic c2_entry_valid_r;
+  logic [GLBA_W-1:0] c2_entry_start_r;
+  logic [END_W-1:0] c2_entry_end_r;
+  logic [END_W-1:0] c2_entry_last_r;
 
   always_ff @(posedge clk) begin
     if (i_c1_adv) begin
-      c2_valid_r <= valid_r;
-      c2_lt_r <= c1_lt;
-      c2_gt_r <= c1_gt;
-      for (int k = 0; k < ENTRIES; k++) begin
-        c2_lo_r[k] <= c1_lo[k];
-        c2_hi_r[k] <= c1_hi[k];
-      end
-      c2_entry_valid_r <= valid_r[c1_entry];
-      c2_entry_start_r <= start_r[c1_entry];
-      c2_entry_end_r   <= end_r[c1_entry];
-      c2_entry_last_r  <= end_r[c1_entry] - 1'b1;
-    end
-  end
-
-  // Classify entries and fold the lookup mask
-  logic [ENTRIES-1:0] c2_overlap;
-  logic [UNIT_MASK_W-1:0] c2_entry_mask[ENTRIES];
-  logic [UNIT_MASK_W-1:0] c2_mask_part[GROUPS];
-
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [3:0] lo_clip;
-      logic [3:0] hi_clip;
-      logic [UNIT_MASK_W-1:0] below_hi;
-      logic [UNIT_MASK_W-1:0] below_lo;
-      lo_clip = (c2_lo_r[k] > 4'(i_c2_op.nblocks)) ? 4'(i_c2_op.nblocks) : c2_lo_r[k];
-      hi_clip = (c2_hi_r[k] > 4'(i_c2_op.nblocks)) ? 4'(i_c2_op.nblocks) : c2_hi_r[k];
-      c2_overlap[k] = c2_valid_r[k] && (lo_clip < hi_clip);
-      below_hi = UNIT_MASK_W'((9'd1 << hi_clip) - 9'd1);
-      below_lo = UNIT_MASK_W'((9'd1 << lo_clip) - 9'd1);
-      c2_entry_mask[k] = c2_overlap[k] ? (below_hi & ~below_lo) : '0;
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      c2_mask_part[g] = '0;
-      for (int k = 0; k < GROUP_SIZE; k++) begin
-        c2_mask_part[g] = c2_mask_part[g] | c2_entry_mask[g*GROUP_SIZE+k];
-      end
+      c2_entry_valid_r <= g_c1_valid[group_of(c1_entry)];
+      c2_entry_start_r <= g_c1_start[group_of(c1_entry)];
+      c2_entry_end_r   <= g_c1_end[group_of(c1_entry)];
+      c2_entry_last_r  <= g_c1_end[group_of(c1_entry)] - 1'b1;
     end
   end
 
@@ -277,10 +365,6 @@ module bnv_trk_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      t_set_end_r <= '0;
-      t_set_start_r <= '0;
-      t_kill_r <= '0;
-      t_contain_r <= '0;
       t_overlap_any_r <= 1'b0;
       t_contain_any_r <= 1'b0;
       t_step_r <= '0;
@@ -288,15 +372,11 @@ module bnv_trk_table
         t_mask_part_r[g] <= '0;
       end
     end else if (i_c2_adv) begin
-      t_set_end_r <= c2_overlap & c2_lt_r;
-      t_set_start_r <= c2_overlap & ~c2_lt_r & c2_gt_r;
-      t_kill_r <= c2_overlap & ~c2_lt_r & ~c2_gt_r;
-      t_contain_r <= c2_overlap & c2_lt_r & c2_gt_r;
-      t_overlap_any_r <= |c2_overlap;
-      t_contain_any_r <= |(c2_overlap & c2_lt_r & c2_gt_r);
+      t_overlap_any_r <= |g_c2_overlap;
+      t_contain_any_r <= |g_c2_contain;
       t_step_r <= c2_step;
       for (int g = 0; g < GROUPS; g++) begin
-        t_mask_part_r[g] <= c2_mask_part[g];
+        t_mask_part_r[g] <= g_c2_mask[g];
       end
     end
   end
@@ -309,138 +389,86 @@ module bnv_trk_table
     end
   end
 
-  logic t_is_mark;
-  logic t_is_step;
+  // Largest end search
+  function automatic logic [END_W-1:0] larger(input logic [END_W-1:0] a, input logic [END_W-1:0] b);
+    return (b > a) ? b : a;
+  endfunction
 
-  assign t_is_mark  = i_t_valid && (i_t_op.kind == POP_MARK);
-  assign t_is_step  = i_t_valid && (i_t_op.kind == POP_STEP);
-  assign o_t_writes = (t_is_mark && t_overlap_any_r) || (t_is_step && t_step_r.live);
-  assign o_t_step   = t_step_r;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      max_run_r   <= 1'b0;
+      max_quad_r  <= 1'b0;
+      max_final_r <= 1'b0;
+      max_done_r  <= 1'b0;
+      max_count_r <= '0;
+      max_end_r   <= '0;
+    end else if (i_t_commit) begin
+      max_run_r   <= 1'b0;
+      max_quad_r  <= 1'b0;
+      max_final_r <= 1'b0;
+      max_done_r  <= 1'b0;
+    end else if (max_load) begin
+      max_run_r   <= 1'b1;
+      max_count_r <= '0;
+    end else if (max_run_r) begin
+      max_count_r <= max_count_r + 1'b1;
+      if (max_count_r == MAX_COUNT_W'(MAX_STEPS - 1)) begin
+        max_run_r  <= 1'b0;
+        max_quad_r <= 1'b1;
+      end
+    end else if (max_quad_r) begin
+      max_quad_r  <= 1'b0;
+      max_final_r <= 1'b1;
+    end else if (max_final_r) begin
+      max_final_r <= 1'b0;
+      max_done_r  <= 1'b1;
+      max_end_r   <= max_best;
+    end
+  end
 
-  // Largest end among the entries that contain the write, four bits a cycle
-  logic max_active_r;
-  logic max_done_r;
-  logic [MAX_CNT_W-1:0] max_cnt_r;
-  logic [ENTRIES-1:0] max_cand_r;
-  logic [END_W-1:0] max_end_r;
-  logic [ENTRIES-1:0] max_cand_nxt;
-  logic [END_W-1:0] max_end_nxt;
+  // Maxima of four groups each, then of the quads
 
   always_comb begin
-    max_cand_nxt = max_cand_r;
-    max_end_nxt  = max_end_r;
-    for (int j = 0; j < MAX_BITS_PER_CYCLE; j++) begin
-      int bit_pos;
-      logic [ENTRIES-1:0] column;
-      bit_pos = int'(END_W) - 1 - int'(max_cnt_r) * int'(MAX_BITS_PER_CYCLE) - j;
-      column  = '0;
-      if (bit_pos >= 0) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          column[k] = end_r[k][bit_pos];
-        end
-        if ((max_cand_nxt & column) != '0) begin
-          max_cand_nxt = max_cand_nxt & column;
-          max_end_nxt[bit_pos] = 1'b1;
-        end
+    for (int q = 0; q < QUADS; q++) begin
+      logic [END_W-1:0] pair_low;
+      logic [END_W-1:0] pair_high;
+      pair_low  = g_max_end[4*q];
+      pair_high = '0;
+      if (4 * q + 1 < GROUPS) begin
+        pair_low = larger(pair_low, g_max_end[4*q+1]);
       end
+      if (4 * q + 2 < GROUPS) begin
+        pair_high = g_max_end[4*q+2];
+      end
+      if (4 * q + 3 < GROUPS) begin
+        pair_high = larger(pair_high, g_max_end[4*q+3]);
+      end
+      quad_best[q] = larger(pair_low, pair_high);
+    end
+    max_best = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      max_best = larger(max_best, quad_end_r[q]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      max_active_r <= 1'b0;
-      max_done_r <= 1'b0;
-      max_cnt_r <= '0;
-      max_cand_r <= '0;
-      max_end_r <= '0;
-    end else if (i_t_commit) begin
-      max_active_r <= 1'b0;
-      max_done_r   <= 1'b0;
-    end else if (t_is_mark && t_contain_any_r && !max_active_r && !max_done_r) begin
-      max_active_r <= 1'b1;
-      max_cnt_r <= '0;
-      max_cand_r <= t_contain_r;
-      max_end_r <= '0;
-    end else if (max_active_r) begin
-      max_cand_r <= max_cand_nxt;
-      max_end_r  <= max_end_nxt;
-      max_cnt_r  <= max_cnt_r + 1'b1;
-      if (max_cnt_r == MAX_CNT_W'(MAX_CYCLES - 1)) begin
-        max_active_r <= 1'b0;
-        max_done_r   <= 1'b1;
-      end
+    if (max_quad_r) begin
+      quad_end_r <= quad_best;
     end
   end
 
   assign o_t_hold = t_is_mark && t_contain_any_r && !max_done_r;
 
-  // Entry writes
-  logic mark_commit;
-  logic step_commit;
-
-  assign mark_commit = i_t_commit && t_is_mark && t_overlap_any_r;
-  assign step_commit = i_t_commit && t_is_step && t_step_r.live;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_r <= '0;
-    end else begin
-      // Trim, split and retire under a write
-      if (mark_commit) begin
-        valid_r <= valid_r & ~t_kill_r;
-        if (t_contain_any_r) begin
-          valid_r[free_idx] <= 1'b1;
-        end
-      end
-
-      // Shrink the walker entry
-      if (step_commit && t_step_r.retire) begin
-        valid_r[t_entry] <= 1'b0;
-      end
-
-      // Insert a range
-      if (i_ins_we) begin
-        valid_r[free_idx] <= 1'b1;
-      end
-    end
-  end
-
-  // Range fields hold no control state and need no reset
-  always_ff @(posedge clk) begin
-    if (mark_commit) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        if (t_set_end_r[k]) begin
-          end_r[k] <= {1'b0, i_t_op.glba};
-        end
-        if (t_set_start_r[k]) begin
-          start_r[k] <= GLBA_W'(i_t_op.glba_end);
-        end
-      end
-      if (t_contain_any_r) begin
-        start_r[free_idx] <= GLBA_W'(i_t_op.glba_end);
-        end_r[free_idx]   <= max_end_r;
-      end
-    end
-    if (step_commit) begin
-      start_r[t_entry] <= t_step_r.new_start;
-      end_r[t_entry]   <= t_step_r.new_end;
-    end
-    if (i_ins_we) begin
-      start_r[free_idx] <= i_c1_op.glba;
-      end_r[free_idx]   <= i_c1_op.glba_end;
-    end
-  end
-
   // Walker scan port
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      o_scan_valid[j] = valid_r[ENTRY_W'({i_scan_group, 2'(j)})];
-      o_scan_start[j] = start_r[ENTRY_W'({i_scan_group, 2'(j)})];
-      o_scan_end[j]   = end_r[ENTRY_W'({i_scan_group, 2'(j)})];
-    end
+    logic [GROUP_W-1:0] scan_group;
+    scan_group   = group_of(scan_base);
+    o_scan_valid = g_scan_valid[scan_group];
+    o_scan_start = g_scan_start[scan_group];
+    o_scan_end   = g_scan_end[scan_group];
   end
 
-  assign o_probe_valid = valid_r[i_probe_entry];
+  assign o_probe_valid = entry_valid[i_probe_entry];
 
 `ifndef SYNTHESIS
   // Insert and split never meet in one cycle
@@ -457,6 +485,8 @@ module bnv_trk_table
                    i_ins_we |-> (END_W'(i_c1_op.glba) < i_c1_op.glba_end));
   a_commit_after_max :
   assert property (@(posedge clk) disable iff (!rst_n) i_t_commit |-> !o_t_hold);
+  a_insert_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ins_we |-> !t_is_mark && !t_is_step);
 
   // Block range of the walker clear at the table stage
   logic [63:0] clear_first;
@@ -469,62 +499,77 @@ module bnv_trk_table
   // mark has trimmed out since the step read the entry.
   a_step_inside_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   step_commit |-> valid_r[t_entry] && (clear_first < clear_end) &&
-                   (clear_first >= 64'(start_r[t_entry])) && (clear_end <= 64'(end_r[t_entry])));
+                   step_commit |-> entry_valid[t_entry] && (clear_first < clear_end) &&
+                   (clear_first >= 64'(entry_start[t_entry])) &&
+                   (clear_end <= 64'(entry_end[t_entry])));
 
   // A live step at the table stage leaves a nonempty part of its entry, or retires it
   a_step_leaves_part :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   t_is_step && t_step_r.live |-> valid_r[t_entry] &&
-                   (clear_first < clear_end) && (clear_first >= 64'(start_r[t_entry])) &&
-                   (clear_end <= 64'(end_r[t_entry])) &&
-                   (t_step_r.retire || ((t_step_r.new_start >= start_r[t_entry]) &&
+                   t_is_step && t_step_r.live |-> entry_valid[t_entry] &&
+                   (clear_first < clear_end) && (clear_first >= 64'(entry_start[t_entry])) &&
+                   (clear_end <= 64'(entry_end[t_entry])) &&
+                   (t_step_r.retire || ((t_step_r.new_start >= entry_start[t_entry]) &&
                                         (END_W'(t_step_r.new_start) < t_step_r.new_end) &&
-                                        (t_step_r.new_end <= end_r[t_entry]))));
+                                        (t_step_r.new_end <= entry_end[t_entry]))));
 
   // Every entry is a nonempty range below the end of the block space
   logic [ENTRIES-1:0] entry_ok;
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      entry_ok[k] = !valid_r[k] ||
-          ((END_W'(start_r[k]) < end_r[k]) && (end_r[k] <= (END_W'(1) << GLBA_W)));
+      entry_ok[k] = !entry_valid[k] ||
+          ((END_W'(entry_start[k]) < entry_end[k]) && (entry_end[k] <= (END_W'(1) << GLBA_W)));
     end
   end
 
   a_entry_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
 
-  // Largest end of the containing entries over the bits searched so far
-  logic [  END_W-1:0] search_mask;
-  logic [  END_W-1:0] search_max;
+  // Largest end of the containing entries of each group over the bits searched so far
+  logic [END_W-1:0] search_mask;
+  logic [END_W-1:0] search_max;
   logic [ENTRIES-1:0] search_cand;
+  logic [GROUPS-1:0][END_W-1:0] group_max;
+  logic [QUADS-1:0][END_W-1:0] quad_max;
 
   always_comb begin
     logic [5:0] searched;
-    searched = max_done_r ? 6'(END_W) : 6'(max_cnt_r) * 6'd4;
+    searched = max_run_r ? 6'(max_count_r) * 6'(MAX_BITS) : 6'(END_W);
     search_mask = (searched >= 6'(END_W)) ? '1 : ~(END_W'('1) >> searched);
+    group_max = '0;
     search_max = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      if (t_contain_r[k] && ((end_r[k] & search_mask) > search_max)) begin
-        search_max = end_r[k] & search_mask;
+      if (t_contain[k] && ((entry_end[k] & search_mask) > group_max[k/GROUP_SIZE])) begin
+        group_max[k/GROUP_SIZE] = entry_end[k] & search_mask;
+      end
+      if (t_contain[k] && (entry_end[k] > search_max)) begin
+        search_max = entry_end[k];
       end
     end
     for (int k = 0; k < ENTRIES; k++) begin
-      search_cand[k] = t_contain_r[k] && ((end_r[k] & search_mask) == search_max);
+      search_cand[k] = t_contain[k] && ((entry_end[k] & search_mask) == group_max[k/GROUP_SIZE]);
+    end
+    quad_max = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      quad_max[g/4] = larger(quad_max[g/4], group_max[g]);
     end
   end
 
   a_max_under_split :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   max_active_r || max_done_r |->
-                   t_is_mark && t_contain_any_r && !(max_active_r && max_done_r));
-  a_max_search :
+                   max_busy |-> t_is_mark && t_contain_any_r &&
+                   $onehot(
+      {max_run_r, max_quad_r, max_final_r, max_done_r}
+  ));
+  a_max_groups :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   max_active_r || max_done_r |->
-                   (max_end_r == search_max) && (max_cand_r == search_cand));
+                   max_busy |-> (g_max_end == group_max) && (max_cand == search_cand));
+  a_max_quads :
+  assert property (@(posedge clk) disable iff (!rst_n) max_final_r |-> quad_end_r == quad_max);
   a_max_found :
-  assert property (@(posedge clk) disable iff (!rst_n) max_done_r |-> search_cand != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   max_done_r |-> (max_end_r == search_max) && (search_cand != '0));
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/trk/bnv_trk_pkg.sv
 rtl/trk/bnv_trk_regs.sv
+rtl/trk/bnv_trk_group.sv
 rtl/trk/bnv_trk_table.sv
 rtl/trk/bnv_trk_walker.sv
 rtl/trk/bnv_trk_pipe.sv
@@ -8,6 +9,7 @@ rtl/trk/bnv_trk_dram.sv
 rtl/trk/bnv_trk_park.sv
 rtl/trk/bnv_trk_path.sv
 rtl/trk/bnv_trk_probe.sv
+rtl/trk/bnv_trk_hazard.sv
 rtl/trk/bnv_trk_victim.sv
 rtl/trk/bnv_trk_miss.sv
 rtl/trk/bnv_trk_flush.sv

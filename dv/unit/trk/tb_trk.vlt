@@ -5,7 +5,7 @@
 public_flat_rw -module "tb_trk" -var "*"
 
 // Entry valid bits of WalkerSmallestFirstTest
-public_flat_rd -module "bnv_trk_table" -var "valid_r"
+public_flat_rd -module "bnv_trk_table" -var "entry_valid"
 
 // Tracker state in the idle time-out message
 public_flat_rd -module "bnv_alloc_tracker" -var "pipe_busy"

@@ -949,14 +949,14 @@ class WalkerSmallestFirstTest(TrkTest):
         await env.wait(200)
         table = dut.u_dut.u_pipe.u_table
         full = (1 << 256) - 1
-        assert int(table.valid_r.value) == full
+        assert int(table.entry_valid.value) == full
         expect = min(range(256), key=lambda i: (lengths[i], i))
         env.enable = 1
         start = env.cycle
-        while int(table.valid_r.value) == full:
+        while int(table.entry_valid.value) == full:
             await env.wait(1)
             assert env.cycle - start < 5000, "walker retired nothing"
-        valid = int(table.valid_r.value)
+        valid = int(table.entry_valid.value)
         retired = [i for i in range(256) if not (valid >> i) & 1]
         env.enable = 0
         log(dut, f"first retired entry {retired} after {env.cycle - start} cycles, model {expect}")
