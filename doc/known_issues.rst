@@ -41,10 +41,11 @@ Failing tests and missed targets
        protection-engine sides (+501.7 and +485.2 ps), and the SQ arbiter
        (+103.7 ps, after its fetch return was registered to fix a -92.4 ps
        path from ``i_fetch_beat_entry``). The
-       command table, DMA engine, scheduler and tracker did not finish in
+       command table, DMA engine and scheduler did not finish in
        45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
-       ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for
-       the tracker), and the walker was not run again (its two failing paths, -1,531.4 ps
+       ``bnv_dma_place`` and ``bnv_sched_ctl``). The tracker now finishes
+       alone in 15.8 minutes with -378.9 ps of WC setup slack but was not
+       part of that full run, and the walker was not run again (its two failing paths, -1,531.4 ps
        from the lane FIFO count to the context RAM address and -1,043.5 ps
        from the ``xfer_r`` lane decode, are restructured in the RTL but not
        timed again, because its own run stopped at the 30-minute limit
@@ -68,8 +69,9 @@ Not built yet
      - Fails. ``make pnr`` lays out the units of at most 40,000 cells whole
        and names the others. The SQ arbiter (165,426 cells), completion
        engine (122,126), data buffer (108,907) and walker (333,865) are
-       past the limit, and the command table, DMA engine, scheduler and
-       tracker have no finished synthesis, so eight units wait for size
+       past the limit, the tracker has 612,142 cells, and the command
+       table, DMA engine and scheduler have no finished synthesis, so eight
+       units wait for size
        parameters, which are not built. Of the four units under the limit
        the exception path passes ``BNV_TOP=bnv_exc make pnr`` (every net
        routed, no DRC violation, setup +481.0 ps at WC and +581.0 ps at BC,
@@ -157,9 +159,12 @@ Weaknesses found by reasoning or probes
        an error log record and an event. After a hard reset a block on that
        line may read as deallocated, so firmware must rewrite the region.
    * - Allocation tracker
-     - The cache's decide stage (victim choice over four ways for three
-       levels, miss IDs and park room, tag write enables) has not been
-       timed at 575 MHz, because the tracker's synthesis has not finished.
+     - Fails timing at 575 MHz by 378.9 ps at WC (``make synth`` of the
+       tracker alone, 15.8 minutes, ``doc/synthesis.rst``). The DRAM read
+       ID still reaches the read stage's bank choice and a line bank's
+       address, the decide stage's hazard check still lies on the path
+       from the update stage to the park entries, and 400 endpoints in the
+       table pipeline fail by at most 25.9 ps.
    * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to

@@ -508,7 +508,16 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on ``bnv_sched_ctl`` for 6 min, after 28 min of coarse passes
      - 1.4 to 26.9 (mean 21)
-   * - ``bnv_alloc_tracker``
+   * - ``bnv_alloc_tracker`` (table in groups, cache retimed)
+     - 612,142
+     - 57,894
+     - 81,347
+     - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
+     - -378.9 / -422,333.8
+     - -11.9 / +37.9
+     - 15.8 min, 1.17 GiB
+     - 5.3 to 12.5 (mean 7.7)
+   * - ``bnv_alloc_tracker`` (earlier tree)
      - no result
      -
      -
@@ -517,6 +526,12 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
+
+The tracker's first row was run alone on this tree
+(``BNV_SYNTH_BLOCKS=bnv_alloc_tracker BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
+BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth`` for the
+timing), beside other builds and simulations. See `Allocation tracker`_ for
+what changed.
 
 ``bnv_walker`` was not run again, because its RTL is being changed. Its row
 is from a flat run (without kept submodules) by an earlier single-unit
@@ -581,11 +596,10 @@ arrays with hundreds of ports:
        In ``bnv_dma_park`` ``head_r`` and ``tail_r`` 128 x 8 (192 write
        each), and in ``bnv_dma_rd`` ``tag_base_r`` 128 x 9 (193 write).
    * - ``bnv_alloc_tracker``
-     - In the tracker's own module a second copy of the namespace sizes and
-       bases (``u_fmt.nsze_r`` 32 x 40 and ``u_fmt.base_r`` 32 x 36, 49 write
-       each). In ``bnv_trk_pipe`` ``c2_lo_r`` and ``c2_hi_r`` 2 x 512 (3 read,
-       3 write each), and in ``bnv_trk_dram`` ``pend_addr_r`` 16 x 40 (25
-       read, a 16-way address compare).
+     - Listed before as a copy of the namespace sizes and bases in
+       ``u_fmt``, which a run of the unit alone does not have (the table
+       comes in on ``i_nsi``). The cost was in writes at a variable index
+       into packed per-entry vectors, see `Allocation tracker`_.
 
 After the dispatch queue was cut to the scheduler's fields,
 ``bnv_cmd_table`` was run again alone
@@ -759,6 +773,10 @@ were made on an earlier tree or without kept submodules.
      - 16,116
      - Reached after 36 minutes of fine passes, still in ABC 3 minutes later
        at the limit
+   * - ``bnv_alloc_tracker`` (table in 16 groups, cache written per line)
+     - 87,933 in ``bnv_trk_cache``, 59,826 in ``bnv_trk_lines``, 20,388 in
+       the one shared ``bnv_trk_group``
+     - Finished in 15.8 minutes, see `Allocation tracker`_
 
 The largest structures of each unit that finished are listed below, with
 the cells of each kept submodule and the flops of the largest register
@@ -925,6 +943,58 @@ cells for 1,856 flops), whose records are read through a 16-way mux and
 then a field mux for the configuration reads. Moving the log into a
 ``fakeregfile_32x46`` tiling of the RAM wrapper would remove most of it.
 
+Allocation tracker
+~~~~~~~~~~~~~~~~~~
+
+A run of the flow's Yosys script by hand on the tracker alone (one core, a
+load of 3 to 5, not a make target) found why the unit did not finish. After
+the fine passes ``bnv_trk_pipe`` held 619,287 cells and ``bnv_trk_cache``
+150,824. Every write at a variable index into a packed per-entry vector
+(``start_r[free_idx] <= ...`` in the pending table, ``tag_line_r[victim]``,
+``tail_r[line]`` and ``top_r[line]`` in the cache) became a bitwise mux and
+a mux over the whole vector, about 200,000 mux bits in the table and
+120,000 in the cache. Compare 1 of the table added 512 full subtractors of
+37 and 38 bits. ABC on the cache alone ran past five minutes.
+
+The entries of the pending table stay in flops, because every entry is
+compared with the operation in every cycle, but they now sit in 16 groups
+of 16 (``bnv_trk_group``), each with its own compare, classification,
+lowest free entry, largest-end search and entry writes. An insert never
+meets a mark or step commit, so the table writes through one bus with a
+decoded enable per entry. Compare 1 places each edge by equality against
+the unit's 16-block step and the next, which gives the same offsets
+(``a_offsets`` compares them with a subtraction in every cycle). The cache
+writes its tags, dirty and fill flags, park tails, level 3 lines, park
+entries and miss identifiers with one decoded enable per line or entry, and
+each line takes its tag from the one level that owns its set, so the level
+of a line is no longer stored. The 16 groups are alike, so
+``syn/keep.tcl`` points their instances at one module (``BNV_SHARE`` in
+``syn/config.mk``), which ABC maps once. It checks that the copies are the
+same RTL, with the front end's numbered names renumbered, before it does.
+
+.. list-table:: ``bnv_alloc_tracker`` before and after, gates into ABC
+   :header-rows: 1
+
+   * - Module
+     - Before
+     - After
+   * - ``bnv_trk_pipe`` (with the table and walker)
+     - 619,287
+     - 6,463 in the pipe, 18,212 in ``bnv_trk_table``, 20,388 in the
+       shared group
+   * - ``bnv_trk_cache``
+     - 150,824
+     - 87,933, with 59,826 in ``bnv_trk_lines`` and 10,903 in
+       ``bnv_trk_park`` kept below it
+   * - Rest (registers, DSM, format engine, DRAM master, back-end queue,
+       own module)
+     - 33,998
+     - 33,998
+
+The hand run before the timing changes below took 3.5 minutes to the end
+of the fine passes (2.1 minutes with the shared groups) and 13.9 minutes
+in ABC with the 16 groups mapped one by one, about 25 s each.
+
 Failing paths
 -------------
 
@@ -967,6 +1037,57 @@ clocks, see `Constraints`_.
        ``BNV_STA_ONLY=1 make synth``), the arbiter has 103.7 ps of WC setup
        slack and no failing setup endpoint. Its worst path now runs from
        ``i_cqres_rsp_grant`` to the tag credits (``credits_r``), 22 levels.
+   * - ``bnv_alloc_tracker``
+     - The decide stage of the cache: ``b_cline_r`` through the fill, held
+       and in-flight selects of the three sets, the victim priority, the
+       park decision and the allocation to the tag, park and miss writes,
+       52 levels. Found on the hand run above with OpenSTA and
+       ``syn/sta.tcl``, before the fix.
+     - -529.3 setup (8,484 endpoints inside the cache)
+     - Changed in the RTL, and the victim choice is off the path since (the
+       hazard check is not, see the last row). The victim ways are chosen
+       one cycle ahead for the
+       operation that the decide stage holds next, from the lines still in
+       flight after that cycle, and registered. Only the decide stage's own
+       operation can make a way unusable in between, so its lines are left
+       out of the choice for the operation behind it, and a way freed in
+       between is used a cycle later (``a_victim_usable`` checks the
+       registered way in every cycle). The level 3 bit is read for both
+       operations that may be at the decide stage next.
+   * - ``bnv_alloc_tracker``
+     - ``i_dram_rid`` (522 ps input delay) through the miss line lookup and
+       the bank choice of the read stage to the read stage's ready, the
+       decide stage's move and its registers, 49 levels, and on to
+       ``o_dram_rready`` (port to port)
+     - -901.8 and -298.5 setup (1,515 endpoints)
+     - Changed in the RTL. The port no longer reaches the decide stage, and
+       the port-to-port path fails by 3.2 ps on one endpoint since, but the
+       port still reaches the read stage (see the last row). The decide
+       stage hands an operation over when the
+       read stage will move, judged without the fills, and a second entry
+       takes an operation that meets a fill on its bank. A fill waits while
+       the write stage writes any bank, so the DRAM read ready no longer
+       waits for the line lookup. ``LookupBurstTest`` drains in 489 cycles
+       instead of 471 with it (bound 700), ``CacheRateTest`` gives 0.512
+       lookups a cycle instead of 0.511, and the other figures of
+       ``test_trk.py`` and the top-level tests are unchanged.
+   * - ``bnv_alloc_tracker``
+     - After the fixes above (``make synth``, first row of the tracker in
+       `Results`_). ``i_dram_rid`` through six buffers of its fanout, the
+       miss line lookup and the fill's bank to the read stage's bank
+       choice, the update stage registers and a line bank macro's address
+       (37 levels), and inside the cache from the update stage's line
+       numbers (``u_cline_r``) through the written and in-flight line sets,
+       the decide stage's hazard check and park decision to the park
+       entries (44 levels). Inside the pipe, 400 endpoints fail by at most
+       25.9 ps, and ``i_dram_rid`` to ``o_dram_rready`` by 3.2 ps.
+     - -378.9 setup (350 endpoints from the port, 4,433 inside the cache,
+       400 inside the pipe, 1 port to port), TNS -422,333.8
+     - Not fixed. The next steps are a register slice on the DRAM read
+       channel (one more cycle on every fill) and the decide stage's hazard
+       check made a cycle ahead like the victim choice, from the lines
+       still written after that cycle.
+
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin
        (``u_cq_state.u_base_hi``, now ``u_cq_state.u_cq``, ``u_msix_table.u_table``,

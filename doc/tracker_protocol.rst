@@ -182,7 +182,11 @@ What the cache model leaves out: the table pipeline (covered by the pipeline
 model), level 3 and the path rule (a line is a version number), DRAM write
 order and hard reset (covered by the message model), answer queues, the order
 of the read queue (reads leave lowest identifier first), and bank
-assignment (any bank conflict is a nondeterministic stall). The design places
+assignment (any bank conflict is a nondeterministic stall). It also predates
+two timing changes of the RTL and has not been run on them: the read stage's
+second entry, and the victim ways chosen a cycle ahead of the decide stage.
+Simulation assertions cover them instead (``a_victim_usable``,
+``a_next_behind``, ``a_parked_held``). The design places
 the three levels in disjoint sets, and the model, whose ways are shared by all
 lines, keeps the decide stage's own lines from being its victims instead.
 

@@ -865,13 +865,14 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.511 lookups a cycle (3,915 cycles), 48 DRAM reads outstanding
+     - 0.512 lookups a cycle (3,910 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
      - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 471 cycles to drain, 48 DRAM reads outstanding
+     - 489 cycles to drain, 48 DRAM reads outstanding (471 before the read
+       stage had a second entry, whose lines are also kept from eviction)
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
@@ -889,7 +890,7 @@ compare and decide stages and were not run since.
      - 186 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 687 cycles, all 48 miss IDs in use
+     - 684 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done

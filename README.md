@@ -144,10 +144,10 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 296 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 95.8 %, 96.5 %, 46 of 46 | `make test coverage` |
-| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.511 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
+| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.512 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.527 (243 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
-| Tracker alone: burst of 128 cold lookups drained | none | 471 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
+| Tracker alone: burst of 128 cold lookups drained | none | 489 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
@@ -159,8 +159,9 @@ rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
 layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
 exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner. The completion
-engine and the walker were changed after their last timing, and the command
-table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
+engine and the walker were changed after their last timing, the tracker
+synthesizes alone in 15.8 minutes but fails setup by 378.9 ps at WC, and the
+command table, DMA engine and scheduler do not finish synthesis yet. Of the units
 small enough to be laid out whole, the exception path passes `make pnr`
 (every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
 BC), and the register file and the two protection-engine sides stop in the
