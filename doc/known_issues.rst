@@ -164,7 +164,8 @@ Weaknesses found by reasoning or probes
        ID still reaches the read stage's bank choice and a line bank's
        address, the decide stage's hazard check still lies on the path
        from the update stage to the park entries, and 400 endpoints in the
-       table pipeline fail by at most 25.9 ps.
+       table pipeline fail by at most 25.9 ps through the increment of the
+       unit's 16-block step in front of every group's compare.
    * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to

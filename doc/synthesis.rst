@@ -1080,13 +1080,17 @@ clocks, see `Constraints`_.
        numbers (``u_cline_r``) through the written and in-flight line sets,
        the decide stage's hazard check and park decision to the park
        entries (44 levels). Inside the pipe, 400 endpoints fail by at most
-       25.9 ps, and ``i_dram_rid`` to ``o_dram_rready`` by 3.2 ps.
+       25.9 ps, from ``c1_op_r`` through the 33-bit increment of the unit's
+       16-block step in ``bnv_trk_table`` to every group's compare stage 2
+       registers (29 levels), and ``i_dram_rid`` to ``o_dram_rready`` by
+       3.2 ps.
      - -378.9 setup (350 endpoints from the port, 4,433 inside the cache,
        400 inside the pipe, 1 port to port), TNS -422,333.8
      - Not fixed. The next steps are a register slice on the DRAM read
        channel (one more cycle on every fill) and the decide stage's hazard
        check made a cycle ahead like the victim choice, from the lines
-       still written after that cycle.
+       still written after that cycle, and the step increment registered
+       with the operation at issue.
 
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin
