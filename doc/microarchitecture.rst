@@ -288,44 +288,44 @@ low figures is where you look for the limit.
      - 1.000
      - 0.447
    * - Dispatch queue (``disp``)
-     - 0.908
+     - 0.901
      - 0.428
    * - Dispatch queue supply (``disp`` transfers in cycles in which the
        scheduler is ready and the queue holds a command)
      - 1.000
      - 0.428
    * - Unit split (units into the lookahead ring)
-     - 0.895
-     - 0.428
+     - 0.877
+     - 0.426
    * - Tracker lookup (``TRK_LOOKUP`` into the tracker issue)
-     - 0.719
-     - 0.421
+     - 0.703
+     - 0.419
    * - Lookup answers
      - no ready
-     - 0.269
+     - 0.295
    * - Slot bind
-     - 0.357
-     - 0.236
+     - 0.356
+     - 0.255
    * - Tracker operations (lookups and reads into the tracker)
-     - 0.895
-     - 0.403
+     - 0.908
+     - 0.430
    * - Back-end request
      - 1.000
-     - 0.236
+     - 0.255
 
 The first three stages see the SQEs at the rate the host returns them (0.447
 a cycle, with gaps between reads) and never hold them. The tracker takes
-0.895 operations a cycle while offered. Its unit queue holds eight
+0.908 operations a cycle while offered. Its unit queue holds eight
 operations, which covers the four cycles each one holds its place, so the
 table pipeline takes one operation a cycle, and operations wait for the
 cache's compare stage in a 32-entry queue behind the table stage, so reads
 go on to the back end while cold lookups wait. In its own testbench the
 tracker takes a cold lookup and a read of each of 128 commands at 1.0
 operations a cycle (``test_trk.py``, ``ColdMixBurstTest``). Here the lookup
-answers leave at 0.269 a cycle over their span, because every lookup needs a bitmap line
+answers leave at 0.295 a cycle over their span, because every lookup needs a bitmap line
 read and the DRAM model returns one every 3.28 cycles (two idle cycles after
 each single-beat read). Slot bind waits for the answers, and the 128th
-back-end request leaves 360 cycles after the last SQE. With the DRAM model
+back-end request leaves 321 cycles after the last SQE. With the DRAM model
 set to return reads back to back (a changed copy of the testbench settings,
 not in the suite), the tracker takes 1.0 operations a cycle while offered,
 ``SqeBurstTest`` passes, and slot bind at 0.339 a cycle while offered is the

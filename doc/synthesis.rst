@@ -1086,11 +1086,28 @@ clocks, see `Constraints`_.
        3.2 ps.
      - -378.9 setup (350 endpoints from the port, 4,433 inside the cache,
        400 inside the pipe, 1 port to port), TNS -422,333.8
-     - Not fixed. The next steps are a register slice on the DRAM read
-       channel (one more cycle on every fill) and the decide stage's hazard
-       check made a cycle ahead like the victim choice, from the lines
-       still written after that cycle, and the step increment registered
-       with the operation at issue.
+     - Changed in the RTL. Read responses pass a two-entry register slice
+       (``u_rq`` in ``bnv_trk_dram``) before the cache, so the fill's ID,
+       data and valid start from flops and ``o_dram_rready`` is the slice's
+       own room, at one more cycle on every fill. The decide stage's hazard
+       check is made a cycle ahead (``bnv_trk_ahead``). Each line of the
+       operation that will be at the decide stage next is compared with the
+       line of the same level in every stage as it will be after the cycle,
+       and the result is registered, so the line sets are off the path. A
+       line belongs to the sets of one level, so this equals the check
+       through the line sets, which ``a_write_ahead`` asserts in every
+       cycle. The replay stage compares its lines level by level in the same
+       way (``a_replay_write``). The step increment is added at issue and
+       registered with the operation (``c1_next_r`` in ``bnv_trk_pipe``).
+       The 27 tests of ``test_trk.py`` pass, with figures at most 8 cycles
+       (1.3%) slower from the added fill cycle (``LookupBurstTest`` 494
+       cycles, ``CacheRateTest`` 0.507 lookups a cycle), and so do the seven
+       ``trk_order`` proofs of ``make formal``. At the top level
+       ``DsmTest`` (557 cycles), ``ReadWriteTest`` (idle read 133 cycles in
+       the controller, 132 before) and ``HardResetTest`` pass, and
+       ``SqeBurstTest`` (3.92 cycles a command) and ``FrontendBurstTest``
+       (slot bind 0.356 a cycle while offered) still fail as listed in
+       ``doc/known_issues.rst``, all run with ``BNV_COVERAGE=0``.
 
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin

@@ -476,6 +476,12 @@ module bnv_trk_order_fv
   assign flow_queue = (iq_issued <= iq_live) && (iq_live <= IQ_PTR_W'(IQ_DEPTH)) &&
       (iq_issued == iq_in_flight) && (iq_slot_ok == '1);
 
+  // The step after the compare stage 1 operand, added at issue, belongs to that operand
+  logic flow_next;
+
+  assign flow_next = !c1_valid ||
+      (u_pipe.c1_next_r == (GLBA_W - 3)'(c1_op.glba[GLBA_W-1:4]) + 1'b1);
+
   // Every operation that may take an entry has a free one reserved
   assign flow_reserved = ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs;
 
@@ -541,6 +547,7 @@ module bnv_trk_order_fv
       `FV_CHECK(1, flow_queue)
       `FV_CHECK(1, flow_reserved)
       `FV_CHECK(1, flow_search)
+      `FV_CHECK(1, flow_next)
       `FV_CHECK(2, compare_mark)
       `FV_CHECK(2, compare_step)
       `FV_CHECK(3, stage_young)

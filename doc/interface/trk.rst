@@ -189,6 +189,13 @@ from the write stage and the write-back engine only. A fill writes its bank in
 the cycle it arrives unless the write stage writes a bank in that cycle, and a
 read that needs the bank of a fill waits in the read stage's second entry.
 
+The decide stage's check against lines written ahead of it is made one
+cycle ahead. Each line of the operation that will be at the decide stage next
+is compared with the line of the same level in every stage as it will be after
+the cycle, and the results are registered. A line belongs to the sets of one
+level, so no other compare is needed. The replay stage compares its lines with
+the stages in the same way, in its own cycle.
+
 The victim ways of an operation are chosen one cycle ahead, while it is in the
 compare stage or while it waits in the decide stage, from the lines that are
 still in flight after that cycle. The decide stage's own operation is the only
@@ -254,8 +261,8 @@ entries are free than it has missing lines, while all 48 park entries are full,
 and while a flush or reload waits for the cache to empty. Parked operations
 keep replaying meanwhile.
 
-A cold lookup holds its miss identifier for about 63 cycles with 60-cycle DRAM
-reads (the read queue, the AR register, the DRAM and the fill) and its park
+A cold lookup holds its miss identifier for about 64 cycles with 60-cycle DRAM
+reads (the read queue, the AR register, the DRAM, the R slice and the fill) and its park
 entry for a few cycles more. With levels 1 and 2 cached, the 48 identifiers and
 entries therefore sustain about 0.7 cold lookups a cycle. A lookup whose three
 lines all miss needs three reads, which gives about one lookup every 4.5 cycles.
@@ -331,6 +338,9 @@ Ports
      - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
        misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+       Read responses pass a two-entry register slice before the cache, so
+       ``o_dram_rready`` comes from flops and a fill reaches the cache one
+       cycle after its R beat.
    * - ``o_err`` / ``o_err_valid``
      - Error log records of bitmap DRAM errors, valid/ready. At the top
        level they reach the exception path in the cycles that the command
@@ -865,18 +875,19 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.512 lookups a cycle (3,910 cycles), 48 DRAM reads outstanding
+     - 0.507 lookups a cycle (3,941 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
      - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 489 cycles to drain, 48 DRAM reads outstanding (471 before the read
-       stage had a second entry, whose lines are also kept from eviction)
+     - 494 cycles to drain, 48 DRAM reads outstanding (471 before the read
+       stage had a second entry, whose lines are also kept from eviction,
+       and 489 before the DRAM read slice)
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 243 cycles (0.527 lookups a cycle), 128 DRAM reads
+     - 246 cycles (0.520 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
    * - A lookup and a read of each of 128 commands on cold level-0 lines,
        offered back to back, each read eight lookups behind its own
@@ -884,13 +895,13 @@ compare and decide stages and were not run since.
      - 256 operations taken in 256 cycles (1.0 a cycle)
      - 0.95 operations a cycle
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
-     - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
+     - 602 cycles (0.213 lookups a cycle), 384 DRAM reads
      - 648 cycles (4.5 a lookup plus 72)
    * - 32 lookups over cold lines
-     - 186 cycles, 48 DRAM reads outstanding
+     - 188 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 684 cycles, all 48 miss IDs in use
+     - 686 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
@@ -902,10 +913,10 @@ compare and decide stages and were not run since.
      - 26 cycles to its answer
      -
    * - Insert into a full table
-     - 50 cycles from job to done for a four-range DSM
+     - 47 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 941 cycles
+     - 928 cycles
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
@@ -916,7 +927,7 @@ compare and decide stages and were not run since.
      -
 
 The sustained rate of cold lookups is limited by the 48 miss IDs and park
-entries (see Parked operations and misses). A cold lookup takes about 80
+entries (see Parked operations and misses). A cold lookup takes about 81
 cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
 bound of 0.25 for random lookups leaves room for the level 1 misses of the
 first lookups and for set conflicts. A unit operation holds its place in the

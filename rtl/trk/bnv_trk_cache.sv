@@ -147,6 +147,9 @@ module bnv_trk_cache
   logic [CACHE_LINES-1:0] busy_next;
   logic [L3_LINES-1:0] busy_top;
   logic [CACHE_LINES-1:0] write_lines;
+  logic [2:0] write_match;
+  logic rp_write;
+  logic [2:0] load_alloc;
   logic top_we;
   logic [3:0] top_line;
   logic [LINE_BITS-1:0] top_data;
@@ -252,7 +255,7 @@ module bnv_trk_cache
       .i_top_busy   (busy_top[b_op_r.glba[35:32]]),
       .i_fill_out   (fill_out_r),
       .i_held       (tail_valid_r),
-      .i_write_lines(write_lines),
+      .i_write_match(write_match),
       .o_use        (b_use),
       .o_miss       (b_miss),
       .o_wait_fill  (b_wait_fill),
@@ -519,6 +522,7 @@ module bnv_trk_cache
     for (int l = 0; l < 3; l++) begin
       load_hit[l]   = a_hit[l];
       load_cline[l] = a_cline[l];
+      load_alloc[l] = alloc_go && b_miss[l] && (a_line[l] == b_line_r[l]);
       if (alloc_go && b_miss[l]) begin
         if (a_line[l] == b_line_r[l]) begin
           load_hit[l]   = 1'b1;
@@ -561,14 +565,7 @@ module bnv_trk_cache
 
   logic rp_hazard;
 
-  always_comb begin
-    rp_hazard = 1'b0;
-    for (int l = 0; l < 3; l++) begin
-      if (rp_use_r[l] && write_lines[rp_cline_r[l]]) begin
-        rp_hazard = 1'b1;
-      end
-    end
-  end
+  assign rp_hazard = rp_write;
 
   assign r_take_rp = rp_valid_r && !rp_hazard && r_free;
   assign rp_done = r_take_rp;
@@ -601,6 +598,15 @@ module bnv_trk_cache
       .o_busy_next    (busy_next),
       .o_busy_top     (busy_top),
       .o_write_lines  (write_lines),
+      .i_load         (b_load),
+      .i_load_alloc   (load_alloc),
+      .i_head_cline   (a_cline),
+      .i_alloc_cline  (victim_cline),
+      .i_held_cline   (b_cline_r),
+      .o_write_match  (write_match),
+      .i_rp_use       (rp_use_r),
+      .i_rp_cline     (rp_cline_r),
+      .o_rp_write     (rp_write),
       .o_empty        (lines_empty),
       .i_top          (top_r),
       .o_top_we       (top_we),
@@ -923,6 +929,19 @@ module bnv_trk_cache
                      (victim_dirty_r[l] || !tag_valid_r[victim_cline[l]] ||
                       !tag_dirty_r[victim_cline[l]]));
   end
+  // The write hazard matched a cycle ahead and level by level equals the one read from the line
+  // sets in this cycle
+  for (genvar l = 0; l < 3; l++) begin : g_ahead_check
+    a_write_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     b_valid_r && b_use[l] && b_hit_r[l] |->
+                     write_match[l] == write_lines[b_cline_r[l]]);
+  end
+  a_replay_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rp_valid_r |-> rp_write == ((rp_use_r & {write_lines[rp_cline_r[2]],
+                                                             write_lines[rp_cline_r[1]],
+                                                             write_lines[rp_cline_r[0]]}) != '0));
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
   // Every level allocates, parks and replays lines of its own sets only

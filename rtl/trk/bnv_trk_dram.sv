@@ -195,6 +195,7 @@ module bnv_trk_dram
   logic [NUM_IDS-1:0] rd_live_r;
   logic rd_push;
   logic r_known;
+  logic r_take;
 
   assign o_rd_ready = rst_n && (!ar_valid_r || i_dram_arready);
   assign rd_push = i_rd_valid && o_rd_ready;
@@ -204,8 +205,6 @@ module bnv_trk_dram
   assign o_dram_arlen = 8'd0;
   assign o_dram_arsize = LINE_SIZE;
   assign o_dram_arburst = 2'b01;
-  // Unknown IDs are always taken so that they can be dropped
-  assign o_dram_rready = rst_n && (!r_known || i_fill_ready);
   assign r_known = rd_live_r[i_dram_rid];
 
   always_ff @(posedge clk) begin
@@ -222,7 +221,7 @@ module bnv_trk_dram
       end else if (i_dram_arready) begin
         ar_valid_r <= 1'b0;
       end
-      if (i_dram_rvalid && r_known && i_fill_ready && i_dram_rlast) begin
+      if (r_take && r_known && i_dram_rlast) begin
         rd_live_r[i_dram_rid] <= 1'b0;
       end
       if (rd_push) begin
@@ -231,20 +230,52 @@ module bnv_trk_dram
     end
   end
 
-  // Read data, and responses that match nothing outstanding are dropped
-  assign o_fill_valid = i_dram_rvalid && r_known;
-  assign o_fill_id = i_dram_rid;
-  assign o_fill_data = i_dram_rdata;
-  assign o_fill_err = i_dram_rresp != 2'b00;
+  // Register the R channel
+  // Every beat is registered before the cache sees it, and RREADY is the slice's own room, so no
+  // path runs from the R inputs into the cache or back to RREADY. The ID is released on entry, which
+  // is safe because the cache reuses an ID only after its fill has left the slice.
+  localparam int unsigned R_W = DRAM_ID_W + 1 + DRAM_DATA_W;
+
+  logic r_push;
+  logic rq_ready;
+  logic rq_valid;
+  logic [R_W-1:0] rq_head;
+  logic [1:0] rq_count;
+
+  assign o_dram_rready = rq_ready;
+  assign r_take = i_dram_rvalid && rq_ready;
+  // Drop responses that match nothing outstanding
+  assign r_push = r_take && r_known;
+
+  bnv_fifo #(
+      .WIDTH(R_W),
+      .DEPTH(2)
+  ) u_rq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(r_push),
+      .o_ready(rq_ready),
+      .i_data ({i_dram_rid, i_dram_rresp != 2'b00, i_dram_rdata}),
+      .o_valid(rq_valid),
+      .i_ready(i_fill_ready),
+      .o_data (rq_head),
+      .o_count(rq_count)
+  );
+
+  assign o_fill_valid = rq_valid;
+  assign o_fill_id = rq_head[DRAM_DATA_W+1+:DRAM_ID_W];
+  assign o_fill_err = rq_head[DRAM_DATA_W];
+  assign o_fill_data = rq_head[DRAM_DATA_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_dram_err  <= 1'b0;
       o_stale_rsp <= 1'b0;
     end else begin
-      o_dram_err <= (i_dram_rvalid && r_known && i_fill_ready && (i_dram_rresp != 2'b00)) ||
+      o_dram_err <= (o_fill_valid && i_fill_ready && o_fill_err) ||
           (i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00));
-      o_stale_rsp <= (i_dram_rvalid && !r_known) || (i_dram_bvalid && !b_expected);
+      o_stale_rsp <= (r_take && !r_known) || (i_dram_bvalid && !b_expected);
     end
   end
 
@@ -263,7 +294,8 @@ module bnv_trk_dram
     end
   end
 
-  assign o_idle = !b_expected && (rd_live_r == '0) && !ar_valid_r && (wq_count == '0);
+  assign o_idle = !b_expected && (rd_live_r == '0) && !ar_valid_r && (wq_count == '0) &&
+      (rq_count == '0);
 
 `ifndef SYNTHESIS
   a_aw_hold :

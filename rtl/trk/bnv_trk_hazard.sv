@@ -17,7 +17,7 @@ module bnv_trk_hazard
     // Line state
     input logic [CACHE_LINES-1:0] i_fill_out,
     input logic [CACHE_LINES-1:0] i_held,
-    input logic [CACHE_LINES-1:0] i_write_lines,
+    input logic [            2:0] i_write_match,
 
     // Lines of the operation
     output logic [2:0] o_use,
@@ -44,7 +44,7 @@ module bnv_trk_hazard
       o_miss[l] = o_use[l] && !i_hit[l];
       o_wait_fill[l] = o_use[l] && i_hit[l] && i_fill_out[i_cline[l]];
       o_wait_held[l] = o_use[l] && i_hit[l] && i_held[i_cline[l]];
-      if (o_use[l] && i_hit[l] && i_write_lines[i_cline[l]]) begin
+      if (o_use[l] && i_hit[l] && i_write_match[l]) begin
         o_hazard = 1'b1;
       end
     end

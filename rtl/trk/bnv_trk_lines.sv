@@ -23,6 +23,19 @@ module bnv_trk_lines
     output logic [CACHE_LINES-1:0] o_write_lines,
     output logic                   o_empty,
 
+    // Lines written in flight that the decide stage uses, matched a cycle ahead
+    input  logic                    i_load,
+    input  logic [2:0]              i_load_alloc,
+    input  logic [2:0][CLINE_W-1:0] i_head_cline,
+    input  logic [2:0][CLINE_W-1:0] i_alloc_cline,
+    input  logic [2:0][CLINE_W-1:0] i_held_cline,
+    output logic [2:0]              o_write_match,
+
+    // Lines written in flight that the replayed operation uses
+    input  logic [2:0]              i_rp_use,
+    input  logic [2:0][CLINE_W-1:0] i_rp_cline,
+    output logic                    o_rp_write,
+
     // Level 3, written in pipeline order at the update stage
     input  logic [ L3_LINES-1:0][LINE_BITS-1:0] i_top,
     output logic                                o_top_we,
@@ -210,6 +223,40 @@ module bnv_trk_lines
     end
   end
 
+  // Levels that each stage writes
+  logic [2:0] next_writes;
+  logic [2:0] r_writes;
+  logic [2:0] u_writes;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      next_writes[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
+      r_writes[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
+      u_writes[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
+    end
+  end
+
+  // Compare lines level by level instead of through the line sets, because a line belongs to the
+  // sets of one level only. The decide stage's compare is registered a cycle ahead.
+  logic [2:0] next_match;
+  logic [2:0] r_match;
+  logic [2:0] u_match;
+  logic [2:0] w_match;
+
+  always_comb begin
+    o_rp_write = 1'b0;
+    for (int l = 0; l < 3; l++) begin
+      o_write_match[l] = (next_match[l] && next_writes[l]) || (r_match[l] && r_writes[l]) ||
+          (u_match[l] && u_writes[l]) || (w_match[l] && w_valid_r && w_ram_r[l]);
+      if (i_rp_use[l] && ((next_writes[l] && (next_cline_r[l] == i_rp_cline[l])) ||
+                          (r_writes[l] && (r_cline_r[l] == i_rp_cline[l])) ||
+                          (u_writes[l] && (u_cline_r[l] == i_rp_cline[l])) ||
+                          (w_valid_r && w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
+        o_rp_write = 1'b1;
+      end
+    end
+  end
+
   //--------------------------------------------------------------------------------------------
   // Read stage
   //--------------------------------------------------------------------------------------------
@@ -347,6 +394,34 @@ module bnv_trk_lines
   end
 
   assign o_op_ready = !next_valid_r && (!r_valid_r || r_will_issue);
+
+  // Match the decide stage's next lines against the stages of the next cycle
+  logic r_load;
+
+  assign r_load = !r_valid_r || r_issue;
+
+  bnv_trk_ahead u_ahead (
+      .clk          (clk),
+      .i_op_cline   (i_op_cline),
+      .i_next_cline (next_cline_r),
+      .i_r_cline    (r_cline_r),
+      .i_u_cline    (u_cline_r),
+      .i_w_cline    (w_cline_r),
+      .i_op_valid   (i_op_valid),
+      .i_next_valid (next_valid_r),
+      .i_r_load     (r_load),
+      .i_r_issue    (r_issue),
+      .i_u_move     (u_move),
+      .i_load       (i_load),
+      .i_load_alloc (i_load_alloc),
+      .i_head_cline (i_head_cline),
+      .i_alloc_cline(i_alloc_cline),
+      .i_held_cline (i_held_cline),
+      .o_next_match (next_match),
+      .o_r_match    (r_match),
+      .o_u_match    (u_match),
+      .o_w_match    (w_match)
+  );
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;

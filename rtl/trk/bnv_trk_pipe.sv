@@ -91,6 +91,8 @@ module bnv_trk_pipe
   // Stage registers
   logic c1_valid_r;
   pop_t c1_op_r;
+  // Next 16-block step of the compare stage 1 operand, added at issue
+  logic [GLBA_W-4:0] c1_next_r;
   logic c2_valid_r;
   pop_t c2_op_r;
   logic t_valid_r;
@@ -125,6 +127,7 @@ module bnv_trk_pipe
       .rst_n        (rst_n),
       .i_c1_adv     (c1_move),
       .i_c1_op      (c1_op_r),
+      .i_c1_next    (c1_next_r),
       .i_ins_we     (ins_we),
       .i_c2_adv     (c2_move),
       .i_c2_op      (c2_op_r),
@@ -368,7 +371,8 @@ module bnv_trk_pipe
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      c1_op_r <= issue_op;
+      c1_op_r   <= issue_op;
+      c1_next_r <= {1'b0, issue_op.glba[GLBA_W-1:4]} + 1'b1;
     end
     if (c1_move) begin
       c2_op_r <= c1_op_r;

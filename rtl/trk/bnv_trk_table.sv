@@ -6,7 +6,8 @@ module bnv_trk_table
 #(
     parameter  int unsigned ENTRIES = ENTRIES,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
-    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1
+    localparam int unsigned SCAN_W  = (ENTRY_W > 2) ? ENTRY_W - 2 : 1,
+    localparam int unsigned HIGH_W  = GLBA_W - 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,7 @@ module bnv_trk_table
     /* verilator lint_off UNUSEDSIGNAL */
     input logic i_c1_adv,
     input pop_t i_c1_op,
+    input logic [HIGH_W:0] i_c1_next,
     input logic i_ins_we,
 
     // Compare stage 2
@@ -53,7 +55,6 @@ module bnv_trk_table
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned QUAD_W = (INDEX_W > 2) ? INDEX_W - 2 : 1;
   localparam int unsigned QUADS = (GROUPS + 3) / 4;
-  localparam int unsigned HIGH_W = GLBA_W - 4;
   localparam int unsigned MAX_COUNT_W = $clog2(MAX_STEPS);
 
   // Group of an entry, whose low bits are its index in the group
@@ -96,12 +97,10 @@ module bnv_trk_table
   logic [UNIT_MASK_W-1:0] t_mask_part_r[GROUPS];
   step_t t_step_r;
 
-  // Compare stage 1 operand and the next 16-block step after it
-  logic [HIGH_W:0] c1_next;
+  // Compare stage 1 entry
   logic [ENTRY_W-1:0] c1_entry;
   logic [ENTRY_W-1:0] t_entry;
 
-  assign c1_next  = {1'b0, i_c1_op.glba[GLBA_W-1:4]} + 1'b1;
   assign c1_entry = i_c1_op.entry[ENTRY_W-1:0];
   assign t_entry  = i_t_op.entry[ENTRY_W-1:0];
 
@@ -191,7 +190,7 @@ module bnv_trk_table
         .i_c1_adv     (i_c1_adv),
         .i_c1_glba    (i_c1_op.glba),
         .i_c1_nblocks (i_c1_op.nblocks),
-        .i_c1_next    (c1_next),
+        .i_c1_next    (i_c1_next),
         .i_c1_index   (c1_entry[INDEX_W-1:0]),
         .o_c1_valid   (g_c1_valid[g]),
         .o_c1_start   (g_c1_start[g]),

@@ -14,6 +14,7 @@ rtl/trk/bnv_trk_victim.sv
 rtl/trk/bnv_trk_miss.sv
 rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
+rtl/trk/bnv_trk_ahead.sv
 rtl/trk/bnv_trk_lines.sv
 rtl/trk/bnv_trk_cache.sv
 rtl/trk/bnv_trk_dsm.sv

@@ -133,7 +133,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 132 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 133 cycles | `make test`, `ReadWriteTest` |
 | Idle 4 KiB write, in-controller | at most 200 cycles | 78 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 557 cycles | `make test`, `DsmTest` |
 | Two 256-range deallocates back to back, doorbell to second CQE | none | 6,453 cycles | `make test`, `DsmTest` |
@@ -142,12 +142,12 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 296 cycles | `make test`, `DisableTest` |
-| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
+| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.92 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 95.8 %, 96.5 %, 46 of 46 | `make test coverage` |
-| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.512 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
-| Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.527 (243 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
+| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.507 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
+| Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.520 (246 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
-| Tracker alone: burst of 128 cold lookups drained | none | 489 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
+| Tracker alone: burst of 128 cold lookups drained | none | 494 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
