@@ -44,7 +44,7 @@ Failing tests and missed targets
        command table, DMA engine and scheduler did not finish in
        45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
        ``bnv_dma_place`` and ``bnv_sched_ctl``). The tracker now finishes
-       alone in 15.8 minutes with -378.9 ps of WC setup slack but was not
+       alone in 11.7 minutes with -233.1 ps of WC setup slack but was not
        part of that full run, and the walker was not run again (its two failing paths, -1,531.4 ps
        from the lane FIFO count to the context RAM address and -1,043.5 ps
        from the ``xfer_r`` lane decode, are restructured in the RTL but not
@@ -159,13 +159,14 @@ Weaknesses found by reasoning or probes
        an error log record and an event. After a hard reset a block on that
        line may read as deallocated, so firmware must rewrite the region.
    * - Allocation tracker
-     - Fails timing at 575 MHz by 378.9 ps at WC (``make synth`` of the
-       tracker alone, 15.8 minutes, ``doc/synthesis.rst``). The DRAM read
-       ID still reaches the read stage's bank choice and a line bank's
-       address, the decide stage's hazard check still lies on the path
-       from the update stage to the park entries, and 400 endpoints in the
-       table pipeline fail by at most 25.9 ps through the increment of the
-       unit's 16-block step in front of every group's compare.
+     - Fails timing at 575 MHz by 233.1 ps at WC (``make synth`` of the
+       tracker alone, 11.7 minutes, ``doc/synthesis.rst``), on the RTL
+       before the look-ahead's selects and written levels were registered.
+       The update stage's operation still reaches the decide stage's load
+       through its fanout buffers and the hazard, and the fill from the DRAM
+       read slice reaches a line bank's address by 61.3 ps. The change that
+       takes the update stage's operation off the hazard is not synthesized
+       yet.
    * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to

@@ -508,6 +508,15 @@ simulations, so it has no timing.
      -
      - stopped at the 45 min limit, in ABC on ``bnv_sched_ctl`` for 6 min, after 28 min of coarse passes
      - 1.4 to 26.9 (mean 21)
+   * - ``bnv_alloc_tracker`` (DRAM read slice, hazard a cycle ahead)
+     - 615,624
+     - 58,470
+     - 81,861
+     - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
+     - -233.1 / -25,944.3
+     - -11.9 / +37.9
+     - 11.7 min, 1.15 GiB
+     - 4.3 to 7.1 (mean 5.5)
    * - ``bnv_alloc_tracker`` (table in groups, cache retimed)
      - 612,142
      - 57,894
@@ -527,11 +536,13 @@ simulations, so it has no timing.
      - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
      - 1.4 to 26.9 (mean 21)
 
-The tracker's first row was run alone on this tree
+The tracker's first two rows were run alone
 (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
 BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth`` for the
-timing), beside other builds and simulations. See `Allocation tracker`_ for
-what changed.
+timing), beside other builds and simulations. The first row is the RTL
+before the select and written-level registers of the look-ahead were added
+(see `Failing paths`_), which were not synthesized. See
+`Allocation tracker`_ for what changed.
 
 ``bnv_walker`` was not run again, because its RTL is being changed. Its row
 is from a flat run (without kept submodules) by an earlier single-unit
@@ -1108,6 +1119,27 @@ clocks, see `Constraints`_.
        ``SqeBurstTest`` (3.92 cycles a command) and ``FrontendBurstTest``
        (slot bind 0.356 a cycle while offered) still fail as listed in
        ``doc/known_issues.rst``, all run with ``BNV_COVERAGE=0``.
+   * - ``bnv_alloc_tracker``
+     - After the fixes above (first row of the tracker in `Results`_).
+       From the update stage's operation (``u_op_r``) through six buffers of
+       its fanout, its written levels, the registered hazard compare, the
+       park decision and the decide stage's load to the look-ahead's match
+       registers, the victim registers, the miss lanes and identifiers, the
+       decide stage registers and the park entries (35 to 40 levels). From
+       the R slice's head through the miss line lookup and the fill's bank
+       to a line bank macro address by 61.3 ps (24 endpoints, 40 levels),
+       and one endpoint from the cache to ``bnv_trk_dram`` by 4.8 ps. The
+       port paths and the pipe path are gone.
+     - -233.1 setup (1,038 inside the cache, 24 from ``bnv_trk_dram``,
+       1 into it), TNS -25,944.3
+     - Changed in the RTL, not synthesized since. The look-ahead now
+       registers its compares, the stage moves and the decide stage's load,
+       and selects after the registers, so the late moves and load reach
+       one flop each. The written levels of the stages are rebuilt from
+       registers of their own (``a_writes_rebuilt`` checks them every
+       cycle), so neither the hazard nor the replay compare starts from the
+       update stage's operation, whose registers drive every line set. The
+       fill path from the R slice is not changed.
 
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin

@@ -160,7 +160,7 @@ layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
 exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner. The completion
 engine and the walker were changed after their last timing, the tracker
-synthesizes alone in 15.8 minutes but fails setup by 378.9 ps at WC, and the
+synthesizes alone in 11.7 minutes but fails setup by 233.1 ps at WC, and the
 command table, DMA engine and scheduler do not finish synthesis yet. Of the units
 small enough to be laid out whole, the exception path passes `make pnr`
 (every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
