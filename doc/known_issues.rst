@@ -160,13 +160,11 @@ Weaknesses found by reasoning or probes
        line may read as deallocated, so firmware must rewrite the region.
    * - Allocation tracker
      - Fails timing at 575 MHz by 233.1 ps at WC (``make synth`` of the
-       tracker alone, 11.7 minutes, ``doc/synthesis.rst``), on the RTL
-       before the look-ahead's selects and written levels were registered.
-       The update stage's operation still reaches the decide stage's load
-       through its fanout buffers and the hazard, and the fill from the DRAM
-       read slice reaches a line bank's address by 61.3 ps. The change that
-       takes the update stage's operation off the hazard is not synthesized
-       yet.
+       tracker alone, 11.7 minutes, ``doc/synthesis.rst``). The update
+       stage's operation still reaches the victim choice through its fanout
+       buffers and the in-flight lines after the cycle, and the decide
+       stage's load through the hazard, and the fill from the DRAM read
+       slice reaches a line bank's address by 61.3 ps.
    * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to

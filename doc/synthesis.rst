@@ -539,10 +539,8 @@ simulations, so it has no timing.
 The tracker's first two rows were run alone
 (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
 BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth`` for the
-timing), beside other builds and simulations. The first row is the RTL
-before the select and written-level registers of the look-ahead were added
-(see `Failing paths`_), which were not synthesized. See
-`Allocation tracker`_ for what changed.
+timing), beside other builds and simulations. See `Allocation tracker`_ and
+`Failing paths`_ for what changed.
 
 ``bnv_walker`` was not run again, because its RTL is being changed. Its row
 is from a flat run (without kept submodules) by an earlier single-unit
@@ -1132,14 +1130,18 @@ clocks, see `Constraints`_.
        port paths and the pipe path are gone.
      - -233.1 setup (1,038 inside the cache, 24 from ``bnv_trk_dram``,
        1 into it), TNS -25,944.3
-     - Changed in the RTL, not synthesized since. The look-ahead now
-       registers its compares, the stage moves and the decide stage's load,
-       and selects after the registers, so the late moves and load reach
-       one flop each. The written levels of the stages are rebuilt from
-       registers of their own (``a_writes_rebuilt`` checks them every
-       cycle), so neither the hazard nor the replay compare starts from the
-       update stage's operation, whose registers drive every line set. The
-       fill path from the R slice is not changed.
+     - Not fixed. The endpoints past the victim choice (``victim_dirty_r``
+       by 232.7 ps, the miss lanes and identifiers) come from the update
+       stage's operation through the in-flight lines after the cycle
+       (``o_busy_next``, which frees a leaving lookup's lines) into both
+       victim choices. A change that registered the look-ahead's compares
+       with the stage moves and the load, and rebuilt the stages' written
+       levels from registers of their own, took the look-ahead's registers
+       off the path. Synthesized and timed the same way (615,048 cells,
+       11.9 minutes, load 3.8 to 5.9), it failed by 282.2 ps (TNS
+       -39,326.1) on the victim path, so it was taken out again. The fill
+       from the R slice to a bank address and the write-back address into
+       ``bnv_trk_dram`` are also left.
 
    * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
      - A flop or input port wired straight to a macro address or data pin

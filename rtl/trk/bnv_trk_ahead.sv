@@ -5,7 +5,6 @@ module bnv_trk_ahead
   import bnv_trk_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
 
     // Lines of the stages and of the operation entering the read stage
     input logic [2:0][CLINE_W-1:0] i_op_cline,
@@ -13,12 +12,6 @@ module bnv_trk_ahead
     input logic [2:0][CLINE_W-1:0] i_r_cline,
     input logic [2:0][CLINE_W-1:0] i_u_cline,
     input logic [2:0][CLINE_W-1:0] i_w_cline,
-
-    // Levels that each stage writes, and those of the operation entering the read stage
-    input logic [2:0] i_op_writes,
-    input logic [2:0] i_next_writes,
-    input logic [2:0] i_r_writes,
-    input logic [2:0] i_u_writes,
 
     // Stage movement in this cycle
     input logic i_op_valid,
@@ -34,14 +27,10 @@ module bnv_trk_ahead
     input logic [2:0][CLINE_W-1:0] i_alloc_cline,
     input logic [2:0][CLINE_W-1:0] i_held_cline,
 
-    // Levels that each stage writes, rebuilt from registers of their own
-    output logic [2:0] o_next_writes,
-    output logic [2:0] o_r_writes,
-    output logic [2:0] o_u_writes,
-
-    // Stage lines written that equal the decide stage's line of the same level, and the write
-    // stage's line equal to it
-    output logic [2:0] o_write_match,
+    // Stage lines equal to the decide stage's line of the same level
+    output logic [2:0] o_next_match,
+    output logic [2:0] o_r_match,
+    output logic [2:0] o_u_match,
     output logic [2:0] o_w_match
 );
 
@@ -73,102 +62,46 @@ module bnv_trk_ahead
     end
   end
 
-  // Register the compares with the moves and the load that decide where each line goes. The
-  // moves and the load are known late in the cycle, so they select the results a cycle later
-  // instead of steering every compare before its register.
-  logic [CANDS-1:0][2:0] eq_op_r;
-  logic [CANDS-1:0][2:0] eq_next_r;
-  logic [CANDS-1:0][2:0] eq_r_r;
-  logic [CANDS-1:0][2:0] eq_u_r;
-  logic [CANDS-1:0][2:0] eq_w_r;
-  logic op_valid_r;
-  logic next_valid_r;
-  logic r_load_r;
-  logic r_issue_r;
-  logic u_move_r;
-  logic load_r;
-  logic [2:0] load_alloc_r;
-
-  // The written levels get registers of their own, because the stage registers they come from
-  // drive every line set of the cache.
-  logic [2:0] op_writes_r;
-  logic [2:0] next_writes_r;
-  logic [2:0] r_writes_r;
-  logic [2:0] u_writes_r;
-
-  always_ff @(posedge clk) begin
-    eq_op_r   <= eq_op;
-    eq_next_r <= eq_next;
-    eq_r_r    <= eq_r;
-    eq_u_r    <= eq_u;
-    eq_w_r    <= eq_w;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_valid_r <= 1'b0;
-      next_valid_r <= 1'b0;
-      r_load_r <= 1'b0;
-      r_issue_r <= 1'b0;
-      u_move_r <= 1'b0;
-      load_r <= 1'b0;
-      load_alloc_r <= '0;
-      op_writes_r <= '0;
-      next_writes_r <= '0;
-      r_writes_r <= '0;
-      u_writes_r <= '0;
-    end else begin
-      op_valid_r <= i_op_valid;
-      next_valid_r <= i_next_valid;
-      r_load_r <= i_r_load;
-      r_issue_r <= i_r_issue;
-      u_move_r <= i_u_move;
-      load_r <= i_load;
-      load_alloc_r <= i_load_alloc;
-      op_writes_r <= i_op_writes;
-      next_writes_r <= i_next_writes;
-      r_writes_r <= i_r_writes;
-      u_writes_r <= i_u_writes;
-    end
-  end
-
-  // Select the decide stage's line of each level
-  logic [2:0][1:0] cand_sel;
+  // Follow each line to the stage that holds it next
+  logic [CANDS-1:0][2:0] to_next;
+  logic [CANDS-1:0][2:0] to_r;
+  logic [CANDS-1:0][2:0] to_u;
+  logic [CANDS-1:0][2:0] to_w;
 
   always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      if (!load_r) begin
-        cand_sel[l] = 2'(HELD);
-      end else if (load_alloc_r[l]) begin
-        cand_sel[l] = 2'(ALLOC);
-      end else begin
-        cand_sel[l] = 2'(HEAD);
+    for (int c = 0; c < CANDS; c++) begin
+      for (int l = 0; l < 3; l++) begin
+        to_next[c][l] = i_op_valid ? eq_op[c][l] : eq_next[c][l];
+        if (i_r_load) begin
+          to_r[c][l] = i_next_valid ? eq_next[c][l] : eq_op[c][l];
+        end else begin
+          to_r[c][l] = eq_r[c][l];
+        end
+        to_u[c][l] = i_r_issue ? eq_r[c][l] : eq_u[c][l];
+        to_w[c][l] = i_u_move ? eq_u[c][l] : eq_w[c][l];
       end
     end
   end
 
-  // Follow each line and its written levels to the stage that holds them now
-  logic [2:0] next_match;
-  logic [2:0] r_match;
-  logic [2:0] u_match;
-
-  always_comb begin
+  // Select the decide stage's next line of each level
+  always_ff @(posedge clk) begin
     for (int l = 0; l < 3; l++) begin
-      next_match[l] = op_valid_r ? eq_op_r[cand_sel[l]][l] : eq_next_r[cand_sel[l]][l];
-      if (r_load_r) begin
-        o_next_writes[l] = 1'b0;
-        o_r_writes[l] = next_valid_r ? next_writes_r[l] : (op_valid_r && op_writes_r[l]);
-        r_match[l] = next_valid_r ? eq_next_r[cand_sel[l]][l] : eq_op_r[cand_sel[l]][l];
+      if (!i_load) begin
+        o_next_match[l] <= to_next[HELD][l];
+        o_r_match[l] <= to_r[HELD][l];
+        o_u_match[l] <= to_u[HELD][l];
+        o_w_match[l] <= to_w[HELD][l];
+      end else if (i_load_alloc[l]) begin
+        o_next_match[l] <= to_next[ALLOC][l];
+        o_r_match[l] <= to_r[ALLOC][l];
+        o_u_match[l] <= to_u[ALLOC][l];
+        o_w_match[l] <= to_w[ALLOC][l];
       end else begin
-        o_next_writes[l] = op_valid_r ? op_writes_r[l] : next_writes_r[l];
-        o_r_writes[l] = r_writes_r[l];
-        r_match[l] = eq_r_r[cand_sel[l]][l];
+        o_next_match[l] <= to_next[HEAD][l];
+        o_r_match[l] <= to_r[HEAD][l];
+        o_u_match[l] <= to_u[HEAD][l];
+        o_w_match[l] <= to_w[HEAD][l];
       end
-      o_u_writes[l] = r_issue_r ? r_writes_r[l] : (!u_move_r && u_writes_r[l]);
-      u_match[l] = r_issue_r ? eq_r_r[cand_sel[l]][l] : eq_u_r[cand_sel[l]][l];
-      o_w_match[l] = u_move_r ? eq_u_r[cand_sel[l]][l] : eq_w_r[cand_sel[l]][l];
-      o_write_match[l] = (next_match[l] && o_next_writes[l]) || (r_match[l] && o_r_writes[l]) ||
-          (u_match[l] && o_u_writes[l]);
     end
   end
 

@@ -224,33 +224,30 @@ module bnv_trk_lines
   end
 
   // Levels that each stage writes
-  logic [2:0] op_writes;
-  logic [2:0] next_writes_now;
-  logic [2:0] r_writes_now;
-  logic [2:0] u_writes_now;
+  logic [2:0] next_writes;
+  logic [2:0] r_writes;
+  logic [2:0] u_writes;
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
-      op_writes[l] = i_op_use[l] && op_writes_lines(i_op);
-      next_writes_now[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
-      r_writes_now[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
-      u_writes_now[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
+      next_writes[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
+      r_writes[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
+      u_writes[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
     end
   end
 
   // Compare lines level by level instead of through the line sets, because a line belongs to the
-  // sets of one level only. The decide stage's compare is registered a cycle ahead, and both
-  // compares take the written levels from registers of their own.
-  logic [2:0] next_writes;
-  logic [2:0] r_writes;
-  logic [2:0] u_writes;
-  logic [2:0] stage_match;
+  // sets of one level only. The decide stage's compare is registered a cycle ahead.
+  logic [2:0] next_match;
+  logic [2:0] r_match;
+  logic [2:0] u_match;
   logic [2:0] w_match;
 
   always_comb begin
     o_rp_write = 1'b0;
     for (int l = 0; l < 3; l++) begin
-      o_write_match[l] = stage_match[l] || (w_match[l] && w_valid_r && w_ram_r[l]);
+      o_write_match[l] = (next_match[l] && next_writes[l]) || (r_match[l] && r_writes[l]) ||
+          (u_match[l] && u_writes[l]) || (w_match[l] && w_valid_r && w_ram_r[l]);
       if (i_rp_use[l] && ((next_writes[l] && (next_cline_r[l] == i_rp_cline[l])) ||
                           (r_writes[l] && (r_cline_r[l] == i_rp_cline[l])) ||
                           (u_writes[l] && (u_cline_r[l] == i_rp_cline[l])) ||
@@ -405,16 +402,11 @@ module bnv_trk_lines
 
   bnv_trk_ahead u_ahead (
       .clk          (clk),
-      .rst_n        (rst_n),
       .i_op_cline   (i_op_cline),
       .i_next_cline (next_cline_r),
       .i_r_cline    (r_cline_r),
       .i_u_cline    (u_cline_r),
       .i_w_cline    (w_cline_r),
-      .i_op_writes  (op_writes),
-      .i_next_writes(next_writes_now),
-      .i_r_writes   (r_writes_now),
-      .i_u_writes   (u_writes_now),
       .i_op_valid   (i_op_valid),
       .i_next_valid (next_valid_r),
       .i_r_load     (r_load),
@@ -425,13 +417,11 @@ module bnv_trk_lines
       .i_head_cline (i_head_cline),
       .i_alloc_cline(i_alloc_cline),
       .i_held_cline (i_held_cline),
-      .o_next_writes(next_writes),
-      .o_r_writes   (r_writes),
-      .o_u_writes   (u_writes),
-      .o_write_match(stage_match),
+      .o_next_match (next_match),
+      .o_r_match    (r_match),
+      .o_u_match    (u_match),
       .o_w_match    (w_match)
   );
-
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;
@@ -684,11 +674,6 @@ module bnv_trk_lines
 `ifndef SYNTHESIS
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
-  // The written levels rebuilt in the look-ahead equal those of the stage registers
-  a_writes_rebuilt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (next_writes == next_writes_now) && (r_writes == r_writes_now) &&
-                   (u_writes == u_writes_now));
   a_next_behind :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid_r |-> r_valid_r);
   a_lrsp_room :
