@@ -41,6 +41,18 @@ operations in the two compare stages, except inserts, and they are issued
 again. A mark that lies inside one or more entries holds the table stage for
 ten cycles while the largest end among them is found.
 
+The entries sit in flops in 16 groups of 16, because every entry is compared
+with the operation in every cycle. Each group compares, classifies and writes
+its own entries, finds its lowest free entry, and finds the largest end among
+its own containing entries five bits a cycle (eight cycles). The table then
+takes the largest of four groups and, a cycle later, of the four results, so
+the search still takes ten cycles. Compare 1 places each edge of an entry
+against the unit by equality of its upper bits with those of the unit and of
+the unit's next 16-block step, which gives the same offsets as a subtraction.
+At most one of a mark commit, a step commit and an insert writes the table in
+a cycle, because an insert waits at compare 1 while a mark or a step is at the
+table stage, so all three share one write bus.
+
 The pending-deallocate table holds 256 entries of ``[start, end)`` global
 block indices. An insert takes the lowest free entry without a search, so
 entries may overlap. A mark trims every entry that contains it to its left
@@ -161,7 +173,9 @@ The 28 waiting entries are about 3,300 flops.
      - Holds a parked operation that is ready, and sends it to the read
        stage ahead of the decide stage.
    * - Read
-     - Reads every line the operation uses, one bank each, in one cycle.
+     - Reads every line the operation uses, one bank each, in one cycle. A
+       second entry behind it takes an operation that meets a fill on one of
+       its banks in the cycle it arrives.
    * - Update
      - Applies the path rule, sets or clears bits and builds the lookup
        answer. Level 3 is read and written here, in pipeline order.
@@ -169,6 +183,25 @@ The 28 waiting entries are about 3,300 flops.
      - Writes changed lines back to their banks and, for a mark, through to
        DRAM in the order level 0, 1, 2, 3, one line a cycle, then queues the
        answer.
+
+The decide stage takes an operation when the read stage will move, judged
+from the write stage and the write-back engine only. A fill writes its bank in
+the cycle it arrives unless the write stage writes a bank in that cycle, and a
+read that needs the bank of a fill waits in the read stage's second entry.
+
+The decide stage's check against lines written ahead of it is made one
+cycle ahead. Each line of the operation that will be at the decide stage next
+is compared with the line of the same level in every stage as it will be after
+the cycle, and the results are registered. A line belongs to the sets of one
+level, so no other compare is needed. The replay stage compares its lines with
+the stages in the same way, in its own cycle.
+
+The victim ways of an operation are chosen one cycle ahead, while it is in the
+compare stage or while it waits in the decide stage, from the lines that are
+still in flight after that cycle. The decide stage's own operation is the only
+one that can make a way unusable in between, so its lines are left out of the
+choice for the operation behind it. A way freed in that cycle is used a cycle
+later.
 
 The tags change only when the decide stage allocates. The compare stage
 therefore corrects its result for the lines that the decide stage allocates in
@@ -228,8 +261,8 @@ entries are free than it has missing lines, while all 48 park entries are full,
 and while a flush or reload waits for the cache to empty. Parked operations
 keep replaying meanwhile.
 
-A cold lookup holds its miss identifier for about 63 cycles with 60-cycle DRAM
-reads (the read queue, the AR register, the DRAM and the fill) and its park
+A cold lookup holds its miss identifier for about 64 cycles with 60-cycle DRAM
+reads (the read queue, the AR register, the DRAM, the R slice and the fill) and its park
 entry for a few cycles more. With levels 1 and 2 cached, the 48 identifiers and
 entries therefore sustain about 0.7 cold lookups a cycle. A lookup whose three
 lines all miss needs three reads, which gives about one lookup every 4.5 cycles.
@@ -305,6 +338,9 @@ Ports
      - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
        misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+       Read responses pass a two-entry register slice before the cache, so
+       ``o_dram_rready`` comes from flops and a fill reaches the cache one
+       cycle after its R beat.
    * - ``o_err`` / ``o_err_valid``
      - Error log records of bitmap DRAM errors, valid/ready. At the top
        level they reach the exception path in the cycles that the command
@@ -839,17 +875,19 @@ compare and decide stages and were not run since.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.511 lookups a cycle (3,915 cycles), 48 DRAM reads outstanding
+     - 0.507 lookups a cycle (3,941 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
      - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 471 cycles to drain, 48 DRAM reads outstanding
+     - 494 cycles to drain, 48 DRAM reads outstanding (471 before the read
+       stage had a second entry, whose lines are also kept from eviction,
+       and 489 before the DRAM read slice)
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 243 cycles (0.527 lookups a cycle), 128 DRAM reads
+     - 246 cycles (0.520 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
    * - A lookup and a read of each of 128 commands on cold level-0 lines,
        offered back to back, each read eight lookups behind its own
@@ -857,13 +895,13 @@ compare and decide stages and were not run since.
      - 256 operations taken in 256 cycles (1.0 a cycle)
      - 0.95 operations a cycle
    * - Burst of 128 lookups with every level cold (``ColdPathBurstTest``)
-     - 594 cycles (0.215 lookups a cycle), 384 DRAM reads
+     - 602 cycles (0.213 lookups a cycle), 384 DRAM reads
      - 648 cycles (4.5 a lookup plus 72)
    * - 32 lookups over cold lines
-     - 186 cycles, 48 DRAM reads outstanding
+     - 188 cycles, 48 DRAM reads outstanding
      -
    * - 64 cold level-0 lines with 300-cycle DRAM reads
-     - 687 cycles, all 48 miss IDs in use
+     - 686 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
      - 537 cycles from job to done
@@ -875,10 +913,10 @@ compare and decide stages and were not run since.
      - 26 cycles to its answer
      -
    * - Insert into a full table
-     - 50 cycles from job to done for a four-range DSM
+     - 47 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 941 cycles
+     - 928 cycles
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
@@ -889,7 +927,7 @@ compare and decide stages and were not run since.
      -
 
 The sustained rate of cold lookups is limited by the 48 miss IDs and park
-entries (see Parked operations and misses). A cold lookup takes about 80
+entries (see Parked operations and misses). A cold lookup takes about 81
 cycles from the tracker's input to its answer with 60-cycle DRAM reads. The
 bound of 0.25 for random lookups leaves room for the level 1 misses of the
 first lookups and for set conflicts. A unit operation holds its place in the

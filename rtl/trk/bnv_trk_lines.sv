@@ -18,15 +18,29 @@ module bnv_trk_lines
 
     // Lines and level 3 lines that operations in flight use or write
     output logic [CACHE_LINES-1:0] o_busy_lines,
+    output logic [CACHE_LINES-1:0] o_busy_next,
     output logic [   L3_LINES-1:0] o_busy_top,
     output logic [CACHE_LINES-1:0] o_write_lines,
     output logic                   o_empty,
 
+    // Lines written in flight that the decide stage uses, matched a cycle ahead
+    input  logic                    i_load,
+    input  logic [2:0]              i_load_alloc,
+    input  logic [2:0][CLINE_W-1:0] i_head_cline,
+    input  logic [2:0][CLINE_W-1:0] i_alloc_cline,
+    input  logic [2:0][CLINE_W-1:0] i_held_cline,
+    output logic [2:0]              o_write_match,
+
+    // Lines written in flight that the replayed operation uses
+    input  logic [2:0]              i_rp_use,
+    input  logic [2:0][CLINE_W-1:0] i_rp_cline,
+    output logic                    o_rp_write,
+
     // Level 3, written in pipeline order at the update stage
-    input  logic [L3_LINES-1:0][LINE_BITS-1:0] i_top,
-    output logic                               o_top_we,
-    output logic [         3:0]                o_top_line,
-    output logic [LINE_BITS-1:0]               o_top_data,
+    input  logic [ L3_LINES-1:0][LINE_BITS-1:0] i_top,
+    output logic                                o_top_we,
+    output logic [          3:0]                o_top_line,
+    output logic [LINE_BITS-1:0]                o_top_data,
 
     // Line written by the write stage, for its dirty flag
     output logic               o_line_written,
@@ -43,6 +57,7 @@ module bnv_trk_lines
     // Write-back reads and DRAM writes
     input  logic [    CLINE_W-1:0] i_wb_cline,
     output logic                   o_wb_bank_free,
+    input  logic                   i_wb_want,
     input  logic                   i_wb_read,
     output logic [  LINE_BITS-1:0] o_wb_rdata,
     input  logic                   i_wb_wr_valid,
@@ -124,7 +139,13 @@ module bnv_trk_lines
   ack_t ackq_in;
   logic ackq_room;
 
-  // Stage registers
+  // Stage registers. The read stage has a second entry behind it, so that the decide stage can
+  // hand over an operation whatever the banks do in that cycle.
+  logic next_valid_r;
+  cop_t next_op_r;
+  logic [2:0] next_use_r;
+  logic [2:0][CLINE_W-1:0] next_cline_r;
+
   logic r_valid_r;
   cop_t r_op_r;
   logic [2:0] r_use_r;
@@ -149,13 +170,16 @@ module bnv_trk_lines
   logic w_answer_r;
   logic [UNIT_MASK_W-1:0] w_mask_r;
 
-  assign o_empty = !r_valid_r && !u_valid_r && !w_valid_r;
+  assign o_empty = !next_valid_r && !r_valid_r && !u_valid_r && !w_valid_r;
 
   // Operations in flight may write these lines and level 3 lines
   always_comb begin
     o_busy_lines = '0;
     o_busy_top   = '0;
     for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l]) begin
+        o_busy_lines[next_cline_r[l]] = 1'b1;
+      end
       if (r_valid_r && r_use_r[l]) begin
         o_busy_lines[r_cline_r[l]] = 1'b1;
       end
@@ -165,6 +189,9 @@ module bnv_trk_lines
       if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
         o_busy_lines[w_cline_r[l]] = 1'b1;
       end
+    end
+    if (next_valid_r && op_writes_top(next_op_r)) begin
+      o_busy_top[op_top_line(next_op_r)] = 1'b1;
     end
     if (r_valid_r && op_writes_top(r_op_r)) begin
       o_busy_top[op_top_line(r_op_r)] = 1'b1;
@@ -181,6 +208,9 @@ module bnv_trk_lines
   always_comb begin
     o_write_lines = '0;
     for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l] && op_writes_lines(next_op_r)) begin
+        o_write_lines[next_cline_r[l]] = 1'b1;
+      end
       if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
         o_write_lines[r_cline_r[l]] = 1'b1;
       end
@@ -189,6 +219,40 @@ module bnv_trk_lines
       end
       if (w_valid_r && w_ram_r[l]) begin
         o_write_lines[w_cline_r[l]] = 1'b1;
+      end
+    end
+  end
+
+  // Levels that each stage writes
+  logic [2:0] next_writes;
+  logic [2:0] r_writes;
+  logic [2:0] u_writes;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      next_writes[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
+      r_writes[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
+      u_writes[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
+    end
+  end
+
+  // Compare lines level by level instead of through the line sets, because a line belongs to the
+  // sets of one level only. The decide stage's compare is registered a cycle ahead.
+  logic [2:0] next_match;
+  logic [2:0] r_match;
+  logic [2:0] u_match;
+  logic [2:0] w_match;
+
+  always_comb begin
+    o_rp_write = 1'b0;
+    for (int l = 0; l < 3; l++) begin
+      o_write_match[l] = (next_match[l] && next_writes[l]) || (r_match[l] && r_writes[l]) ||
+          (u_match[l] && u_writes[l]) || (w_match[l] && w_valid_r && w_ram_r[l]);
+      if (i_rp_use[l] && ((next_writes[l] && (next_cline_r[l] == i_rp_cline[l])) ||
+                          (r_writes[l] && (r_cline_r[l] == i_rp_cline[l])) ||
+                          (u_writes[l] && (u_cline_r[l] == i_rp_cline[l])) ||
+                          (w_valid_r && w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
+        o_rp_write = 1'b1;
       end
     end
   end
@@ -242,6 +306,32 @@ module bnv_trk_lines
   assign w_move = w_on_answer && w_answer_ok;
   assign u_move = u_valid_r && (!w_valid_r || w_move);
 
+  // Lines still in flight after this cycle, leaving out those that an operation reaching the read
+  // stage brings. Only a lookup leaving the update stage frees its lines at once.
+  logic u_frees;
+
+  assign u_frees = u_move && !op_writes_lines(u_op_r);
+
+  always_comb begin
+    o_busy_next = o_busy_lines;
+    for (int l = 0; l < 3; l++) begin
+      if (u_valid_r && u_use_r[l] && u_frees) begin
+        o_busy_next[u_cline_r[l]] = 1'b0;
+      end
+    end
+    for (int l = 0; l < 3; l++) begin
+      if (next_valid_r && next_use_r[l]) begin
+        o_busy_next[next_cline_r[l]] = 1'b1;
+      end
+      if (r_valid_r && r_use_r[l]) begin
+        o_busy_next[r_cline_r[l]] = 1'b1;
+      end
+      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
+        o_busy_next[w_cline_r[l]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     bank_taken = '0;
     if (w_level_go && w_level_ram) begin
@@ -249,9 +339,10 @@ module bnv_trk_lines
     end
   end
 
-  // Fills go after the write stage
-  assign o_fill_ready = !bank_taken[bank_of(i_fill_cline)];
-  assign fill_write = i_fill_valid && o_fill_ready;
+  // Fills go after the write stage. A fill waits while the write stage writes any bank, so that
+  // the ready of the DRAM read channel does not wait for the line of the fill to be looked up.
+  assign o_fill_ready = (bank_taken == '0);
+  assign fill_write   = i_fill_valid && o_fill_ready;
 
   // Write-back read
   logic [BANKS-1:0] bank_taken2;
@@ -284,7 +375,53 @@ module bnv_trk_lines
   end
 
   assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  assign o_op_ready = !r_valid_r || r_issue;
+  // Take a new operation when the read stage will move, judged without the fills, whose line is
+  // known late. One that then meets a fill on its bank waits in the second entry.
+  logic [BANKS-1:0] bank_held;
+  logic r_will_issue;
+
+  always_comb begin
+    bank_held = bank_taken;
+    if (i_wb_want) begin
+      bank_held[bank_of(i_wb_cline)] = 1'b1;
+    end
+    r_will_issue = r_valid_r && (!u_valid_r || u_move);
+    for (int l = 0; l < 3; l++) begin
+      if (r_use_r[l] && bank_held[bank_of(r_cline_r[l])]) begin
+        r_will_issue = 1'b0;
+      end
+    end
+  end
+
+  assign o_op_ready = !next_valid_r && (!r_valid_r || r_will_issue);
+
+  // Match the decide stage's next lines against the stages of the next cycle
+  logic r_load;
+
+  assign r_load = !r_valid_r || r_issue;
+
+  bnv_trk_ahead u_ahead (
+      .clk          (clk),
+      .i_op_cline   (i_op_cline),
+      .i_next_cline (next_cline_r),
+      .i_r_cline    (r_cline_r),
+      .i_u_cline    (u_cline_r),
+      .i_w_cline    (w_cline_r),
+      .i_op_valid   (i_op_valid),
+      .i_next_valid (next_valid_r),
+      .i_r_load     (r_load),
+      .i_r_issue    (r_issue),
+      .i_u_move     (u_move),
+      .i_load       (i_load),
+      .i_load_alloc (i_load_alloc),
+      .i_head_cline (i_head_cline),
+      .i_alloc_cline(i_alloc_cline),
+      .i_held_cline (i_held_cline),
+      .o_next_match (next_match),
+      .o_r_match    (r_match),
+      .o_u_match    (u_match),
+      .o_w_match    (w_match)
+  );
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;
@@ -372,7 +509,7 @@ module bnv_trk_lines
     end
   end
 
-  assign o_top_we   = u_move && op_writes_top(u_op_r);
+  assign o_top_we = u_move && op_writes_top(u_op_r);
   assign o_top_line = u_top_line;
   assign o_top_data = u_top_new;
 
@@ -381,9 +518,9 @@ module bnv_trk_lines
   //--------------------------------------------------------------------------------------------
 
   assign o_line_written = w_level_go;
-  assign o_line_cline   = w_cline_r[w_level];
+  assign o_line_cline = w_cline_r[w_level];
   assign o_line_through = w_level_dram;
-  assign o_line_dirty   = w_dirty_r[w_level];
+  assign o_line_dirty = w_dirty_r[w_level];
 
   bnv_trk_answer u_answer (
       .clk           (clk),
@@ -450,6 +587,7 @@ module bnv_trk_lines
   // Stage movement
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      next_valid_r <= 1'b0;
       r_valid_r <= 1'b0;
       u_valid_r <= 1'b0;
       u_first_r <= 1'b0;
@@ -458,10 +596,11 @@ module bnv_trk_lines
       w_dram_r <= '0;
       w_top_r <= 1'b0;
     end else begin
-      if (i_op_valid) begin
-        r_valid_r <= 1'b1;
-      end else if (r_issue) begin
-        r_valid_r <= 1'b0;
+      if (!r_valid_r || r_issue) begin
+        r_valid_r <= next_valid_r || i_op_valid;
+        next_valid_r <= 1'b0;
+      end else if (i_op_valid) begin
+        next_valid_r <= 1'b1;
       end
 
       u_first_r <= r_issue;
@@ -496,10 +635,21 @@ module bnv_trk_lines
 
   // Stage payloads
   always_ff @(posedge clk) begin
+    if (!r_valid_r || r_issue) begin
+      if (next_valid_r) begin
+        r_op_r <= next_op_r;
+        r_use_r <= next_use_r;
+        r_cline_r <= next_cline_r;
+      end else begin
+        r_op_r <= i_op;
+        r_use_r <= i_op_use;
+        r_cline_r <= i_op_cline;
+      end
+    end
     if (i_op_valid) begin
-      r_op_r <= i_op;
-      r_use_r <= i_op_use;
-      r_cline_r <= i_op_cline;
+      next_op_r <= i_op;
+      next_use_r <= i_op_use;
+      next_cline_r <= i_op_cline;
     end
     if (r_issue) begin
       u_op_r <= r_op_r;
@@ -524,6 +674,8 @@ module bnv_trk_lines
 `ifndef SYNTHESIS
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
+  a_next_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid_r |-> r_valid_r);
   a_lrsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
   a_ackq_room :
