@@ -1464,8 +1464,6 @@ clocks, see `Constraints`_.
        -39,326.1) on the victim path, so it was taken out again. The fill
        from the R slice to a bank address and the write-back address into
        ``bnv_trk_dram`` are also left.
-
-   * - ``bnv_cpl_engine``, ``bnv_exc``, ``bnv_walker``, ``bnv_sq_arb``
    * - ``bnv_cmd_table``
      - ``i_sq_enabled`` through the dispatch queue's head check, the merge of
        queue failures with ``done`` (one net of 66 loads) and the Abort's
