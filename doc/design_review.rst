@@ -752,8 +752,10 @@ write, and stop and clear at each cycle around a request and an offer.
        passed 8 in three samples, so it does not count under the project's
        rule for synthesis figures.
      - low
-     - None yet. The run is to be repeated at a load of 8 or less.
-     - ``make synth`` of the walker
+     - The walker was synthesized again with the other units at a load of
+       2.8 to 4.6, in 10.1 minutes, with +105.1 ps of WC setup slack and
+       no failing setup endpoint.
+     - ``make synth`` (``doc/synthesis.rst``, Results)
    * - WK-3
      - ``o_idle`` fell for one cycle after every context taken by an idle
        walker, against its definition (no unit in progress and no list

@@ -33,26 +33,17 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
-   * - ``make synth`` of the full design
-     - Fails. On this tree eight units have netlists (``doc/synthesis.rst``):
-       the completion engine (+100.5 ps WC setup before its CQ state moved
-       into RAM, 60,001 cells after and not timed since), data buffer (+176.7 ps),
-       exception path (+730.3 ps), register file (+559.3 ps), the two
-       protection-engine sides (+501.7 and +485.2 ps), the SQ arbiter
-       (+103.7 ps, after its fetch return was registered to fix a -92.4 ps
-       path from ``i_fetch_beat_entry``), and the walker (+110.6 ps, after
-       its context RAM write, read address and stop input were registered
-       to fix paths of down to -1,512.6 ps). The
-       command table, DMA engine, scheduler and tracker did not finish in
-       45 minutes with their submodules kept (in ABC on ``bnv_cmd_queue``,
-       ``bnv_dma_place`` and ``bnv_sched_ctl``, and in the fine passes for
-       the tracker). The top was last timed before the walker had a
-       netlist, with the walker and those four as black boxes (+138.7
-       ps WC setup). The runs shared eight cores at load averages of 19 to
-       35, so their run times are not figures. Hold fails by 6.9 to 11.9
-       ps at BC where a flop drives a macro pin directly, which the
-       layout's hold repair after clock-tree synthesis fixes (``make pnr``
-       of the exception path).
+   * - Allocation tracker timing at 575 MHz
+     - Misses. ``make synth`` of the tracker alone gives -233.1 ps of WC
+       setup slack (TNS -25,944.3 ps, 1,063 endpoints), after two attempts
+       at closing it (``doc/synthesis.rst``, Failing paths). The worst path
+       runs from the update stage's operation (``u_op_r``) through its
+       fanout buffers and the in-flight lines after the cycle into the
+       victim choice (``victim_dirty_r``, -232.7 ps) and through the hazard
+       compare into the decide stage's load (-233.1 ps, 39 levels). The fill
+       from the DRAM read slice reaches a line bank's address by 61.3 ps.
+       Every other unit meets setup at WC, and in the linked top every
+       failing endpoint is inside the tracker.
 
 Not built yet
 -------------
@@ -141,13 +132,6 @@ Weaknesses found by reasoning or probes
        an error log record and an event. After a hard reset a block on that
        line may read as deallocated, so firmware must rewrite the region.
    * - Allocation tracker
-     - Fails timing at 575 MHz by 233.1 ps at WC (``make synth`` of the
-       tracker alone, 11.7 minutes, ``doc/synthesis.rst``). The update
-       stage's operation still reaches the victim choice through its fanout
-       buffers and the in-flight lines after the cycle, and the decide
-       stage's load through the hazard, and the fill from the DRAM read
-       slice reaches a line bank's address by 61.3 ps.
-   * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to
        20 random extra DRAM cycles) 128 cold lookups took 317 cycles against
@@ -179,17 +163,31 @@ Weaknesses found by reasoning or probes
        once, because the 512-beat landing queue limits reads of 16 to 17
        beats.
    * - Completion engine
-     - 60,001 cells and 9,575 flops in ``make synth`` (engine alone, not
-       timed), down from 122,126 cells. The coalescing block (17,412
-       cells) and the SQ heads and map remain the largest parts. Their
-       RAMs (coalescing counts and stamps 2,451 bits, SQ heads and map
-       3,096) are below the macro size and stay flops. The coalescing
-       RAMs came after that run, so the engine's current cell count is not
-       measured. It has no timing figure since the change. A configuration
-       read of the CQ table waits a cycle for each table write that reads
-       the RAM in its place, so 14 or more table writes in consecutive
-       cycles would pass the bus's limit of 16 cycles for the answer. No
-       test writes the table that fast.
+     - 60,215 cells and 9,623 flops (``make synth``). The coalescing block
+       (17,381 cells) and the SQ heads and map remain the largest parts
+       after the CQ state. Their RAMs (coalescing counts and stamps 2,451
+       bits, SQ heads and map 3,096) are below the macro size and stay
+       flops. A configuration read of the CQ table waits a cycle for each
+       table write that reads the RAM in its place, so 14 or more table
+       writes in consecutive cycles would pass the bus's limit of 16 cycles
+       for the answer. No test writes the table that fast.
+   * - Back-end scheduler
+     - An Abort by tag still compares the tag with all 256 contexts in one
+       cycle (``bnv_sched_cam``, 3,072 flops and 15,604 cells), because a
+       tag-to-context RAM would need 4,096 entries. An Abort of a parked
+       command of an SQ that was deleted before it is handled by the SQ
+       epoch check (``a_tag_apply_mirror`` and ``a_done_status`` assert
+       the outcome in every test), but no directed test makes that case.
+   * - Host DMA engine
+     - A cancel in the cycle of a drain read, or in the cycle after it,
+       buckets that read through a bypass. No test times a cancel into
+       those cycles, so the bypass is not forced by a test.
+   * - Allocation tracker
+     - The cache parks an operation on a line in the cycle in which another
+       operation leaves the same line. The hold flag must stay set then,
+       which ``a_park_holds`` and ``a_parked_held`` assert, but no directed
+       test forces that cycle. The Murphi cache model does not have the
+       second read entry or the victim choice made a cycle ahead.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is

@@ -460,20 +460,26 @@ their netlists from ``make synth``.
 Results
 -------
 
-The seven units with a result below were synthesized by ``make synth`` with
-``BNV_SYNTH_BLOCKS`` set to them and ``bnv_top``, two runs at a time with
-two cores each, on the RTL of this tree. The same eight-core machine ran a
-layout on four cores and other builds and simulations, so its load was far
-past its core count and the run times are not run-time figures. Load is the
-one-minute load average, sampled with ``uptime`` once a minute during each
-run. Setup slack is at WC, hold slack at BC and WC, and all slacks are in
-ps. TNS is the total negative setup slack at WC. Cells, flops and area are
-those of the unit alone, without the units below it, and the flops do not
-include macros. Peak memory is that of the largest process of the run.
-The completion engine's first row is a later run of the engine alone
-(``BNV_SYNTH_BLOCKS=bnv_cpl_engine BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1
-make synth``, two cores) after its CQ state moved into RAM, beside other
-simulations, so it has no timing.
+The table gives the figures of the RTL of this tree. The runs were made by
+``make synth`` with ``BNV_SYNTH_BLOCKS`` naming the units to synthesize,
+two runs at a time at most, and the timing of every block by its STA step.
+The SQ arbiter, completion engine, data buffer, exception path, register
+file and both protection-engine sides were synthesized first, from a tree
+whose RTL of these units is the same as this one. The walker, DMA engine,
+command table and scheduler followed on this tree, and the tracker was
+synthesized alone on the same RTL (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker
+BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1``). The glue of the top was synthesized
+last, and the STA step then timed every block and the linked top.
+
+Load is the one-minute load average of the eight-core machine, sampled with
+``uptime`` once a minute during each run. It stayed at or below 8 in every
+run in the table, beside small simulations. Setup slack is at WC, hold
+slack at BC and WC, and all slacks are in ps. TNS is the total negative
+setup slack at WC. Cells, flops and area are those of the unit alone,
+without the units below it, and the flops do not include macros. Peak
+memory is that of the largest process of the run. The row of ``bnv_top``
+gives the cells of its glue alone (its own netlist with every unit as a
+black box) and the slacks of the linked top, see `Top level`_.
 
 .. list-table::
    :header-rows: 1
@@ -487,33 +493,33 @@ simulations, so it has no timing.
      - Hold WNS, BC / WC
      - Run time, peak memory
      - Load
-   * - ``bnv_cpl_engine`` (CQ state in RAM)
-     - 60,001
-     - 9,575
-     - 9,713
+   * - ``bnv_cpl_engine``
+     - 60,215
+     - 9,623
+     - 9,778
      - 6 ``fakeregfile_128x64``
-     - not timed
-     - not timed
-     - 20.2 min, 0.22 GiB
-     - 21 to 31 (mean 24)
-   * - ``bnv_cpl_engine`` (CQ state in flops)
-     - 122,126
-     - 16,777
-     - 16,658
-     - 4 ``fakeregfile_128x64``
-     - +100.5 / 0
-     - -10.0 / -10.0
-     - 18.0 min, 0.35 GiB
-     - 19 to 35 (mean 26)
-   * - ``bnv_sq_arb`` (fetch return not registered)
-     - 165,426
-     - 24,593
-     - 22,151
+     - +253.8 / 0
+     - -8.6 / +42.9
+     - 2.4 min, 0.2 GiB
+     - 0.6 to 2.2 (mean 1.6)
+   * - ``bnv_cmd_table``
+     - 75,040
+     - 8,735
+     - 74,519
+     - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
+     - +73.6 / 0
+     - -11.9 / +37.9
+     - 2.3 min, 0.3 GiB
+     - 2.8 to 3.5 (mean 3.1)
+   * - ``bnv_sq_arb``
+     - 167,351
+     - 25,124
+     - 22,459
      - 1 ``fakeregfile_128x64``
-     - -92.4 / -7,333.8
+     - +103.7 / 0
      - -10.0 / -10.0
-     - 22.6 min, 0.56 GiB
-     - 19 to 31 (mean 24)
+     - 6.3 min, 0.6 GiB
+     - 2.1 to 5.4 (mean 3.7)
    * - ``bnv_data_buf``
      - 108,907
      - 3,143
@@ -521,17 +527,8 @@ simulations, so it has no timing.
      - 65 ``fakeram7_256x256``
      - +176.7 / 0
      - +13.6 / +22.6
-     - 16.4 min, 0.51 GiB
-     - 21 to 31 (mean 25)
-   * - ``bnv_regs``
-     - 17,584
-     - 3,249
-     - 2,438
-     - none
-     - +559.3 / 0
-     - +13.2 / +48.2
-     - 1.8 min, 0.17 GiB
-     - 20 to 25 (mean 23)
+     - 4.9 min, 0.5 GiB
+     - 4.1 to 7.0 (mean 5.3)
    * - ``bnv_exc``
      - 13,499
      - 2,315
@@ -539,8 +536,17 @@ simulations, so it has no timing.
      - 1 ``fakeregfile_128x64``
      - +730.3 / 0
      - -11.9 / -10.0
-     - 1.3 min, 0.17 GiB
-     - 20 to 25 (mean 23)
+     - 0.5 min, 0.2 GiB
+     - 5.0 to 5.7 (mean 5.4)
+   * - ``bnv_regs``
+     - 17,482
+     - 3,250
+     - 2,432
+     - none
+     - +538.4 / 0
+     - +13.2 / +48.2
+     - 0.5 min, 0.2 GiB
+     - 4.3 to 5.0 (mean 4.7)
    * - ``bnv_pi_rd``
      - 11,712
      - 2,093
@@ -548,8 +554,8 @@ simulations, so it has no timing.
      - none
      - +501.7 / 0
      - +25.4 / +51.6
-     - 1.5 min, 0.17 GiB
-     - 23 to 25 (mean 24)
+     - 0.5 min, 0.2 GiB
+     - 4.3 to 4.7 (mean 4.5)
    * - ``bnv_pi_wr``
      - 11,595
      - 2,093
@@ -557,254 +563,63 @@ simulations, so it has no timing.
      - none
      - +485.2 / 0
      - +25.5 / +51.6
-     - 1.4 min, 0.17 GiB
-     - 21 to 25 (mean 23)
-   * - ``bnv_walker`` (context write from the port)
-     - 363,587
-     - 60,781
-     - 100,681
-     - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
-     - -1,512.6 / -1,774,457.0
-     - -10.0 / -10.0
-     - 10.4 min, 0.76 GiB
-     - 0.6 to 6.3 (mean 3.6)
-   * - ``bnv_walker`` (registered context write, banked RAM, registered
-       stop)
-     - 379,071
+     - 0.5 min, 0.2 GiB
+     - 4.7 to 5.0 (mean 4.8)
+   * - ``bnv_walker``
+     - 378,513
      - 61,612
-     - 101,950
+     - 101,927
      - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
-     - +110.6 / 0
+     - +105.1 / 0
      - -10.0 / -10.0
-     - 11.1 min, 0.77 GiB
-     - 4.7 to 9.3 (mean 7.0)
-   * - ``bnv_cmd_table`` (flags in RAM, control paths registered)
-     - 74,347
-     - 8,735
-     - 74,467
-     - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
-     - +24.3 / 0
-     - -11.9 / +37.9
-     - 2.8 min, 0.33 GiB
-     - 5.3 to 6.5 (mean 5.8)
-   * - ``bnv_cmd_table`` (flags in RAM, first run)
-     - 66,528
-     - 8,013
-     - 73,600
-     - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
-     - -2,906.0 / -4,507,289.8
-     - -11.9 / +37.9
-     - 2.5 min, 0.24 GiB
-     - 5.7 to 6.3 (mean 6.0)
-   * - ``bnv_cmd_table`` (flags in flops)
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - stopped at the 45 min limit, in ABC on ``bnv_cmd_queue`` for 41.6 min
-     - 1.4 to 26.9 (mean 21)
-   * - ``bnv_sq_arb`` (registered fetch return)
-     - 167,351
-     - 25,124
-     - 22,459
-     - 1 ``fakeregfile_128x64``
-     - 103.7 / 0.0
-     - -10.0 / -10.0
-     - 13.5 min, 0.6 GiB
-     - 4.7 to 13.0 (mean 9.0)
-   * - ``bnv_host_dma`` (park lists in RAM)
+     - 10.1 min, 0.8 GiB
+     - 2.8 to 4.6 (mean 3.7)
+   * - ``bnv_host_dma``
      - 175,944
      - 27,754
      - 41,582
      - 62 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
      - +131.5 / 0
      - -12.0 / +22.6
-     - 6.8 min, 0.49 GiB
-     - 5.2 to 9.0 (mean 6.6)
-   * - ``bnv_host_dma`` (lists in flops)
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - stopped at the 45 min limit, in ABC on ``bnv_dma_place`` for 11 min
-     - 1.4 to 26.9 (mean 21)
-   * - ``bnv_be_sched`` (contexts in RAM, protection engine as black boxes)
-     - 164,504
-     - 21,064
-     - 26,796
+     - 5.5 min, 0.5 GiB
+     - 2.8 to 4.6 (mean 3.6)
+   * - ``bnv_be_sched``
+     - 187,811
+     - 25,250
+     - 30,215
      - 20 ``fakeregfile_128x64``
      - +29.9 / 0
      - -11.9 / -10.0
-     - 7.1 min, 0.70 GiB
-     - 4.6 to 7.3 (mean 5.7)
-   * - ``bnv_be_sched`` (contexts in flops, earlier tree)
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - stopped at the 45 min limit, in ABC on ``bnv_sched_ctl`` for 6 min, after 28 min of coarse passes
-     - 1.4 to 26.9 (mean 21)
-   * - ``bnv_alloc_tracker`` (DRAM read slice, hazard a cycle ahead)
+     - 7.0 min, 0.7 GiB
+     - 3.9 to 5.2 (mean 4.5)
+   * - ``bnv_alloc_tracker``
      - 615,624
      - 58,470
      - 81,861
      - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
      - -233.1 / -25,944.3
      - -11.9 / +37.9
-     - 11.7 min, 1.15 GiB
+     - 11.7 min, 1.2 GiB
      - 4.3 to 7.1 (mean 5.5)
-   * - ``bnv_alloc_tracker`` (table in groups, cache retimed)
-     - 612,142
-     - 57,894
-     - 81,347
-     - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
-     - -378.9 / -422,333.8
-     - -11.9 / +37.9
-     - 15.8 min, 1.17 GiB
-     - 5.3 to 12.5 (mean 7.7)
-   * - ``bnv_alloc_tracker`` (earlier tree)
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - stopped at the 45 min limit, in ABC on its top module for 3 min, after 36 min of fine passes
-     - 1.4 to 26.9 (mean 21)
-
-The tracker's first two rows were run alone
-(``BNV_SYNTH_BLOCKS=bnv_alloc_tracker BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
-BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth`` for the
-timing), beside other builds and simulations. See `Allocation tracker`_ and
-`Failing paths`_ for what changed.
-
-The scheduler's first row is a run of the scheduler alone
-(``BNV_SYNTH_BLOCKS=bnv_be_sched BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
-BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth``) after
-its command contexts moved into RAM, at a load that stayed under 8. Three
-runs before it, at loads up to 13, took 8.3 to 10.4 minutes each, and each
-of their timings found a failing path that was then fixed (see `Failing
-paths`_). A fourth run of the final RTL gave the same netlist and slacks in
-10.4 minutes at a load of up to 12.3, with ABC taking 8.9 minutes of it and
-the coarse passes before ABC under one. All 507 failing hold endpoints at
-BC and 268 at WC are 0-level paths from a flop or an input port to a macro
-pin, the accepted class.
-
-The two command table rows with the flags in RAM were run alone
-(``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
-BNV_SYNTH_NO_STA=1 make synth``, one core), then timed with
-``BNV_STA_ONLY=1`` in the same command, at a load of about six on the eight
-cores. The first of them kept seven submodules. The second keeps only the
-tag pool and the namespace table, see `Command table`_. Its BC setup slack
-is +573.1 ps, and every failing hold endpoint is a flop wired straight to a
-macro pin.
-
-Both ``bnv_walker`` rows were run alone (``BNV_SYNTH_BLOCKS=bnv_walker
-BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1 BNV_SYNTH_NO_STA=1 make synth``, then
-``BNV_STA_ONLY=1 make synth``) with its lanes and segmenter kept, the first
-on the tree before the timing fixes in `Failing paths`_ and the second after
-them. The load of the second run passed 8 in three of its thirteen samples
-(9.1, 8.8 and 9.3), so its run time is not a clean figure. Its BC setup slack
-is +398.4 ps. The command table, DMA engine, scheduler
-and tracker were run by ``make synth`` with ``BNV_SYNTH_BLOCKS`` set to
-these four, four runs at a time with two cores each, a limit of 2,700 s, and
-their submodules kept. All four were stopped at the limit. The DMA
-engine's first row is a later run of the engine alone on one core
-(``BNV_SYNTH_BLOCKS=bnv_host_dma BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1
-BNV_SYNTH_NO_STA=1 make synth``, then ``BNV_STA_ONLY=1 make synth``) after
-the changes under `Host DMA engine`_. Its load stayed at or below 8 for
-all but the last two of its eight samples (8.2 and 9.0). The load of 21 on eight cores left each
-single-threaded Yosys well under one core, so the times say where each run
-was, not how long it needs. Peak memory is not known, because the limit
-stopped each run before ``time`` could read the Yosys process. One of the
-four reached 2.8 GB resident.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Where the run was at the limit
-   * - ``bnv_cmd_table``
-     - ``bnv_cmd_abort`` and ``bnv_cmd_cpl`` were mapped within 3.5 minutes.
-       ABC then ran on ``bnv_cmd_queue`` (112,466 gates, the same count as the
-       earlier run) for the remaining 41.6 minutes. The validator, key
-       table, tag pool and namespace table were not reached.
-   * - ``bnv_host_dma`` (lists in flops)
-     - The coarse passes ended in under a minute. ABC had mapped
-       ``bnv_dma_park`` and spent the last 11 minutes on ``bnv_dma_place``
-       (51,836 gates). The read and write sides were not reached.
-   * - ``bnv_be_sched`` (earlier tree)
-     - The coarse passes took 28 minutes. ABC mapped the two back-end paths
-       and the scheduler's own module, and spent the last 6 minutes on
-       ``bnv_sched_ctl`` (99,238 gates). The lookahead, tracker and response
-       blocks were not reached.
-   * - ``bnv_alloc_tracker``
-     - The coarse passes took 5 minutes and the fine passes before ABC (memory
-       mapping, techmap and optimization) 36 minutes. ABC then spent 3
-       minutes on the tracker's own module (16,116 gates), and none of its
-       six kept blocks was reached.
-
-Each of the four holds per-tag, per-context or per-slot state in flops that
-a loop over every entry reads or writes in one cycle, which Yosys reports as
-arrays with hundreds of ports:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Largest register arrays (entries x bits, read and write ports)
-   * - ``bnv_cmd_table``
-     - ``u_queue.u_ram`` 4,096 x about 520 (the whole command) on 32 depth
-       tiles, whose read is a 32-way AND-OR per bit. ``u_queue.queued_r``
-       and ``aborted_r``, 4,096 flops each, with three indexed writes and a
-       4,096-way read. In the namespace table ``nsze_r`` 32 x 40 (98 read,
-       49 write) and ``base_r`` 32 x 36 (97 read, 49 write).
-   * - ``bnv_be_sched`` (earlier tree)
-     - In ``bnv_sched_ctl`` ``status_r`` 256 x 13 (386 read, 384 write),
-       ``count_r`` 256 x 9 (385 read, 512 write, one increment and two
-       decrements a cycle by context number), ``sqid_r`` 256 x 8 (384 read,
-       the cancel compare), and two 256-way priority picks. In
-       ``bnv_sched_rsp`` ``status_r`` 128 x 13 (193 read, 192 write).
-   * - ``bnv_host_dma`` (lists in flops)
-     - In ``bnv_dma_place`` ``entry_data_r`` 16 x 256 (3 write, byte merge),
-       ``unit_out_r`` 2 x 512 (3 read, 4 write) and ``unit_tag_r`` 128 x 12.
-       In ``bnv_dma_park`` ``head_r`` and ``tail_r`` 128 x 8 (192 write
-       each), and in ``bnv_dma_rd`` ``tag_base_r`` 128 x 9 (193 write).
-   * - ``bnv_alloc_tracker``
-     - Listed before as a copy of the namespace sizes and bases in
-       ``u_fmt``, which a run of the unit alone does not have (the table
-       comes in on ``i_nsi``). The cost was in writes at a variable index
-       into packed per-entry vectors, see `Allocation tracker`_.
-
-After the dispatch queue was cut to the scheduler's fields,
-``bnv_cmd_table`` was run again alone
-(``BNV_SYNTH_BLOCKS=bnv_cmd_table BNV_SYNTH_NO_STA=1 BNV_SYNTH_JOBS=1 make
-synth``, one core, 75-minute limit) at a machine load of 4 to 36 on eight
-cores. ``bnv_cmd_queue`` then handed 83,228 gates to ABC, and the run
-reached the limit after 69 minutes in ABC on it, so it has no result. Most of what
-remained was the two 4,096-bit flop vectors of queued flags and Abort marks,
-which have since moved into RAMs (see `Command table`_).
+   * - ``bnv_top``
+     - 316
+     - 0
+     - 30
+     - none
+     - -233.1 / -25,944.3
+     - -12.0 / +22.6
+     - 0.4 min, 0.2 GiB
+     - 3.2 to 6.1 (mean 4.7)
 
 Top level
 ~~~~~~~~~
 
-The top was linked from its own netlist (316 glue cells, 0.7 minutes at a
-load of 20 to 21) and the netlists of the SQ arbiter, the completion
-engine, the data buffer, the exception path and the register file, all
-from the runs above, and timed by the STA step of ``make synth`` (2.7
-minutes, 2.0 GB). The command table, walker, DMA engine, scheduler (with
-the protection engine) and tracker have no netlist on this tree, so they
-are black boxes, and no path into, out of or inside them is timed. A port
-of a linked unit that is driven by a black box is not timed either, which
-is why the SQ arbiter's failing input path from ``i_fetch_beat_entry``
-(driven by the DMA engine) does not show here. The figures below are
-therefore not a sign-off.
+The top was linked from its own netlist and the netlists of all eleven
+units in the table above (the protection engine's two sides inside the
+scheduler), and timed by the STA step of ``make synth`` with the top's port
+constraints, so the paths between units are timed as well as those inside
+them. OpenSTA needed 6.3 minutes and 7.7 GB for the linked design, beside
+other simulations.
 
 .. list-table::
    :header-rows: 1
@@ -814,20 +629,22 @@ therefore not a sign-off.
      - Setup TNS
      - Hold WNS
    * - WC
-     - +138.7
-     - 0
-     - +37.9
+     - -233.1
+     - -25,944.3
+     - +22.6
    * - BC
-     - +617.2
+     - +395.1
      - 0
-     - -11.9
+     - -12.0
 
-No setup endpoint fails at WC. Hold fails at BC at 39 endpoints in
-``u_exc``, 14 in ``u_cpl_engine`` and 39 from ``u_regs`` to each of
-``u_sq_arb`` and ``u_cpl_engine``, all of them a flop wired to a macro
-address, data or enable pin with no gate between (0 levels, -6.9 to
--11.9 ps). The 12 worst setup paths at WC, one per bus and pair of cells,
-are:
+Every one of the 1,063 failing setup endpoints at WC is inside the tracker
+(``setup_wc_units.txt`` counts them by the pair of units that their worst
+path joins), and no path between two units fails setup. Hold fails at BC
+only where a flop drives a macro pin with no gate between (0 levels, -8.3
+to -12.0 ps), the class described in `Failing paths`_, including two such
+pins between units (``u_regs`` to the SQ arbiter's ``u_base_hi`` and
+``u_cmd_table`` to the scheduler's ``u_dsm_ram``). The 20 worst setup
+paths at WC, one per bus and pair of cells, are all in the tracker:
 
 .. list-table::
    :header-rows: 1
@@ -837,66 +654,106 @@ are:
      - Fanout
      - Units
      - Startpoint to endpoint
-   * - +138.7
+   * - -233.1
+     - 39
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_next_match[2]$_DFF_P_/D``
+   * - -232.7
+     - 40
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/victim_dirty_r[1]$_SDFF_PN0_/D``
+   * - -204.1
+     - 38
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_r_match[0]$_DFF_P_/D``
+   * - -173.1
+     - 40
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/lane_cline[17]$_SDFF_PN0_/D``
+   * - -148.5
+     - 37
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_w_match[0]$_DFF_P_/D``
+   * - -143.7
+     - 37
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_u_match[0]$_DFF_P_/D``
+   * - -141.1
+     - 37
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/spare[33]$_SDFF_PN0_/D``
+   * - -79.2
+     - 37
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_miss.rq_addr_r[19]$_DFFE_PP_/D``
+   * - -68.4
+     - 37
+     - 10
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_miss.cline_r[128]$_DFFE_PP_/D``
+   * - -64.3
      - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_lo.o_rdata[12]``
-   * - +138.7
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_addr_r[28]$_DFFE_PP_/D``
+   * - -64.3
      - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_info.o_rdata[10]``
-   * - +198.9
-     - 22
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_hit_r[1]$_DFFE_PP_/D``
+   * - -61.3
+     - 40
      - 10
-     - ``port`` to ``u_cpl_engine``
-     - ``i_msix_enable`` to ``u_cpl_engine/u_coalesce/o_fire[83]``
-   * - +224.3
-     - 32
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_dram/_22440_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/g_bank[1].u_lines.g_macro.g_row[0].g_col[0].g_64x256.u_macro/addr_in[5]``
+   * - -55.3
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_spare.spare_rdata_r[22]``
-   * - +271.8
-     - 28
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_op_r[114]$_DFFE_PP_/D``
+   * - -51.6
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/busy_r[65][12]``
-   * - +347.0
-     - 26
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_cline_r[2]$_DFFE_PP_/D``
+   * - -43.0
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[6]``
-   * - +373.3
-     - 26
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/fill_wait_r[12]$_SDFFE_PN0P_/D``
+   * - -43.0
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/c_ptr_r[2]`` to ``u_sq_arb/credits_r[12]``
-   * - +377.2
-     - 17
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/pred_valid_r[12]$_SDFFE_PN0P_/D``
+   * - -40.2
+     - 35
      - 10
-     - ``port`` to ``u_cpl_engine``
-     - ``i_msix_enable`` to ``u_cpl_engine/u_msix_table/pba_r[101]``
-   * - +381.0
-     - 28
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/use_r[12]$_DFFE_PP_/D``
+   * - -40.2
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_pick/o_qid[1]`` to ``u_sq_arb/u_base_hi.g_macro.g_row[0].g_col[0].g_128x64.u_macro/raddr_in[1]``
-   * - +381.2
-     - 27
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/pred_r[82]$_DFFE_PP_/D``
+   * - -40.2
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.next_r[23]``
-   * - +383.3
-     - 26
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/cline_r[105]$_DFFE_PP_/D``
+   * - -36.5
+     - 35
      - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.wait_r[26]``
-   * - +386.7
-     - 27
-     - 10
-     - ``u_sq_arb``
-     - ``u_sq_arb/u_fetch_ctl/_10363_/CLK`` to ``u_sq_arb/u_track.pred_r[10][0]``
+     - ``u_alloc_tracker``
+     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/valid_r[4]$_SDFFE_PN0P_/D``
 
 Structures
 ----------
@@ -1403,8 +1260,8 @@ clocks, see `Constraints`_.
        lookups a cycle instead of 0.511, and the other figures of
        ``test_trk.py`` and the top-level tests are unchanged.
    * - ``bnv_alloc_tracker``
-     - After the fixes above (``make synth``, first row of the tracker in
-       `Results`_). ``i_dram_rid`` through six buffers of its fanout, the
+     - After the fixes above (``make synth`` of the tracker alone on the tree of the first fix,
+       not in `Results`_). ``i_dram_rid`` through six buffers of its fanout, the
        miss line lookup and the fill's bank to the read stage's bank
        choice, the update stage registers and a line bank macro's address
        (37 levels), and inside the cache from the update stage's line
@@ -1440,7 +1297,7 @@ clocks, see `Constraints`_.
        (slot bind 0.356 a cycle while offered) still fail as listed in
        ``doc/known_issues.rst``, all run with ``BNV_COVERAGE=0``.
    * - ``bnv_alloc_tracker``
-     - After the fixes above (first row of the tracker in `Results`_).
+     - After the fixes above (the tracker row in `Results`_).
        From the update stage's operation (``u_op_r``) through six buffers of
        its fanout, its written levels, the registered hazard compare, the
        park decision and the decide stage's load to the look-ahead's match
