@@ -1347,8 +1347,40 @@ reset.
      - 6, 3
      - passed
      - 11
+   * - ``bnv_cmd_table``
+     - 73,226, 8,435
+     - 9, 7
+     - passed
+     - 76
+   * - ``bnv_be_sched``
+     - 165,088, 21,064
+     - 26, 14
+     - passed
+     - 13
+   * - ``bnv_host_dma``
+     - 175,891, 27,753
+     - 15, 9
+     - failed, ``o_host_wvalid`` unknown from the second cycle after reset
+     - 13
+   * - ``bnv_alloc_tracker``
+     - 612,142, 57,894
+     - 15, 11
+     - passed
+     - 3.8
 
-``make gls`` of the whole design has not run, because the command table,
-DMA engine, scheduler and tracker have no netlist yet, and the target
-fails naming them. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
+The netlists of the command table, scheduler, DMA engine and tracker were
+synthesized by ``make synth`` from newer RTL of those units than this
+tree's. The DMA engine's failure is the pessimism of unknown values in gate
+simulation rather than a fault of the logic. In ``u_wr``, the count of the
+two-entry W beat FIFO ``u_wbeat`` is reset to 0, but in the first cycle
+after reset its next value comes out unknown: the netlist computes the pop
+from the head entry's ``nobeat`` and ``evt`` fields (FIFO storage, never
+reset) in gates where the zero count is not a controlling input, although
+the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
+unknown. Resetting those two fields of the FIFO storage, or gating the
+FIFO's output data with its valid, would keep the unknown value out of the
+count.
+
+``make gls`` of the whole design has not run, because the tracker has no
+netlist yet, and the target fails naming it. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
 RTL, and ``IdleReadWriteTest`` takes 1,655 cycles.
