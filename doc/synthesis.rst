@@ -1107,15 +1107,97 @@ repair has buffered its net by then.
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts below were run with ``BNV_TOP=<unit> make pnr`` on four cores,
-one at a time, in a copy of this tree. The same eight-core machine ran
-synthesis and simulations beside them, so the load was far past the core
-count and the run times are not run-time figures. Slacks are in ps, with
-the extracted parasitics of the final layout.
+The layouts below were run with ``BNV_TOP=<unit> make pnr``, one at a
+time, in a clone of this tree. The same eight-core machine ran synthesis
+and simulations beside them, so the run times are not run-time figures.
+The load column gives the one-minute load average sampled once a minute
+during each run. Slacks are in ps, with the extracted parasitics of the
+final layout.
 
-``BNV_TOP=bnv_exc make pnr`` passed every check. The flow's own reports
-give the figures of each step below, and the checked figures of the final
-layout follow in the second table.
+The register file and the read side of the protection engine were laid out
+on two cores with the port delays taken from a flop's clock pin (see
+`Constraints`_). Both passed every check. The exception path was laid out
+on four cores with the earlier constraints, which took the port delays
+from the ``clk`` port, and has not been laid out again since, so its
+figures are those of the earlier constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets, DRC
+     - Setup WNS / TNS, WC
+     - Setup WNS / TNS, BC
+     - Hold WNS, WC / BC
+     - Cell / macro area (um\ :sup:`2`), utilization
+     - Run time, peak memory
+     - Load
+   * - ``bnv_pi_rd``
+     - 12,180 of 12,180, 0
+     - +331.3 / 0
+     - +528.8 / 0
+     - +43.0 / +31.0
+     - 1,806 / 0, 42.2 %
+     - 38 min, 4.4 GiB
+     - 3.0 to 13.6 (mean 7.5)
+   * - ``bnv_regs``
+     - 18,545 of 18,545, 0
+     - +254.5 / 0
+     - +483.2 / 0
+     - +50.0 / +26.4
+     - 2,577 / 0, 42.6 %
+     - 47 min, 6.0 GiB
+     - 4.9 to 12.2 (mean 7.1)
+   * - ``bnv_exc`` (earlier constraints)
+     - 14,852 of 14,852, 0
+     - +481.0 / 0
+     - +581.0 / 0
+     - +53.9 / +4.6
+     - 2,009 / 281, 43.3 %
+     - 121 min, 5.5 GiB
+     - 11 to 36 (mean 23)
+   * - ``bnv_pi_wr``
+     - not laid out with the current constraints
+     -
+     -
+     -
+     -
+     -
+     -
+
+Cell area counts every standard cell except fill, so it includes the tap
+cells, the clock buffers and the buffers added by repair (12,634 cells in
+``bnv_pi_rd``, 18,880 in ``bnv_regs`` and 15,484 in ``bnv_exc``).
+
+With the port delays taken from the clock pin of a flop, the hold repair
+after clock-tree synthesis found no hold violation in either unit and added
+no buffer, and no setup violation either (setup WNS +330.8 ps in
+``bnv_pi_rd`` after the clock tree). The clock trees have 125 buffers for
+2,185 sinks in ``bnv_pi_rd`` and 199 for 3,412 in ``bnv_regs``, four
+buffers deep. An input registered without logic now keeps its minimum
+delay as hold margin: in ``bnv_pi_rd`` after the clock tree, ``i_beat[229]``
+into ``u_core.beat0_r[229]`` has +20.9 ps of hold slack at BC, with the
+reference flop's clock at 120.9 ps and the capturing flop's at 154.2 ps.
+In the final layouts the worst hold path at BC is internal in
+``bnv_pi_rd`` (``u_core.meta_idx_r`` to ``u_core.info0_r``) and an output
+register in ``bnv_regs`` (``u_bar0`` to ``o_bar_rdata[19]``). The detailed
+router needed five passes in ``bnv_pi_rd`` (2,886, 263, 152, 1 and 0
+violations) and seven in ``bnv_regs`` (3,780, 353, 143, 7, 3, 3 and 0).
+
+Before the change, ``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr
+make pnr`` stopped in the hold repair after clock-tree synthesis
+(``RSZ-0060``, maximum buffer count reached). Before repair, 805 and 801
+endpoints failed hold at BC, worst -163.9 and -162.8 ps, on the input beat
+register ``u_core.beat0_r`` (loaded straight from ``i_beat``) and the unit
+context ``u_core.unit_r``, and 2,530 and 2,513 hold buffers later the worst
+hold slack was still -64.5 and -60.8 ps. ``BNV_TOP=bnv_regs make pnr``
+stopped in the same step with 2,733 failing endpoints after 3,801 hold
+buffers. The minimum input delay (50 ps) was taken from the ideal clock at
+the port, while the capturing flops saw the clock tree's insertion delay,
+so every input registered without logic needed that delay in buffers.
+
+The exception path's flow step figures, with the earlier constraints, were
+these:
 
 .. list-table::
    :header-rows: 1
@@ -1146,66 +1228,6 @@ layout follow in the second table.
    * - Fill, extraction and final report
      - Final report with the extracted parasitics
      - 1.2 min, 0.75 GB
-
-The clock-tree step inserts the hold buffers that ``make synth`` expects
-for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Routed nets, DRC
-     - Setup WNS / TNS, WC
-     - Setup WNS / TNS, BC
-     - Hold WNS, WC / BC
-     - Cell / macro area (um\ :sup:`2`), utilization
-     - Run time, peak memory
-     - Load
-   * - ``bnv_exc``
-     - 14,852 of 14,852, 0
-     - +481.0 / 0
-     - +581.0 / 0
-     - +53.9 / +4.6
-     - 2,009 / 281, 43.3 %
-     - 121 min, 5.5 GiB
-     - 11 to 36 (mean 23)
-   * - ``bnv_pi_rd``, ``bnv_pi_wr``
-     - failed in the clock-tree step, see below
-     -
-     -
-     -
-     -
-     - 7 and 8 min to the failure
-     - 5 to 12
-   * - ``bnv_regs``
-     - failed in the clock-tree step, see below
-     -
-     -
-     -
-     -
-     - 9.5 min to the failure, 0.6 GiB
-     - 7 to 15
-
-Cell area counts every standard cell except fill, so it includes the tap
-cells and the buffers added by repair (15,484 cells in ``bnv_exc``).
-
-``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr make pnr`` stop in
-the hold repair after clock-tree synthesis (``RSZ-0060``, maximum buffer
-count reached). Before repair, 805 and 801 endpoints fail hold at BC, worst
--163.9 and -162.8 ps, on the input beat register ``u_core.beat0_r`` (loaded
-straight from ``i_beat``) and the unit context ``u_core.unit_r``. After
-2,530 and 2,513 hold buffers (+10.2 % area) the worst hold slack is still
--64.5 and -60.8 ps. Setup after placement in ``bnv_pi_rd`` is +345.8 ps at the worst corner. The cause is
-in the constraints rather than the RTL: the minimum input delay (50 ps) is
-taken from the ideal clock at the port, while the capturing flops see the
-clock tree's insertion delay of roughly 200 ps, so every input that is
-registered without logic needs about 150 ps of buffers. The exception path
-has few such inputs and passed. ``BNV_TOP=bnv_regs make pnr`` stopped in
-the same step for the same reason: 2,733 endpoints failed hold after the
-clock tree was built, and the repair reached the buffer limit after 3,801
-hold buffers. The constraints now take every port delay from the clock pin
-of one of the block's flops (see `Constraints`_), so the port delays move
-with the clock tree. These three layouts have not been run again since.
 
 Not laid out
 ~~~~~~~~~~~~

@@ -162,10 +162,14 @@ exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner. The completion
 engine and the walker were changed after their last timing, and the command
 table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
-small enough to be laid out whole, the exception path passes `make pnr`
-(every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
-BC), and the register file and the two protection-engine sides stop in the
-hold repair after clock-tree synthesis.
+small enough to be laid out whole, the register file and the protection
+engine's read side pass `make pnr` (every net routed, no DRC violation,
+setup +254.5 and +331.3 ps at WC, hold +26.4 and +31.0 ps at BC). The
+exception path passed with the earlier constraints, which took the port
+delays from the clock port, and the protection engine's write side has not
+been laid out with the current ones. `make gls` has not run on the whole
+design yet. On the unit netlists alone, every unit but the DMA engine
+leaves reset with its control outputs known.
 
 ## Continuous integration
 
