@@ -1403,6 +1403,13 @@ unknown. Resetting those two fields of the FIFO storage, or gating the
 FIFO's output data with its valid, would keep the unknown value out of the
 count.
 
-``make gls`` of the whole design has not run, because the tracker has no
-netlist yet, and the target fails naming it. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
+``make gls`` of the whole design, with these netlists and that of the top
+(1,781,011 cells and 223,568 flops in all), compiled in Icarus in 409 s
+with a peak of 17.3 GB in the compiler. Both tests failed in the first
+cycle after reset on ``host_axi_wvalid``, the DMA engine's ``o_host_wvalid``
+above, and the host memory model then stopped on the unknown value. The
+other 30 control outputs were known at that point. Clocked idle with every
+input at 0, outside the tests, the same build ran 2.4 cycles a second in
+6.3 GB, so ``IdleReadWriteTest`` (1,655 cycles on the RTL) would take about
+12 minutes of simulation once the reset check passes. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
 RTL, and ``IdleReadWriteTest`` takes 1,655 cycles.

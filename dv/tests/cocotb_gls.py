@@ -56,7 +56,7 @@ class XMonitor:
         self.reset = dut.rst_n
         self.log = log
         self.checked = 0
-        self.first_unknown = None
+        self.unknown = {}
 
     def unknown_now(self):
         return [name for name, handle in self.handles if not is_known(handle)]
@@ -64,13 +64,12 @@ class XMonitor:
     async def run(self):
         await RisingEdge(self.reset)
         edge = FallingEdge(self.clock)
-        while self.first_unknown is None:
+        while True:
             await edge
-            unknown = [f"{name}={handle.value}" for name, handle in self.handles if not is_known(handle)]
-            if unknown:
-                self.first_unknown = (self.checked, unknown)
-                self.log.error("gls: %d control outputs unknown %d cycles after reset: %s", len(unknown),
-                               self.checked, " ".join(unknown[:20]))
+            for name, handle in self.handles:
+                if name not in self.unknown and not is_known(handle):
+                    self.unknown[name] = self.checked
+                    self.log.error("gls: %s=%s unknown %d cycles after reset", name, handle.value, self.checked)
             self.checked += 1
 
 
@@ -125,7 +124,7 @@ async def UnitResetTest(dut):
     await ClockCycles(dut.clk, CHECK_CYCLES)
     seconds = time.monotonic() - start
     log.info("gls: %d idle cycles in %.1f s, %.1f cycles a second", CHECK_CYCLES, seconds, CHECK_CYCLES / seconds)
-    assert monitor.first_unknown is None, f"unknown control outputs after reset: {monitor.first_unknown}"
+    assert not monitor.unknown, f"unknown control outputs after reset: {monitor.unknown}"
     assert monitor.checked >= CHECK_CYCLES - 1, f"only {monitor.checked} cycles checked"
     log.info("gls: every control output known for %d cycles after reset", monitor.checked)
 
@@ -171,8 +170,8 @@ class GlsTest(NvmeTest):
         names = [name for name, _ in self.monitor.handles]
         self.info("gls: checking %d control outputs: %s", len(names), " ".join(names))
         await self.cycles(CHECK_CYCLES)
-        known = self.check(self.monitor.first_unknown is None,
-                           f"unknown control outputs after reset: {self.monitor.first_unknown}")
+        known = self.check(not self.monitor.unknown,
+                           f"unknown control outputs after reset: {self.monitor.unknown}")
         if known:
             self.info("gls: every control output known for %d cycles after reset", self.monitor.checked)
         return known
@@ -195,7 +194,7 @@ class IdleReadWriteTest(GlsTest):
         self.info("gls: idle 4 KiB read of the written blocks at cycle %d", self.now)
         read = await self.rw(1, "r", 1, 0x1000, 8)
         self.check(write.completed is not None and read.completed is not None, "no CQE for the write or the read")
-        self.check(self.monitor.first_unknown is None,
-                   f"unknown control outputs during the test: {self.monitor.first_unknown}")
+        self.check(not self.monitor.unknown,
+                   f"unknown control outputs during the test: {self.monitor.unknown}")
         self.info("gls: control outputs known for %d cycles, test done at cycle %d", self.monitor.checked, self.now)
         self.sb.final_check()

@@ -167,9 +167,11 @@ engine's read side pass `make pnr` (every net routed, no DRC violation,
 setup +254.5 and +331.3 ps at WC, hold +26.4 and +31.0 ps at BC). The
 exception path passed with the earlier constraints, which took the port
 delays from the clock port, and the protection engine's write side has not
-been laid out with the current ones. `make gls` has not run on the whole
-design yet. On the unit netlists alone, every unit but the DMA engine
-leaves reset with its control outputs known.
+been laid out with the current ones. `make gls` fails on the whole design:
+the DMA engine's `o_host_wvalid` turns unknown in the first cycle after
+reset in the gate simulation (`doc/synthesis.rst`, Gate-level results).
+On the unit netlists alone, every other unit leaves reset with its control
+outputs known.
 
 ## Continuous integration
 
