@@ -70,17 +70,19 @@ Not built yet
        engine (122,126), data buffer (108,907) and walker (333,865) are
        past the limit, and the command table, DMA engine, scheduler and
        tracker have no finished synthesis, so eight units wait for size
-       parameters, which are not built. Of the four units under the limit
-       the exception path passes ``BNV_TOP=bnv_exc make pnr`` (every net
-       routed, no DRC violation, setup +481.0 ps at WC and +581.0 ps at BC,
-       hold +53.9 ps at WC and +4.6 ps at BC). The two protection-engine
-       sides stop in the hold repair after clock-tree synthesis at the
-       buffer limit (-64.5 and -60.8 ps left on inputs registered without
-       logic), because the 50 ps minimum input delay is taken from the
-       ideal clock while the flops see about 200 ps of clock insertion
-       delay. The register file stops in the same step for the same reason
-       (2,733 endpoints, 3,801 hold buffers). ``make gls``
-       is not built.
+       parameters, which are not built. Of the four units under the limit,
+       the register file and the protection engine's read side pass
+       ``BNV_TOP=<unit> make pnr`` with the port delays taken from a flop's
+       clock pin (setup +254.5 and +331.3 ps at WC, hold +26.4 and +31.0
+       ps at BC). The exception path passed with the earlier constraints.
+       The protection engine's write side has not been laid out with the
+       current ones. ``make gls`` fails: in the gate simulation from
+       unknown values, the DMA engine's ``o_host_wvalid`` and
+       ``o_sent_valid`` turn unknown in the first cycles after reset,
+       because the count of the W beat FIFO ``u_wr.u_wbeat`` takes an
+       unknown value from the FIFO's unreset head fields through gates in
+       which the zero count does not control the pop, so the idle 4 KiB
+       write and read do not run on the netlist.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

@@ -1382,7 +1382,8 @@ reset.
    * - ``bnv_host_dma``
      - 175,891, 27,753
      - 15, 9
-     - failed, ``o_host_wvalid`` unknown from the second cycle after reset
+     - failed, ``o_host_wvalid`` and ``o_sent_valid`` unknown from the
+       first and second cycles after reset
      - 13
    * - ``bnv_alloc_tracker``
      - 612,142, 57,894
@@ -1399,7 +1400,9 @@ after reset its next value comes out unknown: the netlist computes the pop
 from the head entry's ``nobeat`` and ``evt`` fields (FIFO storage, never
 reset) in gates where the zero count is not a controlling input, although
 the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
-unknown. Resetting those two fields of the FIFO storage, or gating the
+unknown, and through the pop into the sent-event FIFO ``u_sent`` also
+``o_sent_valid`` a cycle later. The DMA netlist of a later merged tree
+fails the same way. Resetting those two fields of the FIFO storage, or gating the
 FIFO's output data with its valid, would keep the unknown value out of the
 count.
 
