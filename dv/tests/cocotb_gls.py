@@ -69,7 +69,7 @@ class XMonitor:
             for name, handle in self.handles:
                 if name not in self.unknown and not is_known(handle):
                     self.unknown[name] = self.checked
-                    self.log.error("gls: %s=%s unknown %d cycles after reset", name, handle.value, self.checked)
+                    self.log.error("gls: %s=%s unknown in cycle %d after reset", name, handle.value, self.checked)
             self.checked += 1
 
 
