@@ -71,12 +71,11 @@ Not built yet
        past the limit, and the command table, DMA engine, scheduler and
        tracker have no finished synthesis, so eight units wait for size
        parameters, which are not built. Of the four units under the limit,
-       the register file and the protection engine's read side pass
+       the register file and both protection-engine sides pass
        ``BNV_TOP=<unit> make pnr`` with the port delays taken from a flop's
-       clock pin (setup +254.5 and +331.3 ps at WC, hold +26.4 and +31.0
-       ps at BC). The exception path passed with the earlier constraints.
-       The protection engine's write side has not been laid out with the
-       current ones. ``make gls`` fails: in the gate simulation from
+       clock pin (setup +254.5, +331.3 and +372.9 ps at WC, hold +26.4,
+       +31.0 and +32.4 ps at BC). The exception path passed with the
+       earlier constraints. ``make gls`` fails: in the gate simulation from
        unknown values, the DMA engine's ``o_host_wvalid`` and
        ``o_sent_valid`` turn unknown in the first cycles after reset,
        because the count of the W beat FIFO ``u_wr.u_wbeat`` takes an

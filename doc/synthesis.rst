@@ -1114,9 +1114,10 @@ The load column gives the one-minute load average sampled once a minute
 during each run. Slacks are in ps, with the extracted parasitics of the
 final layout.
 
-The register file and the read side of the protection engine were laid out
+The register file and both sides of the protection engine were laid out
 on two cores with the port delays taken from a flop's clock pin (see
-`Constraints`_). Both passed every check. The exception path was laid out
+`Constraints`_), beside a synthesis of other units. All three passed every
+check. The exception path was laid out
 on four cores with the earlier constraints, which took the port delays
 from the ``clk`` port, and has not been laid out again since, so its
 figures are those of the earlier constraints.
@@ -1157,24 +1158,25 @@ figures are those of the earlier constraints.
      - 121 min, 5.5 GiB
      - 11 to 36 (mean 23)
    * - ``bnv_pi_wr``
-     - not laid out with the current constraints
-     -
-     -
-     -
-     -
-     -
-     -
+     - 12,100 of 12,100, 0
+     - +372.9 / 0
+     - +539.2 / 0
+     - +43.4 / +32.4
+     - 1,794 / 0, 42.3 %
+     - 35 min, 4.4 GiB
+     - 3.1 to 18.9 (mean 9.5)
 
 Cell area counts every standard cell except fill, so it includes the tap
 cells, the clock buffers and the buffers added by repair (12,634 cells in
-``bnv_pi_rd``, 18,880 in ``bnv_regs`` and 15,484 in ``bnv_exc``).
+``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs`` and 15,484
+in ``bnv_exc``).
 
 With the port delays taken from the clock pin of a flop, the hold repair
-after clock-tree synthesis found no hold violation in either unit and added
-no buffer, and no setup violation either (setup WNS +330.8 ps in
+after clock-tree synthesis found no hold violation in any of the three
+units and added no buffer, and no setup violation either (setup WNS +330.8 ps in
 ``bnv_pi_rd`` after the clock tree). The clock trees have 125 buffers for
-2,185 sinks in ``bnv_pi_rd`` and 199 for 3,412 in ``bnv_regs``, four
-buffers deep. An input registered without logic now keeps its minimum
+2,185 sinks in ``bnv_pi_rd``, 124 for 2,187 in ``bnv_pi_wr`` and 199 for
+3,412 in ``bnv_regs``, four buffers deep. An input registered without logic now keeps its minimum
 delay as hold margin: in ``bnv_pi_rd`` after the clock tree, ``i_beat[229]``
 into ``u_core.beat0_r[229]`` has +20.9 ps of hold slack at BC, with the
 reference flop's clock at 120.9 ps and the capturing flop's at 154.2 ps.
@@ -1182,7 +1184,8 @@ In the final layouts the worst hold path at BC is internal in
 ``bnv_pi_rd`` (``u_core.meta_idx_r`` to ``u_core.info0_r``) and an output
 register in ``bnv_regs`` (``u_bar0`` to ``o_bar_rdata[19]``). The detailed
 router needed five passes in ``bnv_pi_rd`` (2,886, 263, 152, 1 and 0
-violations) and seven in ``bnv_regs`` (3,780, 353, 143, 7, 3, 3 and 0).
+violations), four in ``bnv_pi_wr`` (3,015, 248, 153 and 0) and seven in
+``bnv_regs`` (3,780, 353, 143, 7, 3, 3 and 0).
 
 Before the change, ``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr
 make pnr`` stopped in the hold repair after clock-tree synthesis

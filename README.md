@@ -162,12 +162,11 @@ exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner. The completion
 engine and the walker were changed after their last timing, and the command
 table, DMA engine, scheduler and tracker do not finish synthesis yet. Of the units
-small enough to be laid out whole, the register file and the protection
-engine's read side pass `make pnr` (every net routed, no DRC violation,
-setup +254.5 and +331.3 ps at WC, hold +26.4 and +31.0 ps at BC). The
+small enough to be laid out whole, the register file and both sides of
+the protection engine pass `make pnr` (every net routed, no DRC violation,
+setup at least +254.5 ps at WC, hold at least +26.4 ps at BC). The
 exception path passed with the earlier constraints, which took the port
-delays from the clock port, and the protection engine's write side has not
-been laid out with the current ones. `make gls` fails on the whole design:
+delays from the clock port. `make gls` fails on the whole design:
 the DMA engine's `o_host_wvalid` turns unknown in the first cycle after
 reset in the gate simulation (`doc/synthesis.rst`, Gate-level results).
 On the unit netlists alone, every other unit leaves reset with its control
