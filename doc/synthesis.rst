@@ -1316,8 +1316,8 @@ Gate-level results
 
 The units below were run with ``BNV_GLS_TOP=<unit> make gls`` on their
 netlists from ``make synth``, one at a time, on a shared eight-core machine
-with a load of about 7. Every one leaves reset with its control outputs
-known. The second column counts the outputs that were unknown before the
+with a load of about 7. Every unit but the DMA engine leaves reset with its
+control outputs known. The second column counts the outputs that were unknown before the
 first clock edge, which shows that the check starts from unknown state.
 Speed is that of the 64 idle cycles after reset. The check also fails when
 it should: with the ``o_irq`` flop of ``bnv_exc`` wired to hold its own
@@ -1405,9 +1405,9 @@ reset) in gates where the zero count is not a controlling input, although
 the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
 unknown, and through the pop into the sent-event FIFO ``u_sent`` also
 ``o_sent_valid`` a cycle later. The DMA netlist of a later merged tree
-fails the same way. Resetting those two fields of the FIFO storage, or gating the
-FIFO's output data with its valid, would keep the unknown value out of the
-count.
+fails the same way. Resetting those two fields of the FIFO storage, or
+gating the FIFO's output data with its valid, would keep the unknown value
+out of the count.
 
 ``make gls`` of the whole design, with these netlists and that of the top
 (1,781,011 cells and 223,568 flops in all), compiled in Icarus in 409 s
@@ -1417,5 +1417,6 @@ above, and the host memory model then stopped on the unknown value. The
 other 30 control outputs were known at that point. Clocked idle with every
 input at 0, outside the tests, the same build ran 2.4 cycles a second in
 6.3 GB, so ``IdleReadWriteTest`` (1,655 cycles on the RTL) would take about
-12 minutes of simulation once the reset check passes. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
-RTL, and ``IdleReadWriteTest`` takes 1,655 cycles.
+12 minutes of simulation once the reset check passes. With
+``BNV_GLS_RTL=1 make gls`` both tests pass on the RTL, and
+``IdleReadWriteTest`` takes 1,655 cycles.
