@@ -1166,6 +1166,16 @@ figures are those of the earlier constraints.
      - 35 min, 4.4 GiB
      - 3.1 to 18.9 (mean 9.5)
 
+``BNV_TOP=bnv_exc make pnr`` was started again with the current
+constraints on two cores and stopped in the detailed route, so the
+exception path has no final figures with them. Its clock-tree step found
+hold violations at 37 endpoints only, all on write data pins of the
+watchdog's start-time macro (``u_wdog.u_start_ram``, worst -12.1 ps), and
+repaired them with 37 buffers (+0.1 % area). With the earlier constraints
+the same step had found 1,973 failing endpoints and added 1,452 buffers.
+Setup WNS at WC was +412.8 ps after the clock tree and +389.0 ps with the
+global-route parasitics.
+
 Cell area counts every standard cell except fill, so it includes the tap
 cells, the clock buffers and the buffers added by repair (12,634 cells in
 ``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs`` and 15,484
