@@ -1565,15 +1565,110 @@ repair has buffered its net by then.
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts below were run with ``BNV_TOP=<unit> make pnr`` on four cores,
-one at a time, in a copy of this tree. The same eight-core machine ran
-synthesis and simulations beside them, so the load was far past the core
-count and the run times are not run-time figures. Slacks are in ps, with
-the extracted parasitics of the final layout.
+The layouts below were run with ``BNV_TOP=<unit> make pnr``, one at a
+time, in a clone of this tree. The same eight-core machine ran synthesis
+and simulations beside them, so the run times are not run-time figures.
+The load column gives the one-minute load average sampled once a minute
+during each run. Slacks are in ps, with the extracted parasitics of the
+final layout.
 
-``BNV_TOP=bnv_exc make pnr`` passed every check. The flow's own reports
-give the figures of each step below, and the checked figures of the final
-layout follow in the second table.
+The register file and both sides of the protection engine were laid out
+on two cores with the port delays taken from a flop's clock pin (see
+`Constraints`_), beside a synthesis of other units. All three passed every
+check. The exception path was laid out
+on four cores with the earlier constraints, which took the port delays
+from the ``clk`` port, and has not been laid out again since, so its
+figures are those of the earlier constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets, DRC
+     - Setup WNS / TNS, WC
+     - Setup WNS / TNS, BC
+     - Hold WNS, WC / BC
+     - Cell / macro area (um\ :sup:`2`), utilization
+     - Run time, peak memory
+     - Load
+   * - ``bnv_pi_rd``
+     - 12,180 of 12,180, 0
+     - +331.3 / 0
+     - +528.8 / 0
+     - +43.0 / +31.0
+     - 1,806 / 0, 42.2 %
+     - 38 min, 4.4 GiB
+     - 3.0 to 13.6 (mean 7.5)
+   * - ``bnv_regs``
+     - 18,545 of 18,545, 0
+     - +254.5 / 0
+     - +483.2 / 0
+     - +50.0 / +26.4
+     - 2,577 / 0, 42.6 %
+     - 47 min, 6.0 GiB
+     - 4.9 to 12.2 (mean 7.1)
+   * - ``bnv_exc`` (earlier constraints)
+     - 14,852 of 14,852, 0
+     - +481.0 / 0
+     - +581.0 / 0
+     - +53.9 / +4.6
+     - 2,009 / 281, 43.3 %
+     - 121 min, 5.5 GiB
+     - 11 to 36 (mean 23)
+   * - ``bnv_pi_wr``
+     - 12,100 of 12,100, 0
+     - +372.9 / 0
+     - +539.2 / 0
+     - +43.4 / +32.4
+     - 1,794 / 0, 42.3 %
+     - 35 min, 4.4 GiB
+     - 3.1 to 18.9 (mean 9.5)
+
+``BNV_TOP=bnv_exc make pnr`` was started again with the current
+constraints on two cores and stopped in the detailed route, so the
+exception path has no final figures with them. Its clock-tree step found
+hold violations at 37 endpoints only, all on write data pins of the
+watchdog's start-time macro (``u_wdog.u_start_ram``, worst -12.1 ps), and
+repaired them with 37 buffers (+0.1 % area). With the earlier constraints
+the same step had found 1,973 failing endpoints and added 1,452 buffers.
+Setup WNS at WC was +412.8 ps after the clock tree and +389.0 ps with the
+global-route parasitics.
+
+Cell area counts every standard cell except fill, so it includes the tap
+cells, the clock buffers and the buffers added by repair (12,634 cells in
+``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs`` and 15,484
+in ``bnv_exc``).
+
+With the port delays taken from the clock pin of a flop, the hold repair
+after clock-tree synthesis found no hold violation in any of the three
+units and added no buffer, and no setup violation either (setup WNS +330.8 ps in
+``bnv_pi_rd`` after the clock tree). The clock trees have 125 buffers for
+2,185 sinks in ``bnv_pi_rd``, 124 for 2,187 in ``bnv_pi_wr`` and 199 for
+3,412 in ``bnv_regs``, four buffers deep. An input registered without logic now keeps its minimum
+delay as hold margin: in ``bnv_pi_rd`` after the clock tree, ``i_beat[229]``
+into ``u_core.beat0_r[229]`` has +20.9 ps of hold slack at BC, with the
+reference flop's clock at 120.9 ps and the capturing flop's at 154.2 ps.
+In the final layouts the worst hold path at BC is internal in
+``bnv_pi_rd`` (``u_core.meta_idx_r`` to ``u_core.info0_r``) and an output
+register in ``bnv_regs`` (``u_bar0`` to ``o_bar_rdata[19]``). The detailed
+router needed five passes in ``bnv_pi_rd`` (2,886, 263, 152, 1 and 0
+violations), four in ``bnv_pi_wr`` (3,015, 248, 153 and 0) and seven in
+``bnv_regs`` (3,780, 353, 143, 7, 3, 3 and 0).
+
+Before the change, ``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr
+make pnr`` stopped in the hold repair after clock-tree synthesis
+(``RSZ-0060``, maximum buffer count reached). Before repair, 805 and 801
+endpoints failed hold at BC, worst -163.9 and -162.8 ps, on the input beat
+register ``u_core.beat0_r`` (loaded straight from ``i_beat``) and the unit
+context ``u_core.unit_r``, and 2,530 and 2,513 hold buffers later the worst
+hold slack was still -64.5 and -60.8 ps. ``BNV_TOP=bnv_regs make pnr``
+stopped in the same step with 2,733 failing endpoints after 3,801 hold
+buffers. The minimum input delay (50 ps) was taken from the ideal clock at
+the port, while the capturing flops saw the clock tree's insertion delay,
+so every input registered without logic needed that delay in buffers.
+
+The exception path's flow step figures, with the earlier constraints, were
+these:
 
 .. list-table::
    :header-rows: 1
@@ -1604,66 +1699,6 @@ layout follow in the second table.
    * - Fill, extraction and final report
      - Final report with the extracted parasitics
      - 1.2 min, 0.75 GB
-
-The clock-tree step inserts the hold buffers that ``make synth`` expects
-for a flop wired straight to a macro pin (``u_wdog.u_start_ram``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Routed nets, DRC
-     - Setup WNS / TNS, WC
-     - Setup WNS / TNS, BC
-     - Hold WNS, WC / BC
-     - Cell / macro area (um\ :sup:`2`), utilization
-     - Run time, peak memory
-     - Load
-   * - ``bnv_exc``
-     - 14,852 of 14,852, 0
-     - +481.0 / 0
-     - +581.0 / 0
-     - +53.9 / +4.6
-     - 2,009 / 281, 43.3 %
-     - 121 min, 5.5 GiB
-     - 11 to 36 (mean 23)
-   * - ``bnv_pi_rd``, ``bnv_pi_wr``
-     - failed in the clock-tree step, see below
-     -
-     -
-     -
-     -
-     - 7 and 8 min to the failure
-     - 5 to 12
-   * - ``bnv_regs``
-     - failed in the clock-tree step, see below
-     -
-     -
-     -
-     -
-     - 9.5 min to the failure, 0.6 GiB
-     - 7 to 15
-
-Cell area counts every standard cell except fill, so it includes the tap
-cells and the buffers added by repair (15,484 cells in ``bnv_exc``).
-
-``BNV_TOP=bnv_pi_rd make pnr`` and ``BNV_TOP=bnv_pi_wr make pnr`` stop in
-the hold repair after clock-tree synthesis (``RSZ-0060``, maximum buffer
-count reached). Before repair, 805 and 801 endpoints fail hold at BC, worst
--163.9 and -162.8 ps, on the input beat register ``u_core.beat0_r`` (loaded
-straight from ``i_beat``) and the unit context ``u_core.unit_r``. After
-2,530 and 2,513 hold buffers (+10.2 % area) the worst hold slack is still
--64.5 and -60.8 ps. Setup after placement in ``bnv_pi_rd`` is +345.8 ps at the worst corner. The cause is
-in the constraints rather than the RTL: the minimum input delay (50 ps) is
-taken from the ideal clock at the port, while the capturing flops see the
-clock tree's insertion delay of roughly 200 ps, so every input that is
-registered without logic needs about 150 ps of buffers. The exception path
-has few such inputs and passed. ``BNV_TOP=bnv_regs make pnr`` stopped in
-the same step for the same reason: 2,733 endpoints failed hold after the
-clock tree was built, and the repair reached the buffer limit after 3,801
-hold buffers. The constraints now take every port delay from the clock pin
-of one of the block's flops (see `Constraints`_), so the port delays move
-with the clock tree. These three layouts have not been run again since.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1757,8 +1792,8 @@ Gate-level results
 
 The units below were run with ``BNV_GLS_TOP=<unit> make gls`` on their
 netlists from ``make synth``, one at a time, on a shared eight-core machine
-with a load of about 7. Every one leaves reset with its control outputs
-known. The second column counts the outputs that were unknown before the
+with a load of about 7. Every unit but the DMA engine leaves reset with its
+control outputs known. The second column counts the outputs that were unknown before the
 first clock edge, which shows that the check starts from unknown state.
 Speed is that of the 64 idle cycles after reset. The check also fails when
 it should: with the ``o_irq`` flop of ``bnv_exc`` wired to hold its own
@@ -1813,8 +1848,51 @@ reset.
      - 6, 3
      - passed
      - 11
+   * - ``bnv_cmd_table``
+     - 73,226, 8,435
+     - 9, 7
+     - passed
+     - 76
+   * - ``bnv_be_sched``
+     - 165,088, 21,064
+     - 26, 14
+     - passed
+     - 13
+   * - ``bnv_host_dma``
+     - 175,891, 27,753
+     - 15, 9
+     - failed, ``o_host_wvalid`` and ``o_sent_valid`` unknown from the
+       first and second cycles after reset
+     - 13
+   * - ``bnv_alloc_tracker``
+     - 612,142, 57,894
+     - 15, 11
+     - passed
+     - 3.8
 
-``make gls`` of the whole design has not run, because the command table,
-DMA engine, scheduler and tracker have no netlist yet, and the target
-fails naming them. With ``BNV_GLS_RTL=1 make gls`` both tests pass on the
-RTL, and ``IdleReadWriteTest`` takes 1,655 cycles.
+The netlists of the command table, scheduler, DMA engine and tracker were
+synthesized by ``make synth`` from newer RTL of those units than this
+tree's. The DMA engine's failure is the pessimism of unknown values in gate
+simulation rather than a fault of the logic. In ``u_wr``, the count of the
+two-entry W beat FIFO ``u_wbeat`` is reset to 0, but in the first cycle
+after reset its next value comes out unknown: the netlist computes the pop
+from the head entry's ``nobeat`` and ``evt`` fields (FIFO storage, never
+reset) in gates where the zero count is not a controlling input, although
+the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
+unknown, and through the pop into the sent-event FIFO ``u_sent`` also
+``o_sent_valid`` a cycle later. The DMA netlist of a later merged tree
+fails the same way. Resetting those two fields of the FIFO storage, or
+gating the FIFO's output data with its valid, would keep the unknown value
+out of the count.
+
+``make gls`` of the whole design, with these netlists and that of the top
+(1,781,011 cells and 223,568 flops in all), compiled in Icarus in 409 s
+with a peak of 17.3 GB in the compiler. Both tests failed in the first
+cycle after reset on ``host_axi_wvalid``, the DMA engine's ``o_host_wvalid``
+above, and the host memory model then stopped on the unknown value. The
+other 30 control outputs were known at that point. Clocked idle with every
+input at 0, outside the tests, the same build ran 2.4 cycles a second in
+6.3 GB, so ``IdleReadWriteTest`` (1,655 cycles on the RTL) would take about
+12 minutes of simulation once the reset check passes. With
+``BNV_GLS_RTL=1 make gls`` both tests pass on the RTL, and
+``IdleReadWriteTest`` takes 1,655 cycles.

@@ -161,11 +161,16 @@ layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
 walker, DMA engine, command table, back-end scheduler, completion engine,
 exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner, and the tracker fails
-setup by 233.1 ps at WC. Of the units
-small enough to be laid out whole, the exception path passes `make pnr`
-(every net routed, no DRC violation, setup +481.0 ps at WC, hold +4.6 ps at
-BC), and the register file and the two protection-engine sides stop in the
-hold repair after clock-tree synthesis.
+setup by 233.1 ps at WC (`make synth`). Of the units small enough to be laid
+out whole, the register file and both sides of
+the protection engine pass `make pnr` (every net routed, no DRC violation,
+setup at least +254.5 ps at WC, hold at least +26.4 ps at BC). The
+exception path passed with the earlier constraints, which took the port
+delays from the clock port. `make gls` fails on the whole design:
+the DMA engine's `o_host_wvalid` turns unknown in the first cycle after
+reset in the gate simulation (`doc/synthesis.rst`, Gate-level results).
+On the unit netlists alone, every other unit leaves reset with its control
+outputs known.
 
 ## Continuous integration
 
