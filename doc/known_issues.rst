@@ -18,15 +18,15 @@ Failing tests and missed targets
        SQs)
      - Miss the rate of one command per two cycles from SQE arrival to the
        first back-end request (``make test``). The SQEs arrive over 284
-       cycles and the first back-end requests follow over 498 cycles, 3.92
+       cycles and the first back-end requests follow over 501 cycles, 3.94
        cycles a command, 117 of the 128 past the rate-latency bound and the
-       worst by 133 cycles
+       worst by 138 cycles
        (``SqeBurstTest``). The limit is the cold lookups' bitmap line reads,
        one every 3.28 cycles, because the testbench's DRAM model leaves two
        idle cycles after each single-beat read. Lookup answers therefore
-       leave the tracker at 0.295 a cycle, and slot bind runs at 0.356 a
+       leave the tracker at 0.280 a cycle, and slot bind runs at 0.360 a
        cycle while offered
-       (``FrontendBurstTest``). The tracker takes 0.908 operations a cycle
+       (``FrontendBurstTest``). The tracker takes 0.921 operations a cycle
        while offered, and 1.0 in its own testbench (``ColdMixBurstTest``).
        With the DRAM model returning reads back to back, measured with a
        changed copy of the testbench settings that is not in the suite,

@@ -80,8 +80,8 @@ CONFIGS = {
 }
 
 KNOWN_FAILURES = {
-    "SqeBurstTest": "first back-end requests of 128 cold reads 3.92 cycles a command apart against 2, worst 133 cycles past the bound, because the DRAM model returns a bitmap line read every 3.28 cycles",
-    "FrontendBurstTest": "lookup answers leave the tracker at 0.295 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.356 a cycle while offered",
+    "SqeBurstTest": "first back-end requests of 128 cold reads 3.94 cycles a command apart against 2, worst 138 cycles past the bound, because the DRAM model returns a bitmap line read every 3.28 cycles",
+    "FrontendBurstTest": "lookup answers leave the tracker at 0.280 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
 }
 
 

@@ -134,17 +134,17 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 137 cycles | `make test`, `ReadWriteTest` |
-| Idle 4 KiB write, in-controller | at most 200 cycles | 82 cycles | `make test`, `ReadWriteTest` |
-| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 561 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,458 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 417 cycles (met) | `make test`, `LoadedReadTest` |
+| Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 141 cycles | `make test`, `ReadWriteTest` |
+| Idle 4 KiB write, in-controller | at most 200 cycles | 84 cycles | `make test`, `ReadWriteTest` |
+| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 562 cycles | `make test`, `DsmTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,462 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 419 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
-| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 296 cycles | `make test`, `DisableTest` |
-| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.92 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 95.8 %, 96.5 %, 46 of 46 | `make test coverage` |
+| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
+| 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
+| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.6 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.507 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.520 (246 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -154,6 +154,10 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
+| Linked top, WC setup WNS at 575 MHz (1,739 ps) | not negative | -233.1 ps (missed, all 1,063 failing endpoints in the tracker) | `make synth` |
+| Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
+| Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
+| Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
@@ -190,16 +194,19 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-On eight cores with the machine otherwise idle, `.ci/run` in a fresh clone
-with an empty HOME took 20 minutes 46 seconds of wall time and 138.1 minutes of CPU time.
-The jobs took these CPU times in that run:
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 28
+minutes 6 seconds of wall time and 146.3 minutes of CPU time. The machine
+also ran a layout on two cores and the timing of the synthesized design
+beside it (load 11 to 19 during the tests), so the wall time is higher
+than on an idle machine (20 minutes 46 seconds in the last idle run, with
+fewer tests). The jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (111 tests) | 79.9 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 36.3 min | `make mutants` |
-| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 21.9 min | the rest of the run |
-| Whole run | 138.1 min | the last `ci:` line |
+| Tests, `make test coverage` (117 tests) | 93.4 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 36.1 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 16.8 min | the rest of the run |
+| Whole run | 146.3 min | the last `ci:` line |
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
