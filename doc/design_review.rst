@@ -872,6 +872,55 @@ an SQ deletion, and the end FIFO filling.
        ``bnv_sched_ctl``, run in every top-level test. No directed test
        deletes an SQ and then aborts one of its parked commands.
 
+Review of the tracker's table groups and per-line cache writes
+----------------------------------------------------------------
+
+Splitting the pending table into kept groups of 16 entries, writing the
+cache's tags, flags and park entries per line, and choosing victim ways a
+cycle ahead was worked through before the RTL landed, with these cases: the
+largest-end search over the groups while a mark is held, the operand copies
+of each group through squash and replay, the free-entry pick across groups,
+an insert and a mark commit in one cycle, and a park and a release of one
+line in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TR-1
+     - A split fixed at 16 groups of 16 entries does not elaborate at the
+       four entries of the split-versus-walker proof, so the proof no longer
+       builds.
+     - medium
+     - The group count and size are derived from the entry count (one group
+       of four for the proof), and the search holds the mark for the same
+       11 cycles at every size.
+     - ``make formal`` (``trk_order``, all tasks)
+   * - TR-2
+     - The proof harness and ``WalkerSmallestFirstTest`` read the table's
+       flat state by name (``valid_r``, ``start_r``, ``end_r``,
+       ``free_idx``), which the groups remove.
+     - medium
+     - The table gives flat views of the group state, and the harness, the
+       test and its Verilator configuration were changed together.
+     - ``make formal``, ``test_trk.py`` (``WalkerSmallestFirstTest``)
+   * - TR-3
+     - With per-line writes, a release of a line as an operation leaves it
+       after its wait could win over the park of a new operation on that
+       line in the same cycle. The hold flag would clear while the new
+       operation is parked, and a later write to the line could be undone by
+       its walker clear.
+     - medium
+     - The per-line writes keep the old order (park over release), stated
+       by the assertions ``a_park_holds`` and ``a_parked_held``.
+     - The assertions, run in ``test_trk.py`` and every top-level test. No
+       directed test forces that cycle (``doc/known_issues.rst``).
+
 Protocol models
 ---------------
 
