@@ -4,7 +4,8 @@ SHELL := /bin/bash
 PYTHON ?= python3
 VENV ?= build/venv
 VPY := $(VENV)/bin/python
-BUILDS := default nopi nosgl nowrr
+BUILDS := default nopi nosgl nowrr layout
+include syn/sizes.mk
 NPROC := $(shell nproc)
 TEST_JOBS ?= $(NPROC)
 
@@ -22,6 +23,7 @@ params_default :=
 params_nopi := PI_EN=0
 params_nosgl := SGL_EN=0
 params_nowrr := WRR_EN=0
+params_layout := $(BNV_LAYOUT_TOP_PARAMS)
 
 .PHONY: all lint elab top-build test coverage venv model mutants mutants-unit mutants-top clean
 

@@ -10,16 +10,18 @@ BNV_TOP ?= bnv_top
 BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
   bnv_regs bnv_pi_rd bnv_pi_wr bnv_walker bnv_host_dma bnv_be_sched bnv_alloc_tracker
 # Units laid out by make pnr, one after another. A unit of more than 40,000
-# cells after synthesis is too large to lay out whole, and the flow stops it
-# after synthesis. The excluded units are named and fail without a run until
-# they have size parameters. In make synth bnv_sq_arb has 165,426 cells,
-# bnv_cpl_engine 60,215, bnv_data_buf 108,907, bnv_walker 379,071,
-# bnv_host_dma 175,944, bnv_be_sched 164,504 and bnv_cmd_table 74,347
-# (doc/synthesis.rst gives the figures of every unit).
-BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_sq_arb bnv_host_dma bnv_be_sched \
-  bnv_cmd_table bnv_alloc_tracker bnv_walker bnv_data_buf bnv_cpl_engine
-BNV_PNR_EXCLUDED = bnv_sq_arb bnv_cpl_engine bnv_data_buf bnv_walker bnv_cmd_table \
-  bnv_be_sched bnv_host_dma bnv_alloc_tracker
+# cells after synthesis at full size is laid out with the reduced sizes of
+# syn/sizes.mk, which make pnr selects with BNV_LAYOUT_SIZE=1. The flow stops
+# a unit that still has more than 40,000 cells. doc/synthesis.rst gives the
+# figures of every unit at both sizes.
+BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
+  bnv_data_buf bnv_sq_arb bnv_host_dma bnv_be_sched bnv_walker bnv_alloc_tracker
+BNV_PNR_EXCLUDED =
+include $(BNV_ROOT)/syn/sizes.mk
+BNV_LAYOUT_SIZE ?= 0
+ifeq ($(BNV_LAYOUT_SIZE),1)
+export VERILOG_TOP_PARAMS = $(BNV_LAYOUT_PARAMS_$(BNV_TOP))
+endif
 BNV_BLACKBOXES_bnv_top = bnv_regs bnv_sq_arb bnv_cmd_table bnv_walker bnv_host_dma \
   bnv_data_buf bnv_be_sched bnv_alloc_tracker bnv_cpl_engine bnv_exc
 BNV_BLACKBOXES_bnv_be_sched = bnv_pi_rd bnv_pi_wr

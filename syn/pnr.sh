@@ -17,7 +17,7 @@ flow() {
 }
 
 setting() {
-  flow BNV_TOP="$1" "print-$2" | sed -n "s/^$2: //p"
+  flow BNV_TOP="$1" "${@:3}" "print-$2" | sed -n "s/^$2: //p"
 }
 
 units=${BNV_TOP:-$(setting bnv_top BNV_PNR_UNITS)}
@@ -37,14 +37,16 @@ EOF
 layout_unit() {
   local unit=$1
   local dir=$out/$unit
-  local work=(-C "$dir" BNV_TOP="$unit" NUM_CORES="$cores" WORK_HOME="$dir")
+  local work=(-C "$dir" BNV_TOP="$unit" BNV_LAYOUT_SIZE=1 NUM_CORES="$cores" WORK_HOME="$dir")
   local base=$dir/reports/asap7/$unit/base
   local status=0
   mkdir -p "$dir"
   rm -f "$dir/status" "$dir/check.txt"
   (while :; do uptime >>"$dir/load.txt"; free -m | sed -n 2p >>"$dir/memory.txt"; sleep 60; done) &
   local sampler=$!
-  echo "pnr[$unit]: started $(date +%T) on $cores cores, logs in build/pnr/$unit/logs"
+  local sizes
+  sizes=$(setting "$unit" VERILOG_TOP_PARAMS BNV_LAYOUT_SIZE=1)
+  echo "pnr[$unit]: started $(date +%T) on $cores cores, sizes ${sizes:-(full)}, logs in build/pnr/$unit/logs"
 
   # Synthesize first, and stop a unit that is too large to lay out whole
   flow "${work[@]}" synth >"$dir/flow.log" 2>&1 || status=$?

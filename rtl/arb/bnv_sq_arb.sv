@@ -4,7 +4,9 @@ module bnv_sq_arb
   import bnv_pkg::*;
 #(
     parameter bit WRR_EN = 1'b1,
-    parameter int unsigned MBOX_DEPTH = 4
+    parameter int unsigned MBOX_DEPTH = 4,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned TAGS = NUM_TAGS
 ) (
     input logic clk,
     input logic rst_n,

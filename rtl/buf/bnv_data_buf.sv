@@ -2,7 +2,9 @@
 
 module bnv_data_buf
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input logic clk,
     input logic rst_n,
 

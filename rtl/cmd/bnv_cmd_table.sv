@@ -4,7 +4,10 @@ module bnv_cmd_table
   import bnv_pkg::*;
 #(
     parameter bit PI_EN  = 1'b1,
-    parameter bit SGL_EN = 1'b1
+    parameter bit SGL_EN = 1'b1,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned NAMESPACES = NUM_NS
 ) (
     input logic clk,
     input logic rst_n,

@@ -2,7 +2,10 @@
 
 module bnv_cpl_engine
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES  = NUM_QUEUES,
+    parameter int unsigned VECTORS = MSIX_VECTORS
+) (
     input logic clk,
     input logic rst_n,
 

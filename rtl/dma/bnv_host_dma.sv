@@ -2,7 +2,10 @@
 
 module bnv_host_dma
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS
+) (
     input logic clk,
     input logic rst_n,
 

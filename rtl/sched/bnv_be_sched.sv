@@ -4,7 +4,10 @@ module bnv_be_sched
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
 #(
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned CONTEXTS = CTX_NUM
 ) (
     input logic clk,
     input logic rst_n,

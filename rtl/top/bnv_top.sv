@@ -5,7 +5,19 @@ module bnv_top
 #(
     parameter bit PI_EN  = 1'b1,
     parameter bit SGL_EN = 1'b1,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+
+    // Sizes, reduced only for a unit-by-unit layout
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned NAMESPACES = NUM_NS,
+    parameter int unsigned VECTORS = MSIX_VECTORS,
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS,
+    parameter int unsigned WALK_LANES = 8,
+    parameter int unsigned SCHED_CONTEXTS = bnv_sched_pkg::CTX_NUM,
+    parameter int unsigned TRK_ENTRIES = PT_ENTRIES,
+    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -536,7 +548,9 @@ module bnv_top
   );
 
   bnv_sq_arb #(
-      .WRR_EN(WRR_EN)
+      .WRR_EN(WRR_EN),
+      .QUEUES(QUEUES),
+      .TAGS  (TAGS)
   ) u_sq_arb (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -585,8 +599,11 @@ module bnv_top
   );
 
   bnv_cmd_table #(
-      .PI_EN (PI_EN),
-      .SGL_EN(SGL_EN)
+      .PI_EN     (PI_EN),
+      .SGL_EN    (SGL_EN),
+      .QUEUES    (QUEUES),
+      .TAGS      (TAGS),
+      .NAMESPACES(NAMESPACES)
   ) u_cmd_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -633,7 +650,9 @@ module bnv_top
   );
 
   bnv_walker #(
-      .SGL_EN(SGL_EN)
+      .SGL_EN(SGL_EN),
+      .LANES (WALK_LANES),
+      .TAGS  (TAGS)
   ) u_walker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -659,7 +678,10 @@ module bnv_top
       .o_idle           (walk_idle)
   );
 
-  bnv_host_dma u_host_dma (
+  bnv_host_dma #(
+      .SLOTS  (SLOTS),
+      .RD_TAGS(RD_TAGS)
+  ) u_host_dma (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (ctrl),
@@ -738,7 +760,9 @@ module bnv_top
       .o_idle            (dma_idle)
   );
 
-  bnv_data_buf u_data_buf (
+  bnv_data_buf #(
+      .SLOTS(SLOTS)
+  ) u_data_buf (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_ctrl       (ctrl),
@@ -778,7 +802,10 @@ module bnv_top
   );
 
   bnv_be_sched #(
-      .PI_EN(PI_EN)
+      .PI_EN   (PI_EN),
+      .QUEUES  (QUEUES),
+      .SLOTS   (SLOTS),
+      .CONTEXTS(SCHED_CONTEXTS)
   ) u_be_sched (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -871,7 +898,11 @@ module bnv_top
       .o_idle            (sched_idle)
   );
 
-  bnv_alloc_tracker u_alloc_tracker (
+  bnv_alloc_tracker #(
+      .NAMESPACES(NAMESPACES),
+      .ENTRIES   (TRK_ENTRIES),
+      .SETS      (TRK_SETS)
+  ) u_alloc_tracker (
       .clk             (clk),
       .rst_n           (rst_n),
       .i_ctrl          (ctrl),
@@ -945,7 +976,10 @@ module bnv_top
       .o_idle          (trk_idle)
   );
 
-  bnv_cpl_engine u_cpl_engine (
+  bnv_cpl_engine #(
+      .QUEUES (QUEUES),
+      .VECTORS(VECTORS)
+  ) u_cpl_engine (
       .clk              (clk),
       .rst_n            (rst_n),
       .i_ctrl           (ctrl),

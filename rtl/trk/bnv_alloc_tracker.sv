@@ -3,7 +3,11 @@
 module bnv_alloc_tracker
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter int unsigned NAMESPACES = NUM_NS,
+    parameter int unsigned ENTRIES = PT_ENTRIES,
+    parameter int unsigned SETS = CACHE_SETS
+) (
     input logic clk,
     input logic rst_n,
 

@@ -5,7 +5,8 @@ module bnv_walker
   import bnv_walk_pkg::*;
 #(
     parameter bit SGL_EN = 1'b1,
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned TAGS = NUM_TAGS
 ) (
     input logic clk,
     input logic rst_n,
