@@ -46,6 +46,7 @@ layout_unit() {
   local sampler=$!
   local sizes
   sizes=$(setting "$unit" VERILOG_TOP_PARAMS BNV_LAYOUT_SIZE=1)
+  echo "${sizes:-full}" >"$dir/sizes.txt"
   echo "pnr[$unit]: started $(date +%T) on $cores cores, sizes ${sizes:-(full)}, logs in build/pnr/$unit/logs"
 
   # Synthesize first, and stop a unit that is too large to lay out whole

@@ -57,8 +57,13 @@ def unit_row(out, unit):
     check = read_check(folder / "check.txt")
     drc = read_drc(folder / "logs" / base, folder / "reports" / base)
     seconds, kib = (folder / "time.txt").read_text().split()[-2:]
+    sizes = (folder / "sizes.txt").read_text().split()
+    if not sizes:
+        raise ValueError("sizes.txt is empty")
     row = dict(check, drc=drc, minutes=float(seconds) / 60, gib=int(kib) / 2**20,
-               load=read_load(folder / "load.txt"))
+               load=read_load(folder / "load.txt"),
+               sizes="full" if sizes == ["full"] else
+               " ".join(f"{name}={value}" for name, value in zip(sizes[::2], sizes[1::2])))
     faults = []
     if check["unrouted_nets"]:
         faults.append(f"{check['unrouted_nets']:.0f} unrouted nets")
@@ -91,6 +96,7 @@ def main():
                   f"{row['cells']:>6.0f} {row['cell_area_um2']:>9.1f} {row['macro_area_um2']:>9.1f} "
                   f"{row['utilization_pct']:>5.1f} {row['minutes']:>6.1f} {row['gib']:>5.1f}  "
                   f"{row['load']}")
+            print(f"{unit:<18} sizes {row['sizes']}")
         for fault in faults:
             print(f"{unit:<18} FAIL: {fault}")
         if faults:
