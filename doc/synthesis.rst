@@ -1562,6 +1562,35 @@ Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit of more than 40,000 cells is laid out with the reduced sizes of
+``syn/sizes.mk``, which the layout flow passes to it as top parameters. The
+ports keep their full widths, and every structure that the parameters size
+shrinks with them. The layout-size cells were counted by the synthesis step
+of the layout flow alone (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit> BNV_LAYOUT_SIZE=1
+NUM_CORES=1 synth``), and the full-size cells are those of `Results`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells, full size
+     - Cells, layout size
+     - What scales
+   * - ``bnv_cpl_engine``
+     - ``QUEUES`` 9, ``VECTORS`` 9
+     - 60,215
+     - 28,740
+     - The per-CQ flags, the CQ word, head, view, SQ to CQ map and SQ head
+       RAMs, the per-vector coalescing, pending, mask and message bits, the
+       coalescing count and time-stamp RAMs and the MSI-X table, with their
+       index widths. At nine entries every one of these RAMs is below the
+       wrapper's macro threshold and is built from flops.
+
 Layout results
 ~~~~~~~~~~~~~~
 

@@ -2,7 +2,9 @@
 
 module bnv_coalesce
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned VECTORS = MSIX_VECTORS
+) (
     input logic clk,
     input logic rst_n,
     input logic i_clear,
@@ -21,11 +23,12 @@ module bnv_coalesce
     input logic [VEC_W-1:0] i_irq_next_vec,
 
     // Vectors due for a message
-    output logic [MSIX_VECTORS-1:0] o_fire,
-    input  logic [MSIX_VECTORS-1:0] i_fire_clr
+    output logic [VECTORS-1:0] o_fire,
+    input  logic [VECTORS-1:0] i_fire_clr
 );
 
-  localparam int unsigned NV = MSIX_VECTORS;
+  localparam int unsigned NV = VECTORS;
+  localparam int unsigned V_W = (NV > 1) ? $clog2(NV) : 1;
   localparam int unsigned QUARTER = CYCLES_PER_100US / 4;
   localparam int unsigned PRESC_W = $clog2(QUARTER);
   localparam int unsigned STAMP_W = 11;
@@ -127,12 +130,14 @@ module bnv_coalesce
   logic [7:0] count_now;
   logic count_we;
   logic count_last_we_r;
-  logic [VEC_W-1:0] count_last_waddr_r;
+  logic [V_W-1:0] count_last_waddr_r;
   logic [7:0] count_last_wdata_r;
-  logic [VEC_W-1:0] count_raddr;
+  logic [V_W-1:0] count_raddr;
+  logic [V_W-1:0] irq_index;
 
   assign irq_ok = i_irq_valid && (32'(i_irq_vec) < NV);
-  assign count_raddr = (32'(i_irq_next_vec) < NV) ? i_irq_next_vec : '0;
+  assign irq_index = V_W'(i_irq_vec);
+  assign count_raddr = (32'(i_irq_next_vec) < NV) ? V_W'(i_irq_next_vec) : '0;
 
   bnv_ram_1r1w #(
       .DEPTH(NV),
@@ -140,7 +145,7 @@ module bnv_coalesce
   ) u_count (
       .clk    (clk),
       .i_we   (count_we),
-      .i_waddr(i_irq_vec),
+      .i_waddr(irq_index),
       .i_wdata(irq_count),
       .i_re   (1'b1),
       .i_raddr(count_raddr),
@@ -149,28 +154,28 @@ module bnv_coalesce
 
   // Take the count, including a write made as it was read
   always_comb begin
-    if (!irq_ok || !pend_r[i_irq_vec]) begin
+    if (!irq_ok || !pend_r[irq_index]) begin
       count_now = '0;
-    end else if (count_last_we_r && (count_last_waddr_r == i_irq_vec)) begin
+    end else if (count_last_we_r && (count_last_waddr_r == irq_index)) begin
       count_now = count_last_wdata_r;
     end else begin
       count_now = count_rdata;
     end
   end
 
-  assign irq_now   = (i_irq_vec == '0) || dis_r[i_irq_vec];
+  assign irq_now   = (i_irq_vec == '0) || dis_r[irq_index];
   assign irq_full  = (count_now >= thr_r);
   assign irq_count = count_now + 1'b1;
 
   // Sweep the vectors for expired aggregation time
-  logic [VEC_W-1:0] scan_r;
-  logic [VEC_W-1:0] scan_next;
-  logic [VEC_W-1:0] scan_load;
+  logic [V_W-1:0] scan_r;
+  logic [V_W-1:0] scan_next;
+  logic [V_W-1:0] scan_load;
   logic [STAMP_W-1:0] stamp_rdata;
   logic [STAMP_W-1:0] stamp_now;
   logic stamp_we;
   logic stamp_last_we_r;
-  logic [VEC_W-1:0] stamp_last_waddr_r;
+  logic [V_W-1:0] stamp_last_waddr_r;
   logic [STAMP_W-1:0] stamp_last_wdata_r;
   logic [STAMP_W-1:0] scan_age;
   logic scan_due;
@@ -187,7 +192,7 @@ module bnv_coalesce
   ) u_stamp (
       .clk    (clk),
       .i_we   (stamp_we),
-      .i_waddr(i_irq_vec),
+      .i_waddr(irq_index),
       .i_wdata(quarter_r),
       .i_re   (1'b1),
       .i_raddr(scan_load),
@@ -198,17 +203,17 @@ module bnv_coalesce
       stamp_last_wdata_r : stamp_rdata;
   assign scan_age = quarter_r - stamp_now;
   assign scan_due = pend_r[scan_r] && (time_r != '0) && (scan_age >= {1'b0, time_r, 2'b00});
-  assign scan_fire = scan_due && !(irq_ok && (i_irq_vec == scan_r));
+  assign scan_fire = scan_due && !(irq_ok && (irq_index == scan_r));
 
   // Fire a due vector on its own entry too
   // The entry update wins over the sweep, so without this the vector would
   // wait one more sweep and miss its aggregation time.
-  assign irq_due = scan_due && (i_irq_vec == scan_r);
+  assign irq_due = scan_due && (irq_index == scan_r);
 
   // Write the count of an entry that does not fire, and the stamp of the first
   assign irq_fire = irq_now || irq_full || irq_due;
   assign count_we = irq_ok && !irq_fire;
-  assign stamp_we = count_we && !pend_r[i_irq_vec];
+  assign stamp_we = count_we && !pend_r[irq_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,10 +227,10 @@ module bnv_coalesce
     end else begin
       scan_r <= scan_next;
       count_last_we_r <= count_we;
-      count_last_waddr_r <= i_irq_vec;
+      count_last_waddr_r <= irq_index;
       count_last_wdata_r <= irq_count;
       stamp_last_we_r <= stamp_we;
-      stamp_last_waddr_r <= i_irq_vec;
+      stamp_last_waddr_r <= irq_index;
       stamp_last_wdata_r <= quarter_r;
     end
   end
@@ -241,14 +246,14 @@ module bnv_coalesce
           fire_r[v] <= 1'b0;
         end
 
-        if (irq_ok && (i_irq_vec == VEC_W'(v))) begin
+        if (irq_ok && (irq_index == V_W'(v))) begin
           if (irq_fire) begin
             fire_r[v] <= 1'b1;
             pend_r[v] <= 1'b0;
           end else begin
             pend_r[v] <= 1'b1;
           end
-        end else if (scan_fire && (scan_r == VEC_W'(v))) begin
+        end else if (scan_fire && (scan_r == V_W'(v))) begin
           fire_r[v] <= 1'b1;
           pend_r[v] <= 1'b0;
         end
@@ -271,12 +276,12 @@ module bnv_coalesce
       if (!rst_n || i_clear) begin
         mirror_count[v] <= '0;
         mirror_stamp[v] <= '0;
-      end else if (irq_ok && (i_irq_vec == VEC_W'(v))) begin
+      end else if (irq_ok && (irq_index == V_W'(v))) begin
         mirror_count[v] <= irq_fire ? '0 : mirror_count[v] + 1'b1;
         if (!irq_fire && !pend_r[v]) begin
           mirror_stamp[v] <= quarter_r;
         end
-      end else if (scan_fire && (scan_r == VEC_W'(v))) begin
+      end else if (scan_fire && (scan_r == V_W'(v))) begin
         mirror_count[v] <= '0;
       end
     end
@@ -284,7 +289,7 @@ module bnv_coalesce
 
   a_count_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   irq_ok |-> count_now == mirror_count[i_irq_vec]);
+                   irq_ok |-> count_now == mirror_count[irq_index]);
   a_stamp_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pend_r[scan_r] |-> stamp_now == mirror_stamp[scan_r]);
@@ -297,7 +302,7 @@ module bnv_coalesce
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> i_irq_vec == $past(i_irq_next_vec));
 
   // Remember the vector checked last cycle
-  logic [VEC_W-1:0] scan_last_r;
+  logic [V_W-1:0] scan_last_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -62,13 +62,24 @@ module bnv_cpl_engine
 
   localparam int unsigned BASE_W = HOST_ADDR_W - 12;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned Q_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
+
+  // Check the sizes
+  // The SQ to CQ map and the vector tables need two entries, the admin
+  // queue and one I/O queue, and the ports limit both sizes from above.
+  if (QUEUES < 2 || QUEUES > NUM_QUEUES) begin : g_bad_queues
+    $error("bnv_cpl_engine: QUEUES must be from 2 to NUM_QUEUES");
+  end
+  if (VECTORS < 2 || VECTORS > MSIX_VECTORS) begin : g_bad_vectors
+    $error("bnv_cpl_engine: VECTORS must be from 2 to MSIX_VECTORS");
+  end
 
   // Keep CQ state
   logic cq_rd_valid;
   logic [CFG_DATA_W-1:0] cq_rd_data;
   logic inv_cq_db;
   logic map_re;
-  logic [QID_W-1:0] map_raddr;
+  logic [Q_W-1:0] map_raddr;
   logic [QID_W-1:0] map_sqid;
   logic [QID_W-1:0] map_cqid;
   logic look_stall;
@@ -85,7 +96,9 @@ module bnv_cpl_engine
   logic adv_stall;
   logic cq_idle;
 
-  bnv_cq_state u_cq_state (
+  bnv_cq_state #(
+      .QUEUES(QUEUES)
+  ) u_cq_state (
       .clk              (clk),
       .rst_n            (rst_n),
       .i_clear          (i_ctrl.clear),
@@ -133,7 +146,9 @@ module bnv_cpl_engine
   logic [VEC_W-1:0] irq_next_vec;
   logic build_idle;
 
-  bnv_cqe_build u_cqe_build (
+  bnv_cqe_build #(
+      .QUEUES(QUEUES)
+  ) u_cqe_build (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_stop        (i_ctrl.stop),
@@ -174,10 +189,12 @@ module bnv_cpl_engine
   // Aggregate interrupts
   logic coal_rd_valid;
   logic [CFG_DATA_W-1:0] coal_rd_data;
-  logic [MSIX_VECTORS-1:0] fire;
-  logic [MSIX_VECTORS-1:0] fire_clr;
+  logic [VECTORS-1:0] fire;
+  logic [VECTORS-1:0] fire_clr;
 
-  bnv_coalesce u_coalesce (
+  bnv_coalesce #(
+      .VECTORS(VECTORS)
+  ) u_coalesce (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (i_ctrl.clear),
@@ -201,7 +218,9 @@ module bnv_cpl_engine
   logic msg_busy;
   logic msix_idle;
 
-  bnv_msix_table u_msix_table (
+  bnv_msix_table #(
+      .VECTORS(VECTORS)
+  ) u_msix_table (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_stop       (i_ctrl.stop),
@@ -273,6 +292,9 @@ module bnv_cpl_engine
   ));
   a_cqe_after_msg :
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_busy);
+  a_sqhead_sqid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_sqhead_valid |-> 32'(i_sqhead.sqid) < QUEUES);
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
   // Allow the bus limit, because CQ table writes can hold a read back

@@ -3,6 +3,8 @@
 module bnv_cq_state
   import bnv_pkg::*;
 #(
+    parameter  int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned Q_W    = (QUEUES > 1) ? $clog2(QUEUES) : 1,
     localparam int unsigned BASE_W = HOST_ADDR_W - 12
 ) (
     input logic clk,
@@ -33,7 +35,7 @@ module bnv_cq_state
 
     // SQ to CQ map, read as a completion is taken and used the cycle after
     input logic i_map_re,
-    input logic [QID_W-1:0] i_map_raddr,
+    input logic [Q_W-1:0] i_map_raddr,
     input logic [QID_W-1:0] i_map_sqid,
     output logic [QID_W-1:0] o_map_cqid,
 
@@ -56,7 +58,7 @@ module bnv_cq_state
     output logic o_idle
 );
 
-  localparam int unsigned NQ = NUM_QUEUES;
+  localparam int unsigned NQ = QUEUES;
   localparam int unsigned LO_W = 20;
   localparam int unsigned DIFF_W = QPTR_W + 1;
 
@@ -111,8 +113,12 @@ module bnv_cq_state
   logic cfg_cq_hit;
   logic cfg_sq_hit;
   logic [QID_W-1:0] cfg_entry;
+  logic [Q_W-1:0] cfg_index;
+  logic [Q_W-1:0] cur_index;
 
   assign cfg_entry = i_cfg_wr.addr[11:4];
+  assign cfg_index = Q_W'(cfg_entry);
+  assign cur_index = Q_W'(i_cur_cqid);
   assign cfg_cq_hit = i_cfg_wr_valid && (i_cfg_wr.addr[15:12] == FW_CQT_BASE[15:12]) &&
       (32'(cfg_entry) < NQ);
   assign cfg_sq_hit = i_cfg_wr_valid && (i_cfg_wr.addr[15:12] == FW_SQT_BASE[15:12]) &&
@@ -120,11 +126,11 @@ module bnv_cq_state
 
   // Register CQ table writes, read the word, then merge and write it back
   logic cw1_valid_r;
-  logic [QID_W-1:0] cw1_entry_r;
+  logic [Q_W-1:0] cw1_entry_r;
   logic [1:0] cw1_word_r;
   logic [CFG_DATA_W-1:0] cw1_data_r;
   logic cw2_valid_r;
-  logic [QID_W-1:0] cw2_entry_r;
+  logic [Q_W-1:0] cw2_entry_r;
   logic [1:0] cw2_word_r;
   logic [CFG_DATA_W-1:0] cw2_data_r;
   logic cw1_read;
@@ -145,7 +151,7 @@ module bnv_cq_state
       cw2_data_r  <= '0;
     end else begin
       cw1_valid_r <= cfg_cq_hit;
-      cw1_entry_r <= cfg_entry;
+      cw1_entry_r <= cfg_index;
       cw1_word_r  <= i_cfg_wr.addr[3:2];
       cw1_data_r  <= i_cfg_wr.data;
       cw2_valid_r <= cw1_valid_r;
@@ -164,11 +170,14 @@ module bnv_cq_state
   // Keep the SQ to CQ map in RAM
   logic map_fresh_r;
   logic map_last_we_r;
-  logic [QID_W-1:0] map_last_waddr_r;
+  logic [Q_W-1:0] map_last_waddr_r;
   logic [QID_W-1:0] map_last_wdata_r;
   logic [QID_W-1:0] map_rdata;
   logic [QID_W-1:0] map_hold_r;
   logic [QID_W-1:0] map_stored;
+  logic [Q_W-1:0] map_index;
+
+  assign map_index = Q_W'(i_map_sqid);
 
   bnv_ram_1r1w #(
       .DEPTH(NQ),
@@ -176,7 +185,7 @@ module bnv_cq_state
   ) u_map (
       .clk    (clk),
       .i_we   (cfg_sq_hit),
-      .i_waddr(cfg_entry),
+      .i_waddr(cfg_index),
       .i_wdata(i_cfg_wr.data[23:16]),
       .i_re   (i_map_re),
       .i_raddr(i_map_raddr),
@@ -187,7 +196,7 @@ module bnv_cq_state
   always_comb begin
     if (!map_fresh_r) begin
       map_stored = map_hold_r;
-    end else if (map_last_we_r && (map_last_waddr_r == i_map_sqid)) begin
+    end else if (map_last_we_r && (map_last_waddr_r == map_index)) begin
       map_stored = map_last_wdata_r;
     end else begin
       map_stored = map_rdata;
@@ -204,9 +213,9 @@ module bnv_cq_state
     end else begin
       map_fresh_r <= i_map_re;
       map_last_we_r <= cfg_sq_hit;
-      map_last_waddr_r <= cfg_entry;
+      map_last_waddr_r <= cfg_index;
       map_last_wdata_r <= i_cfg_wr.data[23:16];
-      map_hold_r <= (cfg_sq_hit && (cfg_entry == i_map_sqid)) ? i_cfg_wr.data[23:16] : map_stored;
+      map_hold_r <= (cfg_sq_hit && (cfg_index == map_index)) ? i_cfg_wr.data[23:16] : map_stored;
     end
   end
 
@@ -214,7 +223,7 @@ module bnv_cq_state
   always_comb begin
     if (32'(i_map_sqid) >= NQ) begin
       o_map_cqid = '1;
-    end else if (!map_set_r[i_map_sqid]) begin
+    end else if (!map_set_r[map_index]) begin
       o_map_cqid = '0;
     end else begin
       o_map_cqid = map_stored;
@@ -226,21 +235,23 @@ module bnv_cq_state
   // CQE lookup. Table write-backs take the write port before tail advances.
   rd_state_e rd_state_r;
   logic [CFG_ADDR_W-1:0] rd_addr_r;
+  logic [Q_W-1:0] rd_entry;
   logic rd_read;
   logic look_ok;
   logic cq_re;
-  logic [QID_W-1:0] cq_raddr;
+  logic [Q_W-1:0] cq_raddr;
   cq_word_t cq_rdata;
   logic cq_we;
-  logic [QID_W-1:0] cq_waddr;
+  logic [Q_W-1:0] cq_waddr;
   cq_word_t cq_wdata;
   cq_word_t cw_merged;
   cq_word_t adv_word;
   logic adv_en;
   logic cq_last_we_r;
-  logic [QID_W-1:0] cq_last_waddr_r;
+  logic [Q_W-1:0] cq_last_waddr_r;
   cq_word_t cq_last_wdata_r;
 
+  assign rd_entry = Q_W'(rd_addr_r[11:4]);
   assign rd_read = (rd_state_r == RD_RAM) && !cw1_read;
   assign o_look_stall = cw1_read || (rd_state_r == RD_RAM);
   assign look_ok = (32'(i_look_cqid) < NQ);
@@ -250,15 +261,15 @@ module bnv_cq_state
     if (cw1_read) begin
       cq_raddr = cw1_entry_r;
     end else if (rd_read) begin
-      cq_raddr = rd_addr_r[11:4];
+      cq_raddr = rd_entry;
     end else begin
-      cq_raddr = look_ok ? i_look_cqid : '0;
+      cq_raddr = look_ok ? Q_W'(i_look_cqid) : '0;
     end
   end
 
   assign o_adv_stall = cw2_write;
   assign cq_we = cw2_write || adv_en;
-  assign cq_waddr = cw2_write ? cw2_entry_r : i_cur_cqid;
+  assign cq_waddr = cw2_write ? cw2_entry_r : cur_index;
   assign cq_wdata = cw2_write ? cw_merged : adv_word;
 
   bnv_ram_1r1w #(
@@ -316,7 +327,7 @@ module bnv_cq_state
   always_comb begin
     if (!look_fresh_r) begin
       cur_stored = cur_hold_r;
-    end else if (cq_last_we_r && (cq_last_waddr_r == i_cur_cqid)) begin
+    end else if (cq_last_we_r && (cq_last_waddr_r == cur_index)) begin
       cur_stored = cq_last_wdata_r;
     end else begin
       cur_stored = cq_rdata;
@@ -329,7 +340,7 @@ module bnv_cq_state
       cur_hold_r   <= '0;
     end else begin
       look_fresh_r <= i_look_valid;
-      cur_hold_r   <= (cq_we && (cq_waddr == i_cur_cqid)) ? cq_wdata : cur_stored;
+      cur_hold_r   <= (cq_we && (cq_waddr == cur_index)) ? cq_wdata : cur_stored;
     end
   end
 
@@ -337,18 +348,18 @@ module bnv_cq_state
 
   always_comb begin
     cur_word = cur_stored;
-    if (!cur_ok || !attr_set_r[i_cur_cqid]) begin
+    if (!cur_ok || !attr_set_r[cur_index]) begin
       cur_word.size = '0;
       cur_word.iv   = '0;
       cur_word.ien  = 1'b0;
     end
-    if (!cur_ok || !tail_set_r[i_cur_cqid]) begin
+    if (!cur_ok || !tail_set_r[cur_index]) begin
       cur_word.tail  = '0;
       cur_word.phase = 1'b1;
     end
   end
 
-  assign o_cur_enable = cur_ok && enable_r[i_cur_cqid];
+  assign o_cur_enable = cur_ok && enable_r[cur_index];
   assign o_cur_tail = cur_word.tail;
   assign o_cur_phase = cur_word.phase;
   assign o_cur_iv = cur_word.iv;
@@ -377,21 +388,21 @@ module bnv_cq_state
 
   // Read and write the head and free count, one reservation or doorbell at a time
   db_state_e db_state_r;
-  logic [QID_W-1:0] db_qid_r;
+  logic [Q_W-1:0] db_qid_r;
   logic res_take;
   logic ptr_re;
-  logic [QID_W-1:0] ptr_raddr;
+  logic [Q_W-1:0] ptr_raddr;
   ptr_word_t ptr_rdata;
   logic ptr_we;
-  logic [QID_W-1:0] ptr_waddr;
+  logic [Q_W-1:0] ptr_waddr;
   ptr_word_t ptr_wdata;
   logic last_we_r;
-  logic [QID_W-1:0] last_waddr_r;
+  logic [Q_W-1:0] last_waddr_r;
   ptr_word_t last_wdata_r;
 
   assign ptr_re = (db_state_r == DB_READ) || res_take;
   assign ptr_raddr = (db_state_r == DB_READ) ? db_qid_r :
-      (32'(i_cqres.cqid) < NQ) ? i_cqres.cqid : '0;
+      (32'(i_cqres.cqid) < NQ) ? Q_W'(i_cqres.cqid) : '0;
 
   bnv_ram_1r1w #(
       .DEPTH(NQ),
@@ -508,7 +519,7 @@ module bnv_cq_state
         // Doorbells that arrive while the controller is not ready or stopping are dropped
         DB_IDLE: begin
           if (i_cqdb_valid && !i_db_discard) begin
-            db_qid_r <= db_q_in_ok ? i_cqdb.qid : '0;
+            db_qid_r <= db_q_in_ok ? Q_W'(i_cqdb.qid) : '0;
             db_bad_in_r <= !db_q_in_ok;
             db_value_r <= i_cqdb.value;
             db_state_r <= DB_READ;
@@ -550,6 +561,7 @@ module bnv_cq_state
   // Take the words of a reservation, kept current by later writes
   logic res_valid_r;
   logic [QID_W-1:0] res_cqid_r;
+  logic [Q_W-1:0] res_index;
   logic [FETCH_CNT_W-1:0] res_count_r;
   logic res_fresh_r;
   ptr_word_t res_hold_r;
@@ -569,18 +581,19 @@ module bnv_cq_state
   assign o_cqres_ready = rst_n && (!res_valid_r || res_go) && (db_state_r != DB_READ);
   assign res_take = i_cqres_valid && o_cqres_ready;
   assign res_q_ok = (32'(res_cqid_r) < NQ);
+  assign res_index = Q_W'(res_cqid_r);
 
   always_comb begin
     if (!res_fresh_r) begin
       res_stored = res_hold_r;
       res_view_stored = res_view_hold_r;
     end else begin
-      res_stored = (last_we_r && (last_waddr_r == res_cqid_r)) ? last_wdata_r : ptr_rdata;
-      res_view_stored = (cq_last_we_r && (cq_last_waddr_r == res_cqid_r)) ? view_last : view_rdata;
+      res_stored = (last_we_r && (last_waddr_r == res_index)) ? last_wdata_r : ptr_rdata;
+      res_view_stored = (cq_last_we_r && (cq_last_waddr_r == res_index)) ? view_last : view_rdata;
     end
-    res_size = (res_q_ok && attr_set_r[res_cqid_r]) ? res_view_stored.size : '0;
+    res_size = (res_q_ok && attr_set_r[res_index]) ? res_view_stored.size : '0;
     res_word = res_stored;
-    if (res_q_ok && fresh_r[res_cqid_r]) begin
+    if (res_q_ok && fresh_r[res_index]) begin
       res_word.head  = '0;
       res_word.avail = res_size;
     end
@@ -592,7 +605,7 @@ module bnv_cq_state
 
   always_comb begin
     res_grant = '0;
-    if (res_q_ok && enable_r[res_cqid_r]) begin
+    if (res_q_ok && enable_r[res_index]) begin
       if (res_short) begin
         res_grant = res_avail[FETCH_CNT_W-1:0];
       end else begin
@@ -628,8 +641,8 @@ module bnv_cq_state
       res_view_hold_r <= '0;
     end else begin
       res_fresh_r <= res_take;
-      res_hold_r <= (ptr_we && (ptr_waddr == res_cqid_r)) ? ptr_wdata : res_stored;
-      res_view_hold_r <= (cq_we && (cq_waddr == res_cqid_r)) ? view_wdata : res_view_stored;
+      res_hold_r <= (ptr_we && (ptr_waddr == res_index)) ? ptr_wdata : res_stored;
+      res_view_hold_r <= (cq_we && (cq_waddr == res_index)) ? view_wdata : res_view_stored;
     end
   end
 
@@ -640,9 +653,9 @@ module bnv_cq_state
 
   assign db_avail = db_word.avail + db_freed_r;
   assign res_avail_left = res_avail - QPTR_W'(res_grant);
-  assign res_write = res_go && res_q_ok && enable_r[res_cqid_r];
+  assign res_write = res_go && res_q_ok && enable_r[res_index];
   assign ptr_we = db_write || res_write;
-  assign ptr_waddr = db_write ? db_qid_r : res_cqid_r;
+  assign ptr_waddr = db_write ? db_qid_r : res_index;
   assign ptr_wdata = db_write ?
       '{head: db_value_r, avail: db_avail} :
       '{head: res_word.head, avail: res_avail_left};
@@ -657,30 +670,30 @@ module bnv_cq_state
       fresh_r <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (cw2_write && (cw2_word_r == 2'd2) && (cw2_entry_r == QID_W'(q))) begin
+        if (cw2_write && (cw2_word_r == 2'd2) && (cw2_entry_r == Q_W'(q))) begin
           attr_set_r[q] <= 1'b1;
         end
         if (i_clear) begin
           map_set_r[q] <= 1'b0;
-        end else if (cfg_sq_hit && (cfg_entry == QID_W'(q))) begin
+        end else if (cfg_sq_hit && (cfg_index == Q_W'(q))) begin
           map_set_r[q] <= 1'b1;
         end
 
         if (i_clear) begin
           enable_r[q]   <= 1'b0;
           tail_set_r[q] <= 1'b0;
-        end else if (enable_set && (cw2_entry_r == QID_W'(q))) begin
+        end else if (enable_set && (cw2_entry_r == Q_W'(q))) begin
           enable_r[q]   <= 1'b1;
           tail_set_r[q] <= 1'b0;
           fresh_r[q]    <= 1'b1;
         end else begin
-          if (enable_clr && (cw2_entry_r == QID_W'(q))) begin
+          if (enable_clr && (cw2_entry_r == Q_W'(q))) begin
             enable_r[q] <= 1'b0;
           end
-          if (adv_en && (i_cur_cqid == QID_W'(q))) begin
+          if (adv_en && (cur_index == Q_W'(q))) begin
             tail_set_r[q] <= 1'b1;
           end
-          if (ptr_we && (ptr_waddr == QID_W'(q))) begin
+          if (ptr_we && (ptr_waddr == Q_W'(q))) begin
             fresh_r[q] <= 1'b0;
           end
         end
@@ -690,11 +703,9 @@ module bnv_cq_state
 
   // Answer configuration reads of the CQ table
   logic rd_hit;
-  logic [QID_W-1:0] rd_entry;
   cq_word_t rd_word;
 
-  assign rd_hit   = (i_cfg_rd_addr[15:12] == FW_CQT_BASE[15:12]);
-  assign rd_entry = rd_addr_r[11:4];
+  assign rd_hit = (i_cfg_rd_addr[15:12] == FW_CQT_BASE[15:12]);
 
   always_comb begin
     rd_word = (cq_last_we_r && (cq_last_waddr_r == rd_entry)) ? cq_last_wdata_r : cq_rdata;
@@ -767,15 +778,15 @@ module bnv_cq_state
       if (!rst_n || i_clear) begin
         mirror_head[q]  <= '0;
         mirror_avail[q] <= '0;
-      end else if (enable_set && (cw2_entry_r == QID_W'(q))) begin
+      end else if (enable_set && (cw2_entry_r == Q_W'(q))) begin
         mirror_head[q]  <= '0;
         mirror_avail[q] <= mirror_size[q];
-      end else if (enable_clr && (cw2_entry_r == QID_W'(q))) begin
+      end else if (enable_clr && (cw2_entry_r == Q_W'(q))) begin
         mirror_avail[q] <= '0;
-      end else if (db_write && (db_qid_r == QID_W'(q))) begin
+      end else if (db_write && (db_qid_r == Q_W'(q))) begin
         mirror_head[q]  <= db_value_r;
         mirror_avail[q] <= mirror_avail[q] + db_freed_r;
-      end else if (res_go && (res_cqid_r == QID_W'(q))) begin
+      end else if (res_go && (res_index == Q_W'(q))) begin
         mirror_avail[q] <= mirror_avail[q] - QPTR_W'(res_grant);
       end
     end
@@ -787,7 +798,7 @@ module bnv_cq_state
         mirror_size[q] <= '0;
         mirror_iv[q]   <= '0;
         mirror_ien[q]  <= 1'b0;
-      end else if (cw2_write && (cw2_word_r == 2'd2) && (cw2_entry_r == QID_W'(q))) begin
+      end else if (cw2_write && (cw2_word_r == 2'd2) && (cw2_entry_r == Q_W'(q))) begin
         mirror_size[q] <= cw2_data_r[15:0];
         mirror_iv[q]   <= cw2_data_r[23:16];
         mirror_ien[q]  <= cw2_data_r[24];
@@ -796,10 +807,10 @@ module bnv_cq_state
       if (!rst_n || i_clear) begin
         mirror_tail[q]  <= '0;
         mirror_phase[q] <= 1'b1;
-      end else if (enable_set && (cw2_entry_r == QID_W'(q))) begin
+      end else if (enable_set && (cw2_entry_r == Q_W'(q))) begin
         mirror_tail[q]  <= '0;
         mirror_phase[q] <= 1'b1;
-      end else if (adv_en && (i_cur_cqid == QID_W'(q))) begin
+      end else if (adv_en && (cur_index == Q_W'(q))) begin
         mirror_tail[q] <= (mirror_tail[q] == mirror_size[q]) ? '0 : mirror_tail[q] + 1'b1;
         if (mirror_tail[q] == mirror_size[q]) begin
           mirror_phase[q] <= !mirror_phase[q];
@@ -808,7 +819,7 @@ module bnv_cq_state
 
       if (!rst_n || i_clear) begin
         mirror_map[q] <= '0;
-      end else if (cfg_sq_hit && (cfg_entry == QID_W'(q))) begin
+      end else if (cfg_sq_hit && (cfg_index == Q_W'(q))) begin
         mirror_map[q] <= i_cfg_wr.data[23:16];
       end
     end
@@ -825,29 +836,29 @@ module bnv_cq_state
   int unsigned res_used;
 
   assign cur_used = used_of(
-      32'(o_cur_tail), 32'(mirror_head[i_cur_cqid]), 32'(mirror_size[i_cur_cqid])
+      32'(o_cur_tail), 32'(mirror_head[cur_index]), 32'(mirror_size[cur_index])
   );
-  assign cur_reserved = 32'(mirror_size[i_cur_cqid]) - cur_used - 32'(mirror_avail[i_cur_cqid]);
+  assign cur_reserved = 32'(mirror_size[cur_index]) - cur_used - 32'(mirror_avail[cur_index]);
   assign res_used = used_of(
-      32'(mirror_tail[res_cqid_r]), 32'(res_word.head), 32'(mirror_size[res_cqid_r])
+      32'(mirror_tail[res_index]), 32'(res_word.head), 32'(mirror_size[res_index])
   );
 
   a_cur_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   adv_en |-> (o_cur_tail == mirror_tail[i_cur_cqid]) &&
-                   (o_cur_phase == mirror_phase[i_cur_cqid]) &&
-                   (o_cur_iv == mirror_iv[i_cur_cqid]) && (o_cur_ien == mirror_ien[i_cur_cqid]) &&
-                   (cur_word.size == mirror_size[i_cur_cqid]));
+                   adv_en |-> (o_cur_tail == mirror_tail[cur_index]) &&
+                   (o_cur_phase == mirror_phase[cur_index]) &&
+                   (o_cur_iv == mirror_iv[cur_index]) && (o_cur_ien == mirror_ien[cur_index]) &&
+                   (cur_word.size == mirror_size[cur_index]));
   a_map_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_look_valid && (32'(i_map_sqid) < NQ) |-> o_map_cqid == mirror_map[i_map_sqid]);
+                   i_look_valid && (32'(i_map_sqid) < NQ) |-> o_map_cqid == mirror_map[map_index]);
   a_db_view :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (db_state_r == DB_CHECK) && !db_bad_in_r |->
                    (db_size == mirror_size[db_qid_r]) && (db_tail == mirror_tail[db_qid_r]));
   a_res_view :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_write |-> res_size == mirror_size[res_cqid_r]);
+                   res_write |-> res_size == mirror_size[res_index]);
   a_db_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (db_state_r == DB_CHECK) && !db_bad_in_r && enable_r[db_qid_r] |->
@@ -858,15 +869,15 @@ module bnv_cq_state
                    (db_word.avail == mirror_avail[db_qid_r]));
   a_res_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_write |-> (res_word.head == mirror_head[res_cqid_r]) &&
-                   (res_word.avail == mirror_avail[res_cqid_r]));
+                   res_write |-> (res_word.head == mirror_head[res_index]) &&
+                   (res_word.avail == mirror_avail[res_index]));
   a_cqe_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   adv_en |-> (cur_used < 32'(mirror_size[i_cur_cqid])) && (cur_reserved != 0) &&
-                   (cur_reserved <= 32'(mirror_size[i_cur_cqid])));
+                   adv_en |-> (cur_used < 32'(mirror_size[cur_index])) && (cur_reserved != 0) &&
+                   (cur_reserved <= 32'(mirror_size[cur_index])));
   a_avail_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_write |-> 32'(res_avail) + res_used <= 32'(mirror_size[res_cqid_r]));
+                   res_write |-> 32'(res_avail) + res_used <= 32'(mirror_size[res_index]));
   a_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_go |-> (res_grant <= res_count_r) && (QPTR_W'(res_grant) <= res_avail));

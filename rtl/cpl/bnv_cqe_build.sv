@@ -3,6 +3,8 @@
 module bnv_cqe_build
   import bnv_pkg::*;
 #(
+    parameter  int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned Q_W    = (QUEUES > 1) ? $clog2(QUEUES) : 1,
     localparam int unsigned BASE_W = HOST_ADDR_W - 12
 ) (
     input logic clk,
@@ -24,7 +26,7 @@ module bnv_cqe_build
 
     // CQ state
     output logic o_map_re,
-    output logic [QID_W-1:0] o_map_raddr,
+    output logic [Q_W-1:0] o_map_raddr,
     output logic [QID_W-1:0] o_map_sqid,
     input logic [QID_W-1:0] i_map_cqid,
     input logic i_look_stall,
@@ -53,7 +55,7 @@ module bnv_cqe_build
     output logic o_idle
 );
 
-  localparam int unsigned NQ = NUM_QUEUES;
+  localparam int unsigned NQ = QUEUES;
   localparam int unsigned CQE_W = 128;
 
   // Take turns between admin and I/O completions
@@ -82,7 +84,7 @@ module bnv_cqe_build
   ) u_sqhead (
       .clk    (clk),
       .i_we   (sqhd_we),
-      .i_waddr(i_sqhead.sqid),
+      .i_waddr(Q_W'(i_sqhead.sqid)),
       .i_wdata(i_sqhead.head),
       .i_re   (a_load),
       .i_raddr(o_map_raddr),
@@ -149,7 +151,7 @@ module bnv_cqe_build
 
   // Read the SQ's CQ with its head, and look up the CQ word
   assign o_map_re     = a_load;
-  assign o_map_raddr  = (32'(in_sqid) < NQ) ? in_sqid : '0;
+  assign o_map_raddr  = (32'(in_sqid) < NQ) ? Q_W'(in_sqid) : '0;
   assign o_map_sqid   = a_sqid_r;
   assign o_look_valid = a_to_b;
   assign o_look_cqid  = a_admin_r ? '0 : i_map_cqid;

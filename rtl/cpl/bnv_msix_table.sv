@@ -2,7 +2,9 @@
 
 module bnv_msix_table
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned VECTORS = MSIX_VECTORS
+) (
     input logic clk,
     input logic rst_n,
     input logic i_stop,
@@ -17,8 +19,8 @@ module bnv_msix_table
     input logic i_func_mask,
 
     // Vectors due for a message
-    input  logic [MSIX_VECTORS-1:0] i_fire,
-    output logic [MSIX_VECTORS-1:0] o_fire_clr,
+    input  logic [VECTORS-1:0] i_fire,
+    output logic [VECTORS-1:0] o_fire_clr,
 
     // Messages
     output logic o_msg_valid,
@@ -29,7 +31,8 @@ module bnv_msix_table
     output logic o_idle
 );
 
-  localparam int unsigned NV = MSIX_VECTORS;
+  localparam int unsigned NV = VECTORS;
+  localparam int unsigned V_W = (NV > 1) ? $clog2(NV) : 1;
   localparam int unsigned ENTRY_W = 96;
   localparam int unsigned GROUPS = (NV + 15) / 16;
   localparam int unsigned PBA_WORDS = (NV + 63) / 64;
@@ -42,7 +45,7 @@ module bnv_msix_table
   } mx_state_e;
 
   // Find the lowest set bit in groups of sixteen
-  function automatic logic [VEC_W-1:0] first_set(input logic [NV-1:0] bits);
+  function automatic logic [V_W-1:0] first_set(input logic [NV-1:0] bits);
     logic [GROUPS*16-1:0] padded;
     logic [15:0] any;
     logic [3:0] low[16];
@@ -67,7 +70,7 @@ module bnv_msix_table
         group = 4'(g);
       end
     end
-    return {group, low[group]};
+    return V_W'({group, low[group]});
   endfunction
 
   logic [NV-1:0] mask_r;
@@ -75,10 +78,10 @@ module bnv_msix_table
 
   // Keep the table in RAM, written only from BAR0
   logic ram_we;
-  logic [VEC_W-1:0] ram_waddr;
+  logic [V_W-1:0] ram_waddr;
   logic [ENTRY_W-1:0] ram_wdata;
   logic ram_re;
-  logic [VEC_W-1:0] ram_raddr;
+  logic [V_W-1:0] ram_raddr;
   logic [ENTRY_W-1:0] ram_rdata;
 
   bnv_ram_1r1w #(
@@ -100,6 +103,7 @@ module bnv_msix_table
   logic acc_table;
   logic acc_entry_ok;
   logic [VEC_W-1:0] acc_entry;
+  logic [V_W-1:0] acc_index;
   logic acc_upper;
   logic [8:0] acc_pba_word;
   logic acc_mask_we;
@@ -110,6 +114,7 @@ module bnv_msix_table
   assign o_msix_ready = rst_n && (mx_state_r == MX_IDLE);
   assign acc_table = !acc_r.addr[12];
   assign acc_entry = acc_r.addr[11:4];
+  assign acc_index = V_W'(acc_entry);
   assign acc_entry_ok = acc_table && (32'(acc_entry) < NV);
   assign acc_upper = acc_r.addr[3];
   assign acc_pba_word = acc_r.addr[11:3];
@@ -177,7 +182,7 @@ module bnv_msix_table
         MX_RAM:  mx_state_r <= MX_DATA;
         MX_DATA: begin
           o_msix_rvalid <= !acc_r.write;
-          o_msix_rdata  <= acc_upper ? {31'd0, mask_r[acc_entry], ram_rdata[95:64]} :
+          o_msix_rdata  <= acc_upper ? {31'd0, mask_r[acc_index], ram_rdata[95:64]} :
               ram_rdata[63:0];
           mx_state_r <= MX_IDLE;
         end
@@ -187,7 +192,7 @@ module bnv_msix_table
   end
 
   assign ram_we = (mx_state_r == MX_DATA) && acc_r.write;
-  assign ram_waddr = acc_entry;
+  assign ram_waddr = acc_index;
   assign ram_wdata = merged;
 
   // Park every vector that cannot be delivered now
@@ -202,12 +207,12 @@ module bnv_msix_table
   // Pick the next vector to deliver, rotating from the last one
   logic [NV-1:0] cand;
   logic [NV-1:0] cand_hi;
-  logic [VEC_W-1:0] pick_vec;
+  logic [V_W-1:0] pick_vec;
   logic [NV-1:0] pick_bit;
-  logic [VEC_W-1:0] last_r;
+  logic [V_W-1:0] last_r;
   logic pick;
   logic m1_valid_r;
-  logic [VEC_W-1:0] m1_vec_r;
+  logic [V_W-1:0] m1_vec_r;
   logic m1_go;
   logic m1_free;
 
@@ -215,7 +220,7 @@ module bnv_msix_table
 
   always_comb begin
     for (int v = 0; v < NV; v++) begin
-      cand_hi[v] = cand[v] && (VEC_W'(v) > last_r);
+      cand_hi[v] = cand[v] && (V_W'(v) > last_r);
     end
   end
 
@@ -224,7 +229,7 @@ module bnv_msix_table
 
   always_comb begin
     for (int v = 0; v < NV; v++) begin
-      pick_bit[v] = pick && (pick_vec == VEC_W'(v));
+      pick_bit[v] = pick && (pick_vec == V_W'(v));
     end
   end
 
@@ -239,7 +244,7 @@ module bnv_msix_table
   assign m1_go = m1_valid_r && !bar_reads && m2_free;
   assign m1_free = !m1_valid_r || m1_go;
   assign ram_re = bar_reads || m1_go;
-  assign ram_raddr = bar_reads ? acc_entry : m1_vec_r;
+  assign ram_raddr = bar_reads ? acc_index : m1_vec_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,7 +265,7 @@ module bnv_msix_table
   end
 
   // Send the message, or leave it pending if the vector was masked meanwhile
-  logic [VEC_W-1:0] m2_vec_r;
+  logic [V_W-1:0] m2_vec_r;
   logic m2_fresh_r;
   logic [ENTRY_W-1:0] m2_hold_r;
   logic [ENTRY_W-1:0] m2_entry;
@@ -279,7 +284,7 @@ module bnv_msix_table
   assign o_msg.addr = m2_entry[63:0];
   assign o_msg.data = {96'd0, m2_entry[95:64]};
   assign o_msg.msix = 1'b1;
-  assign o_msg.index = m2_vec_r;
+  assign o_msg.index = QID_W'(m2_vec_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -309,11 +314,11 @@ module bnv_msix_table
     end else begin
       for (int v = 0; v < NV; v++) begin
         if (((mx_state_r == MX_LOCAL) || (mx_state_r == MX_DATA)) && acc_mask_we &&
-            (acc_entry == VEC_W'(v))) begin
+            (acc_index == V_W'(v))) begin
           mask_r[v] <= acc_r.wdata[32];
         end
 
-        if (park[v] || (m2_park && (m2_vec_r == VEC_W'(v)))) begin
+        if (park[v] || (m2_park && (m2_vec_r == V_W'(v)))) begin
           pba_r[v] <= 1'b1;
         end else if (pick_bit[v]) begin
           pba_r[v] <= 1'b0;
