@@ -1573,6 +1573,13 @@ of the layout flow alone (``make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit> BNV_LAYOUT_SIZE=1
 NUM_CORES=1 synth``), and the full-size cells are those of `Results`_.
 
+The tag pool's free list and the flag RAMs of the key table and the
+dispatch queue are on macros at full size. They set the ``MACRO``
+parameter of the RAM wrapper, which keeps an array of any size on macros,
+because at the layout sizes they would otherwise fall below the macro
+threshold and be built from flops. A synthesis of the command table without
+it, which also indexed the SQ state by the full SQID, gave 54,862 cells.
+
 .. list-table::
    :header-rows: 1
 
@@ -1590,6 +1597,16 @@ NUM_CORES=1 synth``), and the full-size cells are those of `Results`_.
        coalescing count and time-stamp RAMs and the MSI-X table, with their
        index widths. At nine entries every one of these RAMs is below the
        wrapper's macro threshold and is built from flops.
+   * - ``bnv_cmd_table``
+     - ``QUEUES`` 9, ``TAGS`` 256, ``NAMESPACES`` 4
+     - 75,040
+     - 32,353
+     - The tag pool, the dispatch queue and its push and pop flags, the
+       completion context and the key table (a quarter as many sets as
+       tags, eight ways each), the namespace table and its lookups, and the
+       SQ state checks, with their index and tag widths. About 5,000 flops
+       of the SQE, validator, queue and completion stages do not scale with
+       any size, which keeps the unit above 30,000 cells.
 
 Layout results
 ~~~~~~~~~~~~~~

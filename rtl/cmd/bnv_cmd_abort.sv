@@ -2,7 +2,9 @@
 
 module bnv_cmd_abort
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,7 +20,7 @@ module bnv_cmd_abort
     input logic [CFG_ADDR_W-1:0] i_cfg_rd_addr,
     output logic [CFG_DATA_W-1:0] o_cfg_rd_data,
 
-    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input logic [QUEUES-1:0] i_sq_enabled,
 
     // Key table lookup
     input logic i_key_free,
@@ -52,6 +54,7 @@ module bnv_cmd_abort
   localparam logic [CFG_ADDR_W-1:0] ABORT_ADDR = 16'h0104;
   localparam logic [CFG_ADDR_W-1:0] STATUS_ADDR = 16'h0108;
   localparam int unsigned AGE_W = 6;
+  localparam int unsigned Q_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
   // Give up probing here, so that the answer still comes within 64 cycles
   localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(48);
@@ -84,8 +87,8 @@ module bnv_cmd_abort
 
   assign start = i_cfg_wr_valid && (i_cfg_wr.addr == ABORT_ADDR) && !busy_r;
   assign stopping = i_ctrl.stop || !i_ctrl.enable;
-  assign sqid_bad = (sqid_r == '0) || (sqid_r >= QID_W'(NUM_QUEUES)) ||
-                    !i_sq_enabled[(sqid_r < QID_W'(NUM_QUEUES)) ? sqid_r : '0];
+  assign sqid_bad = (sqid_r == '0) || (32'(sqid_r) >= QUEUES) ||
+                    !i_sq_enabled[(32'(sqid_r) < QUEUES) ? Q_W'(sqid_r) : '0];
 
   // Claim the key RAM port for the whole lookup, and read the key set once the key stage is
   // empty

@@ -3,8 +3,10 @@
 module bnv_cmd_cpl
   import bnv_pkg::*;
 #(
-    parameter int unsigned SET_W = 9,
-    parameter int unsigned WAY_W = 3
+    parameter  int unsigned SET_W = 9,
+    parameter  int unsigned WAY_W = 3,
+    parameter  int unsigned TAGS  = NUM_TAGS,
+    localparam int unsigned T_W   = $clog2(TAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +49,7 @@ module bnv_cmd_cpl
 
     // Released tag
     output logic o_release,
-    output logic [TAG_W-1:0] o_release_tag,
+    output logic [T_W-1:0] o_release_tag,
     output logic [QID_W-1:0] o_release_sqid,
     output logic o_release_keyed,
     output logic [SET_W-1:0] o_release_set,
@@ -114,15 +116,15 @@ module bnv_cmd_cpl
   assign done_take = i_done_valid && o_done_ready;
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH(CTX_W)
   ) u_context (
       .clk    (clk),
       .i_we   (i_ctx_we),
-      .i_waddr(i_ctx_cmd.tag),
+      .i_waddr(T_W'(i_ctx_cmd.tag)),
       .i_wdata(ctx_wdata),
       .i_re   (e_move),
-      .i_raddr(e_done_r.tag),
+      .i_raddr(T_W'(e_done_r.tag)),
       .o_rdata(ctx_rdata)
   );
 
@@ -261,7 +263,7 @@ module bnv_cmd_cpl
       o_release_way   <= '0;
     end else begin
       o_release       <= c_done;
-      o_release_tag   <= c_tag_r;
+      o_release_tag   <= T_W'(c_tag_r);
       o_release_sqid  <= c_ctx_r.sqid;
       o_release_keyed <= c_ctx_r.keyed;
       o_release_set   <= c_ctx_r.set;
@@ -273,7 +275,7 @@ module bnv_cmd_cpl
   assign o_query_hit = (e_valid_r && (e_done_r.tag == i_query_tag)) ||
                        (d_valid_r && (d_done_r.tag == i_query_tag)) ||
                        (c_valid_r && (c_tag_r == i_query_tag)) ||
-                       (o_release && (o_release_tag == i_query_tag));
+                       (o_release && (TAG_W'(o_release_tag) == i_query_tag));
 
   assign o_idle = !e_valid_r && !d_valid_r && !c_valid_r && !o_release;
 

@@ -3,7 +3,10 @@
 module bnv_cmd_queue
   import bnv_pkg::*;
 #(
-    parameter  int unsigned DEPTH = NUM_TAGS,
+    parameter int unsigned DEPTH = NUM_TAGS,
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned NAMESPACES = NUM_NS,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned CNT_W = PTR_W + 1
 ) (
@@ -18,9 +21,9 @@ module bnv_cmd_queue
     input  disp_cmd_t i_push,
 
     // Namespace table
-    input ns_info_t i_nsi[NUM_NS],
-    input epoch_t i_epoch[NUM_NS],
-    input logic [NUM_NS-1:0] i_active,
+    input ns_info_t i_nsi[NAMESPACES],
+    input epoch_t i_epoch[NAMESPACES],
+    input logic [NAMESPACES-1:0] i_active,
 
     // Dispatch to the scheduler
     output logic  o_disp_valid,
@@ -33,7 +36,7 @@ module bnv_cmd_queue
     output done_t o_fail,
 
     // SQ state
-    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input logic [QUEUES-1:0] i_sq_enabled,
 
     // Abort probe, answered in the same cycle once the tag's flags are loaded
     input  logic             i_probe_arm,
@@ -54,13 +57,16 @@ module bnv_cmd_queue
   localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   // Flag RAM shapes, 64 tags a push flag row and 32 tags of two bits a pop flag row
+  localparam int unsigned T_W = $clog2(TAGS);
+  localparam int unsigned N_W = (NAMESPACES > 1) ? $clog2(NAMESPACES) : 1;
+  localparam int unsigned Q_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned FLAG_W = 64;
   localparam int unsigned PUSH_LANE_W = 6;
-  localparam int unsigned PUSH_ROWS = NUM_TAGS >> PUSH_LANE_W;
-  localparam int unsigned PUSH_ROW_W = TAG_W - PUSH_LANE_W;
+  localparam int unsigned PUSH_ROWS = TAGS >> PUSH_LANE_W;
+  localparam int unsigned PUSH_ROW_W = T_W - PUSH_LANE_W;
   localparam int unsigned POP_LANE_W = 5;
-  localparam int unsigned POP_ROWS = NUM_TAGS >> POP_LANE_W;
-  localparam int unsigned POP_ROW_W = TAG_W - POP_LANE_W;
+  localparam int unsigned POP_ROWS = TAGS >> POP_LANE_W;
+  localparam int unsigned POP_ROW_W = T_W - POP_LANE_W;
 
   typedef logic [PUSH_ROW_W-1:0] push_row_t;
   typedef logic [POP_ROW_W-1:0] pop_row_t;
@@ -102,6 +108,8 @@ module bnv_cmd_queue
   logic head_aborted;
   logic head_sq_gone;
   logic head_ns_changed;
+  logic [N_W-1:0] head_ns;
+  logic [N_W-1:0] push_ns;
   logic push_ns_changed;
   logic head_fail;
   status_t head_status;
@@ -246,9 +254,9 @@ module bnv_cmd_queue
   // comes within a few cycles because the validator takes a command every two.
   assign watch_push_read = watch_push_req_r && !ram_push;
   assign push_flag_read = ram_push || watch_push_read;
-  assign push_flag_raddr = ram_push ? i_push.tag[TAG_W-1:PUSH_LANE_W] :
-                           watch_tag_r[TAG_W-1:PUSH_LANE_W];
-  assign push_flag_waddr = push_flag_tag_r[TAG_W-1:PUSH_LANE_W];
+  assign push_flag_raddr = ram_push ? i_push.tag[T_W-1:PUSH_LANE_W] :
+                           watch_tag_r[T_W-1:PUSH_LANE_W];
+  assign push_flag_waddr = push_flag_tag_r[T_W-1:PUSH_LANE_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -266,7 +274,8 @@ module bnv_cmd_queue
 
   bnv_ram_1r1w #(
       .DEPTH(PUSH_ROWS),
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .MACRO(1'b1)
   ) u_push_flags (
       .clk    (clk),
       .i_we   (push_flag_write_r),
@@ -307,11 +316,11 @@ module bnv_cmd_queue
 
   always_comb begin
     if (read_pend_r) begin
-      pop_flag_raddr = ram_rdata.tag[TAG_W-1:POP_LANE_W];
+      pop_flag_raddr = ram_rdata.tag[T_W-1:POP_LANE_W];
     end else if (mark_pend_r) begin
-      pop_flag_raddr = mark_tag_r[TAG_W-1:POP_LANE_W];
+      pop_flag_raddr = mark_tag_r[T_W-1:POP_LANE_W];
     end else begin
-      pop_flag_raddr = watch_tag_r[TAG_W-1:POP_LANE_W];
+      pop_flag_raddr = watch_tag_r[T_W-1:POP_LANE_W];
     end
   end
 
@@ -324,12 +333,13 @@ module bnv_cmd_queue
   end
 
   assign pop_flag_write = flag_pend_r || mark_write_r;
-  assign pop_flag_waddr = flag_pend_r ? flag_entry_r.tag[TAG_W-1:POP_LANE_W] :
-                          mark_tag_r[TAG_W-1:POP_LANE_W];
+  assign pop_flag_waddr = flag_pend_r ? flag_entry_r.tag[T_W-1:POP_LANE_W] :
+                          mark_tag_r[T_W-1:POP_LANE_W];
 
   bnv_ram_1r1w #(
       .DEPTH(POP_ROWS),
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .MACRO(1'b1)
   ) u_pop_flags (
       .clk    (clk),
       .i_we   (pop_flag_write),
@@ -434,11 +444,13 @@ module bnv_cmd_queue
   // command was validated. The namespace entry is read again below, so a command whose entry
   // changed would see two different formats in the walker and the scheduler.
   assign head_aborted = buf_mark_r[buf_rd_ptr_r];
-  assign head_sq_gone = (head.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[head.sqid] : 1'b0;
+  assign head_sq_gone = (32'(head.sqid) < QUEUES) ? !i_sq_enabled[Q_W'(head.sqid)] : 1'b0;
+  assign head_ns = N_W'(head.ns);
+  assign push_ns = N_W'(i_push.ns);
   assign head_ns_changed = !head.ns_all &&
-                           ((i_epoch[head.ns] != head.ns_epoch) || !i_active[head.ns]);
+                           ((i_epoch[head_ns] != head.ns_epoch) || !i_active[head_ns]);
   assign push_ns_changed = !i_push.ns_all &&
-                           ((i_epoch[i_push.ns] != i_push.ns_epoch) || !i_active[i_push.ns]);
+                           ((i_epoch[push_ns] != i_push.ns_epoch) || !i_active[push_ns]);
   assign head_fail = head_aborted || head_sq_gone || head_ns_changed || i_stop;
   assign head_pop = head_valid && (head_fail ? (!fail_valid_r || i_fail_ready) : out_free);
 
@@ -493,8 +505,8 @@ module bnv_cmd_queue
   end
 
   // Read the namespace entry for both sources, so that the choice comes last
-  assign push_nsi = i_push.ns_all ? '0 : i_nsi[i_push.ns];
-  assign head_nsi = head.ns_all ? '0 : i_nsi[head.ns];
+  assign push_nsi = i_push.ns_all ? '0 : i_nsi[push_ns];
+  assign head_nsi = head.ns_all ? '0 : i_nsi[head_ns];
 
   always_ff @(posedge clk) begin
     if (out_load) begin
@@ -548,7 +560,7 @@ module bnv_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    if (push_flag_write_r && (push_flag_waddr == watch_tag_r[TAG_W-1:PUSH_LANE_W])) begin
+    if (push_flag_write_r && (push_flag_waddr == watch_tag_r[T_W-1:PUSH_LANE_W])) begin
       watch_p_r <= push_flag_wdata[watch_tag_r[PUSH_LANE_W-1:0]];
     end else if (watch_push_read_r) begin
       watch_p_r <= push_flag_word[watch_tag_r[PUSH_LANE_W-1:0]];
@@ -556,7 +568,7 @@ module bnv_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    if (pop_flag_write && (pop_flag_waddr == watch_tag_r[TAG_W-1:POP_LANE_W])) begin
+    if (pop_flag_write && (pop_flag_waddr == watch_tag_r[T_W-1:POP_LANE_W])) begin
       watch_o_r <= pop_flag_wdata[{watch_lane, 1'b0}];
     end else if (watch_pop_read_r) begin
       watch_o_r <= pop_flag_word[{watch_lane, 1'b0}];

@@ -3,7 +3,7 @@
 module bnv_cmd_table
   import bnv_pkg::*;
 #(
-    parameter bit PI_EN  = 1'b1,
+    parameter bit PI_EN = 1'b1,
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned QUEUES = NUM_QUEUES,
     parameter int unsigned TAGS = NUM_TAGS,
@@ -79,19 +79,40 @@ module bnv_cmd_table
     output logic o_idle
 );
 
-  localparam int unsigned SETS = 1024;
+  // Give the key table eight ways in a quarter as many sets as there are tags
+  localparam int unsigned T_W = $clog2(TAGS);
+  localparam int unsigned SETS = TAGS / 4;
   localparam int unsigned WAYS = 8;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned WAY_W = $clog2(WAYS);
 
+  // Check the sizes
+  // The flag RAMs of the dispatch queue need two rows of 64 tags, and the key set hash
+  // spreads four SQID bits over the set index.
+  if (TAGS < 128 || TAGS > NUM_TAGS || (TAGS & (TAGS - 1)) != 0) begin : g_bad_tags
+    $error("bnv_cmd_table: TAGS must be a power of two from 128 to NUM_TAGS");
+  end
+  if (QUEUES < 2 || QUEUES > NUM_QUEUES) begin : g_bad_queues
+    $error("bnv_cmd_table: QUEUES must be from 2 to NUM_QUEUES");
+  end
+  if (NAMESPACES < 1 || NAMESPACES > NUM_NS) begin : g_bad_namespaces
+    $error("bnv_cmd_table: NAMESPACES must be from 1 to NUM_NS");
+  end
+
+  // SQ state of the queues below the size
+  logic [QUEUES-1:0] sq_enabled;
+
+  assign sq_enabled = i_sq_enabled[QUEUES-1:0];
+
   // Namespace table
-  ns_info_t ns_info[NUM_NS];
-  epoch_t ns_epoch[NUM_NS];
-  logic [NUM_NS-1:0] ns_active;
+  ns_info_t ns_info[NAMESPACES];
+  epoch_t ns_epoch[NAMESPACES];
+  logic [NAMESPACES-1:0] ns_active;
   logic [3:0] mdts;
 
   // Tags and keys
   logic tag_valid;
+  logic [T_W-1:0] pool_tag;
   logic [TAG_W-1:0] tag_next;
   logic sqe_take;
   logic key_conflict;
@@ -147,7 +168,7 @@ module bnv_cmd_table
 
   // Releases
   logic release_valid;
-  logic [TAG_W-1:0] release_tag;
+  logic [T_W-1:0] release_tag;
   logic [QID_W-1:0] release_sqid;
   logic release_keyed;
   logic [SET_W-1:0] release_set;
@@ -178,7 +199,9 @@ module bnv_cmd_table
   cancel_req_t cancel_nxt;
   cancel_req_t cancel_r;
 
-  bnv_ns_table u_ns_table (
+  bnv_ns_table #(
+      .NAMESPACES(NAMESPACES)
+  ) u_ns_table (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_cfg_wr_valid(i_cfg_wr_valid),
@@ -196,19 +219,32 @@ module bnv_cmd_table
       .o_mdts        (mdts)
   );
 
-  assign o_ns_info   = ns_info;
-  assign o_ns_active = ns_active;
+  // Show entries past the table as zero
+  always_comb begin
+    o_ns_active = '0;
+    for (int n = 0; n < NUM_NS; n++) begin
+      o_ns_info[n] = '0;
+    end
+    for (int n = 0; n < NAMESPACES; n++) begin
+      o_ns_info[n]   = ns_info[n];
+      o_ns_active[n] = ns_active[n];
+    end
+  end
 
-  bnv_tag_pool u_tag_pool (
+  bnv_tag_pool #(
+      .TAGS(TAGS)
+  ) u_tag_pool (
       .clk         (clk),
       .rst_n       (rst_n),
       .i_clear     (i_ctrl.clear),
       .o_valid     (tag_valid),
-      .o_tag       (tag_next),
+      .o_tag       (pool_tag),
       .i_take      (sqe_take),
       .i_free_valid(release_valid),
       .i_free_tag  (release_tag)
   );
+
+  assign tag_next = TAG_W'(pool_tag);
 
   // Take an SQE into the entry stage and move it into the key stage once that is empty, reading
   // its key set on the way. The entry stage keeps the set hash and the Abort port choice off
@@ -259,7 +295,8 @@ module bnv_cmd_table
   // Look up (SQID, CID), stalling while the set is full
   bnv_key_table #(
       .SETS(SETS),
-      .WAYS(WAYS)
+      .WAYS(WAYS),
+      .TAGS(TAGS)
   ) u_key_table (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -274,7 +311,7 @@ module bnv_cmd_table
       .o_set        (key_set),
       .o_way        (key_way),
       .i_insert     (key_insert),
-      .i_insert_tag (s1_tag_r),
+      .i_insert_tag (T_W'(s1_tag_r)),
       .i_release    (release_valid && release_keyed),
       .i_release_set(release_set),
       .i_release_way(release_way),
@@ -287,10 +324,12 @@ module bnv_cmd_table
   );
 
   bnv_validator #(
-      .PI_EN (PI_EN),
-      .SGL_EN(SGL_EN),
-      .SET_W (SET_W),
-      .WAY_W (WAY_W)
+      .PI_EN     (PI_EN),
+      .SGL_EN    (SGL_EN),
+      .SET_W     (SET_W),
+      .WAY_W     (WAY_W),
+      .QUEUES    (QUEUES),
+      .NAMESPACES(NAMESPACES)
   ) u_validator (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -307,7 +346,7 @@ module bnv_cmd_table
       .i_epoch      (ns_epoch),
       .i_active     (ns_active),
       .i_mdts       (mdts),
-      .i_sq_enabled (i_sq_enabled),
+      .i_sq_enabled (sq_enabled),
       .i_probe_valid(probe_valid),
       .i_probe_tag  (probe_tag),
       .o_probe_hit  (validator_probe_hit),
@@ -379,7 +418,10 @@ module bnv_cmd_table
   end
 
   bnv_cmd_queue #(
-      .DEPTH(NUM_TAGS)
+      .DEPTH     (TAGS),
+      .TAGS      (TAGS),
+      .QUEUES    (QUEUES),
+      .NAMESPACES(NAMESPACES)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -397,7 +439,7 @@ module bnv_cmd_table
       .o_fail_valid (queue_fail_valid),
       .i_fail_ready (queue_fail_ready),
       .o_fail       (queue_fail),
-      .i_sq_enabled (i_sq_enabled),
+      .i_sq_enabled (sq_enabled),
       .i_probe_arm  (probe_arm),
       .o_probe_ready(probe_ready),
       .i_probe_valid(probe_valid),
@@ -429,7 +471,8 @@ module bnv_cmd_table
 
   bnv_cmd_cpl #(
       .SET_W(SET_W),
-      .WAY_W(WAY_W)
+      .WAY_W(WAY_W),
+      .TAGS (TAGS)
   ) u_cpl (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -468,7 +511,9 @@ module bnv_cmd_table
   );
 
   // Answer Abort requests
-  bnv_cmd_abort u_abort (
+  bnv_cmd_abort #(
+      .QUEUES(QUEUES)
+  ) u_abort (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (i_ctrl),
@@ -477,7 +522,7 @@ module bnv_cmd_table
       .i_cfg_rd_valid    (i_cfg_rd_valid),
       .i_cfg_rd_addr     (i_cfg_rd_addr),
       .o_cfg_rd_data     (abort_rd_data),
-      .i_sq_enabled      (i_sq_enabled),
+      .i_sq_enabled      (sq_enabled),
       .i_key_free        (!s1_valid_r),
       .o_key_claim       (abort_key_claim),
       .o_key_read        (abort_key_read),
@@ -551,6 +596,21 @@ module bnv_cmd_table
   assign o_idle = !s0_valid_r && !s1_valid_r && !check_busy && cpl_idle && queue_idle;
 
 `ifndef SYNTHESIS
+  // Check the indices that a correct system keeps below the sizes
+  a_sqe_sqid :
+  assert property (@(posedge clk) disable iff (!rst_n) i_sqe_valid |-> 32'(i_sqe.sqid) < QUEUES);
+  a_delete_qid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_sq_delete_valid |-> 32'(i_sq_delete_qid) < QUEUES);
+  localparam logic [NUM_QUEUES-1:0] SQ_SIZE_MASK = {NUM_QUEUES{1'b1}} >> (NUM_QUEUES - QUEUES);
+
+  a_sq_enabled_size :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_sq_enabled & ~SQ_SIZE_MASK) == '0);
+  a_done_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) i_done_valid |-> 32'(i_done.tag) < TAGS);
+  a_lock_ns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_ns_lock_valid |-> 32'(i_ns_lock_ns) < NAMESPACES);
   a_probe_not_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !(sweep_valid_r && probe_valid));
   a_sqe_tag :

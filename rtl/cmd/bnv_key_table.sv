@@ -5,6 +5,8 @@ module bnv_key_table
 #(
     parameter  int unsigned SETS  = 1024,
     parameter  int unsigned WAYS  = 8,
+    parameter  int unsigned TAGS  = NUM_TAGS,
+    localparam int unsigned T_W   = $clog2(TAGS),
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS)
 ) (
@@ -25,7 +27,7 @@ module bnv_key_table
     output logic [SET_W-1:0] o_set,
     output logic [WAY_W-1:0] o_way,
     input logic i_insert,
-    input logic [TAG_W-1:0] i_insert_tag,
+    input logic [T_W-1:0] i_insert_tag,
 
     // Release of a completed command
     input logic i_release,
@@ -44,7 +46,7 @@ module bnv_key_table
 );
 
   localparam int unsigned KEY_W = QID_W + CID_W;
-  localparam int unsigned ENTRY_W = KEY_W + TAG_W;
+  localparam int unsigned ENTRY_W = KEY_W + T_W;
   localparam int unsigned LINE_W = ENTRY_W * WAYS;
 
   // Flag RAM shape, the ways of eight sets a row
@@ -121,12 +123,19 @@ module bnv_key_table
 
   // Fold the CID into a set index and spread the SQID over its top and bottom bits. Hosts
   // tend to use small CIDs on every queue, and this gives each set an equal share of them.
+  localparam int unsigned CID_CHUNKS = (CID_W + SET_W - 1) / SET_W;
+
   function automatic logic [SET_W-1:0] set_hash(logic [QID_W-1:0] sqid, logic [CID_W-1:0] cid);
-    logic [2*SET_W-1:0] folded;
-    logic [  SET_W-1:0] spread;
-    folded = (2 * SET_W)'(cid);
+    logic [CID_CHUNKS*SET_W-1:0] padded;
+    logic [           SET_W-1:0] folded;
+    logic [           SET_W-1:0] spread;
+    padded = (CID_CHUNKS * SET_W)'(cid);
+    folded = '0;
+    for (int chunk = 0; chunk < CID_CHUNKS; chunk++) begin
+      folded = folded ^ padded[chunk*SET_W+:SET_W];
+    end
     spread = (SET_W'(sqid[3:0]) << (SET_W - 4)) ^ SET_W'(sqid[QID_W-1:4]);
-    return folded[SET_W-1:0] ^ folded[2*SET_W-1:SET_W] ^ spread;
+    return folded ^ spread;
   endfunction
 
   assign read_set  = set_hash(i_read_sqid, i_read_cid);
@@ -236,7 +245,8 @@ module bnv_key_table
 
   bnv_ram_1r1w #(
       .DEPTH(FLAG_ROWS),
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .MACRO(1'b1)
   ) u_insert_flags (
       .clk    (clk),
       .i_we   (i_insert),
@@ -276,7 +286,8 @@ module bnv_key_table
 
   bnv_ram_1r1w #(
       .DEPTH(FLAG_ROWS),
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .MACRO(1'b1)
   ) u_release_flags (
       .clk    (clk),
       .i_we   (release_write_r),
@@ -291,7 +302,8 @@ module bnv_key_table
   // own read port
   bnv_ram_1r1w #(
       .DEPTH(FLAG_ROWS),
-      .WIDTH(FLAG_W)
+      .WIDTH(FLAG_W),
+      .MACRO(1'b1)
   ) u_release_copy (
       .clk    (clk),
       .i_we   (release_write_r),
@@ -384,7 +396,7 @@ module bnv_key_table
   end
 
   assign o_abort_hit = abort_fresh_r && (abort_match != '0);
-  assign o_abort_tag = read_line[abort_way*ENTRY_W+KEY_W+:TAG_W];
+  assign o_abort_tag = TAG_W'(read_line[abort_way*ENTRY_W+KEY_W+:T_W]);
 
 `ifndef SYNTHESIS
   // Valid flops of the earlier table, kept in simulation to check the flag RAMs. The held

@@ -2,7 +2,9 @@
 
 module bnv_ns_table
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned NAMESPACES = NUM_NS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,9 +25,9 @@ module bnv_ns_table
     output logic            o_wr_refused,
 
     // Table contents
-    output ns_info_t o_nsi[NUM_NS],
-    output epoch_t o_epoch[NUM_NS],
-    output logic [NUM_NS-1:0] o_active,
+    output ns_info_t o_nsi[NAMESPACES],
+    output epoch_t o_epoch[NAMESPACES],
+    output logic [NAMESPACES-1:0] o_active,
     output logic [3:0] o_mdts
 );
 
@@ -33,27 +35,33 @@ module bnv_ns_table
   localparam logic [5:0] NST_PAGE = 6'(FW_NST_BASE >> 10);
   localparam logic [3:0] MDTS_RESET = 4'd5;
   localparam logic [12:0] FORMAT_MASK = 13'h1777;
+  localparam int unsigned N_W = (NAMESPACES > 1) ? $clog2(NAMESPACES) : 1;
 
-  logic [    NSZE_W-1:0] nsze_r    [NUM_NS];
-  logic [    GLBA_W-1:0] base_r    [NUM_NS];
-  logic [          12:0] format_r  [NUM_NS];
-  logic [    NUM_NS-1:0] active_r;
+  logic [    NSZE_W-1:0] nsze_r    [NAMESPACES];
+  logic [    GLBA_W-1:0] base_r    [NAMESPACES];
+  logic [          12:0] format_r  [NAMESPACES];
+  logic [NAMESPACES-1:0] active_r;
   logic [           3:0] mdts_r;
 
   logic                  wr_entry;
   logic                  wr_locked;
   logic [      NS_W-1:0] wr_ns;
+  logic [       N_W-1:0] wr_index;
   logic [           2:0] wr_field;
   logic                  rd_entry;
   logic                  rd_val;
   logic [      NS_W-1:0] rd_ns;
+  logic [       N_W-1:0] rd_index;
   logic [CFG_DATA_W-1:0] rd_value;
 
   // Entry write counts
-  logic [NS_EPOCH_W-1:0] epoch_r   [NUM_NS];
+  logic [NS_EPOCH_W-1:0] epoch_r   [NAMESPACES];
 
-  assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE);
+  // Drop writes to entries past the table, which read as zero
   assign wr_ns = i_cfg_wr.addr[9:5];
+  assign wr_index = N_W'(wr_ns);
+  assign wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:10] == NST_PAGE) &&
+                    (32'(wr_ns) < NAMESPACES);
   assign wr_field = i_cfg_wr.addr[4:2];
 
   // Refuse every word of the entry under format
@@ -65,7 +73,7 @@ module bnv_ns_table
     if (!rst_n) begin
       active_r <= '0;
       mdts_r   <= MDTS_RESET;
-      for (int n = 0; n < NUM_NS; n++) begin
+      for (int n = 0; n < NAMESPACES; n++) begin
         nsze_r[n]   <= '0;
         base_r[n]   <= '0;
         format_r[n] <= '0;
@@ -76,13 +84,13 @@ module bnv_ns_table
       end
       if (wr_entry && !wr_locked) begin
         case (wr_field)
-          3'd0: nsze_r[wr_ns][31:0] <= i_cfg_wr.data;
-          3'd1: nsze_r[wr_ns][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
-          3'd2: base_r[wr_ns][31:0] <= i_cfg_wr.data;
-          3'd3: base_r[wr_ns][GLBA_W-1:32] <= i_cfg_wr.data[GLBA_W-33:0];
+          3'd0: nsze_r[wr_index][31:0] <= i_cfg_wr.data;
+          3'd1: nsze_r[wr_index][NSZE_W-1:32] <= i_cfg_wr.data[NSZE_W-33:0];
+          3'd2: base_r[wr_index][31:0] <= i_cfg_wr.data;
+          3'd3: base_r[wr_index][GLBA_W-1:32] <= i_cfg_wr.data[GLBA_W-33:0];
           3'd4: begin
-            format_r[wr_ns] <= i_cfg_wr.data[12:0] & FORMAT_MASK;
-            active_r[wr_ns] <= i_cfg_wr.data[31];
+            format_r[wr_index] <= i_cfg_wr.data[12:0] & FORMAT_MASK;
+            active_r[wr_index] <= i_cfg_wr.data[31];
           end
           default: ;
         endcase
@@ -92,7 +100,7 @@ module bnv_ns_table
 
   // Present the table
   always_comb begin
-    for (int n = 0; n < NUM_NS; n++) begin
+    for (int n = 0; n < NAMESPACES; n++) begin
       o_nsi[n].nsze     = nsze_r[n];
       o_nsi[n].base     = base_r[n];
       o_nsi[n].lbads4k  = format_r[n][0];
@@ -109,11 +117,11 @@ module bnv_ns_table
   // A write refused during a format leaves the entry as it was, so it is not counted
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int n = 0; n < NUM_NS; n++) begin
+      for (int n = 0; n < NAMESPACES; n++) begin
         epoch_r[n] <= '0;
       end
     end else if (wr_entry && !wr_locked && (wr_field <= 3'd4)) begin
-      epoch_r[wr_ns] <= epoch_r[wr_ns] + 1'b1;
+      epoch_r[wr_index] <= epoch_r[wr_index] + 1'b1;
     end
   end
 
@@ -125,18 +133,19 @@ module bnv_ns_table
   assign rd_entry = (i_cfg_rd_addr[15:10] == NST_PAGE);
   assign rd_val = (i_cfg_rd_addr[15:6] == MDTS_ADDR[15:6]);
   assign rd_ns = i_cfg_rd_addr[9:5];
+  assign rd_index = N_W'(rd_ns);
 
   always_comb begin
     rd_value = '0;
     if (rd_val && i_cfg_rd_addr[5:2] == 4'd0) begin
       rd_value = {28'b0, mdts_r};
-    end else if (rd_entry) begin
+    end else if (rd_entry && (32'(rd_ns) < NAMESPACES)) begin
       case (i_cfg_rd_addr[4:2])
-        3'd0: rd_value = nsze_r[rd_ns][31:0];
-        3'd1: rd_value = CFG_DATA_W'(nsze_r[rd_ns][NSZE_W-1:32]);
-        3'd2: rd_value = base_r[rd_ns][31:0];
-        3'd3: rd_value = CFG_DATA_W'(base_r[rd_ns][GLBA_W-1:32]);
-        3'd4: rd_value = {active_r[rd_ns], 18'b0, format_r[rd_ns]};
+        3'd0: rd_value = nsze_r[rd_index][31:0];
+        3'd1: rd_value = CFG_DATA_W'(nsze_r[rd_index][NSZE_W-1:32]);
+        3'd2: rd_value = base_r[rd_index][31:0];
+        3'd3: rd_value = CFG_DATA_W'(base_r[rd_index][GLBA_W-1:32]);
+        3'd4: rd_value = {active_r[rd_index], 18'b0, format_r[rd_index]};
         default: rd_value = '0;
       endcase
     end

@@ -55,7 +55,8 @@ module bnv_tag_pool
 
   bnv_ram_1r1w #(
       .DEPTH(TAGS),
-      .WIDTH(TAG_BW)
+      .WIDTH(TAG_BW),
+      .MACRO(1'b1)
   ) u_free_list (
       .clk    (clk),
       .i_we   (i_free_valid),

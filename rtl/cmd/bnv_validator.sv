@@ -6,7 +6,9 @@ module bnv_validator
     parameter bit PI_EN = 1'b1,
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned SET_W = 9,
-    parameter int unsigned WAY_W = 3
+    parameter int unsigned WAY_W = 3,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned NAMESPACES = NUM_NS
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,11 +25,11 @@ module bnv_validator
     input logic [WAY_W-1:0] i_way,
 
     // Namespace table and settings
-    input ns_info_t i_nsi[NUM_NS],
-    input epoch_t i_epoch[NUM_NS],
-    input logic [NUM_NS-1:0] i_active,
+    input ns_info_t i_nsi[NAMESPACES],
+    input epoch_t i_epoch[NAMESPACES],
+    input logic [NAMESPACES-1:0] i_active,
     input logic [3:0] i_mdts,
-    input logic [NUM_QUEUES-1:0] i_sq_enabled,
+    input logic [QUEUES-1:0] i_sq_enabled,
 
     // Abort probe, answered in the same cycle
     input  logic             i_probe_valid,
@@ -47,6 +49,8 @@ module bnv_validator
 );
 
   localparam logic [31:0] NSID_ALL = 32'hFFFF_FFFF;
+  localparam int unsigned N_W = (NAMESPACES > 1) ? $clog2(NAMESPACES) : 1;
+  localparam int unsigned Q_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
   // Decode stage
   logic                 a_valid_r;
@@ -124,6 +128,7 @@ module bnv_validator
   logic                 a_data_cmd;
   logic                 a_flush_all;
   logic     [ NS_W-1:0] a_ns;
+  logic     [  N_W-1:0] a_ns_index;
   logic                 a_nsid_range;
   logic     [     32:0] b_end_high;
   logic     [     64:0] b_end;
@@ -203,8 +208,9 @@ module bnv_validator
 
   // Look up the namespace
   assign a_flush_all = (a_opcode_r == OPC_FLUSH) && (a_nsid_r == NSID_ALL);
-  assign a_nsid_range = (a_nsid_r != '0) && (a_nsid_r <= 32'(NUM_NS));
+  assign a_nsid_range = (a_nsid_r != '0) && (a_nsid_r <= 32'(NAMESPACES));
   assign a_ns = a_flush_all ? '0 : NS_W'(a_nsid_r - 1'b1);
+  assign a_ns_index = N_W'(a_ns);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -238,15 +244,15 @@ module bnv_validator
       b_fuse_bad_r <= (a_fuse_r != 2'b00);
       b_opcode_bad_r <= !a_opcode_ok;
       b_psdt_bad_r <= (a_psdt_r == 2'b11) || (a_psdt_r != 2'b00 && !SGL_EN);
-      b_ns_bad_r <= !a_flush_all && (!a_nsid_range || !i_active[a_ns]);
+      b_ns_bad_r <= !a_flush_all && (!a_nsid_range || !i_active[a_ns_index]);
       b_prp_bad_r <= a_data_cmd && (a_psdt_r == 2'b00) && (a_dptr1_r[1:0] != 2'b00);
-      b_sq_gone_r       <= (a_sqid_r < QID_W'(NUM_QUEUES)) &&
-                           !i_sq_enabled[(a_sqid_r < QID_W'(NUM_QUEUES)) ? a_sqid_r : '0];
+      b_sq_gone_r       <= (32'(a_sqid_r) < QUEUES) &&
+                           !i_sq_enabled[(32'(a_sqid_r) < QUEUES) ? Q_W'(a_sqid_r) : '0];
       b_lba_cmd_r <= a_lba_cmd;
       b_mdts_cmd_r <= a_mdts_cmd;
       b_ns_r <= a_ns;
-      b_nsi_r <= a_flush_all ? '0 : i_nsi[a_ns];
-      b_epoch_r <= i_epoch[a_ns];
+      b_nsi_r <= a_flush_all ? '0 : i_nsi[a_ns_index];
+      b_epoch_r <= i_epoch[a_ns_index];
       b_end_low_r <= {1'b0, a_dw10_r} + {17'b0, a_nlb_r} + 33'd1;
       b_slba_high_r <= a_dw11_r;
       b_slba_high_inc_r <= {1'b0, a_dw11_r} + 33'd1;

@@ -3,6 +3,10 @@
 module bnv_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
+    // Only the macro build reads MACRO
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          MACRO  = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -17,9 +21,11 @@ module bnv_ram_1r1w #(
 `ifdef BNV_ASAP7_MACROS
   // Macro tiling
   // An array of 4,096 bits or more goes onto macros, because in flops it
-  // costs a write enable per bit and a read mux over every row.
-  localparam int unsigned MACRO_BITS_MIN = 4096;
-  localparam int unsigned SPARE_BITS_MAX = 1024;
+  // costs a write enable per bit and a read mux over every row. MACRO puts
+  // an array of any size and its last partial tile onto macros, so that an
+  // array on macros at full size stays on them at a reduced size.
+  localparam int unsigned MACRO_BITS_MIN = MACRO ? 0 : 4096;
+  localparam int unsigned SPARE_BITS_MAX = MACRO ? 0 : 1024;
   localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
