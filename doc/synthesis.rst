@@ -1562,6 +1562,52 @@ Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit of more than 40,000 cells is laid out with the reduced sizes of
+``syn/sizes.mk``, which the layout flow passes to it as top parameters. The
+ports keep their full widths, and every structure that the parameters size
+shrinks with them. The layout-size cells were counted by the synthesis step
+of the layout flow alone (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit> BNV_LAYOUT_SIZE=1
+NUM_CORES=1 synth``), and the full-size cells are those of `Results`_.
+
+The tag pool's free list and the flag RAMs of the key table and the
+dispatch queue are on macros at full size. They set the ``MACRO``
+parameter of the RAM wrapper, which keeps an array of any size on macros,
+because at the layout sizes they would otherwise fall below the macro
+threshold and be built from flops. A synthesis of the command table without
+it, which also indexed the SQ state by the full SQID, gave 54,862 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells, full size
+     - Cells, layout size
+     - What scales
+   * - ``bnv_cpl_engine``
+     - ``QUEUES`` 9, ``VECTORS`` 9
+     - 60,215
+     - 28,740
+     - The per-CQ flags, the CQ word, head, view, SQ to CQ map and SQ head
+       RAMs, the per-vector coalescing, pending, mask and message bits, the
+       coalescing count and time-stamp RAMs and the MSI-X table, with their
+       index widths. At nine entries every one of these RAMs is below the
+       wrapper's macro threshold and is built from flops.
+   * - ``bnv_cmd_table``
+     - ``QUEUES`` 9, ``TAGS`` 256, ``NAMESPACES`` 4
+     - 75,040
+     - 32,353
+     - The tag pool, the dispatch queue and its push and pop flags, the
+       completion context and the key table (a quarter as many sets as
+       tags, eight ways each), the namespace table and its lookups, and the
+       SQ state checks, with their index and tag widths. About 5,000 flops
+       of the SQE, validator, queue and completion stages do not scale with
+       any size, which keeps the unit above 30,000 cells.
+
 Layout results
 ~~~~~~~~~~~~~~
 
