@@ -1562,6 +1562,65 @@ Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit past 40,000 cells at full size is laid out at the reduced sizes of
+``syn/sizes.mk``, which the layout flow passes to the unit as parameters
+when ``BNV_LAYOUT_SIZE=1``. The figures at the layout size come from the
+synthesis step of the layout flow on one core (``make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit>
+BNV_LAYOUT_SIZE=1 NUM_CORES=1 synth``), and those at full size from the
+Results table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells at full size
+     - Cells at the layout size
+     - What scales
+   * - ``bnv_alloc_tracker``
+     - ``NAMESPACES`` 4, ``ENTRIES`` 8, ``SETS`` 16, ``PARK_DEPTH`` 8,
+       ``MISS_IDS`` 8, ``WAIT_DEPTH`` 4
+     - 615,624
+     - 206,081, past the 40,000-cell limit
+     - The pending table (one group of 8 entries, 8,467 cells, and the
+       table's own 2,407), the cache tags, flags and victim choice (64
+       lines), the park (7,109), the miss identifiers, the waiting queue and
+       the format engine's namespace read (6,574)
+
+The tracker takes three unit parameters besides the three size parameters
+of the top. ``PARK_DEPTH`` (48), ``MISS_IDS`` (48) and ``WAIT_DEPTH`` (28)
+size the parked operations, the line reads in flight and the operations
+waiting for the cache's compare stage. None of them follows the cache's
+set count, and together they hold about 12,000 flops at full size.
+``LAYOUT_TRK_SETS`` is 16 rather than 8, because each of the four line
+banks then holds 16 lines and stays on a ``fakeram7_64x256`` macro. With 8
+sets a bank holds 8 lines, which is below the 4,096 bits of the RAM
+wrapper's macro rule, and the four banks would take 8,192 flops.
+``LAYOUT_TRK_ENTRIES`` is 8 rather than 32, because the pending table costs
+about 1,100 cells an entry, so 32 entries in one group would take about
+36,000 cells on their own.
+
+At the layout size most of the tracker does not follow any size parameter.
+The cache's own module keeps 80,328 cells, most of them for level 3 of the
+bitmap, which stays at 4,096 bits in flops because it covers the whole
+36-bit global block space and is read by bit and by line in every cycle.
+The read, update and write stages (``bnv_trk_lines``, 49,770 cells) work on
+three 256-bit lines and a level 3 line at a time. The DRAM master (14,130),
+the DSM engine (13,770), the registers with the rule and read-only tables
+(10,689) and the pipeline (7,842 without the table) have no per-entry
+structure that the parameters size. ``bnv_trk_lines`` alone is past 40,000
+cells, so no choice of these parameters brings the unit under the limit,
+and the layout flow stops the tracker after synthesis.
+
+The run at the layout size took 23.8 minutes of wall time (9.4 minutes of
+CPU time) at a load of 16 to 25 from other jobs on the machine. The netlist
+has an area of 31,403 um\ :sup:`2`, of which 6,070 are the four
+``fakeram7_64x256`` line banks.
+
 Layout results
 ~~~~~~~~~~~~~~
 

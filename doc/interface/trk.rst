@@ -307,6 +307,57 @@ dropped while its event still counts).
      - DRAM byte address of the line
      - DRAM byte address of the line
 
+Size parameters
+~~~~~~~~~~~~~~~
+
+The figures above are those of the default build. The tracker takes the
+parameters below, whose defaults give the full size. Every port keeps its
+full width at any size, and the reduced sizes of the unit-by-unit layout are
+set in ``syn/sizes.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - What it sizes
+     - Allowed values
+   * - ``NAMESPACES``
+     - 32
+     - Namespace table entries that a format reads. A format of an NSID above
+       ``NAMESPACES`` ends with the namespace error. Unit operations and DSM
+       jobs must carry a namespace below ``NAMESPACES``.
+     - 1 to 32
+   * - ``ENTRIES``
+     - 256
+     - Pending-deallocate table entries, in 16 groups from 64 entries up and
+       in one group below
+     - a power of two, at least 4
+   * - ``SETS``
+     - 64
+     - Cache sets of four ways. Level 0 keeps the lower half of the sets,
+       level 1 the third quarter and level 2 the last quarter, and each bank
+       holds a quarter of the sets.
+     - a power of two, at least 8
+   * - ``PARK_DEPTH``
+     - 48
+     - Parked operations
+     - at least 2
+   * - ``MISS_IDS``
+     - 48
+     - Line reads outstanding (DRAM read IDs from 0). The IDs of ``RELOAD``
+       stay at 48 to 63.
+     - 3 to 48
+   * - ``WAIT_DEPTH``
+     - 28
+     - Operations waiting for the compare stage
+     - at least 1
+
+With a smaller table a DSM command waits longer for free entries, and with a
+smaller cache, park or miss set lookups miss and wait more often, so the
+latency and throughput figures of this document hold at the default size
+only.
+
 Ports
 -----
 

@@ -4,9 +4,13 @@ module bnv_alloc_tracker
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
 #(
-    parameter int unsigned NAMESPACES = NUM_NS,
-    parameter int unsigned ENTRIES = PT_ENTRIES,
-    parameter int unsigned SETS = CACHE_SETS
+    parameter  int unsigned NAMESPACES = NUM_NS,
+    parameter  int unsigned ENTRIES    = PT_ENTRIES,
+    parameter  int unsigned SETS       = CACHE_SETS,
+    parameter  int unsigned PARK_DEPTH = CACHE_PARK_DEPTH,
+    parameter  int unsigned MISS_IDS   = CACHE_MISS_IDS,
+    parameter  int unsigned WAIT_DEPTH = CACHE_WAIT_DEPTH,
+    localparam int unsigned ENTRY_W    = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -117,6 +121,7 @@ module bnv_alloc_tracker
   logic reload_done;
   logic fwflush_done;
   logic [PT_IDX_W:0] used;
+  logic [ENTRY_W:0] table_used;
   logic [CFG_ADDR_W-1:0] fmt_rd_addr;
   logic fmt_rd_hit;
   logic [CFG_DATA_W-1:0] fmt_rd_data;
@@ -208,7 +213,9 @@ module bnv_alloc_tracker
   pop_t  fmt_ins;
   logic  fmt_busy;
 
-  bnv_trk_fmt u_fmt (
+  bnv_trk_fmt #(
+      .NAMESPACES(NAMESPACES)
+  ) u_fmt (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_cfg_wr_valid    (i_cfg_wr_valid),
@@ -253,7 +260,9 @@ module bnv_alloc_tracker
   cop_t  cop;
   logic  pipe_busy;
 
-  bnv_trk_pipe u_pipe (
+  bnv_trk_pipe #(
+      .ENTRIES(ENTRIES)
+  ) u_pipe (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_op_valid   (i_op_valid),
@@ -271,9 +280,11 @@ module bnv_alloc_tracker
       .o_cop_valid  (cop_valid),
       .i_cop_ready  (cop_ready),
       .o_cop        (cop),
-      .o_used       (used),
+      .o_used       (table_used),
       .o_busy       (pipe_busy)
   );
+
+  assign used = (PT_IDX_W + 1)'(table_used);
 
   // Back-end request queue
   logic read_rsp_valid;
@@ -325,7 +336,12 @@ module bnv_alloc_tracker
   logic rd_err;
   logic [DRAM_ADDR_W-1:0] rd_err_addr;
 
-  bnv_trk_cache u_cache (
+  bnv_trk_cache #(
+      .SETS      (SETS),
+      .PARK_DEPTH(PARK_DEPTH),
+      .MISS_IDS  (MISS_IDS),
+      .WAIT_DEPTH(WAIT_DEPTH)
+  ) u_cache (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (base),
@@ -517,6 +533,12 @@ module bnv_alloc_tracker
       (errq_count == '0);
 
 `ifndef SYNTHESIS
+  // Namespaces of the operations and jobs lie below the size
+  a_op_ns_below_size :
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> (32'(i_op.ns) < NAMESPACES));
+  a_dsm_ns_below_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_dsm_valid |-> (32'(i_dsm.ns) < NAMESPACES));
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(

@@ -3,15 +3,18 @@
 module bnv_trk_ahead
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS   = CACHE_SETS,
+    localparam int unsigned LINE_W = $clog2(SETS) + WAY_W
+) (
     input logic clk,
 
     // Lines of the stages and of the operation entering the read stage
-    input logic [2:0][CLINE_W-1:0] i_op_cline,
-    input logic [2:0][CLINE_W-1:0] i_next_cline,
-    input logic [2:0][CLINE_W-1:0] i_r_cline,
-    input logic [2:0][CLINE_W-1:0] i_u_cline,
-    input logic [2:0][CLINE_W-1:0] i_w_cline,
+    input logic [2:0][LINE_W-1:0] i_op_cline,
+    input logic [2:0][LINE_W-1:0] i_next_cline,
+    input logic [2:0][LINE_W-1:0] i_r_cline,
+    input logic [2:0][LINE_W-1:0] i_u_cline,
+    input logic [2:0][LINE_W-1:0] i_w_cline,
 
     // Stage movement in this cycle
     input logic i_op_valid,
@@ -21,11 +24,11 @@ module bnv_trk_ahead
     input logic i_u_move,
 
     // Lines of the decide stage in the next cycle
-    input logic                    i_load,
-    input logic [2:0]              i_load_alloc,
-    input logic [2:0][CLINE_W-1:0] i_head_cline,
-    input logic [2:0][CLINE_W-1:0] i_alloc_cline,
-    input logic [2:0][CLINE_W-1:0] i_held_cline,
+    input logic                   i_load,
+    input logic [2:0]             i_load_alloc,
+    input logic [2:0][LINE_W-1:0] i_head_cline,
+    input logic [2:0][LINE_W-1:0] i_alloc_cline,
+    input logic [2:0][LINE_W-1:0] i_held_cline,
 
     // Stage lines equal to the decide stage's line of the same level
     output logic [2:0] o_next_match,
@@ -40,7 +43,7 @@ module bnv_trk_ahead
   localparam int unsigned HELD = 2;
 
   // Compare every candidate line with every stage line of its level
-  logic [CANDS-1:0][2:0][CLINE_W-1:0] cand;
+  logic [CANDS-1:0][2:0][LINE_W-1:0] cand;
   logic [CANDS-1:0][2:0] eq_op;
   logic [CANDS-1:0][2:0] eq_next;
   logic [CANDS-1:0][2:0] eq_r;

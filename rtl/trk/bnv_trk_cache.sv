@@ -3,7 +3,17 @@
 module bnv_trk_cache
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS       = CACHE_SETS,
+    parameter  int unsigned PARK_DEPTH = CACHE_PARK_DEPTH,
+    parameter  int unsigned MISS_IDS   = CACHE_MISS_IDS,
+    parameter  int unsigned WAIT_DEPTH = CACHE_WAIT_DEPTH,
+    localparam int unsigned SET_BITS   = $clog2(SETS),
+    localparam int unsigned LINES      = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W     = SET_BITS + WAY_W,
+    localparam int unsigned PARK_W     = (PARK_DEPTH > 1) ? $clog2(PARK_DEPTH) : 1,
+    localparam int unsigned MISS_ID_W  = $clog2(MISS_IDS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -55,7 +65,23 @@ module bnv_trk_cache
 );
 
   localparam int unsigned OPQ_DEPTH = 4;
-  localparam int unsigned WAITQ_DEPTH = 28;
+
+  // Reject a size that breaks the set ranges of the levels or the DRAM read identifiers
+  if ((SETS < 8) || ((SETS & (SETS - 1)) != 0)) begin : g_sets_size
+    $error("SETS must be a power of two of at least 8");
+  end
+  if ((MISS_IDS < 3) || (MISS_IDS > 32'(RELOAD_ID_BASE))) begin : g_miss_size
+    $error("MISS_IDS must lie between 3 and the first reload identifier");
+  end
+  if (PARK_DEPTH < 2) begin : g_park_size
+    $error("PARK_DEPTH must be at least 2");
+  end
+
+  // Level of the lines of a set. Level 0 owns the lower half of the sets, level 1 the third
+  // quarter and level 2 the last quarter.
+  function automatic logic [1:0] line_level(input logic [LINE_W-1:0] cline);
+    return !cline[LINE_W-1] ? 2'd0 : (!cline[LINE_W-2] ? 2'd1 : 2'd2);
+  endfunction
 
   // Operations wait here while the compare stage is held, so that the table stage keeps moving
   // reads past cold lookups. Only the short queue behind it feeds the compare stage, which keeps
@@ -65,7 +91,7 @@ module bnv_trk_cache
   cop_t waitq_head;
   logic waitq_push;
   logic waitq_pop;
-  logic [$clog2(WAITQ_DEPTH+1)-1:0] waitq_count;
+  logic [$clog2(WAIT_DEPTH+1)-1:0] waitq_count;
   logic opq_in_valid;
   logic opq_in_ready;
   cop_t opq_in;
@@ -81,7 +107,7 @@ module bnv_trk_cache
 
   bnv_fifo #(
       .WIDTH($bits(cop_t)),
-      .DEPTH(WAITQ_DEPTH)
+      .DEPTH(WAIT_DEPTH)
   ) u_waitq (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -118,15 +144,15 @@ module bnv_trk_cache
   );
 
   // Tags in flops, because the compare stage reads three sets in every cycle
-  logic [CACHE_LINES-1:0] tag_valid_r;
-  logic [CACHE_LINES-1:0] tag_dirty_r;
-  logic [CACHE_LINES-1:0] fill_out_r;
-  logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] tag_line_r;
-  logic [CACHE_SETS-1:0][WAY_W-1:0] victim_ptr_r;
+  logic [LINES-1:0] tag_valid_r;
+  logic [LINES-1:0] tag_dirty_r;
+  logic [LINES-1:0] fill_out_r;
+  logic [LINES-1:0][LINE_IDX_W-1:0] tag_line_r;
+  logic [SETS-1:0][WAY_W-1:0] victim_ptr_r;
 
   // Youngest parked operation on each line
-  logic [CACHE_LINES-1:0] tail_valid_r;
-  logic [CACHE_LINES-1:0][PARK_W-1:0] tail_r;
+  logic [LINES-1:0] tail_valid_r;
+  logic [LINES-1:0][PARK_W-1:0] tail_r;
 
 
   // Level 3 in flops
@@ -136,17 +162,17 @@ module bnv_trk_cache
   logic rp_valid_r;
   logic [PARK_W-1:0] rp_slot_r;
   logic [2:0] rp_use_r;
-  logic [2:0][CLINE_W-1:0] rp_cline_r;
+  logic [2:0][LINE_W-1:0] rp_cline_r;
   cop_t rp_op;
 
   // Read, update and write stages
   logic r_free;
   logic lines_empty;
   logic answers_empty;
-  logic [CACHE_LINES-1:0] busy_lines;
-  logic [CACHE_LINES-1:0] busy_next;
+  logic [LINES-1:0] busy_lines;
+  logic [LINES-1:0] busy_next;
   logic [L3_LINES-1:0] busy_top;
-  logic [CACHE_LINES-1:0] write_lines;
+  logic [LINES-1:0] write_lines;
   logic [2:0] write_match;
   logic rp_write;
   logic [2:0] load_alloc;
@@ -154,7 +180,7 @@ module bnv_trk_cache
   logic [3:0] top_line;
   logic [LINE_BITS-1:0] top_data;
   logic line_written;
-  logic [CLINE_W-1:0] line_cline;
+  logic [LINE_W-1:0] line_cline;
   logic line_through;
   logic line_dirty;
   logic fill_valid;
@@ -164,18 +190,20 @@ module bnv_trk_cache
   logic [LINE_BITS-1:0] wb_rdata;
   logic r_read;
   logic [2:0] r_read_use;
-  logic [2:0][CLINE_W-1:0] r_read_cline;
+  logic [2:0][LINE_W-1:0] r_read_cline;
 
   //--------------------------------------------------------------------------------------------
   // Compare stage
   //--------------------------------------------------------------------------------------------
 
   logic [2:0] a_hit;
-  logic [2:0][CLINE_W-1:0] a_cline;
+  logic [2:0][LINE_W-1:0] a_cline;
   logic [2:0][LINE_IDX_W-1:0] a_line;
   logic [2:0][DRAM_ADDR_W-1:0] a_addr;
 
-  bnv_trk_probe u_probe (
+  bnv_trk_probe #(
+      .SETS(SETS)
+  ) u_probe (
       .i_op       (opq_head),
       .i_tag_valid(tag_valid_r),
       .i_tag_line (tag_line_r),
@@ -198,7 +226,7 @@ module bnv_trk_cache
   logic b_valid_r;
   cop_t b_op_r;
   logic [2:0] b_hit_r;
-  logic [2:0][CLINE_W-1:0] b_cline_r;
+  logic [2:0][LINE_W-1:0] b_cline_r;
   logic [2:0][LINE_IDX_W-1:0] b_line_r;
   logic [2:0][DRAM_ADDR_W-1:0] b_addr_r;
   logic b_top_bit_r;
@@ -210,18 +238,18 @@ module bnv_trk_cache
   logic park_full;
   logic [PARK_W-1:0] park_slot;
   logic park_empty;
-  logic [2:0][CLINE_W-1:0] park_cline;
+  logic [2:0][LINE_W-1:0] park_cline;
   logic [2:0] park_fill;
   logic [2:0] park_pred_valid;
   logic [2:0][PARK_W-1:0] park_pred;
   logic ready_valid;
   logic [PARK_W-1:0] ready_slot;
   logic [2:0] ready_use;
-  logic [2:0][CLINE_W-1:0] ready_cline;
+  logic [2:0][LINE_W-1:0] ready_cline;
   logic rp_take;
   logic rp_done;
   logic fill_event;
-  logic [CLINE_W-1:0] fill_cline;
+  logic [LINE_W-1:0] fill_cline;
 
   // Hazards and victims
   logic [2:0] b_use;
@@ -232,9 +260,9 @@ module bnv_trk_cache
   logic [2:0] victim_found_r;
   logic [2:0][WAY_W-1:0] victim_way_r;
   logic [2:0] victim_dirty_r;
-  logic [2:0][CLINE_W-1:0] victim_cline;
-  logic [CACHE_LINES-1:0] no_evict;
-  logic [CACHE_LINES-1:0] no_evict_next;
+  logic [2:0][LINE_W-1:0] victim_cline;
+  logic [LINES-1:0] no_evict;
+  logic [LINES-1:0] no_evict_next;
 
   always_comb begin
     no_evict = busy_lines;
@@ -247,7 +275,9 @@ module bnv_trk_cache
     end
   end
 
-  bnv_trk_hazard u_hazard (
+  bnv_trk_hazard #(
+      .SETS(SETS)
+  ) u_hazard (
       .i_op         (b_op_r),
       .i_hit        (b_hit_r),
       .i_cline      (b_cline_r),
@@ -268,10 +298,10 @@ module bnv_trk_cache
   // decide stage's own operation, whose lines are spared when the next one loads, so the choice
   // still holds in the decide cycle. Fills, releases and write-backs that end in between are seen
   // a cycle late.
-  logic [2:0][SET_W-1:0] next_set;
-  logic [2:0][SET_W-1:0] held_set;
+  logic [2:0][SET_BITS-1:0] next_set;
+  logic [2:0][SET_BITS-1:0] held_set;
   logic [5:0] spare_valid;
-  logic [5:0][CLINE_W-1:0] spare;
+  logic [5:0][LINE_W-1:0] spare;
   logic [2:0] next_found;
   logic [2:0][WAY_W-1:0] next_way;
   logic [2:0] next_dirty;
@@ -281,8 +311,8 @@ module bnv_trk_cache
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
-      next_set[l] = a_cline[l][CLINE_W-1-:SET_W];
-      held_set[l] = b_cline_r[l][CLINE_W-1-:SET_W];
+      next_set[l] = a_cline[l][LINE_W-1-:SET_BITS];
+      held_set[l] = b_cline_r[l][LINE_W-1-:SET_BITS];
       spare_valid[l] = b_valid_r;
       spare_valid[3+l] = b_valid_r;
       spare[l] = b_cline_r[l];
@@ -290,7 +320,9 @@ module bnv_trk_cache
     end
   end
 
-  bnv_trk_victim u_victim_next (
+  bnv_trk_victim #(
+      .SETS(SETS)
+  ) u_victim_next (
       .i_set        (next_set),
       .i_tag_valid  (tag_valid_r),
       .i_tag_dirty  (tag_dirty_r),
@@ -305,7 +337,9 @@ module bnv_trk_cache
       .o_dirty      (next_dirty)
   );
 
-  bnv_trk_victim u_victim_held (
+  bnv_trk_victim #(
+      .SETS(SETS)
+  ) u_victim_held (
       .i_set        (held_set),
       .i_tag_valid  (tag_valid_r),
       .i_tag_dirty  (tag_dirty_r),
@@ -338,7 +372,7 @@ module bnv_trk_cache
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
-      victim_cline[l] = {b_cline_r[l][CLINE_W-1-:SET_W], victim_way_r[l]};
+      victim_cline[l] = {b_cline_r[l][LINE_W-1-:SET_BITS], victim_way_r[l]};
     end
   end
 
@@ -346,7 +380,7 @@ module bnv_trk_cache
   logic [1:0] miss_count;
   logic [2:0] lanes;
   logic [2:0][1:0] lane_level;
-  logic [2:0][CLINE_W-1:0] lane_cline;
+  logic [2:0][LINE_W-1:0] lane_cline;
   logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
 
   always_comb begin
@@ -363,7 +397,7 @@ module bnv_trk_cache
 
   // Zero fills wait here for a bank write port, one line of each level
   logic [2:0] zq_valid_r;
-  logic [2:0][CLINE_W-1:0] zq_cline_r;
+  logic [2:0][LINE_W-1:0] zq_cline_r;
   logic [1:0] zq_level;
   logic zq_take;
 
@@ -378,7 +412,7 @@ module bnv_trk_cache
   logic [2:0] dirty_victims;
   logic wb_want;
   logic wb_grant;
-  logic [CLINE_W-1:0] wb_cline;
+  logic [LINE_W-1:0] wb_cline;
   logic wb_bank_free;
   logic wb_wr_valid;
   logic [DRAM_ADDR_W-1:0] wb_wr_addr;
@@ -408,7 +442,7 @@ module bnv_trk_cache
   logic mq_take;
   logic [MISS_ID_W-1:0] mq_id;
   logic [DRAM_ADDR_W-1:0] mq_addr;
-  logic [CLINE_W-1:0] miss_fill_cline;
+  logic [LINE_W-1:0] miss_fill_cline;
   logic miss_fill_known;
   logic miss_idle;
   logic fill_take;
@@ -467,7 +501,8 @@ module bnv_trk_cache
   end
 
   bnv_trk_park #(
-      .DEPTH(PARK_DEPTH)
+      .DEPTH(PARK_DEPTH),
+      .SETS (SETS)
   ) u_park (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -493,7 +528,10 @@ module bnv_trk_cache
       .i_done_slot      (rp_slot_r)
   );
 
-  bnv_trk_miss u_miss (
+  bnv_trk_miss #(
+      .IDS (MISS_IDS),
+      .SETS(SETS)
+  ) u_miss (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_alloc      ((alloc_go && !alloc_zero) ? lanes : 3'b000),
@@ -514,7 +552,7 @@ module bnv_trk_cache
   // Load the decide stage. The tags change only when the decide stage allocates, so the compare
   // results are corrected for the lines it allocates in the same cycle.
   logic [2:0] load_hit;
-  logic [2:0][CLINE_W-1:0] load_cline;
+  logic [2:0][LINE_W-1:0] load_cline;
   logic top_bit_head;
   logic top_bit_held;
 
@@ -585,7 +623,9 @@ module bnv_trk_cache
   assign fill_event = zq_take || fill_take;
   assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
 
-  bnv_trk_lines u_stages (
+  bnv_trk_lines #(
+      .SETS(SETS)
+  ) u_stages (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
@@ -696,17 +736,17 @@ module bnv_trk_cache
 
   // Tags, fills, parked lines and level 3. A line of a set is only ever allocated and parked by
   // the level that owns the set, so every line takes its tag from that one level.
-  logic [CACHE_LINES-1:0] alloc_line;
-  logic [CACHE_LINES-1:0] park_line;
-  logic [CACHE_LINES-1:0] unpark_line;
+  logic [LINES-1:0] alloc_line;
+  logic [LINES-1:0] park_line;
+  logic [LINES-1:0] unpark_line;
 
   always_comb begin
-    for (int k = 0; k < CACHE_LINES; k++) begin
+    for (int k = 0; k < LINES; k++) begin
       logic [1:0] level;
-      level = line_level(CLINE_W'(k));
-      alloc_line[k] = alloc_go && b_miss[level] && (victim_cline[level] == CLINE_W'(k));
-      park_line[k] = park_push && b_use[level] && (park_cline[level] == CLINE_W'(k));
-      unpark_line[k] = rp_done && rp_use_r[level] && (rp_cline_r[level] == CLINE_W'(k)) &&
+      level = line_level(LINE_W'(k));
+      alloc_line[k] = alloc_go && b_miss[level] && (victim_cline[level] == LINE_W'(k));
+      park_line[k] = park_push && b_use[level] && (park_cline[level] == LINE_W'(k));
+      unpark_line[k] = rp_done && rp_use_r[level] && (rp_cline_r[level] == LINE_W'(k)) &&
           (tail_r[k] == rp_slot_r);
     end
   end
@@ -721,10 +761,10 @@ module bnv_trk_cache
       top_r <= '0;
       zq_valid_r <= '0;
     end else begin
-      for (int k = 0; k < CACHE_LINES; k++) begin
+      for (int k = 0; k < LINES; k++) begin
         // Fills land in the line banks, never in an operation
-        if ((zq_take && (zq_cline_r[zq_level] == CLINE_W'(k))) ||
-            (fill_take && (fill_cline == CLINE_W'(k)))) begin
+        if ((zq_take && (zq_cline_r[zq_level] == LINE_W'(k))) ||
+            (fill_take && (fill_cline == LINE_W'(k)))) begin
           fill_out_r[k] <= 1'b0;
         end
 
@@ -746,23 +786,23 @@ module bnv_trk_cache
         if (alloc_line[k]) begin
           tag_dirty_r[k] <= 1'b0;
         end
-        if (line_written && (line_cline == CLINE_W'(k))) begin
+        if (line_written && (line_cline == LINE_W'(k))) begin
           if (line_through) begin
             tag_dirty_r[k] <= 1'b0;
           end else if (line_dirty) begin
             tag_dirty_r[k] <= 1'b1;
           end
         end
-        if (wb_write_done && (wb_cline == CLINE_W'(k))) begin
+        if (wb_write_done && (wb_cline == LINE_W'(k))) begin
           tag_dirty_r[k] <= 1'b0;
         end
       end
 
-      for (int set = 0; set < CACHE_SETS; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         logic [1:0] level;
-        level = line_level(CLINE_W'(set << WAY_W));
+        level = line_level(LINE_W'(set << WAY_W));
         if (alloc_go && b_miss[level] &&
-            (victim_cline[level][CLINE_W-1-:SET_W] == SET_W'(set))) begin
+            (victim_cline[level][LINE_W-1-:SET_BITS] == SET_BITS'(set))) begin
           victim_ptr_r[set] <= victim_way_r[level] + 1'b1;
         end
       end
@@ -791,9 +831,9 @@ module bnv_trk_cache
 
   // Tag lines and hold tails carry no control state
   always_ff @(posedge clk) begin
-    for (int k = 0; k < CACHE_LINES; k++) begin
+    for (int k = 0; k < LINES; k++) begin
       if (alloc_line[k]) begin
-        tag_line_r[k] <= b_line_r[line_level(CLINE_W'(k))];
+        tag_line_r[k] <= b_line_r[line_level(LINE_W'(k))];
       end
       if (park_line[k]) begin
         tail_r[k] <= park_slot;
@@ -826,7 +866,9 @@ module bnv_trk_cache
 
   assign reload_fill = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
 
-  bnv_trk_flush u_flush (
+  bnv_trk_flush #(
+      .SETS(SETS)
+  ) u_flush (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),

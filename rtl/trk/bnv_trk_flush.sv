@@ -3,7 +3,12 @@
 module bnv_trk_flush
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS     = CACHE_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned LINES    = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W   = SET_BITS + WAY_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,16 +23,16 @@ module bnv_trk_flush
     input logic i_pop,
 
     // Eviction of a dirty victim
-    input logic               i_evict,
-    input logic [CLINE_W-1:0] i_evict_cline,
+    input logic              i_evict,
+    input logic [LINE_W-1:0] i_evict_cline,
 
     // Tags
-    input logic [CACHE_LINES-1:0]                 i_tag_valid,
-    input logic [CACHE_LINES-1:0]                 i_tag_dirty,
-    input logic [CACHE_LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
+    input logic [LINES-1:0]                 i_tag_valid,
+    input logic [LINES-1:0]                 i_tag_dirty,
+    input logic [LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
 
     // Bank read of the line being written back
-    output logic [  CLINE_W-1:0] o_cline,
+    output logic [   LINE_W-1:0] o_cline,
     input  logic                 i_bank_free,
     output logic                 o_read_want,
     output logic                 o_read,
@@ -59,6 +64,11 @@ module bnv_trk_flush
 );
 
 
+  // Level of the lines of a set, by the set ranges of the cache
+  function automatic logic [1:0] line_level(input logic [LINE_W-1:0] cline);
+    return !cline[LINE_W-1] ? 2'd0 : (!cline[LINE_W-2] ? 2'd1 : 2'd2);
+  endfunction
+
   typedef enum logic [1:0] {
     F_IDLE,
     F_SCAN,
@@ -66,7 +76,7 @@ module bnv_trk_flush
   } fw_state_e;
 
   fw_state_e state_r;
-  logic [CLINE_W:0] scan_r;
+  logic [LINE_W:0] scan_r;
   logic [4:0] issue_r;
   logic [4:0] fill_r;
   logic read_r;
@@ -75,10 +85,10 @@ module bnv_trk_flush
 
   // Write-back of one line
   logic scan_hit;
-  logic [CLINE_W-1:0] scan_cline;
+  logic [LINE_W-1:0] scan_cline;
 
-  assign scan_cline = scan_r[CLINE_W-1:0];
-  assign scan_hit = (state_r == F_SCAN) && !scan_r[CLINE_W] && !o_wb_busy &&
+  assign scan_cline = scan_r[LINE_W-1:0];
+  assign scan_hit = (state_r == F_SCAN) && !scan_r[LINE_W] && !o_wb_busy &&
       i_tag_valid[scan_cline] && i_tag_dirty[scan_cline];
   assign o_read_want = o_wb_busy && !read_r && !data_r;
   assign o_read = o_read_want && i_bank_free;
@@ -154,7 +164,7 @@ module bnv_trk_flush
           end
         end
         F_SCAN: begin
-          if (scan_r[CLINE_W] && !o_wb_busy) begin
+          if (scan_r[LINE_W] && !o_wb_busy) begin
             o_scan_done <= 1'b1;
             state_r <= F_IDLE;
           end else if (!o_wb_busy) begin

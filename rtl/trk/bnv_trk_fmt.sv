@@ -3,7 +3,10 @@
 module bnv_trk_fmt
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned NAMESPACES = NUM_NS,
+    localparam int unsigned NS_INDEX_W = (NAMESPACES > 1) ? $clog2(NAMESPACES) : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,11 +17,11 @@ module bnv_trk_fmt
     output logic o_rd_hit,
     output logic [CFG_DATA_W-1:0] o_rd_data,
 
-    // Namespace table, of which only size, base and block format are used
+    // Namespace table, of which only size, base and block format are used, below NAMESPACES
     /* verilator lint_off UNUSEDSIGNAL */
     input ns_info_t i_nsi[NUM_NS],
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_NS-1:0] i_ns_active,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_ns_lock_valid,
     output logic [NS_W-1:0] o_ns_lock_ns,
     input logic i_ns_wr_refused,
@@ -82,7 +85,7 @@ module bnv_trk_fmt
 
   assign start = i_cfg_wr_valid && (i_cfg_wr.addr == A_CTRL) && i_cfg_wr.data[31] && !busy_r;
   assign start_ns_valid = (i_cfg_wr.data[NSID_W-1:0] != '0) &&
-      (i_cfg_wr.data[NSID_W-1:0] <= NSID_W'(NUM_NS));
+      (i_cfg_wr.data[NSID_W-1:0] <= NSID_W'(NAMESPACES));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,6 +124,7 @@ module bnv_trk_fmt
 
   // Job taken at START
   logic [NS_W-1:0] job_ns_r;
+  logic [NS_W-1:0] job_index;
   logic job_ns_valid_r;
   logic job_hint_r;
   logic [63:0] job_slba_r;
@@ -142,6 +146,9 @@ module bnv_trk_fmt
   logic [PENDING_W-1:0] pending_r;
   logic [31:0] piece_len;
   logic ins_take;
+
+  // Read the namespace table below NAMESPACES only, which a valid NSID never leaves
+  assign job_index = NS_W'(job_ns_r[NS_INDEX_W-1:0]);
 
   assign piece_len = (remain_r[NSZE_W-1:PIECE_SHIFT] != '0) ? 32'(1) << PIECE_SHIFT :
       32'(remain_r[PIECE_SHIFT-1:0]);
@@ -197,11 +204,11 @@ module bnv_trk_fmt
 
         // Take the namespace entry, locked from here to the end
         S_LOOKUP: begin
-          ns_ok_r <= ns_ok_r && i_ns_active[job_ns_r];
-          ns_nsze_r <= i_nsi[job_ns_r].nsze;
-          ns_base_r <= i_nsi[job_ns_r].base;
-          ns_lbads4k_r <= i_nsi[job_ns_r].lbads4k;
-          ns_meta8_r <= i_nsi[job_ns_r].meta8;
+          ns_ok_r <= ns_ok_r && i_ns_active[job_index];
+          ns_nsze_r <= i_nsi[job_index].nsze;
+          ns_base_r <= i_nsi[job_index].base;
+          ns_lbads4k_r <= i_nsi[job_index].lbads4k;
+          ns_meta8_r <= i_nsi[job_index].meta8;
           state_r <= S_CHECK;
         end
 
@@ -339,6 +346,9 @@ module bnv_trk_fmt
   assert property (@(posedge clk) disable iff (!rst_n) i_ns_wr_refused |-> o_ns_lock_valid);
   a_lock_only_busy :
   assert property (@(posedge clk) disable iff (!rst_n) o_ns_lock_valid |-> busy_r);
+  a_ns_below_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_ns_valid_r |-> (32'(job_ns_r) < NAMESPACES));
   a_piece_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len_r != '0);
 `endif

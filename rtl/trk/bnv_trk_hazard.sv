@@ -3,21 +3,26 @@
 module bnv_trk_hazard
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS     = CACHE_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned LINES    = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W   = SET_BITS + WAY_W
+) (
     // Operation at the decide stage and its compare results
     // Only the kind and level fields decide which lines are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input cop_t                    i_op,
+    input cop_t                   i_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [2:0]              i_hit,
-    input logic [2:0][CLINE_W-1:0] i_cline,
-    input logic                    i_top_bit,
-    input logic                    i_top_busy,
+    input logic [2:0]             i_hit,
+    input logic [2:0][LINE_W-1:0] i_cline,
+    input logic                   i_top_bit,
+    input logic                   i_top_busy,
 
     // Line state
-    input logic [CACHE_LINES-1:0] i_fill_out,
-    input logic [CACHE_LINES-1:0] i_held,
-    input logic [            2:0] i_write_match,
+    input logic [LINES-1:0] i_fill_out,
+    input logic [LINES-1:0] i_held,
+    input logic [      2:0] i_write_match,
 
     // Lines of the operation
     output logic [2:0] o_use,

@@ -3,38 +3,43 @@
 module bnv_trk_lines
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS     = CACHE_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned LINES    = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W   = SET_BITS + WAY_W
+) (
     input logic clk,
     input logic rst_n,
 
     input logic [DRAM_ADDR_W-1:0] i_base,
 
     // Operation into the read stage
-    input  logic                    i_op_valid,
-    output logic                    o_op_ready,
-    input  cop_t                    i_op,
-    input  logic [2:0]              i_op_use,
-    input  logic [2:0][CLINE_W-1:0] i_op_cline,
+    input  logic                   i_op_valid,
+    output logic                   o_op_ready,
+    input  cop_t                   i_op,
+    input  logic [2:0]             i_op_use,
+    input  logic [2:0][LINE_W-1:0] i_op_cline,
 
     // Lines and level 3 lines that operations in flight use or write
-    output logic [CACHE_LINES-1:0] o_busy_lines,
-    output logic [CACHE_LINES-1:0] o_busy_next,
-    output logic [   L3_LINES-1:0] o_busy_top,
-    output logic [CACHE_LINES-1:0] o_write_lines,
-    output logic                   o_empty,
+    output logic [   LINES-1:0] o_busy_lines,
+    output logic [   LINES-1:0] o_busy_next,
+    output logic [L3_LINES-1:0] o_busy_top,
+    output logic [   LINES-1:0] o_write_lines,
+    output logic                o_empty,
 
     // Lines written in flight that the decide stage uses, matched a cycle ahead
-    input  logic                    i_load,
-    input  logic [2:0]              i_load_alloc,
-    input  logic [2:0][CLINE_W-1:0] i_head_cline,
-    input  logic [2:0][CLINE_W-1:0] i_alloc_cline,
-    input  logic [2:0][CLINE_W-1:0] i_held_cline,
-    output logic [2:0]              o_write_match,
+    input  logic                   i_load,
+    input  logic [2:0]             i_load_alloc,
+    input  logic [2:0][LINE_W-1:0] i_head_cline,
+    input  logic [2:0][LINE_W-1:0] i_alloc_cline,
+    input  logic [2:0][LINE_W-1:0] i_held_cline,
+    output logic [2:0]             o_write_match,
 
     // Lines written in flight that the replayed operation uses
-    input  logic [2:0]              i_rp_use,
-    input  logic [2:0][CLINE_W-1:0] i_rp_cline,
-    output logic                    o_rp_write,
+    input  logic [2:0]             i_rp_use,
+    input  logic [2:0][LINE_W-1:0] i_rp_cline,
+    output logic                   o_rp_write,
 
     // Level 3, written in pipeline order at the update stage
     input  logic [ L3_LINES-1:0][LINE_BITS-1:0] i_top,
@@ -43,19 +48,19 @@ module bnv_trk_lines
     output logic [LINE_BITS-1:0]                o_top_data,
 
     // Line written by the write stage, for its dirty flag
-    output logic               o_line_written,
-    output logic [CLINE_W-1:0] o_line_cline,
-    output logic               o_line_through,
-    output logic               o_line_dirty,
+    output logic              o_line_written,
+    output logic [LINE_W-1:0] o_line_cline,
+    output logic              o_line_through,
+    output logic              o_line_dirty,
 
     // Fills and zero fills
     input  logic                 i_fill_valid,
     output logic                 o_fill_ready,
-    input  logic [  CLINE_W-1:0] i_fill_cline,
+    input  logic [   LINE_W-1:0] i_fill_cline,
     input  logic [LINE_BITS-1:0] i_fill_data,
 
     // Write-back reads and DRAM writes
-    input  logic [    CLINE_W-1:0] i_wb_cline,
+    input  logic [     LINE_W-1:0] i_wb_cline,
     output logic                   o_wb_bank_free,
     input  logic                   i_wb_want,
     input  logic                   i_wb_read,
@@ -66,9 +71,9 @@ module bnv_trk_lines
     output logic                   o_wr_free,
 
     // Lines read in this cycle
-    output logic                    o_read,
-    output logic [2:0]              o_read_use,
-    output logic [2:0][CLINE_W-1:0] o_read_cline,
+    output logic                   o_read,
+    output logic [2:0]             o_read_use,
+    output logic [2:0][LINE_W-1:0] o_read_cline,
 
     // Lookup answers
     output logic     o_lrsp_valid,
@@ -93,18 +98,18 @@ module bnv_trk_lines
 
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = 2;
-  localparam int unsigned BANK_DEPTH = CACHE_LINES / BANKS;
-  localparam int unsigned BANK_ADDR_W = CLINE_W - BANK_W;
+  localparam int unsigned BANK_DEPTH = LINES / BANKS;
+  localparam int unsigned BANK_ADDR_W = LINE_W - BANK_W;
 
   // Helpers read only some fields of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Cache line number {set, way}, and the bank that holds it
-  function automatic logic [BANK_W-1:0] bank_of(input logic [CLINE_W-1:0] cline);
-    return cline[CLINE_W-1-:BANK_W];
+  function automatic logic [BANK_W-1:0] bank_of(input logic [LINE_W-1:0] cline);
+    return cline[LINE_W-1-:BANK_W];
   endfunction
 
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr(input logic [CLINE_W-1:0] cline);
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr(input logic [LINE_W-1:0] cline);
     return cline[BANK_ADDR_W-1:0];
   endfunction
 
@@ -144,23 +149,23 @@ module bnv_trk_lines
   logic next_valid_r;
   cop_t next_op_r;
   logic [2:0] next_use_r;
-  logic [2:0][CLINE_W-1:0] next_cline_r;
+  logic [2:0][LINE_W-1:0] next_cline_r;
 
   logic r_valid_r;
   cop_t r_op_r;
   logic [2:0] r_use_r;
-  logic [2:0][CLINE_W-1:0] r_cline_r;
+  logic [2:0][LINE_W-1:0] r_cline_r;
 
   logic u_valid_r;
   logic u_first_r;
   cop_t u_op_r;
   logic [2:0] u_use_r;
-  logic [2:0][CLINE_W-1:0] u_cline_r;
+  logic [2:0][LINE_W-1:0] u_cline_r;
   logic [2:0][LINE_BITS-1:0] u_line_r;
 
   logic w_valid_r;
   cop_t w_op_r;
-  logic [2:0][CLINE_W-1:0] w_cline_r;
+  logic [2:0][LINE_W-1:0] w_cline_r;
   logic [2:0][LINE_BITS-1:0] w_line_r;
   logic [2:0] w_ram_r;
   logic [2:0] w_dram_r;
@@ -400,7 +405,9 @@ module bnv_trk_lines
 
   assign r_load = !r_valid_r || r_issue;
 
-  bnv_trk_ahead u_ahead (
+  bnv_trk_ahead #(
+      .SETS(SETS)
+  ) u_ahead (
       .clk          (clk),
       .i_op_cline   (i_op_cline),
       .i_next_cline (next_cline_r),

@@ -3,61 +3,65 @@
 module bnv_trk_miss
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned IDS    = CACHE_MISS_IDS,
+    parameter  int unsigned SETS   = CACHE_SETS,
+    localparam int unsigned ID_W   = $clog2(IDS),
+    localparam int unsigned LINE_W = $clog2(SETS) + WAY_W
+) (
     input logic clk,
     input logic rst_n,
 
     // Missing lines of one operation, packed from lane 0
     input  logic [2:0]                  i_alloc,
-    input  logic [2:0][    CLINE_W-1:0] i_alloc_cline,
+    input  logic [2:0][     LINE_W-1:0] i_alloc_cline,
     input  logic [2:0][DRAM_ADDR_W-1:0] i_alloc_addr,
     output logic [2:0]                  o_room,
 
     // Line reads toward DRAM
     output logic                   o_rd_valid,
     input  logic                   i_rd_take,
-    output logic [  MISS_ID_W-1:0] o_rd_id,
+    output logic [       ID_W-1:0] o_rd_id,
     output logic [DRAM_ADDR_W-1:0] o_rd_addr,
 
     // Fills
-    input  logic [MISS_ID_W-1:0] i_fill_id,
-    output logic [  CLINE_W-1:0] o_fill_cline,
+    input  logic [DRAM_ID_W-1:0] i_fill_id,
+    output logic [   LINE_W-1:0] o_fill_cline,
     output logic                 o_fill_known,
     input  logic                 i_fill_done,
 
     output logic o_idle
 );
 
-  localparam int unsigned COUNT_W = MISS_ID_W + 1;
+  localparam int unsigned COUNT_W = ID_W + 1;
   localparam int unsigned RQ_DEPTH = 8;
   localparam int unsigned RQ_PTR_W = 3;
   localparam int unsigned RQ_COUNT_W = 4;
 
-  function automatic logic [MISS_ID_W-1:0] wrap(input logic [MISS_ID_W:0] index);
-    return (index >= (MISS_ID_W + 1)'(MISS_IDS)) ? MISS_ID_W'(index - (MISS_ID_W + 1)'(MISS_IDS)) :
-        MISS_ID_W'(index);
+  function automatic logic [ID_W-1:0] wrap(input logic [ID_W:0] index);
+    return (index >= (ID_W + 1)'(IDS)) ? ID_W'(index - (ID_W + 1)'(IDS)) : ID_W'(index);
   endfunction
 
   // Free identifiers as a ring, taken from the head and returned at the tail
-  logic [MISS_IDS-1:0][MISS_ID_W-1:0] free_r;
-  logic [MISS_ID_W-1:0] head_r;
+  logic [IDS-1:0][ID_W-1:0] free_r;
+  logic [ID_W-1:0] head_r;
   logic [COUNT_W-1:0] free_count_r;
-  logic [MISS_IDS-1:0] busy_r;
-  logic [MISS_IDS-1:0][CLINE_W-1:0] cline_r;
-  logic [2:0][MISS_ID_W-1:0] lane_id;
+  logic [IDS-1:0] busy_r;
+  logic [IDS-1:0][LINE_W-1:0] cline_r;
+  logic [2:0][ID_W-1:0] lane_id;
   logic [1:0] taken;
-  logic [MISS_ID_W-1:0] tail;
+  logic [ID_W-1:0] tail;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      lane_id[k] = free_r[wrap({1'b0, head_r}+(MISS_ID_W+1)'(k))];
+      lane_id[k] = free_r[wrap({1'b0, head_r}+(ID_W+1)'(k))];
     end
     taken = 2'(i_alloc[0]) + 2'(i_alloc[1]) + 2'(i_alloc[2]);
-    tail  = wrap({1'b0, head_r} + (MISS_ID_W + 1)'(free_count_r));
+    tail  = wrap({1'b0, head_r} + (ID_W + 1)'(free_count_r));
   end
 
   // Read queue, filled in level order
-  logic [RQ_DEPTH-1:0][MISS_ID_W-1:0] rq_id_r;
+  logic [RQ_DEPTH-1:0][ID_W-1:0] rq_id_r;
   logic [RQ_DEPTH-1:0][DRAM_ADDR_W-1:0] rq_addr_r;
   logic [RQ_PTR_W-1:0] rq_wr_r;
   logic [RQ_PTR_W-1:0] rq_rd_r;
@@ -73,45 +77,45 @@ module bnv_trk_miss
   assign o_rd_id = rq_id_r[rq_rd_r];
   assign o_rd_addr = rq_addr_r[rq_rd_r];
   // Identifiers from 48 up belong to RELOAD
-  logic [MISS_ID_W-1:0] fill_index;
+  logic [ID_W-1:0] fill_index;
 
-  assign fill_index = (i_fill_id < MISS_ID_W'(MISS_IDS)) ? i_fill_id : '0;
+  assign fill_index = (i_fill_id < DRAM_ID_W'(IDS)) ? ID_W'(i_fill_id) : '0;
   assign o_fill_cline = cline_r[fill_index];
-  assign o_fill_known = (i_fill_id < MISS_ID_W'(MISS_IDS)) && busy_r[fill_index];
-  assign o_idle = (free_count_r == COUNT_W'(MISS_IDS)) && (rq_count_r == '0);
+  assign o_fill_known = (i_fill_id < DRAM_ID_W'(IDS)) && busy_r[fill_index];
+  assign o_idle = (free_count_r == COUNT_W'(IDS)) && (rq_count_r == '0);
 
   // Identifier ring
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < MISS_IDS; i++) begin
-        free_r[i] <= MISS_ID_W'(i);
+      for (int i = 0; i < IDS; i++) begin
+        free_r[i] <= ID_W'(i);
       end
       head_r <= '0;
-      free_count_r <= COUNT_W'(MISS_IDS);
+      free_count_r <= COUNT_W'(IDS);
       busy_r <= '0;
     end else begin
-      for (int i = 0; i < MISS_IDS; i++) begin
-        if (i_fill_done && (tail == MISS_ID_W'(i))) begin
+      for (int i = 0; i < IDS; i++) begin
+        if (i_fill_done && (tail == ID_W'(i))) begin
           free_r[i] <= fill_index;
         end
-        if (i_fill_done && (fill_index == MISS_ID_W'(i))) begin
+        if (i_fill_done && (fill_index == ID_W'(i))) begin
           busy_r[i] <= 1'b0;
         end
         for (int k = 0; k < 3; k++) begin
-          if (i_alloc[k] && (lane_id[k] == MISS_ID_W'(i))) begin
+          if (i_alloc[k] && (lane_id[k] == ID_W'(i))) begin
             busy_r[i] <= 1'b1;
           end
         end
       end
-      head_r <= wrap({1'b0, head_r} + (MISS_ID_W + 1)'(taken));
+      head_r <= wrap({1'b0, head_r} + (ID_W + 1)'(taken));
       free_count_r <= free_count_r - COUNT_W'(taken) + COUNT_W'(i_fill_done);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < MISS_IDS; i++) begin
+    for (int i = 0; i < IDS; i++) begin
       for (int k = 0; k < 3; k++) begin
-        if (i_alloc[k] && (lane_id[k] == MISS_ID_W'(i))) begin
+        if (i_alloc[k] && (lane_id[k] == ID_W'(i))) begin
           cline_r[i] <= i_alloc_cline[k];
         end
       end
@@ -153,7 +157,7 @@ module bnv_trk_miss
   assert property (@(posedge clk) disable iff (!rst_n) i_fill_done |-> o_fill_known);
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (free_count_r <= COUNT_W'(MISS_IDS)) && (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH)));
+                   (free_count_r <= COUNT_W'(IDS)) && (rq_count_r <= RQ_COUNT_W'(RQ_DEPTH)));
 `endif
 
 endmodule

@@ -4,35 +4,37 @@ module bnv_trk_park
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 48,
-    localparam int unsigned PTR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = CACHE_PARK_DEPTH,
+    parameter  int unsigned SETS   = CACHE_SETS,
+    localparam int unsigned PTR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LINE_W = $clog2(SETS) + WAY_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // Park an operation behind its lines
-    input  logic                          i_park,
-    input  cop_t                          i_park_op,
-    input  logic [      2:0]              i_park_use,
-    input  logic [      2:0][CLINE_W-1:0] i_park_cline,
-    input  logic [      2:0]              i_park_fill,
-    input  logic [      2:0]              i_park_pred_valid,
-    input  logic [      2:0][  PTR_W-1:0] i_park_pred,
-    output logic                          o_full,
-    output logic [PTR_W-1:0]              o_free_slot,
-    output logic                          o_empty,
+    input  logic                         i_park,
+    input  cop_t                         i_park_op,
+    input  logic [      2:0]             i_park_use,
+    input  logic [      2:0][LINE_W-1:0] i_park_cline,
+    input  logic [      2:0]             i_park_fill,
+    input  logic [      2:0]             i_park_pred_valid,
+    input  logic [      2:0][ PTR_W-1:0] i_park_pred,
+    output logic                         o_full,
+    output logic [PTR_W-1:0]             o_free_slot,
+    output logic                         o_empty,
 
     // Line fills
-    input logic               i_fill,
-    input logic [CLINE_W-1:0] i_fill_cline,
+    input logic              i_fill,
+    input logic [LINE_W-1:0] i_fill_cline,
 
     // Pick a ready operation for replay
-    output logic                          o_ready,
-    output logic [PTR_W-1:0]              o_ready_slot,
-    output logic [      2:0]              o_ready_use,
-    output logic [      2:0][CLINE_W-1:0] o_ready_cline,
-    input  logic                          i_take,
-    output cop_t                          o_take_op,
+    output logic                         o_ready,
+    output logic [PTR_W-1:0]             o_ready_slot,
+    output logic [      2:0]             o_ready_use,
+    output logic [      2:0][LINE_W-1:0] o_ready_cline,
+    input  logic                         i_take,
+    output cop_t                         o_take_op,
 
     // Replay leaves for the line read
     input logic             i_done,
@@ -43,7 +45,7 @@ module bnv_trk_park
   logic [DEPTH-1:0] valid_r;
   logic [DEPTH-1:0] taken_r;
   logic [DEPTH-1:0][2:0] use_r;
-  logic [DEPTH-1:0][2:0][CLINE_W-1:0] cline_r;
+  logic [DEPTH-1:0][2:0][LINE_W-1:0] cline_r;
   logic [DEPTH-1:0][2:0] fill_wait_r;
   logic [DEPTH-1:0][2:0] pred_valid_r;
   logic [DEPTH-1:0][2:0][PTR_W-1:0] pred_r;

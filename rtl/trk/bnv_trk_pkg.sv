@@ -24,19 +24,16 @@ package bnv_trk_pkg;
   localparam logic [DRAM_ADDR_W-1:0] L2_OFFSET = 40'h00_0010_0000;
   localparam logic [DRAM_ADDR_W-1:0] L3_OFFSET = 40'h00_0000_0000;
 
-  // Cache geometry
+  // Cache geometry, of which the set count is the default of the cache parameter SETS
   localparam int unsigned CACHE_WAYS = 4;
   localparam int unsigned CACHE_SETS = 64;
-  localparam int unsigned SET_W = 6;
   localparam int unsigned WAY_W = 2;
-  localparam int unsigned CACHE_LINES = CACHE_WAYS * CACHE_SETS;
-  localparam int unsigned CLINE_W = SET_W + WAY_W;
 
-  // Parked operations and line reads in flight
-  localparam int unsigned PARK_DEPTH = 48;
-  localparam int unsigned PARK_W = 6;
-  localparam int unsigned MISS_IDS = 48;
-  localparam int unsigned MISS_ID_W = 6;
+  // Parked operations, line reads in flight and the operations waiting for the compare stage,
+  // all defaults of cache parameters
+  localparam int unsigned CACHE_PARK_DEPTH = 48;
+  localparam int unsigned CACHE_MISS_IDS = 48;
+  localparam int unsigned CACHE_WAIT_DEPTH = 28;
   localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd48;
 
   // Pipeline operations
@@ -141,24 +138,6 @@ package bnv_trk_pkg;
 
   // Helpers read only some fields of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
-
-  // Level 0 takes sets 0 to 31, level 1 sets 32 to 47 and level 2 sets 48 to 63, so the three
-  // lines of one path always sit in different banks and are read in the same cycle. Line bit 0
-  // picks the level 0 bank, so that the fill of one line and the read of its neighbour do not
-  // meet on one bank port.
-  function automatic logic [SET_W-1:0] set_of(input logic [1:0] level,
-                                              input logic [LINE_IDX_W-1:0] line);
-    case (level)
-      2'd0: return {1'b0, line[0], line[4:1]};
-      2'd1: return {2'b10, line[3:0]};
-      default: return {2'b11, line[3:0]};
-    endcase
-  endfunction
-
-  // Level of the lines of a set, by the set ranges above
-  function automatic logic [1:0] line_level(input logic [CLINE_W-1:0] cline);
-    return !cline[CLINE_W-1] ? 2'd0 : (!cline[CLINE_W-2] ? 2'd1 : 2'd2);
-  endfunction
 
   function automatic logic [LINE_IDX_W-1:0] path_line(input logic [GLBA_W-1:0] glba,
                                                       input logic [1:0] level);

@@ -49,6 +49,11 @@ module bnv_trk_table
     output logic                           o_probe_valid
 );
 
+  // Reject a size that the walker's four-entry scan cannot cover
+  if ((ENTRIES < 4) || ((ENTRIES & (ENTRIES - 1)) != 0)) begin : g_entries_size
+    $error("ENTRIES must be a power of two of at least 4");
+  end
+
   localparam int unsigned GROUPS = (ENTRIES >= 64) ? 16 : 1;
   localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
   localparam int unsigned INDEX_W = $clog2(GROUP_SIZE);

@@ -3,21 +3,26 @@
 module bnv_trk_victim
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter  int unsigned SETS     = CACHE_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned LINES    = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W   = SET_BITS + WAY_W
+) (
     // Set of each level
-    input logic [2:0][SET_W-1:0] i_set,
+    input logic [2:0][SET_BITS-1:0] i_set,
 
     // Tags
-    input logic [CACHE_LINES-1:0]            i_tag_valid,
-    input logic [CACHE_LINES-1:0]            i_tag_dirty,
-    input logic [ CACHE_SETS-1:0][WAY_W-1:0] i_victim_ptr,
+    input logic [LINES-1:0]            i_tag_valid,
+    input logic [LINES-1:0]            i_tag_dirty,
+    input logic [ SETS-1:0][WAY_W-1:0] i_victim_ptr,
 
     // Lines that must not be evicted, and up to six more lines to leave alone
-    input logic [CACHE_LINES-1:0]              i_fill_out,
-    input logic [CACHE_LINES-1:0]              i_held,
-    input logic [CACHE_LINES-1:0]              i_no_evict,
-    input logic [            5:0]              i_spare_valid,
-    input logic [            5:0][CLINE_W-1:0] i_spare,
+    input logic [LINES-1:0]             i_fill_out,
+    input logic [LINES-1:0]             i_held,
+    input logic [LINES-1:0]             i_no_evict,
+    input logic [      5:0]             i_spare_valid,
+    input logic [      5:0][LINE_W-1:0] i_spare,
 
     // Victim way of each level
     output logic [2:0]            o_found,
@@ -34,7 +39,7 @@ module bnv_trk_victim
       logic [WAY_W-1:0] ptr;
       ptr = i_victim_ptr[i_set[l]];
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        logic [CLINE_W-1:0] idx;
+        logic [LINE_W-1:0] idx;
         logic spared;
         idx = {i_set[l], WAY_W'(w)};
         spared = 1'b0;
