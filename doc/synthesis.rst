@@ -1616,6 +1616,11 @@ structure that the parameters size. ``bnv_trk_lines`` alone is past 40,000
 cells, so no choice of these parameters brings the unit under the limit,
 and the layout flow stops the tracker after synthesis.
 
+The same synthesis step at full size (``BNV_LAYOUT_SIZE=0``) gives 615,452
+cells against the 615,624 of the Results table. The cache, its line stages
+and park, the format engine and the table group come out cell for cell the
+same, and the DSM engine, the pipeline and the table differ by under 2 %.
+
 The run at the layout size took 23.8 minutes of wall time (9.4 minutes of
 CPU time) at a load of 16 to 25 from other jobs on the machine. The netlist
 has an area of 31,403 um\ :sup:`2`, of which 6,070 are the four

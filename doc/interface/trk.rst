@@ -919,6 +919,18 @@ for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
 compare and decide stages and were not run since.
 
+``TRK_PARAMS`` builds the tracker at other sizes, in a build directory of
+its own, from ``NAME=VALUE`` pairs of the size parameters (``TRK_PARAMS="NAMESPACES=4
+ENTRIES=8 SETS=16 PARK_DEPTH=8 MISS_IDS=8 WAIT_DEPTH=4"`` for the layout
+size). At that size ``LookupMarkTest``, ``DsmWorkedExamplesTest``,
+``DsmFailuresTest``, ``RandomMixTest``, ``HardResetTest``,
+``FormatHardResetTest``, ``ResetMidTrafficTest``, ``RacesTest`` and
+``LineOrderTest`` pass. ``Dsm256MaxTest``, ``FullTableWriteTest``,
+``OverlapOneFreeTest`` and ``FirmwareFlushTest`` fail, because they expect
+the 256 entries of the default table (a table of 256 entries in use, or the
+800-cycle bound of a 256-range deallocate). The other tests were not run at
+that size.
+
 .. list-table:: Measured results
    :header-rows: 1
 

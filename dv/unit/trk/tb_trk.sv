@@ -2,7 +2,14 @@
 
 module tb_trk
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned NAMESPACES = NUM_NS,
+    parameter int unsigned ENTRIES    = PT_ENTRIES,
+    parameter int unsigned SETS       = bnv_trk_pkg::CACHE_SETS,
+    parameter int unsigned PARK_DEPTH = bnv_trk_pkg::CACHE_PARK_DEPTH,
+    parameter int unsigned MISS_IDS   = bnv_trk_pkg::CACHE_MISS_IDS,
+    parameter int unsigned WAIT_DEPTH = bnv_trk_pkg::CACHE_WAIT_DEPTH
+) (
     input logic clk,
     input logic rst_n,
     input ctrl_t i_ctrl,
@@ -105,7 +112,14 @@ module tb_trk
   assign o_cfg_rd_valid = trk_rd_valid || ns_rd_valid;
   assign o_cfg_rd_data  = trk_rd_data | ns_rd_data;
 
-  bnv_alloc_tracker u_dut (
+  bnv_alloc_tracker #(
+      .NAMESPACES(NAMESPACES),
+      .ENTRIES   (ENTRIES),
+      .SETS      (SETS),
+      .PARK_DEPTH(PARK_DEPTH),
+      .MISS_IDS  (MISS_IDS),
+      .WAIT_DEPTH(WAIT_DEPTH)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .i_ctrl(i_ctrl),

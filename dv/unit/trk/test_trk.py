@@ -1429,7 +1429,10 @@ def test_trk():
     here = Path(__file__).resolve().parent
     # A mutant run points these at a patched copy of the sources
     rtl_root = Path(os.environ.get("BNV_RTL_ROOT", root)).resolve()
-    build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / "trk").resolve()
+    # TRK_PARAMS (NAME=VALUE pairs) builds the tracker at other sizes, in its own folder
+    params = dict(item.split("=") for item in os.environ.get("TRK_PARAMS", "").split())
+    name = "trk" + "".join(f"_{key.lower()}{value}" for key, value in sorted(params.items()))
+    build = (Path(os.environ.get("BNV_BUILD_ROOT", root / "build")) / name).resolve()
     files = [rtl_root / "rtl/pkg/bnv_pkg.sv", rtl_root / "rtl/common/bnv_fifo.sv",
              rtl_root / "rtl/common/bnv_ram_sp_model.sv", rtl_root / "rtl/common/bnv_ram_sp.sv",
              rtl_root / "rtl/common/bnv_ram_1r1w.sv", rtl_root / "rtl/cmd/bnv_ns_table.sv"]
@@ -1440,6 +1443,7 @@ def test_trk():
     # whenever the bench drove an input. tb_trk.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=files, hdl_toplevel="tb_trk", build_dir=build, always=True,
+                 parameters=params,
                  build_args=["--assert", "-Wno-fatal", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDPARAM",
                              "-j", "2", "-O2", "--no-public-flat-rw"],
                  waves=False)
