@@ -44,6 +44,14 @@ Failing tests and missed targets
        from the DRAM read slice reaches a line bank's address by 61.3 ps.
        Every other unit meets setup at WC, and in the linked top every
        failing endpoint is inside the tracker.
+   * - Allocation tracker at the layout size
+     - Misses the 40,000-cell limit of the unit-by-unit layout. The layout
+       flow's synthesis at the sizes of ``syn/sizes.mk`` gives 206,081
+       cells, because level 3 of the bitmap (4,096 bits in flops), the
+       256-bit update stages (``bnv_trk_lines``, 49,770 cells alone), the
+       DRAM master, the DSM engine and the registers follow no size
+       parameter (``doc/synthesis.rst``, Layout sizes). The layout flow
+       therefore stops the tracker after synthesis.
 
 Not built yet
 -------------
