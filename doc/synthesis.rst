@@ -201,10 +201,16 @@ must be ordered with read-before-write behaviour. The macro simulation models
 in ``syn/models/`` behave as listed, and ``syn/macros.f`` adds them to a build
 compiled with ``+define+BNV_ASAP7_MACROS``. ``make synth`` first runs
 ``syn/check/bnv_ram_check.sv`` in Verilator, which drives random reads, writes
-and collisions into fifteen wrapper shapes (single tile, many tiles, spare
+and collisions into seventeen wrapper shapes (single tile, many tiles, spare
 rows in flops, spare tile, flops only, the smallest macro array, one shallow
-two-port tile, and one or two shallow single-port tiles) and compares every
-read with a reference array.
+two-port tile, two small two-port arrays forced onto a macro, and one or two
+shallow single-port tiles) and compares every read with a reference array.
+
+``bnv_ram_1r1w`` takes ``FORCE_MACRO``, which puts an array of fewer than
+4,096 bits on a macro too. The scheduler sets it on every RAM that is a
+macro at full size, so that its build at the layout sizes keeps the same
+macros (each of them one ``fakeregfile_64x64`` column, with rows left
+unused) instead of turning about 13,500 bits into flops.
 
 The mapping choices below were made on area, from the macro views (area of
 one ``fakeram7_256x256`` 2,793 um\ :sup:`2`, ``fakeram7_64x256``
@@ -1561,6 +1567,49 @@ extracted parasitics into OpenROAD and writes ``check.txt``, and
 Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
+
+Layout sizes
+~~~~~~~~~~~~
+
+A unit past 40,000 cells is laid out with the reduced sizes of
+``syn/sizes.mk``, which the layout flow passes to it as top parameters
+(``BNV_LAYOUT_SIZE=1``). The cells at the layout size are those of the flow's
+synthesis step, run alone on one core with ``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit> BNV_LAYOUT_SIZE=1
+NUM_CORES=1 WORK_HOME=$PWD/build/pnr/<unit> synth``, and they include the
+kept submodules and macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells at full size
+     - Cells at the layout size
+     - What scales
+   * - ``bnv_be_sched``
+     - ``QUEUES`` 9, ``SLOTS`` 16, ``CONTEXTS`` 32, ``PI_EN`` 0
+     - 187,811
+     - 39,967 (8,173 um\ :sup:`2` with 12 ``fakeregfile_64x64``)
+     - Per-slot state, picks and statuses, the per-slot RAMs, the lookahead
+       ring (one entry per slot), per-context flags, the Abort tag match and
+       the context RAMs, per-SQ epochs and statuses
+
+The scheduler is laid out without its protection engine, whose two sides
+``bnv_pi_rd`` and ``bnv_pi_wr`` are laid out as units of their own. With
+the engine the same synthesis gives 61,462 cells, because its two sides
+come to about 23,300 cells at any size. The read and write data paths
+(their beat FIFOs, the fill mux and the Compare engine) do not scale either.
+The 39,967 cells are only 33 below the flow's limit of 40,000, so a change
+that adds logic to the scheduler must be checked at this size again.
+Without the engine the parts are the read path 8,384,
+the write path 6,277, ``bnv_sched_rsp`` 6,950 with ``bnv_sched_slot_status``
+5,088 below it, ``bnv_sched_ctl`` 4,995 with ``bnv_sched_cam`` 1,971 and
+``bnv_sched_count`` 1,909 below it, the lookahead 3,628 and the tracker port
+547. Every RAM that is a macro at full size stays on a macro
+(``FORCE_MACRO``, see `Memory macros`_). The run took 5.7 minutes at a load
+of 21.6 to 25.4, with the layout-size run with the engine (5.8 minutes) just
+before it.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -34,8 +34,10 @@ BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS)
 
 BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
 
+# The scheduler is laid out without its protection engine, whose two sides are
+# laid out on their own, because they alone come to 23,000 cells
 BNV_LAYOUT_PARAMS_bnv_be_sched := QUEUES $(LAYOUT_QUEUES) SLOTS $(LAYOUT_SLOTS) \
-  CONTEXTS $(LAYOUT_SCHED_CONTEXTS)
+  CONTEXTS $(LAYOUT_SCHED_CONTEXTS) PI_EN 0
 
 BNV_LAYOUT_PARAMS_bnv_alloc_tracker := NAMESPACES $(LAYOUT_NAMESPACES) \
   ENTRIES $(LAYOUT_TRK_ENTRIES) SETS $(LAYOUT_TRK_SETS)

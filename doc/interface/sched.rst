@@ -519,10 +519,44 @@ Limits
    * - Item
      - Value
    * - Command contexts
-     - 256
+     - ``CONTEXTS``, 256 by default
    * - Units looked up ahead of a slot
-     - 128
+     - ``SLOTS``, 128 by default
    * - Units bound per cycle
      - 1, held back one cycle by a slot release
    * - Beats per cycle on every data path
      - 1
+
+Size parameters
+---------------
+
+The unit's sizes are parameters whose defaults are the full sizes. The
+reduced values are used for the unit-by-unit layout, and every port keeps
+its full width at any size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - What follows it
+   * - ``QUEUES``
+     - ``NUM_QUEUES`` (129)
+     - SQ deletion epochs, statuses and armed flags
+   * - ``SLOTS``
+     - ``NUM_SLOTS`` (128)
+     - Slot state and picks, slot status, slot tag RAM, the unit context
+       RAMs of both data paths and the tracker port, and the lookahead ring
+       with its lookup masks
+   * - ``CONTEXTS``
+     - ``CTX_NUM`` (256)
+     - Context flags, Abort tag match, Dataset Management RAM, the three
+       count RAMs and the end FIFO
+
+``SLOTS`` and ``CONTEXTS`` must be powers of two from 2 up to their
+defaults, and ``QUEUES`` must be from 1 up to its default. Any other value
+stops elaboration with an error. At a reduced size the unit ignores the
+index bits at and above the size on its inputs (slot, SQID and lookup unit
+number), and concurrent assertions check that every such index stays below
+the size. The ``o_kept`` bits at and above ``SLOTS`` are zero. A
+``SLOT_RELEASE`` write uses only the low bits of its slot number.

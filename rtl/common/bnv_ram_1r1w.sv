@@ -1,9 +1,13 @@
 // Two-port RAM wrapper, one read and one write port
 
 module bnv_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 64,
+    // Read by the macro build only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          FORCE_MACRO = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W      = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              i_we,
@@ -18,6 +22,8 @@ module bnv_ram_1r1w #(
   // Macro tiling
   // An array of 4,096 bits or more goes onto macros, because in flops it
   // costs a write enable per bit and a read mux over every row.
+  // FORCE_MACRO puts a smaller array on macros too, so that a unit built at a
+  // reduced size keeps the macros of its full-size build.
   localparam int unsigned MACRO_BITS_MIN = 4096;
   localparam int unsigned SPARE_BITS_MAX = 1024;
   localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
@@ -25,7 +31,7 @@ module bnv_ram_1r1w #(
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned FULL_TILES = DEPTH / MACRO_DEPTH;
   localparam int unsigned SPARE_ROWS = DEPTH - FULL_TILES * MACRO_DEPTH;
-  localparam bit SPARE_IN_FLOPS = (SPARE_ROWS * WIDTH <= SPARE_BITS_MAX);
+  localparam bit SPARE_IN_FLOPS = !FORCE_MACRO && (SPARE_ROWS * WIDTH <= SPARE_BITS_MAX);
   localparam int unsigned ROW_TILES =
       (SPARE_IN_FLOPS || SPARE_ROWS == 0) ? FULL_TILES : FULL_TILES + 1;
   localparam int unsigned SPARE_TILE_ROWS = (SPARE_IN_FLOPS && SPARE_ROWS > 0) ? SPARE_ROWS : 0;
@@ -33,7 +39,7 @@ module bnv_ram_1r1w #(
   localparam int unsigned PAD_WIDTH = COL_TILES * MACRO_WIDTH;
   localparam int unsigned TILE_W = $clog2(ROW_TILES + 2);
 
-  if (DEPTH * WIDTH < MACRO_BITS_MIN) begin : g_flops
+  if (!FORCE_MACRO && (DEPTH * WIDTH < MACRO_BITS_MIN)) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 

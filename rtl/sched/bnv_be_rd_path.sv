@@ -4,14 +4,18 @@ module bnv_be_rd_path
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
 #(
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned SLOTS = NUM_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
 
     // Unit contexts written at bind
     input logic                  i_bind_valid,
+    // Slot bits past SLOTS are zero at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [SLOT_W-1:0] i_bind_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input unit_dp_t              i_bind_dp,
 
     // Back-end read beats
@@ -25,9 +29,9 @@ module bnv_be_rd_path
     input  work_t i_fill,
 
     // Slot state
-    input logic [NUM_SLOTS-1:0]            i_rd_out,
-    input logic [NUM_SLOTS-1:0]            i_fenced,
-    input logic [NUM_SLOTS-1:0][GEN_W-1:0] i_gen,
+    input logic [SLOTS-1:0]            i_rd_out,
+    input logic [SLOTS-1:0]            i_fenced,
+    input logic [SLOTS-1:0][GEN_W-1:0] i_gen,
 
     // Unit events
     output logic                   o_rd_first_valid,
@@ -57,6 +61,7 @@ module bnv_be_rd_path
     output logic o_idle
 );
 
+  localparam int unsigned SLOT_IW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned SIDE_DEPTH = 4;
   localparam int unsigned CMP_DEPTH = 4;
   localparam int unsigned LANES = 4;
@@ -90,6 +95,7 @@ module bnv_be_rd_path
   } in_beat_t;
 
   // Source select
+  logic [SLOT_IW-1:0] be_slot;
   logic be_pass;
   logic be_fenced;
   logic be_drop;
@@ -165,8 +171,9 @@ module bnv_be_rd_path
   slot_evt_t cmp_done_evt_r;
 
   // Check slot and generation of each back-end beat
-  assign be_pass = i_rd_out[i_be_rdata.slot] && (i_gen[i_be_rdata.slot] == i_be_rdata.gen);
-  assign be_fenced = i_fenced[i_be_rdata.slot] && (i_gen[i_be_rdata.slot] == i_be_rdata.gen);
+  assign be_slot = SLOT_IW'(i_be_rdata.slot);
+  assign be_pass = i_rd_out[be_slot] && (i_gen[be_slot] == i_be_rdata.gen);
+  assign be_fenced = i_fenced[be_slot] && (i_gen[be_slot] == i_be_rdata.gen);
   assign be_drop = i_be_rdata_valid && !be_pass;
   assign be_take = i_be_rdata_valid && be_pass && !fill_busy_r && r1_ready;
   assign o_be_rdata_ready = be_drop || (be_pass && !fill_busy_r && r1_ready);
@@ -252,15 +259,16 @@ module bnv_be_rd_path
 
   // Unit context, read with every beat
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH($bits(unit_dp_t))
+      .DEPTH(SLOTS),
+      .WIDTH($bits(unit_dp_t)),
+      .FORCE_MACRO(1'b1)
   ) u_ctx_ram (
       .clk    (clk),
       .i_we   (i_bind_valid),
-      .i_waddr(i_bind_slot),
+      .i_waddr(SLOT_IW'(i_bind_slot)),
       .i_wdata(i_bind_dp),
       .i_re   (in_valid),
-      .i_raddr(in_beat.slot),
+      .i_raddr(SLOT_IW'(in_beat.slot)),
       .o_rdata(ctx)
   );
 

@@ -126,6 +126,19 @@ module bnv_be_sched
     output logic o_idle
 );
 
+  // Reject sizes that the structures cannot take
+  // The lookahead ring has one entry per slot, and its pointers and the
+  // end FIFO of the contexts need a power of two.
+  if ((SLOTS < 2) || (SLOTS > NUM_SLOTS) || ((SLOTS & (SLOTS - 1)) != 0)) begin : g_bad_slots
+    $error("SLOTS must be a power of two from 2 to NUM_SLOTS");
+  end
+  if ((CONTEXTS < 2) || (CONTEXTS > CTX_NUM) || ((CONTEXTS & (CONTEXTS - 1)) != 0)) begin : g_bad_contexts
+    $error("CONTEXTS must be a power of two from 2 to CTX_NUM");
+  end
+  if ((QUEUES < 1) || (QUEUES > NUM_QUEUES)) begin : g_bad_queues
+    $error("QUEUES must be from 1 to NUM_QUEUES");
+  end
+
   // Ready outputs before the reset gate
   logic disp_ready_int;
   logic alloc_ready_int;
@@ -196,9 +209,10 @@ module bnv_be_sched
   logic wr_valid;
   logic wr_ready;
   work_t wr;
-  logic [NUM_SLOTS-1:0] rd_out;
-  logic [NUM_SLOTS-1:0] fenced;
-  logic [NUM_SLOTS-1:0][GEN_W-1:0] gen;
+  logic [SLOTS-1:0] rd_out;
+  logic [SLOTS-1:0] fenced;
+  logic [SLOTS-1:0][GEN_W-1:0] gen;
+  logic [SLOTS-1:0] kept;
   logic release_valid;
   trace_t release_trace;
   logic stale_rsp;
@@ -227,7 +241,10 @@ module bnv_be_sched
   logic rd_idle;
   logic wr_idle;
 
-  bnv_sched_ctl u_ctl (
+  bnv_sched_ctl #(
+      .QUEUES  (QUEUES),
+      .CONTEXTS(CONTEXTS)
+  ) u_ctl (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (i_ctrl),
@@ -268,7 +285,8 @@ module bnv_be_sched
   );
 
   bnv_sched_lookahead #(
-      .PI_EN(PI_EN)
+      .PI_EN(PI_EN),
+      .DEPTH(SLOTS)
   ) u_lookahead (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -308,7 +326,9 @@ module bnv_be_sched
       .o_idle        (lookahead_idle)
   );
 
-  bnv_sched_trk u_trk (
+  bnv_sched_trk #(
+      .SLOTS(SLOTS)
+  ) u_trk (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_lk_valid     (lk_valid),
@@ -342,7 +362,10 @@ module bnv_be_sched
       .o_idle         (trk_idle)
   );
 
-  bnv_sched_rsp u_rsp (
+  bnv_sched_rsp #(
+      .SLOTS   (SLOTS),
+      .CONTEXTS(CONTEXTS)
+  ) u_rsp (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_ctrl            (i_ctrl),
@@ -426,7 +449,7 @@ module bnv_be_sched
       .o_trace           (release_trace),
       .o_flush_done      (o_flush_done),
       .o_stale_rsp       (stale_rsp),
-      .o_kept            (o_kept),
+      .o_kept            (kept),
       .o_idle            (rsp_idle)
   );
 
@@ -451,7 +474,8 @@ module bnv_be_sched
   assign o_avail_slot  = avail_slot_r;
 
   bnv_be_rd_path #(
-      .PI_EN(PI_EN)
+      .PI_EN(PI_EN),
+      .SLOTS(SLOTS)
   ) u_rd_path (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -492,7 +516,8 @@ module bnv_be_sched
   );
 
   bnv_be_wr_path #(
-      .PI_EN(PI_EN)
+      .PI_EN(PI_EN),
+      .SLOTS(SLOTS)
   ) u_wr_path (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -539,6 +564,9 @@ module bnv_be_sched
     o_evt.stale_be_data = stale_data;
   end
 
+  // Drive zeros past the slots in use
+  assign o_kept = NUM_SLOTS'(kept);
+
   assign o_idle = ctl_idle && lookahead_idle && trk_idle && rsp_idle && rd_idle && wr_idle;
 
 `ifndef SYNTHESIS
@@ -551,6 +579,44 @@ module bnv_be_sched
   ));
   a_no_done_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.stop |-> !o_done_valid);
+
+  // Indices of the inputs stay below the sizes
+  a_disp_sqid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_disp_valid |-> 32'(i_disp.cmd.sqid) < QUEUES);
+  a_cancel_sqid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_cancel_valid && i_cancel.by_sq |-> 32'(i_cancel.sqid) < QUEUES);
+  if (QUEUES < NUM_QUEUES) begin : g_sq_enabled_check
+    a_sq_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) i_sq_enabled[NUM_QUEUES-1:QUEUES] == '0);
+  end
+  a_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) i_alloc_valid |-> 32'(i_alloc.slot) < SLOTS);
+  a_placed_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_placed_valid |-> 32'(i_placed.slot) < SLOTS);
+  a_sent_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) i_sent_valid |-> 32'(i_sent.slot) < SLOTS);
+  a_xerr_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) i_xerr_valid |-> 32'(i_xerr.slot) < SLOTS);
+  a_dsm_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_dsm_done_valid |-> 32'(i_dsm_done.slot) < SLOTS);
+  a_be_rdata_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_be_rdata_valid |-> 32'(i_be_rdata.slot) < SLOTS);
+  a_be_rsp_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_be_rsp_valid |-> 32'(i_be_rsp.slot) < SLOTS);
+  a_timeout_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_wd_timeout_valid |-> 32'(i_wd_timeout_slot) < SLOTS);
+  a_trk_rsp_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_trk_rsp_valid |-> (i_trk_rsp.op == TRK_LOOKUP) ?
+                                       (32'(i_trk_rsp.uid) < SLOTS) :
+                                       (32'(i_trk_rsp.slot) < SLOTS));
 `endif
 
 endmodule

@@ -4,14 +4,18 @@ module bnv_be_wr_path
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
 #(
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned SLOTS = NUM_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
 
     // Unit contexts written at bind
     input logic                  i_bind_valid,
+    // Slot bits past SLOTS are zero at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [SLOT_W-1:0] i_bind_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input unit_dp_t              i_bind_dp,
 
     // Units whose write request is on the stream
@@ -43,6 +47,7 @@ module bnv_be_wr_path
     output logic o_idle
 );
 
+  localparam int unsigned SLOT_IW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned BEAT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(BEAT_DEPTH + 1);
 
@@ -99,15 +104,16 @@ module bnv_be_wr_path
   assign o_wr_ready = rst_n && (state_r == WR_IDLE);
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH($bits(unit_dp_t))
+      .DEPTH(SLOTS),
+      .WIDTH($bits(unit_dp_t)),
+      .FORCE_MACRO(1'b1)
   ) u_ctx_ram (
       .clk    (clk),
       .i_we   (i_bind_valid),
-      .i_waddr(i_bind_slot),
+      .i_waddr(SLOT_IW'(i_bind_slot)),
       .i_wdata(i_bind_dp),
       .i_re   (i_wr_valid && o_wr_ready),
-      .i_raddr(i_wr.slot),
+      .i_raddr(SLOT_IW'(i_wr.slot)),
       .o_rdata(ctx)
   );
 

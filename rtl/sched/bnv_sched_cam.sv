@@ -3,7 +3,9 @@
 module bnv_sched_cam
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS = CTX_NUM
+) (
     input logic clk,
 
     // Tag written when a context is taken
@@ -12,18 +14,18 @@ module bnv_sched_cam
     input logic [TAG_W-1:0] i_wtag,
 
     // Match against the live contexts
-    input  logic [CTX_NUM-1:0] i_live,
-    input  logic [  TAG_W-1:0] i_tag,
-    output logic               o_hit,
-    output logic [  CTX_W-1:0] o_ctx
+    input  logic [CONTEXTS-1:0] i_live,
+    input  logic [   TAG_W-1:0] i_tag,
+    output logic                o_hit,
+    output logic [   CTX_W-1:0] o_ctx
 );
 
-  logic [CTX_NUM-1:0][TAG_W-1:0] tag_r;
-  logic [CTX_NUM-1:0] match;
+  logic [CONTEXTS-1:0][TAG_W-1:0] tag_r;
+  logic [CONTEXTS-1:0] match;
 
   // Store the tag per context
   always_ff @(posedge clk) begin
-    for (int i = 0; i < CTX_NUM; i++) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
       if (i_we && (i_waddr == CTX_W'(i))) begin
         tag_r[i] <= i_wtag;
       end
@@ -33,7 +35,7 @@ module bnv_sched_cam
   // Compare and encode, at most one live context holds a tag
   always_comb begin
     o_ctx = '0;
-    for (int i = 0; i < CTX_NUM; i++) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
       match[i] = i_live[i] && (tag_r[i] == i_tag);
       if (match[i]) begin
         o_ctx = o_ctx | CTX_W'(i);

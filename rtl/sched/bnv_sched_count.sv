@@ -3,7 +3,10 @@
 module bnv_sched_count
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES   = NUM_QUEUES,
+    parameter int unsigned CONTEXTS = CTX_NUM
+) (
     input logic clk,
     input logic rst_n,
     input logic i_clear,
@@ -26,7 +29,10 @@ module bnv_sched_count
 
     // Context word written at take
     input logic                  i_take_valid,
+    // Context bits past CONTEXTS are zero at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic      [CTX_W-1:0] i_take_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input ctx_info_t             i_take_info,
 
     // End word written when a split ends with units left
@@ -45,10 +51,10 @@ module bnv_sched_count
     input  status_t               i_cancel_status,
 
     // Context state for the SQ deletion check
-    input logic    [   CTX_NUM-1:0]              i_started,
-    input logic    [   CTX_NUM-1:0]              i_cancelled,
-    input logic    [NUM_QUEUES-1:0][EPOCH_W-1:0] i_sq_epoch,
-    input status_t [NUM_QUEUES-1:0]              i_sq_status,
+    input logic    [CONTEXTS-1:0]              i_started,
+    input logic    [CONTEXTS-1:0]              i_cancelled,
+    input logic    [  QUEUES-1:0][EPOCH_W-1:0] i_sq_epoch,
+    input status_t [  QUEUES-1:0]              i_sq_status,
 
     // Command ends
     output logic                 o_ended_valid,
@@ -59,8 +65,19 @@ module bnv_sched_count
 );
 
   localparam int unsigned FIN_DEPTH = 2;
+  localparam int unsigned CTX_IW = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int unsigned QID_IW = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
-  typedef logic [CTX_NUM-1:0] ctx_vec_t;
+  typedef logic [CONTEXTS-1:0] ctx_vec_t;
+
+  // Tell whether a context taken with this epoch was cancelled by an SQ deletion since
+  function automatic logic sq_moved(input logic [QID_W-1:0] sqid, input logic [EPOCH_W-1:0] epoch,
+                                    input logic [QUEUES-1:0][EPOCH_W-1:0] sq_epoch);
+    if (sqid >= QID_W'(QUEUES)) begin
+      return 1'b0;
+    end
+    return epoch != sq_epoch[QID_IW'(sqid)];
+  endfunction
 
   logic fs_valid;
   fin_t fs;
@@ -81,7 +98,10 @@ module bnv_sched_count
   status_t a_status;
   ctx_info_t info_rdata;
   logic info_re;
+  // Context bits past CONTEXTS are zero at reduced sizes
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CTX_W-1:0] info_raddr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic b_valid_r;
   logic [CTX_W-1:0] b_ctx_r;
@@ -203,41 +223,44 @@ module bnv_sched_count
   assign info_raddr = i_lookup_valid ? i_lookup_ctx : a_ctx;
 
   bnv_ram_1r1w #(
-      .DEPTH(CTX_NUM),
-      .WIDTH($bits(ctx_info_t))
+      .DEPTH(CONTEXTS),
+      .WIDTH($bits(ctx_info_t)),
+      .FORCE_MACRO(1'b1)
   ) u_info_ram (
       .clk    (clk),
       .i_we   (i_take_valid),
-      .i_waddr(i_take_ctx),
+      .i_waddr(CTX_IW'(i_take_ctx)),
       .i_wdata(i_take_info),
       .i_re   (info_re),
-      .i_raddr(info_raddr),
+      .i_raddr(CTX_IW'(info_raddr)),
       .o_rdata(info_rdata)
   );
 
   bnv_ram_1r1w #(
-      .DEPTH(CTX_NUM),
-      .WIDTH($bits(ctx_end_t))
+      .DEPTH(CONTEXTS),
+      .WIDTH($bits(ctx_end_t)),
+      .FORCE_MACRO(1'b1)
   ) u_end_ram (
       .clk    (clk),
       .i_we   (i_end_valid),
-      .i_waddr(i_end_ctx),
+      .i_waddr(CTX_IW'(i_end_ctx)),
       .i_wdata(i_end_word),
       .i_re   (a_valid),
-      .i_raddr(a_ctx),
+      .i_raddr(CTX_IW'(a_ctx)),
       .o_rdata(end_rdata)
   );
 
   bnv_ram_1r1w #(
-      .DEPTH(CTX_NUM),
-      .WIDTH($bits(ctx_fin_t))
+      .DEPTH(CONTEXTS),
+      .WIDTH($bits(ctx_fin_t)),
+      .FORCE_MACRO(1'b1)
   ) u_fin_ram (
       .clk    (clk),
       .i_we   (b_valid_r),
-      .i_waddr(b_ctx_r),
+      .i_waddr(CTX_IW'(b_ctx_r)),
       .i_wdata(b_new),
       .i_re   (a_valid),
-      .i_raddr(a_ctx),
+      .i_raddr(CTX_IW'(a_ctx)),
       .o_rdata(fin_rdata)
   );
 
@@ -250,7 +273,7 @@ module bnv_sched_count
   always_comb begin
     if (b_bypass) begin
       b_old = last_word_r;
-    end else if (fvalid_r[b_ctx_r]) begin
+    end else if (fvalid_r[CTX_IW'(b_ctx_r)]) begin
       b_old = fin_rdata;
     end else begin
       b_old.finished = '0;
@@ -269,8 +292,8 @@ module bnv_sched_count
       fvalid_r <= '0;
       last_valid_r <= 1'b0;
     end else begin
-      fvalid_r <= (fvalid_r | (CTX_NUM'(b_valid_r) << b_ctx_r)) &
-                  ~(CTX_NUM'(i_take_valid) << i_take_ctx);
+      fvalid_r <= (fvalid_r | (CONTEXTS'(b_valid_r) << CTX_IW'(b_ctx_r))) &
+                  ~(CONTEXTS'(i_take_valid) << CTX_IW'(i_take_ctx));
       last_valid_r <= b_valid_r;
     end
   end
@@ -287,7 +310,7 @@ module bnv_sched_count
   assign b_done = b_valid_r && !b_cancel_r && (b_new.finished == end_rdata.remaining);
   assign b_stale = sq_moved(
       info_rdata.sqid, info_rdata.epoch, i_sq_epoch
-  ) && !i_started[b_ctx_r] && !i_cancelled[b_ctx_r];
+  ) && !i_started[CTX_IW'(b_ctx_r)] && !i_cancelled[CTX_IW'(b_ctx_r)];
 
   always_comb begin
     b_rec.ctx = b_ctx_r;
@@ -296,7 +319,7 @@ module bnv_sched_count
     if (i_cancel_apply && (i_cancel_ctx == b_ctx_r)) begin
       b_rec.status = i_cancel_status;
     end else if (b_stale) begin
-      b_rec.status = i_sq_status[info_rdata.sqid];
+      b_rec.status = i_sq_status[QID_IW'(info_rdata.sqid)];
     end
   end
 
@@ -309,7 +332,8 @@ module bnv_sched_count
   // Hold every ended command, one entry per context, so counting never waits for o_done
   bnv_sched_ram_fifo #(
       .WIDTH($bits(end_rec_t)),
-      .DEPTH(CTX_NUM)
+      .DEPTH(CONTEXTS),
+      .FORCE_MACRO(1'b1)
   ) u_end_fifo (
       .clk    (clk),
       .rst_n  (rst_n),

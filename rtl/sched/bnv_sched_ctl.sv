@@ -3,7 +3,10 @@
 module bnv_sched_ctl
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES   = NUM_QUEUES,
+    parameter int unsigned CONTEXTS = CTX_NUM
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,7 +45,10 @@ module bnv_sched_ctl
     input  cancel_req_t                  i_cancel,
     output logic                         o_cancel_rsp_valid,
     output cancel_rsp_e                  o_cancel_rsp,
+    // Queues past QUEUES are never enabled at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_QUEUES-1:0] i_sq_enabled,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Slot binds from the lookahead stage
     input logic             i_bind_valid,
@@ -58,7 +64,10 @@ module bnv_sched_ctl
     input  logic                 i_dsm_req_valid,
     output logic                 o_dsm_req_ready,
     input  slot_t                i_dsm_req,
+    // Context bits past CONTEXTS are zero at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [CTX_W-1:0] i_dsm_req_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 o_dsm_valid,
     input  logic                 i_dsm_ready,
     output dsm_job_t             o_dsm,
@@ -68,8 +77,10 @@ module bnv_sched_ctl
 );
 
   localparam int unsigned END_DEPTH = 2;
+  localparam int unsigned CTX_IW = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int unsigned QID_IW = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
-  typedef logic [CTX_NUM-1:0] ctx_vec_t;
+  typedef logic [CONTEXTS-1:0] ctx_vec_t;
 
   typedef enum logic {
     SPLIT_IDLE,
@@ -80,8 +91,19 @@ module bnv_sched_ctl
   function automatic ctx_vec_t hit(input logic valid, input logic [CTX_W-1:0] ctx);
     ctx_vec_t vec;
     vec = '0;
-    vec[ctx] = valid;
+    if (32'(ctx) < CONTEXTS) begin
+      vec[CTX_IW'(ctx)] = valid;
+    end
     return vec;
+  endfunction
+
+  // Tell whether a context taken with this epoch was cancelled by an SQ deletion since
+  function automatic logic sq_moved(input logic [QID_W-1:0] sqid, input logic [EPOCH_W-1:0] epoch,
+                                    input logic [QUEUES-1:0][EPOCH_W-1:0] sq_epoch);
+    if (sqid >= QID_W'(QUEUES)) begin
+      return 1'b0;
+    end
+    return epoch != sq_epoch[QID_IW'(sqid)];
   endfunction
 
   split_state_e state_r;
@@ -157,10 +179,11 @@ module bnv_sched_ctl
   dsm_info_t dsm_wdata;
 
   // SQ deletion epochs
-  logic [NUM_QUEUES-1:0][EPOCH_W-1:0] sq_epoch_r;
-  status_t [NUM_QUEUES-1:0] sq_status_r;
-  logic [NUM_QUEUES-1:0] sq_armed_r;
+  logic [QUEUES-1:0][EPOCH_W-1:0] sq_epoch_r;
+  status_t [QUEUES-1:0] sq_status_r;
+  logic [QUEUES-1:0] sq_armed_r;
   logic sq_bump;
+  logic [QUEUES-1:0] sq_enabled;
 
   // Cancel state
   logic cancel_a_valid_r;
@@ -197,7 +220,7 @@ module bnv_sched_ctl
   always_comb begin
     free_found_nxt = 1'b0;
     free_ctx_nxt   = '0;
-    for (int i = CTX_NUM - 1; i >= 0; i--) begin
+    for (int i = CONTEXTS - 1; i >= 0; i--) begin
       if (!alive_nxt[i]) begin
         free_found_nxt = 1'b1;
         free_ctx_nxt   = CTX_W'(i);
@@ -237,8 +260,8 @@ module bnv_sched_ctl
   // Snapshot the SQ epoch, counting a deletion registered in this cycle
   always_comb begin
     disp_epoch = '0;
-    if (i_disp.cmd.sqid < QID_W'(NUM_QUEUES)) begin
-      disp_epoch = sq_epoch_r[i_disp.cmd.sqid] +
+    if (i_disp.cmd.sqid < QID_W'(QUEUES)) begin
+      disp_epoch = sq_epoch_r[QID_IW'(i_disp.cmd.sqid)] +
                    EPOCH_W'(sq_bump && (cancel_a_r.sqid == i_disp.cmd.sqid));
     end
   end
@@ -256,8 +279,8 @@ module bnv_sched_ctl
   assign splitting = (state_r == SPLIT_UNITS);
   assign cur_stale = sq_moved(
       cur_unit_r.sqid, cur_unit_r.epoch, sq_epoch_r
-  ) && !started_r[cur_ctx_r] && !cancelled_r[cur_ctx_r];
-  assign cancel = err_r[cur_ctx_r] || cur_stale || i_ctrl.stop;
+  ) && !started_r[CTX_IW'(cur_ctx_r)] && !cancelled_r[CTX_IW'(cur_ctx_r)];
+  assign cancel = err_r[CTX_IW'(cur_ctx_r)] || cur_stale || i_ctrl.stop;
   assign unit_fire = splitting && !cancel && i_unit_ready && (end_ready || !unit_last);
   assign split_end = splitting && end_ready && (cancel || (unit_fire && unit_last));
 
@@ -318,7 +341,10 @@ module bnv_sched_ctl
   assign fin_slot_take = i_fin_slot_valid && o_fin_slot_ready;
   assign fin_none_take = i_fin_none_valid && o_fin_none_ready;
 
-  bnv_sched_count u_count (
+  bnv_sched_count #(
+      .QUEUES  (QUEUES),
+      .CONTEXTS(CONTEXTS)
+  ) u_count (
       .clk              (clk),
       .rst_n            (rst_n),
       .i_clear          (i_ctrl.clear),
@@ -395,7 +421,7 @@ module bnv_sched_ctl
     if (tc_cur) begin
       end_rec.status = cancel_b_status_r;
     end else if (cur_stale) begin
-      end_rec.status = sq_status_r[cur_unit_r.sqid];
+      end_rec.status = sq_status_r[QID_IW'(cur_unit_r.sqid)];
     end
   end
 
@@ -486,10 +512,10 @@ module bnv_sched_ctl
   // Check the ring head, with a cancel applied now counted at once
   // The cancel's own SQ check is left out because a context that fails it is
   // cancelled by its SQ deletion, which the last term covers.
-  assign o_head_cancel = err_r[i_head_ctx] || (tc_open && (cancel_b_ctx_r == i_head_ctx)) ||
+  assign o_head_cancel = err_r[CTX_IW'(i_head_ctx)] || (tc_open && (cancel_b_ctx_r == i_head_ctx)) ||
                          (sq_moved(
       i_head_sqid, i_head_epoch, sq_epoch_r
-  ) && !started_r[i_head_ctx] && !cancelled_r[i_head_ctx]);
+  ) && !started_r[CTX_IW'(i_head_ctx)] && !cancelled_r[CTX_IW'(i_head_ctx)]);
 
   // Register a cancel request
   always_ff @(posedge clk) begin
@@ -506,28 +532,30 @@ module bnv_sched_ctl
     end
   end
 
+  assign sq_enabled = i_sq_enabled[QUEUES-1:0];
+
   // Advance the SQ's epoch, unless no command of it was taken since the last deletion
   // A deletion of an SQ that has not been enabled since its last one finds every
   // context of it taken since then already cancelled at take, so it changes nothing.
   assign sq_bump = cancel_a_valid_r && cancel_a_r.by_sq &&
-                   (cancel_a_r.sqid < QID_W'(NUM_QUEUES)) && sq_armed_r[cancel_a_r.sqid];
+                   (cancel_a_r.sqid < QID_W'(QUEUES)) && sq_armed_r[QID_IW'(cancel_a_r.sqid)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sq_epoch_r <= '0;
       sq_armed_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         if (sq_bump && (cancel_a_r.sqid == QID_W'(q))) begin
           sq_epoch_r[q] <= sq_epoch_r[q] + 1'b1;
         end
       end
-      sq_armed_r <= (sq_armed_r & ~(NUM_QUEUES'(sq_bump) << cancel_a_r.sqid)) | i_sq_enabled;
+      sq_armed_r <= (sq_armed_r & ~(QUEUES'(sq_bump) << QID_IW'(cancel_a_r.sqid))) | sq_enabled;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUES; q++) begin
       if (sq_bump && (cancel_a_r.sqid == QID_W'(q))) begin
         sq_status_r[q] <= cancel_a_r.status;
       end
@@ -537,7 +565,9 @@ module bnv_sched_ctl
   // Look the tag up among the live contexts
   assign tag_read = cancel_a_valid_r && !cancel_a_r.by_sq;
 
-  bnv_sched_cam u_cam (
+  bnv_sched_cam #(
+      .CONTEXTS(CONTEXTS)
+  ) u_cam (
       .clk    (clk),
       .i_we   (disp_take),
       .i_waddr(free_ctx_r),
@@ -555,7 +585,8 @@ module bnv_sched_ctl
 
   // A second request for the command already armed finds it cancelled
   assign disp_hit_again = disp_hit_request && armed_r && (armed_tag_r == cancel_a_r.tag);
-  assign disp_sq_gone = (i_disp.cmd.sqid < QID_W'(NUM_QUEUES)) ? !i_sq_enabled[i_disp.cmd.sqid] : 1'b0;
+  assign disp_sq_gone = (i_disp.cmd.sqid < QID_W'(QUEUES)) ?
+                        !sq_enabled[QID_IW'(i_disp.cmd.sqid)] : 1'b0;
   assign disp_cancel = disp_hit_armed || disp_hit_request || disp_sq_gone;
 
   always_comb begin
@@ -608,12 +639,12 @@ module bnv_sched_ctl
   // end is already queued for o_done is left alone, and so is one that an SQ deletion
   // has cancelled. The context word read in the lookup cycle gives its SQ and epoch.
   assign tc_base = cancel_b_valid_r && !cancel_b_by_sq_r && cancel_b_hit_r &&
-                   alive_r[cancel_b_ctx_r] && !queued_r[cancel_b_ctx_r];
+                   alive_r[CTX_IW'(cancel_b_ctx_r)] && !queued_r[CTX_IW'(cancel_b_ctx_r)];
   assign tc_stale = sq_moved(lookup_sqid, lookup_epoch, sq_epoch_r);
-  assign tc_open = tc_base && !started_r[cancel_b_ctx_r] && !cancelled_r[cancel_b_ctx_r];
+  assign tc_open = tc_base && !started_r[CTX_IW'(cancel_b_ctx_r)] && !cancelled_r[CTX_IW'(cancel_b_ctx_r)];
   assign tc_open_cur = splitting && (cancel_b_ctx_r == cur_ctx_r);
   assign tc_apply = tc_open && !tc_stale;
-  assign tc_started = tc_base && (started_r[cancel_b_ctx_r] || cancelled_r[cancel_b_ctx_r] ||
+  assign tc_started = tc_base && (started_r[CTX_IW'(cancel_b_ctx_r)] || cancelled_r[CTX_IW'(cancel_b_ctx_r)] ||
                                   tc_stale);
   assign tc_cur = tc_apply && tc_open_cur;
 
@@ -646,15 +677,16 @@ module bnv_sched_ctl
   end
 
   bnv_ram_1r1w #(
-      .DEPTH(CTX_NUM),
-      .WIDTH($bits(dsm_info_t))
+      .DEPTH(CONTEXTS),
+      .WIDTH($bits(dsm_info_t)),
+      .FORCE_MACRO(1'b1)
   ) u_dsm_ram (
       .clk    (clk),
       .i_we   (disp_take && (disp_cls == CLS_DSM)),
-      .i_waddr(free_ctx_r),
+      .i_waddr(CTX_IW'(free_ctx_r)),
       .i_wdata(dsm_wdata),
       .i_re   (i_dsm_req_valid && o_dsm_req_ready),
-      .i_raddr(i_dsm_req_ctx),
+      .i_raddr(CTX_IW'(i_dsm_req_ctx)),
       .o_rdata(dsm_rdata)
   );
 
@@ -694,10 +726,10 @@ module bnv_sched_ctl
   // Mirror of the flop-per-context model, updated from the port events in their
   // arrival order. Counts and cancel results must match exactly. Of several
   // different errors of one command any may be reported.
-  logic [UCNT_W-1:0] m_count[CTX_NUM];
-  status_t m_err[CTX_NUM];
-  status_t m_cstatus[CTX_NUM];
-  logic [QID_W-1:0] m_sqid[CTX_NUM];
+  logic [UCNT_W-1:0] m_count[CONTEXTS];
+  status_t m_err[CONTEXTS];
+  status_t m_cstatus[CONTEXTS];
+  logic [QID_W-1:0] m_sqid[CONTEXTS];
   ctx_vec_t m_multi;
   ctx_vec_t m_cancelled;
   ctx_vec_t m_split_done;
@@ -718,11 +750,11 @@ module bnv_sched_ctl
       m_split_done <= '0;
       m_multi      <= '0;
       m_sq_match_r <= '0;
-      for (int i = 0; i < CTX_NUM; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         m_count[i] <= '0;
       end
     end else begin
-      for (int i = 0; i < CTX_NUM; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         m_sq_match_r[i] <= cancel_a_valid_r && cancel_a_r.by_sq && alive_r[i] &&
                            (m_sqid[i] == cancel_a_r.sqid);
         if (m_sq_apply[i]) begin
@@ -731,46 +763,46 @@ module bnv_sched_ctl
         end
       end
       if (tc_apply) begin
-        m_cancelled[cancel_b_ctx_r] <= 1'b1;
-        m_cstatus[cancel_b_ctx_r]   <= cancel_b_status_r;
+        m_cancelled[CTX_IW'(cancel_b_ctx_r)] <= 1'b1;
+        m_cstatus[CTX_IW'(cancel_b_ctx_r)]   <= cancel_b_status_r;
       end
       if (fin_slot_take && (i_fin_slot.status != ST_SUCCESS)) begin
-        if (m_err[i_fin_slot.ctx] == ST_SUCCESS) begin
-          m_err[i_fin_slot.ctx] <= i_fin_slot.status;
-        end else if (m_err[i_fin_slot.ctx] != i_fin_slot.status) begin
-          m_multi[i_fin_slot.ctx] <= 1'b1;
+        if (m_err[CTX_IW'(i_fin_slot.ctx)] == ST_SUCCESS) begin
+          m_err[CTX_IW'(i_fin_slot.ctx)] <= i_fin_slot.status;
+        end else if (m_err[CTX_IW'(i_fin_slot.ctx)] != i_fin_slot.status) begin
+          m_multi[CTX_IW'(i_fin_slot.ctx)] <= 1'b1;
         end
       end
       if (fin_none_take && (i_fin_none.status != ST_SUCCESS)) begin
-        if ((m_err[i_fin_none.ctx] == ST_SUCCESS) && !(fin_slot_take &&
+        if ((m_err[CTX_IW'(i_fin_none.ctx)] == ST_SUCCESS) && !(fin_slot_take &&
             (i_fin_slot.ctx == i_fin_none.ctx) && (i_fin_slot.status != ST_SUCCESS))) begin
-          m_err[i_fin_none.ctx] <= i_fin_none.status;
-        end else if (m_err[i_fin_none.ctx] != i_fin_none.status) begin
-          m_multi[i_fin_none.ctx] <= 1'b1;
+          m_err[CTX_IW'(i_fin_none.ctx)] <= i_fin_none.status;
+        end else if (m_err[CTX_IW'(i_fin_none.ctx)] != i_fin_none.status) begin
+          m_multi[CTX_IW'(i_fin_none.ctx)] <= 1'b1;
         end
       end
       if (split_end) begin
-        m_split_done[cur_ctx_r] <= 1'b1;
+        m_split_done[CTX_IW'(cur_ctx_r)] <= 1'b1;
       end
-      for (int i = 0; i < CTX_NUM; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         m_count[i] <= m_count[i] + UCNT_W'(unit_fire && (cur_ctx_r == CTX_W'(i))) -
                       UCNT_W'(fin_slot_take && (i_fin_slot.ctx == CTX_W'(i))) -
                       UCNT_W'(fin_none_take && (i_fin_none.ctx == CTX_W'(i)));
       end
       if (disp_take) begin
-        m_sqid[free_ctx_r]       <= i_disp.cmd.sqid;
-        m_err[free_ctx_r]        <= ST_SUCCESS;
-        m_multi[free_ctx_r]      <= 1'b0;
-        m_split_done[free_ctx_r] <= 1'b0;
-        m_cancelled[free_ctx_r]  <= disp_cancel;
-        m_cstatus[free_ctx_r]    <= disp_cancel_status;
-        m_count[free_ctx_r]      <= '0;
+        m_sqid[CTX_IW'(free_ctx_r)]       <= i_disp.cmd.sqid;
+        m_err[CTX_IW'(free_ctx_r)]        <= ST_SUCCESS;
+        m_multi[CTX_IW'(free_ctx_r)]      <= 1'b0;
+        m_split_done[CTX_IW'(free_ctx_r)] <= 1'b0;
+        m_cancelled[CTX_IW'(free_ctx_r)]  <= disp_cancel;
+        m_cstatus[CTX_IW'(free_ctx_r)]    <= disp_cancel_status;
+        m_count[CTX_IW'(free_ctx_r)]      <= '0;
       end
     end
   end
 
   always_comb begin
-    m_expect = m_cancelled[done_ctx_r] ? m_cstatus[done_ctx_r] : m_err[done_ctx_r];
+    m_expect = m_cancelled[CTX_IW'(done_ctx_r)] ? m_cstatus[CTX_IW'(done_ctx_r)] : m_err[CTX_IW'(done_ctx_r)];
   end
 
   a_done_hold :
@@ -781,30 +813,31 @@ module bnv_sched_ctl
   a_done_count :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
       done_valid_r
-  ) |-> (m_count[done_ctx_r] == '0) && m_split_done[done_ctx_r]);
+  ) |-> (m_count[CTX_IW'(done_ctx_r)] == '0) && m_split_done[CTX_IW'(done_ctx_r)]);
   a_done_status :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
       done_valid_r
-  ) && !m_multi[done_ctx_r] |-> done_r.status == m_expect);
+  ) && !m_multi[CTX_IW'(done_ctx_r)] |-> done_r.status == m_expect);
   a_done_error :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) $rose(
       done_valid_r
-  ) && m_multi[done_ctx_r] && !m_cancelled[done_ctx_r] |-> done_r.status != ST_SUCCESS);
+  ) && m_multi[CTX_IW'(done_ctx_r)] &&
+      !m_cancelled[CTX_IW'(done_ctx_r)] |-> done_r.status != ST_SUCCESS);
   a_queued_zero :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   ended_valid |-> (m_count[ended_ctx] == '0) && m_split_done[ended_ctx]);
+                   ended_valid |-> (m_count[CTX_IW'(ended_ctx)] == '0) && m_split_done[CTX_IW'(ended_ctx)]);
   a_end_zero :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear) end_now |=> m_count[$past(
-      cur_ctx_r
+      CTX_IW'(cur_ctx_r)
   )] == '0);
   a_tag_apply_mirror :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   tc_base |-> tc_apply == (!started_r[cancel_b_ctx_r] &&
-                                            !m_cancelled[cancel_b_ctx_r]));
+                   tc_base |-> tc_apply == (!started_r[CTX_IW'(cancel_b_ctx_r)] &&
+                                            !m_cancelled[CTX_IW'(cancel_b_ctx_r)]));
   a_stale_mirror :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
-                   splitting |-> cur_stale == ((m_cancelled[cur_ctx_r] || m_sq_apply[cur_ctx_r]) &&
-                                               !cancelled_r[cur_ctx_r]));
+                   splitting |-> cur_stale == ((m_cancelled[CTX_IW'(cur_ctx_r)] || m_sq_apply[CTX_IW'(cur_ctx_r)]) &&
+                                               !cancelled_r[CTX_IW'(cur_ctx_r)]));
   a_unit_hold :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
@@ -817,15 +850,15 @@ module bnv_sched_ctl
   ));
   a_fin_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fin_slot_take |-> alive_r[i_fin_slot.ctx] && (m_count[i_fin_slot.ctx] != '0));
+                   fin_slot_take |-> alive_r[CTX_IW'(i_fin_slot.ctx)] && (m_count[CTX_IW'(i_fin_slot.ctx)] != '0));
   a_fin_none_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fin_none_take |-> alive_r[i_fin_none.ctx] && (m_count[i_fin_none.ctx] != '0));
+                   fin_none_take |-> alive_r[CTX_IW'(i_fin_none.ctx)] && (m_count[CTX_IW'(i_fin_none.ctx)] != '0));
   a_cancel_not_started :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_apply |-> !started_r[cancel_b_ctx_r]);
+  assert property (@(posedge clk) disable iff (!rst_n) tc_apply |-> !started_r[CTX_IW'(cancel_b_ctx_r)]);
   a_bind_not_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_bind_valid |-> !err_r[i_bind_ctx] && !m_cancelled[i_bind_ctx] &&
+                   i_bind_valid |-> !err_r[CTX_IW'(i_bind_ctx)] && !m_cancelled[CTX_IW'(i_bind_ctx)] &&
                                     !(tc_apply && (cancel_b_ctx_r == i_bind_ctx)));
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) unit_fire |-> cur_count_r != '1);

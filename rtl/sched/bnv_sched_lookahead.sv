@@ -4,7 +4,8 @@ module bnv_sched_lookahead
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
 #(
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned DEPTH = RING_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,28 +67,29 @@ module bnv_sched_lookahead
     output logic   o_idle
 );
 
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned LK_DEPTH = 4;
   localparam int unsigned XFER_DEPTH = 2;
   localparam int unsigned OP_DEPTH = 2;
 
   // Ring pointers carry a wrap bit
-  logic [RING_W:0] head_r;
-  logic [RING_W:0] tail_r;
-  logic [RING_W-1:0] head_idx;
-  logic [RING_W-1:0] tail_idx;
+  logic [PTR_W:0] head_r;
+  logic [PTR_W:0] tail_r;
+  logic [PTR_W-1:0] head_idx;
+  logic [PTR_W-1:0] tail_idx;
   logic ring_empty;
   logic ring_full;
-  logic [RING_DEPTH-1:0] ready_r;
-  logic [RING_DEPTH-1:0] lk_err_r;
-  logic [UNIT_MASK_W-1:0] lk_mask_r[RING_DEPTH];
+  logic [DEPTH-1:0] ready_r;
+  logic [DEPTH-1:0] lk_err_r;
+  logic [UNIT_MASK_W-1:0] lk_mask_r[DEPTH];
   logic nolk_valid_r;
-  logic [RING_W-1:0] nolk_idx_r;
+  logic [PTR_W-1:0] nolk_idx_r;
   unit_t head_unit;
 
   logic unit_push;
   logic unit_lookup;
   logic pop;
-  logic [RING_W-1:0] read_idx;
+  logic [PTR_W-1:0] read_idx;
 
   logic lk_fifo_ready;
   logic lk_fifo_valid;
@@ -127,10 +129,10 @@ module bnv_sched_lookahead
   logic trace_valid_r;
   trace_t trace_r;
 
-  assign head_idx = head_r[RING_W-1:0];
-  assign tail_idx = tail_r[RING_W-1:0];
+  assign head_idx = head_r[PTR_W-1:0];
+  assign tail_idx = tail_r[PTR_W-1:0];
   assign ring_empty = (head_r == tail_r);
-  assign ring_full = (head_idx == tail_idx) && (head_r[RING_W] != tail_r[RING_W]);
+  assign ring_full = (head_idx == tail_idx) && (head_r[PTR_W] != tail_r[PTR_W]);
 
   // Queue a unit and its lookup
   assign unit_lookup = (i_unit.dp.cls == CLS_READ) || (i_unit.dp.cls == CLS_VERIFY) ||
@@ -176,8 +178,9 @@ module bnv_sched_lookahead
   assign read_idx = pop ? head_idx + 1'b1 : head_idx;
 
   bnv_ram_1r1w #(
-      .DEPTH(RING_DEPTH),
-      .WIDTH($bits(unit_t))
+      .DEPTH(DEPTH),
+      .WIDTH($bits(unit_t)),
+      .FORCE_MACRO(1'b1)
   ) u_ring_ram (
       .clk    (clk),
       .i_we   (unit_push),
@@ -219,10 +222,10 @@ module bnv_sched_lookahead
         ready_r[nolk_idx_r] <= 1'b1;
       end
       if (i_lk_rsp_valid) begin
-        ready_r[RING_W'(i_lk_rsp.uid)] <= 1'b1;
+        ready_r[PTR_W'(i_lk_rsp.uid)] <= 1'b1;
       end
       if (lk_drop) begin
-        ready_r[RING_W'(lk_fifo_out.uid)] <= 1'b1;
+        ready_r[PTR_W'(lk_fifo_out.uid)] <= 1'b1;
       end
 
       // Clear the entry as it leaves the head
@@ -238,12 +241,12 @@ module bnv_sched_lookahead
       lk_err_r[nolk_idx_r]  <= 1'b0;
     end
     if (i_lk_rsp_valid) begin
-      lk_mask_r[RING_W'(i_lk_rsp.uid)] <= i_lk_rsp.dealloc;
-      lk_err_r[RING_W'(i_lk_rsp.uid)]  <= i_lk_rsp.err;
+      lk_mask_r[PTR_W'(i_lk_rsp.uid)] <= i_lk_rsp.dealloc;
+      lk_err_r[PTR_W'(i_lk_rsp.uid)]  <= i_lk_rsp.err;
     end
     if (lk_drop) begin
-      lk_mask_r[RING_W'(lk_fifo_out.uid)] <= '0;
-      lk_err_r[RING_W'(lk_fifo_out.uid)]  <= 1'b0;
+      lk_mask_r[PTR_W'(lk_fifo_out.uid)] <= '0;
+      lk_err_r[PTR_W'(lk_fifo_out.uid)]  <= 1'b0;
     end
   end
 
@@ -438,7 +441,7 @@ module bnv_sched_lookahead
   assert property (@(posedge clk) disable iff (!rst_n) unit_push |-> !ring_full);
   a_lk_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_lk_rsp_valid |-> !ready_r[RING_W'(i_lk_rsp.uid)]);
+                   i_lk_rsp_valid |-> !ready_r[PTR_W'(i_lk_rsp.uid)]);
   a_one_bind :
   assert property (@(posedge clk) disable iff (!rst_n) !(bind_fire && drain_fire));
   a_lk_hold :

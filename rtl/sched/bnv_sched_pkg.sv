@@ -4,11 +4,10 @@ package bnv_sched_pkg;
 
   import bnv_pkg::*;
 
-  // Command contexts and lookahead ring
+  // Command contexts and lookahead ring, the defaults of the unit's sizes
   localparam int unsigned CTX_NUM = 256;
   localparam int unsigned CTX_W = 8;
   localparam int unsigned RING_DEPTH = 128;
-  localparam int unsigned RING_W = 7;
   localparam int unsigned UCNT_W = 9;
 
   // SQ deletion epoch carried by each context
@@ -142,15 +141,6 @@ package bnv_sched_pkg;
     logic [TAG_W-1:0] tag;
     status_t          status;
   } end_rec_t;
-
-  // Tell whether a context taken with this epoch was cancelled by an SQ deletion since
-  function automatic logic sq_moved(input logic [QID_W-1:0] sqid, input logic [EPOCH_W-1:0] epoch,
-                                    input logic [NUM_QUEUES-1:0][EPOCH_W-1:0] sq_epoch);
-    if (sqid >= QID_W'(NUM_QUEUES)) begin
-      return 1'b0;
-    end
-    return epoch != sq_epoch[sqid];
-  endfunction
 
   // Data beats of a unit
   function automatic logic [BEAT_IDX_W-1:0] data_beats(input logic [UNIT_CNT_W-1:0] nblocks,

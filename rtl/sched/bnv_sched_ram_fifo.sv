@@ -1,10 +1,11 @@
 // FIFO in a RAM with a registered head
 
 module bnv_sched_ram_fifo #(
-    parameter  int unsigned WIDTH = 8,
-    parameter  int unsigned DEPTH = 256,
-    localparam int unsigned PTR_W = $clog2(DEPTH),
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH       = 8,
+    parameter  int unsigned DEPTH       = 256,
+    parameter  bit          FORCE_MACRO = 1'b0,
+    localparam int unsigned PTR_W       = $clog2(DEPTH),
+    localparam int unsigned CNT_W       = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -46,7 +47,8 @@ module bnv_sched_ram_fifo #(
 
   bnv_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FORCE_MACRO(FORCE_MACRO)
   ) u_ram (
       .clk    (clk),
       .i_we   (to_ram),

@@ -3,7 +3,10 @@
 module bnv_sched_rsp
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned CONTEXTS = CTX_NUM
+) (
     input logic clk,
     input logic rst_n,
 
@@ -73,24 +76,24 @@ module bnv_sched_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Read path
-    output logic                                 o_fill_valid,
-    input  logic                                 i_fill_ready,
-    output work_t                                o_fill,
-    output logic      [NUM_SLOTS-1:0]            o_rd_out,
-    output logic      [NUM_SLOTS-1:0]            o_fenced,
-    output logic      [NUM_SLOTS-1:0][GEN_W-1:0] o_gen,
-    input  logic                                 i_rd_first_valid,
-    input  logic      [   SLOT_W-1:0]            i_rd_first_slot,
-    input  logic                                 i_rd_last_valid,
-    input  logic      [   SLOT_W-1:0]            i_rd_last_slot,
-    input  logic                                 i_rd_st_valid,
-    input  slot_evt_t                            i_rd_st,
-    input  logic                                 i_rd_done_valid,
-    input  logic      [   SLOT_W-1:0]            i_rd_done_slot,
-    input  logic                                 i_cmp_done_valid,
-    input  slot_evt_t                            i_cmp_done,
-    input  logic                                 i_rdpi_valid,
-    input  slot_evt_t                            i_rdpi,
+    output logic                              o_fill_valid,
+    input  logic                              i_fill_ready,
+    output work_t                             o_fill,
+    output logic      [ SLOTS-1:0]            o_rd_out,
+    output logic      [ SLOTS-1:0]            o_fenced,
+    output logic      [ SLOTS-1:0][GEN_W-1:0] o_gen,
+    input  logic                              i_rd_first_valid,
+    input  logic      [SLOT_W-1:0]            i_rd_first_slot,
+    input  logic                              i_rd_last_valid,
+    input  logic      [SLOT_W-1:0]            i_rd_last_slot,
+    input  logic                              i_rd_st_valid,
+    input  slot_evt_t                         i_rd_st,
+    input  logic                              i_rd_done_valid,
+    input  logic      [SLOT_W-1:0]            i_rd_done_slot,
+    input  logic                              i_cmp_done_valid,
+    input  slot_evt_t                         i_cmp_done,
+    input  logic                              i_rdpi_valid,
+    input  slot_evt_t                         i_rdpi,
 
     // Write path
     output logic                   o_wr_valid,
@@ -127,10 +130,14 @@ module bnv_sched_rsp
     output logic                o_idle,
 
     // Fenced slots of finished units
-    output logic [NUM_SLOTS-1:0] o_kept
+    output logic [SLOTS-1:0] o_kept
 );
 
-  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+  localparam int unsigned SLOT_IW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned CTX_IW = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+
+  typedef logic [SLOTS-1:0] slot_vec_t;
 
   localparam int unsigned STATUS_SRC = 10;
   localparam int unsigned OPB_DEPTH = 4;
@@ -144,7 +151,9 @@ module bnv_sched_rsp
   function automatic slot_vec_t hit(input logic valid, input logic [SLOT_W-1:0] slot);
     slot_vec_t vec;
     vec = '0;
-    vec[slot] = valid;
+    if (32'(slot) < SLOTS) begin
+      vec[SLOT_IW'(slot)] = valid;
+    end
     return vec;
   endfunction
 
@@ -169,12 +178,12 @@ module bnv_sched_rsp
   slot_vec_t cls_write;
   slot_vec_t fill_req_r;
   slot_vec_t wr_req_r;
-  logic [NUM_SLOTS-1:0][GEN_W-1:0] gen_r;
-  logic [CTX_W-1:0] ctx_r[NUM_SLOTS];
-  cls_e [NUM_SLOTS-1:0] cls_r;
-  logic [UNIT_CNT_W-1:0] nblocks_r[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] lbads4k_r;
-  logic [NUM_SLOTS-1:0] meta8_r;
+  logic [SLOTS-1:0][GEN_W-1:0] gen_r;
+  logic [CTX_IW-1:0] ctx_r[SLOTS];
+  cls_e [SLOTS-1:0] cls_r;
+  logic [UNIT_CNT_W-1:0] nblocks_r[SLOTS];
+  logic [SLOTS-1:0] lbads4k_r;
+  logic [SLOTS-1:0] meta8_r;
   status_t retire_status;
   logic [TAG_W-1:0] retire_tag;
 
@@ -210,11 +219,19 @@ module bnv_sched_rsp
   slot_vec_t settled_r;
   logic dma_drained_r;
 
+  logic [SLOT_IW-1:0] bind_slot;
+  logic [SLOT_IW-1:0] placed_slot;
+  logic [SLOT_IW-1:0] rsp_slot;
+  logic [SLOT_IW-1:0] timeout_slot;
+  logic [SLOT_IW-1:0] release_slot;
   logic placed_ok;
   logic placed_bad;
   logic placed_take;
   cls_e placed_cls;
   logic opb_ready;
+  logic [SLOT_IW-1:0] opb_slot;
+  logic [SLOT_IW-1:0] dsm_req_slot;
+  logic [CTX_IW-1:0] dsm_req_ctx;
   logic dsm_fifo_ready;
   logic rsp_match;
   logic rsp_take;
@@ -231,22 +248,22 @@ module bnv_sched_rsp
   slot_vec_t retire_ready;
   logic retire_found;
   logic retire_take;
-  logic [SLOT_W-1:0] retire_pick;
+  logic [SLOT_IW-1:0] retire_pick;
   logic pick_found;
-  logic [SLOT_W-1:0] pick_next;
+  logic [SLOT_IW-1:0] pick_next;
   logic retire_frees;
   logic retire_valid_r;
   logic retire_free_r;
   logic retire_drain_r;
-  logic [SLOT_W-1:0] retire_slot_r;
+  logic [SLOT_IW-1:0] retire_slot_r;
 
   logic fill_found;
-  logic [SLOT_W-1:0] fill_pick;
+  logic [SLOT_IW-1:0] fill_pick;
   logic wr_found;
-  logic [SLOT_W-1:0] wr_pick;
+  logic [SLOT_IW-1:0] wr_pick;
 
-  logic [SLOT_W:0] in_use_r;
-  logic [SLOT_W:0] fenced_count_r;
+  logic [COUNT_W-1:0] in_use_r;
+  logic [COUNT_W-1:0] fenced_count_r;
   logic [31:0] issued_r;
   logic cfg_rd_valid_r;
   logic [CFG_DATA_W-1:0] cfg_rd_data_r;
@@ -260,30 +277,36 @@ module bnv_sched_rsp
   assign bind_hit = hit(i_bind_valid, i_bind.slot);
   assign bind_fill = hit(i_bind_valid && i_bind.fill && (i_bind.cls == CLS_READ), i_bind.slot);
 
+  // Use only the slot index bits below SLOTS
+  assign placed_slot = SLOT_IW'(i_placed.slot);
+  assign rsp_slot = SLOT_IW'(i_be_rsp.slot);
+  assign timeout_slot = SLOT_IW'(i_wd_timeout_slot);
+  assign release_slot = SLOT_IW'(i_cfg_wr.data);
+
   // Placement releases the next step of the unit
-  assign placed_ok = active_r[i_placed.slot] && w_placed_r[i_placed.slot];
-  assign placed_cls = cls_r[i_placed.slot];
+  assign placed_ok = active_r[placed_slot] && w_placed_r[placed_slot];
+  assign placed_cls = cls_r[placed_slot];
   assign o_placed_ready = opb_ready && dsm_fifo_ready;
   assign placed_take = i_placed_valid && o_placed_ready && placed_ok;
   assign placed_hit = hit(placed_take, i_placed.slot);
 
   // A unit that the walker failed is placed as usual and then dropped like a read error
-  assign placed_bad = i_placed.err || i_ctrl.stop || xfail_r[i_placed.slot];
+  assign placed_bad = i_placed.err || i_ctrl.stop || xfail_r[placed_slot];
   assign placed_drop = hit(placed_take && placed_bad, i_placed.slot);
   assign placed_fill = hit(
-      placed_take && !placed_bad && (placed_cls == CLS_COMPARE) && fill_r[i_placed.slot],
+      placed_take && !placed_bad && (placed_cls == CLS_COMPARE) && fill_r[placed_slot],
       i_placed.slot
   );
   assign placed_op = hit(
       placed_take && !placed_bad &&
-                         (((placed_cls == CLS_COMPARE) && !fill_r[i_placed.slot]) ||
+                         (((placed_cls == CLS_COMPARE) && !fill_r[placed_slot]) ||
                           (placed_cls == CLS_WRITE)),
       i_placed.slot
   );
   assign placed_dsm = hit(placed_take && !placed_bad && (placed_cls == CLS_DSM), i_placed.slot);
 
   bnv_fifo #(
-      .WIDTH(SLOT_W + GEN_W + 1),
+      .WIDTH(SLOT_IW + GEN_W + 1),
       .DEPTH(OPB_DEPTH)
   ) u_opb_fifo (
       .clk    (clk),
@@ -291,10 +314,10 @@ module bnv_sched_rsp
       .i_clear(1'b0),
       .i_valid(placed_op != '0),
       .o_ready(opb_ready),
-      .i_data ({i_placed.slot, gen_r[i_placed.slot], placed_cls == CLS_COMPARE}),
+      .i_data ({placed_slot, gen_r[placed_slot], placed_cls == CLS_COMPARE}),
       .o_valid(o_opb_valid),
       .i_ready(i_opb_ready),
-      .o_data ({o_opb_slot, o_opb_gen, o_opb_read}),
+      .o_data ({opb_slot, o_opb_gen, o_opb_read}),
       /* verilator lint_off PINCONNECTEMPTY */
       // Fill level is not needed here
       .o_count()
@@ -302,7 +325,7 @@ module bnv_sched_rsp
   );
 
   bnv_fifo #(
-      .WIDTH(SLOT_W + GEN_W + CTX_W),
+      .WIDTH(SLOT_IW + GEN_W + CTX_IW),
       .DEPTH(DSM_DEPTH)
   ) u_dsm_fifo (
       .clk    (clk),
@@ -310,18 +333,22 @@ module bnv_sched_rsp
       .i_clear(1'b0),
       .i_valid(placed_dsm != '0),
       .o_ready(dsm_fifo_ready),
-      .i_data ({i_placed.slot, gen_r[i_placed.slot], ctx_r[i_placed.slot]}),
+      .i_data ({placed_slot, gen_r[placed_slot], ctx_r[placed_slot]}),
       .o_valid(o_dsm_req_valid),
       .i_ready(i_dsm_req_ready),
-      .o_data ({o_dsm_req.slot, o_dsm_req.gen, o_dsm_req_ctx}),
+      .o_data ({dsm_req_slot, o_dsm_req.gen, dsm_req_ctx}),
       /* verilator lint_off PINCONNECTEMPTY */
       // Fill level is not needed here
       .o_count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign o_opb_slot = SLOT_W'(opb_slot);
+  assign o_dsm_req.slot = SLOT_W'(dsm_req_slot);
+  assign o_dsm_req_ctx = CTX_W'(dsm_req_ctx);
+
   // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
-  assign stop_vec = {NUM_SLOTS{i_ctrl.stop}};
+  assign stop_vec = {SLOTS{i_ctrl.stop}};
   assign stop_abandon = (w_placed_r | w_sent_r) & stop_vec;
   assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | fill_req_r | wr_req_r);
 
@@ -338,7 +365,7 @@ module bnv_sched_rsp
     end else begin
       dma_drained_r <= i_ctrl.stop && i_dma_idle;
       settled_r <= settled;
-      w_land_r <= (w_land_r | stop_abandon) & ~(settled_r & {NUM_SLOTS{dma_drained_r}});
+      w_land_r <= (w_land_r | stop_abandon) & ~(settled_r & {SLOTS{dma_drained_r}});
     end
   end
 
@@ -358,19 +385,19 @@ module bnv_sched_rsp
 
   // Back-end responses are checked against the slot and its generation
   assign o_be_rsp_ready = 1'b1;
-  assign rsp_match = active_r[i_be_rsp.slot] && (gen_r[i_be_rsp.slot] == i_be_rsp.gen) &&
-                     (w_rsp_r[i_be_rsp.slot] || fenced_r[i_be_rsp.slot]);
+  assign rsp_match = active_r[rsp_slot] && (gen_r[rsp_slot] == i_be_rsp.gen) &&
+                     (w_rsp_r[rsp_slot] || fenced_r[rsp_slot]);
   assign rsp_take = i_be_rsp_valid && rsp_match;
   assign rsp_stale = i_be_rsp_valid && !rsp_match;
-  assign rsp_fenced = fenced_r[i_be_rsp.slot];
+  assign rsp_fenced = fenced_r[rsp_slot];
   assign rsp_hit = hit(rsp_take, i_be_rsp.slot);
 
   always_comb begin
     unique case (i_be_rsp.status)
       BE_ST_OK: rsp_status = ST_SUCCESS;
       BE_ST_MEDIA: begin
-        if ((cls_r[i_be_rsp.slot] == CLS_READ) || (cls_r[i_be_rsp.slot] == CLS_VERIFY) ||
-            (cls_r[i_be_rsp.slot] == CLS_COMPARE)) begin
+        if ((cls_r[rsp_slot] == CLS_READ) || (cls_r[rsp_slot] == CLS_VERIFY) ||
+            (cls_r[rsp_slot] == CLS_COMPARE)) begin
           rsp_status = ST_UNRECOVERED_READ;
         end else begin
           rsp_status = ST_WRITE_FAULT;
@@ -383,14 +410,13 @@ module bnv_sched_rsp
 
   // Watchdog timeouts fence the slot
   assign o_wd_timeout_ready = 1'b1;
-  assign timeout_take = i_wd_timeout_valid && active_r[i_wd_timeout_slot] &&
-                        w_rsp_r[i_wd_timeout_slot] && !fenced_r[i_wd_timeout_slot] &&
-                        !(rsp_take && (i_be_rsp.slot == i_wd_timeout_slot));
+  assign timeout_take = i_wd_timeout_valid && active_r[timeout_slot] && w_rsp_r[timeout_slot] &&
+                        !fenced_r[timeout_slot] && !(rsp_take && (rsp_slot == timeout_slot));
   assign fence_hit = hit(timeout_take, i_wd_timeout_slot);
 
   // A unit whose data never started stops waiting for it
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       cls_write[s] = (cls_r[s] == CLS_WRITE) || (cls_r[s] == CLS_ZEROES);
     end
   end
@@ -402,8 +428,8 @@ module bnv_sched_rsp
 
   // Firmware releases a fenced slot
   assign release_take = i_cfg_wr_valid && (i_cfg_wr.addr == REG_SLOT_RELEASE) &&
-                        active_r[i_cfg_wr.data[SLOT_W-1:0]] && fenced_r[i_cfg_wr.data[SLOT_W-1:0]];
-  assign release_hit = hit(release_take, i_cfg_wr.data[SLOT_W-1:0]) | (rsp_hit & fenced_r);
+                        active_r[release_slot] && fenced_r[release_slot];
+  assign release_hit = hit(release_take, SLOT_W'(release_slot)) | (rsp_hit & fenced_r);
 
   // Data path events
   assign rd_last_hit = hit(i_rd_last_valid, i_rd_last_slot);
@@ -415,8 +441,8 @@ module bnv_sched_rsp
       i_wr_done_valid, i_wr_done_slot
   );
   assign pi_done_hit = hit(i_rdpi_valid, i_rdpi.slot) | hit(i_wrpi_valid, i_wrpi.slot);
-  assign fill_take_hit = hit(o_fill_valid && i_fill_ready, fill_pick);
-  assign wr_take_hit = hit(o_wr_valid && i_wr_ready, wr_pick);
+  assign fill_take_hit = hit(o_fill_valid && i_fill_ready, SLOT_W'(fill_pick));
+  assign wr_take_hit = hit(o_wr_valid && i_wr_ready, SLOT_W'(wr_pick));
 
   // Wait flags
   always_ff @(posedge clk) begin
@@ -492,23 +518,25 @@ module bnv_sched_rsp
       fenced_r   <= '0;
       release_r  <= '0;
     end else begin
-      active_r   <= (active_r & ~(retire_hit & hit(retire_frees, retire_pick))) | bind_hit;
+      active_r   <= (active_r & ~(retire_hit & hit(retire_frees, SLOT_W'(retire_pick)))) | bind_hit;
       done_ctx_r <= (done_ctx_r & ~bind_hit) | retire_hit;
       fenced_r   <= (fenced_r & ~bind_hit) | fence_hit;
       release_r  <= (release_r & ~bind_hit & ~retire_hit) | release_hit;
     end
   end
 
+  assign bind_slot = SLOT_IW'(i_bind.slot);
+
   always_ff @(posedge clk) begin
     if (i_bind_valid) begin
-      gen_r[i_bind.slot] <= i_bind.gen;
-      ctx_r[i_bind.slot] <= i_bind.ctx;
-      cls_r[i_bind.slot] <= i_bind.cls;
-      nblocks_r[i_bind.slot] <= i_bind.nblocks;
-      lbads4k_r[i_bind.slot] <= i_bind.lbads4k;
-      meta8_r[i_bind.slot] <= i_bind.meta8;
-      drain_r[i_bind.slot] <= i_bind.drain;
-      fill_r[i_bind.slot] <= i_bind.fill;
+      gen_r[bind_slot] <= i_bind.gen;
+      ctx_r[bind_slot] <= CTX_IW'(i_bind.ctx);
+      cls_r[bind_slot] <= i_bind.cls;
+      nblocks_r[bind_slot] <= i_bind.nblocks;
+      lbads4k_r[bind_slot] <= i_bind.lbads4k;
+      meta8_r[bind_slot] <= i_bind.meta8;
+      drain_r[bind_slot] <= i_bind.drain;
+      fill_r[bind_slot] <= i_bind.fill;
     end
   end
 
@@ -548,7 +576,8 @@ module bnv_sched_rsp
 
   // Record the first error of a unit
   bnv_sched_slot_status #(
-      .SOURCES(STATUS_SRC)
+      .SOURCES(STATUS_SRC),
+      .SLOTS  (SLOTS)
   ) u_status (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -557,7 +586,7 @@ module bnv_sched_rsp
       .i_src_valid (src_valid),
       .i_src_slot  (src_slot),
       .i_src_status(src_status),
-      .i_rd_slot   (retire_pick),
+      .i_rd_slot   (SLOT_W'(retire_pick)),
       .o_rd_status (retire_status)
   );
 
@@ -565,16 +594,16 @@ module bnv_sched_rsp
   always_comb begin
     fill_found = 1'b0;
     fill_pick  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (fill_req_r[s]) begin
         fill_found = 1'b1;
-        fill_pick  = SLOT_W'(s);
+        fill_pick  = SLOT_IW'(s);
       end
     end
   end
 
   assign o_fill_valid = fill_found;
-  assign o_fill.slot = fill_pick;
+  assign o_fill.slot = SLOT_W'(fill_pick);
   assign o_fill.gen = gen_r[fill_pick];
   assign o_fill.nblocks = nblocks_r[fill_pick];
   assign o_fill.lbads4k = lbads4k_r[fill_pick];
@@ -584,16 +613,16 @@ module bnv_sched_rsp
   always_comb begin
     wr_found = 1'b0;
     wr_pick  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (wr_req_r[s]) begin
         wr_found = 1'b1;
-        wr_pick  = SLOT_W'(s);
+        wr_pick  = SLOT_IW'(s);
       end
     end
   end
 
   assign o_wr_valid = wr_found;
-  assign o_wr.slot = wr_pick;
+  assign o_wr.slot = SLOT_W'(wr_pick);
   assign o_wr.gen = gen_r[wr_pick];
   assign o_wr.nblocks = nblocks_r[wr_pick];
   assign o_wr.lbads4k = lbads4k_r[wr_pick];
@@ -614,10 +643,10 @@ module bnv_sched_rsp
   always_comb begin
     pick_found = 1'b0;
     pick_next  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (retire_ready[s]) begin
         pick_found = 1'b1;
-        pick_next  = SLOT_W'(s);
+        pick_next  = SLOT_IW'(s);
       end
     end
   end
@@ -635,7 +664,7 @@ module bnv_sched_rsp
   // Retire only while the context side can take the unit
   assign retire_take = retire_found && i_fin_ready;
   assign retire_frees = !fenced_r[retire_pick] || release_r[retire_pick];
-  assign retire_hit = hit(retire_take, retire_pick);
+  assign retire_hit = hit(retire_take, SLOT_W'(retire_pick));
   assign o_release_busy = retire_take && retire_frees;
 
   always_ff @(posedge clk) begin
@@ -658,12 +687,12 @@ module bnv_sched_rsp
 
   // Keep each slot's tag for the release trace
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH(TAG_W)
   ) u_tag_ram (
       .clk    (clk),
       .i_we   (i_bind_valid),
-      .i_waddr(i_bind.slot),
+      .i_waddr(bind_slot),
       .i_wdata(i_bind.tag),
       .i_re   (retire_take),
       .i_raddr(retire_pick),
@@ -672,15 +701,15 @@ module bnv_sched_rsp
 
   // Count the unit against its command in the cycle it retires
   assign o_fin_valid = retire_found && !done_ctx_r[retire_pick] && !drain_r[retire_pick];
-  assign o_fin.ctx = ctx_r[retire_pick];
+  assign o_fin.ctx = CTX_W'(ctx_r[retire_pick]);
   assign o_fin.status = retire_status;
   assign o_free_valid = retire_free_r;
-  assign o_free_slot = retire_slot_r;
+  assign o_free_slot = SLOT_W'(retire_slot_r);
   assign o_flush_done = retire_drain_r;
   assign o_trace_valid = retire_free_r;
   assign o_trace.release_evt = 1'b1;
   assign o_trace.tag = drain_r[retire_slot_r] ? '0 : retire_tag;
-  assign o_trace.slot = retire_slot_r;
+  assign o_trace.slot = SLOT_W'(retire_slot_r);
 
   // Disarm the watchdog on every accepted response
   always_ff @(posedge clk) begin
@@ -705,7 +734,7 @@ module bnv_sched_rsp
     if (!rst_n) begin
       cancel_valid_r <= 1'b0;
     end else begin
-      cancel_valid_r <= timeout_take && w_sent_r[i_wd_timeout_slot];
+      cancel_valid_r <= timeout_take && w_sent_r[timeout_slot];
     end
   end
 
@@ -728,11 +757,9 @@ module bnv_sched_rsp
       fenced_count_r <= '0;
       issued_r <= '0;
     end else begin
-      in_use_r <= in_use_r + (SLOT_W + 1)'(i_bind_valid) -
-                  (SLOT_W + 1)'(retire_take && retire_frees);
-      fenced_count_r <= fenced_count_r + (SLOT_W + 1)'(timeout_take) -
-                        (SLOT_W + 1)'(retire_take && fenced_r[retire_pick] &&
-                                      release_r[retire_pick]);
+      in_use_r <= in_use_r + COUNT_W'(i_bind_valid) - COUNT_W'(retire_take && retire_frees);
+      fenced_count_r <= fenced_count_r + COUNT_W'(timeout_take) -
+                        COUNT_W'(retire_take && fenced_r[retire_pick] && release_r[retire_pick]);
       issued_r <= issued_r + 32'(i_issued);
     end
   end
@@ -769,11 +796,11 @@ module bnv_sched_rsp
 
 `ifndef SYNTHESIS
   a_bind_free :
-  assert property (@(posedge clk) disable iff (!rst_n) i_bind_valid |-> !active_r[i_bind.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_bind_valid |-> !active_r[bind_slot]);
   a_wr_only_mark :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_req_r & ~(active_r)) == '0);
   a_in_use_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use_r <= (SLOT_W + 1)'(NUM_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) in_use_r <= COUNT_W'(SLOTS));
   a_fenced_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fenced_count_r <= in_use_r);
   a_free_active :

@@ -3,7 +3,9 @@
 module bnv_sched_trk
   import bnv_pkg::*;
   import bnv_sched_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -26,7 +28,10 @@ module bnv_sched_trk
 
     // Tracker fields written at bind
     input logic                   i_bind_valid,
+    // Slot bits past SLOTS are zero at reduced sizes
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic      [SLOT_W-1:0] i_bind_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input unit_trk_t              i_bind_trk,
 
     // Allocation tracker
@@ -52,6 +57,8 @@ module bnv_sched_trk
     output logic o_idle
 );
 
+  localparam int unsigned SLOT_IW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
   logic b_valid_r;
   logic [SLOT_W-1:0] b_slot_r;
   logic [GEN_W-1:0] b_gen_r;
@@ -73,15 +80,16 @@ module bnv_sched_trk
 
   // Read the tracker fields of a placed unit
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH($bits(unit_trk_t))
+      .DEPTH(SLOTS),
+      .WIDTH($bits(unit_trk_t)),
+      .FORCE_MACRO(1'b1)
   ) u_trk_ram (
       .clk    (clk),
       .i_we   (i_bind_valid),
-      .i_waddr(i_bind_slot),
+      .i_waddr(SLOT_IW'(i_bind_slot)),
       .i_wdata(i_bind_trk),
       .i_re   (b_load),
-      .i_raddr(i_opb_slot),
+      .i_raddr(SLOT_IW'(i_opb_slot)),
       .o_rdata(b_trk)
   );
 

@@ -1,10 +1,11 @@
 // Random check of one two-port RAM wrapper against a reference array
 
 module bnv_ram_1r1w_check #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned CYCLES = 4000,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 64,
+    parameter  int unsigned CYCLES      = 4000,
+    parameter  bit          FORCE_MACRO = 1'b0,
+    localparam int unsigned ADDR_W      = $clog2(DEPTH)
 ) (
     input  logic clk,
     output logic o_done,
@@ -23,7 +24,8 @@ module bnv_ram_1r1w_check #(
 
   bnv_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FORCE_MACRO(FORCE_MACRO)
   ) u_dut (
       .clk    (clk),
       .i_we   (we),

@@ -3,9 +3,9 @@
 module bnv_ram_check;
 
   // Two-port shapes: spare row in flops, deep, wide, flops only, part-filled
-  // tile, a spare tile that needs its own macro, the smallest macro array, and
-  // one shallow macro
-  localparam int unsigned TWO_PORT_CASES = 9;
+  // tile, a spare tile that needs its own macro, the smallest macro array, one
+  // shallow macro, and two small arrays forced onto a shallow macro
+  localparam int unsigned TWO_PORT_CASES = 11;
   localparam int unsigned TWO_PORT_DEPTH[TWO_PORT_CASES] = '{
       129,
       4096,
@@ -15,9 +15,36 @@ module bnv_ram_check;
       100,
       200,
       128,
-      64
+      64,
+      16,
+      32
   };
-  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{32, 12, 268, 288, 117, 50, 40, 32, 64};
+  localparam int unsigned TWO_PORT_WIDTH[TWO_PORT_CASES] = '{
+      32,
+      12,
+      268,
+      288,
+      117,
+      50,
+      40,
+      32,
+      64,
+      91,
+      22
+  };
+  localparam bit TWO_PORT_FORCE[TWO_PORT_CASES] = '{
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b1
+  };
 
   // Single-port shapes: one macro, spare rows in flops, spare tile, flops
   // only, one shallow macro, and a part-filled shallow macro
@@ -40,7 +67,8 @@ module bnv_ram_check;
   for (genvar index = 0; index < TWO_PORT_CASES; index++) begin : g_two_port
     bnv_ram_1r1w_check #(
         .DEPTH(TWO_PORT_DEPTH[index]),
-        .WIDTH(TWO_PORT_WIDTH[index])
+        .WIDTH(TWO_PORT_WIDTH[index]),
+        .FORCE_MACRO(TWO_PORT_FORCE[index])
     ) u_check (
         .clk     (clk),
         .o_done  (two_port_done[index]),
