@@ -1609,7 +1609,10 @@ the write path 6,277, ``bnv_sched_rsp`` 6,950 with ``bnv_sched_slot_status``
 547. Every RAM that is a macro at full size stays on a macro
 (``FORCE_MACRO``, see `Memory macros`_). The run took 5.7 minutes at a load
 of 21.6 to 25.4, with the layout-size run with the engine (5.8 minutes) just
-before it.
+before it. The same synthesis step at full size (``BNV_LAYOUT_SIZE=0``, with
+the engine) gives 189,220 cells and 30,344 um\ :sup:`2` with 20
+``fakeregfile_128x64``, against 187,811 cells and 30,215 um\ :sup:`2` in
+`Results`_. It took 31 minutes at a load of 15.6 to 25.5.
 
 Layout results
 ~~~~~~~~~~~~~~
