@@ -201,10 +201,17 @@ must be ordered with read-before-write behaviour. The macro simulation models
 in ``syn/models/`` behave as listed, and ``syn/macros.f`` adds them to a build
 compiled with ``+define+BNV_ASAP7_MACROS``. ``make synth`` first runs
 ``syn/check/bnv_ram_check.sv`` in Verilator, which drives random reads, writes
-and collisions into fifteen wrapper shapes (single tile, many tiles, spare
+and collisions into seventeen wrapper shapes (single tile, many tiles, spare
 rows in flops, spare tile, flops only, the smallest macro array, one shallow
-two-port tile, and one or two shallow single-port tiles) and compares every
-read with a reference array.
+two-port tile, two small two-port arrays forced onto a macro, and one or two
+shallow single-port tiles) and compares every read with a reference array.
+
+``bnv_ram_1r1w`` takes ``MACRO``, which puts an array of fewer than 4,096
+bits and its last partial tile on macros too. The command table and the
+scheduler set it on every RAM that is a macro at full size, so that their
+builds at the layout sizes keep the same macros (each of them one macro
+column, with rows left unused). Without it the scheduler would turn about
+13,500 bits into flops at the layout sizes.
 
 The mapping choices below were made on area, from the macro views (area of
 one ``fakeram7_256x256`` 2,793 um\ :sup:`2`, ``fakeram7_64x256``
@@ -1573,12 +1580,9 @@ of the layout flow alone (``make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=$PWD/syn/config.mk BNV_TOP=<unit> BNV_LAYOUT_SIZE=1
 NUM_CORES=1 synth``), and the full-size cells are those of `Results`_.
 
-The tag pool's free list and the flag RAMs of the key table and the
-dispatch queue are on macros at full size. They set the ``MACRO``
-parameter of the RAM wrapper, which keeps an array of any size on macros,
-because at the layout sizes they would otherwise fall below the macro
-threshold and be built from flops. A synthesis of the command table without
-it, which also indexed the SQ state by the full SQID, gave 54,862 cells.
+The RAMs that are on macros at full size stay on macros at the layout size
+(``MACRO``, see `Memory macros`_). A synthesis of the command table without
+that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1617,6 +1621,14 @@ it, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        lines), the park (7,109), the miss identifiers, the waiting queue and
        the format engine's namespace read (6,574)
 
+   * - ``bnv_be_sched``
+     - ``QUEUES`` 9, ``SLOTS`` 16, ``CONTEXTS`` 32, ``PI_EN`` 0
+     - 187,811
+     - 39,967 (8,173 um\ :sup:`2` with 12 ``fakeregfile_64x64``)
+     - Per-slot state, picks and statuses, the per-slot RAMs, the lookahead
+       ring (one entry per slot), per-context flags, the Abort tag match and
+       the context RAMs, per-SQ epochs and statuses
+
 The tracker takes three unit parameters besides the three size parameters
 of the top. ``PARK_DEPTH`` (48), ``MISS_IDS`` (48) and ``WAIT_DEPTH`` (28)
 size the parked operations, the line reads in flight and the operations
@@ -1651,6 +1663,25 @@ The run at the layout size took 23.8 minutes of wall time (9.4 minutes of
 CPU time) at a load of 16 to 25 from other jobs on the machine. The netlist
 has an area of 31,403 um\ :sup:`2`, of which 6,070 are the four
 ``fakeram7_64x256`` line banks.
+
+The scheduler is laid out without its protection engine, whose two sides
+``bnv_pi_rd`` and ``bnv_pi_wr`` are laid out as units of their own. With
+the engine the same synthesis gives 61,462 cells, because its two sides
+come to about 23,300 cells at any size. The read and write data paths
+(their beat FIFOs, the fill mux and the Compare engine) do not scale either.
+The 39,967 cells are only 33 below the flow's limit of 40,000, so a change
+that adds logic to the scheduler must be checked at this size again.
+Without the engine the parts are the read path 8,384,
+the write path 6,277, ``bnv_sched_rsp`` 6,950 with ``bnv_sched_slot_status``
+5,088 below it, ``bnv_sched_ctl`` 4,995 with ``bnv_sched_cam`` 1,971 and
+``bnv_sched_count`` 1,909 below it, the lookahead 3,628 and the tracker port
+547. Every RAM that is a macro at full size stays on a macro
+(``MACRO``, see `Memory macros`_). The run took 5.7 minutes at a load
+of 21.6 to 25.4, with the layout-size run with the engine (5.8 minutes) just
+before it. The same synthesis step at full size (``BNV_LAYOUT_SIZE=0``, with
+the engine) gives 189,220 cells and 30,344 um\ :sup:`2` with 20
+``fakeregfile_128x64``, against 187,811 cells and 30,215 um\ :sup:`2` in
+`Results`_. It took 31 minutes at a load of 15.6 to 25.5.
 
 Layout results
 ~~~~~~~~~~~~~~
