@@ -1562,6 +1562,38 @@ Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit past 40,000 cells is laid out with the reduced sizes of
+``syn/sizes.mk``, which the flow passes to it as top parameters. Every port
+keeps its full width. The cells at the layout size below come from the
+layout flow's synthesis step alone, run for one unit on one core:
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
+BNV_TOP=<unit> BNV_LAYOUT_SIZE=1 NUM_CORES=1 WORK_HOME=$PWD/build/pnr/<unit>
+synth``. The full-size cells are those of the `Results`_ table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells at full size
+     - Cells at the layout size
+     - What scales
+   * - ``bnv_sq_arb``
+     - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 16
+     - 167,351
+     - 28,731 (5,099 flops, 4,061 um\ :sup:`2`, no macro)
+     - The queue RAMs, every per-queue register and counter, the pickers and
+       their index widths follow ``QUEUES``. The credit and BUSY counters
+       follow ``TAGS``. ``ENTRIES`` sizes the outstanding-fetch table. With
+       its full 32 entries the unit had 32,728 cells, of which the table
+       took 7,266 in a run that kept it as a module of its own. The fetch
+       control, return path and beat FIFO (about 13,500 cells) do not
+       scale. At the full sizes the same step gives 165,447 cells and
+       25,124 flops, against 165,426 cells before the size parameters.
+
 Layout results
 ~~~~~~~~~~~~~~
 

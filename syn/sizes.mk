@@ -21,7 +21,9 @@ BNV_LAYOUT_TOP_PARAMS := QUEUES=$(LAYOUT_QUEUES) TAGS=$(LAYOUT_TAGS) \
   TRK_SETS=$(LAYOUT_TRK_SETS)
 
 # Parameters of each unit laid out at a reduced size, as NAME VALUE pairs
-BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS)
+
+# The arbiter tracks as many fetches as the layout sizes have host read tags
+BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) ENTRIES 16
 
 BNV_LAYOUT_PARAMS_bnv_cmd_table := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) \
   NAMESPACES $(LAYOUT_NAMESPACES)

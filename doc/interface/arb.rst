@@ -329,6 +329,52 @@ issued, so the 08h completions never wait for CQ space.
   pointer and head to 0. The first tail doorbell after that is served.
   Enabling a queue while BUSY is set is not supported.
 
+Sizes
+-----
+
+The unit has three size parameters. The full sizes are the defaults, and the
+layout of the unit alone uses the reduced ones (``syn/sizes.mk``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Layout size
+     - What it sizes
+   * - ``QUEUES``
+     - 129
+     - 9
+     - Submission queues, the admin queue included: the queue RAMs, the
+       per-queue flops and the round-robin pickers
+   * - ``TAGS``
+     - 4,096
+     - 256
+     - Tag credits at reset and the width of the credit and BUSY counters
+   * - ``ENTRIES``
+     - 32
+     - 16
+     - Entries of the outstanding-fetch table
+
+Every port keeps its full width at a reduced size. The unit then behaves as
+one with fewer queues:
+
+- a doorbell for a queue at or above ``QUEUES`` is an invalid doorbell;
+- an SQ table entry at or above ``QUEUES`` ignores writes and reads as zero;
+- ``o_sq_enabled`` bits at or above ``QUEUES`` are zero;
+- only entries below ``ENTRIES`` are sent on ``fetch_rd_entry``, and the
+  ``fetch_hold`` bits above them are zero.
+
+Assertions check that every ``tag_free`` queue number is below ``QUEUES``
+and every returned beat's entry is below ``ENTRIES``. Elaboration stops with
+an error for fewer than 2 queues, fewer tags than one full fetch (8) or fewer
+than 2 entries.
+
+A read holds its table entry for the host round trip, so at 16 entries
+one-SQE fetches are limited to 16 SQEs a round trip. At the layout sizes the
+DMA engine has 16 host read tags, so no more than 16 fetch reads can be at
+the host at once with either table size.
+
 Ports
 -----
 

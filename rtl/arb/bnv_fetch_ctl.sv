@@ -3,7 +3,10 @@
 module bnv_fetch_ctl
   import bnv_pkg::*;
 #(
-    parameter int unsigned RES_DEPTH = 4
+    parameter int unsigned RES_DEPTH = 4,
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned TAGS = NUM_TAGS,
+    localparam int unsigned CREDIT_W = $clog2(TAGS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,10 +25,10 @@ module bnv_fetch_ctl
     input logic [HOST_ADDR_W-13:0] i_base,
     input logic [QPTR_W-1:0] i_size,
     input logic [QID_W-1:0] i_cqid,
-    input logic [NUM_QUEUES-1:0] i_enable,
+    input logic [QUEUES-1:0] i_enable,
 
     // Limits
-    input logic [TAG_W:0] i_credits,
+    input logic [CREDIT_W-1:0] i_credits,
     input logic [FETCH_CNT_W-1:0] i_admin_credits,
     input logic [2:0] i_burst,
 
@@ -61,18 +64,18 @@ module bnv_fetch_ctl
     output logic [QPTR_W-1:0] o_next,
     output logic o_skip,
     output logic [QID_W-1:0] o_skip_qid,
-    output logic [NUM_QUEUES-1:0] o_inflight,
+    output logic [QUEUES-1:0] o_inflight,
     output logic o_idle
 );
 
   localparam int unsigned BASE_W = HOST_ADDR_W - 12;
-  localparam int unsigned CREDIT_W = TAG_W + 1;
+  localparam int unsigned Q_ADDR_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned SPAN_W = QPTR_W + 1;
   localparam int unsigned RES_W = $clog2(RES_DEPTH);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
 
   // Queues with a fetch anywhere between pick and issue
-  logic [NUM_QUEUES-1:0] inflight_r;
+  logic [QUEUES-1:0] inflight_r;
 
   // Pointer stage, queue table stage, limit stage and reservation stage
   logic a_valid_r;
@@ -232,7 +235,7 @@ module bnv_fetch_ctl
     end
   end
 
-  assign c_drop = c_valid_r && (limit == '0 || !i_enable[c_qid_r] || i_stop);
+  assign c_drop = c_valid_r && (limit == '0 || !i_enable[Q_ADDR_W'(c_qid_r)] || i_stop);
   assign c_move = c_valid_r && !c_drop && (!d_valid_r || d_move);
   assign c_leave = c_drop || c_move;
 
@@ -338,13 +341,13 @@ module bnv_fetch_ctl
       inflight_r <= '0;
     end else begin
       if (c_drop) begin
-        inflight_r[c_qid_r] <= 1'b0;
+        inflight_r[Q_ADDR_W'(c_qid_r)] <= 1'b0;
       end
       if (res_pop) begin
-        inflight_r[res_qid_r[res_rd_r]] <= 1'b0;
+        inflight_r[Q_ADDR_W'(res_qid_r[res_rd_r])] <= 1'b0;
       end
       if (o_pick_take) begin
-        inflight_r[i_pick_qid] <= 1'b1;
+        inflight_r[Q_ADDR_W'(i_pick_qid)] <= 1'b1;
       end
     end
   end
@@ -388,7 +391,7 @@ module bnv_fetch_ctl
   a_desc_space :
   assert property (@(posedge clk) disable iff (!rst_n) o_fetch_rd_valid |-> i_desc_ready);
   a_take_not_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) o_pick_take |-> !inflight_r[i_pick_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n) o_pick_take |-> !inflight_r[Q_ADDR_W'(i_pick_qid)]);
   a_table_stage_free :
   assert property (@(posedge clk) disable iff (!rst_n) a_valid_r |-> !b_valid_r || b_move);
   a_res_bound :
@@ -396,7 +399,7 @@ module bnv_fetch_ctl
                    res_count_used_r <= RES_CNT_W'(RES_DEPTH));
   a_stage_inflight :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
-                   c_valid_r |-> inflight_r[c_qid_r]);
+                   c_valid_r |-> inflight_r[Q_ADDR_W'(c_qid_r)]);
 `endif
 
 endmodule

@@ -2,7 +2,11 @@
 
 module bnv_fetch_track
   import bnv_pkg::*;
-(
+#(
+    parameter  int unsigned QUEUES  = NUM_QUEUES,
+    parameter  int unsigned ENTRIES = FETCH_ENTRIES,
+    localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
     input logic clk,
     input logic rst_n,
     input logic i_clear,
@@ -19,7 +23,7 @@ module bnv_fetch_track
     input logic [QPTR_W-1:0] i_issue_head,
 
     // Entry of the returning beat
-    input logic [FETCH_ENTRY_W-1:0] i_look_entry,
+    input logic [ENTRY_W-1:0] i_look_entry,
     output logic o_look_valid,
     output logic o_look_wait,
     output logic [QID_W-1:0] o_look_qid,
@@ -29,7 +33,7 @@ module bnv_fetch_track
 
     // Last beat of an entry taken
     input logic i_release,
-    input logic [FETCH_ENTRY_W-1:0] i_release_entry,
+    input logic [ENTRY_W-1:0] i_release_entry,
 
     // Admin SQE output register full
     input logic i_admin_busy,
@@ -39,47 +43,54 @@ module bnv_fetch_track
     output logic o_idle
 );
 
-  logic [FETCH_ENTRIES-1:0] valid_r;
-  logic [FETCH_ENTRIES-1:0] wait_r;
-  logic [FETCH_ENTRIES-1:0] next_r;
-  logic [FETCH_ENTRY_W-1:0] pred_r[FETCH_ENTRIES];
-  logic [QID_W-1:0] qid_r[FETCH_ENTRIES];
-  logic [FETCH_ENTRIES-1:0] admin_r;
-  logic [FETCH_CNT_W-1:0] count_r[FETCH_ENTRIES];
-  logic [QPTR_W-1:0] head_r[FETCH_ENTRIES];
+  localparam int unsigned Q_ADDR_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
 
-  logic [FETCH_ENTRIES-1:0] tail_match;
+  logic [ENTRIES-1:0] valid_r;
+  logic [ENTRIES-1:0] wait_r;
+  logic [ENTRIES-1:0] next_r;
+  logic [ENTRY_W-1:0] pred_r[ENTRIES];
+  logic [Q_ADDR_W-1:0] qid_r[ENTRIES];
+  logic [ENTRIES-1:0] admin_r;
+  logic [FETCH_CNT_W-1:0] count_r[ENTRIES];
+  logic [QPTR_W-1:0] head_r[ENTRIES];
+
+  logic [Q_ADDR_W-1:0] issue_qid;
+  logic [ENTRIES-1:0] hold;
+  logic [ENTRIES-1:0] tail_match;
   logic tail_found;
-  logic [FETCH_ENTRY_W-1:0] tail_entry;
+  logic [ENTRY_W-1:0] tail_entry;
   logic free_found;
-  logic [FETCH_ENTRY_W-1:0] free_entry;
+  logic [ENTRY_W-1:0] free_entry;
+
+  // Drop the queue bits above the size
+  assign issue_qid = Q_ADDR_W'(i_issue_qid);
 
   // Take the lowest free entry
   always_comb begin
     free_found = 1'b0;
     free_entry = '0;
-    for (int e = FETCH_ENTRIES - 1; e >= 0; e--) begin
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!valid_r[e]) begin
         free_found = 1'b1;
-        free_entry = FETCH_ENTRY_W'(e);
+        free_entry = ENTRY_W'(e);
       end
     end
   end
 
   assign o_ready = rst_n && free_found;
-  assign o_entry = free_entry;
+  assign o_entry = FETCH_ENTRY_W'(free_entry);
 
   // Find the youngest fetch of the same queue, unless it leaves in this cycle
   always_comb begin
-    for (int e = 0; e < FETCH_ENTRIES; e++) begin
-      tail_match[e] = valid_r[e] && !next_r[e] && (qid_r[e] == i_issue_qid) &&
-                      !(i_release && (i_release_entry == FETCH_ENTRY_W'(e)));
+    for (int e = 0; e < ENTRIES; e++) begin
+      tail_match[e] = valid_r[e] && !next_r[e] && (qid_r[e] == issue_qid) &&
+                      !(i_release && (i_release_entry == ENTRY_W'(e)));
     end
     tail_found = (tail_match != '0);
     tail_entry = '0;
-    for (int e = 0; e < FETCH_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (tail_match[e]) begin
-        tail_entry = FETCH_ENTRY_W'(e);
+        tail_entry = ENTRY_W'(e);
       end
     end
   end
@@ -94,7 +105,7 @@ module bnv_fetch_track
       if (i_release) begin
         valid_r[i_release_entry] <= 1'b0;
         next_r[i_release_entry]  <= 1'b0;
-        for (int e = 0; e < FETCH_ENTRIES; e++) begin
+        for (int e = 0; e < ENTRIES; e++) begin
           if (wait_r[e] && (pred_r[e] == i_release_entry)) begin
             wait_r[e] <= 1'b0;
           end
@@ -114,7 +125,7 @@ module bnv_fetch_track
   always_ff @(posedge clk) begin
     if (i_issue) begin
       pred_r[free_entry]  <= tail_entry;
-      qid_r[free_entry]   <= i_issue_qid;
+      qid_r[free_entry]   <= issue_qid;
       admin_r[free_entry] <= i_issue_admin;
       count_r[free_entry] <= i_issue_count;
       head_r[free_entry]  <= i_issue_head;
@@ -123,13 +134,14 @@ module bnv_fetch_track
 
   assign o_look_valid = valid_r[i_look_entry];
   assign o_look_wait = wait_r[i_look_entry];
-  assign o_look_qid = qid_r[i_look_entry];
+  assign o_look_qid = QID_W'(qid_r[i_look_entry]);
   assign o_look_admin = admin_r[i_look_entry];
   assign o_look_count = count_r[i_look_entry];
   assign o_look_head = head_r[i_look_entry];
 
   // Hold admin reads too while the admin output register is full, so that I/O reads pass them
-  assign o_hold = wait_r | (i_admin_busy ? (valid_r & admin_r) : '0);
+  assign hold = wait_r | (i_admin_busy ? (valid_r & admin_r) : '0);
+  assign o_hold = FETCH_ENTRIES'(hold);
   assign o_idle = (valid_r == '0);
 
 `ifndef SYNTHESIS
@@ -144,16 +156,18 @@ module bnv_fetch_track
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_match));
   a_pred_same_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_issue && tail_found |-> qid_r[tail_entry] == i_issue_qid);
-  logic [FETCH_ENTRIES-1:0] follower;
+                   i_issue && tail_found |-> qid_r[tail_entry] == issue_qid);
+  a_issue_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) i_issue |-> 32'(i_issue_qid) < QUEUES);
+  logic [ENTRIES-1:0] follower;
   always_comb begin
-    for (int e = 0; e < FETCH_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       follower[e] = wait_r[e] && (pred_r[e] == i_release_entry);
     end
   end
   a_one_follower :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_release |-> $onehot0(follower));
-  for (genvar e = 0; e < FETCH_ENTRIES; e++) begin : g_check
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_check
     a_pred_live :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wait_r[e] |-> valid_r[pred_r[e]] && (qid_r[pred_r[e]] == qid_r[e]) &&

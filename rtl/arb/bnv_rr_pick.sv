@@ -2,7 +2,7 @@
 
 module bnv_rr_pick #(
     parameter  int unsigned WIDTH = 128,
-    localparam int unsigned IDX_W = $clog2(WIDTH)
+    localparam int unsigned IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
     input  logic             clk,
     input  logic             rst_n,

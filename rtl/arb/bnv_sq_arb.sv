@@ -6,7 +6,8 @@ module bnv_sq_arb
     parameter bit WRR_EN = 1'b1,
     parameter int unsigned MBOX_DEPTH = 4,
     parameter int unsigned QUEUES = NUM_QUEUES,
-    parameter int unsigned TAGS = NUM_TAGS
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned ENTRIES = FETCH_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,22 +75,23 @@ module bnv_sq_arb
     output logic o_idle
 );
 
-  localparam int unsigned Q_ADDR_W = $clog2(NUM_QUEUES);
+  localparam int unsigned Q_ADDR_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned BASE_LO_W = 20;
   localparam int unsigned BASE_HI_W = 32;
   localparam int unsigned INFO_W = QID_W + QPTR_W;
-  localparam int unsigned CREDIT_W = TAG_W + 1;
+  localparam int unsigned CREDIT_W = $clog2(TAGS + 1);
+  localparam int unsigned ENTRY_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam logic [CFG_ADDR_W-1:0] ARB_ADDR = 16'h1FF0;
   localparam logic [3:0] SQT_PAGE = 4'h1;
 
   // Queue state in flops
-  logic [NUM_QUEUES-1:0] enable_r;
-  logic [NUM_QUEUES-1:0] work_r;
-  logic [1:0] prio_r[NUM_QUEUES];
-  logic [QPTR_W-1:0] tail_r[NUM_QUEUES];
-  logic [QPTR_W-1:0] fetch_ptr_r[NUM_QUEUES];
-  logic [QPTR_W-1:0] head_r[NUM_QUEUES];
-  logic [CREDIT_W-1:0] busy_r[NUM_QUEUES];
+  logic [QUEUES-1:0] enable_r;
+  logic [QUEUES-1:0] work_r;
+  logic [1:0] prio_r[QUEUES];
+  logic [QPTR_W-1:0] tail_r[QUEUES];
+  logic [QPTR_W-1:0] fetch_ptr_r[QUEUES];
+  logic [QPTR_W-1:0] head_r[QUEUES];
+  logic [CREDIT_W-1:0] busy_r[QUEUES];
   logic [CREDIT_W-1:0] credits_r;
 
   // Arbitration settings
@@ -146,9 +148,9 @@ module bnv_sq_arb
   logic fetch_idle;
   logic fetch_skip;
   logic [QID_W-1:0] skip_qid;
-  logic [NUM_QUEUES-1:0] inflight;
-  logic [NUM_QUEUES-1:0] pick_work;
-  logic [NUM_QUEUES-1:0] skip_r;
+  logic [QUEUES-1:0] inflight;
+  logic [QUEUES-1:0] pick_work;
+  logic [QUEUES-1:0] skip_r;
   logic [2:0] skip_age_r;
   logic skip_clear;
 
@@ -192,13 +194,24 @@ module bnv_sq_arb
   logic [FETCH_CNT_W-1:0] admin_credits_r;
   logic tag_free_r;
   logic [QID_W-1:0] tag_free_qid_r;
-  logic [FETCH_CNT_W-1:0] busy_up[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] busy_release;
-  logic [NUM_QUEUES-1:0] busy_drop;
+  logic [FETCH_CNT_W-1:0] busy_up[QUEUES];
+  logic [QUEUES-1:0] busy_release;
+  logic [QUEUES-1:0] busy_drop;
+
+  // Reject sizes without an I/O queue or below one full burst of tags
+  if (QUEUES < 2 || QUEUES > NUM_QUEUES) begin : g_bad_queues
+    $error("bnv_sq_arb: QUEUES must be 2 to NUM_QUEUES");
+  end
+  if (TAGS < FETCH_MAX || TAGS > NUM_TAGS) begin : g_bad_tags
+    $error("bnv_sq_arb: TAGS must be FETCH_MAX to NUM_TAGS");
+  end
+  if (ENTRIES < 2 || ENTRIES > FETCH_ENTRIES) begin : g_bad_entries
+    $error("bnv_sq_arb: ENTRIES must be 2 to FETCH_ENTRIES");
+  end
 
   // Decode configuration writes
   assign cfg_wr_entry = i_cfg_wr_valid && (i_cfg_wr.addr[15:12] == SQT_PAGE) &&
-      (i_cfg_wr.addr[11:4] < 8'(NUM_QUEUES));
+      (i_cfg_wr.addr[11:4] < 8'(QUEUES));
   assign cfg_wr_qid = Q_ADDR_W'(i_cfg_wr.addr[11:4]);
   assign cfg_wr_field = i_cfg_wr.addr[3:2];
   assign cfg_wr_arb = i_cfg_wr_valid && (i_cfg_wr.addr == ARB_ADDR);
@@ -216,14 +229,14 @@ module bnv_sq_arb
     if (pick_take) begin
       ram_raddr = Q_ADDR_W'(pick_qid);
     end else if (cfg_rd_issue) begin
-      ram_raddr = (cfg_rd_addr_r[11:4] < 8'(NUM_QUEUES)) ? cfg_rd_qid : '0;
+      ram_raddr = (cfg_rd_addr_r[11:4] < 8'(QUEUES)) ? cfg_rd_qid : '0;
     end else begin
-      ram_raddr = (i_sqdb.qid < 8'(NUM_QUEUES)) ? Q_ADDR_W'(i_sqdb.qid) : '0;
+      ram_raddr = (i_sqdb.qid < 8'(QUEUES)) ? Q_ADDR_W'(i_sqdb.qid) : '0;
     end
   end
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUES),
       .WIDTH(BASE_LO_W)
   ) u_base_lo (
       .clk    (clk),
@@ -236,7 +249,7 @@ module bnv_sq_arb
   );
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUES),
       .WIDTH(BASE_HI_W)
   ) u_base_hi (
       .clk    (clk),
@@ -249,7 +262,7 @@ module bnv_sq_arb
   );
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUES),
       .WIDTH(INFO_W)
   ) u_info (
       .clk    (clk),
@@ -262,8 +275,8 @@ module bnv_sq_arb
   );
 
   // Check doorbells against the queue size
-  assign db_qid = (db_r.qid < 8'(NUM_QUEUES)) ? Q_ADDR_W'(db_r.qid) : '0;
-  assign db_good = (db_r.qid < 8'(NUM_QUEUES)) && enable_r[db_qid] && i_ctrl.ready &&
+  assign db_qid = (db_r.qid < 8'(QUEUES)) ? Q_ADDR_W'(db_r.qid) : '0;
+  assign db_good = (db_r.qid < 8'(QUEUES)) && enable_r[db_qid] && i_ctrl.ready &&
       (db_r.value <= info_rdata[QPTR_W-1:0]);
   assign db_bad = db_valid_r && !db_good && !db_discard;
 
@@ -302,7 +315,7 @@ module bnv_sq_arb
   end
 
   // Answer configuration reads
-  assign cfg_rd_ours = cfg_rd_addr_r[11:4] < 8'(NUM_QUEUES);
+  assign cfg_rd_ours = cfg_rd_addr_r[11:4] < 8'(QUEUES);
   always_comb begin
     cfg_rd_value = '0;
     if (cfg_rd_addr_r == ARB_ADDR) begin
@@ -354,7 +367,7 @@ module bnv_sq_arb
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
       enable_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         prio_r[q] <= '0;
       end
     end else begin
@@ -370,7 +383,7 @@ module bnv_sq_arb
   // Tail, fetch pointer and head, all cleared when a queue is enabled
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         tail_r[q]      <= '0;
         fetch_ptr_r[q] <= '0;
         head_r[q]      <= '0;
@@ -401,7 +414,7 @@ module bnv_sq_arb
     if (!rst_n || i_ctrl.clear) begin
       work_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         work_r[q] <= enable_r[q] && (tail_r[q] != fetch_ptr_r[q]);
       end
       if (issue_take) begin
@@ -441,20 +454,20 @@ module bnv_sq_arb
   // robin order and class turns stay exact. While the admin SQ or an urgent SQ waits for its own
   // fetch to issue, lower classes are not picked either.
   always_comb begin
-    logic [NUM_QUEUES-1:0] ready_work;
+    logic [QUEUES-1:0] ready_work;
     logic urgent_waiting;
     ready_work = work_r & ~skip_r;
     if (admin_credits_r == '0) begin
       ready_work[0] = 1'b0;
     end
     urgent_waiting = 1'b0;
-    for (int q = 1; q < NUM_QUEUES; q++) begin
+    for (int q = 1; q < QUEUES; q++) begin
       if (ready_work[q] && inflight[q] && prio_r[q] == 2'd0) begin
         urgent_waiting = 1'b1;
       end
     end
     pick_work = ready_work;
-    for (int q = 1; q < NUM_QUEUES; q++) begin
+    for (int q = 1; q < QUEUES; q++) begin
       if ((ready_work[0] && inflight[0]) ||
           (WRR_EN && (wrr_r || i_ams_wrr) && urgent_waiting && prio_r[q] != 2'd0)) begin
         pick_work[q] = 1'b0;
@@ -466,7 +479,8 @@ module bnv_sq_arb
   assign pick_ready = pick_valid && !inflight[Q_ADDR_W'(pick_qid)];
 
   bnv_sq_pick #(
-      .WRR_EN(WRR_EN)
+      .WRR_EN(WRR_EN),
+      .QUEUES(QUEUES)
   ) u_pick (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -484,7 +498,10 @@ module bnv_sq_arb
   );
 
   // Pipeline fetches from pick to host read
-  bnv_fetch_ctl u_fetch_ctl (
+  bnv_fetch_ctl #(
+      .QUEUES(QUEUES),
+      .TAGS  (TAGS)
+  ) u_fetch_ctl (
       .clk                  (clk),
       .rst_n                (rst_n),
       .i_clear              (i_ctrl.clear),
@@ -552,7 +569,7 @@ module bnv_sq_arb
     if (!rst_n || i_ctrl.clear) begin
       tag_free_r     <= 1'b0;
       tag_free_qid_r <= '0;
-      credits_r      <= CREDIT_W'(NUM_TAGS);
+      credits_r      <= CREDIT_W'(TAGS);
     end else begin
       tag_free_r <= i_tag_free_valid;
       tag_free_qid_r <= i_tag_free_sqid;
@@ -576,7 +593,7 @@ module bnv_sq_arb
 
   // Count every I/O SQE from its fetch issue to its tag release or drop, for BUSY
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUES; q++) begin
       busy_up[q] = (issue_take && !f_admin && (f_qid == QID_W'(q))) ? f_count : '0;
       busy_release[q] = tag_free_r && (tag_free_qid_r == QID_W'(q));
       busy_drop[q] = io_drop && (io_drop_qid == QID_W'(q));
@@ -588,11 +605,11 @@ module bnv_sq_arb
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int q = 0; q < QUEUES; q++) begin
         busy_r[q] <= '0;
       end
     end else begin
-      for (int q = 1; q < NUM_QUEUES; q++) begin
+      for (int q = 1; q < QUEUES; q++) begin
         busy_r[q] <= busy_r[q] + CREDIT_W'(busy_up[q]) - CREDIT_W'(busy_release[q]) -
                      CREDIT_W'(busy_drop[q]);
       end
@@ -620,7 +637,10 @@ module bnv_sq_arb
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Give each outstanding fetch an entry, and hold it behind older fetches of its queue
-  bnv_fetch_track u_track (
+  bnv_fetch_track #(
+      .QUEUES (QUEUES),
+      .ENTRIES(ENTRIES)
+  ) u_track (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_clear        (i_ctrl.clear),
@@ -631,7 +651,7 @@ module bnv_sq_arb
       .i_issue_admin  (f_admin),
       .i_issue_count  (f_count),
       .i_issue_head   (f_next),
-      .i_look_entry   (beat_entry),
+      .i_look_entry   (ENTRY_W'(beat_entry)),
       .o_look_valid   (desc_valid),
       .o_look_wait    (desc_wait),
       .o_look_qid     (desc_qid),
@@ -639,7 +659,7 @@ module bnv_sq_arb
       .o_look_count   (desc_count),
       .o_look_head    (desc_head),
       .i_release      (desc_pop),
-      .i_release_entry(beat_entry),
+      .i_release_entry(ENTRY_W'(beat_entry)),
       .i_admin_busy   (admin_busy),
       .o_hold         (o_fetch_hold),
       .o_idle         (track_idle)
@@ -688,7 +708,7 @@ module bnv_sq_arb
   assign o_idle = fetch_idle && ret_idle && track_idle && !beat_valid && !db_valid_r;
 
   // Report queue enables and SQ deletions to the command table
-  assign o_sq_enabled = enable_r;
+  assign o_sq_enabled = NUM_QUEUES'(enable_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -706,10 +726,18 @@ module bnv_sq_arb
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    tag_free_r |-> busy_r[Q_ADDR_W'(tag_free_qid_r)] != '0);
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_r <= CREDIT_W'(NUM_TAGS));
+  assert property (@(posedge clk) disable iff (!rst_n) credits_r <= CREDIT_W'(TAGS));
   a_mbox_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    admin_credits_r <= FETCH_CNT_W'(MBOX_DEPTH));
+  a_tag_free_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_tag_free_valid |-> 32'(i_tag_free_sqid) < QUEUES);
+  a_fetch_beat_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_fetch_beat_valid |-> 32'(i_fetch_beat_entry) < ENTRIES);
+  a_skip_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_skip |-> 32'(skip_qid) < QUEUES);
   a_asqe_has_room :
   assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
                    o_asqe_valid |-> i_asqe_ready);

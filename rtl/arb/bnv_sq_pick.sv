@@ -3,15 +3,16 @@
 module bnv_sq_pick
   import bnv_pkg::*;
 #(
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter int unsigned QUEUES = NUM_QUEUES
 ) (
     input logic clk,
     input logic rst_n,
     input logic i_clear,
 
     // Queues with work
-    input logic [NUM_QUEUES-1:0] i_work,
-    input logic [1:0] i_prio[NUM_QUEUES],
+    input logic [QUEUES-1:0] i_work,
+    input logic [1:0] i_prio[QUEUES],
     input logic i_io_ok,
 
     // Arbitration settings
@@ -26,8 +27,8 @@ module bnv_sq_pick
     input logic i_take
 );
 
-  localparam int unsigned IO_QUEUES = NUM_QUEUES - 1;
-  localparam int unsigned IO_IDX_W = $clog2(IO_QUEUES);
+  localparam int unsigned IO_QUEUES = QUEUES - 1;
+  localparam int unsigned IO_IDX_W = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
   localparam int unsigned NUM_CLASSES = WRR_EN ? 4 : 1;
 
   typedef enum logic [1:0] {
@@ -200,7 +201,7 @@ module bnv_sq_pick
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) i_take |-> o_valid);
   a_io_pick_range :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid |-> (32'(o_qid) < NUM_QUEUES));
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid |-> (32'(o_qid) < QUEUES));
   a_weighted_class :
   assert property (@(posedge clk) disable iff (!rst_n) weighted_class_r != CLASS_URGENT);
 `endif
