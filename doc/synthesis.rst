@@ -1593,6 +1593,19 @@ synth``. The full-size cells are those of the `Results`_ table.
        control, return path and beat FIFO (about 13,500 cells) do not
        scale. At the full sizes the same step gives 165,447 cells and
        25,124 flops, against 165,426 cells before the size parameters.
+   * - ``bnv_data_buf``
+     - ``SLOTS`` 16, ``BANKS`` 8
+     - 108,907
+     - 17,112 (1,339 flops, 25,674 um\ :sup:`2` with 8
+       ``fakeram7_256x256`` and 1 ``fakeram7_64x256``)
+     - ``SLOTS`` sets the free list, the generations, the cut-through
+       counts and the RAM depths. The bank array (94,700 cells at full
+       size) is the write-data and address muxes of every bank and an AND-OR
+       over every bank for each read port, so it follows the bank count and
+       not the slots. ``BANKS`` reduces it to 8 data banks, each one a full
+       256-row macro, and ``bnv_buf_banks`` is 14,837 cells. At the full
+       sizes the same step gives 108,772 cells, 3,143 flops and 65
+       ``fakeram7_256x256``.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -30,7 +30,8 @@ BNV_LAYOUT_PARAMS_bnv_cmd_table := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) \
 
 BNV_LAYOUT_PARAMS_bnv_cpl_engine := QUEUES $(LAYOUT_QUEUES) VECTORS $(LAYOUT_VECTORS)
 
-BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS)
+# The buffer keeps 8 data banks, so that each one fills a 256-row macro
+BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS) BANKS 8
 
 BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS)
 

@@ -205,6 +205,50 @@ Requests that meet
      - Cannot happen, because only free slots are offered and only allocated
        slots may be freed.
 
+Sizes
+-----
+
+The buffer has two size parameters. The full sizes are the defaults, and the
+layout of the unit alone uses the reduced ones (``syn/sizes.mk``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Layout size
+     - What it sizes
+   * - ``SLOTS``
+     - 128
+     - 16
+     - Slots: the free list, the generation numbers, the cut-through counts
+       and the depth of every RAM
+   * - ``BANKS``
+     - 64
+     - 8
+     - Data banks, a power of two from 2 to 64
+
+In general, data word ``w`` of slot ``s`` is placed in data bank
+``(w + r(s)) mod BANKS`` at address ``(128/BANKS)*s + w/BANKS``, where
+``r(s)`` is the low ``log2(BANKS)`` bits of ``s`` with their bit order
+reversed. A data bank has ``SLOTS*128/BANKS`` words and the metadata bank
+``2*SLOTS``. At the layout sizes the eight data banks are 256 words deep and
+the metadata bank 32, so every data bank fills one ``fakeram7_256x256`` and
+the metadata bank takes half of one ``fakeram7_64x256``.
+
+The bank count is a parameter of its own because the bank logic does not
+depend on the slots. Each bank has its own address and write-data mux, and
+each read port an AND-OR over every bank, so the cells of the bank array
+grow with the bank count and hardly with the slots. With 8 banks two
+streams meet at a unit start with a probability of about 1/8 for each other
+stream, against 1/64 at full size.
+
+Every port keeps its full width at a reduced size. Assertions check that the
+slot of every valid request and of every free is below ``SLOTS`` and that the
+bits of ``i_kept`` from ``SLOTS`` up are zero. Slots and generations are
+offered as at full size, with the upper slot bits zero. Elaboration stops
+with an error for fewer than 2 slots or a bank count outside the range.
+
 Verification
 ------------
 
@@ -243,6 +287,10 @@ returns while ``rst_n`` is low, and that no slot is handed out twice.
    * - ``StopTest``
      - A host read of a word not yet written is held and released by
        ``i_ctrl.stop``.
+
+``test_buf`` runs these tests at the full sizes and ``test_buf_layout`` runs
+them again on a build with the layout sizes of ``syn/sizes.mk``, where
+``AllocTest`` takes all 16 slots and the traffic tests hold at most 16.
 
 The free list is also proved with SymbiYosys at eight slots (see the formal
 proofs chapter). The host DMA engine's testbench in ``dv/unit/dma`` uses

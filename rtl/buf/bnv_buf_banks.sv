@@ -3,13 +3,16 @@
 module bnv_buf_banks
   import bnv_pkg::*;
 #(
-    parameter  int unsigned NUM_BANKS       = 65,
-    parameter  int unsigned BANK_DEPTH      = 256,
-    parameter  int unsigned NUM_WRITE_PORTS = 2,
-    parameter  int unsigned NUM_READ_PORTS  = 4,
-    localparam int unsigned NUM_PORTS       = NUM_WRITE_PORTS + NUM_READ_PORTS,
-    localparam int unsigned BANK_W          = $clog2(NUM_BANKS),
-    localparam int unsigned BANK_ADDR_W     = $clog2(BANK_DEPTH)
+    parameter int unsigned NUM_BANKS = 65,
+    parameter int unsigned BANK_DEPTH = 256,
+    parameter int unsigned META_DEPTH = BANK_DEPTH,
+    parameter int unsigned NUM_WRITE_PORTS = 2,
+    parameter int unsigned NUM_READ_PORTS = 4,
+    localparam int unsigned NUM_PORTS = NUM_WRITE_PORTS + NUM_READ_PORTS,
+    localparam int unsigned BANK_W = $clog2(NUM_BANKS),
+    localparam int unsigned BANK_ADDR_W = $clog2(
+        (BANK_DEPTH > META_DEPTH) ? BANK_DEPTH : META_DEPTH
+    )
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,16 +92,19 @@ module bnv_buf_banks
     end
   end
 
-  // Data and metadata RAMs
+  // Data and metadata RAMs, the metadata bank last
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    localparam int unsigned DEPTH = (b == NUM_BANKS - 1) ? META_DEPTH : BANK_DEPTH;
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+
     bnv_ram_sp #(
-        .DEPTH(BANK_DEPTH),
+        .DEPTH(DEPTH),
         .WIDTH(DATA_W)
     ) u_ram (
         .clk    (clk),
         .i_en   (bank_en[b]),
         .i_we   (bank_we[b]),
-        .i_addr (bank_addr[b]),
+        .i_addr (bank_addr[b][ADDR_W-1:0]),
         .i_wdata(bank_wdata[b]),
         .o_rdata(bank_rdata[b])
     );

@@ -3,7 +3,8 @@
 module bnv_data_buf
   import bnv_pkg::*;
 #(
-    parameter int unsigned SLOTS = NUM_SLOTS
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned BANKS = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,12 +57,17 @@ module bnv_data_buf
   localparam int unsigned NUM_PORTS = 6;
   localparam int unsigned NUM_WRITE_PORTS = 2;
   localparam int unsigned NUM_READ_PORTS = 4;
-  localparam int unsigned NUM_DATA_BANKS = 64;
+  localparam int unsigned SLOT_BW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned NUM_DATA_BANKS = BANKS;
   localparam int unsigned NUM_BANKS = NUM_DATA_BANKS + 1;
   localparam int unsigned DATA_BANK_W = $clog2(NUM_DATA_BANKS);
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-  localparam int unsigned BANK_DEPTH = 256;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned SLOT_ROWS = SLOT_DATA_WORDS / NUM_DATA_BANKS;
+  localparam int unsigned ROW_W = $clog2(SLOT_ROWS);
+  localparam int unsigned BANK_DEPTH = SLOTS * SLOT_ROWS;
+  localparam int unsigned META_DEPTH = SLOTS * SLOT_META_WORDS;
+  localparam int unsigned BANK_ADDR_W = SLOT_BW + ROW_W;
+  localparam int unsigned STAGGER_W = (SLOT_BW > DATA_BANK_W) ? SLOT_BW : DATA_BANK_W;
   localparam int unsigned META_BANK = NUM_DATA_BANKS;
   localparam int unsigned FILL_W = $clog2(SLOT_DATA_WORDS + 1);
   localparam int unsigned WAIT_W = 3;
@@ -76,7 +82,7 @@ module bnv_data_buf
 
   // Port requests
   logic [NUM_PORTS-1:0] port_valid;
-  logic [SLOT_W-1:0] port_slot[NUM_PORTS];
+  logic [SLOT_BW-1:0] port_slot[NUM_PORTS];
   logic [WORD_W-1:0] port_word[NUM_PORTS];
   logic [DATA_W-1:0] port_wdata[NUM_WRITE_PORTS];
   logic [BANK_W-1:0] port_bank[NUM_PORTS];
@@ -87,48 +93,62 @@ module bnv_data_buf
   logic [WAIT_W-1:0] wait_r[NUM_PORTS];
 
   // Cut-through state
-  logic [FILL_W-1:0] fill_r[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] filled_r;
+  logic [FILL_W-1:0] fill_r[SLOTS];
+  logic [SLOTS-1:0] filled_r;
   logic hrd_allowed;
-  logic [SLOT_W-1:0] hrd_slot_r;
+  logic [SLOT_BW-1:0] hrd_slot_r;
+  logic [SLOT_BW-1:0] hrd_slot;
+  logic [SLOT_BW-1:0] free_slot;
   logic [FILL_W-1:0] hrd_fill_r;
   logic hrd_filled_r;
   logic bwr_seen_r;
   logic bwr_seen_data_r;
   logic bwr_seen_last_r;
-  logic [SLOT_W-1:0] bwr_seen_slot_r;
+  logic [SLOT_BW-1:0] bwr_seen_slot_r;
+  logic [SLOT_BW-1:0] alloc_slot;
 
   // Read returns
   logic [NUM_READ_PORTS-1:0] read_valid;
   logic [DATA_W-1:0] read_data[NUM_READ_PORTS];
 
+  // Reject sizes that the bank map cannot hold
+  if (SLOTS < 2 || SLOTS > NUM_SLOTS) begin : g_bad_slots
+    $error("bnv_data_buf: SLOTS must be 2 to NUM_SLOTS");
+  end
+  if (BANKS < 2 || BANKS > SLOT_DATA_WORDS / 2 || (BANKS & (BANKS - 1)) != 0) begin : g_bad_banks
+    $error("bnv_data_buf: BANKS must be a power of two from 2 to half the slot words");
+  end
+
   // Gather port requests
   always_comb begin
     port_valid = {i_drd_valid, i_crd_valid, i_brd_valid, i_hrd_valid && hrd_allowed,
                   i_bwr_valid, i_hwr_valid} & {NUM_PORTS{rst_n}};
-    port_slot[P_HWR] = i_hwr.slot;
+    port_slot[P_HWR] = SLOT_BW'(i_hwr.slot);
     port_word[P_HWR] = i_hwr.word;
-    port_slot[P_BWR] = i_bwr.slot;
+    port_slot[P_BWR] = SLOT_BW'(i_bwr.slot);
     port_word[P_BWR] = i_bwr.word;
-    port_slot[P_HRD] = i_hrd.slot;
+    port_slot[P_HRD] = SLOT_BW'(i_hrd.slot);
     port_word[P_HRD] = i_hrd.word;
-    port_slot[P_BRD] = i_brd.slot;
+    port_slot[P_BRD] = SLOT_BW'(i_brd.slot);
     port_word[P_BRD] = i_brd.word;
-    port_slot[P_CRD] = i_crd.slot;
+    port_slot[P_CRD] = SLOT_BW'(i_crd.slot);
     port_word[P_CRD] = i_crd.word;
-    port_slot[P_DRD] = i_drd.slot;
+    port_slot[P_DRD] = SLOT_BW'(i_drd.slot);
     port_word[P_DRD] = i_drd.word;
     port_wdata[P_HWR] = i_hwr.data;
     port_wdata[P_BWR] = i_bwr.data;
   end
 
   // Map slot words to banks
-  // Data word w of slot s sits in bank (w + stagger(s)) mod 64, where the
-  // stagger is s[5:0] bit-reversed, so that streams that start units at the
-  // same time on nearby slots begin on banks far apart.
-  function automatic logic [DATA_BANK_W-1:0] stagger(input logic [SLOT_W-1:0] slot);
+  // Data word w of slot s sits in bank (w + stagger(s)) mod BANKS, where the
+  // stagger is the low bank-number bits of s bit-reversed, so that streams
+  // that start units at the same time on nearby slots begin on banks far
+  // apart.
+  function automatic logic [DATA_BANK_W-1:0] stagger(input logic [SLOT_BW-1:0] slot);
+    logic [STAGGER_W-1:0] wide;
+    wide = STAGGER_W'(slot);
     for (int i = 0; i < DATA_BANK_W; i++) begin
-      stagger[i] = slot[DATA_BANK_W-1-i];
+      stagger[i] = wide[DATA_BANK_W-1-i];
     end
   endfunction
 
@@ -137,11 +157,11 @@ module bnv_data_buf
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_word[p] >= WORD_W'(META_WORD_BASE)) begin
         port_bank[p] = BANK_W'(META_BANK);
-        port_addr[p] = {port_slot[p], port_word[p][0]};
+        port_addr[p] = BANK_ADDR_W'({port_slot[p], port_word[p][0]});
       end else begin
         data_bank = DATA_BANK_W'(port_word[p]) + stagger(port_slot[p]);
         port_bank[p] = {1'b0, data_bank};
-        port_addr[p] = {port_slot[p], port_word[p][DATA_BANK_W]};
+        port_addr[p] = {port_slot[p], port_word[p][DATA_BANK_W+:ROW_W]};
       end
     end
   end
@@ -151,20 +171,23 @@ module bnv_data_buf
   // counter, so it ends in a register instead of on the ready paths. A
   // request for another slot waits one cycle for its lookup. A free of the
   // slot clears the copy so that a stale count never releases a new unit.
+  assign hrd_slot  = SLOT_BW'(i_hrd.slot);
+  assign free_slot = SLOT_BW'(i_free_slot);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hrd_slot_r   <= '0;
       hrd_fill_r   <= '0;
       hrd_filled_r <= 1'b0;
     end else begin
-      hrd_slot_r <= i_hrd.slot;
-      if ((i_free_valid && i_free_slot == i_hrd.slot) ||
-          (i_free_valid && i_free_slot == hrd_slot_r)) begin
+      hrd_slot_r <= hrd_slot;
+      if ((i_free_valid && free_slot == hrd_slot) ||
+          (i_free_valid && free_slot == hrd_slot_r)) begin
         hrd_fill_r   <= '0;
         hrd_filled_r <= 1'b0;
       end else begin
-        hrd_fill_r   <= fill_r[i_hrd.slot];
-        hrd_filled_r <= filled_r[i_hrd.slot];
+        hrd_fill_r   <= fill_r[hrd_slot];
+        hrd_filled_r <= filled_r[hrd_slot];
       end
     end
   end
@@ -175,7 +198,7 @@ module bnv_data_buf
   always_comb begin
     if (i_ctrl.stop) begin
       hrd_allowed = 1'b1;
-    end else if (i_hrd.slot != hrd_slot_r) begin
+    end else if (hrd_slot != hrd_slot_r) begin
       hrd_allowed = 1'b0;
     end else if (i_hrd.word >= WORD_W'(META_WORD_BASE)) begin
       hrd_allowed = hrd_filled_r;
@@ -237,6 +260,7 @@ module bnv_data_buf
   bnv_buf_banks #(
       .NUM_BANKS      (NUM_BANKS),
       .BANK_DEPTH     (BANK_DEPTH),
+      .META_DEPTH     (META_DEPTH),
       .NUM_WRITE_PORTS(NUM_WRITE_PORTS),
       .NUM_READ_PORTS (NUM_READ_PORTS)
   ) u_banks (
@@ -274,7 +298,7 @@ module bnv_data_buf
   end
 
   always_ff @(posedge clk) begin
-    bwr_seen_slot_r <= i_bwr.slot;
+    bwr_seen_slot_r <= SLOT_BW'(i_bwr.slot);
     bwr_seen_data_r <= (i_bwr.word < WORD_W'(META_WORD_BASE));
     bwr_seen_last_r <= i_bwr.last;
   end
@@ -282,16 +306,16 @@ module bnv_data_buf
   // Count back-end writes per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         fill_r[s] <= '0;
       end
       filled_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (i_free_valid && i_free_slot == SLOT_W'(s)) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_free_valid && free_slot == SLOT_BW'(s)) begin
           fill_r[s]   <= '0;
           filled_r[s] <= 1'b0;
-        end else if (bwr_seen_r && bwr_seen_slot_r == SLOT_W'(s)) begin
+        end else if (bwr_seen_r && bwr_seen_slot_r == SLOT_BW'(s)) begin
           if (bwr_seen_data_r && fill_r[s] != FILL_W'(SLOT_DATA_WORDS)) begin
             fill_r[s] <= fill_r[s] + 1'b1;
           end
@@ -305,34 +329,38 @@ module bnv_data_buf
 
   // Slot free list
   bnv_buf_alloc #(
-      .SLOTS(NUM_SLOTS)
+      .SLOTS(SLOTS)
   ) u_alloc (
       .clk          (clk),
       .rst_n        (rst_n),
       .o_alloc_valid(o_alloc_valid),
       .i_alloc_ready(i_alloc_ready),
-      .o_alloc_slot (o_alloc.slot),
+      .o_alloc_slot (alloc_slot),
       .o_alloc_gen  (o_alloc.gen),
       .i_free_valid (i_free_valid),
-      .i_free_slot  (i_free_slot),
-      .i_kept       (i_kept),
+      .i_free_slot  (free_slot),
+      .i_kept       (i_kept[SLOTS-1:0]),
       .o_idle       (o_idle)
   );
+
+  assign o_alloc.slot = SLOT_W'(alloc_slot);
 
   logic unused_ctrl;
   assign unused_ctrl = ^{i_ctrl.enable, i_ctrl.clear, i_ctrl.shutdown, i_ctrl.flush, i_ctrl.ready};
 
 `ifndef SYNTHESIS
-  logic [NUM_SLOTS-1:0] allocated;
+  logic [SLOTS-1:0] allocated;
 
   assign allocated = ~u_alloc.free_r;
 
   a_write_to_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_grant[P_BWR] |->
-                   allocated[i_bwr.slot] && !(i_free_valid && i_free_slot == i_bwr.slot));
+                   allocated[SLOT_BW'(i_bwr.slot)] &&
+                   !(i_free_valid && i_free_slot == i_bwr.slot));
   a_host_write_to_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) port_grant[P_HWR] |-> allocated[i_hwr.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_grant[P_HWR] |-> allocated[SLOT_BW'(i_hwr.slot)]);
   a_hwr_word_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_hwr_valid |-> i_hwr.word < WORD_W'(SLOT_WORDS));
@@ -373,7 +401,28 @@ module bnv_data_buf
   a_host_read_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_grant[P_HRD] |->
-                   allocated[i_hrd.slot] && !(i_free_valid && i_free_slot == i_hrd.slot));
+                   allocated[SLOT_BW'(i_hrd.slot)] &&
+                   !(i_free_valid && i_free_slot == i_hrd.slot));
+
+  // Slots below the size only
+  a_hwr_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_hwr_valid |-> 32'(i_hwr.slot) < SLOTS);
+  a_bwr_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_bwr_valid |-> 32'(i_bwr.slot) < SLOTS);
+  a_hrd_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_hrd_valid |-> 32'(i_hrd.slot) < SLOTS);
+  a_brd_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_brd_valid |-> 32'(i_brd.slot) < SLOTS);
+  a_crd_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_crd_valid |-> 32'(i_crd.slot) < SLOTS);
+  a_drd_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_drd_valid |-> 32'(i_drd.slot) < SLOTS);
+  a_free_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_free_valid |-> 32'(i_free_slot) < SLOTS);
+  if (SLOTS < NUM_SLOTS) begin : g_kept_range
+    a_kept_range :
+    assert property (@(posedge clk) disable iff (!rst_n) i_kept[NUM_SLOTS-1:SLOTS] == '0);
+  end
 `endif
 
 endmodule

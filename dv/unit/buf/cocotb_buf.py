@@ -10,7 +10,11 @@ from pyuvm import ConfigDB, uvm_test
 
 from buf_env import DATA_WORDS, READ_PORTS, WRITE_PORTS, BufEnv, Traffic
 
-NUM_SLOTS = 128
+# Sizes of the build, the full sizes unless test_buf.py builds a reduced one
+NUM_SLOTS = int(os.environ.get("BNV_BUF_SLOTS", "128"))
+NUM_BANKS = int(os.environ.get("BNV_BUF_BANKS", "64"))
+BANK_BITS = NUM_BANKS.bit_length() - 1
+TRAFFIC_SLOTS = min(48, NUM_SLOTS)
 RATE_MIN = 0.95
 MAIN_STREAMS = ("hwr", "bwr", "hrd", "brd")
 
@@ -45,7 +49,7 @@ class BufTest(uvm_test):
 
     async def run_traffic(self, traffic, limit):
         env = self.env
-        env.slots.target = 48
+        env.slots.target = TRAFFIC_SLOTS
         env.traffic = traffic
         await env.wait_until(lambda: traffic.done() and all(p.idle() for p in env.ports.values()),
                              limit, "traffic to drain")
@@ -128,9 +132,9 @@ class CollisionTest(BufTest):
 
 
 def data_bank(slot, word):
-    """Data bank of a slot word by the interface's map: (w + r(s)) mod 64, r(s) = s[5:0] reversed."""
-    reverse = int(f"{slot % 64:06b}"[::-1], 2)
-    return (word + reverse) % 64
+    """Data bank of a slot word by the interface's map: (w + r(s)) mod banks, r(s) = low bits of s reversed."""
+    reverse = int(f"{slot % NUM_BANKS:0{BANK_BITS}b}"[::-1], 2)
+    return (word + reverse) % NUM_BANKS
 
 
 @pyuvm.test()
@@ -152,9 +156,9 @@ class BankMapTest(BufTest):
                 env.rng.choice(slots)
             word_c = env.rng.randrange(DATA_WORDS)
             if len(pairs) % 2 == 0:
-                # Put every other pair on one bank, in either half of the slot
-                word_c = (data_bank(slot_b, word_b) - data_bank(slot_c, 0)) % 64 + \
-                    64 * env.rng.randrange(2)
+                # Put every other pair on one bank, in any row of the slot
+                word_c = (data_bank(slot_b, word_b) - data_bank(slot_c, 0)) % NUM_BANKS + \
+                    NUM_BANKS * env.rng.randrange(DATA_WORDS // NUM_BANKS)
             pairs.append((slot_b, word_b, slot_c, word_c))
         meets = sum(data_bank(a, wa) == data_bank(b, wb) for a, wa, b, wb in pairs)
         self.logger.info(f"{len(pairs)} read pairs on brd and crd, {meets} of them on one bank")
@@ -231,7 +235,7 @@ class ResetTest(BufTest):
     async def body(self):
         env, dut = self.env, cocotb.top
         traffic = Traffic(env, read_units=40, write_units=40, side_share=0.5)
-        env.slots.target = 48
+        env.slots.target = TRAFFIC_SLOTS
         env.traffic = traffic
         await env.wait(700)
         self.logger.info(f"reset with {traffic.open_units} units open")

@@ -2,7 +2,10 @@
 
 module tb_buf
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned BANKS = 64
+) (
     input logic clk,
     input logic rst_n,
     input logic i_stop,
@@ -91,7 +94,10 @@ module tb_buf
   assign o_alloc_slot = alloc.slot;
   assign o_alloc_gen = alloc.gen;
 
-  bnv_data_buf u_buf (
+  bnv_data_buf #(
+      .SLOTS(SLOTS),
+      .BANKS(BANKS)
+  ) u_buf (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_ctrl       (ctrl),
