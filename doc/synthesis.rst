@@ -1629,6 +1629,31 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        ring (one entry per slot), per-context flags, the Abort tag match and
        the context RAMs, per-SQ epochs and statuses
 
+   * - ``bnv_sq_arb``
+     - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 16
+     - 167,351
+     - 28,731 (5,099 flops, 4,061 um\ :sup:`2`, no macro)
+     - The queue RAMs, every per-queue register and counter, the pickers and
+       their index widths follow ``QUEUES``. The credit and BUSY counters
+       follow ``TAGS``. ``ENTRIES`` sizes the outstanding-fetch table. With
+       its full 32 entries the unit had 32,728 cells, of which the table
+       took 7,266 in a run that kept it as a module of its own. The fetch
+       control, return path and beat FIFO (about 13,500 cells) do not
+       scale. At the full sizes the same step gives 165,447 cells and
+       25,124 flops, against 165,426 cells before the size parameters.
+   * - ``bnv_data_buf``
+     - ``SLOTS`` 16, ``BANKS`` 8
+     - 108,907
+     - 17,112 (1,339 flops, 25,674 um\ :sup:`2` with 8
+       ``fakeram7_256x256`` and 1 ``fakeram7_64x256``)
+     - ``SLOTS`` sets the free list, the generations, the cut-through
+       counts and the RAM depths. The bank array (94,700 cells at full
+       size) is the write-data and address muxes of every bank and an AND-OR
+       over every bank for each read port, so it follows the bank count and
+       not the slots. ``BANKS`` reduces it to 8 data banks, each one a full
+       256-row macro, and ``bnv_buf_banks`` is 14,837 cells. At the full
+       sizes the same step gives 108,772 cells, 3,143 flops and 65
+       ``fakeram7_256x256``.
 The tracker takes three unit parameters besides the three size parameters
 of the top. ``PARK_DEPTH`` (48), ``MISS_IDS`` (48) and ``WAIT_DEPTH`` (28)
 size the parked operations, the line reads in flight and the operations
@@ -1682,6 +1707,7 @@ before it. The same synthesis step at full size (``BNV_LAYOUT_SIZE=0``, with
 the engine) gives 189,220 cells and 30,344 um\ :sup:`2` with 20
 ``fakeregfile_128x64``, against 187,811 cells and 30,215 um\ :sup:`2` in
 `Results`_. It took 31 minutes at a load of 15.6 to 25.5.
+
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -24,14 +24,17 @@ BNV_LAYOUT_TOP_PARAMS := QUEUES=$(LAYOUT_QUEUES) TAGS=$(LAYOUT_TAGS) \
   TRK_SETS=$(LAYOUT_TRK_SETS)
 
 # Parameters of each unit laid out at a reduced size, as NAME VALUE pairs
-BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS)
+
+# The arbiter tracks as many fetches as the layout sizes have host read tags
+BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) ENTRIES 16
 
 BNV_LAYOUT_PARAMS_bnv_cmd_table := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) \
   NAMESPACES $(LAYOUT_NAMESPACES)
 
 BNV_LAYOUT_PARAMS_bnv_cpl_engine := QUEUES $(LAYOUT_QUEUES) VECTORS $(LAYOUT_VECTORS)
 
-BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS)
+# The buffer keeps 8 data banks, so that each one fills a 256-row macro
+BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS) BANKS 8
 
 BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS)
 
