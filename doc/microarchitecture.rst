@@ -460,7 +460,9 @@ are resolved whole before the segmenter starts them, because their extents
 fit the lane's extent FIFO.
 
 The walk state of every tag sits in eight banks of 512 x 318 bits, picked by
-the upper three tag bits, 20 ``fakeregfile_128x64`` each. Every write, a
+the upper three tag bits, 20 ``fakeregfile_128x64`` each. A walker built
+with fewer tags (``TAGS``) has one bank of 512 rows per 512 tags, and one
+bank of ``TAGS`` rows below that. Every write, a
 context from the command table or a lane's write-back, first goes into a
 write stage register and reaches its bank one cycle later. Each bank has
 its own write and read address registers, so no address flop drives more

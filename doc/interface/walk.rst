@@ -38,7 +38,23 @@ can use any number of descriptors (see SGL).
      - SGL support. When clear, every command is walked as PRPs.
    * - ``LANES``
      - 8
-     - Number of lanes, a power of two of at least 2
+     - Number of lanes, a power of two
+   * - ``TAGS``
+     - 4,096
+     - Number of tags, a power of two. Every tag on ``ctx`` and ``xfer``
+       must be below it.
+   * - ``EXT_DEPTH``
+     - 32
+     - Entries of each lane's extent FIFO, at least 3
+   * - ``UNIT_DEPTH``
+     - 8
+     - Entries of each lane's unit queue and of its queue of resolved units
+
+The defaults are the product's sizes. The smaller sizes serve the
+reduced-size layout. They change how many commands and units the walker
+holds at once, not the segments or errors of any unit. With one lane, a unit
+of another command waits until the lane has written back the command that it
+holds.
 
 Ports
 -----

@@ -4,7 +4,9 @@ module bnv_walk_lane
   import bnv_pkg::*;
   import bnv_walk_pkg::*;
 #(
-    parameter bit SGL_EN = 1'b1
+    parameter bit SGL_EN = 1'b1,
+    parameter int unsigned EXT_DEPTH = EXT_FIFO_DEPTH,
+    parameter int unsigned UNIT_DEPTH = UNIT_FIFO_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +46,9 @@ module bnv_walk_lane
   localparam int unsigned PG_W = OFF_W - PAGE_W;
   localparam int unsigned SLOT_IDX_W = 10;
   localparam int unsigned XFER_DEPTH = 4;
-  localparam int unsigned UNIT_DEPTH = 8;
   localparam int unsigned UNIT_CREDIT_W = $clog2(UNIT_DEPTH + 1);
   localparam logic [SLOT_IDX_W-1:0] LIST_SLOTS = SLOT_IDX_W'(HOST_PAGE_BYTES / 8);
+  localparam int unsigned RESERVE_MAX = 3;
 
   typedef enum logic [3:0] {
     F_IDLE,
@@ -64,6 +66,16 @@ module bnv_walk_lane
     F_SAVE,
     F_ADVANCE
   } fe_state_e;
+
+  // Check the queue depths
+  // A unit holds up to three page extents, or two and its metadata extent,
+  // so a shallower extent FIFO could never take it.
+  if (EXT_DEPTH < RESERVE_MAX || EXT_DEPTH >= (1 << EXT_CNT_W)) begin : g_ext_depth_check
+    $error("EXT_DEPTH must be at least 3 and below 2**EXT_CNT_W");
+  end
+  if (UNIT_DEPTH < 1) begin : g_unit_depth_check
+    $error("UNIT_DEPTH must be at least 1");
+  end
 
   logic drop_r;
   fe_state_e state_r;
@@ -603,6 +615,9 @@ module bnv_walk_lane
   assert property (@(posedge clk) disable iff (!rst_n)
                    ext_credit_r <= EXT_CNT_W'(EXT_DEPTH) &&
                    unit_credit_r <= UNIT_CREDIT_W'(UNIT_DEPTH));
+  a_reserve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   uq_push |-> reserve <= EXT_CNT_W'(RESERVE_MAX));
   a_reserve_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_fire && !res_sgl |-> done_in.ext_count <= done_reserve);

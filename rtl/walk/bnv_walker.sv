@@ -6,7 +6,9 @@ module bnv_walker
 #(
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned LANES = 8,
-    parameter int unsigned TAGS = NUM_TAGS
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned EXT_DEPTH = EXT_FIFO_DEPTH,
+    parameter int unsigned UNIT_DEPTH = UNIT_FIFO_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +19,17 @@ module bnv_walker
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Walk context and unit requests
+    // Tag bits from the tag count up are unused at a reduced size.
     input logic i_ctx_valid,
     output logic o_ctx_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input walk_ctx_t i_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_xfer_valid,
     output logic o_xfer_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input xfer_req_t i_xfer,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_xerr_valid,
     input logic i_xerr_ready,
     output xfer_err_t o_xerr,
@@ -50,9 +57,11 @@ module bnv_walker
   localparam int unsigned ORDER_DEPTH = 64;
   localparam int unsigned OUTSTANDING_W = 10;
   localparam logic [PAGE_W:0] PAGE_BYTES = (PAGE_W + 1)'(HOST_PAGE_BYTES);
-  localparam int unsigned CTX_BANKS = 8;
-  localparam int unsigned BANK_W = $clog2(CTX_BANKS);
-  localparam int unsigned ROW_W = TAG_W - BANK_W;
+  localparam int unsigned TAG_IDX_W = (TAGS > 1) ? $clog2(TAGS) : 1;
+  localparam int unsigned CTX_BANK_ROWS = 512;
+  localparam int unsigned CTX_BANKS = (TAGS > CTX_BANK_ROWS) ? TAGS / CTX_BANK_ROWS : 1;
+  localparam int unsigned BANK_W = (CTX_BANKS > 1) ? $clog2(CTX_BANKS) : 1;
+  localparam int unsigned ROW_W = (CTX_BANKS > 1) ? TAG_IDX_W - BANK_W : TAG_IDX_W;
 
   typedef enum logic [1:0] {
     D_IDLE,
@@ -63,15 +72,21 @@ module bnv_walker
 
   logic drop_in;
   logic drop_r;
+  logic [TAG_IDX_W-1:0] ctx_tag;
+  logic [TAG_IDX_W-1:0] xfer_tag;
+  logic [BANK_W-1:0] wr_bank;
+  logic [BANK_W-1:0] xfer_bank;
+  logic [BANK_W-1:0] held_bank;
+  xfer_req_t xfer_in;
   logic ctx_push;
   walk_state_t ctx_init;
 
   // Context RAM write stage and banks
   logic wr_valid_nxt;
-  logic [TAG_W-1:0] wr_tag_nxt;
+  logic [TAG_IDX_W-1:0] wr_tag_nxt;
   walk_state_t wr_data_nxt;
   logic wr_valid_r;
-  logic [TAG_W-1:0] wr_tag_r;
+  logic [TAG_IDX_W-1:0] wr_tag_r;
   walk_state_t wr_data_r;
   logic [CTX_BANKS-1:0] bank_read;
   walk_state_t bank_rdata[CTX_BANKS];
@@ -85,7 +100,7 @@ module bnv_walker
   xfer_req_t xfer_r;
   logic [LANE_W-1:0] disp_lane_r;
   logic [LANES-1:0] lane_valid_r;
-  logic [TAG_W-1:0] lane_tag_r[LANES];
+  logic [TAG_IDX_W-1:0] lane_tag_r[LANES];
   logic [LANES-1:0] hit;
   logic [LANES-1:0] hit_r;
   logic [LANES-1:0] free;
@@ -129,7 +144,10 @@ module bnv_walker
   logic rd_valid_r;
   host_rd_req_t rd_r;
   logic [LANE_W-1:0] rd_lane_r;
+  // The round robin pointer is unused with one lane
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LANE_W-1:0] rd_rr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rd_load;
   logic rd_pick_valid;
   logic [LANE_W-1:0] rd_pick;
@@ -159,8 +177,22 @@ module bnv_walker
   logic xerr_valid;
 
   // Lane numbers wrap in the round robin, so the count must be a power of two
-  if (LANES < 2 || LANES != (1 << LANE_W)) begin : g_lanes_check
-    $error("LANES must be a power of two of at least 2");
+  if (LANES < 1 || (LANES > 1 && LANES != (1 << LANE_W))) begin : g_lanes_check
+    $error("LANES must be a power of two");
+  end
+
+  // Check the tag count, which also sets the RAM banks
+  if (TAGS < 2 || TAGS > NUM_TAGS || TAGS != (1 << TAG_IDX_W)) begin : g_tags_check
+    $error("TAGS must be a power of two from 2 to NUM_TAGS");
+  end
+
+  // Take tags below the tag count only
+  assign ctx_tag  = i_ctx.tag[TAG_IDX_W-1:0];
+  assign xfer_tag = i_xfer.tag[TAG_IDX_W-1:0];
+
+  always_comb begin
+    xfer_in = i_xfer;
+    xfer_in.tag = TAG_W'(xfer_tag);
   end
 
   assign drop_in = i_ctrl.stop || i_ctrl.clear;
@@ -196,7 +228,7 @@ module bnv_walker
 
   always_comb begin
     wr_valid_nxt = ctx_push;
-    wr_tag_nxt   = i_ctx.tag;
+    wr_tag_nxt   = ctx_tag;
     wr_data_nxt  = ctx_init;
     if (wb_any) begin
       wr_valid_nxt = 1'b1;
@@ -222,10 +254,22 @@ module bnv_walker
     end
   end
 
-  // Split the walk state RAM into banks by the upper tag bits
+  // Pick the bank of each tag
+  if (CTX_BANKS > 1) begin : g_bank_sel
+    assign wr_bank   = wr_tag_nxt[TAG_IDX_W-1:ROW_W];
+    assign xfer_bank = xfer_tag[TAG_IDX_W-1:ROW_W];
+    assign held_bank = xfer_r.tag[TAG_IDX_W-1:ROW_W];
+  end else begin : g_bank_one
+    assign wr_bank   = '0;
+    assign xfer_bank = '0;
+    assign held_bank = '0;
+  end
+
+  // Split the walk state RAM into banks of 512 rows by the upper tag bits
   // Each bank has its own write and read address registers, loaded only on
   // its own accesses, so synthesis keeps the copies apart and no address
-  // flop drives more than the 20 macros of one bank.
+  // flop drives more than the 20 macros of one bank. With 512 tags or fewer
+  // there is one bank.
   for (genvar bank = 0; bank < CTX_BANKS; bank++) begin : g_ctx_bank
     logic we_r;
     logic [ROW_W-1:0] waddr_r;
@@ -234,9 +278,8 @@ module bnv_walker
     logic write_here;
     logic take_here;
 
-    assign write_here = wr_valid_nxt && (wr_tag_nxt[TAG_W-1:ROW_W] == BANK_W'(bank));
-    assign take_here = (disp_r == D_IDLE) && i_xfer_valid &&
-        (i_xfer.tag[TAG_W-1:ROW_W] == BANK_W'(bank));
+    assign write_here = wr_valid_nxt && (wr_bank == BANK_W'(bank));
+    assign take_here  = (disp_r == D_IDLE) && i_xfer_valid && (xfer_bank == BANK_W'(bank));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -265,14 +308,14 @@ module bnv_walker
 
     always_ff @(posedge clk) begin
       if (take_here) begin
-        raddr_r <= i_xfer.tag[ROW_W-1:0];
+        raddr_r <= xfer_tag[ROW_W-1:0];
       end
     end
 
     assign bank_read[bank] = re_r;
 
     bnv_ram_1r1w #(
-        .DEPTH(NUM_TAGS / CTX_BANKS),
+        .DEPTH(TAGS / CTX_BANKS),
         .WIDTH($bits(walk_state_t))
     ) u_ram (
         .clk    (clk),
@@ -304,7 +347,7 @@ module bnv_walker
     if (!rst_n) begin
       bypass_r <= 1'b0;
     end else if (disp_r == D_HELD) begin
-      bypass_r <= wr_valid_r && (wr_tag_r == xfer_r.tag);
+      bypass_r <= wr_valid_r && (wr_tag_r == xfer_r.tag[TAG_IDX_W-1:0]);
     end
   end
 
@@ -329,9 +372,9 @@ module bnv_walker
   // masked by its valid bit.
   always_ff @(posedge clk) begin
     if (o_xfer_ready && i_xfer_valid) begin
-      xfer_r <= i_xfer;
+      xfer_r <= xfer_in;
       for (int lane = 0; lane < LANES; lane++) begin
-        hit_r[lane] <= lane_valid_r[lane] && (lane_tag_r[lane] == i_xfer.tag);
+        hit_r[lane] <= lane_valid_r[lane] && (lane_tag_r[lane] == xfer_tag);
       end
     end
   end
@@ -422,7 +465,7 @@ module bnv_walker
       lane_valid_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (ctx_push && lane_valid_r[lane] && lane_tag_r[lane] == i_ctx.tag) begin
+        if (ctx_push && lane_valid_r[lane] && lane_tag_r[lane] == ctx_tag) begin
           lane_valid_r[lane] <= 1'b0;
         end
       end
@@ -434,7 +477,7 @@ module bnv_walker
 
   always_ff @(posedge clk) begin
     if (disp_miss) begin
-      lane_tag_r[free_lane] <= xfer_r.tag;
+      lane_tag_r[free_lane] <= xfer_r.tag[TAG_IDX_W-1:0];
     end
   end
 
@@ -453,7 +496,7 @@ module bnv_walker
       lane_clean[wb_lane] = 1'b1;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ctx_push && lane_tag_r[lane] == i_ctx.tag) begin
+      if (ctx_push && lane_tag_r[lane] == ctx_tag) begin
         lane_clean[lane] = 1'b1;
       end
     end
@@ -461,7 +504,9 @@ module bnv_walker
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     bnv_walk_lane #(
-        .SGL_EN(SGL_EN)
+        .SGL_EN    (SGL_EN),
+        .EXT_DEPTH (EXT_DEPTH),
+        .UNIT_DEPTH(UNIT_DEPTH)
     ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -492,15 +537,20 @@ module bnv_walker
   end
 
   // Pick the next lane's list read in round robin
-  always_comb begin
-    rd_pick_valid = 1'b0;
-    rd_pick = '0;
-    for (int step = LANES; step >= 1; step--) begin
-      if (lane_rd_valid[rd_rr_r+LANE_W'(step)]) begin
-        rd_pick_valid = 1'b1;
-        rd_pick = rd_rr_r + LANE_W'(step);
+  if (LANES > 1) begin : g_rd_rr
+    always_comb begin
+      rd_pick_valid = 1'b0;
+      rd_pick = '0;
+      for (int step = LANES; step >= 1; step--) begin
+        if (lane_rd_valid[rd_rr_r+LANE_W'(step)]) begin
+          rd_pick_valid = 1'b1;
+          rd_pick = rd_rr_r + LANE_W'(step);
+        end
       end
     end
+  end else begin : g_rd_one
+    assign rd_pick_valid = lane_rd_valid[0];
+    assign rd_pick = '0;
   end
 
   // Hold at most the DMA's list reads outstanding, counting the one offered
@@ -663,8 +713,8 @@ module bnv_walker
 
 `ifndef SYNTHESIS
   logic [LANES-1:0] hit_live;
-  walk_state_t mirror[NUM_TAGS];
-  logic [NUM_TAGS-1:0] mirror_set;
+  walk_state_t mirror[TAGS];
+  logic [TAGS-1:0] mirror_set;
   walk_state_t mirror_word_r;
   logic mirror_known_r;
 
@@ -682,14 +732,14 @@ module bnv_walker
       mirror[wr_tag_nxt] <= wr_data_nxt;
     end
     if (disp_r == D_HELD) begin
-      mirror_word_r  <= mirror[xfer_r.tag];
-      mirror_known_r <= mirror_set[xfer_r.tag];
+      mirror_word_r  <= mirror[xfer_r.tag[TAG_IDX_W-1:0]];
+      mirror_known_r <= mirror_set[xfer_r.tag[TAG_IDX_W-1:0]];
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      hit_live[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag);
+      hit_live[lane] = lane_valid_r[lane] && (lane_tag_r[lane] == xfer_r.tag[TAG_IDX_W-1:0]);
     end
   end
 
@@ -723,10 +773,14 @@ module bnv_walker
   assert property (@(posedge clk) disable iff (!rst_n) i_xfer_valid && o_xfer_ready |=> !o_xfer_ready);
   a_read_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   disp_r == D_HELD |-> bank_read == (CTX_BANKS'(1) << xfer_r.tag[TAG_W-1:ROW_W]));
+                   disp_r == D_HELD |-> bank_read == (CTX_BANKS'(1) << held_bank));
   a_load_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    disp_r == D_LOAD && !drop_r && mirror_known_r |-> load_state == mirror_word_r);
+  a_ctx_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctx_valid |-> 32'(i_ctx.tag) < TAGS);
+  a_xfer_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_xfer_valid |-> 32'(i_xfer.tag) < TAGS);
   a_reads_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reads_r <= READ_CNT_W'(LIST_READS));
 `endif
