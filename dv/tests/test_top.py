@@ -222,6 +222,7 @@ START_FIRST = [
     "test_verify[default-FormatTest]",
     "test_trk",
     "test_walk",
+    "test_walk_layout",
     "test_dma",
     "test_top[default-DeepQueueTest]",
 ]

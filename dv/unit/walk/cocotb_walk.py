@@ -15,8 +15,8 @@ from stream_agent import send
 from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
 from walk_model import PAGE, SGL_BLOCK_BYTES, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, \
     Command, expect_unit
-from walk_seq import CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, ctx_word, send_unit, \
-    xfer_word
+from walk_seq import NUM_LANES, NUM_TAGS, CommandSeq, Layout, UnitsAfterContextSeq, ctx_sent, \
+    ctx_word, send_unit, xfer_word
 
 # The test classes keep the names that the test plan and the mutant table use.
 # pylint: disable=invalid-name
@@ -459,7 +459,7 @@ class stop_request_pacing(WalkTest):
 
         # Queue requests to be discarded and note the cycle each one is taken
         dut.i_ctrl.value = CTRL.pack(stop=1)
-        cmd = self.command(tag=rng.randrange(4096), lbads4k=True, nlb=0)
+        cmd = self.command(tag=rng.randrange(NUM_TAGS), lbads4k=True, nlb=0)
         words = [xfer_word(cmd, rng.randrange(NUM_SLOTS), 0, 1) for _ in range(32)]
         items = await send(env.seqr("xfer"), *words)
         taken = []
@@ -512,7 +512,7 @@ class stop_boundary(WalkTest):
     async def request_after_drop(self, kind, length, with_context):
         """Drop for length cycles, then request a unit in the first cycle after."""
         dut, env, rng = self.dut, self.env, self.rng
-        tag = rng.randrange(4096)
+        tag = rng.randrange(NUM_TAGS)
         old = self.command(tag=tag, lbads4k=False, host_meta=False, nlb=7)
         await self.run_all([(old, 0, True)])
         cmd = self.command(tag=tag, lbads4k=False, host_meta=False, nlb=rng.randint(0, 7))
@@ -713,7 +713,7 @@ class context_and_unit_same_cycle(WalkTest):
     async def body(self):
         dut, env, rng = self.dut, self.env, self.rng
         for round_index in range(8):
-            tag = rng.randrange(4096)
+            tag = rng.randrange(NUM_TAGS)
             old = self.command(tag=tag)
             await self.run_all([(old, 0, True)])
             cmd = self.command(tag=tag, lbads4k=False, nlb=rng.randint(0, 7),
@@ -815,7 +815,7 @@ class reset_under_traffic(WalkTest):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset cycle {cycle}"
             env.host.requests.flush()
         assert int(dut.o_idle.value) == 1, "not idle after reset"
-        first = self.command(tag=rng.randrange(4096), lbads4k=False, nlb=20)
+        first = self.command(tag=rng.randrange(NUM_TAGS), lbads4k=False, nlb=20)
         dut.rst_n.value = 1
         (item,) = await send(env.seqr("ctx"), ctx_word(first), at_once=True)
         self.board.enabled = True
@@ -856,11 +856,14 @@ class many_commands_random_return(WalkTest):
             cmds.append((cmd, rng.randrange(8), True))
         self.logger.info(f"running {len(cmds)} commands at once with host latency "
                          f"{host.latency[0]} to {host.latency[1]} cycles")
-        await self.run_all(cmds)
+        # Allow for one lane, which holds one command at a time
+        await self.run_all(cmds, limit_cycles=400000 if NUM_LANES > 1 else 4000000)
         self.logger.info(f"{host.out_of_order} reads returned ahead of an earlier read, "
                          f"at most {host.max_outstanding} outstanding")
         assert host.out_of_order > 50, "host returns were not reordered"
-        assert host.max_outstanding >= 8, "list reads of different commands did not overlap"
+        # One lane overlaps only the reads of its own queued units and descriptor blocks
+        assert host.max_outstanding >= (8 if NUM_LANES > 1 else 2), \
+            "list reads of different commands did not overlap"
 
 
 @pyuvm.test()

@@ -18,9 +18,15 @@ TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset
          "prp_chain_pointer_read_error", "sgl_small_descriptor_rate", "stop_boundary")
 TESTS_WITHOUT_SGL = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
                      "invalid_offsets", "psdt_ignored_without_sgl")
+# Reduced sizes of the layout (syn/sizes.mk, BNV_LAYOUT_PARAMS_bnv_walker). The rate
+# tests measure the full-size walker's figures, which one lane cannot reach
+LAYOUT_PARAMS = {"LANES": 1, "TAGS": 256, "EXT_DEPTH": 4, "UNIT_DEPTH": 2}
+RATE_TESTS = ("sgl_data_block_no_stall", "list_read_overlap", "list_read_rate",
+              "sgl_small_descriptor_rate")
+TESTS_LAYOUT = tuple(name for name in TESTS if name not in RATE_TESTS)
 
 
-def run_walker(name, sgl_en, tests):
+def run_walker(name, sgl_en, tests, sizes=None):
     # Share the machine: at most two compile jobs
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
@@ -39,14 +45,16 @@ def run_walker(name, sgl_en, tests):
     # whenever the bench drove an input. bnv_walker.vlt makes the walker's ports public
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="bnv_walker", build_dir=build,
-                 parameters={"SGL_EN": sgl_en},
+                 parameters={"SGL_EN": sgl_en, **(sizes or {})},
                  build_args=["--assert", "-Wno-fatal", "-j", "2", "--no-public-flat-rw"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
     testcase = selected.split(",") if selected else list(tests)
     results = runner.test(hdl_toplevel="bnv_walker", test_module="cocotb_walk", build_dir=build,
                           test_dir=build, seed=int(os.environ.get("BNV_SEED", "1")),
                           testcase=testcase,
-                          extra_env={"PYTHONPATH": str(here), "BNV_SGL_EN": str(sgl_en)})
+                          extra_env={"PYTHONPATH": str(here), "BNV_SGL_EN": str(sgl_en),
+                                     "BNV_WALK_TAGS": str((sizes or {}).get("TAGS", 4096)),
+                                     "BNV_WALK_LANES": str((sizes or {}).get("LANES", 8))})
     count, failed = get_results(results)
     print(f"{name}: {count} tests, {failed} failed")
     assert count == len(testcase) and failed == 0
@@ -58,3 +66,7 @@ def test_walk():
 
 def test_walk_without_sgl():
     run_walker("walker_nosgl", 0, TESTS_WITHOUT_SGL)
+
+
+def test_walk_layout():
+    run_walker("walker_layout", 1, TESTS_LAYOUT, LAYOUT_PARAMS)

@@ -1,5 +1,7 @@
 """Walker stimulus and sequences"""
 
+import os
+
 from pyuvm import uvm_sequence
 
 from bnv_types import ST_SUCCESS, WALK_CTX, XFER_REQ
@@ -7,6 +9,9 @@ from stream_agent import send
 from walk_model import PAGE, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, Command, expect_unit
 
 NUM_SLOTS = 128
+# Tags below the walker's TAGS parameter, which test_walk.py passes on
+NUM_TAGS = int(os.environ.get("BNV_WALK_TAGS", "4096"))
+NUM_LANES = int(os.environ.get("BNV_WALK_LANES", "8"))
 
 
 class Layout:
@@ -105,7 +110,7 @@ class Layout:
         c2h = rng.random() < 0.5 if c2h is None else c2h
         if nlb is None:
             nlb = rng.randint(0, 3) if lbads4k else rng.randint(0, 40)
-        tag = rng.randrange(4096) if tag is None else tag
+        tag = rng.randrange(NUM_TAGS) if tag is None else tag
         cmd = Command(tag, 1 if sgl else 0, 0, 0, rng.getrandbits(48) & ~3, lbads4k, host_meta,
                       ext_lba, nlb, c2h)
         if sgl:
@@ -153,7 +158,7 @@ class Layout:
         return [smallest + high - low for low, high in zip([0] + cuts, cuts + [spare])]
 
     def unique_tags(self, count):
-        return self.rng.sample(range(4096), count)
+        return self.rng.sample(range(NUM_TAGS), count)
 
 
 def ctx_word(cmd):
