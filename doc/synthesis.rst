@@ -611,6 +611,60 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 0.4 min, 0.2 GiB
      - 3.2 to 6.1 (mean 4.7)
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit of more than 40,000 cells at full size is laid out at the reduced
+sizes of ``syn/sizes.mk``. The cells at the layout size below are those of
+the synthesis step of the layout flow, run on one core with
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
+BNV_TOP=<unit> BNV_LAYOUT_SIZE=1 NUM_CORES=1
+WORK_HOME=$PWD/build/pnr/<unit> synth``, and they include the kept
+submodules. The cells at full size are those of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters at the layout size
+     - Cells at full size
+     - Cells at the layout size
+     - What scales
+   * - ``bnv_walker``
+     - ``LANES`` 1, ``TAGS`` 256, ``EXT_DEPTH`` 4, ``UNIT_DEPTH`` 2
+     - 378,513
+     - 27,089 (area 7,411 um\ :sup:`2`, 4,447 flops, 10
+       ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64``)
+     - The lanes, the walk state RAM (one bank of 256 rows), the tag
+       registers, and each lane's extent FIFO, unit queue and queue of
+       resolved units
+
+Most of the walker's cells sit in its lanes. A lane at full size keeps
+three flop FIFOs, the extent FIFO (32 x 84 bits), the unit queue
+(8 x 271 bits) and the queue of resolved units (8 x 43 bits), and these
+took 28,600 of the lane's 44,000 cells in a run of two lanes with the
+FIFOs kept as modules. Its front end, resolver and descriptor prefetch
+took 14,500 cells more, which no size parameter changes. ``EXT_DEPTH`` and
+``UNIT_DEPTH`` therefore set the depths of these FIFOs, with today's
+depths as their defaults. The extent FIFO needs at least three entries,
+because a unit reserves up to three page extents, or two and a metadata
+extent, before its front end pushes it.
+
+Even with the shallow FIFOs, two lanes come to 47,594 cells (lanes of
+19,569 and 19,467, the segmenter 2,928 and the rest 5,630), which is past
+the 40,000-cell limit. The layout size therefore has one lane
+(``LAYOUT_WALK_LANES`` 1), at 27,089 cells (the lane 19,419, the
+segmenter 3,101 and the rest 4,569). One lane holds one command at a
+time, so a unit of another command waits until the lane has written its
+command back. The walker bench runs at this size without its four rate
+tests (see Walker bench in ``dv/README.rst``).
+
+At full size, the same synthesis step with ``BNV_LAYOUT_SIZE=0`` gave
+379,065 cells, 61,612 flops, 101,989 um\ :sup:`2` and the macros of the
+table above, against 378,513 cells in that table. The run at full size
+took 30.7 minutes at a load of 14.9 to 25.9, the run at the layout size
+2.1 minutes at a load of 7.0 to 14.1, and the two-lane run 5.8 minutes.
+
 Top level
 ~~~~~~~~~
 
