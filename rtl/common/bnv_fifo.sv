@@ -1,9 +1,10 @@
 // Synchronous FIFO
 
 module bnv_fifo #(
-    parameter  int unsigned WIDTH = 8,
-    parameter  int unsigned DEPTH = 4,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 4,
+    parameter  int unsigned CTRL_W = 0,
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -19,7 +20,6 @@ module bnv_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -28,16 +28,43 @@ module bnv_fifo #(
 
   assign o_ready = rst_n && (count_r != CNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
 
-  // Storage holds data only, so it needs no reset
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem_r[wr_ptr_r] <= i_data;
+  if (CTRL_W > WIDTH) begin : g_ctrl_check
+    $error("bnv_fifo: CTRL_W must not exceed WIDTH");
+  end
+
+  // Reset the low CTRL_W bits of every entry, which hold control fields that
+  // steer the reader, so that an empty FIFO never feeds it unknown values
+  if (CTRL_W > 0) begin : g_ctrl
+    logic [CTRL_W-1:0] ctrl_r[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          ctrl_r[i] <= '0;
+        end
+      end else if (push) begin
+        ctrl_r[wr_ptr_r] <= i_data[CTRL_W-1:0];
+      end
     end
+
+    assign o_data[CTRL_W-1:0] = ctrl_r[rd_ptr_r];
+  end
+
+  // Keep the data fields without reset
+  if (CTRL_W < WIDTH) begin : g_data
+    logic [WIDTH-1:CTRL_W] mem_r[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        mem_r[wr_ptr_r] <= i_data[WIDTH-1:CTRL_W];
+      end
+    end
+
+    assign o_data[WIDTH-1:CTRL_W] = mem_r[rd_ptr_r];
   end
 
   // Advance pointers

@@ -100,9 +100,14 @@ module bnv_dma_fetch_buf
     end
   end
 
-  // Keep the tag and length of each read, which are only used while its entry is busy
+  // Keep the tag and length of each read, which steer the drain and the tag release
   always_ff @(posedge clk) begin
-    if (i_issue) begin
+    if (!rst_n) begin
+      for (int e = 0; e < FETCH_ENTRIES; e++) begin
+        tag_r[e]   <= '0;
+        beats_r[e] <= '0;
+      end
+    end else if (i_issue) begin
       tag_r[i_issue_entry]   <= i_issue_tag;
       beats_r[i_issue_entry] <= i_issue_beats;
     end

@@ -182,26 +182,30 @@ module bnv_dma_merge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       d_valid_r <= 1'b0;
+      d_op_r <= OP_STEP;
     end else begin
       d_valid_r <= i_step_valid || flush_go;
+      if (i_step_valid) begin
+        d_op_r <= OP_STEP;
+      end else if (flush_go) begin
+        d_op_r <= flush_found ? OP_FLUSH : OP_MARKER;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (i_step_valid) begin
-      d_op_r <= OP_STEP;
       d_entry_r <= step_entry;
-      d_slot_r <= i_step_slot;
-      d_word_r <= i_step_word;
-      d_data_r <= i_step_data;
-      d_mask_r <= i_step_mask;
+      d_slot_r  <= i_step_slot;
+      d_word_r  <= i_step_word;
+      d_data_r  <= i_step_data;
+      d_mask_r  <= i_step_mask;
     end else if (flush_go) begin
-      d_op_r <= flush_found ? OP_FLUSH : OP_MARKER;
       d_entry_r <= flush_entry;
-      d_slot_r <= i_flush_slot;
-      d_word_r <= word_r[flush_entry];
-      d_tag_r <= i_flush_tag;
-      d_err_r <= i_flush_err;
+      d_slot_r  <= i_flush_slot;
+      d_word_r  <= word_r[flush_entry];
+      d_tag_r   <= i_flush_tag;
+      d_err_r   <= i_flush_err;
     end
   end
 

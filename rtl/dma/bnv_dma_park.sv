@@ -203,8 +203,9 @@ module bnv_dma_park
   // Queue a cancelled slot the same way in a cycle without an avail push.
   // A cancel still queued when its slot is freed finds the flag cleared and is dropped.
   bnv_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(NUM_SLOTS)
+      .WIDTH (SLOT_W),
+      .DEPTH (NUM_SLOTS),
+      .CTRL_W(SLOT_W)
   ) u_cancel (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -287,8 +288,9 @@ module bnv_dma_park
   assign ready_in = event_push ? avail_slot_r : (cancel_push ? cancel_slot : b_slot);
 
   bnv_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(NUM_SLOTS)
+      .WIDTH (SLOT_W),
+      .DEPTH (NUM_SLOTS),
+      .CTRL_W(SLOT_W)
   ) u_ready (
       .clk    (clk),
       .rst_n  (rst_n),

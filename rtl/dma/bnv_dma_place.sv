@@ -70,13 +70,14 @@ module bnv_dma_place
     logic [BYTES-1:0]  mask;
   } carry_t;
 
+  // The marker flag sits in the low bit, which the write queue resets
   typedef struct packed {
-    logic              marker;
     logic [SLOT_W-1:0] slot;
     logic [WORD_W-1:0] word;
     logic [DATA_W-1:0] data;
     logic [TAG_W-1:0]  tag;
     logic              err;
+    logic              marker;
   } wq_t;
 
   typedef struct packed {
@@ -509,8 +510,9 @@ module bnv_dma_place
   assign o_tag_free_id = c_tag_r;
 
   bnv_fifo #(
-      .WIDTH($bits(wq_t)),
-      .DEPTH(WQ_DEPTH)
+      .WIDTH ($bits(wq_t)),
+      .DEPTH (WQ_DEPTH),
+      .CTRL_W(1)
   ) u_write_queue (
       .clk    (clk),
       .rst_n  (rst_n),

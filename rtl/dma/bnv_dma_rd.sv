@@ -288,16 +288,19 @@ module bnv_dma_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid_r <= 1'b0;
+      r_id_r    <= '0;
+      r_err_r   <= 1'b0;
+      r_last_r  <= 1'b0;
     end else begin
       r_valid_r <= i_host_rvalid;
+      r_id_r    <= i_host_rid;
+      r_err_r   <= i_host_rresp[1];
+      r_last_r  <= i_host_rlast;
     end
   end
 
   always_ff @(posedge clk) begin
-    r_id_r   <= i_host_rid;
     r_data_r <= i_host_rdata;
-    r_err_r  <= i_host_rresp[1];
-    r_last_r <= i_host_rlast;
   end
 
   // Read the kind, buffer base and beat count of each tag as its beat is registered

@@ -45,12 +45,15 @@ module bnv_dma_rob
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
+  // The fields that steer the drain sit in the low bits, which the order FIFO resets
   typedef struct packed {
-    logic [TAG_ID_W-1:0] tag;
     logic [ADDR_W-1:0]   base;
+    logic [TAG_ID_W-1:0] tag;
     logic [4:0]          beats;
     logic                final_read;
   } order_t;
+
+  localparam int unsigned ORDER_CTRL_W = TAG_ID_W + 5 + 1;
 
   typedef struct packed {
     logic last;
@@ -87,8 +90,9 @@ module bnv_dma_rob
       };
 
   bnv_fifo #(
-      .WIDTH($bits(order_t)),
-      .DEPTH(ORDERS)
+      .WIDTH ($bits(order_t)),
+      .DEPTH (ORDERS),
+      .CTRL_W(ORDER_CTRL_W)
   ) u_order (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -65,28 +65,35 @@ module bnv_dma_wr
   localparam int unsigned WRITES = 2 ** OUTSTANDING_W;
 
   typedef struct packed {
-    logic                   posted;
     logic                   msix;
     logic [QID_W-1:0]       index;
     logic [127:0]           pdata;
-    logic                   bucket;
     logic [HOST_ADDR_W-1:0] addr;
     logic [SEG_LEN_W-1:0]   len;
     logic [SLOT_W-1:0]      slot;
     logic [SLOT_BYTE_W-1:0] slot_off;
     logic [TAG_W-1:0]       tag;
-    logic                   last;
   } wcmd_t;
 
+  // Command flags steer both heads, so they are kept apart and reset
+  typedef struct packed {
+    logic posted;
+    logic bucket;
+    logic last;
+  } wflags_t;
+
+  // The flags sit in the low bits, which the beat FIFO resets
   typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [BYTES-1:0]  strb;
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0]  tag;
     logic              last;
     logic              evt;
     logic              nobeat;
-    logic [SLOT_W-1:0] slot;
-    logic [TAG_W-1:0]  tag;
   } wbeat_t;
+
+  localparam int unsigned WBEAT_CTRL_W = 3;
 
   typedef struct packed {
     logic [HOST_ADDR_W-1:0] addr;
@@ -96,6 +103,7 @@ module bnv_dma_wr
 
   // Write command queue with a reader head and a sequencer head
   wcmd_t queue_r[QUEUE_DEPTH];
+  wflags_t queue_flags_r[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
   logic [QUEUE_PTR_W-1:0] queue_seq_r;
@@ -103,12 +111,14 @@ module bnv_dma_wr
   logic [QUEUE_CNT_W-1:0] queue_unread_r;
   logic queue_push;
   wcmd_t queue_in;
+  wflags_t queue_flags_in;
   logic take_seg;
   logic take_cpl;
   logic queue_free;
 
   // Slot reader
   wcmd_t rd_cmd;
+  wflags_t rd_flags;
   logic rd_active_r;
   logic [WORD_W-1:0] rd_word_r;
   logic [WORD_W-1:0] rd_final_word_r;
@@ -124,6 +134,7 @@ module bnv_dma_wr
 
   // Sequencer
   wcmd_t seq_cmd;
+  wflags_t seq_flags;
   logic seq_active_r;
   logic [BEAT_W-1:0] seq_beat_r;
   logic [BEAT_W-1:0] seq_beats_r;
@@ -196,20 +207,21 @@ module bnv_dma_wr
 
   always_comb begin
     queue_in = '0;
+    queue_flags_in = '0;
     if (take_cpl) begin
-      queue_in.posted = 1'b1;
-      queue_in.msix   = i_cplwr.msix;
-      queue_in.index  = i_cplwr.index;
-      queue_in.pdata  = i_cplwr.data;
-      queue_in.addr   = i_cplwr.addr;
+      queue_flags_in.posted = 1'b1;
+      queue_in.msix = i_cplwr.msix;
+      queue_in.index = i_cplwr.index;
+      queue_in.pdata = i_cplwr.data;
+      queue_in.addr = i_cplwr.addr;
     end else begin
-      queue_in.bucket = i_seg.bucket;
+      queue_flags_in.bucket = i_seg.bucket;
+      queue_flags_in.last = i_seg.last;
       queue_in.addr = i_seg.addr;
       queue_in.len = i_seg.len;
       queue_in.slot = i_seg.slot;
       queue_in.slot_off = i_seg.slot_off;
       queue_in.tag = i_seg.tag;
-      queue_in.last = i_seg.last;
     end
   end
 
@@ -219,12 +231,24 @@ module bnv_dma_wr
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_flags_r[i] <= '0;
+      end
+    end else if (queue_push) begin
+      queue_flags_r[queue_wr_r] <= queue_flags_in;
+    end
+  end
+
   assign rd_cmd = queue_r[queue_rd_r];
+  assign rd_flags = queue_flags_r[queue_rd_r];
   assign seq_cmd = queue_r[queue_seq_r];
+  assign seq_flags = queue_flags_r[queue_seq_r];
 
   // Read the slot words of each segment ahead of the sequencer
-  assign rd_skip = !rd_active_r && (queue_unread_r != '0) && (rd_cmd.posted || rd_cmd.bucket);
-  assign rd_start = !rd_active_r && (queue_unread_r != '0) && !rd_cmd.posted && !rd_cmd.bucket;
+  assign rd_skip = !rd_active_r && (queue_unread_r != '0) && (rd_flags.posted || rd_flags.bucket);
+  assign rd_start = !rd_active_r && (queue_unread_r != '0) && !rd_flags.posted && !rd_flags.bucket;
   assign hrd_load = rd_active_r && (!o_brd_valid || i_brd_ready) &&
       (data_owed_r != DCNT_W'(DATA_DEPTH));
 
@@ -309,9 +333,9 @@ module bnv_dma_wr
   // Load the next segment into the sequencer
   // The sequencer only takes entries that the reader has passed
   assign seq_ready = !seq_active_r && (queue_count_r != queue_unread_r);
-  assign seq_posted = seq_ready && seq_cmd.posted;
-  assign seq_skip = seq_ready && !seq_cmd.posted && seq_cmd.bucket;
-  assign seq_load = seq_ready && !seq_cmd.posted && !seq_cmd.bucket;
+  assign seq_posted = seq_ready && seq_flags.posted;
+  assign seq_skip = seq_ready && !seq_flags.posted && seq_flags.bucket;
+  assign seq_load = seq_ready && !seq_flags.posted && !seq_flags.bucket;
   assign load_span_host = (SEG_LEN_W + 1)'(seq_cmd.addr[4:0]) +
       (SEG_LEN_W + 1)'(seq_cmd.len) - 1'b1;
   assign load_span_slot = (SEG_LEN_W + 1)'(seq_cmd.slot_off[4:0]) +
@@ -349,7 +373,7 @@ module bnv_dma_wr
       seq_addr_r <= seq_cmd.addr;
       seq_slot_r <= seq_cmd.slot;
       seq_tag_r  <= seq_cmd.tag;
-      seq_last_r <= seq_cmd.last;
+      seq_last_r <= seq_flags.last;
     end else if (seq_active_r) begin
       if (seq_shift) begin
         seq_taken_r <= seq_taken_r + 1'b1;
@@ -427,7 +451,7 @@ module bnv_dma_wr
         seq_cmd.msix ? CID_W'('1) : seq_cmd.pdata[111:96]
       });
     end else if (seq_skip) begin
-      wbeat_push = wbeat_ready && seq_cmd.last;
+      wbeat_push = wbeat_ready && seq_flags.last;
       wbeat_in.nobeat = 1'b1;
       wbeat_in.evt = 1'b1;
       wbeat_in.slot = seq_cmd.slot;
@@ -458,8 +482,9 @@ module bnv_dma_wr
   end
 
   bnv_fifo #(
-      .WIDTH($bits(wbeat_t)),
-      .DEPTH(2)
+      .WIDTH ($bits(wbeat_t)),
+      .DEPTH (2),
+      .CTRL_W(WBEAT_CTRL_W)
   ) u_wbeat (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -575,7 +600,7 @@ module bnv_dma_wr
   assign o_wr_err_id = id_rdata;
 
   logic unused_bits;
-  assign unused_bits = ^{i_seg.c2h, i_host_bresp[0], rd_cmd};
+  assign unused_bits = ^{i_seg.c2h, i_host_bresp[0], rd_cmd, rd_flags.last};
 
   assign o_idle = (queue_count_r == '0) && !rd_active_r && !o_brd_valid && (data_owed_r == '0) &&
       !seq_active_r && !wbeat_valid && !aw_valid && !o_sent_valid && (outstanding_r == '0);
