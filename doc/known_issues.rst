@@ -66,12 +66,10 @@ Not built yet
        clock pin (setup +254.5, +331.3 and +372.9 ps at WC, hold +26.4,
        +31.0 and +32.4 ps at BC). The exception path passed with the
        earlier constraints and has not been laid out with the current ones.
-       ``make gls`` fails: in the gate simulation from unknown values, the
-       DMA engine's ``o_host_wvalid`` and ``o_sent_valid`` turn unknown in
-       the first cycles after reset, because the count of the W beat FIFO
-       ``u_wr.u_wbeat`` takes an unknown value from the FIFO's unreset head
-       fields through gates in which the zero count does not control the
-       pop, so the idle 4 KiB write and read do not run on the netlist.
+       ``make gls`` of the whole design has not been run since the DMA
+       engine's FIFOs reset their control fields. Before that it failed on
+       the engine's ``o_host_wvalid``, which now leaves reset known in
+       ``BNV_GLS_TOP=bnv_host_dma make gls``.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

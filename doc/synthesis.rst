@@ -1792,8 +1792,8 @@ Gate-level results
 
 The units below were run with ``BNV_GLS_TOP=<unit> make gls`` on their
 netlists from ``make synth``, one at a time, on a shared eight-core machine
-with a load of about 7. Every unit but the DMA engine leaves reset with its
-control outputs known. The second column counts the outputs that were unknown before the
+with a load of about 7 (about 23 for the DMA engine). Every unit leaves
+reset with its control outputs known. The second column counts the outputs that were unknown before the
 first clock edge, which shows that the check starts from unknown state.
 Speed is that of the 64 idle cycles after reset. The check also fails when
 it should: with the ``o_irq`` flop of ``bnv_exc`` wired to hold its own
@@ -1859,35 +1859,41 @@ reset.
      - passed
      - 13
    * - ``bnv_host_dma``
-     - 175,891, 27,753
+     - 175,975, 27,754
      - 15, 9
-     - failed, ``o_host_wvalid`` and ``o_sent_valid`` unknown from the
-       first and second cycles after reset
-     - 13
+     - passed
+     - 7.5
    * - ``bnv_alloc_tracker``
      - 612,142, 57,894
      - 15, 11
      - passed
      - 3.8
 
-The netlists of the command table, scheduler, DMA engine and tracker were
-synthesized by ``make synth`` from newer RTL of those units than this
-tree's. The DMA engine's failure is the pessimism of unknown values in gate
-simulation rather than a fault of the logic. In ``u_wr``, the count of the
-two-entry W beat FIFO ``u_wbeat`` is reset to 0, but in the first cycle
-after reset its next value comes out unknown: the netlist computes the pop
-from the head entry's ``nobeat`` and ``evt`` fields (FIFO storage, never
-reset) in gates where the zero count is not a controlling input, although
-the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
-unknown, and through the pop into the sent-event FIFO ``u_sent`` also
-``o_sent_valid`` a cycle later. The DMA netlist of a later merged tree
-fails the same way. Resetting those two fields of the FIFO storage, or
-gating the FIFO's output data with its valid, would keep the unknown value
-out of the count.
+The netlists of the command table, scheduler and tracker were synthesized
+by ``make synth`` from newer RTL of those units than this tree's. The DMA
+engine failed this check before its FIFOs reset their control fields. In
+``u_wr``, the count of the two-entry W beat FIFO ``u_wbeat`` was reset to 0,
+but in the first cycle after reset its next value came out unknown: the
+netlist computed the pop from the head entry's ``nobeat`` and ``evt`` fields,
+which were never reset, in gates where the zero count is not a controlling
+input, although the pop is 0 for every value of them. The count then made
+``o_host_wvalid`` unknown, and through the pop into the sent-event FIFO
+``u_sent`` also ``o_sent_valid`` a cycle later. ``bnv_fifo`` now resets the
+low ``CTRL_W`` bits of every entry. The engine keeps the fields of its
+FIFOs and queues that steer a valid, a pop or a count there or in other
+reset flops: the W beat flags, the placement's write-queue marker, the list
+read order, the park's cancel and ready slots, the write queue's command
+flags, the registered R beat's ID, error and last bits, the fetch buffer's
+tags and beat counts and the merge stage's operation. Data of a pipeline
+stage that only counts together with the stage's reset valid (for example
+the merge stage's byte mask or a tag's kind read from ``u_tag_info``) stays
+unreset. The DMA row above is the netlist of that RTL, synthesized with
+``BNV_SYNTH_BLOCKS=bnv_host_dma make synth`` in 22 minutes at a load of
+about 23.
 
-``make gls`` of the whole design, with these netlists and that of the top
-(1,781,011 cells and 223,568 flops in all), compiled in Icarus in 409 s
-with a peak of 17.3 GB in the compiler. Both tests failed in the first
+``make gls`` of the whole design, with the earlier DMA netlist, these
+netlists and that of the top (1,781,011 cells and 223,568 flops in all),
+compiled in Icarus in 409 s with a peak of 17.3 GB in the compiler. Both tests failed in the first
 cycle after reset on ``host_axi_wvalid``, the DMA engine's ``o_host_wvalid``
 above, and the host memory model then stopped on the unknown value. The
 other 30 control outputs were known at that point. Clocked idle with every
