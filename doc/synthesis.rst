@@ -1562,6 +1562,53 @@ Unlike the timing in ``make synth``, the layout timing has no exception at
 all. The reset input is timed like any other input, because the floorplan
 repair has buffered its net by then.
 
+Layout sizes
+~~~~~~~~~~~~
+
+A unit past 40,000 cells is laid out with the reduced sizes of
+``syn/sizes.mk``, which the layout flow passes to the unit as top
+parameters. The cells at the layout size are from the synthesis step of the
+layout flow alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
+BNV_TOP=<unit> BNV_LAYOUT_SIZE=1 NUM_CORES=1 synth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells at full size
+     - Cells at the layout size
+     - What scales
+   * - ``bnv_host_dma``
+     - ``SLOTS`` 16, ``RD_TAGS`` 16, ``PARK_ENTRIES`` 64
+     - 175,944
+     - 106,628 (park 11,490, placement 22,545, merge 9,603, unit
+       accounting 2,077, read side 23,307, write side 37,588), past the
+       limit
+     - The park's slot flags, lists, queues and entries, the read tags with
+       their state and context, and the per-slot read counts. The write
+       side, the placement and merge data paths and the read side's return
+       buffers do not scale.
+
+With the default sizes, ``BNV_SYNTH_BLOCKS=bnv_host_dma make synth`` gives
+the DMA engine 175,969 cells and 27,754 flops, against 175,975 and 27,754
+from the same RTL before the size parameters. At the layout sizes it has
+15,654 flops, and its synthesis took 267 s at a load of about 23.
+
+``PARK_ENTRIES`` is a parameter of ``bnv_host_dma`` alone, because the park
+does not scale with the slots. At 256 entries its next pointers and free
+list (2,048 bits each) are flops, and 64 entries keep four entries a slot
+and the entry store (64 x 112 bits) on a macro.
+
+The DMA engine stays past the limit at the layout sizes. The write side,
+the placement and the merge entries (69,736 cells together) hardly change
+with the sizes, because they are mostly 256-bit data paths: the write
+side's slot-word FIFO, byte shifter and beat queue, and the placement's
+rotate and merge stages. Each of the four parts of this netlist has fewer
+than 40,000 cells (the placement 34,225 with its merge entries and unit
+accounting), so the engine could be laid out part by part. That layout is
+not set up.
+
 Layout results
 ~~~~~~~~~~~~~~
 

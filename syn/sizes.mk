@@ -32,7 +32,9 @@ BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS)
 
 BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS)
 
-BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
+# The park keeps four entries a slot, enough for its entry store to stay on a macro
+BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS) \
+  PARK_ENTRIES 64
 
 BNV_LAYOUT_PARAMS_bnv_be_sched := QUEUES $(LAYOUT_QUEUES) SLOTS $(LAYOUT_SLOTS) \
   CONTEXTS $(LAYOUT_SCHED_CONTEXTS)

@@ -271,6 +271,39 @@ Requests that meet
    * - R beats of different tags
      - Any order and any interleaving is accepted.
 
+Size parameters
+---------------
+
+The engine can be built smaller for a reduced-size layout. Every port keeps
+its full width at every size, so the top's wiring does not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Sizes
+   * - ``SLOTS``
+     - 128 (``NUM_SLOTS``)
+     - The per-slot flags, lists and queues of the park and the per-slot
+       read counts of the unit accounting
+   * - ``RD_TAGS``
+     - 128 (``HOST_RD_TAGS``)
+     - The read tags, with their state, context and carry words, and the
+       width of a read count per slot
+   * - ``PARK_ENTRIES``
+     - 256
+     - The park's entry store, its next pointers and its free list
+
+A slot number on ``i_seg``, ``i_avail_slot``, ``i_cancel_slot`` and
+``i_free_slot`` must be below ``SLOTS``, which assertions check, and the
+upper bits of a larger number are ignored. Reads use the tags below
+``RD_TAGS`` only, and an R beat with a higher ``RID`` is a stale response.
+``RD_TAGS`` must be a power of two from 2 to 128 and ``PARK_ENTRIES`` a
+power of two, and other values stop the elaboration. Any park size works,
+because every parked unit has its back-end request queued already, so the
+park always drains. Fewer tags lower the host read rate.
+
 Ports
 -----
 

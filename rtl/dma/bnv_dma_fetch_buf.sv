@@ -4,10 +4,11 @@ module bnv_dma_fetch_buf
   import bnv_pkg::*;
 #(
     parameter  int unsigned ENTRY_BEATS = 16,
+    parameter  int unsigned RD_TAGS     = HOST_RD_TAGS,
     localparam int unsigned DEPTH       = FETCH_ENTRIES * ENTRY_BEATS,
     localparam int unsigned ADDR_W      = $clog2(DEPTH),
     localparam int unsigned BEAT_W      = $clog2(ENTRY_BEATS),
-    localparam int unsigned TAG_ID_W    = $clog2(HOST_RD_TAGS)
+    localparam int unsigned TAG_ID_W    = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
     input logic clk,
     input logic rst_n,

@@ -3,6 +3,7 @@
 module bnv_dma_merge
   import bnv_pkg::*;
 #(
+    parameter  int unsigned SLOTS    = NUM_SLOTS,
     parameter  int unsigned ENTRIES  = 16,
     parameter  int unsigned WQ_DEPTH = 4,
     localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1)
@@ -51,6 +52,7 @@ module bnv_dma_merge
 );
 
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned BYTES = DATA_W / 8;
 
   typedef enum logic [1:0] {
@@ -61,7 +63,7 @@ module bnv_dma_merge
 
   // Entry tags and byte masks in flops, data in the RAM
   logic [ENTRIES-1:0] valid_r;
-  logic [SLOT_W-1:0] slot_r[ENTRIES];
+  logic [SLOT_IDX_W-1:0] slot_r[ENTRIES];
   logic [WORD_W-1:0] word_r[ENTRIES];
   logic [BYTES-1:0] mask_r[ENTRIES];
 
@@ -115,7 +117,7 @@ module bnv_dma_merge
     first_hit = 1'b0;
     final_hit = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (valid_r[e] && slot_r[e] == i_seg_slot) begin
+      if (valid_r[e] && slot_r[e] == SLOT_IDX_W'(i_seg_slot)) begin
         if (word_r[e] == i_first_word) begin
           first_hit = 1'b1;
         end
@@ -153,7 +155,7 @@ module bnv_dma_merge
   always_comb begin
     step_entry = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      step_hit[e] = valid_r[e] && slot_r[e] == i_step_slot && word_r[e] == i_step_word;
+      step_hit[e] = valid_r[e] && slot_r[e] == SLOT_IDX_W'(i_step_slot) && word_r[e] == i_step_word;
       if (step_hit[e]) begin
         step_entry = ENTRY_W'(e);
       end
@@ -166,7 +168,7 @@ module bnv_dma_merge
     flush_found = 1'b0;
     flush_entry = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      flush_match[e] = valid_r[e] && slot_r[e] == i_flush_slot &&
+      flush_match[e] = valid_r[e] && slot_r[e] == SLOT_IDX_W'(i_flush_slot) &&
           !(entry_free && d_entry_r == ENTRY_W'(e));
       if (flush_match[e]) begin
         flush_found = 1'b1;
@@ -293,12 +295,12 @@ module bnv_dma_merge
       mask_r[d_entry_r] <= merged_mask;
     end
     if (i_seg_pop && first_need) begin
-      slot_r[free_first] <= i_seg_slot;
+      slot_r[free_first] <= SLOT_IDX_W'(i_seg_slot);
       word_r[free_first] <= i_first_word;
       mask_r[free_first] <= '0;
     end
     if (i_seg_pop && final_need) begin
-      slot_r[final_entry] <= i_seg_slot;
+      slot_r[final_entry] <= SLOT_IDX_W'(i_seg_slot);
       word_r[final_entry] <= i_final_word;
       mask_r[final_entry] <= '0;
     end
@@ -323,6 +325,8 @@ module bnv_dma_merge
     end
   end
 
+  a_seg_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_seg_pop |-> 32'(i_seg_slot) < SLOTS);
   a_partial_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_step_valid && (i_step_mask != '0) && (i_step_mask != '1) |-> $onehot(

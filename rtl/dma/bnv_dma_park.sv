@@ -3,6 +3,7 @@
 module bnv_dma_park
   import bnv_pkg::*;
 #(
+    parameter int unsigned SLOTS   = NUM_SLOTS,
     parameter int unsigned ENTRIES = 256
 ) (
     input logic clk,
@@ -32,12 +33,13 @@ module bnv_dma_park
     output logic o_idle
 );
 
+  localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+  typedef logic [SLOTS-1:0] slot_vec_t;
 
   typedef enum logic [1:0] {
     PTR_HELD = 2'd0,
@@ -59,11 +61,11 @@ module bnv_dma_park
 
   // Registered slot events
   logic avail_valid_r;
-  logic [SLOT_W-1:0] avail_slot_r;
+  logic [SLOT_IDX_W-1:0] avail_slot_r;
   logic cancel_valid_r;
-  logic [SLOT_W-1:0] cancel_slot_r;
+  logic [SLOT_IDX_W-1:0] cancel_slot_r;
   logic free_valid_r;
-  logic [SLOT_W-1:0] free_slot_r;
+  logic [SLOT_IDX_W-1:0] free_slot_r;
 
   // Entry allocation
   logic [CNT_W-1:0] fresh_r;
@@ -86,7 +88,7 @@ module bnv_dma_park
   logic b_valid_r;
   seg_t b_seg_r;
   logic [PTR_W-1:0] b_ptr_r;
-  logic [SLOT_W-1:0] b_slot;
+  logic [SLOT_IDX_W-1:0] b_slot;
   logic [PTR_W-1:0] tail_rdata;
   logic tail_bypass_r;
   logic [PTR_W-1:0] tail_bypass_ptr_r;
@@ -100,21 +102,21 @@ module bnv_dma_park
   logic event_push;
   logic cancel_push;
   logic cancel_try;
-  logic [SLOT_W-1:0] cancel_slot;
+  logic [SLOT_IDX_W-1:0] cancel_slot;
   logic cancel_take;
   logic cancel_room;
-  logic [SLOT_W:0] cancel_count_unused;
+  logic [SLOT_IDX_W:0] cancel_count_unused;
   logic ready_valid;
-  logic [SLOT_W-1:0] ready_slot;
+  logic [SLOT_IDX_W-1:0] ready_slot;
   logic ready_pop;
   logic ready_push;
   logic ready_room;
-  logic [SLOT_W-1:0] ready_in;
-  logic [SLOT_W:0] ready_count_unused;
+  logic [SLOT_IDX_W-1:0] ready_in;
+  logic [SLOT_IDX_W:0] ready_count_unused;
 
   // Drain engine
   logic drain_active_r;
-  logic [SLOT_W-1:0] drain_slot_r;
+  logic [SLOT_IDX_W-1:0] drain_slot_r;
   ptr_sel_e ptr_sel_r;
   logic [PTR_W-1:0] ptr_r;
   logic [PTR_W-1:0] head_rdata;
@@ -147,11 +149,11 @@ module bnv_dma_park
       free_slot_r    <= '0;
     end else begin
       avail_valid_r  <= i_avail_valid;
-      avail_slot_r   <= i_avail_slot;
+      avail_slot_r   <= SLOT_IDX_W'(i_avail_slot);
       cancel_valid_r <= i_cancel_valid;
-      cancel_slot_r  <= i_cancel_slot;
+      cancel_slot_r  <= SLOT_IDX_W'(i_cancel_slot);
       free_valid_r   <= i_free_valid;
-      free_slot_r    <= i_free_slot;
+      free_slot_r    <= SLOT_IDX_W'(i_free_slot);
     end
   end
 
@@ -190,9 +192,9 @@ module bnv_dma_park
   end
 
   // A segment that is accepted but not yet committed counts as parked
-  function automatic logic in_flight(input logic [SLOT_W-1:0] slot);
-    return (in0_valid_r && in0_r.seg.slot == slot) || (in1_valid_r && in1_r.seg.slot == slot) ||
-        (b_valid_r && b_seg_r.slot == slot);
+  function automatic logic in_flight(input logic [SLOT_IDX_W-1:0] slot);
+    return (in0_valid_r && SLOT_IDX_W'(in0_r.seg.slot) == slot) ||
+        (in1_valid_r && SLOT_IDX_W'(in1_r.seg.slot) == slot) || (b_valid_r && b_slot == slot);
   endfunction
 
   // Queue a parked slot for draining when its data becomes available
@@ -203,9 +205,9 @@ module bnv_dma_park
   // Queue a cancelled slot the same way in a cycle without an avail push.
   // A cancel still queued when its slot is freed finds the flag cleared and is dropped.
   bnv_fifo #(
-      .WIDTH (SLOT_W),
-      .DEPTH (NUM_SLOTS),
-      .CTRL_W(SLOT_W)
+      .WIDTH (SLOT_IDX_W),
+      .DEPTH (SLOTS),
+      .CTRL_W(SLOT_IDX_W)
   ) u_cancel (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -245,7 +247,7 @@ module bnv_dma_park
   end
 
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH(PTR_W)
   ) u_tail (
       .clk    (clk),
@@ -253,7 +255,7 @@ module bnv_dma_park
       .i_waddr(b_slot),
       .i_wdata(b_ptr_r),
       .i_re   (move),
-      .i_raddr(in0_r.seg.slot),
+      .i_raddr(SLOT_IDX_W'(in0_r.seg.slot)),
       .o_rdata(tail_rdata)
   );
 
@@ -263,7 +265,7 @@ module bnv_dma_park
     if (!rst_n || i_clear) begin
       tail_bypass_r <= 1'b0;
     end else if (move) begin
-      tail_bypass_r <= commit && (b_slot == in0_r.seg.slot);
+      tail_bypass_r <= commit && (b_slot == SLOT_IDX_W'(in0_r.seg.slot));
     end
   end
 
@@ -273,7 +275,7 @@ module bnv_dma_park
     end
   end
 
-  assign b_slot = b_seg_r.slot;
+  assign b_slot = SLOT_IDX_W'(b_seg_r.slot);
   assign b_tail = tail_bypass_r ? tail_bypass_ptr_r : tail_rdata;
   assign b_listed = listed_r[b_slot];
 
@@ -288,9 +290,9 @@ module bnv_dma_park
   assign ready_in = event_push ? avail_slot_r : (cancel_push ? cancel_slot : b_slot);
 
   bnv_fifo #(
-      .WIDTH (SLOT_W),
-      .DEPTH (NUM_SLOTS),
-      .CTRL_W(SLOT_W)
+      .WIDTH (SLOT_IDX_W),
+      .DEPTH (SLOTS),
+      .CTRL_W(SLOT_IDX_W)
   ) u_ready (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -307,7 +309,7 @@ module bnv_dma_park
   // List pointers
   // A commit links behind the tail of a live list only, since an empty slot's tail is stale.
   bnv_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH(PTR_W)
   ) u_head (
       .clk    (clk),
@@ -462,7 +464,7 @@ module bnv_dma_park
   always_ff @(posedge clk) begin
     if (drain_read) begin
       read_cancel_r <= cancel_r[drain_slot_r] || (cancel_valid_r && cancel_slot_r == drain_slot_r) ||
-          (i_cancel_valid && i_cancel_slot == drain_slot_r);
+          (i_cancel_valid && SLOT_IDX_W'(i_cancel_slot) == drain_slot_r);
     end
   end
 
@@ -526,8 +528,8 @@ module bnv_dma_park
 
 `ifndef SYNTHESIS
   // Mirror of the list pointers in flops, to check the RAMs and their bypasses
-  logic [PTR_W-1:0] mirror_head_r[NUM_SLOTS];
-  logic [PTR_W-1:0] mirror_tail_r[NUM_SLOTS];
+  logic [PTR_W-1:0] mirror_head_r[SLOTS];
+  logic [PTR_W-1:0] mirror_tail_r[SLOTS];
   logic [PTR_W-1:0] mirror_next_r[ENTRIES];
   logic mirror_head_restart;
 
@@ -584,6 +586,13 @@ module bnv_dma_park
                    i_seg_valid && !o_seg_ready |=> i_seg_valid && $stable(
       i_seg
   ));
+  a_avail_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_avail_valid |-> 32'(i_avail_slot) < SLOTS);
+  a_cancel_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_cancel_valid |-> 32'(i_cancel_slot) < SLOTS);
+  a_free_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_free_valid |-> 32'(i_free_slot) < SLOTS);
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(

@@ -3,8 +3,10 @@
 module bnv_dma_place
   import bnv_pkg::*;
 #(
+    parameter  int unsigned SLOTS         = NUM_SLOTS,
+    parameter  int unsigned RD_TAGS       = HOST_RD_TAGS,
     parameter  int unsigned MERGE_ENTRIES = 16,
-    localparam int unsigned TAG_ID_W      = $clog2(HOST_RD_TAGS),
+    localparam int unsigned TAG_ID_W      = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1,
     localparam int unsigned LAND_W        = TAG_ID_W + 4 + 1 + DATA_W
 ) (
     input logic clk,
@@ -301,7 +303,7 @@ module bnv_dma_place
 
   // Per-read context, written at issue
   bnv_ram_1r1w #(
-      .DEPTH(HOST_RD_TAGS),
+      .DEPTH(RD_TAGS),
       .WIDTH($bits(ctx_t))
   ) u_ctx_ram (
       .clk    (clk),
@@ -315,7 +317,7 @@ module bnv_dma_place
 
   // Carry of the previous beat of each read
   bnv_ram_1r1w #(
-      .DEPTH(HOST_RD_TAGS),
+      .DEPTH(RD_TAGS),
       .WIDTH($bits(carry_t))
   ) u_carry_ram (
       .clk    (clk),
@@ -429,6 +431,7 @@ module bnv_dma_place
   assign adv = !c_valid_r || (step_go && step_last);
 
   bnv_dma_merge #(
+      .SLOTS   (SLOTS),
       .ENTRIES (MERGE_ENTRIES),
       .WQ_DEPTH(WQ_DEPTH)
   ) u_merge (
@@ -483,7 +486,10 @@ module bnv_dma_place
     end
   end
 
-  bnv_dma_units u_units (
+  bnv_dma_units #(
+      .SLOTS  (SLOTS),
+      .RD_TAGS(RD_TAGS)
+  ) u_units (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (i_clear),

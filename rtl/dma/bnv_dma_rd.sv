@@ -6,7 +6,8 @@ module bnv_dma_rd
     parameter  int unsigned FETCH_ENTRY_BEATS = 16,
     parameter  int unsigned LIST_ROB_BEATS    = 256,
     parameter  int unsigned LAND_BEATS        = 512,
-    localparam int unsigned TAG_ID_W          = $clog2(HOST_RD_TAGS),
+    parameter  int unsigned RD_TAGS           = HOST_RD_TAGS,
+    localparam int unsigned TAG_ID_W          = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1,
     localparam int unsigned LAND_W            = TAG_ID_W + 4 + 1 + DATA_W
 ) (
     input logic clk,
@@ -125,11 +126,11 @@ module bnv_dma_rd
   logic ar_free;
 
   // Tags
-  logic [HOST_RD_TAGS-1:0] tag_free_r;
-  logic [HOST_RD_TAGS-1:0] tag_busy_r;
-  logic [HOST_RD_TAGS-1:0] tag_done_r;
-  logic [HOST_RD_TAGS-1:0] tag_err_r;
-  logic [HOST_RD_TAGS-1:0] tag_fresh_r;
+  logic [RD_TAGS-1:0] tag_free_r;
+  logic [RD_TAGS-1:0] tag_busy_r;
+  logic [RD_TAGS-1:0] tag_done_r;
+  logic [RD_TAGS-1:0] tag_err_r;
+  logic [RD_TAGS-1:0] tag_fresh_r;
   kind_e issue_kind;
   logic [BASE_W-1:0] issue_base;
   logic tag_found;
@@ -202,7 +203,7 @@ module bnv_dma_rd
   always_comb begin
     tag_found = 1'b0;
     tag_pick  = '0;
-    for (int t = HOST_RD_TAGS - 1; t >= 0; t--) begin
+    for (int t = RD_TAGS - 1; t >= 0; t--) begin
       if (tag_free_r[t]) begin
         tag_found = 1'b1;
         tag_pick  = TAG_ID_W'(t);
@@ -307,7 +308,7 @@ module bnv_dma_rd
   assign rid_tag = i_host_rid[TAG_ID_W-1:0];
 
   bnv_ram_1r1w #(
-      .DEPTH(HOST_RD_TAGS),
+      .DEPTH(RD_TAGS),
       .WIDTH($bits(tag_info_t))
   ) u_tag_info (
       .clk    (clk),
@@ -320,7 +321,7 @@ module bnv_dma_rd
   );
 
   bnv_ram_1r1w #(
-      .DEPTH(HOST_RD_TAGS),
+      .DEPTH(RD_TAGS),
       .WIDTH(4)
   ) u_tag_beat (
       .clk    (clk),
@@ -362,7 +363,7 @@ module bnv_dma_rd
   // The first beat of a tag counts from zero, so the issue writes no beat count.
   always_comb begin
     r_tag   = r_id_r[TAG_ID_W-1:0];
-    r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(HOST_RD_TAGS)) || !tag_busy_r[r_tag]);
+    r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(RD_TAGS)) || !tag_busy_r[r_tag]);
     r_live  = r_valid_r && !r_stale;
     r_kind  = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
     r_base  = info_hit_r ? info_bypass_r.base : info_rdata.base;
@@ -444,7 +445,8 @@ module bnv_dma_rd
   assign fetch_done = r_live && r_last_r && (r_kind == KIND_FETCH);
 
   bnv_dma_fetch_buf #(
-      .ENTRY_BEATS(FETCH_ENTRY_BEATS)
+      .ENTRY_BEATS(FETCH_ENTRY_BEATS),
+      .RD_TAGS    (RD_TAGS)
   ) u_fetch_buf (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -470,8 +472,9 @@ module bnv_dma_rd
 
   // List reads are often a few descriptors each, so they are bounded by count before beats
   bnv_dma_rob #(
-      .DEPTH (LIST_ROB_BEATS),
-      .ORDERS(32)
+      .DEPTH  (LIST_ROB_BEATS),
+      .ORDERS (32),
+      .RD_TAGS(RD_TAGS)
   ) u_list_rob (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -521,9 +524,9 @@ module bnv_dma_rd
 
 `ifndef SYNTHESIS
   // Mirror of the per-tag fields in flops, to check the RAMs and their bypasses
-  kind_e mirror_kind_r[HOST_RD_TAGS];
-  logic [BASE_W-1:0] mirror_base_r[HOST_RD_TAGS];
-  logic [3:0] mirror_beat_r[HOST_RD_TAGS];
+  kind_e mirror_kind_r[RD_TAGS];
+  logic [BASE_W-1:0] mirror_base_r[RD_TAGS];
+  logic [3:0] mirror_beat_r[RD_TAGS];
 
   always_ff @(posedge clk) begin
     if (r_live) begin

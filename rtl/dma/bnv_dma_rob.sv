@@ -5,9 +5,10 @@ module bnv_dma_rob
 #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned ORDERS = 32,
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned CNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned TAG_ID_W = $clog2(HOST_RD_TAGS)
+    localparam int unsigned TAG_ID_W = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,8 +28,8 @@ module bnv_dma_rob
     input logic [DATA_W-1:0] i_wr_data,
 
     // Read completion per tag
-    input logic [HOST_RD_TAGS-1:0] i_tag_done,
-    input logic [HOST_RD_TAGS-1:0] i_tag_err,
+    input logic [RD_TAGS-1:0] i_tag_done,
+    input logic [RD_TAGS-1:0] i_tag_err,
 
     // Client beat stream
     output logic o_beat_valid,

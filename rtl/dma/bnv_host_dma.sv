@@ -4,7 +4,8 @@ module bnv_host_dma
   import bnv_pkg::*;
 #(
     parameter int unsigned SLOTS = NUM_SLOTS,
-    parameter int unsigned RD_TAGS = HOST_RD_TAGS
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS,
+    parameter int unsigned PARK_ENTRIES = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -102,7 +103,7 @@ module bnv_host_dma
     output logic o_idle
 );
 
-  localparam int unsigned TAG_ID_W = $clog2(HOST_RD_TAGS);
+  localparam int unsigned TAG_ID_W = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1;
   localparam int unsigned LAND_W = TAG_ID_W + 4 + 1 + DATA_W;
 
   logic h2c_seg_ready;
@@ -130,10 +131,23 @@ module bnv_host_dma
   seg_t park_seg;
   logic park_idle;
 
+  // Reject sizes that cannot work
+  if (SLOTS < 1 || SLOTS > NUM_SLOTS) begin : g_slots_check
+    $error("bnv_host_dma: SLOTS must be from 1 to NUM_SLOTS");
+  end
+  if (RD_TAGS < 2 || RD_TAGS > HOST_RD_TAGS || (RD_TAGS & (RD_TAGS - 1)) != 0) begin : g_tags_check
+    $error("bnv_host_dma: RD_TAGS must be a power of two from 2 to HOST_RD_TAGS");
+  end
+  if (PARK_ENTRIES < 2 || (PARK_ENTRIES & (PARK_ENTRIES - 1)) != 0) begin : g_park_check
+    $error("bnv_host_dma: PARK_ENTRIES must be a power of two of at least 2");
+  end
+
   // Split segments by direction
   assign o_seg_ready = i_seg.c2h ? c2h_seg_ready : h2c_seg_ready;
 
-  bnv_dma_rd u_rd (
+  bnv_dma_rd #(
+      .RD_TAGS(RD_TAGS)
+  ) u_rd (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_stop            (i_ctrl.stop),
@@ -179,7 +193,10 @@ module bnv_host_dma
       .o_idle            (rd_idle)
   );
 
-  bnv_dma_place u_place (
+  bnv_dma_place #(
+      .SLOTS  (SLOTS),
+      .RD_TAGS(RD_TAGS)
+  ) u_place (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (i_ctrl.clear),
@@ -208,7 +225,10 @@ module bnv_host_dma
   assign h2c_seg_ready = h2c_seg_ready_raw && !i_ctrl.stop && rst_n;
 
   // Hold slot-to-host segments until their slot has data
-  bnv_dma_park u_park (
+  bnv_dma_park #(
+      .SLOTS  (SLOTS),
+      .ENTRIES(PARK_ENTRIES)
+  ) u_park (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_stop        (i_ctrl.stop),
@@ -294,6 +314,8 @@ module bnv_host_dma
                    i_cplwr_valid && !o_cplwr_ready |=> i_cplwr_valid && $stable(
       i_cplwr
   ));
+  a_seg_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) i_seg_valid |-> 32'(i_seg.slot) < SLOTS);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_seg_ready && !o_cplwr_ready && !o_fetch_rd_ready &&
                    !o_list_rd_ready && !o_host_rready && !o_host_bready);
