@@ -1593,7 +1593,10 @@ BNV_TOP=<unit> BNV_LAYOUT_SIZE=1 NUM_CORES=1 synth``).
 With the default sizes, ``BNV_SYNTH_BLOCKS=bnv_host_dma make synth`` gives
 the DMA engine 175,969 cells and 27,754 flops, against 175,975 and 27,754
 from the same RTL before the size parameters. At the layout sizes it has
-15,654 flops, and its synthesis took 267 s at a load of about 23.
+15,654 flops, and its synthesis took 267 s at a load of about 23. Both
+netlists leave reset with every control output known in ``UnitResetTest``
+(``BNV_GLS_TOP=bnv_host_dma make gls``, with ``BNV_GLS_SYN=build/pnr`` for
+the layout size).
 
 ``PARK_ENTRIES`` is a parameter of ``bnv_host_dma`` alone, because the park
 does not scale with the slots. At 256 entries its next pointers and free
