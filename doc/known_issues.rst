@@ -66,6 +66,10 @@ Not built yet
        clock pin (setup +254.5, +331.3 and +372.9 ps at WC, hold +26.4,
        +31.0 and +32.4 ps at BC). The exception path passed with the
        earlier constraints and has not been laid out with the current ones.
+       The DMA engine has its size parameters but is still past the limit
+       at the layout sizes (106,628 cells), because its write side,
+       placement and merge data paths do not scale, and a layout of its
+       four parts one by one is not set up.
        ``make gls`` of the whole design has not been run since the DMA
        engine's FIFOs reset their control fields. Before that it failed on
        the engine's ``o_host_wvalid``, which now leaves reset known in
