@@ -1708,6 +1708,17 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        256-row macro, and ``bnv_buf_banks`` is 14,837 cells. At the full
        sizes the same step gives 108,772 cells, 3,143 flops and 65
        ``fakeram7_256x256``.
+   * - ``bnv_host_dma``
+     - ``SLOTS`` 16, ``RD_TAGS`` 16, ``PARK_ENTRIES`` 64
+     - 175,944
+     - 106,628 (park 11,490, placement 22,545, merge 9,603, unit
+       accounting 2,077, read side 23,307, write side 37,588), past the
+       limit
+     - The park's slot flags, lists, queues and entries, the read tags with
+       their state and context, and the per-slot read counts. The write
+       side, the placement and merge data paths and the read side's return
+       buffers do not scale.
+
 The tracker takes three unit parameters besides the three size parameters
 of the top. ``PARK_DEPTH`` (48), ``MISS_IDS`` (48) and ``WAIT_DEPTH`` (28)
 size the parked operations, the line reads in flight and the operations
@@ -1762,6 +1773,28 @@ the engine) gives 189,220 cells and 30,344 um\ :sup:`2` with 20
 ``fakeregfile_128x64``, against 187,811 cells and 30,215 um\ :sup:`2` in
 `Results`_. It took 31 minutes at a load of 15.6 to 25.5.
 
+
+With the default sizes, ``BNV_SYNTH_BLOCKS=bnv_host_dma make synth`` gives
+the DMA engine 175,969 cells and 27,754 flops, against 175,975 and 27,754
+from the same RTL before the size parameters. At the layout sizes it has
+15,654 flops, and its synthesis took 267 s at a load of about 23. Both
+netlists leave reset with every control output known in ``UnitResetTest``
+(``BNV_GLS_TOP=bnv_host_dma make gls``, with ``BNV_GLS_SYN=build/pnr`` for
+the layout size).
+
+``PARK_ENTRIES`` is a parameter of ``bnv_host_dma`` alone, because the park
+does not scale with the slots. At 256 entries its next pointers and free
+list (2,048 bits each) are flops, and 64 entries keep four entries a slot
+and the entry store (64 x 112 bits) on a macro.
+
+The DMA engine stays past the limit at the layout sizes. The write side,
+the placement and the merge entries (69,736 cells together) hardly change
+with the sizes, because they are mostly 256-bit data paths: the write
+side's slot-word FIFO, byte shifter and beat queue, and the placement's
+rotate and merge stages. Each of the four parts of this netlist has fewer
+than 40,000 cells (the placement 34,225 with its merge entries and unit
+accounting), so the engine could be laid out part by part. That layout is
+not set up.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1993,8 +2026,8 @@ Gate-level results
 
 The units below were run with ``BNV_GLS_TOP=<unit> make gls`` on their
 netlists from ``make synth``, one at a time, on a shared eight-core machine
-with a load of about 7. Every unit but the DMA engine leaves reset with its
-control outputs known. The second column counts the outputs that were unknown before the
+with a load of about 7 (about 23 for the DMA engine). Every unit leaves
+reset with its control outputs known. The second column counts the outputs that were unknown before the
 first clock edge, which shows that the check starts from unknown state.
 Speed is that of the 64 idle cycles after reset. The check also fails when
 it should: with the ``o_irq`` flop of ``bnv_exc`` wired to hold its own
@@ -2060,35 +2093,41 @@ reset.
      - passed
      - 13
    * - ``bnv_host_dma``
-     - 175,891, 27,753
+     - 175,975, 27,754
      - 15, 9
-     - failed, ``o_host_wvalid`` and ``o_sent_valid`` unknown from the
-       first and second cycles after reset
-     - 13
+     - passed
+     - 7.5
    * - ``bnv_alloc_tracker``
      - 612,142, 57,894
      - 15, 11
      - passed
      - 3.8
 
-The netlists of the command table, scheduler, DMA engine and tracker were
-synthesized by ``make synth`` from newer RTL of those units than this
-tree's. The DMA engine's failure is the pessimism of unknown values in gate
-simulation rather than a fault of the logic. In ``u_wr``, the count of the
-two-entry W beat FIFO ``u_wbeat`` is reset to 0, but in the first cycle
-after reset its next value comes out unknown: the netlist computes the pop
-from the head entry's ``nobeat`` and ``evt`` fields (FIFO storage, never
-reset) in gates where the zero count is not a controlling input, although
-the pop is 0 for every value of them. The count then makes ``o_host_wvalid``
-unknown, and through the pop into the sent-event FIFO ``u_sent`` also
-``o_sent_valid`` a cycle later. The DMA netlist of a later merged tree
-fails the same way. Resetting those two fields of the FIFO storage, or
-gating the FIFO's output data with its valid, would keep the unknown value
-out of the count.
+The netlists of the command table, scheduler and tracker were synthesized
+by ``make synth`` from newer RTL of those units than this tree's. The DMA
+engine failed this check before its FIFOs reset their control fields. In
+``u_wr``, the count of the two-entry W beat FIFO ``u_wbeat`` was reset to 0,
+but in the first cycle after reset its next value came out unknown: the
+netlist computed the pop from the head entry's ``nobeat`` and ``evt`` fields,
+which were never reset, in gates where the zero count is not a controlling
+input, although the pop is 0 for every value of them. The count then made
+``o_host_wvalid`` unknown, and through the pop into the sent-event FIFO
+``u_sent`` also ``o_sent_valid`` a cycle later. ``bnv_fifo`` now resets the
+low ``CTRL_W`` bits of every entry. The engine keeps the fields of its
+FIFOs and queues that steer a valid, a pop or a count there or in other
+reset flops: the W beat flags, the placement's write-queue marker, the list
+read order, the park's cancel and ready slots, the write queue's command
+flags, the registered R beat's ID, error and last bits, the fetch buffer's
+tags and beat counts and the merge stage's operation. Data of a pipeline
+stage that only counts together with the stage's reset valid (for example
+the merge stage's byte mask or a tag's kind read from ``u_tag_info``) stays
+unreset. The DMA row above is the netlist of that RTL, synthesized with
+``BNV_SYNTH_BLOCKS=bnv_host_dma make synth`` in 22 minutes at a load of
+about 23.
 
-``make gls`` of the whole design, with these netlists and that of the top
-(1,781,011 cells and 223,568 flops in all), compiled in Icarus in 409 s
-with a peak of 17.3 GB in the compiler. Both tests failed in the first
+``make gls`` of the whole design, with the earlier DMA netlist, these
+netlists and that of the top (1,781,011 cells and 223,568 flops in all),
+compiled in Icarus in 409 s with a peak of 17.3 GB in the compiler. Both tests failed in the first
 cycle after reset on ``host_axi_wvalid``, the DMA engine's ``o_host_wvalid``
 above, and the host memory model then stopped on the unknown value. The
 other 30 control outputs were known at that point. Clocked idle with every

@@ -41,7 +41,9 @@ BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS) BANKS 8
 BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS) \
   EXT_DEPTH $(LAYOUT_WALK_EXT_DEPTH) UNIT_DEPTH $(LAYOUT_WALK_UNIT_DEPTH)
 
-BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
+# The park keeps four entries a slot, enough for its entry store to stay on a macro
+BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS) \
+  PARK_ENTRIES 64
 
 # The scheduler is laid out without its protection engine, whose two sides are
 # laid out on their own, because they alone come to 23,000 cells

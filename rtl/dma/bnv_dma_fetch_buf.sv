@@ -4,10 +4,11 @@ module bnv_dma_fetch_buf
   import bnv_pkg::*;
 #(
     parameter  int unsigned ENTRY_BEATS = 16,
+    parameter  int unsigned RD_TAGS     = HOST_RD_TAGS,
     localparam int unsigned DEPTH       = FETCH_ENTRIES * ENTRY_BEATS,
     localparam int unsigned ADDR_W      = $clog2(DEPTH),
     localparam int unsigned BEAT_W      = $clog2(ENTRY_BEATS),
-    localparam int unsigned TAG_ID_W    = $clog2(HOST_RD_TAGS)
+    localparam int unsigned TAG_ID_W    = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -100,9 +101,14 @@ module bnv_dma_fetch_buf
     end
   end
 
-  // Keep the tag and length of each read, which are only used while its entry is busy
+  // Keep the tag and length of each read, which steer the drain and the tag release
   always_ff @(posedge clk) begin
-    if (i_issue) begin
+    if (!rst_n) begin
+      for (int e = 0; e < FETCH_ENTRIES; e++) begin
+        tag_r[e]   <= '0;
+        beats_r[e] <= '0;
+      end
+    end else if (i_issue) begin
       tag_r[i_issue_entry]   <= i_issue_tag;
       beats_r[i_issue_entry] <= i_issue_beats;
     end

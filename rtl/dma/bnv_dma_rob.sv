@@ -5,9 +5,10 @@ module bnv_dma_rob
 #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned ORDERS = 32,
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned CNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned TAG_ID_W = $clog2(HOST_RD_TAGS)
+    localparam int unsigned TAG_ID_W = (RD_TAGS > 1) ? $clog2(RD_TAGS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,8 +28,8 @@ module bnv_dma_rob
     input logic [DATA_W-1:0] i_wr_data,
 
     // Read completion per tag
-    input logic [HOST_RD_TAGS-1:0] i_tag_done,
-    input logic [HOST_RD_TAGS-1:0] i_tag_err,
+    input logic [RD_TAGS-1:0] i_tag_done,
+    input logic [RD_TAGS-1:0] i_tag_err,
 
     // Client beat stream
     output logic o_beat_valid,
@@ -45,12 +46,15 @@ module bnv_dma_rob
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
+  // The fields that steer the drain sit in the low bits, which the order FIFO resets
   typedef struct packed {
-    logic [TAG_ID_W-1:0] tag;
     logic [ADDR_W-1:0]   base;
+    logic [TAG_ID_W-1:0] tag;
     logic [4:0]          beats;
     logic                final_read;
   } order_t;
+
+  localparam int unsigned ORDER_CTRL_W = TAG_ID_W + 5 + 1;
 
   typedef struct packed {
     logic last;
@@ -87,8 +91,9 @@ module bnv_dma_rob
       };
 
   bnv_fifo #(
-      .WIDTH($bits(order_t)),
-      .DEPTH(ORDERS)
+      .WIDTH ($bits(order_t)),
+      .DEPTH (ORDERS),
+      .CTRL_W(ORDER_CTRL_W)
   ) u_order (
       .clk    (clk),
       .rst_n  (rst_n),
