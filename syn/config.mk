@@ -14,8 +14,11 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # syn/sizes.mk, which make pnr selects with BNV_LAYOUT_SIZE=1. The flow stops
 # a unit that still has more than 40,000 cells. doc/synthesis.rst gives the
 # figures of every unit at both sizes.
+# The DMA engine stays past the limit at the layout sizes, so its four parts
+# are laid out one by one. Only its few glue cells are in none of them.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
-  bnv_data_buf bnv_sq_arb bnv_host_dma bnv_be_sched bnv_walker bnv_alloc_tracker
+  bnv_data_buf bnv_sq_arb bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr \
+  bnv_be_sched bnv_walker bnv_alloc_tracker
 BNV_PNR_EXCLUDED =
 include $(BNV_ROOT)/syn/sizes.mk
 BNV_LAYOUT_SIZE ?= 0
@@ -36,6 +39,7 @@ BNV_KEEP_bnv_cmd_table = bnv_tag_pool bnv_ns_table
 BNV_KEEP_bnv_sq_arb = bnv_sq_pick bnv_fetch_ctl bnv_fetch_ret
 BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
 BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr
+BNV_KEEP_bnv_dma_place = bnv_dma_merge bnv_dma_units
 BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
   bnv_be_rd_path bnv_be_wr_path bnv_sched_cam bnv_sched_slot_status \

@@ -45,6 +45,11 @@ BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS) \
 BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS) \
   PARK_ENTRIES 64
 
+# The DMA engine's parts, laid out one by one with the engine's sizes
+BNV_LAYOUT_PARAMS_bnv_dma_rd := RD_TAGS $(LAYOUT_RD_TAGS)
+BNV_LAYOUT_PARAMS_bnv_dma_place := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
+BNV_LAYOUT_PARAMS_bnv_dma_park := SLOTS $(LAYOUT_SLOTS) ENTRIES 64
+
 # The scheduler is laid out without its protection engine, whose two sides are
 # laid out on their own, because they alone come to 23,000 cells
 BNV_LAYOUT_PARAMS_bnv_be_sched := QUEUES $(LAYOUT_QUEUES) SLOTS $(LAYOUT_SLOTS) \
