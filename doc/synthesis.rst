@@ -618,60 +618,6 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 0.4 min, 0.2 GiB
      - 3.2 to 6.1 (mean 4.7)
 
-Layout sizes
-~~~~~~~~~~~~
-
-A unit of more than 40,000 cells at full size is laid out at the reduced
-sizes of ``syn/sizes.mk``. The cells at the layout size below are those of
-the synthesis step of the layout flow, run on one core with
-``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
-BNV_TOP=<unit> BNV_LAYOUT_SIZE=1 NUM_CORES=1
-WORK_HOME=$PWD/build/pnr/<unit> synth``, and they include the kept
-submodules. The cells at full size are those of the table above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Parameters at the layout size
-     - Cells at full size
-     - Cells at the layout size
-     - What scales
-   * - ``bnv_walker``
-     - ``LANES`` 1, ``TAGS`` 256, ``EXT_DEPTH`` 4, ``UNIT_DEPTH`` 2
-     - 378,513
-     - 27,089 (area 7,411 um\ :sup:`2`, 4,447 flops, 10
-       ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64``)
-     - The lanes, the walk state RAM (one bank of 256 rows), the tag
-       registers, and each lane's extent FIFO, unit queue and queue of
-       resolved units
-
-Most of the walker's cells sit in its lanes. A lane at full size keeps
-three flop FIFOs, the extent FIFO (32 x 84 bits), the unit queue
-(8 x 271 bits) and the queue of resolved units (8 x 43 bits), and these
-took 28,600 of the lane's 44,000 cells in a run of two lanes with the
-FIFOs kept as modules. Its front end, resolver and descriptor prefetch
-took 14,500 cells more, which no size parameter changes. ``EXT_DEPTH`` and
-``UNIT_DEPTH`` therefore set the depths of these FIFOs, with today's
-depths as their defaults. The extent FIFO needs at least three entries,
-because a unit reserves up to three page extents, or two and a metadata
-extent, before its front end pushes it.
-
-Even with the shallow FIFOs, two lanes come to 47,594 cells (lanes of
-19,569 and 19,467, the segmenter 2,928 and the rest 5,630), which is past
-the 40,000-cell limit. The layout size therefore has one lane
-(``LAYOUT_WALK_LANES`` 1), at 27,089 cells (the lane 19,419, the
-segmenter 3,101 and the rest 4,569). One lane holds one command at a
-time, so a unit of another command waits until the lane has written its
-command back. The walker bench runs at this size without its four rate
-tests (see Walker bench in ``dv/README.rst``).
-
-At full size, the same synthesis step with ``BNV_LAYOUT_SIZE=0`` gave
-379,065 cells, 61,612 flops, 101,989 um\ :sup:`2` and the macros of the
-table above, against 378,513 cells in that table. The run at full size
-took 30.7 minutes at a load of 14.9 to 25.9, the run at the layout size
-2.1 minutes at a load of 7.0 to 14.1, and the two-lane run 5.8 minutes.
-
 Top level
 ~~~~~~~~~
 
@@ -1565,12 +1511,12 @@ The full design is far past 40,000 cells, so the release layout is run unit
 by unit. ``make pnr`` lays out the units listed in ``BNV_PNR_UNITS`` of
 ``syn/config.mk`` one after another, each from the same configuration and
 SDC as synthesis, and ``BNV_TOP=<unit> make pnr`` lays out only that unit.
-The units have no size parameters yet, so a unit is laid out at full size or
-not at all:
+A unit of more than 40,000 cells at full size is laid out at the reduced
+sizes of ``syn/sizes.mk`` (see `Layout sizes`_), and the DMA engine, which
+stays past the limit at those sizes, is laid out as its four parts.
 
-- A unit listed in ``BNV_PNR_OVERSIZE`` is past 40,000 cells in ``make
-  synth``. It is not run, and ``make pnr`` names it and fails.
-- Every other unit is synthesized by the layout flow first. If its netlist
+- Every unit is synthesized by the layout flow first, with the parameters
+  of its ``BNV_LAYOUT_PARAMS_<unit>`` line if it has one. If its netlist
   has more than 40,000 cells, the run stops there, and ``make pnr`` names
   the unit and fails.
 - A unit under the limit runs to the final layout (floorplan at 40 % core
@@ -1580,7 +1526,7 @@ not at all:
 Only one layout runs at a time, on at most four cores (``BNV_PNR_CORES``),
 because one detailed route of 35,000 cells needs about 8 GB. Each unit has a
 folder ``build/pnr/<unit>/`` with the flow's work area, ``flow.log``,
-``time.txt`` (wall time in seconds and peak memory of the largest step in
+``sizes.txt`` (the parameters that the unit was laid out with), ``time.txt`` (wall time in seconds and peak memory of the largest step in
 KiB), and ``load.txt`` and ``memory.txt`` (``uptime`` and ``free -m`` once
 a minute).
 
@@ -1665,6 +1611,14 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        SQ state checks, with their index and tag widths. About 5,000 flops
        of the SQE, validator, queue and completion stages do not scale with
        any size, which keeps the unit above 30,000 cells.
+   * - ``bnv_walker``
+     - ``LANES`` 1, ``TAGS`` 256, ``EXT_DEPTH`` 4, ``UNIT_DEPTH`` 2
+     - 378,513
+     - 27,089 (area 7,411 um\ :sup:`2`, 4,447 flops, 10
+       ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64``)
+     - The lanes, the walk state RAM (one bank of 256 rows), the tag
+       registers, and each lane's extent FIFO, unit queue and queue of
+       resolved units
    * - ``bnv_alloc_tracker``
      - ``NAMESPACES`` 4, ``ENTRIES`` 8, ``SETS`` 16, ``PARK_DEPTH`` 8,
        ``MISS_IDS`` 8, ``WAIT_DEPTH`` 4
@@ -1718,6 +1672,32 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        their state and context, and the per-slot read counts. The write
        side, the placement and merge data paths and the read side's return
        buffers do not scale.
+
+Most of the walker's cells sit in its lanes. A lane at full size keeps
+three flop FIFOs, the extent FIFO (32 x 84 bits), the unit queue
+(8 x 271 bits) and the queue of resolved units (8 x 43 bits), and these
+took 28,600 of the lane's 44,000 cells in a run of two lanes with the
+FIFOs kept as modules. Its front end, resolver and descriptor prefetch
+took 14,500 cells more, which no size parameter changes. ``EXT_DEPTH`` and
+``UNIT_DEPTH`` therefore set the depths of these FIFOs, with today's
+depths as their defaults. The extent FIFO needs at least three entries,
+because a unit reserves up to three page extents, or two and a metadata
+extent, before its front end pushes it.
+
+Even with the shallow FIFOs, two lanes come to 47,594 cells (lanes of
+19,569 and 19,467, the segmenter 2,928 and the rest 5,630), which is past
+the 40,000-cell limit. The layout size therefore has one lane
+(``LAYOUT_WALK_LANES`` 1), at 27,089 cells (the lane 19,419, the
+segmenter 3,101 and the rest 4,569). One lane holds one command at a
+time, so a unit of another command waits until the lane has written its
+command back. The walker bench runs at this size without its four rate
+tests (see Walker bench in ``dv/README.rst``).
+
+At full size, the same synthesis step with ``BNV_LAYOUT_SIZE=0`` gave
+379,065 cells, 61,612 flops, 101,989 um\ :sup:`2` and the macros of the
+table above, against 378,513 cells in that table. The run at full size
+took 30.7 minutes at a load of 14.9 to 25.9, the run at the layout size
+2.1 minutes at a load of 7.0 to 14.1, and the two-lane run 5.8 minutes.
 
 The tracker takes three unit parameters besides the three size parameters
 of the top. ``PARK_DEPTH`` (48), ``MISS_IDS`` (48) and ``WAIT_DEPTH`` (28)

@@ -19,7 +19,6 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
   bnv_data_buf bnv_sq_arb bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr \
   bnv_be_sched bnv_walker bnv_alloc_tracker
-BNV_PNR_EXCLUDED =
 include $(BNV_ROOT)/syn/sizes.mk
 BNV_LAYOUT_SIZE ?= 0
 ifeq ($(BNV_LAYOUT_SIZE),1)

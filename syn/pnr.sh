@@ -21,7 +21,6 @@ setting() {
 }
 
 units=${BNV_TOP:-$(setting bnv_top BNV_PNR_UNITS)}
-excluded=$(setting bnv_top BNV_PNR_EXCLUDED)
 
 # Count the cells of the synthesized unit, kept submodules included
 synth_cells() {
@@ -87,12 +86,6 @@ layout_unit() {
 # Lay out the units one after another, because one detailed route of 35,000
 # cells takes about 8 GB
 for unit in $units; do
-  if [[ " $excluded " == *" $unit "* ]]; then
-    echo "pnr[$unit]: excluded in syn/config.mk until it has a reduced size, not run"
-    mkdir -p "$out/$unit"
-    echo "excluded" >"$out/$unit/status"
-    continue
-  fi
   layout_unit "$unit"
 done
 

@@ -47,10 +47,8 @@ def unit_row(out, unit):
     """Return the figures and the violations of one unit."""
     folder = out / unit
     status = (folder / "status").read_text().split()
-    if status[0] == "excluded":
-        return None, ["excluded in syn/config.mk, needs a reduced size"]
     if status[0] == "oversize":
-        return None, [f"over 40,000 cells after synthesis ({status[-1]}), needs a reduced size"]
+        return None, [f"over 40,000 cells after synthesis ({status[-1]}), too large to lay out"]
     if status[0] != "done":
         return None, [f"flow {status[0]}, see build/pnr/{unit}/flow.log"]
     base = pathlib.Path("asap7") / unit / "base"
