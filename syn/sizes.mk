@@ -1,7 +1,9 @@
 # Reduced sizes for the unit-by-unit layout
 
 # The full sizes are the package defaults. A unit of more than 40,000 cells
-# is laid out with the sizes below, which keep every port at its full width
+# is laid out with the sizes below, which keep every port at its full width.
+# The top's layout build (make lint-layout, the layout tests) takes the same
+# values, so that what is laid out is also simulated.
 LAYOUT_QUEUES := 9
 LAYOUT_TAGS := 256
 LAYOUT_NAMESPACES := 4
@@ -9,11 +11,19 @@ LAYOUT_VECTORS := 9
 LAYOUT_SLOTS := 16
 LAYOUT_RD_TAGS := 16
 LAYOUT_WALK_LANES := 1
-LAYOUT_WALK_EXT_DEPTH := 4
-LAYOUT_WALK_UNIT_DEPTH := 2
 LAYOUT_SCHED_CONTEXTS := 32
 LAYOUT_TRK_ENTRIES := 8
 LAYOUT_TRK_SETS := 16
+
+# Depths that no size follows
+# The arbiter tracks as many fetches as the layout sizes have host read tags
+LAYOUT_ARB_ENTRIES := 16
+# The buffer keeps 8 data banks, so that each one fills a 256-row macro
+LAYOUT_BUF_BANKS := 8
+LAYOUT_WALK_EXT_DEPTH := 4
+LAYOUT_WALK_UNIT_DEPTH := 2
+# The park keeps four entries a slot, enough for its entry store to stay on a macro
+LAYOUT_DMA_PARK_ENTRIES := 64
 LAYOUT_TRK_PARK_DEPTH := 8
 LAYOUT_TRK_MISS_IDS := 8
 LAYOUT_TRK_WAIT_DEPTH := 4
@@ -23,32 +33,33 @@ BNV_LAYOUT_TOP_PARAMS := QUEUES=$(LAYOUT_QUEUES) TAGS=$(LAYOUT_TAGS) \
   NAMESPACES=$(LAYOUT_NAMESPACES) VECTORS=$(LAYOUT_VECTORS) SLOTS=$(LAYOUT_SLOTS) \
   RD_TAGS=$(LAYOUT_RD_TAGS) WALK_LANES=$(LAYOUT_WALK_LANES) \
   SCHED_CONTEXTS=$(LAYOUT_SCHED_CONTEXTS) TRK_ENTRIES=$(LAYOUT_TRK_ENTRIES) \
-  TRK_SETS=$(LAYOUT_TRK_SETS)
+  TRK_SETS=$(LAYOUT_TRK_SETS) ARB_ENTRIES=$(LAYOUT_ARB_ENTRIES) \
+  BUF_BANKS=$(LAYOUT_BUF_BANKS) WALK_EXT_DEPTH=$(LAYOUT_WALK_EXT_DEPTH) \
+  WALK_UNIT_DEPTH=$(LAYOUT_WALK_UNIT_DEPTH) DMA_PARK_ENTRIES=$(LAYOUT_DMA_PARK_ENTRIES) \
+  TRK_PARK_DEPTH=$(LAYOUT_TRK_PARK_DEPTH) TRK_MISS_IDS=$(LAYOUT_TRK_MISS_IDS) \
+  TRK_WAIT_DEPTH=$(LAYOUT_TRK_WAIT_DEPTH)
 
 # Parameters of each unit laid out at a reduced size, as NAME VALUE pairs
-
-# The arbiter tracks as many fetches as the layout sizes have host read tags
-BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) ENTRIES 16
+BNV_LAYOUT_PARAMS_bnv_sq_arb := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) \
+  ENTRIES $(LAYOUT_ARB_ENTRIES)
 
 BNV_LAYOUT_PARAMS_bnv_cmd_table := QUEUES $(LAYOUT_QUEUES) TAGS $(LAYOUT_TAGS) \
   NAMESPACES $(LAYOUT_NAMESPACES)
 
 BNV_LAYOUT_PARAMS_bnv_cpl_engine := QUEUES $(LAYOUT_QUEUES) VECTORS $(LAYOUT_VECTORS)
 
-# The buffer keeps 8 data banks, so that each one fills a 256-row macro
-BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS) BANKS 8
+BNV_LAYOUT_PARAMS_bnv_data_buf := SLOTS $(LAYOUT_SLOTS) BANKS $(LAYOUT_BUF_BANKS)
 
 BNV_LAYOUT_PARAMS_bnv_walker := LANES $(LAYOUT_WALK_LANES) TAGS $(LAYOUT_TAGS) \
   EXT_DEPTH $(LAYOUT_WALK_EXT_DEPTH) UNIT_DEPTH $(LAYOUT_WALK_UNIT_DEPTH)
 
-# The park keeps four entries a slot, enough for its entry store to stay on a macro
 BNV_LAYOUT_PARAMS_bnv_host_dma := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS) \
-  PARK_ENTRIES 64
+  PARK_ENTRIES $(LAYOUT_DMA_PARK_ENTRIES)
 
 # The DMA engine's parts, laid out one by one with the engine's sizes
 BNV_LAYOUT_PARAMS_bnv_dma_rd := RD_TAGS $(LAYOUT_RD_TAGS)
 BNV_LAYOUT_PARAMS_bnv_dma_place := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
-BNV_LAYOUT_PARAMS_bnv_dma_park := SLOTS $(LAYOUT_SLOTS) ENTRIES 64
+BNV_LAYOUT_PARAMS_bnv_dma_park := SLOTS $(LAYOUT_SLOTS) ENTRIES $(LAYOUT_DMA_PARK_ENTRIES)
 
 # The scheduler is laid out without its protection engine, whose two sides are
 # laid out on their own, because they alone come to 23,000 cells

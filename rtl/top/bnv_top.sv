@@ -17,7 +17,17 @@ module bnv_top
     parameter int unsigned WALK_LANES = 8,
     parameter int unsigned SCHED_CONTEXTS = bnv_sched_pkg::CTX_NUM,
     parameter int unsigned TRK_ENTRIES = PT_ENTRIES,
-    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS
+    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS,
+
+    // Depths, reduced only for a unit-by-unit layout
+    parameter int unsigned ARB_ENTRIES = FETCH_ENTRIES,
+    parameter int unsigned BUF_BANKS = 64,
+    parameter int unsigned WALK_EXT_DEPTH = bnv_walk_pkg::EXT_FIFO_DEPTH,
+    parameter int unsigned WALK_UNIT_DEPTH = bnv_walk_pkg::UNIT_FIFO_DEPTH,
+    parameter int unsigned DMA_PARK_ENTRIES = 256,
+    parameter int unsigned TRK_PARK_DEPTH = bnv_trk_pkg::CACHE_PARK_DEPTH,
+    parameter int unsigned TRK_MISS_IDS = bnv_trk_pkg::CACHE_MISS_IDS,
+    parameter int unsigned TRK_WAIT_DEPTH = bnv_trk_pkg::CACHE_WAIT_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -549,8 +559,9 @@ module bnv_top
 
   bnv_sq_arb #(
       .WRR_EN(WRR_EN),
-      .QUEUES(QUEUES),
-      .TAGS  (TAGS)
+      .QUEUES (QUEUES),
+      .TAGS   (TAGS),
+      .ENTRIES(ARB_ENTRIES)
   ) u_sq_arb (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -651,8 +662,10 @@ module bnv_top
 
   bnv_walker #(
       .SGL_EN(SGL_EN),
-      .LANES (WALK_LANES),
-      .TAGS  (TAGS)
+      .LANES     (WALK_LANES),
+      .TAGS      (TAGS),
+      .EXT_DEPTH (WALK_EXT_DEPTH),
+      .UNIT_DEPTH(WALK_UNIT_DEPTH)
   ) u_walker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -679,8 +692,9 @@ module bnv_top
   );
 
   bnv_host_dma #(
-      .SLOTS  (SLOTS),
-      .RD_TAGS(RD_TAGS)
+      .SLOTS       (SLOTS),
+      .RD_TAGS     (RD_TAGS),
+      .PARK_ENTRIES(DMA_PARK_ENTRIES)
   ) u_host_dma (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -761,7 +775,8 @@ module bnv_top
   );
 
   bnv_data_buf #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .BANKS(BUF_BANKS)
   ) u_data_buf (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -901,7 +916,10 @@ module bnv_top
   bnv_alloc_tracker #(
       .NAMESPACES(NAMESPACES),
       .ENTRIES   (TRK_ENTRIES),
-      .SETS      (TRK_SETS)
+      .SETS      (TRK_SETS),
+      .PARK_DEPTH(TRK_PARK_DEPTH),
+      .MISS_IDS  (TRK_MISS_IDS),
+      .WAIT_DEPTH(TRK_WAIT_DEPTH)
   ) u_alloc_tracker (
       .clk             (clk),
       .rst_n           (rst_n),
