@@ -16,8 +16,8 @@ LAYOUT_TRK_ENTRIES := 8
 LAYOUT_TRK_SETS := 16
 
 # Depths that no size follows
-# The arbiter tracks as many fetches as the layout sizes have host read tags
-LAYOUT_ARB_ENTRIES := 16
+# The arbiter's fetches may hold at most half of the host read tags
+LAYOUT_ARB_ENTRIES := 8
 # The buffer keeps 8 data banks, so that each one fills a 256-row macro
 LAYOUT_BUF_BANKS := 8
 LAYOUT_WALK_EXT_DEPTH := 4

@@ -206,6 +206,15 @@ module bnv_top
     input logic i_func_mask
 );
 
+  // Keep host read tags for list and data reads
+  // A fetch holds its read tag until the arbiter has taken its last SQE, and
+  // the arbiter stops taking SQEs while the command table's key stage waits
+  // on a full set. If the fetches could hold every tag, the commands in that
+  // set could never read their data, so at most half the tags go to fetches.
+  if (2 * ARB_ENTRIES > RD_TAGS) begin : g_fetch_tag_check
+    $error("bnv_top: ARB_ENTRIES must not exceed half of RD_TAGS");
+  end
+
   // Controller state and configuration bus
   ctrl_t ctrl;
   logic ams_wrr;
