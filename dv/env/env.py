@@ -21,6 +21,10 @@ from .streams import CycleCounter
 
 CLOCK_NS = 2
 
+# Full sizes of the specification, which a build keeps unless it is the reduced layout build
+FULL_SIZES = dict(QUEUES=129, TAGS=4096, NAMESPACES=32, VECTORS=129, SLOTS=128, RD_TAGS=128, WALK_LANES=8,
+                  SCHED_CONTEXTS=256, TRK_ENTRIES=256, TRK_SETS=64)
+
 
 class TbConfig:
     """Build options and partner-model settings of one run."""
@@ -30,6 +34,18 @@ class TbConfig:
         self.sgl_en = os.environ.get("BNV_SGL_EN", "1") == "1"
         self.wrr_en = os.environ.get("BNV_WRR_EN", "1") == "1"
         self.seed = int(os.environ.get("BNV_SEED", "1"))
+
+        # Take the build's sizes: queues 0 to queues - 1 with queue 0 the admin queue, NSIDs 1 to
+        # namespaces and MSI-X vectors 0 to vectors - 1
+        sizes = {name: int(os.environ.get(f"BNV_{name}", value)) for name, value in FULL_SIZES.items()}
+        self.reduced = sizes != FULL_SIZES
+        self.queues = sizes["QUEUES"]
+        self.tags = sizes["TAGS"]
+        self.namespaces = sizes["NAMESPACES"]
+        self.vectors = sizes["VECTORS"]
+        self.slots = sizes["SLOTS"]
+        self.rd_tags = sizes["RD_TAGS"]
+        self.trk_entries = sizes["TRK_ENTRIES"]
         self.host_latency = 400
         self.dram_latency = 60
         self.be_latency = 2000
@@ -105,7 +121,8 @@ class NvmeEnv(uvm_env):
         self.scoreboard = Scoreboard("scoreboard", self)
         self.latency = LatencyMonitor("latency", self)
         self.watchdog = Watchdog("watchdog", self)
-        self.model = NvmeModel(sgl_en=cfg.sgl_en, pi_en=cfg.pi_en)
+        self.model = NvmeModel(sgl_en=cfg.sgl_en, pi_en=cfg.pi_en, queues=cfg.queues,
+                               namespaces=cfg.namespaces)
         self.coverage = Coverage()
 
     def connect_phase(self):

@@ -252,9 +252,11 @@ class Expectation:
 class NvmeModel:
     """Reference model: status, data per block, deallocated state and fill."""
 
-    def __init__(self, sgl_en=True, pi_en=True):
+    def __init__(self, sgl_en=True, pi_en=True, queues=129, namespaces=32):
         self.sgl_en = sgl_en
         self.pi_en = pi_en
+        self.queues = queues
+        self.max_nsid = namespaces
         self.namespaces = {}
         self.mdts = 5
         self.dmrl = 0
@@ -309,7 +311,7 @@ class NvmeModel:
     def format_namespace(self, nsid, start=0, count=0):
         """Tracker format of [start, start + count): (ERROR code, pieces as (glba, slba, nblocks))."""
         ns = self.namespaces.get(nsid)
-        if ns is None or not ns.active or not 1 <= nsid <= 32:
+        if ns is None or not ns.active or not 1 <= nsid <= self.max_nsid:
             return FMT_ERROR_NAMESPACE, []
         if start >= ns.nsze:
             return FMT_ERROR_RANGE, []
@@ -377,7 +379,7 @@ class NvmeModel:
         if sqe.opcode == OP_FLUSH and sqe.nsid == 0xFFFFFFFF:
             return SUCCESS
         ns = self.namespaces.get(sqe.nsid)
-        if ns is None or not ns.active:
+        if ns is None or not ns.active or sqe.nsid > self.max_nsid:
             return INVALID_NAMESPACE
         if sqe.opcode in RANGE_OPCODES and sqe.slba + sqe.nlb + 1 > ns.nsze:
             return LBA_OUT_OF_RANGE
@@ -623,7 +625,7 @@ class NvmeModel:
     # Abort and SQ deletion
     def abort_outcome(self, sqid, cid):
         """NOT_ABORTED when the model alone decides it, None when it depends on whether the command started."""
-        if sqid == 0 or sqid > 128 or (sqid, cid) not in self.inflight:
+        if sqid == 0 or sqid >= self.queues or (sqid, cid) not in self.inflight:
             return True
         return None
 
@@ -654,7 +656,7 @@ class NvmeModel:
         of an SQ being deleted answers True and is not affected.
         """
         exp = self.inflight.get((sqid, cid))
-        if sqid == 0 or sqid > 128 or exp is None or exp.cancelled or sqid in self.deleting or started:
+        if sqid == 0 or sqid >= self.queues or exp is None or exp.cancelled or sqid in self.deleting or started:
             return True
         if started is None:
             return None

@@ -5,7 +5,19 @@ module bnv_tb_top
 #(
     parameter bit PI_EN  = 1'b1,
     parameter bit SGL_EN = 1'b1,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+
+    // Sizes, reduced only for the layout build
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned NAMESPACES = NUM_NS,
+    parameter int unsigned VECTORS = MSIX_VECTORS,
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned RD_TAGS = HOST_RD_TAGS,
+    parameter int unsigned WALK_LANES = 8,
+    parameter int unsigned SCHED_CONTEXTS = bnv_sched_pkg::CTX_NUM,
+    parameter int unsigned TRK_ENTRIES = PT_ENTRIES,
+    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -187,9 +199,19 @@ module bnv_tb_top
 
   // Device under test
   bnv_top #(
-      .PI_EN (PI_EN),
+      .PI_EN(PI_EN),
       .SGL_EN(SGL_EN),
-      .WRR_EN(WRR_EN)
+      .WRR_EN(WRR_EN),
+      .QUEUES(QUEUES),
+      .TAGS(TAGS),
+      .NAMESPACES(NAMESPACES),
+      .VECTORS(VECTORS),
+      .SLOTS(SLOTS),
+      .RD_TAGS(RD_TAGS),
+      .WALK_LANES(WALK_LANES),
+      .SCHED_CONTEXTS(SCHED_CONTEXTS),
+      .TRK_ENTRIES(TRK_ENTRIES),
+      .TRK_SETS(TRK_SETS)
   ) dut (
       .clk(dut_clk),
       .rst_n(rst_n),

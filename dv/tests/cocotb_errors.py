@@ -1120,15 +1120,20 @@ class TagLimitTest(ErrorsTest):
     config = dict(watchdog=400_000)
 
     async def body(self):
-        queues = tuple(range(1, 17))
-        await self.bring_up(queues=queues, depth=512)
+        # Spread the tags over up to 16 queues, and hold every slot with a write on SQ 1
+        queues = tuple(range(1, min(17, self.cfg.queues)))
+        tags, slots = self.cfg.tags, self.cfg.slots
+        per_queue = tags // len(queues)
+        assert per_queue * len(queues) == tags and per_queue > slots, \
+            f"{tags} tags do not split over {len(queues)} queues with {slots} slot writes on one"
+        await self.bring_up(queues=queues, depth=2 * per_queue)
         await self.fw.read_error_log()
 
-        self.info("128 slots held by writes, then 3,968 reads queued behind them")
-        slot_writes = await self.fill_slots(1, 1 << 20)
+        self.info("%d slots held by writes, then %d reads queued behind them", slots, tags - slots)
+        slot_writes = await self.fill_slots(1, 1 << 20, count=slots)
         queued = []
         for qid in queues:
-            count = 128 if qid == 1 else 256
+            count = per_queue - slots if qid == 1 else per_queue
             for index in range(count):
                 sqe, lists = self.read_cmd(qid, 1, 8 * (256 * qid + index), 1)
                 queued.append(self.issue(qid, sqe, lists))
@@ -1143,18 +1148,18 @@ class TagLimitTest(ErrorsTest):
             heads = latest
         in_flight = sum(heads) - sum(e.completed is not None for e in slot_writes + queued)
         self.info("fetching stopped with SQ heads %s: %d commands in flight", heads, in_flight)
-        self.check(in_flight == 4096, f"{in_flight} commands in flight with the back end held, expected 4,096")
+        self.check(in_flight == tags, f"{in_flight} commands in flight with the back end held, expected {tags}")
 
-        if in_flight == 4096:
+        if in_flight == tags:
             self.info("one more SQE on SQ 1 reusing the CID of a queued read")
-            last_cid = queued[127].cid
+            last_cid = queued[per_queue - slots - 1].cid
             clash = self.issue(1, Sqe(OP_FLUSH, last_cid, nsid=1))
             clash.status = (0, 0x03)
             clash.error_log = True
             await self.ring(1)
             await self.cycles(3000)
             head = await self.sq_head(1)
-            self.check(head == 256, f"SQ 1 head {head} with every tag in use, expected 256")
+            self.check(head == per_queue, f"SQ 1 head {head} with every tag in use, expected {per_queue}")
             self.check(clash.completed is None, "an SQE was taken with every tag in use")
 
             self.info("one back-end answer frees one tag")
@@ -1168,6 +1173,101 @@ class TagLimitTest(ErrorsTest):
         self.info("releasing the back end")
         self.p.ftl.hold(False)
         await self.wait_done(200_000, slot_writes + queued)
+        self.sb.final_check()
+
+
+# More commands than tags and more data than slots
+@pyuvm.test()
+class SizeLimitTest(ErrorsTest):
+    config = dict(watchdog=600_000, be_latency=400, be_jitter=400, host_busy=10, be_busy=10, dram_busy=10)
+
+    def trace_limits(self):
+        """Tags and slots seen on the trace port: (bad tags, bad slots, most slots held at once)."""
+        held = set()
+        most = 0
+        bad_tags = set()
+        bad_slots = set()
+        for _, release, tag, slot in self.env.latency.trace:
+            if tag >= self.cfg.tags:
+                bad_tags.add(tag)
+            if slot >= self.cfg.slots:
+                bad_slots.add(slot)
+            if release:
+                held.discard(slot)
+            else:
+                held.add(slot)
+                most = max(most, len(held))
+        return sorted(bad_tags), sorted(bad_slots), most
+
+    async def offer(self, queues, exps, label, hold):
+        """Ring every queue at once, optionally with the back end held, and wait for every CQE."""
+        if hold:
+            self.p.ftl.hold(True)
+        for qid in queues:
+            await self.ring(qid)
+        if hold:
+            # Wait for fetching to stop, then count the commands taken and the slots held
+            heads = []
+            while True:
+                await self.cycles(2000)
+                latest = [await self.sq_head(qid) for qid in queues]
+                if latest == heads:
+                    break
+                heads = latest
+            in_flight = sum(heads) - sum(e.completed is not None for e in exps)
+            slots = await self.slots_in_use()
+            self.info("%s: fetching stopped with %d of %d commands in flight and %d slots in use", label,
+                      in_flight, len(exps), slots)
+            self.check(in_flight == self.cfg.tags, f"{label}: {in_flight} commands in flight with the back end "
+                       f"held, expected {self.cfg.tags}")
+            self.check(slots == self.cfg.slots, f"{label}: {slots} slots in use with the back end held, "
+                       f"expected {self.cfg.slots}")
+            self.p.ftl.hold(False)
+        await self.wait_done(300_000, exps)
+        done = sum(e.completed is not None for e in exps)
+        self.info("%s: %d of %d commands completed by cycle %d", label, done, len(exps), self.now)
+
+    async def body(self):
+        queues = tuple(range(1, self.cfg.queues))
+        commands = self.cfg.tags + self.cfg.tags // 4
+        per_queue = -(-commands // len(queues))
+        depth = 1 << per_queue.bit_length()
+        await self.bring_up(queues=queues, depth=depth)
+        self.env.latency.start_trace(self.dut, self.dut.clk)
+
+        # Give each command its own 16-block region, of which it writes one or two units
+        regions = [(qid, index) for index in range(per_queue) for qid in queues][:commands]
+        lengths = [self.rng.choice((8, 16, 16)) for _ in regions]
+        units = sum(length // 8 for length in lengths)
+        self.info("%d commands of %d units in all on %d queues, against %d tags and %d slots", commands, units,
+                  len(queues), self.cfg.tags, self.cfg.slots)
+
+        self.info("writes offered at once with the back end held")
+        writes = []
+        for (qid, index), length in zip(regions, lengths):
+            sqe, lists = self.write_cmd(qid, 1, 16 * (per_queue * qid + index), length,
+                                        offset=self.rng.randrange(0, 4096, 4))
+            writes.append(self.issue(qid, sqe, lists))
+        await self.offer(queues, writes, "writes", hold=True)
+
+        self.info("reads of the same blocks offered at once, in another queue order")
+        reads = []
+        order = list(zip(regions, lengths))
+        self.rng.shuffle(order)
+        for (qid, index), length in order:
+            sqid = queues[(queues.index(qid) + 1) % len(queues)]
+            sqe, lists = self.read_cmd(sqid, 1, 16 * (per_queue * qid + index), length,
+                                       offset=self.rng.randrange(0, 4096, 4))
+            reads.append(self.issue(sqid, sqe, lists))
+        await self.offer(queues, reads, "reads", hold=False)
+
+        bad_tags, bad_slots, most = self.trace_limits()
+        self.info("trace: %d events, at most %d slots held at once", len(self.env.latency.trace), most)
+        self.check(not bad_tags, f"trace tags {bad_tags[:8]} at or above {self.cfg.tags}")
+        self.check(not bad_slots, f"trace slots {bad_slots[:8]} at or above {self.cfg.slots}")
+        self.check(most == self.cfg.slots, f"at most {most} slots held at once, expected {self.cfg.slots}")
+        failed = [e for e in writes + reads if e.completed is not None and e.status != SUCCESS]
+        self.check(not failed, f"{len(failed)} commands expected to fail, first {failed[:2]}")
         self.sb.final_check()
 
 

@@ -68,6 +68,8 @@ class NvmeTest(BaseTest):
                        program_tables=True, vectors=None, parallel=1):
         for name in ("bar_axi", "fw_axil"):
             logging.getLogger(f"cocotb.{self.dut._name}.{name}").setLevel(logging.WARNING)
+        # Drop the namespaces that the build has no entry for, so that their NSIDs are invalid
+        self.namespaces = {nsid: ns for nsid, ns in self.namespaces.items() if nsid <= self.cfg.namespaces}
         if program_tables:
             await self.fw.configure(list(self.namespaces.values()), BITMAP_BASE, mdts=mdts)
             for ns in self.namespaces.values():
@@ -76,7 +78,9 @@ class NvmeTest(BaseTest):
         self.fw.reload_before_ready = reload
         if self.fw._task is None:
             self.fw.start()
-        await self.host.program_msix(vectors or (max(queues, default=0) + 2))
+        bad = [qid for qid in queues if not 0 < qid < self.cfg.queues]
+        assert not bad, f"queues {bad} outside the build's I/O queues 1 to {self.cfg.queues - 1}"
+        await self.host.program_msix(min(self.cfg.vectors, vectors or (max(queues, default=0) + 2)))
         waited = await self.host.enable()
         assert waited is not None, "CSTS.RDY never set after CC.EN (firmware sets it through FW_CTRL)"
         self.info("controller ready %d cycles after CC.EN", waited)
@@ -92,6 +96,13 @@ class NvmeTest(BaseTest):
             for task in tasks:
                 await task
         self.info("%d I/O queue pairs created", len(queues))
+
+    def has_namespace(self, nsid, step):
+        """Whether the build has the namespace, logging the step left out when it has not."""
+        if nsid <= self.cfg.namespaces:
+            return True
+        self.info("left out at %d namespaces: %s (NSID %d)", self.cfg.namespaces, step, nsid)
+        return False
 
     def cid(self, sqid):
         value = self.next_cid.get(sqid, 0)
@@ -446,14 +457,16 @@ class ReadWriteTest(NvmeTest):
         await self.rw(1, "w", 2, 40, 16, offset=0x800, chain_at=4)
         await self.rw(1, "r", 2, 40, 16)
 
-        self.info("extended-LBA namespace with metadata, PRP list")
-        await self.rw(1, "w", 7, 10, 12, offset=0x108, chain_at=2)
-        await self.rw(1, "r", 7, 8, 16, offset=0x20)
+        if self.has_namespace(7, "extended-LBA namespace with metadata"):
+            self.info("extended-LBA namespace with metadata, PRP list")
+            await self.rw(1, "w", 7, 10, 12, offset=0x108, chain_at=2)
+            await self.rw(1, "r", 7, 8, 16, offset=0x20)
 
-        self.info("extended 4 KiB + 8 blocks: a page boundary inside a slot word")
-        await self.rw(1, "w", 9, 3, 2, offset=0x20)
-        await self.rw(1, "w", 9, 5, 3, offset=0x1F4, chain_at=1)
-        await self.rw(1, "r", 9, 2, 6, offset=0x48)
+        if self.has_namespace(9, "extended 4 KiB + 8 blocks"):
+            self.info("extended 4 KiB + 8 blocks: a page boundary inside a slot word")
+            await self.rw(1, "w", 9, 3, 2, offset=0x20)
+            await self.rw(1, "w", 9, 5, 3, offset=0x1F4, chain_at=1)
+            await self.rw(1, "r", 9, 2, 6, offset=0x48)
 
         self.info("Write Zeroes, Compare and Verify")
         await self.run_commands(1, [rw_sqe(OP_WRITE_ZEROES, self.cid(1), 1, 0x1000, 4)])
@@ -731,6 +744,8 @@ class DsmTest(NvmeTest):
         await self.bring_up(queues=(1,), depth=64)
         self.info("deallocate then read, per DRB")
         for nsid in (1, 2, 5):
+            if not self.has_namespace(nsid, "deallocate and read back"):
+                continue
             await self.rw(1, "w", nsid, 16, 8)
             await self.dsm(nsid, [(0, 8, 16)])
             await self.rw(1, "r", nsid, 16, 8)
@@ -779,6 +794,11 @@ class DsmTest(NvmeTest):
         await self.run_commands(1, [sqe])
         await self.rw(1, "r", 4, 0, 8)
 
+        # Leave out the 256-range figure on a build whose pending table cannot hold 256 ranges
+        if self.cfg.trk_entries < 256 or not self.has_namespace(8, "256-range deallocate"):
+            self.info("left out at %d table entries: the 256-range deallocate figure", self.cfg.trk_entries)
+            self.sb.final_check()
+            return
         self.info("256-range deallocate at maximum lengths, table empty")
         ranges = [(0, 0xFFFF_FFFF, i << 26) for i in range(256)]
         big = Namespace(8, nsze=1 << 35, base=1 << 35, drb=1)

@@ -72,11 +72,59 @@ class VerilatorRunner(cocotb_runner.Verilator):
 # Share the machine: two compile jobs unless a build step asks for more
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("BNV_BUILD_JOBS", "2"))
 
+# Size parameters of the top. A build that leaves them out has the package's full sizes
+SIZE_NAMES = ("QUEUES", "TAGS", "NAMESPACES", "VECTORS", "SLOTS", "RD_TAGS", "WALK_LANES", "SCHED_CONTEXTS",
+              "TRK_ENTRIES", "TRK_SETS")
+SIZES_FILE = ROOT / "syn" / "sizes.mk"
+
+
+def layout_sizes(path=SIZES_FILE):
+    """Top parameters of the reduced-size layout, from BNV_LAYOUT_TOP_PARAMS in syn/sizes.mk."""
+    text = re.sub(r"\\\n", " ", path.read_text())
+    variables = {}
+    for line in text.splitlines():
+        match = re.match(r"^\s*([A-Za-z_][A-Za-z0-9_]*)\s*:?=\s*(.*?)\s*$", line.split("#")[0])
+        if match:
+            variables[match.group(1)] = match.group(2)
+
+    # Expand $(NAME) references, and fail on any that the file does not define
+    def expand(value, depth=0):
+        if depth > 8:
+            raise ValueError(f"{path}: references nest too deep in {value!r}")
+        def lookup(match):
+            if match.group(1) not in variables:
+                raise ValueError(f"{path}: {match.group(1)} is not defined")
+            return expand(variables[match.group(1)], depth + 1)
+        return re.sub(r"\$\(([A-Za-z_][A-Za-z0-9_]*)\)", lookup, value)
+
+    if "BNV_LAYOUT_TOP_PARAMS" not in variables:
+        raise ValueError(f"{path}: BNV_LAYOUT_TOP_PARAMS is not defined")
+    sizes = {}
+    for word in expand(variables["BNV_LAYOUT_TOP_PARAMS"]).split():
+        name, _, value = word.partition("=")
+        if name not in SIZE_NAMES or not value.isdigit() or int(value) < 1:
+            raise ValueError(f"{path}: cannot use {word!r} of BNV_LAYOUT_TOP_PARAMS")
+        sizes[name] = int(value)
+    missing = [name for name in SIZE_NAMES if name not in sizes]
+    if missing:
+        raise ValueError(f"{path}: BNV_LAYOUT_TOP_PARAMS lacks {', '.join(missing)}")
+    return sizes
+
+
+# A sizes file that does not parse fails the layout build only, when it is built
+try:
+    LAYOUT_SIZES = layout_sizes()
+    LAYOUT_ERROR = None
+except (OSError, ValueError) as error:
+    LAYOUT_SIZES = {}
+    LAYOUT_ERROR = str(error)
+
 CONFIGS = {
     "default": dict(PI_EN=1, SGL_EN=1, WRR_EN=1),
     "no_pi": dict(PI_EN=0, SGL_EN=1, WRR_EN=1),
     "no_sgl": dict(PI_EN=1, SGL_EN=0, WRR_EN=1),
     "no_wrr": dict(PI_EN=1, SGL_EN=1, WRR_EN=0),
+    "layout": dict(PI_EN=1, SGL_EN=1, WRR_EN=1, **LAYOUT_SIZES),
 }
 
 KNOWN_FAILURES = {
@@ -114,6 +162,8 @@ def source_stamp(config, sources):
 
 def build(config):
     """Build one configuration once, even with several pytest workers."""
+    if config == "layout" and LAYOUT_ERROR:
+        raise RuntimeError(f"layout build: {LAYOUT_ERROR}")
     runner = VerilatorRunner()
     build_dir = BUILD / config
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -167,7 +217,7 @@ def run(testcase, config="default", seed=SEED, module="cocotb_top"):
             "BNV_SGL_EN": str(flags["SGL_EN"]),
             "BNV_WRR_EN": str(flags["WRR_EN"]),
             "BNV_SEED": str(seed),
-        },
+        } | {f"BNV_{name}": str(flags[name]) for name in SIZE_NAMES if name in flags},
         results_xml=str(build_dir / f"results_{testcase}.xml"),
     )
     total, failed = get_results(results)
@@ -279,6 +329,31 @@ REDUCED = [
 
 @pytest.mark.parametrize("name,config,module", [case(n, c, m) for n, c, m in REDUCED])
 def test_reduced(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests of the layout build, with the reduced sizes of the layout flow: directed reads and writes, Dataset
+# Management, mixed random traffic on four queues, errors with a back-end timeout, every tag and slot held,
+# and more commands than tags and more data than slots offered at once. The build has 8 I/O queues,
+# 4 namespaces and 9 vectors, so the other tests are left out for these reasons:
+# - LoadedReadTest, DisableTest and DeepQueueTest measure figures at 128 queues, 4,096 commands or a
+#   65,536-entry queue, and CoalesceTimeTest uses 26 vectors;
+# - DsmTest's 256-range figure needs the full pending table, and DsmTest leaves it out here;
+# - OverlapMetaTest, OverlapPiTest, the Dealloc tests, PiMatrixTest and SglFormatTest use namespaces above 4;
+# - the remaining tests check the same logic at full size and are left out to keep the CPU time of the
+#   layout build and its tests within a few minutes.
+LAYOUT = [
+    ("ReadWriteTest", "cocotb_top"),
+    ("DsmTest", "cocotb_top"),
+    ("OverlapTrafficTest", "cocotb_traffic"),
+    ("ErrorCompletionTest", "cocotb_top"),
+    ("TagLimitTest", "cocotb_errors"),
+    ("SizeLimitTest", "cocotb_errors"),
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, "layout", m) for n, m in LAYOUT])
+def test_layout(name, config, module):
     run(name, config, module=module)
 
 
