@@ -38,14 +38,11 @@ class TbConfig:
         # Take the build's sizes: queues 0 to queues - 1 with queue 0 the admin queue, NSIDs 1 to
         # namespaces and MSI-X vectors 0 to vectors - 1
         sizes = {name: int(os.environ.get(f"BNV_{name}", value)) for name, value in FULL_SIZES.items()}
-        self.reduced = sizes != FULL_SIZES
         self.queues = sizes["QUEUES"]
         self.tags = sizes["TAGS"]
         self.namespaces = sizes["NAMESPACES"]
         self.vectors = sizes["VECTORS"]
         self.slots = sizes["SLOTS"]
-        self.rd_tags = sizes["RD_TAGS"]
-        self.trk_entries = sizes["TRK_ENTRIES"]
         self.host_latency = 400
         self.dram_latency = 60
         self.be_latency = 2000

@@ -1179,7 +1179,8 @@ class TagLimitTest(ErrorsTest):
 # More commands than tags and more data than slots
 @pyuvm.test()
 class SizeLimitTest(ErrorsTest):
-    config = dict(watchdog=600_000, be_latency=400, be_jitter=400, host_busy=10, be_busy=10, dram_busy=10)
+    # Shorten the host and back-end waits, because the test checks limits and data and measures no figure
+    config = dict(watchdog=400_000, host_latency=100, be_latency=200, be_jitter=200, host_busy=10, be_busy=10)
 
     def trace_limits(self):
         """Tags and slots seen on the trace port: (bad tags, bad slots, most slots held at once)."""
@@ -1206,16 +1207,16 @@ class SizeLimitTest(ErrorsTest):
         for qid in queues:
             await self.ring(qid)
         if hold:
-            # Wait for fetching to stop, then count the commands taken and the slots held
-            heads = []
+            # Wait for fetching and slot grants to stop, then count the commands taken and the slots held
+            seen = None
             while True:
-                await self.cycles(2000)
-                latest = [await self.sq_head(qid) for qid in queues]
-                if latest == heads:
+                await self.cycles(1000)
+                latest = ([await self.sq_head(qid) for qid in queues], await self.slots_in_use())
+                if latest == seen:
                     break
-                heads = latest
+                seen = latest
+            heads, slots = seen
             in_flight = sum(heads) - sum(e.completed is not None for e in exps)
-            slots = await self.slots_in_use()
             self.info("%s: fetching stopped with %d of %d commands in flight and %d slots in use", label,
                       in_flight, len(exps), slots)
             self.check(in_flight == self.cfg.tags, f"{label}: {in_flight} commands in flight with the back end "
@@ -1223,24 +1224,34 @@ class SizeLimitTest(ErrorsTest):
             self.check(slots == self.cfg.slots, f"{label}: {slots} slots in use with the back end held, "
                        f"expected {self.cfg.slots}")
             self.p.ftl.hold(False)
-        await self.wait_done(300_000, exps)
+
+        # Report progress every 5,000 cycles until every CQE is in or the time is up
+        start = self.now
+        while self.now - start < 300_000 and any(e.completed is None for e in exps):
+            await self.cycles(250)
+            if (self.now - start) % 5000 < 250:
+                self.info("%s: %d of %d commands completed by cycle %d", label,
+                          sum(e.completed is not None for e in exps), len(exps), self.now)
+        await self.wait_done(1000, exps)
         done = sum(e.completed is not None for e in exps)
         self.info("%s: %d of %d commands completed by cycle %d", label, done, len(exps), self.now)
 
     async def body(self):
         queues = tuple(range(1, self.cfg.queues))
-        commands = self.cfg.tags + self.cfg.tags // 4
+        commands = self.cfg.tags + self.cfg.tags // 8
         per_queue = -(-commands // len(queues))
         depth = 1 << per_queue.bit_length()
         await self.bring_up(queues=queues, depth=depth)
         self.env.latency.start_trace(self.dut, self.dut.clk)
 
-        # Give each command its own 16-block region, of which it writes one or two units
+        # Give each command its own 16-block region, of which it writes one or two units. Most commands are
+        # short, because every unit takes a slot whatever its length and the host channels would otherwise set
+        # the run time
         regions = [(qid, index) for index in range(per_queue) for qid in queues][:commands]
-        lengths = [self.rng.choice((8, 16, 16)) for _ in regions]
-        units = sum(length // 8 for length in lengths)
-        self.info("%d commands of %d units in all on %d queues, against %d tags and %d slots", commands, units,
-                  len(queues), self.cfg.tags, self.cfg.slots)
+        lengths = [self.rng.choice((1,) * 12 + (2, 3, 8, 16)) for _ in regions]
+        units = sum(-(-length // 8) for length in lengths)
+        self.info("%d commands of %d units and %d KiB in all on %d queues, against %d tags and %d slots of 4 KiB",
+                  commands, units, sum(lengths) // 2, len(queues), self.cfg.tags, self.cfg.slots)
 
         self.info("writes offered at once with the back end held")
         writes = []

@@ -744,8 +744,6 @@ class DsmTest(NvmeTest):
         await self.bring_up(queues=(1,), depth=64)
         self.info("deallocate then read, per DRB")
         for nsid in (1, 2, 5):
-            if not self.has_namespace(nsid, "deallocate and read back"):
-                continue
             await self.rw(1, "w", nsid, 16, 8)
             await self.dsm(nsid, [(0, 8, 16)])
             await self.rw(1, "r", nsid, 16, 8)
@@ -794,11 +792,6 @@ class DsmTest(NvmeTest):
         await self.run_commands(1, [sqe])
         await self.rw(1, "r", 4, 0, 8)
 
-        # Leave out the 256-range figure on a build whose pending table cannot hold 256 ranges
-        if self.cfg.trk_entries < 256 or not self.has_namespace(8, "256-range deallocate"):
-            self.info("left out at %d table entries: the 256-range deallocate figure", self.cfg.trk_entries)
-            self.sb.final_check()
-            return
         self.info("256-range deallocate at maximum lengths, table empty")
         ranges = [(0, 0xFFFF_FFFF, i << 26) for i in range(256)]
         big = Namespace(8, nsze=1 << 35, base=1 << 35, drb=1)
