@@ -216,6 +216,12 @@ Weaknesses found by reasoning or probes
        of its own. The long top-level tests have not been shortened by
        cutting idle cycles.
    * - Testbenches
+     - The layout build (``test_layout``) runs five tests. The tests of
+       namespaces with metadata or PI, of the loaded and 4,096-command
+       figures, ``DsmTest`` and the coalescing, reset, Abort and SQ deletion
+       tests run on the full-size builds only, so those paths are not tested
+       at the reduced sizes, and the layout build collects no coverage.
+   * - Testbenches
      - ``ArbitrationTest`` checks round robin by the order of completions,
        which follows the order in which the host model returns the fetch
        reads, drawn at random between read IDs. It passes at seed 20261.
