@@ -23,7 +23,9 @@ CLOCK_NS = 2
 
 # Full sizes of the specification, which a build keeps unless it is the reduced layout build
 FULL_SIZES = dict(QUEUES=129, TAGS=4096, NAMESPACES=32, VECTORS=129, SLOTS=128, RD_TAGS=128, WALK_LANES=8,
-                  SCHED_CONTEXTS=256, TRK_ENTRIES=256, TRK_SETS=64)
+                  SCHED_CONTEXTS=256, TRK_ENTRIES=256, TRK_SETS=64, ARB_ENTRIES=32, BUF_BANKS=64,
+                  WALK_EXT_DEPTH=32, WALK_UNIT_DEPTH=8, DMA_PARK_ENTRIES=256, TRK_PARK_DEPTH=48,
+                  TRK_MISS_IDS=48, TRK_WAIT_DEPTH=28)
 
 
 class TbConfig:

@@ -17,7 +17,15 @@ module bnv_tb_top
     parameter int unsigned WALK_LANES = 8,
     parameter int unsigned SCHED_CONTEXTS = bnv_sched_pkg::CTX_NUM,
     parameter int unsigned TRK_ENTRIES = PT_ENTRIES,
-    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS
+    parameter int unsigned TRK_SETS = bnv_trk_pkg::CACHE_SETS,
+    parameter int unsigned ARB_ENTRIES = FETCH_ENTRIES,
+    parameter int unsigned BUF_BANKS = 64,
+    parameter int unsigned WALK_EXT_DEPTH = bnv_walk_pkg::EXT_FIFO_DEPTH,
+    parameter int unsigned WALK_UNIT_DEPTH = bnv_walk_pkg::UNIT_FIFO_DEPTH,
+    parameter int unsigned DMA_PARK_ENTRIES = 256,
+    parameter int unsigned TRK_PARK_DEPTH = bnv_trk_pkg::CACHE_PARK_DEPTH,
+    parameter int unsigned TRK_MISS_IDS = bnv_trk_pkg::CACHE_MISS_IDS,
+    parameter int unsigned TRK_WAIT_DEPTH = bnv_trk_pkg::CACHE_WAIT_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -211,7 +219,15 @@ module bnv_tb_top
       .WALK_LANES(WALK_LANES),
       .SCHED_CONTEXTS(SCHED_CONTEXTS),
       .TRK_ENTRIES(TRK_ENTRIES),
-      .TRK_SETS(TRK_SETS)
+      .TRK_SETS(TRK_SETS),
+      .ARB_ENTRIES(ARB_ENTRIES),
+      .BUF_BANKS(BUF_BANKS),
+      .WALK_EXT_DEPTH(WALK_EXT_DEPTH),
+      .WALK_UNIT_DEPTH(WALK_UNIT_DEPTH),
+      .DMA_PARK_ENTRIES(DMA_PARK_ENTRIES),
+      .TRK_PARK_DEPTH(TRK_PARK_DEPTH),
+      .TRK_MISS_IDS(TRK_MISS_IDS),
+      .TRK_WAIT_DEPTH(TRK_WAIT_DEPTH)
   ) dut (
       .clk(dut_clk),
       .rst_n(rst_n),

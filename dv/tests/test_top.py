@@ -74,7 +74,8 @@ cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("BNV_BUILD_JOBS", "2"
 
 # Size parameters of the top. A build that leaves them out has the package's full sizes
 SIZE_NAMES = ("QUEUES", "TAGS", "NAMESPACES", "VECTORS", "SLOTS", "RD_TAGS", "WALK_LANES", "SCHED_CONTEXTS",
-              "TRK_ENTRIES", "TRK_SETS")
+              "TRK_ENTRIES", "TRK_SETS", "ARB_ENTRIES", "BUF_BANKS", "WALK_EXT_DEPTH", "WALK_UNIT_DEPTH",
+              "DMA_PARK_ENTRIES", "TRK_PARK_DEPTH", "TRK_MISS_IDS", "TRK_WAIT_DEPTH")
 SIZES_FILE = ROOT / "syn" / "sizes.mk"
 
 
@@ -130,8 +131,6 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 3.94 cycles a command apart against 2, worst 138 cycles past the bound, because the DRAM model returns a bitmap line read every 3.28 cycles",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.280 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
-    "layout-TagLimitTest": "the units do not yet take the reduced sizes: 128 slots are granted against 16, so the reads of unwritten blocks take free slots and complete, and 79 commands are in flight against 256",
-    "layout-SizeLimitTest": "the units do not yet take the reduced sizes: 288 commands are taken against 256 tags and 128 slots used against 16",
 }
 
 
