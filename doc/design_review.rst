@@ -921,6 +921,57 @@ line in one cycle.
      - The assertions, run in ``test_trk.py`` and every top-level test. No
        directed test forces that cycle (``doc/known_issues.rst``).
 
+Review of the layout sizes
+--------------------------
+
+The reduced sizes of ``syn/sizes.mk`` and the size parameters of every unit
+were worked through before the layouts, at the layout sizes and against the
+tree before the parameters, by a reviewer who had no part in them. The
+cases that held up were the data buffer's bank map at 8 banks and 16 slots
+(every word of every slot on its own bank row, and two streams that meet on
+a bank separate again within the wait bound), the key table at 64 sets of 8
+ways, the walker's state RAM at 256 tags, one walker lane, the completion
+engine at 9 CQs and 9 vectors, 4 namespaces, the arbiter at 9 queues, the
+tracker's set map at 16 sets, the scheduler's SQ and context checks and the
+DMA engine's read IDs at 16 tags. No line was found whose behaviour at the
+full sizes changed, apart from the reset of the DMA engine's FIFO control
+fields, which was made on purpose. Not worked through were the scheduler's
+response, count and lookahead blocks line by line, the DMA engine's write
+side and placement, the tracker's park, miss and wait queues at their
+reduced depths, and a 256-range DSM against 8 pending entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LS-1
+     - At 16 host read tags and 16 fetch entries, eight 128 KiB Writes on SQ
+       1 fill one key set (CIDs 0x000, 0x041, ..., 0x1C7 at 64 sets), a
+       ninth command of that set waits in the key stage, and 200 more SQEs
+       are rung. A fetch frees its read tag only when the arbiter has taken
+       its last SQE, and the arbiter takes none behind the waiting command,
+       so the fetches come to hold all 16 tags. The Writes can never read
+       their data, their set never frees, and the block hangs.
+     - high
+     - The top stops elaboration unless the fetch entries are at most half
+       of the host read tags, and the layout sizes give the arbiter 8
+       entries. At full size 32 entries leave 96 of the 128 tags.
+     - ``KeySetStallTest`` in the default and layout builds
+   * - LS-2
+     - No run simulated the top at the layout sizes, so a fault that needs
+       several units at once, such as LS-1, could not show.
+     - medium
+     - The layout build of ``dv/tests/test_top.py`` takes the sizes of
+       ``syn/sizes.mk`` and runs a set of top-level tests.
+     - ``test_layout`` (``ReadWriteTest``, ``OverlapTrafficTest``,
+       ``ErrorCompletionTest``, ``TagLimitTest``, ``SizeLimitTest``,
+       ``KeySetStallTest``)
+
 Protocol models
 ---------------
 
