@@ -1,5 +1,6 @@
 """Abort, SQ deletion, protection information, errors and limits"""
 
+import os
 import time
 import warnings
 
@@ -9,6 +10,7 @@ from cocotb.triggers import FallingEdge
 
 from cocotb_top import NvmeTest
 from env import regmap as R
+from env.env import FULL_SIZES
 from env.firmware import Namespace
 from env.host import (ADMIN_CQ_BASE, ADMIN_SQ_BASE, IO_SQ_BASE, CompletionQueue, SubmissionQueue,
                       msix_address)
@@ -25,6 +27,39 @@ RING_SLACK = 40
 # Fetches that can wait between pick and issue, in pick order (SQ arbiter interface, Arbitration)
 PICKS_WAITING = 7
 PI_TYPE_NAMES = {1: "type 1", 2: "type 2", 3: "type 3"}
+
+# Eight CIDs of one key set at 256 tags, and a ninth of that set
+KEY_SET_WRITES = (0x000, 0x041, 0x082, 0x0C3, 0x104, 0x145, 0x186, 0x1C7)
+KEY_SET_NINTH = 0x208
+KEY_STALL_LARGE_BLOCKS = 256
+KEY_STALL_NINTH_LBA = 0x1_0000
+KEY_STALL_WRITE_BASE = 0x2_0000
+KEY_STALL_READ_BASE = 0x4_0000
+KEY_STALL_OTHERS = 200
+KEY_STALL_SMALL_BLOCKS = 4
+KEY_STALL_MARGIN = 4
+KEY_STALL_BRING_UP = 20_000
+KEY_STALL_HOST_LATENCY = 100
+KEY_STALL_DRAM_LATENCY = 60
+KEY_STALL_BE_LATENCY = 200
+
+
+def key_set(cid):
+    """Key set of a CID at 256 tags (64 sets of 8 ways)."""
+    return (cid & 0x3F) ^ (cid >> 6 & 0x3F) ^ (cid >> 12)
+
+
+def key_stall_bound(moved, waits):
+    """Cycles for the bytes moved at one beat a cycle and two rounds of waits, with the margin."""
+    return KEY_STALL_MARGIN * (-(-moved // 32) + 2 * waits)
+
+
+# Largest bound of the stimulus: every small command at its longest, each command's SQE and CQE, and the
+# PRP lists of the large writes
+KEY_STALL_MAX_BOUND = key_stall_bound(
+    len(KEY_SET_WRITES) * (512 * KEY_STALL_LARGE_BLOCKS + 8 * (KEY_STALL_LARGE_BLOCKS // 8 - 1)) + 512 * 8
+    + 512 * KEY_STALL_SMALL_BLOCKS * KEY_STALL_OTHERS + (64 + 16) * (len(KEY_SET_WRITES) + 1 + KEY_STALL_OTHERS),
+    KEY_STALL_HOST_LATENCY + KEY_STALL_DRAM_LATENCY + KEY_STALL_BE_LATENCY)
 
 
 def overlaps(start, length, ranges):
@@ -1279,6 +1314,123 @@ class SizeLimitTest(ErrorsTest):
         self.check(most == self.cfg.slots, f"at most {most} slots held at once, expected {self.cfg.slots}")
         failed = [e for e in writes + reads if e.completed is not None and e.status != SUCCESS]
         self.check(not failed, f"{len(failed)} commands expected to fail, first {failed[:2]}")
+        self.sb.final_check()
+
+
+# A full key set while SQEs keep arriving behind it
+@pyuvm.test()
+class KeySetStallTest(ErrorsTest):
+    # Shorten the host and back-end waits, because the test checks progress and data and measures no figure.
+    # The watchdog allows bring-up and the largest bound that the stimulus below can give
+    config = dict(watchdog=KEY_STALL_BRING_UP + KEY_STALL_MAX_BOUND, host_latency=KEY_STALL_HOST_LATENCY,
+                  dram_latency=KEY_STALL_DRAM_LATENCY, be_latency=KEY_STALL_BE_LATENCY)
+
+    def watch_fetches(self):
+        """Peak SQE fetch reads and all reads at the host at once, as the host model sees them."""
+        queues = self.cfg.queues
+        peak = {"fetch": 0, "all": 0}
+        open_reads = {"fetch": 0, "all": 0}
+
+        def is_fetch(addr):
+            return IO_SQ_BASE <= addr < IO_SQ_BASE + (queues << 23)
+
+        def started(addr, length, arid, cycle):
+            for kind in ("fetch", "all") if is_fetch(addr) else ("all",):
+                open_reads[kind] += 1
+                peak[kind] = max(peak[kind], open_reads[kind])
+
+        def finished(addr, length, arid, cycle):
+            for kind in ("fetch", "all") if is_fetch(addr) else ("all",):
+                open_reads[kind] -= 1
+
+        self.p.host_mem.read_hooks.append(started)
+        self.p.host_mem.read_done_hooks.append(finished)
+        return peak
+
+    def small_cmd(self, qid, cid, region):
+        """A read of written blocks or a write of fresh ones, one to four blocks in an 8-block region."""
+        self.next_cid[qid] = cid
+        nblocks = self.rng.randint(1, KEY_STALL_SMALL_BLOCKS)
+        if self.rng.random() < 0.5:
+            return self.read_cmd(qid, 1, KEY_STALL_READ_BASE + 8 * region, nblocks,
+                                 offset=self.rng.randrange(0, 4096, 4))
+        return self.write_cmd(qid, 1, KEY_STALL_WRITE_BASE + 8 * region, nblocks,
+                              offset=self.rng.randrange(0, 4096, 4))
+
+    async def body(self):
+        queues = tuple(range(1, 9))
+        self.info("format: %d blocks of namespace 1 for the reads", 8 * KEY_STALL_OTHERS)
+        self.preformat(1, range(KEY_STALL_READ_BASE, KEY_STALL_READ_BASE + 8 * KEY_STALL_OTHERS),
+                       lambda lba: (lba | 0xA5 << 24).to_bytes(4, "little") * 128)
+        await self.bring_up(queues=queues, depth=64, reload=True)
+        peak = self.watch_fetches()
+
+        # Fill one key set with eight large writes on SQ 1, then send a ninth command of that set
+        self.info("SQ 1: eight writes of 128 KiB with CIDs %s, then CID %#05x of the same set",
+                  ", ".join(f"{cid:#05x}" for cid in KEY_SET_WRITES), KEY_SET_NINTH)
+        large = []
+        for index, cid in enumerate(KEY_SET_WRITES):
+            self.next_cid[1] = cid
+            sqe, lists = self.write_cmd(1, 1, KEY_STALL_LARGE_BLOCKS * index, KEY_STALL_LARGE_BLOCKS)
+            large.append(self.issue(1, sqe, lists))
+        self.next_cid[1] = KEY_SET_NINTH
+        sqe, lists = self.write_cmd(1, 1, KEY_STALL_NINTH_LBA, 8)
+        ninth = self.issue(1, sqe, lists)
+
+        # Spread the other commands over every queue with CIDs outside that set, each CID used once
+        others = []
+        cids = (cid for cid in range(1, 1 << 16) if key_set(cid) != key_set(KEY_SET_NINTH))
+        for region in range(KEY_STALL_OTHERS):
+            qid = queues[region % len(queues)]
+            sqe, lists = self.small_cmd(qid, next(cids), region)
+            others.append(self.issue(qid, sqe, lists))
+        exps = large + [ninth] + others
+        failing = [e for e in exps if e.status != SUCCESS]
+        self.check(not failing, f"the model expects {len(failing)} commands to fail, first {failing[:2]}")
+
+        # Bound the run by the data moved at one beat a cycle and two rounds of host, DRAM and back-end waits
+        moved = sum(n for e in exps for _, n in e.buffers) + len(exps) * (64 + 16)
+        moved += sum(8 * (KEY_STALL_LARGE_BLOCKS // 8 - 1) for _ in large)
+        bound = key_stall_bound(moved, self.cfg.host_latency + self.cfg.dram_latency + self.cfg.be_latency)
+        self.info("%d commands moving %d bytes: completion bound %d cycles from the first doorbell", len(exps),
+                  moved, bound)
+
+        # Ring every queue at once and report progress every 10,000 cycles until the bound
+        self.info("ringing SQs %d to %d at once", queues[0], queues[-1])
+        first = None
+        for qid in queues:
+            cycle = await self.ring(qid)
+            first = cycle if first is None else first
+        while self.now - first < bound and any(e.completed is None for e in exps):
+            await self.cycles(250)
+            if (self.now - first) % 10_000 < 250:
+                self.info("%d of %d commands completed by cycle %d (%d large writes, fetch reads at most %d)",
+                          sum(e.completed is not None for e in exps), len(exps), self.now,
+                          sum(e.completed is not None for e in large), peak["fetch"])
+
+        done = [e for e in exps if e.completed is not None]
+        self.info("%d of %d commands completed, at most %d SQE fetch reads and %d reads in all at the host at "
+                  "once (host read tags %d)", len(done), len(exps), peak["fetch"], peak["all"],
+                  int(os.environ.get("BNV_RD_TAGS", FULL_SIZES["RD_TAGS"])))
+        if self.check(len(done) == len(exps), f"{len(exps) - len(done)} of {len(exps)} commands without a CQE "
+                      f"{bound} cycles after the first doorbell, {len(large) - sum(e in done for e in large)} "
+                      f"of them large writes"):
+            last = max(e.completed for e in exps)
+            self.info("last completion at cycle %d, %d cycles after the first doorbell (bound %d)", last,
+                      last - first, bound)
+            self.check(last - first <= bound, f"last completion {last - first} cycles after the first doorbell, "
+                       f"bound {bound}")
+
+            # Check that the ninth command took no way before a command of its set had ended
+            if self.cfg.tags == 256:
+                ended = min(e.completed for e in large)
+                self.info("first large write completed at cycle %d, CID %#05x at cycle %d", ended, KEY_SET_NINTH,
+                          ninth.completed)
+                self.check(ninth.completed > ended, f"CID {KEY_SET_NINTH:#05x} completed at cycle "
+                           f"{ninth.completed}, before any command of its full set (first at {ended})")
+            else:
+                self.info("set geometry of %d tags not modelled: the order of CID %#05x is not checked",
+                          self.cfg.tags, KEY_SET_NINTH)
         self.sb.final_check()
 
 

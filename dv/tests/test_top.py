@@ -301,6 +301,7 @@ ERRORS_ORDER = [
     "WrrWeightTest",
     "TagLimitTest",
     "TagReuseTest",
+    "KeySetStallTest",
     "HeldReadTest",
     "DisableWriteTest",
     "ResetFirstCycleTest",
@@ -344,11 +345,12 @@ def test_reduced(name, config, module):
 
 # Tests of the layout build, with the reduced sizes of the layout flow: directed reads and writes, mixed
 # random traffic with Dataset Management on four queues, errors with a back-end timeout, every tag and slot held,
-# and more commands than tags and more data than slots offered at once. The build has 8 I/O queues,
-# 4 namespaces and 9 vectors (syn/sizes.mk), so the other tests are left out for these reasons:
+# more commands than tags and more data than slots offered at once, and a full key set with SQEs fetched
+# behind it. The build has 8 I/O queues, 4 namespaces and 9 vectors (syn/sizes.mk), so the other tests are
+# left out for these reasons:
 # - LoadedReadTest, DisableTest and DeepQueueTest measure figures at 128 queues, 4,096 commands or a
 #   65,536-entry queue, and CoalesceTimeTest uses 26 vectors;
-# - DsmTest costs about as much CPU time as the five tests below together, even without its 256-range
+# - DsmTest costs about as much CPU time as the first five tests below together, even without its 256-range
 #   figure, which needs the full pending table. The Dataset Management commands and background
 #   deallocations of OverlapTrafficTest stand for it on the reduced pending table;
 # - OverlapMetaTest, OverlapPiTest, the Dealloc tests, PiMatrixTest and SglFormatTest use namespaces above 4;
@@ -360,6 +362,7 @@ LAYOUT = [
     ("ErrorCompletionTest", "cocotb_top"),
     ("TagLimitTest", "cocotb_errors"),
     ("SizeLimitTest", "cocotb_errors"),
+    ("KeySetStallTest", "cocotb_errors"),
 ]
 
 
