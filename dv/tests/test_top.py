@@ -33,8 +33,9 @@ if QUICK:
     BUILD = BUILD.parent / (BUILD.name + "-quick")
 
 # Verilator options of every build. The precompiled header that Verilator compiles every file
-# against is taken by ccache only with -fpch-preprocess
-BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+# against is taken by ccache only with -fpch-preprocess. An elaboration-time $error (a size that
+# cannot work) stops the build, which -Wno-fatal alone would let through as a warning
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
               "--x-initial", "unique", "-O2", "-CFLAGS", "-fpch-preprocess"]
 
 # Every build binds the reset checker on the internal streams and the ports. A mutant copy

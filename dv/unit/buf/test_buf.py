@@ -59,7 +59,7 @@ def run_bench(slots=None, banks=None):
     # whenever the bench drove an input. tb_buf.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_buf", build_dir=build, parameters=parameters,
-                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
+                 build_args=["--assert", "-Wno-fatal", "-Werror-USERERROR", "-j", "2", "-Wno-UNUSEDPARAM",
                              "--x-assign", "unique", "--x-initial", "unique",
                              "--no-public-flat-rw"],
                  always=False)

@@ -1255,7 +1255,7 @@ def test_dma():
     # whenever the bench drove an input. tb_dma.vlt makes public what the bench reaches
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_dma", build_dir=build,
-                 build_args=["--assert", "-Wno-fatal", "-j", "2", "-Wno-UNUSEDPARAM",
+                 build_args=["--assert", "-Wno-fatal", "-Werror-USERERROR", "-j", "2", "-Wno-UNUSEDPARAM",
                              "--x-assign", "unique", "--x-initial", "unique",
                              "--no-public-flat-rw"],
                  always=False)

@@ -1444,7 +1444,7 @@ def test_trk():
     runner = get_runner("verilator")
     runner.build(sources=files, hdl_toplevel="tb_trk", build_dir=build, always=True,
                  parameters=params,
-                 build_args=["--assert", "-Wno-fatal", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDPARAM",
+                 build_args=["--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-WIDTHEXPAND", "-Wno-UNUSEDPARAM",
                              "-j", "2", "-O2", "--no-public-flat-rw"],
                  waves=False)
     results = runner.test(hdl_toplevel="tb_trk", test_module="test_trk", build_dir=build,

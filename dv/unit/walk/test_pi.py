@@ -29,7 +29,7 @@ def test_pi():
     # whenever the bench drove an input. tb_pi.vlt makes the harness public
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="tb_pi", build_dir=build,
-                 build_args=["--assert", "-Wno-fatal", "-j", "2", "--no-public-flat-rw"], always=True)
+                 build_args=["--assert", "-Wno-fatal", "-Werror-USERERROR", "-j", "2", "--no-public-flat-rw"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
     testcase = [selected] if selected else list(TESTS)
     results = runner.test(hdl_toplevel="tb_pi", test_module="cocotb_pi", build_dir=build,

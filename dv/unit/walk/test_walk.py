@@ -46,7 +46,7 @@ def run_walker(name, sgl_en, tests, sizes=None):
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="bnv_walker", build_dir=build,
                  parameters={"SGL_EN": sgl_en, **(sizes or {})},
-                 build_args=["--assert", "-Wno-fatal", "-j", "2", "--no-public-flat-rw"], always=True)
+                 build_args=["--assert", "-Wno-fatal", "-Werror-USERERROR", "-j", "2", "--no-public-flat-rw"], always=True)
     selected = os.environ.get("BNV_TESTCASE")
     testcase = selected.split(",") if selected else list(tests)
     results = runner.test(hdl_toplevel="bnv_walker", test_module="cocotb_walk", build_dir=build,
