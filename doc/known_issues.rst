@@ -33,13 +33,6 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
-   * - ``TagLimitTest`` and ``SizeLimitTest`` on the layout build
-       (``test_layout``)
-     - Fail (``make test``). The units do not yet take the reduced sizes
-       of the layout, so the build grants 128 slots against 16 and takes
-       288 commands against 256 tags. In ``TagLimitTest`` the reads of
-       unwritten blocks then take free slots and complete, and only 79
-       commands are in flight when fetching stops.
    * - Allocation tracker timing at 575 MHz
      - Misses. ``make synth`` of the tracker alone gives -233.1 ps of WC
        setup slack (TNS -25,944.3 ps, 1,063 endpoints), after two attempts
@@ -226,7 +219,7 @@ Weaknesses found by reasoning or probes
        of its own. The long top-level tests have not been shortened by
        cutting idle cycles.
    * - Testbenches
-     - The layout build (``test_layout``) runs five tests. The tests of
+     - The layout build (``test_layout``) runs six tests. The tests of
        namespaces with metadata or PI, of the loaded and 4,096-command
        figures, ``DsmTest`` and the coalescing, reset, Abort and SQ deletion
        tests run on the full-size builds only, so those paths are not tested

@@ -353,7 +353,7 @@ layout of the unit alone uses the reduced ones (``syn/sizes.mk``).
      - Tag credits at reset and the width of the credit and BUSY counters
    * - ``ENTRIES``
      - 32
-     - 16
+     - 8
      - Entries of the outstanding-fetch table
 
 Every port keeps its full width at a reduced size. The unit then behaves as
@@ -370,10 +370,12 @@ and every returned beat's entry is below ``ENTRIES``. Elaboration stops with
 an error for fewer than 2 queues, fewer tags than one full fetch (8) or fewer
 than 2 entries.
 
-A read holds its table entry for the host round trip, so at 16 entries
-one-SQE fetches are limited to 16 SQEs a round trip. At the layout sizes the
-DMA engine has 16 host read tags, so no more than 16 fetch reads can be at
-the host at once with either table size.
+A read holds its table entry for the host round trip, so at 8 entries
+one-SQE fetches are limited to 8 SQEs a round trip. A fetch also holds one
+of the DMA engine's host read tags until its last SQE is taken, and the
+unit takes no SQE while the command table's key stage waits on a full set.
+The top therefore stops elaboration unless ``ENTRIES`` is at most half of
+the DMA engine's read tags, so that list and data reads always find a tag.
 
 Ports
 -----
