@@ -97,6 +97,12 @@ not work yet.
   asynchronous events, a per-slot back-end watchdog and CSTS.CFS.
 - Build options `PI_EN`, `SGL_EN` and `WRR_EN`, each linted, elaborated and
   tested cleared.
+- Size parameters on the top and the eight largest units (queue pairs,
+  tags, namespaces, vectors, slots, read tags, walker lanes, scheduler
+  contexts, pending-table entries, cache sets, and the depths that follow
+  none of these). The full sizes are the defaults of every build and test.
+  The reduced sizes of `syn/sizes.mk` are the ones the layout uses, and the
+  `layout` build of the top-level tests runs six tests at them.
 
 ## Running
 
@@ -114,7 +120,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each of the four builds |
+| `make lint` | Verilator `-Wall` and slang on each of the five builds (default, the three options cleared, and the reduced layout sizes) |
 | `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
 | `make top-build` | Builds the default top-level testbench once, with every core, for the tests and the mutant builds |
 | `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker) and the top-level tests, with coverage collected |
@@ -123,7 +129,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
-| `make pnr` | ASAP7 place and route of each unit of at most 40,000 cells, one after another, with a check of every report; fails by name for the larger units (not run in CI) |
+| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk` and the DMA engine as its four parts, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
 | `make gls` | Icarus simulation of the synthesized netlists from unknown values: every control output of `bnv_top` known after reset, then an idle 4 KiB write and read; fails by name on a missing netlist (not run in CI) |
 
 ## Results
