@@ -1638,14 +1638,17 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
        the context RAMs, per-SQ epochs and statuses
 
    * - ``bnv_sq_arb``
-     - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 16
+     - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 8
      - 167,351
-     - 28,731 (5,099 flops, 4,061 um\ :sup:`2`, no macro)
+     - 27,111 (28,731 with 16 entries: 5,099 flops, 4,061 um\ :sup:`2`,
+       no macro)
      - The queue RAMs, every per-queue register and counter, the pickers and
        their index widths follow ``QUEUES``. The credit and BUSY counters
-       follow ``TAGS``. ``ENTRIES`` sizes the outstanding-fetch table. With
-       its full 32 entries the unit had 32,728 cells, of which the table
-       took 7,266 in a run that kept it as a module of its own. The fetch
+       follow ``TAGS``. ``ENTRIES`` sizes the outstanding-fetch table, and
+       the top allows at most half of the DMA engine's read tags (see
+       ``doc/design_review.rst``, LS-1). With its full 32 entries the unit
+       had 32,728 cells, of which the table took 7,266 in a run that kept
+       it as a module of its own. The fetch
        control, return path and beat FIFO (about 13,500 cells) do not
        scale. At the full sizes the same step gives 165,447 cells and
        25,124 flops, against 165,426 cells before the size parameters.
@@ -1773,8 +1776,10 @@ with the sizes, because they are mostly 256-bit data paths: the write
 side's slot-word FIFO, byte shifter and beat queue, and the placement's
 rotate and merge stages. Each of the four parts of this netlist has fewer
 than 40,000 cells (the placement 34,225 with its merge entries and unit
-accounting), so the engine could be laid out part by part. That layout is
-not set up.
+accounting), so ``make pnr`` lays out the engine as its four parts,
+``bnv_dma_rd``, ``bnv_dma_place``, ``bnv_dma_park`` and ``bnv_dma_wr``,
+each with the engine's layout sizes. Only the engine's own glue, 18 cells
+in this netlist, is in none of them.
 
 Layout results
 ~~~~~~~~~~~~~~
