@@ -92,7 +92,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# The data buffer's four 256-bit read ports and two write ports need more
+# core edge and routing than 40 % utilization gives: at 40 % its global
+# route ended with 63 congested regions along the port nets
+BNV_CORE_UTILIZATION_bnv_data_buf = 25
+export CORE_UTILIZATION ?= $(or $(BNV_CORE_UTILIZATION_$(BNV_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
