@@ -154,9 +154,10 @@ def rtl_sources():
 
 
 def instrumented(config):
-    """Whether a build collects coverage. The layout build never does, to keep its CPU time small, because
-    the full-size builds run the same lines."""
-    return COVERAGE and config != "layout"
+    """Whether a build collects coverage. Only the default build does, to keep the CPU time of CI small.
+    The option and layout builds run few tests, and in the last CI data they added one line point of
+    1,651 to the default build's coverage."""
+    return COVERAGE and config == "default"
 
 
 def source_stamp(config, sources):

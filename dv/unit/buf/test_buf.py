@@ -1,12 +1,15 @@
 """Data buffer testbench: pytest entry point"""
 
 import os
-import re
+import sys
 from pathlib import Path
 
 import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+import layout_sizes  # noqa: E402
 
 TESTS = ("RateTest", "MixedTest", "CollisionTest", "BankMapTest", "AllocTest", "ResetTest",
          "StopTest")
@@ -16,22 +19,14 @@ def seed():
     return int(os.environ.get("BNV_SEED", "1"))
 
 
-def layout_sizes(root):
-    """Slots and banks of the buffer's reduced-size layout, from syn/sizes.mk."""
-    text = (root / "syn" / "sizes.mk").read_text()
-    slots = int(re.search(r"^LAYOUT_SLOTS := (\d+)", text, re.M).group(1))
-    banks = int(re.search(r"^BNV_LAYOUT_PARAMS_bnv_data_buf :=.*\bBANKS (\d+)", text, re.M).group(1))
-    return slots, banks
-
-
 def test_buf():
     run_bench()
 
 
 def test_buf_layout():
     """The same tests on the buffer at its layout sizes."""
-    slots, banks = layout_sizes(Path(__file__).resolve().parents[3])
-    run_bench(slots, banks)
+    sizes = layout_sizes.unit_params("bnv_data_buf")
+    run_bench(sizes["SLOTS"], sizes["BANKS"])
 
 
 def run_bench(slots=None, banks=None):

@@ -1,11 +1,15 @@
 """PRP and SGL walker testbench: pytest entry points"""
 
 import os
+import sys
 from pathlib import Path
 
 import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+import layout_sizes  # noqa: E402
 
 TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
          "metadata_layouts", "many_interleaved", "invalid_offsets", "list_read_error",
@@ -18,9 +22,8 @@ TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset
          "prp_chain_pointer_read_error", "sgl_small_descriptor_rate", "stop_boundary")
 TESTS_WITHOUT_SGL = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
                      "invalid_offsets", "psdt_ignored_without_sgl")
-# Reduced sizes of the layout (syn/sizes.mk, BNV_LAYOUT_PARAMS_bnv_walker). The rate
+# Reduced sizes of the layout come from syn/sizes.mk (BNV_LAYOUT_PARAMS_bnv_walker). The rate
 # tests measure the full-size walker's figures, which one lane cannot reach
-LAYOUT_PARAMS = {"LANES": 1, "TAGS": 256, "EXT_DEPTH": 4, "UNIT_DEPTH": 2}
 RATE_TESTS = ("sgl_data_block_no_stall", "list_read_overlap", "list_read_rate",
               "sgl_small_descriptor_rate")
 TESTS_LAYOUT = tuple(name for name in TESTS if name not in RATE_TESTS)
@@ -69,4 +72,4 @@ def test_walk_without_sgl():
 
 
 def test_walk_layout():
-    run_walker("walker_layout", 1, TESTS_LAYOUT, LAYOUT_PARAMS)
+    run_walker("walker_layout", 1, TESTS_LAYOUT, layout_sizes.unit_params("bnv_walker"))
