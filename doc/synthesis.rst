@@ -1784,25 +1784,22 @@ in this netlist, is in none of them.
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts below were run with ``BNV_TOP=<unit> make pnr``, one at a
-time, in a clone of this tree. The same eight-core machine ran synthesis
-and simulations beside them, so the run times are not run-time figures.
-The load column gives the one-minute load average sampled once a minute
-during each run. Slacks are in ps, with the extracted parasitics of the
-final layout.
-
-The register file and both sides of the protection engine were laid out
-on two cores with the port delays taken from a flop's clock pin (see
-`Constraints`_), beside a synthesis of other units. All three passed every
-check. The exception path was laid out
-on four cores with the earlier constraints, which took the port delays
-from the ``clk`` port, and has not been laid out again since, so its
-figures are those of the earlier constraints.
+The layouts below were run with ``BNV_TOP=<unit> make pnr``, each in a
+clone of this tree, and ``syn/pnr_report.py`` read them together. The same
+eight-core machine ran synthesis, simulations and other layouts beside them,
+up to six at once, so the run times are not run-time figures. The load
+column gives the one-minute load average sampled once a minute during each
+run. Slacks are in ps, with the extracted parasitics of the final layout.
+The register file and both protection-engine sides were laid out from an
+earlier tree, and the RTL of these three units, the exception path and the
+completion engine has not changed since, except for two parameters of the
+shared FIFO and RAM wrappers whose defaults keep the old logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Sizes
      - Routed nets, DRC
      - Setup WNS / TNS, WC
      - Setup WNS / TNS, BC
@@ -1810,7 +1807,17 @@ figures are those of the earlier constraints.
      - Cell / macro area (um\ :sup:`2`), utilization
      - Run time, peak memory
      - Load
+   * - ``bnv_exc``
+     - full
+     - 13,437 of 13,437, 0
+     - +406.9 / 0
+     - +582.5 / 0
+     - +38.7 / +4.6
+     - 1,906 / 281, 41.3 %
+     - 62 min, 5.4 GiB
+     - 0.8 to 25.7 (mean 18.7)
    * - ``bnv_pi_rd``
+     - full
      - 12,180 of 12,180, 0
      - +331.3 / 0
      - +528.8 / 0
@@ -1818,23 +1825,8 @@ figures are those of the earlier constraints.
      - 1,806 / 0, 42.2 %
      - 38 min, 4.4 GiB
      - 3.0 to 13.6 (mean 7.5)
-   * - ``bnv_regs``
-     - 18,545 of 18,545, 0
-     - +254.5 / 0
-     - +483.2 / 0
-     - +50.0 / +26.4
-     - 2,577 / 0, 42.6 %
-     - 47 min, 6.0 GiB
-     - 4.9 to 12.2 (mean 7.1)
-   * - ``bnv_exc`` (earlier constraints)
-     - 14,852 of 14,852, 0
-     - +481.0 / 0
-     - +581.0 / 0
-     - +53.9 / +4.6
-     - 2,009 / 281, 43.3 %
-     - 121 min, 5.5 GiB
-     - 11 to 36 (mean 23)
    * - ``bnv_pi_wr``
+     - full
      - 12,100 of 12,100, 0
      - +372.9 / 0
      - +539.2 / 0
@@ -1842,21 +1834,40 @@ figures are those of the earlier constraints.
      - 1,794 / 0, 42.3 %
      - 35 min, 4.4 GiB
      - 3.1 to 18.9 (mean 9.5)
+   * - ``bnv_regs``
+     - full
+     - 18,545 of 18,545, 0
+     - +254.5 / 0
+     - +483.2 / 0
+     - +50.0 / +26.4
+     - 2,577 / 0, 42.6 %
+     - 47 min, 6.0 GiB
+     - 4.9 to 12.2 (mean 7.1)
+   * - ``bnv_cpl_engine``
+     - ``QUEUES`` 9, ``VECTORS`` 9
+     - 27,887 of 27,887, 0
+     - +108.4 / 0
+     - +443.4 / 0
+     - +56.7 / +21.0
+     - 4,057 / 0, 41.0 %
+     - 112 min, 9.1 GiB
+     - 2.9 to 25.7 (mean 13.7)
 
-``BNV_TOP=bnv_exc make pnr`` was started again with the current
-constraints on two cores and stopped in the detailed route, so the
-exception path has no final figures with them. Its clock-tree step found
-hold violations at 37 endpoints only, all on write data pins of the
-watchdog's start-time macro (``u_wdog.u_start_ram``, worst -12.1 ps), and
-repaired them with 37 buffers (+0.1 % area). With the earlier constraints
-the same step had found 1,973 failing endpoints and added 1,452 buffers.
-Setup WNS at WC was +412.8 ps after the clock tree and +389.0 ps with the
-global-route parasitics.
+The exception path's clock-tree step found hold violations at 37
+endpoints, all on write data pins of the watchdog's start-time macro
+(``u_wdog.u_start_ram``, worst -12.1 ps), and repaired them with 37
+buffers (+0.1 % area). With the earlier constraints, which took the port
+delays from the ``clk`` port, the same step had found 1,973 failing
+endpoints and added 1,452 buffers. Its detailed route needed six passes
+(2,818, 166, 69, 1, 1 and 0 violations). The completion engine's clock tree
+has 324 buffers, its repair after the clock tree found no setup or hold
+violation, and its detailed route needed five passes (5,611, 451, 203, 1
+and 0).
 
 Cell area counts every standard cell except fill, so it includes the tap
 cells, the clock buffers and the buffers added by repair (12,634 cells in
-``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs`` and 15,484
-in ``bnv_exc``).
+``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs``, 14,069 in
+``bnv_exc`` and 29,040 in ``bnv_cpl_engine``).
 
 With the port delays taken from the clock pin of a flop, the hold repair
 after clock-tree synthesis found no hold violation in any of the three
@@ -1886,77 +1897,43 @@ buffers. The minimum input delay (50 ps) was taken from the ideal clock at
 the port, while the capturing flops saw the clock tree's insertion delay,
 so every input registered without logic needed that delay in buffers.
 
-The exception path's flow step figures, with the earlier constraints, were
-these:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Result
-     - Wall time, peak memory
-   * - Synthesis
-     - 13,499 cells, 1 ``fakeregfile_128x64``
-     - 1.0 min
-   * - Floorplan and placement
-     - 2,104 um\ :sup:`2` of cells and macro on a core at 40 % utilization
-       (41.7 % in global placement)
-     - 7.0 min, 0.64 GB
-   * - Clock tree and repair
-     - Setup WNS +477.6 ps at WC after repair, no setup violation. Hold
-       failed at 1,973 endpoints before repair (worst -179.0 ps) and was
-       repaired with 1,452 buffers (+4.8 % area, worst +0.1 ps)
-     - 1.6 min, 0.45 GB
-   * - Global route
-     - Setup slack +471.5 ps at WC with global-route parasitics
-     - 14.9 min, 0.69 GB
-   * - Detailed route
-     - 2,741 violations after the first pass (mostly M2 end-of-line keep-out
-       and spacing), 209 after the second, 83 after the third and 0 after
-       the fourth
-     - 92.3 min, 5.6 GB
-   * - Fill, extraction and final report
-     - Final report with the extracted parasitics
-     - 1.2 min, 0.75 GB
-
 Not laid out
 ~~~~~~~~~~~~
 
-These units are not laid out. Each one makes ``make pnr`` fail, by name,
-until it has size parameters or, for the last three, a finished synthesis.
+These units have no final layout yet. Each one makes ``make pnr`` fail by
+name.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells in ``make synth``
-     - Reason
-   * - ``bnv_walker``
-     - 379,071
-     - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_sq_arb``
-     - 165,426
-     - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_cpl_engine``
-     - 60,001 (122,126 before its CQ state moved into RAM)
-     - Past 40,000 cells, excluded in ``syn/config.mk``
+     - Cells at the layout size
+     - State
    * - ``bnv_data_buf``
-     - 108,907
-     - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_host_dma``
-     - 175,944
-     - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_cmd_table``
-     - 74,347
-     - Past 40,000 cells, excluded in ``syn/config.mk``
-   * - ``bnv_be_sched``
-     - 164,504
-     - Past 40,000 cells, excluded in ``syn/config.mk``
+     - 17,112
+     - At 40 % core utilization the global route ended with congestion
+       (``GRT-0116``) in 63 regions of one track of overflow, along the
+       nets of the read and write ports at the core edge. The layout runs
+       again at 25 % (``BNV_CORE_UTILIZATION_bnv_data_buf``).
+   * - ``bnv_sq_arb``
+     - 27,111
+     - Routed to the detailed route, which was paused for the CI run.
+   * - ``bnv_cmd_table``, ``bnv_be_sched``
+     - 32,353 and 39,967
+     - Stopped in the detailed route when several layouts ran at once and
+       the machine ran out of memory. The detailed route of these units
+       needs 9 to 13 GiB on two threads, so only one runs at a time on
+       this 23 GiB machine.
+   * - ``bnv_walker``
+     - 27,104
+     - Routed globally, stopped before the detailed route for memory.
+   * - ``bnv_dma_rd``, ``bnv_dma_place``, ``bnv_dma_park``, ``bnv_dma_wr``
+     - 23,307, 34,225, 11,490 and 37,588 as parts of the engine's netlist
+     - Not started within the time.
    * - ``bnv_alloc_tracker``
-     - not known
-     - Synthesis does not finish in 45 minutes (see the synthesis results), so the
-       layout flow would not get past its first step. Excluded in
-       ``syn/config.mk``.
+     - 206,081
+     - Past the 40,000-cell limit at the layout sizes (see `Layout sizes`_).
+       The layout flow stops it after synthesis.
 
 Gate-level check
 ----------------
