@@ -44,14 +44,6 @@ Failing tests and missed targets
        from the DRAM read slice reaches a line bank's address by 61.3 ps.
        Every other unit meets setup at WC, and in the linked top every
        failing endpoint is inside the tracker.
-   * - Allocation tracker at the layout size
-     - Misses the 40,000-cell limit of the unit-by-unit layout. The layout
-       flow's synthesis at the sizes of ``syn/sizes.mk`` gives 206,081
-       cells, because level 3 of the bitmap (4,096 bits in flops), the
-       256-bit update stages (``bnv_trk_lines``, 49,770 cells alone), the
-       DRAM master, the DSM engine and the registers follow no size
-       parameter (``doc/synthesis.rst``, Layout sizes). The layout flow
-       therefore stops the tracker after synthesis.
 
 Not built yet
 -------------
@@ -62,26 +54,38 @@ Not built yet
 
    * - Feature
      - Reason
-   * - ``make pnr`` on every unit and a gate-level test of the netlist
-     - Fails. ``make pnr`` lays out the units of at most 40,000 cells whole
-       and names the others. After ``make synth`` eight units are past the
-       limit (the tracker 615,624 cells, walker 378,513, scheduler 187,811,
-       DMA engine 175,944, SQ arbiter 167,351, data buffer 108,907, command
-       table 75,040 and completion engine 60,215), and they wait for size
-       parameters, which are not built. Of the four units under the limit,
-       the register file and both protection-engine sides pass
-       ``BNV_TOP=<unit> make pnr`` with the port delays taken from a flop's
-       clock pin (setup +254.5, +331.3 and +372.9 ps at WC, hold +26.4,
-       +31.0 and +32.4 ps at BC). The exception path passed with the
-       earlier constraints and has not been laid out with the current ones.
-       The DMA engine has its size parameters but is still past the limit
-       at the layout sizes (106,628 cells), because its write side,
-       placement and merge data paths do not scale, and a layout of its
-       four parts one by one is not set up.
-       ``make gls`` of the whole design has not been run since the DMA
-       engine's FIFOs reset their control fields. Before that it failed on
-       the engine's ``o_host_wvalid``, which now leaves reset known in
-       ``BNV_GLS_TOP=bnv_host_dma make gls``.
+   * - ``make pnr`` on every unit
+     - Fails. Every unit has its size parameters and a layout size below
+       40,000 cells except the tracker, and the DMA engine is laid out as
+       its four parts. The exception path, the register file, both
+       protection-engine sides and the completion engine pass
+       ``BNV_TOP=<unit> make pnr`` (setup at least +108.4 ps at WC, hold at
+       least +4.6 ps at BC, every net routed, no DRC violation). The data
+       buffer's first layout failed its global route with congestion at
+       40 % utilization. The SQ arbiter, command table, scheduler, walker
+       and the DMA engine's parts have no final layout yet, because the
+       detailed route of such a unit needs 9 to 13 GiB and only one runs
+       at a time on the 23 GiB machine (``doc/synthesis.rst``, Not laid
+       out).
+   * - Allocation tracker at the layout size
+     - Misses the 40,000-cell limit of the unit-by-unit layout. The layout
+       flow's synthesis at the sizes of ``syn/sizes.mk`` gives 206,081
+       cells, because level 3 of the bitmap (4,096 bits in flops), the
+       256-bit update stages (``bnv_trk_lines``, 49,770 cells alone), the
+       DRAM master, the DSM engine and the registers follow no size
+       parameter (``doc/synthesis.rst``, Layout sizes). Moving level 3 into
+       a RAM and narrowing the update stages would be needed.
+   * - Gate-level test of the whole netlist
+     - Not run. ``make gls`` needs the netlists of ``make synth`` of this
+       tree, which was not run after the size parameters. Each unit's
+       netlist alone leaves reset with its control outputs known, the DMA
+       engine's since its FIFOs reset their control fields
+       (``BNV_GLS_TOP=bnv_host_dma make gls``, at both sizes).
+   * - The scheduler's layout without its protection engine
+     - The scheduler is laid out with ``PI_EN`` 0, because its two
+       protection-engine sides alone come to about 23,300 cells. Both sides
+       are laid out on their own, but the scheduler's logic that exists
+       only with the engine is in no layout.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
