@@ -164,6 +164,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
+| Exception path layout, same figures | not negative, all, 0 | +406.9 ps, +4.6 ps, all 13,437, 0 | `BNV_TOP=bnv_exc make pnr` |
+| Completion engine layout at 9 queues and 9 vectors, same figures | not negative, all, 0 | +108.4 ps, +21.0 ps, all 27,887, 0 | `BNV_TOP=bnv_cpl_engine make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
@@ -171,16 +173,15 @@ layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
 walker, DMA engine, command table, back-end scheduler, completion engine,
 exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner, and the tracker fails
-setup by 233.1 ps at WC (`make synth`). Of the units small enough to be laid
-out whole, the register file and both sides of
-the protection engine pass `make pnr` (every net routed, no DRC violation,
-setup at least +254.5 ps at WC, hold at least +26.4 ps at BC). The
-exception path passed with the earlier constraints, which took the port
-delays from the clock port. `make gls` fails on the whole design:
-the DMA engine's `o_host_wvalid` turns unknown in the first cycle after
-reset in the gate simulation (`doc/synthesis.rst`, Gate-level results).
-On the unit netlists alone, every other unit leaves reset with its control
-outputs known.
+setup by 233.1 ps at WC (`make synth`). The exception path, the register
+file, both sides of the protection engine and the completion engine (at its
+layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
+least +108.4 ps at WC and hold at least +4.6 ps at BC. The other units have
+no final layout yet, and the tracker is past the 40,000-cell limit even at
+its layout sizes (`doc/known_issues.rst`). `make gls` has not been run on
+the netlists of this tree. On the unit netlists alone, every unit leaves
+reset with its control outputs known (`doc/synthesis.rst`, Gate-level
+results).
 
 ## Continuous integration
 
