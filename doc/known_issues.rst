@@ -78,9 +78,10 @@ Not built yet
    * - Gate-level test of the whole netlist
      - Not run. ``make gls`` needs the netlists of ``make synth`` of this
        tree, which was not run after the size parameters. Each unit's
-       netlist alone leaves reset with its control outputs known, the DMA
-       engine's since its FIFOs reset their control fields
-       (``BNV_GLS_TOP=bnv_host_dma make gls``, at both sizes).
+       netlist alone leaves reset with its control outputs known: the DMA
+       engine's of this tree, since its FIFOs reset their control fields
+       (``BNV_GLS_TOP=bnv_host_dma make gls``, at both sizes), and the
+       other units' of the tree before the size parameters.
    * - The scheduler's layout without its protection engine
      - The scheduler is laid out with ``PI_EN`` 0, because its two
        protection-engine sides alone come to about 23,300 cells. Both sides

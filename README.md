@@ -179,8 +179,9 @@ layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
 least +108.4 ps at WC and hold at least +4.6 ps at BC. The other units have
 no final layout yet, and the tracker is past the 40,000-cell limit even at
 its layout sizes (`doc/known_issues.rst`). `make gls` has not been run on
-the netlists of this tree. On the unit netlists alone, every unit leaves
-reset with its control outputs known (`doc/synthesis.rst`, Gate-level
+the whole netlist of this tree. Each unit's netlist alone leaves reset with
+its control outputs known, the DMA engine's from this tree and the others'
+from the tree before the size parameters (`doc/synthesis.rst`, Gate-level
 results).
 
 ## Continuous integration
