@@ -150,7 +150,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the top-level tests, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.6 %, 46 of 46 | `make test coverage` |
+| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.2 %, 96.3 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.507 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.520 (246 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -202,19 +202,21 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 28
-minutes 6 seconds of wall time and 146.3 minutes of CPU time. The machine
-also ran a layout on two cores and the timing of the synthesized design
-beside it (load 11 to 19 during the tests), so the wall time is higher
-than on an idle machine (20 minutes 46 seconds in the last idle run, with
-fewer tests). The jobs took these CPU times in that run:
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 14
+minutes 52 seconds of wall time and 97.6 minutes of CPU time. Two layouts
+on the same machine were paused during the run, so nothing else ran beside
+it. The jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (117 tests) | 93.4 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 36.1 min | `make mutants` |
-| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 16.8 min | the rest of the run |
-| Whole run | 146.3 min | the last `ci:` line |
+| Tests, `make test coverage` (126 tests) | 55.7 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 27.7 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 14.2 min | the rest of the run |
+| Whole run | 97.6 min | the last `ci:` line |
+
+An earlier run of this tree, which also collected coverage on the option
+builds and ran beside layouts at a load of 10 to 17, took 29 minutes 44
+seconds and 157.4 minutes of CPU time.
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
