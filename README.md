@@ -214,9 +214,10 @@ it. The jobs took these CPU times in that run:
 | Proofs, Python environment, default testbench build, lint and elaboration, coverage | 14.2 min | the rest of the run |
 | Whole run | 97.6 min | the last `ci:` line |
 
-An earlier run of this tree, which also collected coverage on the option
-builds and ran beside layouts at a load of 10 to 17, took 29 minutes 44
-seconds and 157.4 minutes of CPU time.
+An earlier run, before the option builds stopped collecting coverage and
+with the data buffer's layout-size bench failing to read its sizes, ran
+beside layouts at a load of 10 to 17 and took 29 minutes 44 seconds and
+157.4 minutes of CPU time.
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
