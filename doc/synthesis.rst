@@ -1793,7 +1793,8 @@ run. Slacks are in ps, with the extracted parasitics of the final layout.
 The register file and both protection-engine sides were laid out from an
 earlier tree, and the RTL of these three units, the exception path and the
 completion engine has not changed since, except for two parameters of the
-shared FIFO and RAM wrappers whose defaults keep the old logic.
+shared FIFO and RAM wrappers whose defaults keep the old logic. The SQ
+arbiter was laid out from this tree's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1852,6 +1853,15 @@ shared FIFO and RAM wrappers whose defaults keep the old logic.
      - 4,057 / 0, 41.0 %
      - 112 min, 9.1 GiB
      - 2.9 to 25.7 (mean 13.7)
+   * - ``bnv_sq_arb``
+     - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 8
+     - 27,481 of 27,481, 0
+     - +119.8 / 0
+     - +437.3 / 0
+     - +43.8 / +27.8
+     - 3,983 / 0, 41.9 %
+     - 80 min (paused for 21 min), 9.4 GiB
+     - 0.0 to 20.6 (mean 10.0)
 
 The exception path's clock-tree step found hold violations at 37
 endpoints, all on write data pins of the watchdog's start-time macro
@@ -1862,12 +1872,14 @@ endpoints and added 1,452 buffers. Its detailed route needed six passes
 (2,818, 166, 69, 1, 1 and 0 violations). The completion engine's clock tree
 has 324 buffers, its repair after the clock tree found no setup or hold
 violation, and its detailed route needed five passes (5,611, 451, 203, 1
-and 0).
+and 0). The SQ arbiter's clock tree has 316 buffers, its repair found no
+violation either, and its detailed route needed seven passes (5,665, 506,
+191, 4, 1, 1 and 0).
 
 Cell area counts every standard cell except fill, so it includes the tap
 cells, the clock buffers and the buffers added by repair (12,634 cells in
 ``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs``, 14,069 in
-``bnv_exc`` and 29,040 in ``bnv_cpl_engine``).
+``bnv_exc``, 29,040 in ``bnv_cpl_engine`` and 28,596 in ``bnv_sq_arb``).
 
 With the port delays taken from the clock pin of a flop, the hold repair
 after clock-tree synthesis found no hold violation in any of the three
@@ -1914,10 +1926,8 @@ name.
      - At 40 % core utilization the global route ended with congestion
        (``GRT-0116``) in 63 regions of one track of overflow, along the
        nets of the read and write ports at the core edge. The layout runs
-       again at 25 % (``BNV_CORE_UTILIZATION_bnv_data_buf``).
-   * - ``bnv_sq_arb``
-     - 27,111
-     - Routed to the detailed route, which was paused for the CI run.
+       again at 25 % (``BNV_CORE_UTILIZATION_bnv_data_buf``), which had
+       not finished.
    * - ``bnv_cmd_table``, ``bnv_be_sched``
      - 32,353 and 39,967
      - Stopped in the detailed route when several layouts ran at once and
@@ -1926,7 +1936,7 @@ name.
        this 23 GiB machine.
    * - ``bnv_walker``
      - 27,104
-     - Routed globally, stopped before the detailed route for memory.
+     - Routed globally. Its detailed route had not finished.
    * - ``bnv_dma_rd``, ``bnv_dma_place``, ``bnv_dma_park``, ``bnv_dma_wr``
      - 23,307, 34,225, 11,490 and 37,588 as parts of the engine's netlist
      - Not started within the time.

@@ -166,6 +166,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
 | Exception path layout, same figures | not negative, all, 0 | +406.9 ps, +4.6 ps, all 13,437, 0 | `BNV_TOP=bnv_exc make pnr` |
 | Completion engine layout at 9 queues and 9 vectors, same figures | not negative, all, 0 | +108.4 ps, +21.0 ps, all 27,887, 0 | `BNV_TOP=bnv_cpl_engine make pnr` |
+| SQ arbiter layout at 9 queues, 256 tags and 8 fetch entries, same figures | not negative, all, 0 | +119.8 ps, +27.8 ps, all 27,481, 0 | `BNV_TOP=bnv_sq_arb make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
@@ -174,8 +175,8 @@ walker, DMA engine, command table, back-end scheduler, completion engine,
 exception path, register file and both protection-engine sides have timed
 netlists with positive setup slack at the slow corner, and the tracker fails
 setup by 233.1 ps at WC (`make synth`). The exception path, the register
-file, both sides of the protection engine and the completion engine (at its
-layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
+file, both sides of the protection engine, the completion engine and the SQ
+arbiter (these two at their layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
 least +108.4 ps at WC and hold at least +4.6 ps at BC. The other units have
 no final layout yet, and the tracker is past the 40,000-cell limit even at
 its layout sizes (`doc/known_issues.rst`). `make gls` has not been run on
