@@ -59,16 +59,14 @@ Not built yet
        40,000 cells except the tracker, and the DMA engine is laid out as
        its four parts. The exception path, the register file, both
        protection-engine sides, the completion engine and the SQ arbiter
-       pass
-       ``BNV_TOP=<unit> make pnr`` (setup at least +108.4 ps at WC, hold at
-       least +4.6 ps at BC, every net routed, no DRC violation). The data
-       buffer's first layout failed its global route with congestion at
-       40 % utilization, and its second layout at 25 % had not finished.
-       The command table, scheduler, walker and the DMA engine's parts have
-       no final layout yet, because the
-       detailed route of such a unit needs 9 to 13 GiB and only one runs
-       at a time on the 23 GiB machine (``doc/synthesis.rst``, Not laid
-       out).
+       pass ``BNV_TOP=<unit> make pnr`` (setup at least +108.4 ps at WC,
+       hold at least +4.6 ps at BC, every net routed, no DRC violation).
+       The data buffer's first layout failed its global route with
+       congestion at 40 % utilization, and its second layout at 25 % had
+       not finished. The command table, scheduler, walker and the DMA
+       engine's parts have no final layout yet, because the detailed route
+       of such a unit needs 9 to 13 GiB and only one runs at a time on the
+       23 GiB machine (``doc/synthesis.rst``, Not laid out).
    * - Allocation tracker at the layout size
      - Misses the 40,000-cell limit of the unit-by-unit layout. The layout
        flow's synthesis at the sizes of ``syn/sizes.mk`` gives 206,081
