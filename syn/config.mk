@@ -15,10 +15,12 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # a unit that still has more than 40,000 cells. doc/synthesis.rst gives the
 # figures of every unit at both sizes.
 # The DMA engine stays past the limit at the layout sizes, so its four parts
-# are laid out one by one. Only its few glue cells are in none of them.
+# are laid out one by one. Only its few glue cells are in none of them. The
+# scheduler's read and write paths and look-ahead are laid out again with the
+# protection engine, see syn/sizes.mk.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
   bnv_data_buf bnv_sq_arb bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr \
-  bnv_be_sched bnv_walker bnv_alloc_tracker
+  bnv_be_sched bnv_be_rd_path bnv_be_wr_path bnv_sched_lookahead bnv_walker bnv_alloc_tracker
 include $(BNV_ROOT)/syn/sizes.mk
 BNV_LAYOUT_SIZE ?= 0
 ifeq ($(BNV_LAYOUT_SIZE),1)

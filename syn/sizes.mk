@@ -61,10 +61,15 @@ BNV_LAYOUT_PARAMS_bnv_dma_rd := RD_TAGS $(LAYOUT_RD_TAGS)
 BNV_LAYOUT_PARAMS_bnv_dma_place := SLOTS $(LAYOUT_SLOTS) RD_TAGS $(LAYOUT_RD_TAGS)
 BNV_LAYOUT_PARAMS_bnv_dma_park := SLOTS $(LAYOUT_SLOTS) ENTRIES $(LAYOUT_DMA_PARK_ENTRIES)
 
-# The scheduler is laid out without its protection engine, whose two sides are
-# laid out on their own, because they alone come to 23,000 cells
+# The scheduler with its protection engine comes to 61,257 cells at these
+# sizes, so it is laid out without the engine, and its three modules that
+# change with the engine are laid out again with it. Every other module is
+# kept whole in synthesis and sees the protection flag only at its ports.
 BNV_LAYOUT_PARAMS_bnv_be_sched := QUEUES $(LAYOUT_QUEUES) SLOTS $(LAYOUT_SLOTS) \
   CONTEXTS $(LAYOUT_SCHED_CONTEXTS) PI_EN 0
+BNV_LAYOUT_PARAMS_bnv_be_rd_path := SLOTS $(LAYOUT_SLOTS) PI_EN 1
+BNV_LAYOUT_PARAMS_bnv_be_wr_path := SLOTS $(LAYOUT_SLOTS) PI_EN 1
+BNV_LAYOUT_PARAMS_bnv_sched_lookahead := PI_EN 1 DEPTH $(LAYOUT_SLOTS)
 
 BNV_LAYOUT_PARAMS_bnv_alloc_tracker := NAMESPACES $(LAYOUT_NAMESPACES) \
   ENTRIES $(LAYOUT_TRK_ENTRIES) SETS $(LAYOUT_TRK_SETS) PARK_DEPTH $(LAYOUT_TRK_PARK_DEPTH) \
