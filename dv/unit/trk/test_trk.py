@@ -15,7 +15,7 @@ from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMS
                        FMT_BAD_NAMESPACE, FMT_BUSY, FMT_CTRL, FMT_NLB_HI, FMT_NLB_LO,
                        FMT_NSWR, FMT_OK, ns_write_refused,
                        FMT_OUTSIDE, FMT_SLBA_HI, FMT_SLBA_LO, FMT_STATUS, NS_TABLE,
-                       LBA_RANGE, SUCCESS, TRK_CTRL, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
+                       LBA_RANGE, SUCCESS, TRK_CTRL, DRAM_WRITE_RETRIES, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
                        TRK_READ, TRK_STATUS, AllocModel, Limits, Range, dsm_evaluate,
                        format_evaluate, ro_addr, rule_mask_addr, rule_value_addr)
 
@@ -1415,6 +1415,158 @@ class FormatNamespaceTableTest(TrkTest):
         await check_lookups(env, model, list(range(2048, 2048 + 3000, 8)) +
                             list(range(8192, 8192 + 1500, 8)), "after the formats")
         log(dut, "entry writable after DONE, NSWR cleared by START")
+
+
+# Failed bitmap line writes
+L0_BYTE_OFFSET = 0x0400_0000
+
+
+def level0_address(glba):
+    return L0_BYTE_OFFSET + (glba >> 8) * 32
+
+
+async def evict_and_read(env, glba, first=1):
+    """Read six other level-0 lines of the set of glba, then look glba up again."""
+    line = glba >> 8
+    reads_before = len(env.dram.read_log)
+    for j in range(first, first + 6):
+        env.send_op(TRK_LOOKUP, (line + 32 * j) * 256, 8)
+    answer = await env.op(TRK_LOOKUP, glba & ~7, 8)
+    assert level0_address(glba) in env.dram.read_log[reads_before:], \
+        f"line of block {glba} was not read again after the evictions"
+    return answer
+
+
+def check_never_fill(model, glba, answer, what):
+    """No block that the model holds as written may read deallocated."""
+    unit = glba & ~7
+    for i in range(8):
+        if unit + i in model.written:
+            assert not (answer["dealloc"] >> i) & 1, \
+                f"{what}: written block {unit + i} reads deallocated (fill data)"
+
+
+@pyuvm.test()
+class DramWriteGiveUpTest(TrkTest):
+    """A line write that fails on every attempt: fatal state, and the line is never read stale."""
+
+    config = dict(seed=61, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 23
+        line_address = level0_address(base)
+        await env.op(TRK_MARK, base + 255, 1)
+        model.mark(base + 255, 1)
+        await env.idle()
+        events = env.events["dram_err"]
+        records = len(env.err_records)
+
+        # Fail every write of the line, then write a fresh block of it
+        log(dut, "every write of the level-0 line fails")
+        env.dram.write_error_lines.add(line_address)
+        answer = await env.op(TRK_MARK, base + 40, 4)
+        model.mark(base + 40, 4)
+        assert answer["op"] == TRK_MARK and answer["err"] == 0, f"mark answer {answer}"
+
+        # Evict the clean line and read it again
+        answer = await evict_and_read(env, base + 40)
+        check_never_fill(model, base + 40, answer, "after the eviction")
+        assert answer["dealloc"] == 0 and answer["err"] == 0, \
+            f"failed line should fill as written: {answer}"
+        await env.idle()
+        await env.wait(20)
+        attempts = DRAM_WRITE_RETRIES + 1
+        assert env.dram.write_errors == attempts, \
+            f"{env.dram.write_errors} failed writes, expected {attempts}"
+        assert env.events["dram_err"] - events == attempts + 1, f"events {env.events}"
+        new = env.err_records[records:]
+        assert [(r["status"]["sct"], r["status"]["sc"], r["lba"]) for r in new] == \
+            [(2, 0x80, line_address), (2, 0x81, line_address)], f"records {new}"
+        assert int(dut.o_fatal.value) == 1, "fatal state not entered"
+        log(dut, f"{attempts} attempts, write fault then read error record, fatal state set")
+
+        # Lookups on the line keep refusing the stale copy
+        pending = [env.send_op(TRK_LOOKUP, base + 8 * k, 8) for k in range(32)]
+        for event, answer in pending:
+            await event.wait()
+            assert answer["dealloc"] == 0, f"lookup on the failed line: {answer}"
+
+        # A write of the line that lands ends the refusal, and the state stays fatal
+        env.dram.write_error_lines.clear()
+        await env.op(TRK_MARK, base + 100, 1)
+        model.mark(base + 100, 1)
+        await env.idle()
+        records = len(env.err_records)
+        answer = await evict_and_read(env, base + 100, first=7)
+        check_never_fill(model, base + 100, answer, "after a landed rewrite")
+        await env.idle()
+        await env.wait(20)
+        assert len(env.err_records) == records, f"line still refused: {env.err_records[records:]}"
+        assert env.dram.block_written(0, base + 40) and env.dram.block_written(0, base + 100)
+        assert int(dut.o_fatal.value) == 1, "fatal state left without a hard reset"
+
+        # A hard reset leaves the fatal state
+        await cold_restart(env)
+        assert int(dut.o_fatal.value) == 0, "fatal state kept across a hard reset"
+        log(dut, "a landed rewrite ends the refusal, a hard reset ends the fatal state")
+
+
+@pyuvm.test()
+class DramWriteRetryTest(TrkTest):
+    """Line writes that fail a few times land by retry, in order, without the fatal state."""
+
+    config = dict(seed=62, busy=0, dram_busy=40)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 24
+        lines = [base, base + 256, base + 512]
+        for glba in lines:
+            await env.op(TRK_MARK, glba + 255, 1)
+            model.mark(glba + 255, 1)
+        await env.idle()
+        events = env.events["dram_err"]
+        records = len(env.err_records)
+
+        # Two failures, then the write lands
+        log(dut, "a line write fails twice")
+        env.dram.write_fail_counts[level0_address(base)] = 2
+        answer = await env.op(TRK_MARK, base + 8, 4)
+        model.mark(base + 8, 4)
+        assert answer["err"] == 0
+        assert env.dram.write_errors == 2
+        for block in range(base + 8, base + 12):
+            assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
+        answer = await evict_and_read(env, base + 8)
+        assert answer["dealloc"] == model.lookup(base + 8, 8), f"after the eviction: {answer}"
+
+        # Failures with later writes of the same and other lines in flight
+        log(dut, "failures with writes of the same line behind them")
+        for round_index in range(DRAM_WRITE_RETRIES):
+            env.dram.write_fail_counts[level0_address(base)] = round_index + 1
+            env.dram.write_fail_counts[level0_address(base + 512)] = 1
+            pending = []
+            for k in range(12):
+                glba = lines[k % 3] + 16 + 8 * k + round_index
+                pending.append(env.send_op(TRK_MARK, glba, 1))
+                model.mark(glba, 1)
+            for event, answer in pending:
+                await event.wait()
+                assert answer["err"] == 0
+        await env.idle()
+        for block in sorted(model.written):
+            assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
+        await check_lookups(env, model, range(base, base + 768, 8), "after the retries")
+        await env.wait(20)
+        assert len(env.err_records) == records, f"records {env.err_records[records:]}"
+        assert env.events["dram_err"] - events == env.dram.write_errors, f"events {env.events}"
+        assert int(dut.o_fatal.value) == 0, "fatal state entered by retried writes"
+
+        # The DRAM copy survives a hard reset
+        await cold_restart(env)
+        await check_lookups(env, model, range(base, base + 768, 8), "after a hard reset")
+        log(dut, f"{env.dram.write_errors} failed writes retried, DRAM copy matches the model")
 
 
 def test_trk():

@@ -43,11 +43,15 @@ class DramModel:
         self.clock = clock
         self.error_lines = set()
         self.write_error_lines = set()
+        # Line address to the number of its next writes that fail
+        self.write_fail_counts = {}
+        self.write_errors = 0
         self.reads = 0
         self.writes = 0
         self.max_outstanding = 0
         self.outstanding = 0
         self.write_log = []
+        self.read_log = []
         self.tasks = []
         self.answers = []
 
@@ -72,6 +76,7 @@ class DramModel:
         while True:
             txn = await self.ar.recv()
             self.reads += 1
+            self.read_log.append(int(txn.araddr))
             self.outstanding += 1
             self.max_outstanding = max(self.max_outstanding, self.outstanding)
             delay = self.latency + self.rng.randrange(self.extra + 1)
@@ -92,9 +97,15 @@ class DramModel:
             w = await self.w.recv()
             addr = int(aw.awaddr)
             self.writes += 1
-            self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
+            error = addr in self.write_error_lines or self.write_fail_counts.get(addr, 0) > 0
+            if self.write_fail_counts.get(addr, 0) > 0:
+                self.write_fail_counts[addr] -= 1
+            # A failed write leaves the DRAM copy as it was
+            if error:
+                self.write_errors += 1
+            else:
+                self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
             self.write_log.append(addr)
-            error = addr in self.write_error_lines
             await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0))
 
     def inject_stale_read(self, arid):

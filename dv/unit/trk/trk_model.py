@@ -45,6 +45,9 @@ CTRL = Struct(("enable", 1), ("stop", 1), ("clear", 1), ("shutdown", 1), ("flush
               ("ready", 1))
 
 TRK_LOOKUP, TRK_READ, TRK_MARK, TRK_FLUSH = range(4)
+
+# Retries of a failed bitmap line write before the tracker gives it up
+DRAM_WRITE_RETRIES = 4
 BE_READ, BE_WRITE, BE_FLUSH, BE_DEALLOC = range(4)
 
 # Status codes as (sct, sc)
