@@ -69,7 +69,10 @@ both high. A sender holds valid and the payload stable until the transfer.
      - Use
    * - ``o_dram_*``, ``i_dram_*``
      - 40-bit address, 256-bit data, 6-bit ID
-     - Allocation bitmap lines only (one 256-bit beat per transfer).
+     - Allocation bitmap lines only (one 256-bit beat per transfer). A
+       write answered SLVERR or DECERR is retried a bounded number of times,
+       and one given up sets CSTS.CFS (see Allocation tracker, Bitmap DRAM
+       errors).
 
 .. list-table:: Firmware port
    :header-rows: 1
@@ -201,7 +204,7 @@ Clearing CC.EN is a controller reset. Fetching and dispatch stop, commands
 without an outstanding back-end request are dropped without a CQE, and
 CSTS.RDY clears once every outstanding AXI response and every outstanding
 back-end response has arrived. The tracker keeps its table and cache across
-it. Host data that was already being read for a dropped command is still
+it, and its fatal state, so CSTS.CFS stays set if the tracker set it. Host data that was already being read for a dropped command is still
 placed in the command's slot when it returns, and the slot is freed only
 after that, so the data is discarded and never reaches the back end. A
 dropped Read keeps each slot until its back-end data is in the slot and the

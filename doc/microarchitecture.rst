@@ -772,3 +772,34 @@ pointer, and each B response reads the entry at the return pointer. The
 single write ID keeps the B responses in AW order, so no search is needed.
 The entry travels beside the ``host_wr_err`` pulse into the exception path's
 error log record.
+
+Bitmap DRAM writes
+~~~~~~~~~~~~~~~~~~
+
+The tracker's DRAM master (``bnv_trk_dram``) keeps every bitmap line write
+in a 16-entry ring until it lands. The addresses sit in flops, because the
+cache compares every line read with them, and the line data sits in a
+16 by 256-bit RAM. Three pointers divide the ring: ``head_r`` (oldest write
+not landed), ``send_r`` (next write to put on AW and W) and ``tail_r`` (next
+free entry). All writes use one AXI ID, so B responses return in send order
+and each one belongs to the entry at ``head_r``. The RAM is read at the next
+entry to send, and an entry becomes sendable a cycle after it is written,
+because the RAM returns the old word when one address is written and read
+in the same cycle. This adds one cycle to a mark's write.
+
+An OKAY response retires the head entry and advances ``o_b_count``, which
+the cache's answer queue compares with each mark's sequence number. An
+error response on the head starts a rewind: no new entry is sent (a half-sent
+one finishes), the B responses of the entries already sent are counted off
+and ignored, and then ``send_r`` returns to ``head_r``, so the failed write
+and all writes behind it go out again in their first order. A retry count
+per head entry bounds this at ``RETRIES`` (4). An error past the bound
+retires the entry as landed, sets the fatal flag, reports the write, and
+places its address in one of ``FAIL_LINES`` (4) failed-line registers, or
+sets a flag that fails every read once they are full. A line read whose
+address matches a failed line has a bit set for its read ID, and its R beat
+enters the read slice with the error flag set, so the cache sees a failed
+fill. An OKAY response of a later write of the line clears the register.
+
+While an entry is in the ring, ``o_query_pending`` stays high for its
+address, so the cache issues no read of that line during the retries.

@@ -104,7 +104,8 @@ the whole 64-bit word that holds the address.
      - 1
      - RO
      - 0
-     - CFS, a copy of the exception path's controller fatal status
+     - CFS, set while the exception path reports a controller fatal status
+       or the allocation tracker is in its fatal state
    * -
      -
      - 3:2
@@ -423,7 +424,9 @@ CSTS.RDY clears. If ``stop`` rises in cycle S and ``i_idle`` is high from
 cycle T on, RDY is clear from cycle max(T + 3, S + 5). Doorbells written
 while ``stop`` is high are discarded. CSTS.CFS keeps whatever the
 exception path reports, and the exception path clears it on the same
-``ctrl.clear``. IRQ_STATUS bit 1 is set by the CC write.
+``ctrl.clear``. The allocation tracker's fatal state is not cleared by it
+(see Allocation tracker, Bitmap DRAM errors). IRQ_STATUS bit 1 is set by the
+CC write.
 
 If the host sets CC.EN again before the sequence ends, the new enable starts
 once the controller is disabled. A CC.EN clear during the admin forwarding

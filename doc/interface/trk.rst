@@ -277,16 +277,68 @@ line answer without ``err``, and a later mark writes the line through as it
 stands. A failed level 3 read during ``RELOAD`` leaves that level 3 line at
 zero.
 
-A write error counts as an acknowledgement, so the mark still answers
-without ``err``. The cache copy of the line stays right, so lookups are not
-affected, but the DRAM copy may be older than the cache until the line is
-written again. After a hard reset a block of that line may then read
-deallocated although it was written, so firmware should rewrite the bitmap
-region or format the namespace.
+Every line write is kept, address and data, from the cache's request until
+DRAM answers it OKAY. A write answered SLVERR or DECERR is sent again, and so
+is every write queued behind it, in their first order, once the B responses
+of the writes already sent have arrived. A later write of a line therefore
+never lands ahead of an earlier one, and a mark still answers only after
+every write up to its own has landed. While a write of a line is kept, the
+cache does not read the line (see the rules above), so nothing is answered
+from a stale DRAM copy.
 
-Every error pulses ``o_evt.dram_err`` and queues an error log record on
-``o_err`` (up to four are queued, and a record that finds the queue full is
-dropped while its event still counts).
+A write is sent at most ``RETRIES`` + 1 times. ``RETRIES`` is a parameter
+of ``bnv_trk_dram`` and is 4 in every build, so a write gets five attempts.
+A retry that lands leaves no error record, and the mark answers as usual.
+
+When the last attempt fails too, the write is given up:
+
+* it counts as landed, so the marks behind it answer without ``err`` and
+  nothing waits for it;
+* a Write Fault record is queued with the line's DRAM address;
+* the tracker enters its fatal state (``o_fatal``), which sets CSTS.CFS at
+  the top level;
+* the line is held as failed.
+
+A read of a failed line is sent to DRAM, but whatever DRAM answers, it
+reaches the cache as a failed read. As with any read error, the line is
+filled with ones, ``o_evt.dram_err`` pulses, and an Unrecovered Read Error
+record names the line. Every block of the line then reads as written, so a
+written block returns the back end's data and never fill data. A
+deallocated block of the line reads as written too, and the back end
+returns it as holding no data, so it is filled, but a Read with DULBE set
+does not end with 87h on it. A line stays failed until a later write of it
+lands. Note that a line refilled with ones is written again only when a
+walker clear or a mark changes it. The tracker holds up to four failed
+lines (parameter ``FAIL_LINES``). Once a fifth line is given up, every line
+read is answered as failed.
+
+The fatal state holds until a hard reset. A controller reset does not clear
+it, and CSTS.CFS stays set across it, because the DRAM copy of a failed
+line stays stale. Operations keep running in the fatal state with the
+answers above.
+
+A hard reset clears the fatal state and the failed lines, and loses the
+writes being retried. The DRAM copy of a line that was given up stays
+stale, so a written block of it may read as deallocated after the reset.
+Firmware must therefore keep the address of every Write Fault record with
+SQID FFh, and after the hard reset, before ``RELOAD``, write that line in
+DRAM as all ones and set its bit in the line of every level above it.
+Every block of the line then reads as written, as after a read error. Do
+not set ``RELOAD`` while the tracker is in its fatal state, because a
+failed level 3 line reloads as zero and every block under it would read as
+deallocated.
+
+A write being retried at a hard reset is lost with the writes behind it.
+Their marks have not answered, so their blocks may read either way after
+the reset, as for any write in flight. Note that a write behind a failed
+one may have landed already, so a parent bit can reach DRAM ahead of its
+child line in this case. Blocks of that child line that were deallocated
+earlier may then read as written after the reset, and the back end returns
+them as holding no data.
+
+Every read error and every failed write attempt pulses ``o_evt.dram_err``.
+Error log records are queued on ``o_err`` (up to four, and a record that
+finds the queue full is dropped while its event still counts).
 
 .. list-table:: Error log record of a bitmap DRAM error
    :header-rows: 1
@@ -396,10 +448,13 @@ Ports
      - Error log records of bitmap DRAM errors, valid/ready. At the top
        level they reach the exception path in the cycles that the command
        table leaves free.
+   * - ``o_fatal``
+     - The fatal state: high from the cycle after a line write is given up
+       until a hard reset. At the top level it is ORed into CSTS.CFS.
    * - ``o_idle``
      - Pipeline, cache, DSM engine and format engine empty, no DRAM transaction
-       outstanding, nothing queued. Pending entries and dirty lines may
-       remain.
+       outstanding or being retried, nothing queued. Pending entries and dirty
+       lines may remain.
 
 A lookup or mark must not cross a 256-block boundary. Namespace bases that
 are multiples of eight meet this for every unit.
@@ -847,8 +902,11 @@ Errors, resets and modes
    * - DRAM read error
      - Line filled with ones, ``o_evt.dram_err`` pulses, error record
    * - DRAM write error
-     - The write counts as acknowledged, ``o_evt.dram_err`` pulses, error
-       record
+     - The write and every write behind it are sent again, up to four
+       retries. Then the write counts as landed, an error record is queued,
+       the fatal state is entered and reads of the line return as failed
+       (see Bitmap DRAM errors). ``o_evt.dram_err`` pulses on every failed
+       attempt.
    * - Stale DRAM response
      - Dropped, ``o_evt.stale_dram_rsp`` pulses
    * - ``i_ctrl.clear``
@@ -859,7 +917,8 @@ Errors, resets and modes
        finish, and ``RELOAD`` and firmware ``FLUSH`` still run.
    * - Hard reset
      - Table, cache, parked operations, queued error records, level 3, a
-       format in progress and its namespace values are lost. You must write
+       format in progress and its namespace values are lost, and so are
+       the fatal state, the failed lines and the writes being retried. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -883,9 +942,11 @@ These points are not fixed by the requirements and were settled as follows.
 * While the controller is disabled only background walker steps stop,
   because ``RELOAD`` runs before enabling and queued operations must finish
   for the controller to go idle.
-* A DRAM read error reads as written and a DRAM write error counts as
-  acknowledged, so the back end's no-data flag decides the block. Both are
-  reported with an error log record that names the line, not a command.
+* A DRAM read error reads as written, so the back end's no-data flag
+  decides the block. A DRAM write error is retried, and a write given up
+  leaves its line failed, so that the line reads as written rather than
+  from its stale copy. Both are reported with an error log record that
+  names the line, not a command, and a write given up also sets CSTS.CFS.
 * Answers on ``o_rsp`` may leave out of order, matched by ``op`` and
   ``uid``.
 * A unit operation must stay within one 256-block line.
@@ -1018,6 +1079,14 @@ model, and, after a drain flush, compare the DRAM bitmap block by block.
 that the first entry to leave is the shortest one. ``LineOrderTest`` covers
 the cache model's counterexamples, and ``DramEventsTest`` injects read and
 write errors and checks the answers, events and error records.
+``DramWriteRetryTest`` fails writes of three lines up to four times each
+while marks of the same lines queue behind them (in its seed, 13 of the 16
+failures had writes sent behind them) and compares the DRAM bitmap with the
+model, before and after a hard reset. ``DramWriteGiveUpTest`` fails every
+write of a line that holds a fresh mark, evicts the line and reads it
+again, and checks that its written blocks read as written, the records, the
+events and the fatal state, then that a landed rewrite ends the refusal and
+a hard reset the fatal state.
 
 The format tests take the expected pieces, requests and hint records from the
 model's own clipping. ``FormatChecksTest`` covers the register read-back,

@@ -405,6 +405,8 @@ module bnv_top
   trace_t trace;
   logic flush_done;
   logic cfs;
+  logic trk_fatal;
+  logic csts_cfs;
   logic exc_irq;
   exc_evt_t arb_evt;
   exc_evt_t dma_evt;
@@ -443,6 +445,11 @@ module bnv_top
   assign evt = arb_evt | dma_evt | sched_evt | trk_evt | cpl_evt;
   assign idle = arb_idle & cmd_idle & walk_idle & dma_idle & buf_idle & sched_idle &
                 trk_idle & cpl_idle;
+
+  // Add the tracker's fatal state to CSTS.CFS
+  // It is held until a hard reset, because the DRAM copy of a line given up stays stale across a
+  // controller reset.
+  assign csts_cfs = cfs || trk_fatal;
 
   // Flatten back-end streams
   assign o_be_req_op = be_req.op;
@@ -544,7 +551,7 @@ module bnv_top
       .o_ams_wrr     (ams_wrr),
       .i_idle        (idle),
       .i_flush_done  (flush_done),
-      .i_cfs         (cfs),
+      .i_cfs         (csts_cfs),
       .i_exc_irq     (exc_irq),
       .o_sqdb_valid  (sqdb_valid),
       .i_sqdb_ready  (sqdb_ready),
@@ -1000,6 +1007,7 @@ module bnv_top
       .i_err_ready     (trk_err_ready),
       .o_err           (trk_err),
       .o_evt           (trk_evt),
+      .o_fatal         (trk_fatal),
       .o_idle          (trk_idle)
   );
 

@@ -103,6 +103,7 @@ module bnv_alloc_tracker
 
     // Status
     output exc_evt_t o_evt,
+    output logic o_fatal,
     output logic o_idle
 );
 
@@ -438,6 +439,7 @@ module bnv_alloc_tracker
       .o_wr_err_addr  (wr_err_addr),
       .o_dram_err     (dram_err),
       .o_stale_rsp    (stale_rsp),
+      .o_fatal        (o_fatal),
       .o_idle         (dram_idle)
   );
 

@@ -3,7 +3,10 @@
 module bnv_trk_dram
   import bnv_pkg::*;
   import bnv_trk_pkg::*;
-(
+#(
+    parameter int unsigned RETRIES    = DRAM_WR_RETRIES,
+    parameter int unsigned FAIL_LINES = DRAM_FAIL_LINES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -69,39 +72,38 @@ module bnv_trk_dram
     output logic [DRAM_ADDR_W-1:0] o_wr_err_addr,
     output logic o_dram_err,
     output logic o_stale_rsp,
+    output logic o_fatal,
     output logic o_idle
 );
 
-  localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned PEND_DEPTH = 16;
+  localparam int unsigned PEND_IDX_W = 4;
   localparam int unsigned PEND_PTR_W = 5;
+  localparam int unsigned RETRY_W = (RETRIES > 0) ? $clog2(RETRIES + 1) : 1;
   localparam int unsigned NUM_IDS = 1 << DRAM_ID_W;
   localparam logic [2:0] LINE_SIZE = 3'd5;
 
-  // Every write of the tracker is recorded from enqueue to its B response
+  // Every write is kept, address and data, from enqueue until it lands or is given up. Entries
+  // from head to send are on the bus or answered, and entries from send to tail wait to be sent.
   logic [DRAM_ADDR_W-1:0] pend_addr_r[PEND_DEPTH];
-  logic [PEND_PTR_W-1:0] pend_head_r;
-  logic [PEND_PTR_W-1:0] pend_tail_r;
+  logic [PEND_PTR_W-1:0] head_r;
+  logic [PEND_PTR_W-1:0] send_r;
+  logic [PEND_PTR_W-1:0] send_nxt;
+  logic [PEND_PTR_W-1:0] tail_r;
+  logic [PEND_PTR_W-1:0] tail_seen_r;
   logic [PEND_DEPTH-1:0] pend_live;
   logic pend_full;
-  logic wq_ready;
   logic wr_push;
-  logic b_take;
-  logic b_expected;
 
-  assign pend_full = (pend_tail_r - pend_head_r) == PEND_PTR_W'(PEND_DEPTH);
-  assign o_wr_ready = rst_n && wq_ready && !pend_full;
+  assign pend_full = (tail_r - head_r) == PEND_PTR_W'(PEND_DEPTH);
+  assign o_wr_ready = rst_n && !pend_full;
   assign wr_push = i_wr_valid && o_wr_ready;
-  assign b_expected = (pend_tail_r != pend_head_r);
-  assign b_take = i_dram_bvalid;
-  // Take no response while reset is asserted
-  assign o_dram_bready = rst_n;
 
   always_comb begin
     for (int i = 0; i < PEND_DEPTH; i++) begin
       logic [PEND_PTR_W-1:0] offset;
-      offset = PEND_PTR_W'(i) - pend_head_r;
-      pend_live[i] = offset < (pend_tail_r - pend_head_r);
+      offset = PEND_PTR_W'(i) - head_r;
+      pend_live[i] = offset < (tail_r - head_r);
     end
     o_query_pending = 1'b0;
     for (int i = 0; i < PEND_DEPTH; i++) begin
@@ -113,69 +115,58 @@ module bnv_trk_dram
 
   always_ff @(posedge clk) begin
     if (wr_push) begin
-      pend_addr_r[pend_tail_r[PEND_PTR_W-2:0]] <= i_wr_addr;
+      pend_addr_r[tail_r[PEND_IDX_W-1:0]] <= i_wr_addr;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_head_r <= '0;
-      pend_tail_r <= '0;
-      o_wr_count  <= '0;
-      o_b_count   <= '0;
-    end else begin
-      if (wr_push) begin
-        pend_tail_r <= pend_tail_r + 1'b1;
-        o_wr_count  <= o_wr_count + 1'b1;
-      end
-      if (b_take && b_expected) begin
-        pend_head_r <= pend_head_r + 1'b1;
-        o_b_count   <= o_b_count + 1'b1;
-      end
-    end
-  end
+  // Line data, read at the next entry to send
+  // The RAM returns the old word when one address is written and read in a cycle, so an entry
+  // becomes sendable only a cycle after its write (tail_seen_r).
+  logic [LINE_BITS-1:0] send_data;
 
-  // Write queue to AW and W
-  logic wq_valid;
-  logic [DRAM_ADDR_W+LINE_BITS-1:0] wq_head;
-  logic wq_pop;
-  logic aw_sent_r;
-  logic w_sent_r;
-  logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-
-  bnv_fifo #(
-      .WIDTH(DRAM_ADDR_W + LINE_BITS),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq (
+  bnv_ram_1r1w #(
+      .DEPTH(PEND_DEPTH),
+      .WIDTH(LINE_BITS)
+  ) u_data (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(wr_push),
-      .o_ready(wq_ready),
-      .i_data ({i_wr_addr, i_wr_data}),
-      .o_valid(wq_valid),
-      .i_ready(wq_pop),
-      .o_data (wq_head),
-      .o_count(wq_count)
+      .i_we   (wr_push),
+      .i_waddr(tail_r[PEND_IDX_W-1:0]),
+      .i_wdata(i_wr_data),
+      .i_re   (1'b1),
+      .i_raddr(send_nxt[PEND_IDX_W-1:0]),
+      .o_rdata(send_data)
   );
 
-  assign o_dram_awvalid = wq_valid && !aw_sent_r;
+  // Send the entry at send on AW and W
+  logic rewind_r;
+  logic rewind_done;
+  logic aw_sent_r;
+  logic w_sent_r;
+  logic send_avail;
+  logic send_on;
+  logic send_done;
+
+  assign send_avail = (send_r != tail_seen_r);
+  // A rewind lets only a half-sent entry finish
+  assign send_on = send_avail && (!rewind_r || aw_sent_r || w_sent_r);
+  assign send_done = send_on && (aw_sent_r || i_dram_awready) && (w_sent_r || i_dram_wready);
+
+  assign o_dram_awvalid = send_on && !aw_sent_r;
   assign o_dram_awid = '0;
-  assign o_dram_awaddr = wq_head[LINE_BITS+:DRAM_ADDR_W];
+  assign o_dram_awaddr = pend_addr_r[send_r[PEND_IDX_W-1:0]];
   assign o_dram_awlen = 8'd0;
   assign o_dram_awsize = LINE_SIZE;
   assign o_dram_awburst = 2'b01;
-  assign o_dram_wvalid = wq_valid && !w_sent_r;
-  assign o_dram_wdata = wq_head[LINE_BITS-1:0];
+  assign o_dram_wvalid = send_on && !w_sent_r;
+  assign o_dram_wdata = send_data;
   assign o_dram_wstrb = '1;
   assign o_dram_wlast = 1'b1;
-  assign wq_pop = wq_valid && (aw_sent_r || i_dram_awready) && (w_sent_r || i_dram_wready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_sent_r <= 1'b0;
       w_sent_r  <= 1'b0;
-    end else if (wq_pop) begin
+    end else if (send_done) begin
       aw_sent_r <= 1'b0;
       w_sent_r  <= 1'b0;
     end else begin
@@ -188,11 +179,129 @@ module bnv_trk_dram
     end
   end
 
+  // Take B responses in order
+  logic [PEND_PTR_W-1:0] b_due_r;
+  logic [RETRY_W-1:0] retry_r;
+  logic b_expected;
+  logic b_ok;
+  logic b_bad;
+  logic retire_ok;
+  logic retry;
+  logic give_up;
+  logic [DRAM_ADDR_W-1:0] head_addr;
+
+  assign b_expected = (b_due_r != '0);
+  assign b_ok = i_dram_bvalid && b_expected && (i_dram_bresp == 2'b00);
+  assign b_bad = i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00);
+  // Take no response while reset is asserted
+  assign o_dram_bready = rst_n;
+  assign head_addr = pend_addr_r[head_r[PEND_IDX_W-1:0]];
+
+  // Outside a rewind every response is the head's. A failed head is sent again together with every
+  // entry behind it, because those may write the same line and must land after it.
+  assign retire_ok = !rewind_r && b_ok;
+  assign retry = !rewind_r && b_bad && (retry_r != RETRY_W'(RETRIES));
+  assign give_up = !rewind_r && b_bad && (retry_r == RETRY_W'(RETRIES));
+  assign rewind_done = rewind_r && !b_expected && !aw_sent_r && !w_sent_r;
+
+  always_comb begin
+    send_nxt = send_r;
+    if (rewind_done) begin
+      send_nxt = head_r;
+    end else if (send_done) begin
+      send_nxt = send_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_r <= '0;
+      send_r <= '0;
+      tail_r <= '0;
+      tail_seen_r <= '0;
+      b_due_r <= '0;
+      retry_r <= '0;
+      rewind_r <= 1'b0;
+      o_wr_count <= '0;
+      o_b_count <= '0;
+    end else begin
+      tail_seen_r <= tail_r;
+      send_r <= send_nxt;
+      if (wr_push) begin
+        tail_r <= tail_r + 1'b1;
+        o_wr_count <= o_wr_count + 1'b1;
+      end
+      b_due_r <= b_due_r + PEND_PTR_W'(send_done) - PEND_PTR_W'(i_dram_bvalid && b_expected);
+      if (retire_ok || give_up) begin
+        head_r <= head_r + 1'b1;
+        o_b_count <= o_b_count + 1'b1;
+        retry_r <= '0;
+      end else if (retry) begin
+        retry_r <= retry_r + 1'b1;
+      end
+      if (retry) begin
+        rewind_r <= 1'b1;
+      end else if (rewind_done) begin
+        rewind_r <= 1'b0;
+      end
+    end
+  end
+
+  // Remember the lines given up
+  // A read of such a line returns as failed until a later write of the line lands. Past
+  // FAIL_LINES lines every read returns as failed.
+  logic [FAIL_LINES-1:0] fail_valid_r;
+  logic [DRAM_ADDR_W-1:0] fail_addr_r[FAIL_LINES];
+  logic fail_all_r;
+  logic [FAIL_LINES-1:0] fail_head_hit;
+  logic [FAIL_LINES-1:0] fail_free;
+  logic [FAIL_LINES-1:0] fail_take;
+  logic fatal_r;
+
+  always_comb begin
+    for (int i = 0; i < FAIL_LINES; i++) begin
+      fail_head_hit[i] = fail_valid_r[i] && (fail_addr_r[i] == head_addr);
+    end
+    fail_free = ~fail_valid_r;
+    fail_take = fail_free & ~(fail_free - 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid_r <= '0;
+      fail_all_r <= 1'b0;
+      fatal_r <= 1'b0;
+    end else begin
+      if (retire_ok) begin
+        fail_valid_r <= fail_valid_r & ~fail_head_hit;
+      end
+      if (give_up) begin
+        fatal_r <= 1'b1;
+        if (fail_head_hit == '0) begin
+          fail_valid_r <= fail_valid_r | fail_take;
+          fail_all_r   <= fail_all_r || (fail_free == '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FAIL_LINES; i++) begin
+      if (give_up && (fail_head_hit == '0) && fail_take[i]) begin
+        fail_addr_r[i] <= head_addr;
+      end
+    end
+  end
+
+  assign o_fatal = fatal_r;
+
   // Read address
   logic ar_valid_r;
   logic [DRAM_ID_W-1:0] ar_id_r;
   logic [DRAM_ADDR_W-1:0] ar_addr_r;
   logic [NUM_IDS-1:0] rd_live_r;
+  logic [NUM_IDS-1:0] rd_failed_r;
+  logic rd_failed;
   logic rd_push;
   logic r_known;
   logic r_take;
@@ -206,6 +315,15 @@ module bnv_trk_dram
   assign o_dram_arsize = LINE_SIZE;
   assign o_dram_arburst = 2'b01;
   assign r_known = rd_live_r[i_dram_rid];
+
+  always_comb begin
+    rd_failed = fail_all_r;
+    for (int i = 0; i < FAIL_LINES; i++) begin
+      if (fail_valid_r[i] && (fail_addr_r[i] == i_rd_addr)) begin
+        rd_failed = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,6 +345,15 @@ module bnv_trk_dram
       if (rd_push) begin
         rd_live_r[i_rd_id] <= 1'b1;
       end
+    end
+  end
+
+  // Mark the reads of given-up lines
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_failed_r <= '0;
+    end else if (rd_push) begin
+      rd_failed_r[i_rd_id] <= rd_failed;
     end
   end
 
@@ -256,7 +383,7 @@ module bnv_trk_dram
       .i_clear(1'b0),
       .i_valid(r_push),
       .o_ready(rq_ready),
-      .i_data ({i_dram_rid, i_dram_rresp != 2'b00, i_dram_rdata}),
+      .i_data ({i_dram_rid, (i_dram_rresp != 2'b00) || rd_failed_r[i_dram_rid], i_dram_rdata}),
       .o_valid(rq_valid),
       .i_ready(i_fill_ready),
       .o_data (rq_head),
@@ -273,29 +400,27 @@ module bnv_trk_dram
       o_dram_err  <= 1'b0;
       o_stale_rsp <= 1'b0;
     end else begin
-      o_dram_err <= (o_fill_valid && i_fill_ready && o_fill_err) ||
-          (i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00));
+      o_dram_err  <= (o_fill_valid && i_fill_ready && o_fill_err) || b_bad;
       o_stale_rsp <= (r_take && !r_known) || (i_dram_bvalid && !b_expected);
     end
   end
 
-  // Failed line write, with the address recorded when it was queued
+  // Report a line write given up
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_wr_err <= 1'b0;
     end else begin
-      o_wr_err <= i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00);
+      o_wr_err <= give_up;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (i_dram_bvalid) begin
-      o_wr_err_addr <= pend_addr_r[pend_head_r[PEND_PTR_W-2:0]];
+    if (give_up) begin
+      o_wr_err_addr <= head_addr;
     end
   end
 
-  assign o_idle = !b_expected && (rd_live_r == '0) && !ar_valid_r && (wq_count == '0) &&
-      (rq_count == '0);
+  assign o_idle = (head_r == tail_r) && (rd_live_r == '0) && !ar_valid_r && (rq_count == '0);
 
 `ifndef SYNTHESIS
   a_aw_hold :
@@ -315,6 +440,30 @@ module bnv_trk_dram
   ));
   a_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_push |-> !rd_live_r[i_rd_id]);
+  // The cache reads no line while a write of it is kept here
+  logic rd_behind_write;
+
+  always_comb begin
+    rd_behind_write = 1'b0;
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      if (pend_live[i] && (pend_addr_r[i] == i_rd_addr)) begin
+        rd_behind_write = 1'b1;
+      end
+    end
+  end
+
+  a_no_read_behind_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_push |-> !rd_behind_write);
+  a_due_outside_rewind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !rewind_r |-> (b_due_r == PEND_PTR_W'(send_r - head_r)));
+  a_send_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   PEND_PTR_W'(send_r - head_r) <= PEND_PTR_W'(tail_r - head_r));
+  a_retry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(retry_r) <= RETRIES);
+  a_fatal_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal_r |=> fatal_r);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_wr_ready && !o_rd_ready && !o_dram_bready && !o_dram_rready);
 `endif

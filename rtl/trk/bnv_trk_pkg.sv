@@ -36,6 +36,11 @@ package bnv_trk_pkg;
   localparam int unsigned CACHE_WAIT_DEPTH = 28;
   localparam logic [DRAM_ID_W-1:0] RELOAD_ID_BASE = 6'd48;
 
+  // Retries of a failed bitmap line write, and failed lines remembered, both defaults of the DRAM
+  // master's parameters
+  localparam int unsigned DRAM_WR_RETRIES = 4;
+  localparam int unsigned DRAM_FAIL_LINES = 4;
+
   // Pipeline operations
   typedef enum logic [2:0] {
     POP_LOOKUP  = 3'd0,

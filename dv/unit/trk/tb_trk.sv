@@ -75,6 +75,7 @@ module tb_trk
     input logic i_err_ready,
     output err_rec_t o_err,
     output exc_evt_t o_evt,
+    output logic o_fatal,
     output logic o_idle,
     output logic o_ns_wr_refused
 );
@@ -190,6 +191,7 @@ module tb_trk
       .i_err_ready(i_err_ready),
       .o_err(o_err),
       .o_evt(o_evt),
+      .o_fatal(o_fatal),
       .o_idle(o_idle)
   );
 

@@ -546,7 +546,8 @@ class DramEventsTest(TrkTest):
         assert record["lba"] == line0 and record["sqid"] == 0xFF and record["cid"] == 0xFFFF
         env.dram.error_lines.clear()
 
-        # A failed write-through still answers the mark, with a write fault record
+        # A write-through that fails on every attempt still answers the mark, with one write
+        # fault record once the retries run out
         glba = (1 << 21) + 40
         line1 = 0x0400_0000 + (glba >> 8) * 32
         env.dram.write_error_lines.add(line1)
@@ -554,7 +555,7 @@ class DramEventsTest(TrkTest):
         model.mark(glba, 4)
         assert answer["op"] == TRK_MARK and answer["err"] == 0
         await env.wait(20)
-        assert env.events["dram_err"] == 2, f"events {env.events}"
+        assert env.events["dram_err"] == 2 + DRAM_WRITE_RETRIES, f"events {env.events}"
         assert len(env.err_records) == 2, f"records {env.err_records}"
         record = env.err_records[1]
         assert (record["status"]["sct"], record["status"]["sc"]) == (2, 0x80)
@@ -1492,24 +1493,31 @@ class DramWriteGiveUpTest(TrkTest):
             await event.wait()
             assert answer["dealloc"] == 0, f"lookup on the failed line: {answer}"
 
-        # A write of the line that lands ends the refusal, and the state stays fatal
+        # A write that lands while the line is still cached ends the refusal
+        other = base + 256
+        env.dram.write_error_lines.add(level0_address(other))
+        await env.op(TRK_MARK, other + 40, 1)
+        model.mark(other + 40, 1)
         env.dram.write_error_lines.clear()
-        await env.op(TRK_MARK, base + 100, 1)
-        model.mark(base + 100, 1)
+        await env.op(TRK_MARK, other + 100, 1)
+        model.mark(other + 100, 1)
         await env.idle()
+        await env.wait(20)
         records = len(env.err_records)
-        answer = await evict_and_read(env, base + 100, first=7)
-        check_never_fill(model, base + 100, answer, "after a landed rewrite")
+        for glba in (other + 40, other + 100):
+            answer = await evict_and_read(env, glba, first=1 if glba == other + 40 else 7)
+            assert answer["dealloc"] == model.lookup(glba & ~7, 8), \
+                f"block {glba} after a landed rewrite: {answer}"
         await env.idle()
         await env.wait(20)
         assert len(env.err_records) == records, f"line still refused: {env.err_records[records:]}"
-        assert env.dram.block_written(0, base + 40) and env.dram.block_written(0, base + 100)
+        assert env.dram.block_written(0, other + 40) and env.dram.block_written(0, other + 100)
         assert int(dut.o_fatal.value) == 1, "fatal state left without a hard reset"
 
         # A hard reset leaves the fatal state
         await cold_restart(env)
         assert int(dut.o_fatal.value) == 0, "fatal state kept across a hard reset"
-        log(dut, "a landed rewrite ends the refusal, a hard reset ends the fatal state")
+        log(dut, "a landed rewrite ends the refusal, and a hard reset ends the fatal state")
 
 
 @pyuvm.test()
@@ -1558,6 +1566,14 @@ class DramWriteRetryTest(TrkTest):
         for block in sorted(model.written):
             assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
         await check_lookups(env, model, range(base, base + 768, 8), "after the retries")
+        # Count the failures that had writes sent behind them before they were sent again
+        results = env.dram.write_results
+        behind = 0
+        for i, (addr, error) in enumerate(results):
+            if error:
+                again = next(j for j in range(i + 1, len(results)) if results[j][0] == addr)
+                behind += again > i + 1
+        assert behind > 0, "no failure had a write sent behind it"
         await env.wait(20)
         assert len(env.err_records) == records, f"records {env.err_records[records:]}"
         assert env.events["dram_err"] - events == env.dram.write_errors, f"events {env.events}"
@@ -1566,7 +1582,8 @@ class DramWriteRetryTest(TrkTest):
         # The DRAM copy survives a hard reset
         await cold_restart(env)
         await check_lookups(env, model, range(base, base + 768, 8), "after a hard reset")
-        log(dut, f"{env.dram.write_errors} failed writes retried, DRAM copy matches the model")
+        log(dut, f"{env.dram.write_errors} failed writes retried, {behind} with writes sent "
+            "behind them, DRAM copy matches the model")
 
 
 def test_trk():

@@ -51,6 +51,7 @@ class DramModel:
         self.max_outstanding = 0
         self.outstanding = 0
         self.write_log = []
+        self.write_results = []
         self.read_log = []
         self.tasks = []
         self.answers = []
@@ -106,6 +107,7 @@ class DramModel:
             else:
                 self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
             self.write_log.append(addr)
+            self.write_results.append((addr, error))
             await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0))
 
     def inject_stale_read(self, arid):
