@@ -1080,13 +1080,16 @@ that the first entry to leave is the shortest one. ``LineOrderTest`` covers
 the cache model's counterexamples, and ``DramEventsTest`` injects read and
 write errors and checks the answers, events and error records.
 ``DramWriteRetryTest`` fails writes of three lines up to four times each
-while marks of the same lines queue behind them (in its seed, 13 of the 16
-failures had writes sent behind them) and compares the DRAM bitmap with the
-model, before and after a hard reset. ``DramWriteGiveUpTest`` fails every
-write of a line that holds a fresh mark, evicts the line and reads it
-again, and checks that its written blocks read as written, the records, the
-events and the fatal state, then that a landed rewrite ends the refusal and
-a hard reset the fatal state.
+while marks of the same lines queue behind them, with B responses 40 cycles
+after the data (in its seed, 10 of the 16 failures had a newer write of the
+same line sent behind them), and compares the DRAM bitmap with the model,
+before and after a hard reset. ``DramWriteGiveUpTest`` fails every write of
+a line that holds a fresh mark, evicts the line and reads it again, and
+checks that its written blocks read as written, the records, the events and
+the fatal state. It then checks that a landed rewrite ends the refusal,
+that a fifth failed line fails every line read, that a hard reset ends the
+fatal state, and that a hard reset during the retries loses only that
+write.
 
 The format tests take the expected pieces, requests and hint records from the
 model's own clipping. ``FormatChecksTest`` covers the register read-back,

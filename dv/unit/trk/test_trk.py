@@ -1514,10 +1514,59 @@ class DramWriteGiveUpTest(TrkTest):
         assert env.dram.block_written(0, other + 40) and env.dram.block_written(0, other + 100)
         assert int(dut.o_fatal.value) == 1, "fatal state left without a hard reset"
 
+        log(dut, "a landed rewrite ends the refusal")
+
+        # Past four failed lines every line read fails
+        for k in range(2, 6):
+            glba = base + 256 * k
+            env.dram.write_error_lines.add(level0_address(glba))
+            await env.op(TRK_MARK, glba + 8, 1)
+            model.mark(glba + 8, 1)
+        env.dram.write_error_lines.clear()
+        await env.idle()
+        await env.wait(20)
+        records = len(env.err_records)
+        # The rewritten line holds no failed write, and its parent bit is set
+        healthy = other
+        answer = await evict_and_read(env, healthy, first=13)
+        assert answer["dealloc"] == 0, f"read of a healthy line after the overflow: {answer}"
+        await env.idle()
+        await env.wait(20)
+        failed_reads = {r["lba"] for r in env.err_records[records:] if r["status"]["sc"] == 0x81}
+        assert level0_address(healthy) in failed_reads, f"records {env.err_records[records:]}"
+        log(dut, "a fifth line given up fails every line read")
+
         # A hard reset leaves the fatal state
         await cold_restart(env)
         assert int(dut.o_fatal.value) == 0, "fatal state kept across a hard reset"
-        log(dut, "a landed rewrite ends the refusal, and a hard reset ends the fatal state")
+        records = len(env.err_records)
+        answer = await env.op(TRK_LOOKUP, healthy, 8)
+        assert answer["dealloc"] == model.lookup(healthy, 8), \
+            f"healthy line after the hard reset: {answer}"
+
+        # A hard reset in the middle of the retries loses the write and nothing else
+        glba = base + 256 * 9
+        env.dram.write_error_lines.add(level0_address(glba))
+        failures = env.dram.write_errors
+        env.send_op(TRK_MARK, glba, 1)
+        for _ in range(2000):
+            await env.wait(1)
+            if env.dram.write_errors >= failures + 2:
+                break
+        assert env.dram.write_errors - failures in (2, 3), "no reset between the retries"
+        assert int(dut.o_fatal.value) == 0
+        await cold_restart(env)
+        env.dram.write_error_lines.clear()
+        assert int(dut.o_fatal.value) == 0, "fatal state after a reset during the retries"
+        await env.op(TRK_MARK, glba + 1, 1)
+        model.mark(glba + 1, 1)
+        await env.idle()
+        answer = await evict_and_read(env, glba + 1)
+        check_never_fill(model, glba + 1, answer, "after a reset during the retries")
+        assert (answer["dealloc"] >> 1) & 1 == 0
+        await env.wait(20)
+        assert len(env.err_records) == records, f"records {env.err_records[records:]}"
+        log(dut, "a hard reset ends the fatal state and the retries")
 
 
 @pyuvm.test()
@@ -1550,7 +1599,8 @@ class DramWriteRetryTest(TrkTest):
         assert answer["dealloc"] == model.lookup(base + 8, 8), f"after the eviction: {answer}"
 
         # Failures with later writes of the same and other lines in flight
-        log(dut, "failures with writes of the same line behind them")
+        log(dut, "failures with writes of the same line behind them, B responses after 40 cycles")
+        env.dram.write_latency = 40
         for round_index in range(DRAM_WRITE_RETRIES):
             env.dram.write_fail_counts[level0_address(base)] = round_index + 1
             env.dram.write_fail_counts[level0_address(base + 512)] = 1
@@ -1566,14 +1616,15 @@ class DramWriteRetryTest(TrkTest):
         for block in sorted(model.written):
             assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
         await check_lookups(env, model, range(base, base + 768, 8), "after the retries")
-        # Count the failures that had writes sent behind them before they were sent again
+        # Count the failures with a newer write of the same line sent behind them, which the
+        # retry must not overtake
         results = env.dram.write_results
         behind = 0
-        for i, (addr, error) in enumerate(results):
+        for i, (addr, error, data) in enumerate(results):
             if error:
-                again = next(j for j in range(i + 1, len(results)) if results[j][0] == addr)
-                behind += again > i + 1
-        assert behind > 0, "no failure had a write sent behind it"
+                later = [d for a, _, d in results[i + 1:] if a == addr]
+                behind += later[0] != data
+        assert behind > 0, "no failure had a newer write of its line sent behind it"
         await env.wait(20)
         assert len(env.err_records) == records, f"records {env.err_records[records:]}"
         assert env.events["dram_err"] - events == env.dram.write_errors, f"events {env.events}"
@@ -1582,8 +1633,8 @@ class DramWriteRetryTest(TrkTest):
         # The DRAM copy survives a hard reset
         await cold_restart(env)
         await check_lookups(env, model, range(base, base + 768, 8), "after a hard reset")
-        log(dut, f"{env.dram.write_errors} failed writes retried, {behind} with writes sent "
-            "behind them, DRAM copy matches the model")
+        log(dut, f"{env.dram.write_errors} failed writes retried, {behind} with a newer write "
+            "of the line sent behind them, DRAM copy matches the model")
 
 
 def test_trk():

@@ -29,6 +29,9 @@ class DramModel:
     def __init__(self, dut, clock, reset, rng, latency=60, extra=20, busy=0):
         self.rng = rng
         self.latency = latency
+        # Cycles from a write's data to its B response, with later writes taken meanwhile
+        self.write_latency = 0
+        self.b_due = deque()
         self.extra = extra
         self.mem = SparseMemory(2**40)
         bus = AxiBus.from_prefix(dut, "dram")
@@ -62,7 +65,8 @@ class DramModel:
             yield rng.randrange(100) < busy
 
     def start(self):
-        self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop())]
+        self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop()),
+                      cocotb.start_soon(self._b_loop())]
 
     def stop(self):
         for task in self.tasks + self.answers:
@@ -70,6 +74,7 @@ class DramModel:
                 task.cancel()
         self.answers = []
         self.outstanding = 0
+        self.b_due.clear()
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
             channel.clear()
 
@@ -107,8 +112,19 @@ class DramModel:
             else:
                 self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
             self.write_log.append(addr)
-            self.write_results.append((addr, error))
-            await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0))
+            self.write_results.append((addr, error, int(w.wdata)))
+            response = AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0)
+            if self.write_latency:
+                self.b_due.append((self.write_latency, response))
+            else:
+                await self.b.send(response)
+
+    async def _b_loop(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.b_due = deque((wait - 1, response) for wait, response in self.b_due)
+            while self.b_due and self.b_due[0][0] <= 0:
+                await self.b.send(self.b_due.popleft()[1])
 
     def inject_stale_read(self, arid):
         self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=0, rlast=1))
