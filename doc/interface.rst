@@ -198,7 +198,9 @@ top bitmap level. It must be asserted together with the resets of the
 bridge ports, the DRAM port and the back end. No port accepts a transfer
 while ``rst_n`` is low, and every port can accept one in the first cycle
 after it rises. Firmware then reloads the top bitmap level (tracker
-``TRK_CTRL.RELOAD``) before it enables the controller.
+``TRK_CTRL.RELOAD``) before it enables the controller, after it has repaired
+any bitmap line that the tracker gave up (see Allocation tracker, Bitmap
+DRAM errors).
 
 Clearing CC.EN is a controller reset. Fetching and dispatch stop, commands
 without an outstanding back-end request are dropped without a CQE, and

@@ -302,15 +302,15 @@ When the last attempt fails too, the write is given up:
 A read of a failed line is sent to DRAM, but whatever DRAM answers, it
 reaches the cache as a failed read. As with any read error, the line is
 filled with ones, ``o_evt.dram_err`` pulses, and an Unrecovered Read Error
-record names the line. Every block of the line then reads as written, so a
+record names the line. Every bit of the line then reads as set, so a
 written block returns the back end's data and never fill data. A
-deallocated block of the line reads as written too, and the back end
-returns it as holding no data, so it is filled, but a Read with DULBE set
-does not end with 87h on it. A line stays failed until a later write of it
-lands. Note that a line refilled with ones is written again only when a
-walker clear or a mark changes it. The tracker holds up to four failed
-lines (parameter ``FAIL_LINES``). Once a fifth line is given up, every line
-read is answered as failed.
+deallocated block of the line whose bits above are set reads as written
+too, and the back end returns it as holding no data, so it is filled, but
+a Read with DULBE set does not end with 87h on it. A line stays failed
+until a later write of it lands. Note that a line refilled with ones is
+written again only when a walker clear or a mark changes it. The tracker
+holds up to four failed lines (parameter ``FAIL_LINES``). Once a fifth line
+is given up, every line read is answered as failed until a hard reset.
 
 The fatal state holds until a hard reset. A controller reset does not clear
 it, and CSTS.CFS stays set across it, because the DRAM copy of a failed
@@ -321,7 +321,7 @@ A hard reset clears the fatal state and the failed lines, and loses the
 writes being retried. The DRAM copy of a line that was given up stays
 stale, so a written block of it may read as deallocated after the reset.
 Firmware must therefore keep the address of every Write Fault record with
-SQID FFh, and after the hard reset, before ``RELOAD``, write that line in
+KIND 0 and SQID FFh, and after the hard reset, before ``RELOAD``, write that line in
 DRAM as all ones and set its bit in the line of every level above it.
 Every block of the line then reads as written, as after a read error. Do
 not set ``RELOAD`` while the tracker is in its fatal state, because a
