@@ -29,6 +29,9 @@ class DramModel:
     def __init__(self, dut, clock, reset, rng, latency=60, extra=20, busy=0):
         self.rng = rng
         self.latency = latency
+        # Cycles from a write's data to its B response, with later writes taken meanwhile
+        self.write_latency = 0
+        self.b_due = deque()
         self.extra = extra
         self.mem = SparseMemory(2**40)
         bus = AxiBus.from_prefix(dut, "dram")
@@ -43,11 +46,16 @@ class DramModel:
         self.clock = clock
         self.error_lines = set()
         self.write_error_lines = set()
+        # Line address to the number of its next writes that fail
+        self.write_fail_counts = {}
+        self.write_errors = 0
         self.reads = 0
         self.writes = 0
         self.max_outstanding = 0
         self.outstanding = 0
         self.write_log = []
+        self.write_results = []
+        self.read_log = []
         self.tasks = []
         self.answers = []
 
@@ -57,7 +65,8 @@ class DramModel:
             yield rng.randrange(100) < busy
 
     def start(self):
-        self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop())]
+        self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop()),
+                      cocotb.start_soon(self._b_loop())]
 
     def stop(self):
         for task in self.tasks + self.answers:
@@ -65,6 +74,7 @@ class DramModel:
                 task.cancel()
         self.answers = []
         self.outstanding = 0
+        self.b_due.clear()
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
             channel.clear()
 
@@ -72,6 +82,7 @@ class DramModel:
         while True:
             txn = await self.ar.recv()
             self.reads += 1
+            self.read_log.append(int(txn.araddr))
             self.outstanding += 1
             self.max_outstanding = max(self.max_outstanding, self.outstanding)
             delay = self.latency + self.rng.randrange(self.extra + 1)
@@ -92,10 +103,28 @@ class DramModel:
             w = await self.w.recv()
             addr = int(aw.awaddr)
             self.writes += 1
-            self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
+            error = addr in self.write_error_lines or self.write_fail_counts.get(addr, 0) > 0
+            if self.write_fail_counts.get(addr, 0) > 0:
+                self.write_fail_counts[addr] -= 1
+            # A failed write leaves the DRAM copy as it was
+            if error:
+                self.write_errors += 1
+            else:
+                self.mem.write(addr, int(w.wdata).to_bytes(LINE_BYTES, "little"))
             self.write_log.append(addr)
-            error = addr in self.write_error_lines
-            await self.b.send(AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0))
+            self.write_results.append((addr, error, int(w.wdata)))
+            response = AxiBTransaction(bid=int(aw.awid), bresp=2 if error else 0)
+            if self.write_latency:
+                self.b_due.append((self.write_latency, response))
+            else:
+                await self.b.send(response)
+
+    async def _b_loop(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.b_due = deque((wait - 1, response) for wait, response in self.b_due)
+            while self.b_due and self.b_due[0][0] <= 0:
+                await self.b.send(self.b_due.popleft()[1])
 
     def inject_stale_read(self, arid):
         self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=0, rlast=1))
