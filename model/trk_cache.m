@@ -1,7 +1,4 @@
--- Allocation tracker bitmap cache pipeline, cycle by cycle: tag compare and
--- decide stages, parked operations chained per line, replay stage, read, update
--- and write stages, line reads, fills, write-backs of evicted lines and the
--- read-after-write stall
+-- Allocation tracker bitmap cache pipeline, cycle by cycle
 
 const
   NLINE: 3;
@@ -16,6 +13,7 @@ type
   park_t: 0..NPARK-1;
   id_t: 0..NID-1;
   ver_t: 0..BUDGET;
+  bank_t: 0..2;
 
   op_t: record
     writer: boolean;
@@ -63,6 +61,12 @@ type
     data: ver_t;
   end;
 
+  victim_rec_t: record
+    found: boolean;
+    way: way_t;
+    dirty: boolean;
+  end;
+
 var
   ways: array [way_t] of way_rec_t;
   park: array [park_t] of park_rec_t;
@@ -70,15 +74,22 @@ var
   wb: wb_rec_t;
   dram: array [line_t] of ver_t;
 
-  -- Compare stage (head of the input queue), decide stage, replay stage and the line pipeline
+  -- Compare stage (head of the operation queue), decide stage and replay stage
   cs: stage_t;
   ds: stage_t;
   rp: stage_t;
   rp_slot: park_t;
+
+  -- Victim ways for the decide stage's missing lines, chosen in the cycle before
+  victim: array [line_t] of victim_rec_t;
+  victim_ptr: way_t;
+
+  -- Second entry of the read stage, then the read, update and write stages
+  nx: stage_t;
   rs: stage_t;
   us: stage_t;
   ws: stage_t;
-  victim_ptr: way_t;
+  ws_wrote: boolean;
 
   -- Reference: writes of each line in arrival order
   refv: array [line_t] of ver_t;
@@ -108,29 +119,39 @@ begin
   return r;
 end;
 
+function on_way(s: stage_t; w: way_t): boolean;
+begin
+  return s.valid & exists l: line_t do s.op.use[l] & s.op.way[l] = w endexists;
+end;
+
 -- An operation in flight writes this way
 function writes_way(w: way_t): boolean;
 begin
-  return (rs.valid & rs.op.writer & exists l: line_t do rs.op.use[l] & rs.op.way[l] = w endexists)
-       | (us.valid & us.op.writer & exists l: line_t do us.op.use[l] & us.op.way[l] = w endexists)
-       | (ws.valid & ws.op.writer & exists l: line_t do ws.op.use[l] & ws.op.way[l] = w endexists);
+  return (nx.valid & nx.op.writer & on_way(nx, w))
+       | (rs.valid & rs.op.writer & on_way(rs, w))
+       | (us.valid & us.op.writer & on_way(us, w))
+       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
 end;
 
 -- An operation in flight or at the replay stage uses this way
 function busy_way(w: way_t): boolean;
 begin
-  return (rs.valid & exists l: line_t do rs.op.use[l] & rs.op.way[l] = w endexists)
-       | (us.valid & exists l: line_t do us.op.use[l] & us.op.way[l] = w endexists)
-       | (ws.valid & exists l: line_t do ws.op.use[l] & ws.op.way[l] = w endexists)
-       | (rp.valid & exists l: line_t do rp.op.use[l] & rp.op.way[l] = w endexists);
+  return on_way(nx, w) | on_way(rs, w) | on_way(us, w) | on_way(rp, w)
+       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
+end;
+
+-- The same after this cycle, where only a lookup leaving the update stage frees its lines
+function busy_next(w: way_t; u_frees: boolean): boolean;
+begin
+  return on_way(nx, w) | on_way(rs, w) | (on_way(us, w) & !u_frees) | on_way(rp, w)
+       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
 end;
 
 -- The decide stage's own lines are never its victims. In the design the levels use disjoint
 -- sets; here the ways are shared, so they are excluded by name.
-function usable(w: way_t): boolean;
+function own_hit(o: op_t; w: way_t): boolean;
 begin
-  return !ways[w].filling & !ways[w].tail_valid & !busy_way(w)
-       & !(ds.valid & exists l: line_t do ds.op.use[l] & ds.op.hit[l] & ds.op.way[l] = w endexists);
+  return exists l: line_t do o.use[l] & o.hit[l] & o.way[l] = w endexists;
 end;
 
 function park_ready(p: park_t): boolean;
@@ -146,35 +167,42 @@ begin
 end;
 
 -- One clock edge. Decisions use the state at the start of the cycle.
-procedure clock(fill_id: id_t; do_fill: boolean; wb_land: boolean; r_stall: boolean);
-var w_move, u_move, r_issue, r_free, rp_go, d_go, d_park, d_alloc, d_wb, c_load: boolean;
-var rp_hazard, d_hazard, d_wait, d_need, d_victims, d_ids, dirty_found, f: boolean;
+procedure clock(fill_id: id_t; do_fill: boolean; wb_land: boolean; bank: bank_t;
+                w_hold: boolean);
+var w_write, w_move, u_move, u_frees, r_will, r_issue, r_ready: boolean;
+var rp_hazard, rp_go, d_go, d_park, d_alloc, d_wb, c_load, d_stays: boolean;
+var d_hazard, d_wait, d_need, d_victims, d_ids, dirty_found, f, spare: boolean;
 var fill_now: boolean;
 var fill_way: way_t;
-var vic: array [line_t] of way_t;
-var picked: array [way_t] of boolean;
+var picked, ok: array [way_t] of boolean;
 var dv, w: way_t;
 var need_ids, free_ids: 0..NLINE;
 var issued: boolean;
 var ready_found: boolean;
 var ready_slot: park_t;
 var slot: park_t;
-var rp_done_slot: park_t;
-var o, c: op_t;
+var o, c, t: op_t;
+var vn: array [line_t] of victim_rec_t;
 var tail_valid0: array [line_t] of boolean;
 var tail0: array [line_t] of park_t;
 var pred0: array [line_t] of boolean;
 var fill_wait0: array [line_t] of boolean;
 begin
-  -- Write stage takes one cycle, the update stage moves when it is free
-  w_move := ws.valid;
-  u_move := us.valid;
-  r_issue := rs.valid & !r_stall;
-  r_free := !rs.valid | r_issue;
+  -- Write stage writes its lines, then answers
+  w_write := ws.valid & ws.op.writer & !ws_wrote & !w_hold;
+  w_move := ws.valid & !w_hold & (ws_wrote | !ws.op.writer);
+  u_move := us.valid & (!ws.valid | w_move);
+  u_frees := u_move & !us.op.writer;
+
+  -- Read stage. A bank taken by the write stage or the write-back engine is known early, a fill's
+  -- bank only late, so an operation handed over in that cycle waits in the second entry.
+  r_will := rs.valid & bank != 2 & (!us.valid | u_move);
+  r_issue := r_will & bank = 0;
+  r_ready := !nx.valid & (!rs.valid | r_will);
 
   -- Replay stage waits for writes of its lines in flight
   rp_hazard := rp.valid & exists l: line_t do rp.op.use[l] & writes_way(rp.op.way[l]) endexists;
-  rp_go := rp.valid & !rp_hazard & r_free;
+  rp_go := rp.valid & !rp_hazard & r_ready;
 
   -- A fill in this cycle
   fill_now := do_fill & miss[fill_id].valid & miss[fill_id].issued;
@@ -202,33 +230,30 @@ begin
     endfor;
   endif;
 
-  -- A victim for every missing line: an empty way, then a clean one, else write a dirty one back
+  -- Victims chosen in the cycle before: every missing line needs a clean one, and a dirty one is
+  -- written back first
   d_victims := true;
   dirty_found := false;
   dv := 0;
-  for i: way_t do picked[i] := false; endfor;
-  for l: line_t do
-    vic[l] := 0;
-    if ds.valid & ds.op.use[l] & !ds.op.hit[l] then
-      f := false;
-      for i: way_t do
-        if !f & usable(i) & !picked[i] & !ways[i].valid then f := true; vic[l] := i; endif;
-      endfor;
-      for i: way_t do
-        w := (victim_ptr + i) % NWAY;
-        if !f & usable(w) & !picked[w] & !ways[w].dirty then f := true; vic[l] := w; endif;
-      endfor;
-      if f then
-        picked[vic[l]] := true;
-      else
-        d_victims := false;
-        for i: way_t do
-          w := (victim_ptr + i) % NWAY;
-          if !dirty_found & usable(w) & !picked[w] then dirty_found := true; dv := w; endif;
-        endfor;
+  if ds.valid then
+    for l: line_t do
+      if ds.op.use[l] & !ds.op.hit[l] then
+        if victim[l].found then
+          w := victim[l].way;
+          assert !ways[w].filling & !ways[w].tail_valid & !busy_way(w) & !own_hit(ds.op, w)
+            "victim chosen a cycle ahead is no longer free";
+          assert victim[l].dirty | !ways[w].valid | !ways[w].dirty
+            "victim chosen a cycle ahead became dirty";
+          if victim[l].dirty then
+            d_victims := false;
+            if !dirty_found then dirty_found := true; dv := w; endif;
+          endif;
+        else
+          d_victims := false;
+        endif;
       endif;
-    endif;
-  endfor;
+    endfor;
+  endif;
   free_ids := 0;
   for i: id_t do
     if !miss[i].valid then free_ids := free_ids + 1; endif;
@@ -238,7 +263,8 @@ begin
   d_park := ds.valid & !d_hazard & !park_full() & (d_need ? (d_victims & d_ids) : d_wait);
   d_alloc := d_park & d_need;
   d_wb := ds.valid & !d_hazard & d_need & dirty_found & !wb.valid;
-  d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_free & !rp_go;
+  d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_ready & !rp_go;
+  d_stays := ds.valid & !d_park & !d_go;
   c_load := cs.valid & (!ds.valid | d_park | d_go);
 
   -- Compare results for the decide stage, corrected for the lines allocated in this cycle
@@ -251,15 +277,58 @@ begin
         if c.hit[l] then c.way[l] := hit_way(l); endif;
         if d_alloc & ds.op.use[l] & !ds.op.hit[l] then
           c.hit[l] := true;
-          c.way[l] := vic[l];
+          c.way[l] := victim[l].way;
         elsif c.hit[l] & d_alloc & exists m: line_t do
-                ds.op.use[m] & !ds.op.hit[m] & vic[m] = c.way[l] endexists then
+                ds.op.use[m] & !ds.op.hit[m] & victim[m].way = c.way[l] endexists then
           c.hit[l] := false;
         endif;
         if !c.hit[l] then undefine c.way[l]; endif;
       endif;
     endfor;
   endif;
+
+  -- Victims for the operation that the decide stage holds next, from the ways still busy after
+  -- this cycle. An operation loaded now also spares the lines of the one leaving.
+  undefine t;
+  if c_load then
+    t := c;
+  elsif d_stays then
+    t := ds.op;
+  endif;
+  spare := c_load & ds.valid;
+  for i: way_t do picked[i] := false; endfor;
+  for l: line_t do
+    undefine vn[l];
+    if (c_load | d_stays) & t.use[l] & !t.hit[l] then
+      for i: way_t do
+        ok[i] := !ways[i].filling & !ways[i].tail_valid & !busy_next(i, u_frees) & !own_hit(t, i)
+                 & !picked[i]
+                 & !(spare & (own_hit(ds.op, i) |
+                              exists m: line_t do ds.op.use[m] & !ds.op.hit[m] & victim[m].found
+                                                  & victim[m].way = i endexists));
+      endfor;
+      -- An empty way, then a clean one, then a dirty one to write back
+      f := false;
+      for i: way_t do
+        if !f & ok[i] & !ways[i].valid then f := true; vn[l].way := i; endif;
+      endfor;
+      for i: way_t do
+        w := (victim_ptr + i) % NWAY;
+        if !f & ok[w] & !ways[w].dirty then f := true; vn[l].way := w; endif;
+      endfor;
+      for i: way_t do
+        w := (victim_ptr + i) % NWAY;
+        if !f & ok[w] then f := true; vn[l].way := w; endif;
+      endfor;
+      vn[l].found := f;
+      if f then
+        vn[l].dirty := ways[vn[l].way].valid & ways[vn[l].way].dirty;
+        picked[vn[l].way] := true;
+      else
+        vn[l].dirty := false;
+      endif;
+    endif;
+  endfor;
 
   -- Tails as the cycle starts, for a park in this cycle
   for l: line_t do
@@ -288,12 +357,12 @@ begin
     endif;
   endfor;
 
-  -- Progress: something moves unless a fill, a write-back or a bank is awaited
-  if (cs.valid | ds.valid | rp.valid | rs.valid | us.valid | ws.valid |
+  -- Progress: something moves unless a fill, a write-back, a bank or the write stage is awaited
+  if (cs.valid | ds.valid | rp.valid | nx.valid | rs.valid | us.valid | ws.valid |
       exists p: park_t do park[p].valid endexists)
-     & !(w_move | u_move | r_issue | rp_go | d_go | d_park | d_wb | c_load |
+     & !(w_write | w_move | u_move | r_issue | rp_go | d_go | d_park | d_wb | c_load |
           (ready_found & (!rp.valid | rp_go)))
-     & !r_stall & !(exists i: id_t do miss[i].valid endexists) & !wb.valid then
+     & bank = 0 & !w_hold & !(exists i: id_t do miss[i].valid endexists) & !wb.valid then
     assert stuck < 2 "the cache pipeline stops with work and nothing to wait for";
     stuck := stuck + 1;
   else
@@ -301,16 +370,18 @@ begin
   endif;
 
   -- Write stage
+  if w_write then
+    for l: line_t do
+      if ws.op.use[l] then
+        ways[ws.op.way[l]].data := ws.op.exp[l] + 1;
+        ways[ws.op.way[l]].dirty := true;
+      endif;
+    endfor;
+    ws_wrote := true;
+  endif;
   if w_move then
-    if ws.op.writer then
-      for l: line_t do
-        if ws.op.use[l] then
-          ways[ws.op.way[l]].data := ws.op.exp[l] + 1;
-          ways[ws.op.way[l]].dirty := true;
-        endif;
-      endfor;
-    endif;
     clear_stage(ws);
+    ws_wrote := false;
   endif;
 
   -- Update stage checks what the read stage saw against the reference
@@ -321,10 +392,11 @@ begin
       endif;
     endfor;
     ws := us;
+    ws_wrote := false;
     clear_stage(us);
   endif;
 
-  -- Read stage
+  -- Read stage, then its second entry moves up
   if r_issue then
     o := rs.op;
     for l: line_t do
@@ -338,11 +410,15 @@ begin
     us.op := o;
     clear_stage(rs);
   endif;
+  if !rs.valid & nx.valid then
+    rs := nx;
+    clear_stage(nx);
+  endif;
 
-  -- Replay or decide stage enters the read stage
+  -- Replay or decide stage enters the read stage, or its second entry
+  undefine o;
   if rp_go then
-    rp_done_slot := rp_slot;
-    rs := rp;
+    o := rp.op;
     for l: line_t do
       if rp.op.use[l] & ways[rp.op.way[l]].tail_valid & ways[rp.op.way[l]].tail = rp_slot then
         ways[rp.op.way[l]].tail_valid := false;
@@ -360,30 +436,40 @@ begin
     clear_stage(rp);
     undefine rp_slot;
   elsif d_go then
-    rs := ds;
+    o := ds.op;
     clear_stage(ds);
+  endif;
+  if rp_go | d_go then
+    if !rs.valid then
+      rs.valid := true;
+      rs.op := o;
+    else
+      nx.valid := true;
+      nx.op := o;
+    endif;
   endif;
 
   -- Allocate every missing line and take a miss identifier for each
   if d_alloc then
     for l: line_t do
       if ds.op.use[l] & !ds.op.hit[l] then
-        ways[vic[l]].valid := true;
-        ways[vic[l]].line := l;
-        ways[vic[l]].dirty := false;
-        ways[vic[l]].filling := true;
-        undefine ways[vic[l]].data;
+        w := victim[l].way;
+        ways[w].valid := true;
+        ways[w].line := l;
+        ways[w].dirty := false;
+        ways[w].filling := true;
+        undefine ways[w].data;
         f := false;
         for i: id_t do
           if !f & !miss[i].valid then
             f := true;
             miss[i].valid := true;
-            miss[i].way := vic[l];
+            miss[i].way := w;
             miss[i].issued := false;
             undefine miss[i].data;
           endif;
         endfor;
-        victim_ptr := (vic[l] + 1) % NWAY;
+        victim_ptr := (w + 1) % NWAY;
       endif;
     endfor;
   endif;
@@ -404,7 +490,7 @@ begin
           park[slot].fill_wait[l] := fill_wait0[l];
           park[slot].pred_valid[l] := pred0[l];
         else
-          o.way[l] := vic[l];
+          o.way[l] := victim[l].way;
           park[slot].fill_wait[l] := true;
           park[slot].pred_valid[l] := false;
         endif;
@@ -483,18 +569,27 @@ begin
     undefine wb.data;
   endif;
 
-  -- Compare stage moves on
+  -- Compare stage moves on, and the victims chosen above are registered
   if c_load then
     ds.valid := true;
     ds.op := c;
     clear_stage(cs);
   endif;
+  victim := vn;
+end;
+
+-- Events of a cycle that change nothing are left out, to keep the rules fired down
+function events_ok(f: id_t; df: boolean; wl: boolean; bk: bank_t; wh: boolean): boolean;
+begin
+  return (!df | (miss[f].valid & miss[f].issued)) & (df | f = 0)
+       & (!wl | wb.valid) & (bk = 0 | rs.valid) & (!wh | ws.valid);
 end;
 
 -- New operation of one or two lines at the compare stage, with the cycle's events
-ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rst: boolean do
+ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; bk: bank_t;
+        wh: boolean do
   rule "clock with a new operation"
-    budget > 0 & !cs.valid & a <= b
+    budget > 0 & !cs.valid & a <= b & events_ok(f, df, wl, bk, wh)
   ==>
   var n: op_t;
   begin
@@ -510,7 +605,7 @@ ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rs
       endfor;
     endif;
     budget := budget - 1;
-    clock(f, df, wl, rst);
+    clock(f, df, wl, bk, wh);
     if !cs.valid then
       cs.valid := true;
       cs.op := n;
@@ -518,12 +613,12 @@ ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rs
   end;
 end;
 
-ruleset f: id_t; df: boolean; wl: boolean; rst: boolean do
+ruleset f: id_t; df: boolean; wl: boolean; bk: bank_t; wh: boolean do
   rule "clock"
-    true
+    events_ok(f, df, wl, bk, wh)
   ==>
   begin
-    clock(f, df, wl, rst);
+    clock(f, df, wl, bk, wh);
   end;
 end;
 
@@ -560,22 +655,29 @@ begin
   for l: line_t do
     dram[l] := 0;
     refv[l] := 0;
+    undefine victim[l];
   endfor;
   clear_stage(cs);
   clear_stage(ds);
   clear_stage(rp);
   undefine rp_slot;
+  clear_stage(nx);
   clear_stage(rs);
   clear_stage(us);
   clear_stage(ws);
+  ws_wrote := false;
   victim_ptr := 0;
   budget := BUDGET;
   stuck := 0;
 end;
 
+-- The second entry only fills behind a held read stage
+invariant "second entry is behind the read stage"
+  !nx.valid | rs.valid;
+
 -- Once every operation has passed, each line's copy holds its last write
 invariant "drained lines match the reference"
-  (budget > 0 | cs.valid | ds.valid | rp.valid | rs.valid | us.valid | ws.valid |
+  (budget > 0 | cs.valid | ds.valid | rp.valid | nx.valid | rs.valid | us.valid | ws.valid |
    exists p: park_t do park[p].valid endexists |
    exists i: id_t do miss[i].valid endexists | wb.valid) |
   (forall l: line_t do
