@@ -5,7 +5,8 @@ The allocation tracker's protocol is model-checked with Rumur, in three small
 Murphi models under ``model/``. Run them with ``make model`` (outside CI).
 The pipeline is checked in two parts, the table pipeline and the cache
 pipeline, because one model of both multiplies their state spaces. Each model
-finishes within about two minutes on a loaded eight-core machine.
+finishes within about a minute on a loaded eight-core machine (``make model``
+took 2 minutes 19 seconds for all three, compiles included).
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +24,10 @@ finishes within about two minutes on a loaded eight-core machine.
        operations
      - 1,140,966, no error
    * - ``trk_cache.m``
-     - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, one write-back in
-       flight, 3 operations of one or two lines
-     - 167,048, no error
+     - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, two intake
+       entries, one fill register, one write-back, 3 operations of one or
+       two lines, cold or warm start
+     - 847,710, no error
 
 Message model
 -------------
@@ -118,77 +120,155 @@ DRAM, the back-end stream, and resets (covered by the message model).
 Cache pipeline model
 --------------------
 
-The cache model is cycle by cycle, with the stages of the RTL: the compare
-stage at the head of the input queue, the decide stage, the replay stage, and
-the read, update and write stages. It has the tag array with a fill flag, a
-dirty flag and the youngest parked operation per way, the parked operations
-with a fill flag and one predecessor per line, the miss IDs with their line
-reads, one write-back in flight and the DRAM copy. Operations read or write
-one or two lines. The compare stage hands its hits to the decide stage, which
-allocates every missing line of an operation and parks it in one step. A
-writer bumps a version number per line, and each operation records at arrival
-the version it must see. Every cycle may bring a fill, the landing of the
-write-back and a bank conflict that stalls the read stage. One line read a
-cycle is issued as soon as no write-back of its line is in flight, and it
-takes the DRAM copy when it is issued. The checks are:
+The cache model is cycle by cycle, with the stages of the redesigned cache
+control: the compare stage at the head of the operation queue, the decide
+stage, the replay stage, the read stage with its two intake entries, the
+update and write stages, and the fill register between the DRAM read data and
+the line banks. It has the tag array with a fill flag, a dirty flag and the
+youngest parked operation per way, the parked operations with a fill flag and
+one predecessor per line, the miss IDs with their line reads, one write-back
+and the DRAM copy. Operations read or write one or two lines. A writer bumps a
+version number per line, and each operation records at arrival the version
+it must see.
+
+Every decision of the decide and replay stages is taken from the state as
+the cycle starts: the compare result loaded in the cycle before (corrected at
+the load edge for the decide stage's own allocation), the write flags of the
+intake, read, update and write stages, the fill and park flags, the victims
+chosen in the cycle before, and the room in the intake (its second entry
+empty). A way or a line released in a cycle is therefore usable in the next.
+Each cycle may bring a DRAM fill into the fill register, one step of the
+write-back (bank read, DRAM write with the dirty flag cleared, landing), a
+bank conflict that stalls the read stage, and a hold of the write stage (for
+the DRAM write channel or an answer queue). The fill register writes its bank
+unless the write stage writes one in that cycle, and its miss ID is freed
+when it takes the fill. The model starts cold, or with lines 0 and 1 cached,
+each clean or dirty over an older DRAM copy.
+
+The checks are:
 
 * the decide stage only holds hits on ways that still hold their line;
+* a victim chosen a cycle ahead is still free when it is used (not filling,
+  parked on, in a stage or at the replay stage, and no dirtier than seen);
 * the read stage only reads present lines that no fill is pending for;
-* every operation sees, at the update stage, the version of each of its
-  lines that the arrival order gives;
-* once everything has drained, the cache or DRAM copy of each line holds its
-  last version;
-* a parked operation waits only for a fill that is pending and for a
-  predecessor that is parked and not yet taken;
+* every operation sees, at the update stage, the version of each of its lines
+  that the arrival order gives (no operation is reordered on a line);
+* the read intake never overflows;
+* once everything has drained, every operation has completed once and the
+  cache or DRAM copy of each line holds its last version (none is lost);
+* a clean cached line equals its DRAM copy unless its write-back is in flight;
+* a parked operation waits only for a pending fill and for a predecessor that
+  is parked and not yet taken (no deadlock);
 * the pipeline never holds work for two cycles while it moves nothing and
-  waits for no fill, write-back or bank.
+  waits for no fill, write-back, bank or write stage (progress).
 
-Each of these changes makes the model fail, which is how the rules of the
-design were settled.
+Each rule below can be switched off by a constant at the top of the model,
+and each makes the model fail when it is switched off. That is how the rules
+were settled.
 
 .. list-table::
    :header-rows: 1
 
-   * - Change
+   * - Rule switched off
      - Failure
-   * - No stall at the decide stage for a line that an operation in flight
-       writes
-     - A lookup reads a line before the mark ahead of it has written it
-   * - A parked operation does not wait for the operation parked on its
-       line before it
-     - Two operations on one line apply out of order after a fill
-   * - A line read is issued while the write-back of the same line is in
-       flight
-     - The fill returns the DRAM copy from before the write-back
-   * - The compare result is not corrected for a line that the decide stage
-       allocates in the same cycle
-     - The line is allocated a second time, and an operation on it misses
-       the write of the one ahead
-   * - The compare result is not corrected for a line that the decide stage
-       evicts in the same cycle
-     - The decide stage holds a hit on a way that now holds another line
-   * - A park waits for a predecessor that has already been taken into the
-       replay stage
+   * - The decide stage holds an operation while a write of one of its lines
+       is in the intake, read or update stage (``HOLD_WRITE``)
+     - A lookup passes a mark that has just left the replay stage and reads
+       the line before the mark has written it
+   * - The hold lasts until the write stage has written the line
+       (``HOLD_WRITE_STAGE``)
+     - A lookup passes while the write stage waits with its write, and reads
+       the line before it
+   * - The replay stage holds its operation the same way (``HOLD_REPLAY``)
+     - A lookup parked behind a mark on a cold line replays right behind it
+       and reads the line before the mark has written it
+   * - An operation whose line has a parked operation parks too, rather than
+       passing (``WAIT_PARKED``)
+     - A lookup that arrives after the fill passes the mark parked on the line
+   * - A park waits for the operation parked on its line before it
+       (``CHAIN_PRED``)
+     - Two operations on one line replay out of order after a fill
+   * - A park does not wait for a predecessor already taken into the replay
+       stage (``SKIP_TAKEN``)
      - The new operation waits for a release that has already happened and
        never wakes
+   * - A park does not wait for a predecessor taken in the same cycle
+       (``SKIP_TAKING``)
+     - As above, for the take of the cycle of the park
+   * - A park does not wait for a fill written in the same cycle
+       (``DROP_SAME_FILL``)
+     - The parked operation waits for a fill that has already landed and
+       never wakes
+   * - The victims of an operation held at the decide stage are chosen again
+       every cycle (``RECHOOSE_HELD``)
+     - A miss whose only way was busy when its victim was chosen waits for
+       ever
+   * - The compare result is corrected for the line that the decide stage
+       allocates in the same cycle (``FIX_ALLOC``)
+     - The line is allocated a second time, and a write to it is lost
+   * - The compare result is corrected for the way that the decide stage
+       evicts in the same cycle (``FIX_EVICT``)
+     - The decide stage holds a hit on a way that now holds another line
+   * - A victim is never a line with a parked operation (``VICTIM_PARKED``),
+       a line in a stage (``VICTIM_BUSY``), or, for the operation loaded
+       next, a line or victim of the operation leaving the decide stage
+       (``VICTIM_SPARE``)
+     - A victim chosen a cycle ahead is no longer free when it is used
+   * - No line read is issued while a write-back of the line is in flight
+       (``READ_AFTER_WB``)
+     - The fill returns the DRAM copy from before the write-back, so a clean
+       line differs from DRAM
+   * - Parked operations are woken, and the fill flag cleared, when the fill
+       register writes the bank rather than when it takes the fill
+       (``WAKE_AT_WRITE``)
+     - A line is present before the fill register has written it. No
+       operation reads it early, because a woken operation needs two cycles
+       to reach the read stage while the fill register waits at most one,
+       so only the check of clean lines fails
+   * - An operation that writes a line whose write-back has not yet issued
+       its DRAM write holds at the decide and replay stages until it has
+       (``HOLD_WRITEBACK``)
+     - A miss starts the write-back of a dirty line, then takes another way
+       that has just been released and leaves the decide stage. A write
+       right behind it hits the dirty line and writes it, and the
+       write-back, which read the line before, clears the dirty flag. The
+       line is then clean in the cache and newer than DRAM, so the write is
+       lost when the line is evicted.
 
-With four operations the cache model ran past five minutes, so it stops at
-three. For the same reason the read queue issues its reads as soon as it may
-rather than after a chosen delay, which the fills returning in any order
-make up for. Three operations are enough for two of them to wait behind a third on
-one line, and three lines in two ways are enough to force an eviction.
+The last rule is new with the model of the redesigned stages, and the
+design needs it in its present form too, because a held miss has always
+chosen its victims again every cycle. Note that for a mark the loss shows
+in DRAM at once, because the write stage's write-through goes ahead of the
+write-back's write, which then puts back the line from before the mark.
+
+Four more switches leave the model passing. With ``VICTIM_FILL`` or
+``VICTIM_REPLAY`` off the model reaches exactly the same states, because a
+line being filled always has its allocating operation parked on it, and the
+operation at the replay stage keeps its park until it leaves. The fill flag
+and the replay stage's lines therefore add nothing to the victim choice
+beyond the park flag. With ``REPLAY_FIRST`` off (the decide stage ahead of
+the replay stage into the intake) order still holds. ``INTAKE_ROOM`` cannot
+fail at this size, because three operations
+never fill the read stage and both intake entries and bring a fourth.
+
+The cache model stops at three operations, because an earlier and smaller
+version of it ran past five minutes with four. This version was not run with
+four. Its warm start lets three operations meet on cached and dirty lines. Three operations are enough for two of them to wait behind a third on
+one line, and three lines in two ways are enough to force an eviction. For
+the same reason the read queue issues its reads as soon as it may rather
+than after a chosen delay, which the fills returning in any order make up
+for.
 
 What the cache model leaves out: the table pipeline (covered by the pipeline
-model), level 3 and the path rule (a line is a version number), DRAM write
-order and hard reset (covered by the message model), answer queues, the order
-of the read queue (reads leave lowest identifier first), and bank
-assignment (any bank conflict is a nondeterministic stall). It also predates
-two timing changes of the RTL and has not been run on them: the read stage's
-second entry, and the victim ways chosen a cycle ahead of the decide stage.
-Simulation assertions cover them instead (``a_victim_usable``,
-``a_next_behind``, ``a_parked_held``). The design places
-the three levels in disjoint sets, and the model, whose ways are shared by all
-lines, keeps the decide stage's own lines from being its victims instead.
+model), level 3, zero fills and the path rule (a line is a version number),
+the write-through of marks (every writer leaves its line dirty) and DRAM
+write order (covered by the message model), hard reset, the answer queues
+(the write stage's hold stands for them), the order of the read queue (reads
+leave lowest identifier first), bank assignment (any bank conflict is a
+nondeterministic stall), the register copies kept for fanout (they hold the
+same values), and the firmware flush and reload. The design places the three
+levels in disjoint sets, and the model, whose ways are shared by all lines,
+keeps the decide stage's own lines from being its victims instead.
 
 Tests from the models
 ---------------------
@@ -232,3 +312,26 @@ at the top level.
      - ``RandomMixTest``, ``RandomMixWideTest`` and ``RacesTest``
        (timing dependent; a parked operation that never wakes keeps the
        tracker from going idle, and the tests wait for idle)
+   * - A lookup passing a mark that has just left the replay stage, a
+       replay right behind a mark on its line, a lookup passing a parked
+       mark after the fill, a park behind a predecessor already taken or
+       taken in the same cycle, and a fill landing while the operation
+       behind is held
+     - ``ModelLineGapTest``: a mark then a lookup, two marks then a lookup,
+       a lookup then a mark, and a lookup behind a mark of a neighbouring
+       line that shares its level 1 line, each on a cold line at every gap
+       from 0 to 79 cycles with 60-cycle DRAM reads
+   * - A lookup passing a mark whose write stage waits with its write
+     - ``ModelWriteHeldTest``: a lookup behind a mark of a cached line at
+       gaps of 0 to 11 cycles, with the DRAM write channel paused
+   * - A miss that never chooses its victims again, a victim in a stage or
+       parked on, and a compare result not corrected for an allocated or
+       evicted line
+     - ``ModelSetConflictTest``: misses in a full level-0 set behind
+       lookups of every cached line, an evicted line looked up or marked
+       right behind the miss, one cold line twice, and dirty victims
+   * - A write to a line whose write-back has not issued its DRAM write
+     - ``ModelWritebackRaceTest``: three slow misses take the clean ways of
+       a set, a fourth starts the write-back of the dirty way and then
+       takes the first way filled, a mark of the dirty line follows, and
+       the line is evicted and read again

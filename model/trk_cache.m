@@ -6,14 +6,38 @@ const
   NPARK: 3;
   NID: 2;
   BUDGET: 3;
+  -- DRAM contents older than a dirty line that the model starts with
+  STALE: BUDGET+1;
+
+  -- Rules of the design, each of which can be switched off to see the model fail
+  HOLD_WRITE: true;
+  HOLD_WRITE_STAGE: true;
+  HOLD_REPLAY: true;
+  WAIT_PARKED: true;
+  CHAIN_PRED: true;
+  SKIP_TAKEN: true;
+  SKIP_TAKING: true;
+  RECHOOSE_HELD: true;
+  REPLAY_FIRST: true;
+  FIX_ALLOC: true;
+  FIX_EVICT: true;
+  VICTIM_FILL: true;
+  VICTIM_PARKED: true;
+  VICTIM_BUSY: true;
+  VICTIM_REPLAY: true;
+  VICTIM_SPARE: true;
+  DROP_SAME_FILL: true;
+  INTAKE_ROOM: true;
+  WAKE_AT_WRITE: true;
+  READ_AFTER_WB: true;
+  HOLD_WRITEBACK: true;
 
 type
   line_t: 0..NLINE-1;
   way_t: 0..NWAY-1;
   park_t: 0..NPARK-1;
   id_t: 0..NID-1;
-  ver_t: 0..BUDGET;
-  bank_t: 0..2;
+  ver_t: 0..BUDGET+1;
 
   op_t: record
     writer: boolean;
@@ -55,9 +79,13 @@ type
     data: ver_t;
   end;
 
+  -- A write-back reads its line, then issues its DRAM write, which lands later
   wb_rec_t: record
     valid: boolean;
+    way: way_t;
     line: line_t;
+    read: boolean;
+    issued: boolean;
     data: ver_t;
   end;
 
@@ -84,16 +112,23 @@ var
   victim: array [line_t] of victim_rec_t;
   victim_ptr: way_t;
 
-  -- Second entry of the read stage, then the read, update and write stages
-  nx: stage_t;
+  -- Read stage and the two intake entries in front of it, then the update and write stages
   rs: stage_t;
+  n0: stage_t;
+  n1: stage_t;
   us: stage_t;
   ws: stage_t;
   ws_wrote: boolean;
 
+  -- Fill register between the DRAM read data and the line banks
+  fr_valid: boolean;
+  fr_way: way_t;
+  fr_data: ver_t;
+
   -- Reference: writes of each line in arrival order
   refv: array [line_t] of ver_t;
   budget: 0..BUDGET;
+  done: 0..BUDGET;
 
   -- Cycles in a row that held work, waited for nothing outside and moved nothing
   stuck: 0..3;
@@ -124,27 +159,29 @@ begin
   return s.valid & exists l: line_t do s.op.use[l] & s.op.way[l] = w endexists;
 end;
 
--- An operation in flight writes this way
+-- An operation in flight writes this way, until the write stage has written it
 function writes_way(w: way_t): boolean;
 begin
-  return (nx.valid & nx.op.writer & on_way(nx, w))
-       | (rs.valid & rs.op.writer & on_way(rs, w))
+  return (rs.valid & rs.op.writer & on_way(rs, w))
+       | (n0.valid & n0.op.writer & on_way(n0, w))
+       | (n1.valid & n1.op.writer & on_way(n1, w))
        | (us.valid & us.op.writer & on_way(us, w))
-       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
+       | (HOLD_WRITE_STAGE & ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
 end;
 
--- An operation in flight or at the replay stage uses this way
+-- A write-back has not yet issued the DRAM write of this way, so a write to it now would be
+-- left out of DRAM and then lose its dirty flag
+function written_back(w: way_t): boolean;
+begin
+  return HOLD_WRITEBACK & wb.valid & !wb.issued & wb.way = w;
+end;
+
+-- Ways held by the stages and the replay stage, as registered at the start of the cycle
 function busy_way(w: way_t): boolean;
 begin
-  return on_way(nx, w) | on_way(rs, w) | on_way(us, w) | on_way(rp, w)
-       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
-end;
-
--- The same after this cycle, where only a lookup leaving the update stage frees its lines
-function busy_next(w: way_t; u_frees: boolean): boolean;
-begin
-  return on_way(nx, w) | on_way(rs, w) | (on_way(us, w) & !u_frees) | on_way(rp, w)
-       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w));
+  return on_way(rs, w) | on_way(n0, w) | on_way(n1, w) | on_way(us, w)
+       | (ws.valid & ws.op.writer & !ws_wrote & on_way(ws, w))
+       | (VICTIM_REPLAY & on_way(rp, w));
 end;
 
 -- The decide stage's own lines are never its victims. In the design the levels use disjoint
@@ -166,13 +203,24 @@ begin
   return forall p: park_t do park[p].valid endforall;
 end;
 
--- One clock edge. Decisions use the state at the start of the cycle.
-procedure clock(fill_id: id_t; do_fill: boolean; wb_land: boolean; bank: bank_t;
+procedure clear_writeback();
+begin
+  wb.valid := false;
+  undefine wb.way;
+  undefine wb.line;
+  wb.read := false;
+  wb.issued := false;
+  undefine wb.data;
+end;
+
+-- One clock edge. Every decision of the decide and replay stages uses the registers as the cycle
+-- starts, so a way or line released in this cycle is usable in the next.
+procedure clock(fill_id: id_t; do_fill: boolean; wb_step: boolean; r_stall: boolean;
                 w_hold: boolean);
-var w_write, w_move, u_move, u_frees, r_will, r_issue, r_ready: boolean;
-var rp_hazard, rp_go, d_go, d_park, d_alloc, d_wb, c_load, d_stays: boolean;
-var d_hazard, d_wait, d_need, d_victims, d_ids, dirty_found, f, spare: boolean;
-var fill_now: boolean;
+var w_write, w_move, u_move, r_issue, r_ready: boolean;
+var rp_hazard, rp_go, d_go, d_park, d_alloc, d_wb, c_load, d_stays, take: boolean;
+var d_hazard, d_wait, d_need, d_victims, d_ids, dirty_found, f, spare, rechoose: boolean;
+var fill_now, capture: boolean;
 var fill_way: way_t;
 var picked, ok: array [way_t] of boolean;
 var dv, w: way_t;
@@ -192,22 +240,26 @@ begin
   w_write := ws.valid & ws.op.writer & !ws_wrote & !w_hold;
   w_move := ws.valid & !w_hold & (ws_wrote | !ws.op.writer);
   u_move := us.valid & (!ws.valid | w_move);
-  u_frees := u_move & !us.op.writer;
 
-  -- Read stage. A bank taken by the write stage or the write-back engine is known early, a fill's
-  -- bank only late, so an operation handed over in that cycle waits in the second entry.
-  r_will := rs.valid & bank != 2 & (!us.valid | u_move);
-  r_issue := r_will & bank = 0;
-  r_ready := !nx.valid & (!rs.valid | r_will);
+  -- Read stage, stalled by any bank conflict
+  r_issue := rs.valid & !r_stall & (!us.valid | u_move);
+
+  -- Room in the read intake, from its registers
+  r_ready := !INTAKE_ROOM | !n1.valid;
 
   -- Replay stage waits for writes of its lines in flight
-  rp_hazard := rp.valid & exists l: line_t do rp.op.use[l] & writes_way(rp.op.way[l]) endexists;
+  rp_hazard := rp.valid &
+               exists l: line_t do rp.op.use[l] & ((HOLD_REPLAY & writes_way(rp.op.way[l])) |
+                                                  (rp.op.writer & written_back(rp.op.way[l])))
+               endexists;
   rp_go := rp.valid & !rp_hazard & r_ready;
 
-  -- A fill in this cycle
-  fill_now := do_fill & miss[fill_id].valid & miss[fill_id].issued;
+  -- The fill register writes its bank unless the write stage writes one, and takes the next
+  -- DRAM fill when it is free or writes
+  fill_now := fr_valid & !w_write;
   fill_way := 0;
-  if fill_now then fill_way := miss[fill_id].way; endif;
+  if fr_valid then fill_way := fr_way; endif;
+  capture := do_fill & miss[fill_id].valid & miss[fill_id].issued & (!fr_valid | fill_now);
 
   -- Decide stage works on the compare results it holds
   d_hazard := false;
@@ -220,8 +272,11 @@ begin
         if ds.op.hit[l] then
           assert ways[ds.op.way[l]].valid & ways[ds.op.way[l]].line = l
             "decide stage holds a stale compare result";
-          if writes_way(ds.op.way[l]) then d_hazard := true; endif;
-          if ways[ds.op.way[l]].filling | ways[ds.op.way[l]].tail_valid then d_wait := true; endif;
+          if HOLD_WRITE & writes_way(ds.op.way[l]) then d_hazard := true; endif;
+          if ds.op.writer & written_back(ds.op.way[l]) then d_hazard := true; endif;
+          if ways[ds.op.way[l]].filling | (WAIT_PARKED & ways[ds.op.way[l]].tail_valid) then
+            d_wait := true;
+          endif;
         else
           d_need := true;
           need_ids := need_ids + 1;
@@ -240,7 +295,8 @@ begin
       if ds.op.use[l] & !ds.op.hit[l] then
         if victim[l].found then
           w := victim[l].way;
-          assert !ways[w].filling & !ways[w].tail_valid & !busy_way(w) & !own_hit(ds.op, w)
+          assert !ways[w].filling & !ways[w].tail_valid & !busy_way(w) & !on_way(rp, w)
+                 & !own_hit(ds.op, w)
             "victim chosen a cycle ahead is no longer free";
           assert victim[l].dirty | !ways[w].valid | !ways[w].dirty
             "victim chosen a cycle ahead became dirty";
@@ -263,11 +319,17 @@ begin
   d_park := ds.valid & !d_hazard & !park_full() & (d_need ? (d_victims & d_ids) : d_wait);
   d_alloc := d_park & d_need;
   d_wb := ds.valid & !d_hazard & d_need & dirty_found & !wb.valid;
-  d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_ready & !rp_go;
+  if REPLAY_FIRST then
+    d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_ready & !rp_go;
+  else
+    d_go := ds.valid & !d_hazard & !d_need & !d_wait & r_ready;
+    rp_go := rp_go & !d_go;
+  endif;
   d_stays := ds.valid & !d_park & !d_go;
   c_load := cs.valid & (!ds.valid | d_park | d_go);
 
-  -- Compare results for the decide stage, corrected for the lines allocated in this cycle
+  -- Compare results for the decide stage, corrected at the load edge for the lines that the
+  -- decide stage allocates in this cycle
   undefine c;
   if c_load then
     c := cs.op;
@@ -275,10 +337,10 @@ begin
       if c.use[l] then
         c.hit[l] := hit(l);
         if c.hit[l] then c.way[l] := hit_way(l); endif;
-        if d_alloc & ds.op.use[l] & !ds.op.hit[l] then
+        if FIX_ALLOC & d_alloc & ds.op.use[l] & !ds.op.hit[l] then
           c.hit[l] := true;
           c.way[l] := victim[l].way;
-        elsif c.hit[l] & d_alloc & exists m: line_t do
+        elsif FIX_EVICT & c.hit[l] & d_alloc & exists m: line_t do
                 ds.op.use[m] & !ds.op.hit[m] & victim[m].way = c.way[l] endexists then
           c.hit[l] := false;
         endif;
@@ -287,22 +349,25 @@ begin
     endfor;
   endif;
 
-  -- Victims for the operation that the decide stage holds next, from the ways still busy after
-  -- this cycle. An operation loaded now also spares the lines of the one leaving.
+  -- Victims for the operation that the decide stage holds next, from the registers of this
+  -- cycle. An operation loaded now also spares the lines and victims of the one leaving.
   undefine t;
   if c_load then
     t := c;
   elsif d_stays then
     t := ds.op;
   endif;
-  spare := c_load & ds.valid;
+  rechoose := c_load | (d_stays & RECHOOSE_HELD);
+  spare := VICTIM_SPARE & c_load & ds.valid;
   for i: way_t do picked[i] := false; endfor;
   for l: line_t do
     undefine vn[l];
-    if (c_load | d_stays) & t.use[l] & !t.hit[l] then
+    if !rechoose & d_stays then
+      vn[l] := victim[l];
+    elsif rechoose & t.use[l] & !t.hit[l] then
       for i: way_t do
-        ok[i] := !ways[i].filling & !ways[i].tail_valid & !busy_next(i, u_frees) & !own_hit(t, i)
-                 & !picked[i]
+        ok[i] := !(VICTIM_FILL & ways[i].filling) & !(VICTIM_PARKED & ways[i].tail_valid)
+                 & !(VICTIM_BUSY & busy_way(i)) & !own_hit(t, i) & !picked[i]
                  & !(spare & (own_hit(ds.op, i) |
                               exists m: line_t do ds.op.use[m] & !ds.op.hit[m] & victim[m].found
                                                   & victim[m].way = i endexists));
@@ -345,24 +410,41 @@ begin
   for p: park_t do
     if !ready_found & park_ready(p) then ready_found := true; ready_slot := p; endif;
   endfor;
+  take := ready_found & (!rp.valid | rp_go);
 
-  -- A park waits for a predecessor not yet taken and a fill not landing in this cycle
+  -- Lowest free park entry as the cycle starts
+  slot := 0;
+  f := false;
+  for p: park_t do
+    if !f & !park[p].valid then f := true; slot := p; endif;
+  endfor;
+
+  -- A park waits for a predecessor not yet taken and a fill not written in this cycle
   for l: line_t do
     pred0[l] := false;
     fill_wait0[l] := false;
     if ds.valid & ds.op.use[l] & ds.op.hit[l] then
-      pred0[l] := tail_valid0[l] & !park[tail0[l]].taken
-                  & !(ready_found & (!rp.valid | rp_go) & tail0[l] = ready_slot);
-      fill_wait0[l] := ways[ds.op.way[l]].filling & !(fill_now & fill_way = ds.op.way[l]);
+      pred0[l] := CHAIN_PRED & tail_valid0[l];
+      if SKIP_TAKEN then
+        pred0[l] := pred0[l] & !park[tail0[l]].taken;
+      endif;
+      if SKIP_TAKING then
+        pred0[l] := pred0[l] & !(take & tail0[l] = ready_slot);
+      endif;
+      fill_wait0[l] := ways[ds.op.way[l]].filling;
+      if DROP_SAME_FILL & WAKE_AT_WRITE then
+        fill_wait0[l] := fill_wait0[l] & !(fill_now & fill_way = ds.op.way[l]);
+      endif;
     endif;
   endfor;
 
   -- Progress: something moves unless a fill, a write-back, a bank or the write stage is awaited
-  if (cs.valid | ds.valid | rp.valid | nx.valid | rs.valid | us.valid | ws.valid |
+  if (cs.valid | ds.valid | rp.valid | rs.valid | n0.valid | n1.valid | us.valid | ws.valid |
       exists p: park_t do park[p].valid endexists)
-     & !(w_write | w_move | u_move | r_issue | rp_go | d_go | d_park | d_wb | c_load |
-          (ready_found & (!rp.valid | rp_go)))
-     & bank = 0 & !w_hold & !(exists i: id_t do miss[i].valid endexists) & !wb.valid then
+     & !(w_write | w_move | u_move | r_issue | rp_go | d_go | d_park | d_wb | c_load | take |
+         fill_now)
+     & !r_stall & !w_hold & !fr_valid & !(exists i: id_t do miss[i].valid endexists)
+     & !wb.valid then
     assert stuck < 2 "the cache pipeline stops with work and nothing to wait for";
     stuck := stuck + 1;
   else
@@ -382,6 +464,7 @@ begin
   if w_move then
     clear_stage(ws);
     ws_wrote := false;
+    done := done + 1;
   endif;
 
   -- Update stage checks what the read stage saw against the reference
@@ -396,7 +479,7 @@ begin
     clear_stage(us);
   endif;
 
-  -- Read stage, then its second entry moves up
+  -- Read stage, then the intake moves up
   if r_issue then
     o := rs.op;
     for l: line_t do
@@ -408,14 +491,12 @@ begin
     endfor;
     us.valid := true;
     us.op := o;
-    clear_stage(rs);
-  endif;
-  if !rs.valid & nx.valid then
-    rs := nx;
-    clear_stage(nx);
+    rs := n0;
+    n0 := n1;
+    clear_stage(n1);
   endif;
 
-  -- Replay or decide stage enters the read stage, or its second entry
+  -- Replay or decide stage enters the read intake
   undefine o;
   if rp_go then
     o := rp.op;
@@ -443,10 +524,50 @@ begin
     if !rs.valid then
       rs.valid := true;
       rs.op := o;
+    elsif !n0.valid then
+      n0.valid := true;
+      n0.op := o;
     else
-      nx.valid := true;
-      nx.op := o;
+      assert !n1.valid "read intake overflow";
+      n1.valid := true;
+      n1.op := o;
     endif;
+  endif;
+
+  -- Take a ready parked operation into the replay stage and release its successors parked
+  -- before this cycle
+  if take then
+    rp.valid := true;
+    rp.op := park[ready_slot].op;
+    rp_slot := ready_slot;
+    park[ready_slot].taken := true;
+    for p: park_t do
+      for l: line_t do
+        if park[p].valid & park[p].pred_valid[l] & park[p].pred[l] = ready_slot then
+          park[p].pred_valid[l] := false;
+          undefine park[p].pred[l];
+        endif;
+      endfor;
+    endfor;
+  endif;
+
+  -- The fill register writes its line and wakes the operations parked on it
+  -- before this cycle
+  if fill_now then
+    ways[fill_way].data := fr_data;
+    if WAKE_AT_WRITE then
+      ways[fill_way].filling := false;
+      for p: park_t do
+        for l: line_t do
+          if park[p].valid & park[p].op.use[l] & park[p].op.way[l] = fill_way then
+            park[p].fill_wait[l] := false;
+          endif;
+        endfor;
+      endfor;
+    endif;
+    fr_valid := false;
+    undefine fr_way;
+    undefine fr_data;
   endif;
 
   -- Allocate every missing line and take a miss identifier for each
@@ -476,11 +597,6 @@ begin
 
   -- Park behind the youngest operation on each line
   if d_park then
-    slot := 0;
-    f := false;
-    for p: park_t do
-      if !f & !park[p].valid then f := true; slot := p; endif;
-    endfor;
     o := ds.op;
     park[slot].valid := true;
     park[slot].taken := false;
@@ -511,62 +627,59 @@ begin
     clear_stage(ds);
   endif;
 
-  -- Take a ready parked operation into the replay stage and release its successors
-  if ready_found & (!rp.valid | rp_go) then
-    rp.valid := true;
-    rp.op := park[ready_slot].op;
-    rp_slot := ready_slot;
-    park[ready_slot].taken := true;
-    for p: park_t do
-      for l: line_t do
-        if park[p].valid & park[p].pred_valid[l] & park[p].pred[l] = ready_slot then
-          park[p].pred_valid[l] := false;
-          undefine park[p].pred[l];
-        endif;
-      endfor;
-    endfor;
-  endif;
-
   -- Write back a dirty victim
   if d_wb then
     wb.valid := true;
+    wb.way := dv;
     wb.line := ways[dv].line;
-    wb.data := ways[dv].data;
-    ways[dv].dirty := false;
+    wb.read := false;
+    wb.issued := false;
   endif;
 
   -- Issue one line read a cycle, but none while a write-back of its line is in flight
   issued := false;
   for i: id_t do
     if !issued & miss[i].valid & !miss[i].issued
-       & !(wb.valid & wb.line = ways[miss[i].way].line) then
+       & !(READ_AFTER_WB & wb.valid & wb.line = ways[miss[i].way].line) then
       issued := true;
       miss[i].issued := true;
       miss[i].data := dram[ways[miss[i].way].line];
     endif;
   endfor;
 
-  -- A fill wakes the parked operations on its line
-  if fill_now then
-    ways[fill_way].filling := false;
-    ways[fill_way].data := miss[fill_id].data;
+  -- A DRAM fill enters the fill register and frees its miss identifier
+  if capture then
+    fr_valid := true;
+    fr_way := miss[fill_id].way;
+    fr_data := miss[fill_id].data;
+    if !WAKE_AT_WRITE then
+      ways[fr_way].filling := false;
+      for p: park_t do
+        for l: line_t do
+          if park[p].valid & park[p].op.use[l] & park[p].op.way[l] = fr_way then
+            park[p].fill_wait[l] := false;
+          endif;
+        endfor;
+      endfor;
+    endif;
     miss[fill_id].valid := false;
     miss[fill_id].issued := false;
     undefine miss[fill_id].way;
     undefine miss[fill_id].data;
-    for p: park_t do
-      for l: line_t do
-        if park[p].valid & park[p].op.use[l] & park[p].op.way[l] = fill_way then
-          park[p].fill_wait[l] := false;
-        endif;
-      endfor;
-    endfor;
   endif;
-  if wb_land & wb.valid & !d_wb then
-    dram[wb.line] := wb.data;
-    wb.valid := false;
-    undefine wb.line;
-    undefine wb.data;
+
+  -- The write-back reads its line, issues its write and clears the dirty flag, then lands
+  if wb_step & wb.valid & !d_wb then
+    if !wb.read then
+      wb.read := true;
+      wb.data := ways[wb.way].data;
+    elsif !wb.issued then
+      wb.issued := true;
+      ways[wb.way].dirty := false;
+    else
+      dram[wb.line] := wb.data;
+      clear_writeback();
+    endif;
   endif;
 
   -- Compare stage moves on, and the victims chosen above are registered
@@ -579,17 +692,17 @@ begin
 end;
 
 -- Events of a cycle that change nothing are left out, to keep the rules fired down
-function events_ok(f: id_t; df: boolean; wl: boolean; bk: bank_t; wh: boolean): boolean;
+function events_ok(f: id_t; df: boolean; wl: boolean; rst: boolean; wh: boolean): boolean;
 begin
   return (!df | (miss[f].valid & miss[f].issued)) & (df | f = 0)
-       & (!wl | wb.valid) & (bk = 0 | rs.valid) & (!wh | ws.valid);
+       & (!wl | wb.valid) & (!rst | rs.valid) & (!wh | ws.valid);
 end;
 
 -- New operation of one or two lines at the compare stage, with the cycle's events
-ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; bk: bank_t;
+ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; rst: boolean;
         wh: boolean do
   rule "clock with a new operation"
-    budget > 0 & !cs.valid & a <= b & events_ok(f, df, wl, bk, wh)
+    budget > 0 & !cs.valid & a <= b & events_ok(f, df, wl, rst, wh)
   ==>
   var n: op_t;
   begin
@@ -605,7 +718,7 @@ ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; bk
       endfor;
     endif;
     budget := budget - 1;
-    clock(f, df, wl, bk, wh);
+    clock(f, df, wl, rst, wh);
     if !cs.valid then
       cs.valid := true;
       cs.op := n;
@@ -613,15 +726,17 @@ ruleset a: line_t; b: line_t; wr: boolean; f: id_t; df: boolean; wl: boolean; bk
   end;
 end;
 
-ruleset f: id_t; df: boolean; wl: boolean; bk: bank_t; wh: boolean do
+ruleset f: id_t; df: boolean; wl: boolean; rst: boolean; wh: boolean do
   rule "clock"
-    events_ok(f, df, wl, bk, wh)
+    events_ok(f, df, wl, rst, wh)
   ==>
   begin
-    clock(f, df, wl, bk, wh);
+    clock(f, df, wl, rst, wh);
   end;
 end;
 
+-- Start cold, or with lines 0 and 1 cached, each clean or dirty
+ruleset warm: 0..NWAY; dirty0: boolean; dirty1: boolean do
 startstate
 begin
   for w: way_t do
@@ -632,6 +747,20 @@ begin
     undefine ways[w].data;
     ways[w].tail_valid := false;
     undefine ways[w].tail;
+  endfor;
+  for l: line_t do
+    dram[l] := 0;
+    refv[l] := 0;
+    undefine victim[l];
+  endfor;
+  for w: way_t do
+    if w < warm then
+      ways[w].valid := true;
+      ways[w].line := w;
+      ways[w].data := 0;
+      ways[w].dirty := (w = 0 & dirty0) | (w = 1 & dirty1);
+      if ways[w].dirty then dram[w] := STALE; endif;
+    endif;
   endfor;
   for p: park_t do
     park[p].valid := false;
@@ -649,40 +778,48 @@ begin
     undefine miss[i].way;
     undefine miss[i].data;
   endfor;
-  wb.valid := false;
-  undefine wb.line;
-  undefine wb.data;
-  for l: line_t do
-    dram[l] := 0;
-    refv[l] := 0;
-    undefine victim[l];
-  endfor;
+  clear_writeback();
   clear_stage(cs);
   clear_stage(ds);
   clear_stage(rp);
   undefine rp_slot;
-  clear_stage(nx);
   clear_stage(rs);
+  clear_stage(n0);
+  clear_stage(n1);
   clear_stage(us);
   clear_stage(ws);
   ws_wrote := false;
+  fr_valid := false;
+  undefine fr_way;
+  undefine fr_data;
   victim_ptr := 0;
   budget := BUDGET;
+  done := 0;
   stuck := 0;
 end;
+end;
 
--- The second entry only fills behind a held read stage
-invariant "second entry is behind the read stage"
-  !nx.valid | rs.valid;
+-- The intake fills in order behind the read stage
+invariant "read intake is in order"
+  (!n0.valid | rs.valid) & (!n1.valid | n0.valid);
 
--- Once every operation has passed, each line's copy holds its last write
+-- Once every operation has passed, each has completed once and each line's copy holds its last
+-- write
 invariant "drained lines match the reference"
-  (budget > 0 | cs.valid | ds.valid | rp.valid | nx.valid | rs.valid | us.valid | ws.valid |
-   exists p: park_t do park[p].valid endexists |
+  (budget > 0 | cs.valid | ds.valid | rp.valid | rs.valid | n0.valid | n1.valid | us.valid |
+   ws.valid | fr_valid | exists p: park_t do park[p].valid endexists |
    exists i: id_t do miss[i].valid endexists | wb.valid) |
-  (forall l: line_t do
+  (done = BUDGET &
+   forall l: line_t do
      (hit(l) & ways[hit_way(l)].data = refv[l]) | (!hit(l) & dram[l] = refv[l])
    endforall);
+
+-- A clean line holds what DRAM holds, once no write-back of it is in flight
+invariant "clean lines match DRAM"
+  forall w: way_t do
+    !ways[w].valid | ways[w].filling | ways[w].dirty | (wb.valid & wb.way = w) |
+    ways[w].data = dram[ways[w].line]
+  endforall;
 
 -- A parked operation always has a way to wake it: a fill, or an operation ahead not yet taken
 invariant "parked operations can make progress"
