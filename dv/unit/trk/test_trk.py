@@ -9,7 +9,7 @@ from cocotb.triggers import with_timeout
 import pyuvm
 from pyuvm import ConfigDB, uvm_test
 
-from trk_env import TrkConfig, TrkUvmEnv
+from trk_env import L0_OFFSET, LINE_BYTES, TrkConfig, TrkUvmEnv
 from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMSL_HI,
                        DMSL_LO, DSM_CONFLICT, DSM_CTRL, DSM_READ_ONLY, DSM_SIZE_LIMIT,
                        FMT_BAD_NAMESPACE, FMT_BUSY, FMT_CTRL, FMT_NLB_HI, FMT_NLB_LO,
@@ -1415,6 +1415,241 @@ class FormatNamespaceTableTest(TrkTest):
         await check_lookups(env, model, list(range(2048, 2048 + 3000, 8)) +
                             list(range(8192, 8192 + 1500, 8)), "after the formats")
         log(dut, "entry writable after DONE, NSWR cleared by START")
+
+
+# Cache pipeline model cases. Each counterexample of the cache model is met here by sweeping the
+# gap between operations on one line, so that the later one reaches the decide stage in every
+# stage of the earlier one whatever the pipeline's exact timing.
+
+MODEL_GAPS = 80
+MODEL_SET_LINES = 6
+
+
+async def model_sequence(env, model, steps, what):
+    """Send (kind, glba, nblocks, gap) steps in order and check each lookup against the model."""
+    pending = []
+    for kind, glba, n, gap in steps:
+        await env.wait(gap)
+        if kind == TRK_MARK:
+            model.mark(glba, n)
+            pending.append((kind, glba, None, env.send_op(kind, glba, n)))
+        else:
+            pending.append((kind, glba, model.lookup(glba, n), env.send_op(kind, glba, n)))
+    for kind, glba, expect, (event, answer) in pending:
+        await event.wait()
+        if kind == TRK_LOOKUP:
+            assert answer["dealloc"] == expect, \
+                f"{what}: lookup at {glba} reads {answer['dealloc']:08b}, model {expect:08b}"
+
+
+def model_lines(region, count):
+    """Level-0 lines of a region, each under a level-1 line of its own."""
+    return [((region << 24) + (k << 16)) // 256 for k in range(count)]
+
+
+@pyuvm.test()
+class ModelLineGapTest(TrkTest):
+    """Operations on one cold line at every gap: a lookup behind a mark, two marks, a mark
+    behind a lookup, and a fill landing while the operation behind is held on its other level."""
+
+    config = dict(seed=40, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        cases = ["mark then lookup", "mark then mark", "lookup then mark", "fill under a hold"]
+        lines = {name: model_lines(8 + i, MODEL_GAPS) for i, name in enumerate(cases)}
+        neighbours = [line + 1 for line in lines["fill under a hold"]]
+        await warm_bitmap(env, model, [l for group in lines.values() for l in group] + neighbours)
+        env.dram.extra = 0
+        for gap in range(MODEL_GAPS):
+            base = {name: lines[name][gap] * 256 for name in cases}
+            x = base["mark then lookup"]
+            await model_sequence(env, model, [(TRK_MARK, x + 2, 2, 0), (TRK_LOOKUP, x, 8, gap)],
+                                 f"mark then lookup, gap {gap}")
+            x = base["mark then mark"]
+            await model_sequence(env, model, [(TRK_MARK, x + 1, 1, 0), (TRK_MARK, x + 5, 1, gap),
+                                              (TRK_LOOKUP, x, 8, 0)],
+                                 f"mark then mark, gap {gap}")
+            x = base["lookup then mark"]
+            await model_sequence(env, model, [(TRK_LOOKUP, x, 8, 0), (TRK_MARK, x + 3, 3, gap),
+                                              (TRK_LOOKUP, x, 8, 0)],
+                                 f"lookup then mark, gap {gap}")
+            # The neighbour shares the level-1 line and is cached first, so the mark on it
+            # writes that line while the lookup behind holds its corrected hit on the cold line
+            x = base["fill under a hold"]
+            await model_sequence(env, model, [(TRK_LOOKUP, x + 256, 8, 0)], "neighbour")
+            await model_sequence(env, model, [(TRK_LOOKUP, x, 8, 0), (TRK_MARK, x + 256 + 4, 1, gap),
+                                              (TRK_LOOKUP, x, 8, 0)],
+                                 f"fill under a hold, gap {gap}")
+            if gap % 16 == 15:
+                log(dut, f"gaps 0 to {gap} agree with the model")
+        await env.idle()
+
+
+@pyuvm.test()
+class ModelWriteHeldTest(TrkTest):
+    """A lookup behind a mark whose write stage waits for the DRAM write channel."""
+
+    config = dict(seed=41, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        lines = model_lines(12, 16)
+        await warm_bitmap(env, model, lines)
+        for line in lines:
+            await model_sequence(env, model, [(TRK_LOOKUP, line * 256, 8, 0)], "warm")
+        for gap in range(12):
+            x = lines[gap % 12] * 256 + 16 * (gap // 12)
+            filler = lines[12 + gap % 4] * 256 + gap
+            env.dram.aw.pause = True
+            env.dram.w.pause = True
+            pending = [env.send_op(TRK_MARK, filler + k * 16, 1) for k in range(3)]
+            for k in range(3):
+                model.mark(filler + k * 16, 1)
+            model.mark(x + 1, 2)
+            env.send_op(TRK_MARK, x + 1, 2)
+            await env.wait(gap)
+            expect = model.lookup(x, 8)
+            event, answer = env.send_op(TRK_LOOKUP, x, 8)
+            await env.wait(40)
+            env.dram.aw.pause = False
+            env.dram.w.pause = False
+            await event.wait()
+            assert answer["dealloc"] == expect, \
+                f"held write, gap {gap}: lookup reads {answer['dealloc']:08b}, model {expect:08b}"
+            for done, _ in pending:
+                await done.wait()
+        await env.idle()
+        log(dut, "lookups behind a held write agree with the model at 12 gaps")
+
+
+@pyuvm.test()
+class ModelSetConflictTest(TrkTest):
+    """Misses in a full level-0 set: victims busy with lookups, an evicted line needed right
+    behind, one cold line twice, and dirty victims written back."""
+
+    config = dict(seed=42, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        first = ((13 << 24) + (5 << 16)) // 256
+        set_lines = [first + 32 * j for j in range(MODEL_SET_LINES)]
+        await warm_bitmap(env, model, set_lines)
+        env.dram.extra = 0
+        for rounds in range(4):
+            # Fill the set, then miss while lookups of every cached line are in flight
+            await model_sequence(env, model, [(TRK_LOOKUP, l * 256, 8, 0) for l in set_lines[:4]],
+                                 "fill the set")
+            await model_sequence(env, model,
+                                 [(TRK_LOOKUP, l * 256 + 8, 8, 0) for l in set_lines[:4]] +
+                                 [(TRK_LOOKUP, set_lines[4 + rounds % 2] * 256, 8, 0)],
+                                 f"miss behind busy ways, round {rounds}")
+
+            # A miss, then at each gap every other line of the set, one of them just evicted
+            for gap in range(4):
+                victim_line = set_lines[(rounds + gap) % MODEL_SET_LINES]
+                others = [l for l in set_lines if l != victim_line]
+                steps = [(TRK_LOOKUP, victim_line * 256 + 16, 8, 0)]
+                steps += [(TRK_MARK if k == rounds % 5 else TRK_LOOKUP, l * 256 + 24, 2,
+                           gap if k == 0 else 0) for k, l in enumerate(others)]
+                steps += [(TRK_LOOKUP, l * 256 + 24, 8, 0) for l in others]
+                await model_sequence(env, model, steps, f"evicted line behind, gap {gap}")
+
+            # One cold line twice, with a mark between
+            line = set_lines[(rounds + 3) % MODEL_SET_LINES]
+            await model_sequence(env, model, [(TRK_LOOKUP, l * 256, 8, 0) for l in set_lines
+                                              if l != line], "evict")
+            await model_sequence(env, model, [(TRK_LOOKUP, line * 256 + 32, 8, 0),
+                                              (TRK_MARK, line * 256 + 33, 1, 0),
+                                              (TRK_LOOKUP, line * 256 + 32, 8, 0)],
+                                 f"one cold line twice, round {rounds}")
+
+        # Dirty every line of the set through the walker, then miss on all of them again
+        await env.idle()
+        await run_dsm(env, model, 60, [Range(0, 64, l * 256 + 64) for l in set_lines], Limits())
+        await env.drain_table()
+        for rounds in range(2):
+            await model_sequence(env, model, [(TRK_LOOKUP, l * 256 + 64, 8, 0) for l in set_lines] +
+                                 [(TRK_LOOKUP, l * 256 + 120, 8, 0) for l in set_lines[::-1]],
+                                 f"dirty victims, round {rounds}")
+        await check_lookups(env, model, [b for l in set_lines for b in range(l * 256, l * 256 + 256, 8)],
+                            "after dirty victims")
+        log(dut, "set conflicts agree with the model")
+
+
+# Expected to fail: on the present RTL no set has yet shown the marked line written back after
+# the mark, so the stimulus is not known to reach the race that the model found
+@pyuvm.test(expect_fail=True)
+class ModelWritebackRaceTest(TrkTest):
+    """A mark right behind a miss that started the write-back of the dirty line it marks and
+    then took another way, with the write-back's DRAM write held back. The line is evicted and
+    read again."""
+
+    config = dict(seed=43, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        gaps = 3
+        # Per set: the dirty line, three cached lines, four cold lines and two more. The dirty
+        # line lies in another level-2 region, so that the mark of it does not park behind the
+        # misses on their shared level-1 and level-2 lines.
+        sets = [[((14 << 24) + (2 << 16)) // 256 + g + 32 * j for j in range(10)]
+                for g in range(gaps)]
+        for lines in sets:
+            lines[0] += 1 << 16
+        await warm_bitmap(env, model, [l for lines in sets for l in lines])
+        env.dram.extra = 0
+        for lines in sets:
+            await model_sequence(env, model, [(TRK_LOOKUP, l * 256, 8, 0) for l in lines[1:4]],
+                                 "cache three ways")
+        # Walker clears make the fourth way of every set dirty
+        await env.idle()
+        await run_dsm(env, model, 61, [Range(0, 16, lines[0] * 256 + 64) for lines in sets],
+                      Limits())
+        await env.drain_table()
+        met = 0
+        for gap, lines in enumerate(sets):
+            dirty, cached, cold = lines[0], lines[1:4], lines[4:8]
+            # Sixteen writes without a B response fill the DRAM port's pending list, so the
+            # write-back started below cannot issue its write. Four marks in unwritten regions
+            # write four lines each and fit the four answer entries.
+            env.dram.b.pause = True
+            writes = env.dram.writes
+            pending = []
+            for k in range(4):
+                glba = ((20 + 4 * gap + k) << 24) + 8
+                model.mark(glba, 1)
+                pending.append(env.send_op(TRK_MARK, glba, 1))
+            await env.wait(60)
+            assert env.dram.writes - writes == 16, \
+                f"set {gap}: {env.dram.writes - writes} writes before the race, 16 expected"
+
+            # Three slow misses take the clean ways, so the fourth finds only the dirty one and
+            # starts its write-back. It takes the first way whose fill lands instead, and the
+            # mark behind it then hits the dirty line.
+            env.dram.latency = 300
+            sent = [env.send_op(TRK_LOOKUP, l * 256, 8) for l in cold]
+            await env.wait(gap)
+            model.mark(dirty * 256 + 70, 2)
+            sent.append(env.send_op(TRK_MARK, dirty * 256 + 70, 2))
+            await env.wait(450)
+            env.dram.b.pause = False
+            env.dram.latency = 60
+            for event, _ in sent + pending:
+                await event.wait()
+            address = L0_OFFSET + dirty * LINE_BYTES
+            if env.dram.write_log[writes:].count(address) >= 2:
+                met += 1
+
+            # Evict the marked line and read it back from DRAM
+            await model_sequence(env, model, [(TRK_LOOKUP, l * 256 + 8, 8, 0)
+                                              for l in cached + cold + lines[8:]],
+                                 f"evict, set {gap}")
+            await check_lookups(env, model, range(dirty * 256 + 64, dirty * 256 + 80, 8),
+                                f"marked line after its write-back, set {gap}")
+        log(dut, f"a mark behind the write-back of its line reads back in {gaps} sets, "
+                 f"written back after the mark in {met}")
+        assert met > 0, "no set wrote the marked line back after the mark"
 
 
 def test_trk():
