@@ -107,7 +107,10 @@ module bnv_cmd_table
   // Namespace table
   ns_info_t ns_info[NAMESPACES];
   epoch_t ns_epoch[NAMESPACES];
+  logic [NAMESPACES-1:0] ns_written;
   logic [NAMESPACES-1:0] ns_active;
+  logic ns_claim_valid;
+  logic [NS_W-1:0] ns_claim_ns;
   logic [3:0] mdts;
 
   // Tags and keys
@@ -213,8 +216,11 @@ module bnv_cmd_table
       .i_lock_valid  (i_ns_lock_valid),
       .i_lock_ns     (i_ns_lock_ns),
       .o_wr_refused  (o_ns_wr_refused),
+      .i_claim_valid (ns_claim_valid),
+      .i_claim_ns    (ns_claim_ns),
       .o_nsi         (ns_info),
       .o_epoch       (ns_epoch),
+      .o_written     (ns_written),
       .o_active      (ns_active),
       .o_mdts        (mdts)
   );
@@ -344,6 +350,7 @@ module bnv_cmd_table
       .i_way        (key_way),
       .i_nsi        (ns_info),
       .i_epoch      (ns_epoch),
+      .i_written    (ns_written),
       .i_active     (ns_active),
       .i_mdts       (mdts),
       .i_sq_enabled (sq_enabled),
@@ -358,7 +365,9 @@ module bnv_cmd_table
       .o_keyed      (check_keyed),
       .o_set        (check_set),
       .o_way        (check_way),
-      .o_busy       (check_busy)
+      .o_busy       (check_busy),
+      .o_claim_valid(ns_claim_valid),
+      .o_claim_ns   (ns_claim_ns)
   );
 
   // Queue good commands for the scheduler, and drop them while the controller stops. A good
@@ -635,6 +644,21 @@ module bnv_cmd_table
                    o_walk_ctx_valid && !i_walk_ctx_ready |=> o_walk_ctx_valid && $stable(
       o_walk_ctx
   ));
+
+  // Keep the entry each queued command was checked with, which its walker context holds, and
+  // compare it with the entry handed to the scheduler
+  ns_info_t checked_nsi_mirror_r[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      checked_nsi_mirror_r[check_cmd.tag] <= check_cmd.nsi;
+    end
+  end
+
+  a_disp_entry_checked :
+  assert property (@(posedge clk) disable iff (!rst_n || i_ctrl.clear)
+                   o_disp_valid && i_disp_ready |->
+                   o_disp.nsi == checked_nsi_mirror_r[o_disp.cmd.tag]);
   a_data_push_with_walk_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
                    push && data_cmd |-> o_walk_ctx_valid && i_walk_ctx_ready);

@@ -24,9 +24,14 @@ module bnv_ns_table
     input  logic [NS_W-1:0] i_lock_ns,
     output logic            o_wr_refused,
 
+    // Good commands that left the range stage in the previous cycle
+    input logic            i_claim_valid,
+    input logic [NS_W-1:0] i_claim_ns,
+
     // Table contents
     output ns_info_t o_nsi[NAMESPACES],
     output epoch_t o_epoch[NAMESPACES],
+    output logic [NAMESPACES-1:0] o_written,
     output logic [NAMESPACES-1:0] o_active,
     output logic [3:0] o_mdts
 );
@@ -56,6 +61,9 @@ module bnv_ns_table
 
   // Entry write counts
   logic [NS_EPOCH_W-1:0] epoch_r   [NAMESPACES];
+  logic [NAMESPACES-1:0] used_r;
+  logic [NAMESPACES-1:0] written;
+  logic [NAMESPACES-1:0] claim;
 
   // Drop writes to entries past the table, which read as zero
   assign wr_ns = i_cfg_wr.addr[9:5];
@@ -113,19 +121,41 @@ module bnv_ns_table
     end
   end
 
-  // Count writes to each entry, so that a queued command can tell that its entry changed.
-  // A write refused during a format leaves the entry as it was, so it is not counted
+  // Flag the entry words that a write changes this cycle. A write refused during a format
+  // leaves the entry as it was, so it is not counted.
+  always_comb begin
+    written = '0;
+    claim   = '0;
+    if (wr_entry && !wr_locked && (wr_field <= 3'd4)) begin
+      written[wr_index] = 1'b1;
+    end
+    if (i_claim_valid) begin
+      claim[N_W'(i_claim_ns)] = 1'b1;
+    end
+  end
+
+  // Advance a count on a write only once a good command has left the validator with the
+  // current count. Each advance after the first that a queued command sees is then owed to a
+  // different command queued behind it, so the count cannot come back to its stamp. A claim
+  // arrives a cycle late, so it also counts for a write in its own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      used_r <= '0;
       for (int n = 0; n < NAMESPACES; n++) begin
         epoch_r[n] <= '0;
       end
-    end else if (wr_entry && !wr_locked && (wr_field <= 3'd4)) begin
-      epoch_r[wr_index] <= epoch_r[wr_index] + 1'b1;
+    end else begin
+      used_r <= (used_r | claim) & ~written;
+      for (int n = 0; n < NAMESPACES; n++) begin
+        if (written[n] && (used_r[n] || claim[n])) begin
+          epoch_r[n] <= epoch_r[n] + 1'b1;
+        end
+      end
     end
   end
 
   assign o_epoch = epoch_r;
+  assign o_written = written;
   assign o_active = active_r;
   assign o_mdts = mdts_r;
 
@@ -164,6 +194,9 @@ module bnv_ns_table
 `ifndef SYNTHESIS
   a_refuse_only_entry_writes :
   assert property (@(posedge clk) disable iff (!rst_n) o_wr_refused |-> wr_entry && i_lock_valid);
+  a_claim_ns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_claim_valid |-> 32'(i_claim_ns) < NAMESPACES);
   a_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !o_cfg_rd_valid |-> o_cfg_rd_data == '0);
 `endif

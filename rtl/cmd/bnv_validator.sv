@@ -27,6 +27,7 @@ module bnv_validator
     // Namespace table and settings
     input ns_info_t i_nsi[NAMESPACES],
     input epoch_t i_epoch[NAMESPACES],
+    input logic [NAMESPACES-1:0] i_written,
     input logic [NAMESPACES-1:0] i_active,
     input logic [3:0] i_mdts,
     input logic [QUEUES-1:0] i_sq_enabled,
@@ -45,7 +46,11 @@ module bnv_validator
     output logic o_keyed,
     output logic [SET_W-1:0] o_set,
     output logic [WAY_W-1:0] o_way,
-    output logic o_busy
+    output logic o_busy,
+
+    // Good command of a namespace left the range stage in the previous cycle
+    output logic o_claim_valid,
+    output logic [NS_W-1:0] o_claim_ns
 );
 
   localparam logic [31:0] NSID_ALL = 32'hFFFF_FFFF;
@@ -104,8 +109,10 @@ module bnv_validator
   logic                 b_lba_cmd_r;
   logic                 b_mdts_cmd_r;
   logic     [ NS_W-1:0] b_ns_r;
+  logic                 b_flush_all_r;
   ns_info_t             b_nsi_r;
   epoch_t               b_epoch_r;
+  logic                 b_changed_r;
   logic     [     32:0] b_end_low_r;
   logic     [     31:0] b_slba_high_r;
   logic     [     32:0] b_slba_high_inc_r;
@@ -134,6 +141,12 @@ module bnv_validator
   logic     [     64:0] b_end;
   logic                 b_lba_bad;
   logic                 b_mdts_bad;
+  logic                 a_written;
+  logic     [  N_W-1:0] b_ns_index;
+  logic                 b_written;
+  logic                 b_ns_changed;
+  logic                 claim_valid_r;
+  logic     [ NS_W-1:0] claim_ns_r;
   status_t              b_status;
   cmd_t                 b_cmd;
   logic                 b_move;
@@ -251,11 +264,27 @@ module bnv_validator
       b_lba_cmd_r <= a_lba_cmd;
       b_mdts_cmd_r <= a_mdts_cmd;
       b_ns_r <= a_ns;
+      b_flush_all_r <= a_flush_all;
       b_nsi_r <= a_flush_all ? '0 : i_nsi[a_ns_index];
       b_epoch_r <= i_epoch[a_ns_index];
       b_end_low_r <= {1'b0, a_dw10_r} + {17'b0, a_nlb_r} + 33'd1;
       b_slba_high_r <= a_dw11_r;
       b_slba_high_inc_r <= {1'b0, a_dw11_r} + 33'd1;
+    end
+  end
+
+  // Note a write of the entry from the cycle it is read until the command leaves the range
+  // stage. The read takes the old entry in a write's own cycle, so that cycle counts too.
+  assign a_written = a_nsid_range && i_written[a_ns_index];
+  assign b_ns_index = N_W'(b_ns_r);
+  assign b_written = (32'(b_ns_r) < NAMESPACES) && i_written[b_ns_index];
+  assign b_ns_changed = !b_flush_all_r && (b_changed_r || b_written);
+
+  always_ff @(posedge clk) begin
+    if (b_ready && a_valid_r) begin
+      b_changed_r <= a_written;
+    end else if (b_valid_r) begin
+      b_changed_r <= b_changed_r || b_written;
     end
   end
 
@@ -295,6 +324,8 @@ module bnv_validator
       b_status = ST_INVALID_FIELD;
     end else if (b_prp_bad_r) begin
       b_status = ST_INVALID_PRP_OFFSET;
+    end else if (b_ns_changed) begin
+      b_status = ST_INVALID_NS;
     end else begin
       b_status = ST_SUCCESS;
     end
@@ -381,6 +412,24 @@ module bnv_validator
     end
   end
 
+  // Claim the namespace count for a good command, which now holds the entry it was checked with
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      claim_valid_r <= 1'b0;
+    end else begin
+      claim_valid_r <= b_move && (b_status == ST_SUCCESS) && !b_flush_all_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_move) begin
+      claim_ns_r <= b_ns_r;
+    end
+  end
+
+  assign o_claim_valid = claim_valid_r;
+  assign o_claim_ns = claim_ns_r;
+
   assign o_valid  = c_valid_r;
   assign o_cmd    = c_cmd_r;
   assign o_status = c_status_r;
@@ -414,6 +463,10 @@ module bnv_validator
                    o_cmd.nlb == '0 && o_cmd.slba == '0);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_ready);
+  a_good_stamp_current :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   b_move && (b_status == ST_SUCCESS) && !b_flush_all_r |->
+                   (32'(b_ns_r) < NAMESPACES) && (b_epoch_r == i_epoch[b_ns_index]));
 `endif
 
 endmodule

@@ -22,7 +22,9 @@ package bnv_pkg;
   localparam int unsigned NLB_W = 16;
   localparam int unsigned GLBA_W = 36;
   localparam int unsigned NSZE_W = 40;
-  localparam int unsigned NS_EPOCH_W = 8;
+  // A namespace write count advances at most once for each command that waits in the dispatch
+  // queue, so one bit more than the tag index keeps a waiting command's count from coming back
+  localparam int unsigned NS_EPOCH_W = TAG_W + 1;
   localparam int unsigned UNIT_BLOCKS = 8;
   localparam int unsigned UNIT_MASK_W = 8;
   localparam int unsigned UNIT_CNT_W = 4;

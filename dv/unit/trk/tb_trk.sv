@@ -104,7 +104,11 @@ module tb_trk
       .i_lock_valid  (ns_lock_valid),
       .i_lock_ns     (ns_lock_ns),
       .o_wr_refused  (o_ns_wr_refused),
+      .i_claim_valid (1'b0),
+      .i_claim_ns    ('0),
       .o_nsi         (ns_info),
+      .o_epoch       (),
+      .o_written     (),
       .o_active      (ns_active),
       .o_mdts        (mdts)
   );
