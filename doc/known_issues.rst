@@ -108,11 +108,6 @@ Weaknesses found by reasoning or probes
        second reader. The scheduler's Dataset Management RAM keeps the
        namespace entry of each of its 256 contexts (86 bits each).
    * - Command table
-     - The namespace write count is 8 bits, so a command whose namespace
-       entry is written a multiple of 256 times while it waits in the
-       dispatch queue is dispatched with the new entry while its walker
-       context holds the old format.
-   * - Command table
      - An SQE that has been read from host memory but still waits in the
        fetch store behind an earlier read of its SQ, or in the arbiter while
        the command table is stalled, is not in flight, so an Abort then

@@ -218,8 +218,20 @@ one reader below:
 The namespace attributes are not stored per command. The dispatch queue
 reads the namespace entry by its index when a command moves into the
 ``disp`` output register, and the validator reads it in its decode stage. A
-command whose entry was written in between completes with 0Bh at the queue
-head, because the walker context already holds the older format.
+command whose entry was written in between completes with 0Bh, in the range
+stage or at the queue head, because the walker context already holds the
+older format. The namespace table (``bnv_ns_table``) keeps a 13-bit write
+count and an advance flag for each entry. The validator sets the flag, a
+cycle late, for each good command that leaves its range stage, and a write
+advances the count only while the flag is set (or being set) and clears
+it. A write while the command is still in the range stage is caught there
+instead, from a per-entry write strobe, so the range stage never lets a
+command out with a count that a write has already passed. Each advance is
+owed to a different good command, and every advance after the first that a
+waiting command sees is owed to a command queued behind it, so 4,096 tags
+bound those advances to fewer than 2^13. The command table checks in simulation
+that every command handed out on ``disp`` carries the entry it was
+validated with (``a_disp_entry_checked``).
 
 SQID, namespace and the low SLBA bits are held both in the dispatch queue
 and in the completion context. Reading them from the completion context at
@@ -237,7 +249,7 @@ the namespace entry), are written when it takes a command from ``disp``.
    * - Dispatch queue
      - 504 a tag (the whole ``cmd_t`` with the key location), 2,064,384
        in 256 ``fakeregfile_128x64``
-     - 175 a tag, 716,800 in 96 ``fakeregfile_128x64``
+     - 180 a tag, 737,280 in 96 ``fakeregfile_128x64``
    * - Walker context
      - 318 a tag, 1,302,528
      - 318 a tag, 1,302,528
@@ -246,7 +258,7 @@ the namespace entry), are written when it takes a command from ``disp``.
      - 107 a tag, 438,272
    * - Total
      - 3,805,184
-     - 2,457,600
+     - 2,478,080
 
 The dispatch queue also keeps three flag bits a tag in two RAMs of 64 bits
 a row (whether the tag is in the queue RAM, and its Abort mark), and the key

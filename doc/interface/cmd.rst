@@ -70,8 +70,8 @@ dispatching it in these cases, first match wins:
      - Completes with 07h
    * - SQ not enabled
      - Completes with 08h
-   * - Namespace entry written since the command was validated, or the
-       namespace no longer active (not checked for a Flush with NSID
+   * - Namespace entry written after the command left the range stage (see
+       `Namespace entry writes`_), or the namespace no longer active (not checked for a Flush with NSID
        FFFFFFFFh)
      - Completes with 0Bh
    * - ``ctrl.stop``
@@ -210,6 +210,11 @@ this table is reported.
      - Read, Write, Compare or Dataset Management with PSDT 00b and PRP1
        bits 1:0 not zero
      - Invalid PRP Offset (13h)
+   * - 9
+     - The namespace entry was written in the decode stage's read cycle or
+       while the command was in the range stage (see `Namespace entry
+       writes`_). Flush with NSID FFFFFFFFh passes.
+     - Invalid Namespace or Format (0Bh)
 
 Every status above except 08h has DNR set. The SQ's ENABLE bit is
 sampled in the decode stage. Verify, Write Zeroes and Flush carry no data,
@@ -447,17 +452,49 @@ Registers
 DONE and NOT_ABORTED keep their values until the next request starts. A
 hard reset clears them, and a controller reset does not. Other addresses
 from 0x100 to 0x13F and from 0x3000 to 0x33FF read as zero.
-Reads are answered one cycle after the request. A change to a namespace
-entry or to MDTS applies to commands that reach the decode stage after the
-write, and a namespace entry is read again when a command moves to the
-``disp`` output register, so you must not change an active namespace while
-commands to it are in flight. Each entry has an 8-bit count of the writes
-to its words 0x00 to 0x10. The validator takes the count with the entry
-(``ns_epoch`` in ``cmd_t``), and a command whose count has changed when it
-reaches the dispatch queue head completes with Invalid Namespace or Format
-(0Bh) instead of being dispatched, so a write never leaves the walker and the
-scheduler with different formats for one command. A command that waits
-while its entry is written a multiple of 256 times is not caught.
+Reads are answered one cycle after the request. A change to MDTS applies to
+commands that reach the decode stage after the write.
+
+Namespace entry writes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The validator reads a command's namespace entry in its decode stage, and the
+walker context is built from that copy. The dispatch queue reads the entry
+again when the command moves into the ``disp`` output register. A write to
+an entry therefore must not reach a command between the two reads, and the
+command table ends every command that it would reach with Invalid Namespace
+or Format (0Bh) instead. You should still not change an active namespace
+while commands to it are in flight, because every one of them can end with
+0Bh.
+
+A write counts when it is to one of the words 0x00 to 0x10 of an entry and
+is not refused by a format, whatever its value and whether or not it
+changes the entry. Take a command whose decode stage reads the entry in
+cycle *R* and that moves into the output register in cycle *D*:
+
+- A counted write in cycle *R* or later, before the command leaves the
+  range stage, ends it there with 0Bh (check 9 above).
+- Otherwise, a counted write after that and before cycle *D* ends it with
+  0Bh at the queue head.
+- A write in cycle *D* or later is not seen. The command is dispatched with
+  the entry read in cycle *R*.
+
+This holds for any number of writes. A Flush with NSID FFFFFFFFh reads no
+entry and is never ended for a write. The namespace also being inactive at
+the queue head ends the command with 0Bh, as in the queue check table.
+
+Each entry keeps a write count (13 bits, ``ns_epoch`` in ``cmd_t`` and
+``disp_cmd_t``), and a command carries the count read in cycle *R*. A
+counted write advances the count only if a good command has left the range
+stage with the current count since the count last advanced, and otherwise
+leaves it as it is. A write that does not advance the count can reach no
+queued command, because every queued command of that namespace holds an
+older count. The count therefore advances at most once for each good
+command. The commands behind a waiting command in the queue are fewer than
+the 4,096 tags, so the count cannot come back to a waiting command's count
+before that command reaches the queue head, and the queue head ends the
+command when the count differs. The counts and the advance flags are
+cleared by a hard reset and kept by ``ctrl.clear``.
 
 Errors, stop and reset
 ----------------------
