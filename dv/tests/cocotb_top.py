@@ -7,7 +7,7 @@ import warnings
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import regmap as R
 from env.env import BaseTest
@@ -1350,6 +1350,102 @@ class NamespaceRewriteTest(QueuedAbortTest):
                    f"expected the newest {min(16, len(wanted))}")
 
         self.info("reads and writes of namespace 1 after the write")
+        await self.rw(1, "w", 1, 64, 8)
+        await self.rw(1, "r", 1, 64, 8)
+        self.sb.final_check()
+
+
+# A namespace entry written a multiple of 256 times while commands to it wait
+@pyuvm.test()
+class NamespaceWrapTest(QueuedAbortTest):
+    config = dict(watchdog=600_000)
+
+    def watch_dispatch(self):
+        """Count the commands taken on disp, and say whether one waits there."""
+        top = self.dut.dut
+        state = {"taken": 0}
+
+        async def watch():
+            edge = RisingEdge(self.dut.clk)
+            while True:
+                await edge
+                if int(top.disp_valid.value) and int(top.disp_ready.value):
+                    state["taken"] += 1
+
+        return state, cocotb.start_soon(watch())
+
+    async def round(self, writes, fetched, state):
+        ns = self.namespaces[1]
+        self.info("back end held, 300 flushes and 4 reads of NSID 1 queued")
+        self.p.ftl.hold(True)
+        exps = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(300)]
+        for lba in range(4):
+            sqe, lists = self.read_cmd(1, 1, 64 * lba, 8)
+            exps.append(self.issue(1, sqe, lists))
+        for exp in exps:
+            exp.alt_status = {INVALID_NAMESPACE}
+        await self.ring(1)
+        fetched = (fetched + len(exps)) % 512
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(1) != fetched:
+            await self.cycles(32)
+        await self.cycles(2000)
+        self.check(await self.sq_head(1) == fetched, f"SQ 1 head not at {fetched} with every SQE rung")
+
+        # Every command loaded into the disp register before the first write keeps the entry it
+        # was validated with, and every later one has seen the writes
+        first_write = self.now
+        taken = state["taken"]
+        presented = int(self.dut.dut.disp_valid.value)
+        dispatched = taken - state["base"] + presented
+        self.info("%d commands dispatched, %d waiting in the dispatch queue",
+                  dispatched, len(exps) - dispatched)
+        self.check(0 < dispatched < len(exps) - 4, f"{dispatched} of {len(exps)} commands dispatched "
+                   "with the back end held, expected some but not all flushes")
+        # Hold the host writes too, so that the CQEs of commands ended at the queue head back up
+        # into the command table and the rest of the queue waits through the writes unchecked
+        self.info("host writes held, entry written %d times", writes)
+        host_write = (self.p.host_mem.aw, self.p.host_mem.w)
+        for channel in host_write:
+            channel.pause = True
+        for _ in range(writes):
+            await self.fw.write(R.NS_TABLE + 32 * (ns.nsid - 1) + 0x10, ns.format_word())
+        ended = sum(e.completed is not None for e in exps)
+        self.check(state["taken"] == taken, "a command was dispatched while the back end was held")
+        self.check(ended < 10, f"{ended} CQEs written while the host writes were held")
+
+        for channel in host_write:
+            channel.pause = False
+        self.p.ftl.hold(False)
+        await self.wait_done(100_000, exps)
+        state["base"] = state["taken"]
+        wrong = []
+        for index, exp in enumerate(exps):
+            wanted = SUCCESS if index < dispatched else INVALID_NAMESPACE
+            if exp.completed is None or exp.cqe.status != wanted:
+                wrong.append((index, exp.cid, None if exp.completed is None else status_name(exp.cqe.status),
+                              status_name(wanted)))
+        early = [e for e in exps if e.completed is not None and e.cqe.status == INVALID_NAMESPACE
+                 and e.completed < first_write]
+        self.info("%d writes: %d commands ended with 0Bh, %d as expected",
+                  writes, sum(e.completed is not None and e.cqe.status == INVALID_NAMESPACE for e in exps),
+                  len(exps) - len(wrong))
+        self.check(not wrong, f"{writes} writes: {len(wrong)} commands ended otherwise than expected, "
+                   f"first (index, CID, status, expected) {wrong[:4]}")
+        self.check(not early, f"{len(early)} commands ended with 0Bh before the entry was written")
+        return fetched
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=512)
+        state, task = self.watch_dispatch()
+        state["base"] = 0
+        fetched = 0
+        counts = [255, 256, 257, 512, 512 + self.rng.choice((-3, -2, -1, 1, 2, 3))]
+        for writes in counts:
+            fetched = await self.round(writes, fetched, state)
+        task.kill()
+
+        self.info("reads and writes of namespace 1 after the writes")
         await self.rw(1, "w", 1, 64, 8)
         await self.rw(1, "r", 1, 64, 8)
         self.sb.final_check()

@@ -270,6 +270,7 @@ ORDER = [
     "AbortRandomTest",
     "QueuedAbortTest",
     "NamespaceRewriteTest",
+    "NamespaceWrapTest",
 ]
 
 # Long tests of any list and unit testbenches start before all others, longest first, because
