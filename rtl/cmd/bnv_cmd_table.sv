@@ -409,7 +409,7 @@ module bnv_cmd_table
     push_cmd.sqid = check_cmd.sqid;
     push_cmd.opcode = check_cmd.opcode;
     push_cmd.ns = check_cmd.ns;
-    push_cmd.ns_all = (check_cmd.opcode == OPC_FLUSH) && (check_cmd.nsi == '0);
+    push_cmd.ns_all = check_cmd.ns_all;
     push_cmd.ns_epoch = check_cmd.ns_epoch;
     push_cmd.slba = check_cmd.slba[GLBA_W-1:0];
     push_cmd.nlb = check_cmd.nlb;

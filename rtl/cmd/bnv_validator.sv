@@ -366,6 +366,7 @@ module bnv_validator
     b_cmd.cid    = b_cid_r;
     b_cmd.opcode = b_opcode_r;
     b_cmd.ns     = b_ns_r;
+    b_cmd.ns_all = b_flush_all_r;
     b_cmd.psdt   = b_psdt_r;
     b_cmd.dptr1  = b_dptr1_r;
     b_cmd.dptr2  = b_dptr2_r;

@@ -177,6 +177,7 @@ package bnv_pkg;
     logic [CID_W-1:0] cid;
     logic [7:0]       opcode;
     logic [NS_W-1:0]  ns;
+    logic             ns_all;
     logic [LBA_W-1:0] slba;
     logic [NLB_W-1:0] nlb;
     logic [1:0]       psdt;
