@@ -972,6 +972,78 @@ reduced depths, and a 256-range DSM against 8 pending entries.
        ``ErrorCompletionTest``, ``TagLimitTest``, ``SizeLimitTest``,
        ``KeySetStallTest``)
 
+Review of the namespace write count
+-----------------------------------
+
+The rule that ends a command with 0Bh when its namespace entry is written
+while it waits was reviewed before its RTL, against the command table, the
+dispatch queue and the controller state machine, by a reviewer who had no
+part in it. The cases that held up were 256 and 4,096 writes over one
+waiting command, commands that fail validation, a write in the decode read
+cycle, one cycle earlier, in the range stage's last cycle, while the command
+waits for the walker and in the cycle it moves into the ``disp`` register,
+other namespaces in between, Abort and SQ deletion, ``ctrl.stop``,
+``ctrl.clear``, hard reset, and the queue RAM width. The RTL follows the
+conditional advance given under Namespace entry writes in the command
+table's interface document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - NW-1
+     - The first text said a command ends with 0Bh exactly when its entry
+       was written in its window. A Read past NSZE, an aborted command, a
+       command dropped by ``ctrl.stop`` and an inactive namespace all
+       contradict it.
+     - medium
+     - The rule applies only to a command that fails no other check, and
+       0Bh is the validator's last check.
+     - ``NamespaceWrapTest``, ``ErrorCompletionTest``
+   * - NW-2
+     - The first test plan expected 0Bh for the command held in the
+       ``disp`` register, which was loaded with the old entry and is
+       correctly dispatched.
+     - medium
+     - The test counts ``disp`` transfers and a valid ``disp`` at the first
+       write, and expects success for exactly those commands.
+     - ``NamespaceWrapTest``
+   * - NW-3
+     - The window was given only in internal cycles, so a model could not
+       tell the outcome of a command taken a few cycles before a write.
+     - low
+     - The interface gives the window in ``sqe`` and ``disp`` cycles as
+       well, with the commands that can end either way.
+     - Not covered by a directed test at the cycle boundaries
+   * - NW-4
+     - Bursts of up to 515 writes over a fixed set of waiting commands pass
+       with a count that never stops advancing, and with the old 8-bit
+       count, because only one advance happens.
+     - low
+     - Added a burst of 8,192 writes and rounds of 256 and 512 advances,
+       each paid by a command queued after the previous write.
+     - ``NamespaceWrapTest``
+   * - NW-5
+     - The microarchitecture RAM table, the known issue of the 8-bit count
+       and this table still gave the old state.
+     - low
+     - Updated.
+     - None needed
+   * - NW-6
+     - The command table told a Flush with NSID FFFFFFFFh by its all-zero
+       namespace entry, so a Flush of an active namespace whose entry is all
+       zero was marked ``ns_all`` as well and its entry was never checked
+       at the queue head.
+     - low
+     - The validator sets ``ns_all`` in ``cmd_t`` from the NSID.
+     - ``NamespaceWrapTest`` and every Flush test (no directed test of an
+       all-zero entry)
+
 Protocol models
 ---------------
 

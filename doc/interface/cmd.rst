@@ -71,8 +71,8 @@ dispatching it in these cases, first match wins:
    * - SQ not enabled
      - Completes with 08h
    * - Namespace entry written after the command left the range stage (see
-       `Namespace entry writes`_), or the namespace no longer active (not checked for a Flush with NSID
-       FFFFFFFFh)
+       `Namespace entry writes`_), or the namespace no longer active (not
+       checked for a Flush with NSID FFFFFFFFh)
      - Completes with 0Bh
    * - ``ctrl.stop``
      - Dropped without a completion
@@ -239,6 +239,8 @@ into three writes: the ``walk_ctx_t`` on ``ctx``, the completion context
      - DW0 bits 31:16, 7:0 and 15:14
    * - ``ns``
      - NSID minus 1, or 0 for Flush with NSID FFFFFFFFh
+   * - ``ns_all``
+     - Set for Flush with NSID FFFFFFFFh
    * - ``mptr``, ``dptr1``, ``dptr2``
      - DW4-5, DW6-7, DW8-9
    * - ``slba``, ``nlb``
@@ -253,6 +255,8 @@ into three writes: the ``walk_ctx_t`` on ``ctx``, the completion context
      - DW10 bits 7:0 and DW11 bits 0, 1 and 2, for Dataset Management only
    * - ``nsi``
      - The namespace entry, or all zeros for Flush with NSID FFFFFFFFh
+   * - ``ns_epoch``
+     - The entry's write count, read with ``nsi``
 
 The walker context is written for Read, Write, Compare and Dataset
 Management. Its ``host_meta`` is set when the namespace has metadata and
@@ -267,9 +271,9 @@ Dispatched command
 and the namespace entry ``nsi`` read when the command entered the output
 register. ``disp_cmd_t`` holds ``tag``, ``sqid``, ``opcode``, ``ns``,
 ``nlb``, ``fua``, ``deac``, ``pract``, ``prchk``, ``eilbrt``, ``elbat``,
-``elbatm`` and the four DSM fields as in ``cmd_t``, ``slba`` bits 35:0
-(``GLBA_W``), ``ns_epoch``, and ``ns_all``, set for a Flush with NSID
-FFFFFFFFh, whose ``nsi`` is all zeros. Data pointers and CID are not sent, because the walker
+``elbatm``, ``ns_epoch``, ``ns_all`` and the four DSM fields as in
+``cmd_t``, and ``slba`` bits 35:0 (``GLBA_W``). The ``nsi`` of a Flush with
+NSID FFFFFFFFh is all zeros. Data pointers and CID are not sent, because the walker
 and the completion stage keep their own copies.
 
 Completions
@@ -453,48 +457,57 @@ DONE and NOT_ABORTED keep their values until the next request starts. A
 hard reset clears them, and a controller reset does not. Other addresses
 from 0x100 to 0x13F and from 0x3000 to 0x33FF read as zero.
 Reads are answered one cycle after the request. A change to MDTS applies to
-commands that reach the decode stage after the write.
+commands that leave the range stage after the cycle of the write.
 
 Namespace entry writes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The validator reads a command's namespace entry in its decode stage, and the
-walker context is built from that copy. The dispatch queue reads the entry
-again when the command moves into the ``disp`` output register. A write to
-an entry therefore must not reach a command between the two reads, and the
-command table ends every command that it would reach with Invalid Namespace
-or Format (0Bh) instead. You should still not change an active namespace
-while commands to it are in flight, because every one of them can end with
-0Bh.
+The validator reads a command's namespace entry when the command leaves the
+decode stage, and the walker context is built from that copy. The dispatch
+queue reads the entry again when the command moves into the ``disp`` output
+register. The command table ends every command that a write reaches
+between the two reads with Invalid Namespace or Format (0Bh), so the walker
+and the scheduler never see two formats for one command. You can change an
+active namespace while commands to it are in flight, but those commands
+can then end with 0Bh.
 
 A write counts when it is to one of the words 0x00 to 0x10 of an entry and
 is not refused by a format, whatever its value and whether or not it
-changes the entry. Take a command whose decode stage reads the entry in
-cycle *R* and that moves into the output register in cycle *D*:
+changes the entry. Let *W* be the cycle of a counted write on the
+configuration bus, *R* the cycle in which a command leaves the decode stage
+and *D* the cycle in which it moves into the output register (``disp`` is
+valid from *D* + 1). The rule applies to a command that fails no other check
+of the validator or of the queue head, is not dropped by ``ctrl.stop``, and
+is not a Flush with NSID FFFFFFFFh. Such a command ends with 0Bh if, and
+only if, a counted write to its entry has *R* ≤ *W* < *D*, however many
+counted writes there are. A write in cycle *R* or later that comes before
+the command leaves the range stage ends it there (check 9 above), and a
+later one ends it at the queue head. The other statuses take precedence as
+the two check tables give them.
 
-- A counted write in cycle *R* or later, before the command leaves the
-  range stage, ends it there with 0Bh (check 9 above).
-- Otherwise, a counted write after that and before cycle *D* ends it with
-  0Bh at the queue head.
-- A write in cycle *D* or later is not seen. The command is dispatched with
-  the entry read in cycle *R*.
+In terms of the ``sqe`` and ``disp`` streams:
 
-This holds for any number of writes. A Flush with NSID FFFFFFFFh reads no
-entry and is never ended for a write. The namespace also being inactive at
-the queue head ends the command with 0Bh, as in the queue check table.
+- A command whose SQE is taken in cycle *W* − 2 or later reads the new entry
+  and is not affected by the write.
+- A command that is valid on ``disp`` in cycle *W* + 1 or earlier was loaded
+  with the old entry and is not affected either.
+- *R* is three cycles after the SQE is taken when no stage holds the
+  command, and later by the length of any hold. A command whose SQE is
+  taken in cycle *W* − 3 or earlier and held nowhere before the range
+  stage, and that is not valid on ``disp`` by cycle *W* + 1, ends with 0Bh.
+- Any other command can end either way.
 
 Each entry keeps a write count (13 bits, ``ns_epoch`` in ``cmd_t`` and
 ``disp_cmd_t``), and a command carries the count read in cycle *R*. A
 counted write advances the count only if a good command has left the range
 stage with the current count since the count last advanced, and otherwise
-leaves it as it is. A write that does not advance the count can reach no
+leaves it as it is. A write that does not advance the count reaches no
 queued command, because every queued command of that namespace holds an
-older count. The count therefore advances at most once for each good
-command. The commands behind a waiting command in the queue are fewer than
-the 4,096 tags, so the count cannot come back to a waiting command's count
-before that command reaches the queue head, and the queue head ends the
-command when the count differs. The counts and the advance flags are
-cleared by a hard reset and kept by ``ctrl.clear``.
+older count. Every advance after the first that a waiting command sees is
+owed to a different good command queued behind it, and those are fewer
+than the 4,096 tags, so the count cannot come back to the waiting
+command's count before the queue head compares them. The counts and the
+advance flags are cleared by a hard reset and kept by ``ctrl.clear``.
 
 Errors, stop and reset
 ----------------------
