@@ -1358,7 +1358,7 @@ class NamespaceRewriteTest(QueuedAbortTest):
 # A namespace entry written a multiple of 256 times while commands to it wait
 @pyuvm.test()
 class NamespaceWrapTest(QueuedAbortTest):
-    config = dict(watchdog=600_000)
+    config = dict(watchdog=2_000_000)
 
     def watch_dispatch(self):
         """Count the commands taken on disp, and say whether one waits there."""
@@ -1435,14 +1435,75 @@ class NamespaceWrapTest(QueuedAbortTest):
         self.check(not early, f"{len(early)} commands ended with 0Bh before the entry was written")
         return fetched
 
+    async def paid_round(self, advances, fetched, state):
+        """Write the entry once, then advances - 1 times after one more command has been queued."""
+        ns = self.namespaces[1]
+        address = R.NS_TABLE + 32 * (ns.nsid - 1) + 0x10
+        self.info("back end held, 300 flushes of NSID 1 on SQ 1")
+        self.p.ftl.hold(True)
+        exps = [self.issue(1, Sqe(OP_FLUSH, self.cid(1), nsid=1)) for _ in range(300)]
+        for exp in exps:
+            exp.alt_status = {INVALID_NAMESPACE}
+        await self.ring(1)
+        fetched[1] = (fetched[1] + len(exps)) % 512
+        start = self.now
+        while self.now - start < 5000 and await self.sq_head(1) != fetched[1]:
+            await self.cycles(32)
+        await self.cycles(2000)
+        dispatched = state["taken"] - state["base"] + int(self.dut.dut.disp_valid.value)
+
+        self.info("host writes held, entry written once and then after each of %d flushes on SQ 2",
+                  advances - 1)
+        host_write = (self.p.host_mem.aw, self.p.host_mem.w)
+        for channel in host_write:
+            channel.pause = True
+        first_write = self.now
+        await self.fw.write(address, ns.format_word())
+        for _ in range(advances - 1):
+            exp = self.issue(2, Sqe(OP_FLUSH, self.cid(2), nsid=1))
+            exp.alt_status = {INVALID_NAMESPACE}
+            exps.append(exp)
+            await self.ring(2)
+            fetched[2] = (fetched[2] + 1) % 512
+            start = self.now
+            while self.now - start < 5000 and await self.sq_head(2) != fetched[2]:
+                await self.cycles(8)
+            await self.cycles(16)
+            await self.fw.write(address, ns.format_word())
+        self.check(state["taken"] - state["base"] + int(self.dut.dut.disp_valid.value) == dispatched,
+                   "a command was dispatched while the back end was held")
+
+        for channel in host_write:
+            channel.pause = False
+        self.p.ftl.hold(False)
+        await self.wait_done(200_000, exps)
+        state["base"] = state["taken"]
+        wrong = [(index, exp.sqid, exp.cid, None if exp.completed is None else status_name(exp.cqe.status))
+                 for index, exp in enumerate(exps)
+                 if exp.completed is None
+                 or exp.cqe.status != (SUCCESS if index < dispatched else INVALID_NAMESPACE)]
+        early = [e for e in exps if e.completed is not None and e.cqe.status == INVALID_NAMESPACE
+                 and e.completed < first_write]
+        self.info("%d advances paid by queued commands: %d of %d commands as expected",
+                  advances, len(exps) - len(wrong), len(exps))
+        self.check(not wrong, f"{advances} paid advances: {len(wrong)} commands ended otherwise than "
+                   f"expected, first (index, SQID, CID, status) {wrong[:4]}")
+        self.check(not early, f"{len(early)} commands ended with 0Bh before the entry was written")
+
     async def body(self):
-        await self.bring_up(queues=(1,), depth=512)
+        await self.bring_up(queues=(1, 2), depth=512)
         state, task = self.watch_dispatch()
         state["base"] = 0
         fetched = 0
-        counts = [255, 256, 257, 512, 512 + self.rng.choice((-3, -2, -1, 1, 2, 3))]
+        counts = [255, 256, 257, 512, 512 + self.rng.choice((-3, -2, -1, 1, 2, 3)), 8192]
         for writes in counts:
             fetched = await self.round(writes, fetched, state)
+
+        # A count that every write advanced would come back after 2^13 writes above, and one of
+        # eight bits after 256 advances that queued commands paid for here
+        fetched = {1: fetched, 2: 0}
+        for advances in (256, 512):
+            await self.paid_round(advances, fetched, state)
         task.kill()
 
         self.info("reads and writes of namespace 1 after the writes")
