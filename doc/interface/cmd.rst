@@ -501,9 +501,9 @@ Each entry keeps a write count (13 bits, ``ns_epoch`` in ``cmd_t`` and
 ``disp_cmd_t``), and a command carries the count read in cycle *R*. A
 counted write advances the count only if a good command has left the range
 stage with the current count since the count last advanced, and otherwise
-leaves it as it is. A write that does not advance the count reaches no
-queued command, because every queued command of that namespace holds an
-older count. Every advance after the first that a waiting command sees is
+leaves it as it is. A write that does not advance the count finds every
+queued command of that namespace already holding an older count, so it
+changes no outcome. Every advance after the first that a waiting command sees is
 owed to a different good command queued behind it, and those are fewer
 than the 4,096 tags, so the count cannot come back to the waiting
 command's count before the queue head compares them. The counts and the
