@@ -71,6 +71,7 @@ class AxiLatencyMemory:
         self.read_error = lambda addr, length: False
         self.write_error = lambda addr, length: False
         self.read_delay = lambda addr, length: 0
+        self.write_faults = []
         self.pending = {}
         self.outstanding_reads = 0
         self.read_wake = Event()
@@ -97,6 +98,30 @@ class AxiLatencyMemory:
         if self._tasks:
             self._tasks[2].cancel()
             self._tasks[2] = cocotb.start_soon(self._write_loop())
+
+    def fail_writes(self, start, length, count=None):
+        """Answer SLVERR to the next count write bursts that touch [start, start + length), or to all of them.
+
+        Returns the fault record, whose writes list gets (cycle, failed) for every burst that touched the range.
+        """
+        fault = dict(start=start, end=start + length, left=count, writes=[])
+        self.write_faults.append(fault)
+        return fault
+
+    def clear_write_faults(self):
+        self.write_faults = []
+
+    def _write_fault(self, written, cycle):
+        failed = False
+        for fault in self.write_faults:
+            if not any(a < fault["end"] and fault["start"] < a + len(d) for a, d in written):
+                continue
+            hit = fault["left"] is None or fault["left"] > 0
+            if hit and fault["left"] is not None:
+                fault["left"] -= 1
+            fault["writes"].append((cycle, hit))
+            failed = failed or hit
+        return failed
 
     def send_stale_write_response(self, awid):
         """Return one write response for an ID with nothing outstanding."""
@@ -204,7 +229,8 @@ class AxiLatencyMemory:
             if self.verbose:
                 self.log.info("%s AW id %d addr %#x len %d bytes %d", self.name, awid, addr, burst_len,
                               sum(len(d) for _, d in written))
-            error = any(self.write_error(a, len(d)) for a, d in written)
+            error = self._write_fault(written, cycle)
+            error = any(self.write_error(a, len(d)) for a, d in written) or error
             if not error:
                 for a, d in written:
                     self.mem.write(a, d)

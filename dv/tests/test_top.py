@@ -511,3 +511,15 @@ def test_round_robin_identity(name, config, module):
                         f"{default[index:index + 3]}, no_wrr {no_wrr[index:index + 3]} (queue, entry, count)")
     print(f"round robin identity: {len(default or [])} and {len(no_wrr or [])} fetch reads compared", flush=True)
     assert not failures, "; ".join(failures)
+
+
+# Tests in cocotb_rewrite_bitmap: a namespace entry written 255, 256, 257 and 512 times while a read and a
+# write of it wait in the dispatch queue, and a failed DRAM write of a freshly marked bitmap line that is
+# then evicted and read again, once and on every write
+REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "NamespaceRewrite257Test",
+                  "NamespaceRewrite512Test", "BitmapWriteTransientTest", "BitmapWritePersistentTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
+def test_rewrite_bitmap(name, config, module):
+    run(name, config, module=module)
