@@ -298,7 +298,7 @@ class BitmapWriteFaultBase(ErrorsTest):
         self.info("%d error log records, %d Write Fault records of line %#x", len(records), len(faults), address)
         self.check(bool(faults), f"no Write Fault record naming line {address:#x}")
 
-        # A transient fault leaves the bitmap in DRAM right once flushed
+        # Check the bitmap in DRAM after a flush of the transient fault
         if not self.persistent:
             self.p.dram.clear_write_faults()
             self.check(await self.fw.flush_bitmap(), "tracker FLUSH did not finish")
