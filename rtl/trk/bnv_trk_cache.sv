@@ -143,20 +143,15 @@ module bnv_trk_cache
       .o_count(opq_count)
   );
 
-  // Tags in flops, because the compare stage reads three sets in every cycle
-  logic [LINES-1:0] tag_valid_r;
-  logic [LINES-1:0] tag_dirty_r;
-  logic [LINES-1:0] fill_out_r;
-  logic [LINES-1:0][LINE_IDX_W-1:0] tag_line_r;
-  logic [SETS-1:0][WAY_W-1:0] victim_ptr_r;
-
-  // Youngest parked operation on each line
-  logic [LINES-1:0] tail_valid_r;
-  logic [LINES-1:0][PARK_W-1:0] tail_r;
-
-
-  // Level 3 in flops
-  logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
+  // Tags, fills, parked lines and level 3
+  logic [LINES-1:0] tag_valid;
+  logic [LINES-1:0] tag_dirty;
+  logic [LINES-1:0] fill_out;
+  logic [LINES-1:0][LINE_IDX_W-1:0] tag_line;
+  logic [SETS-1:0][WAY_W-1:0] victim_ptr;
+  logic [LINES-1:0] held;
+  logic [LINES-1:0][PARK_W-1:0] tail;
+  logic [L3_LINES-1:0][LINE_BITS-1:0] top;
 
   // Replay stage
   logic rp_valid_r;
@@ -175,7 +170,6 @@ module bnv_trk_cache
   logic [LINES-1:0] write_lines;
   logic [2:0] write_match;
   logic rp_write;
-  logic [2:0] load_alloc;
   logic top_we;
   logic [3:0] top_line;
   logic [LINE_BITS-1:0] top_data;
@@ -185,231 +179,62 @@ module bnv_trk_cache
   logic line_dirty;
   logic fill_valid;
   logic fill_ready;
-  logic fill_dram;
+  logic [LINE_W-1:0] fill_cline;
   logic [LINE_BITS-1:0] fill_data;
+  logic fill_event;
   logic [LINE_BITS-1:0] wb_rdata;
   logic r_read;
   logic [2:0] r_read_use;
   logic [2:0][LINE_W-1:0] r_read_cline;
 
-  //--------------------------------------------------------------------------------------------
-  // Compare stage
-  //--------------------------------------------------------------------------------------------
-
-  logic [2:0] a_hit;
-  logic [2:0][LINE_W-1:0] a_cline;
-  logic [2:0][LINE_IDX_W-1:0] a_line;
-  logic [2:0][DRAM_ADDR_W-1:0] a_addr;
-
-  bnv_trk_probe #(
-      .SETS(SETS)
-  ) u_probe (
-      .i_op       (opq_head),
-      .i_tag_valid(tag_valid_r),
-      .i_tag_line (tag_line_r),
-      .o_hit      (a_hit),
-      .o_cline    (a_cline),
-      .o_line     (a_line)
-  );
-
-  // Add the line addresses here, away from the decide stage
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      a_addr[l] = line_addr(i_base, 2'(l), a_line[l]);
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
   // Decide stage
-  //--------------------------------------------------------------------------------------------
-
-  logic b_valid_r;
-  cop_t b_op_r;
-  logic [2:0] b_hit_r;
-  logic [2:0][LINE_W-1:0] b_cline_r;
-  logic [2:0][LINE_IDX_W-1:0] b_line_r;
-  logic [2:0][DRAM_ADDR_W-1:0] b_addr_r;
-  logic b_top_bit_r;
-  logic b_leave;
+  logic b_valid;
+  cop_t b_op;
+  logic [2:0] b_use;
+  logic [2:0] b_miss;
+  logic [2:0][LINE_W-1:0] b_cline;
+  logic [2:0][LINE_IDX_W-1:0] b_line;
+  logic [2:0][LINE_W-1:0] victim_cline;
+  logic [2:0][WAY_W-1:0] victim_way;
   logic b_load;
-
-  // Parked operations
+  logic b_leave;
+  logic r_take_t;
+  logic r_take_rp;
   logic park_push;
-  logic park_full;
-  logic [PARK_W-1:0] park_slot;
-  logic park_empty;
   logic [2:0][LINE_W-1:0] park_cline;
   logic [2:0] park_fill;
   logic [2:0] park_pred_valid;
   logic [2:0][PARK_W-1:0] park_pred;
+  logic alloc_go;
+  logic alloc_zero;
+  logic [2:0] alloc_lanes;
+  logic [2:0][LINE_W-1:0] lane_cline;
+  logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
+  logic wb_start;
+  logic [LINE_W-1:0] evict_cline;
+  logic [2:0] load_alloc;
+  logic [2:0][LINE_W-1:0] head_cline;
+
+  // Parked operations
+  logic park_full;
+  logic [PARK_W-1:0] park_slot;
+  logic park_empty;
   logic ready_valid;
   logic [PARK_W-1:0] ready_slot;
   logic [2:0] ready_use;
   logic [2:0][LINE_W-1:0] ready_cline;
   logic rp_take;
   logic rp_done;
-  logic fill_event;
-  logic [LINE_W-1:0] fill_cline;
 
-  // Hazards and victims
-  logic [2:0] b_use;
-  logic [2:0] b_miss;
-  logic [2:0] b_wait_fill;
-  logic [2:0] b_wait_held;
-  logic b_hazard;
-  logic [2:0] victim_found_r;
-  logic [2:0][WAY_W-1:0] victim_way_r;
-  logic [2:0] victim_dirty_r;
-  logic [2:0][LINE_W-1:0] victim_cline;
-  logic [LINES-1:0] no_evict;
-  logic [LINES-1:0] no_evict_next;
-
-  always_comb begin
-    no_evict = busy_lines;
-    no_evict_next = busy_next;
-    for (int l = 0; l < 3; l++) begin
-      if (rp_valid_r && rp_use_r[l]) begin
-        no_evict[rp_cline_r[l]] = 1'b1;
-        no_evict_next[rp_cline_r[l]] = 1'b1;
-      end
-    end
-  end
-
-  bnv_trk_hazard #(
-      .SETS(SETS)
-  ) u_hazard (
-      .i_op         (b_op_r),
-      .i_hit        (b_hit_r),
-      .i_cline      (b_cline_r),
-      .i_top_bit    (b_top_bit_r),
-      .i_top_busy   (busy_top[b_op_r.glba[35:32]]),
-      .i_fill_out   (fill_out_r),
-      .i_held       (tail_valid_r),
-      .i_write_match(write_match),
-      .o_use        (b_use),
-      .o_miss       (b_miss),
-      .o_wait_fill  (b_wait_fill),
-      .o_wait_held  (b_wait_held),
-      .o_hazard     (b_hazard)
-  );
-
-  // Victim ways are chosen a cycle ahead, for the operation that the decide stage holds next,
-  // from the lines still in flight after this cycle. A way can only become unusable through the
-  // decide stage's own operation, whose lines are spared when the next one loads, so the choice
-  // still holds in the decide cycle. Fills, releases and write-backs that end in between are seen
-  // a cycle late.
-  logic [2:0][SET_BITS-1:0] next_set;
-  logic [2:0][SET_BITS-1:0] held_set;
-  logic [5:0] spare_valid;
-  logic [5:0][LINE_W-1:0] spare;
-  logic [2:0] next_found;
-  logic [2:0][WAY_W-1:0] next_way;
-  logic [2:0] next_dirty;
-  logic [2:0] held_found;
-  logic [2:0][WAY_W-1:0] held_way;
-  logic [2:0] held_dirty;
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      next_set[l] = a_cline[l][LINE_W-1-:SET_BITS];
-      held_set[l] = b_cline_r[l][LINE_W-1-:SET_BITS];
-      spare_valid[l] = b_valid_r;
-      spare_valid[3+l] = b_valid_r;
-      spare[l] = b_cline_r[l];
-      spare[3+l] = victim_cline[l];
-    end
-  end
-
-  bnv_trk_victim #(
-      .SETS(SETS)
-  ) u_victim_next (
-      .i_set        (next_set),
-      .i_tag_valid  (tag_valid_r),
-      .i_tag_dirty  (tag_dirty_r),
-      .i_victim_ptr (victim_ptr_r),
-      .i_fill_out   (fill_out_r),
-      .i_held       (tail_valid_r),
-      .i_no_evict   (no_evict_next),
-      .i_spare_valid(spare_valid),
-      .i_spare      (spare),
-      .o_found      (next_found),
-      .o_way        (next_way),
-      .o_dirty      (next_dirty)
-  );
-
-  bnv_trk_victim #(
-      .SETS(SETS)
-  ) u_victim_held (
-      .i_set        (held_set),
-      .i_tag_valid  (tag_valid_r),
-      .i_tag_dirty  (tag_dirty_r),
-      .i_victim_ptr (victim_ptr_r),
-      .i_fill_out   (fill_out_r),
-      .i_held       (tail_valid_r),
-      .i_no_evict   (no_evict_next),
-      .i_spare_valid('0),
-      .i_spare      ('0),
-      .o_found      (held_found),
-      .o_way        (held_way),
-      .o_dirty      (held_dirty)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      victim_found_r <= '0;
-      victim_way_r   <= '0;
-      victim_dirty_r <= '0;
-    end else if (b_load) begin
-      victim_found_r <= next_found;
-      victim_way_r   <= next_way;
-      victim_dirty_r <= next_dirty;
-    end else begin
-      victim_found_r <= held_found;
-      victim_way_r   <= held_way;
-      victim_dirty_r <= held_dirty;
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      victim_cline[l] = {b_cline_r[l][LINE_W-1-:SET_BITS], victim_way_r[l]};
-    end
-  end
-
-  // Pack the missing lines into lanes, lowest level first
-  logic [1:0] miss_count;
-  logic [2:0] lanes;
-  logic [2:0][1:0] lane_level;
-  logic [2:0][LINE_W-1:0] lane_cline;
-  logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
-
-  always_comb begin
-    miss_count = 2'(b_miss[0]) + 2'(b_miss[1]) + 2'(b_miss[2]);
-    lanes = 3'((4'd1 << miss_count) - 4'd1);
-    lane_level[0] = b_miss[0] ? 2'd0 : (b_miss[1] ? 2'd1 : 2'd2);
-    lane_level[1] = (b_miss[0] && b_miss[1]) ? 2'd1 : 2'd2;
-    lane_level[2] = 2'd2;
-    for (int k = 0; k < 3; k++) begin
-      lane_cline[k] = victim_cline[lane_level[k]];
-      lane_addr[k]  = b_addr_r[lane_level[k]];
-    end
-  end
-
-  // Zero fills wait here for a bank write port, one line of each level
-  logic [2:0] zq_valid_r;
-  logic [2:0][LINE_W-1:0] zq_cline_r;
-  logic [1:0] zq_level;
-  logic zq_take;
-
-  always_comb begin
-    zq_level = zq_valid_r[0] ? 2'd0 : (zq_valid_r[1] ? 2'd1 : 2'd2);
-  end
+  // Fills
+  logic zero_busy;
+  logic miss_fill_done;
+  logic reload_we;
+  logic [3:0] reload_line;
+  logic [LINE_BITS-1:0] reload_data;
 
   // Write-back, drain and reload
   logic wb_busy;
-  logic wb_start;
-  logic [1:0] wb_level;
-  logic [2:0] dirty_victims;
   logic wb_want;
   logic wb_grant;
   logic [LINE_W-1:0] wb_cline;
@@ -422,19 +247,11 @@ module bnv_trk_cache
   logic fw_rd_valid;
   logic [DRAM_ID_W-1:0] fw_rd_id;
   logic [DRAM_ADDR_W-1:0] fw_rd_addr;
-  logic reload_fill;
   logic reloading;
   logic fw_idle;
   logic scan_done;
   logic reload_ready;
-
   logic quiet;
-  logic fw_op;
-
-  assign quiet = park_empty && (fill_out_r == '0) && !rp_valid_r && lines_empty &&
-      (zq_valid_r == '0) && !wb_busy;
-  assign fw_op = (b_op_r.kind == POP_FLUSH) || (b_op_r.kind == POP_FWFLUSH) ||
-      (b_op_r.kind == POP_RELOAD);
 
   // Miss identifiers and line reads
   logic [2:0] miss_room;
@@ -445,60 +262,77 @@ module bnv_trk_cache
   logic [LINE_W-1:0] miss_fill_cline;
   logic miss_fill_known;
   logic miss_idle;
-  logic fill_take;
 
-  // Decision
-  logic r_take_rp;
-  logic r_take_t;
-  logic alloc_need;
-  logic alloc_zero;
-  logic alloc_go;
-  logic victims_ok;
-  logic lines_ok;
-  logic b_go;
-  logic fw_ready;
+  assign quiet = park_empty && (fill_out == '0) && !rp_valid_r && lines_empty && !zero_busy &&
+      !wb_busy;
 
-  always_comb begin
-    case (b_op_r.kind)
-      POP_RELOAD: fw_ready = reload_ready;
-      POP_FWFLUSH: fw_ready = scan_done;
-      POP_FLUSH: fw_ready = b_op_r.drain ? scan_done : quiet;
-      default: fw_ready = 1'b1;
-    endcase
-  end
+  //--------------------------------------------------------------------------------------------
+  // Compare and decide stages
+  //--------------------------------------------------------------------------------------------
 
-  // A mark under a cleared level 3 bit starts its lines at zero without a DRAM read
-  assign alloc_zero = (b_op_r.kind == POP_MARK) && !b_top_bit_r;
-  assign alloc_need = (b_miss != '0);
-  assign victims_ok = ((b_miss & ~victim_found_r) == '0) && ((b_miss & victim_dirty_r) == '0);
-  assign lines_ok = alloc_zero ? (zq_valid_r == '0) : ((miss_count == 2'd0) || miss_room[miss_count-2'd1]);
-  assign b_go = b_valid_r && !fw_op && !b_hazard;
-
-  // Every missing line is allocated and the operation parked in the same cycle
-  assign park_push = b_go && !park_full &&
-      (alloc_need ? (victims_ok && lines_ok) : ((b_wait_fill | b_wait_held) != '0));
-  assign alloc_go = park_push && alloc_need;
-  assign r_take_t = b_valid_r && (b_op_r.kind != POP_RELOAD) && !b_hazard && !alloc_need &&
-      ((b_wait_fill | b_wait_held) == '0) && r_free && !r_take_rp && fw_ready && fw_idle;
-  assign b_leave = park_push || r_take_t ||
-      (b_valid_r && (b_op_r.kind == POP_RELOAD) && reload_ready);
-  assign b_load = opq_valid && (!b_valid_r || b_leave);
   assign opq_pop = b_load;
 
-  // A dirty victim is written back first, lowest level first
-  assign dirty_victims = b_miss & victim_found_r & victim_dirty_r;
-  assign wb_level = dirty_victims[0] ? 2'd0 : (dirty_victims[1] ? 2'd1 : 2'd2);
-  assign wb_start = b_go && (dirty_victims != '0) && !wb_busy;
-
-  // Parked lines and the operations ahead on them
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      park_cline[l] = b_miss[l] ? victim_cline[l] : b_cline_r[l];
-      park_fill[l] = b_miss[l] || b_wait_fill[l];
-      park_pred_valid[l] = b_wait_held[l];
-      park_pred[l] = tail_r[b_cline_r[l]];
-    end
-  end
+  bnv_trk_decide #(
+      .SETS  (SETS),
+      .PARK_W(PARK_W)
+  ) u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_base           (i_base),
+      .i_head_valid     (opq_valid),
+      .i_head           (opq_head),
+      .o_load           (b_load),
+      .i_tag_valid      (tag_valid),
+      .i_tag_dirty      (tag_dirty),
+      .i_tag_line       (tag_line),
+      .i_victim_ptr     (victim_ptr),
+      .i_fill_out       (fill_out),
+      .i_held           (held),
+      .i_tail           (tail),
+      .i_top            (top),
+      .i_busy_lines     (busy_lines),
+      .i_busy_next      (busy_next),
+      .i_busy_top       (busy_top),
+      .i_write_lines    (write_lines),
+      .i_write_match    (write_match),
+      .i_rp_valid       (rp_valid_r),
+      .i_rp_use         (rp_use_r),
+      .i_rp_cline       (rp_cline_r),
+      .i_rp_pass        (r_take_rp),
+      .i_park_full      (park_full),
+      .i_miss_room      (miss_room),
+      .i_zero_busy      (zero_busy),
+      .i_read_free      (r_free),
+      .i_wb_busy        (wb_busy),
+      .i_reload_ready   (reload_ready),
+      .i_scan_done      (scan_done),
+      .i_quiet          (quiet),
+      .i_fw_idle        (fw_idle),
+      .o_valid          (b_valid),
+      .o_op             (b_op),
+      .o_use            (b_use),
+      .o_miss           (b_miss),
+      .o_cline          (b_cline),
+      .o_line           (b_line),
+      .o_victim_cline   (victim_cline),
+      .o_victim_way     (victim_way),
+      .o_pass           (r_take_t),
+      .o_leave          (b_leave),
+      .o_park           (park_push),
+      .o_park_cline     (park_cline),
+      .o_park_fill      (park_fill),
+      .o_park_pred_valid(park_pred_valid),
+      .o_park_pred      (park_pred),
+      .o_alloc          (alloc_go),
+      .o_alloc_zero     (alloc_zero),
+      .o_lanes          (alloc_lanes),
+      .o_lane_cline     (lane_cline),
+      .o_lane_addr      (lane_addr),
+      .o_evict          (wb_start),
+      .o_evict_cline    (evict_cline),
+      .o_load_alloc     (load_alloc),
+      .o_head_cline     (head_cline)
+  );
 
   bnv_trk_park #(
       .DEPTH(PARK_DEPTH),
@@ -507,7 +341,7 @@ module bnv_trk_cache
       .clk              (clk),
       .rst_n            (rst_n),
       .i_park           (park_push),
-      .i_park_op        (b_op_r),
+      .i_park_op        (b_op),
       .i_park_use       (b_use),
       .i_park_cline     (park_cline),
       .i_park_fill      (park_fill),
@@ -534,7 +368,7 @@ module bnv_trk_cache
   ) u_miss (
       .clk          (clk),
       .rst_n        (rst_n),
-      .i_alloc      ((alloc_go && !alloc_zero) ? lanes : 3'b000),
+      .i_alloc      (alloc_lanes),
       .i_alloc_cline(lane_cline),
       .i_alloc_addr (lane_addr),
       .o_room       (miss_room),
@@ -545,83 +379,113 @@ module bnv_trk_cache
       .i_fill_id    (i_fill_id),
       .o_fill_cline (miss_fill_cline),
       .o_fill_known (miss_fill_known),
-      .i_fill_done  (fill_take),
+      .i_fill_done  (miss_fill_done),
       .o_idle       (miss_idle)
   );
 
-  // Load the decide stage. The tags change only when the decide stage allocates, so the compare
-  // results are corrected for the lines it allocates in the same cycle.
-  logic [2:0] load_hit;
-  logic [2:0][LINE_W-1:0] load_cline;
-  logic top_bit_head;
-  logic top_bit_held;
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      load_hit[l]   = a_hit[l];
-      load_cline[l] = a_cline[l];
-      load_alloc[l] = alloc_go && b_miss[l] && (a_line[l] == b_line_r[l]);
-      if (alloc_go && b_miss[l]) begin
-        if (a_line[l] == b_line_r[l]) begin
-          load_hit[l]   = 1'b1;
-          load_cline[l] = victim_cline[l];
-        end else if (a_hit[l] && (a_cline[l] == victim_cline[l])) begin
-          load_hit[l] = 1'b0;
-        end
-      end
-    end
-    top_bit_head = top_r[opq_head.glba[35:32]][opq_head.glba[31:24]];
-    top_bit_held = top_r[b_op_r.glba[35:32]][b_op_r.glba[31:24]];
-  end
-
-  // Level 3 bit of the operation, one cycle old, read for both operations that may be there next. A write of it in the cycle before is still in
-  // the write stage and stops the decide stage through busy_top.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid_r <= 1'b0;
-    end else if (b_load) begin
-      b_valid_r <= 1'b1;
-    end else if (b_leave) begin
-      b_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_load) begin
-      b_op_r    <= opq_head;
-      b_hit_r   <= load_hit;
-      b_cline_r <= load_cline;
-      b_line_r  <= a_line;
-      b_addr_r  <= a_addr;
-    end
-    b_top_bit_r <= b_load ? top_bit_head : top_bit_held;
-  end
+  bnv_trk_tags #(
+      .SETS  (SETS),
+      .PARK_W(PARK_W)
+  ) u_tags (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_alloc          (alloc_go),
+      .i_alloc_miss     (b_miss),
+      .i_alloc_cline    (victim_cline),
+      .i_alloc_way      (victim_way),
+      .i_alloc_line     (b_line),
+      .i_park           (park_push),
+      .i_park_use       (b_use),
+      .i_park_cline     (park_cline),
+      .i_park_slot      (park_slot),
+      .i_unpark         (rp_done),
+      .i_unpark_use     (rp_use_r),
+      .i_unpark_cline   (rp_cline_r),
+      .i_unpark_slot    (rp_slot_r),
+      .i_fill           (fill_event),
+      .i_fill_cline     (fill_cline),
+      .i_written        (line_written),
+      .i_written_cline  (line_cline),
+      .i_written_through(line_through),
+      .i_written_dirty  (line_dirty),
+      .i_wb_done        (wb_write_done),
+      .i_wb_cline       (wb_cline),
+      .i_top_we         (top_we),
+      .i_top_line       (top_line),
+      .i_top_data       (top_data),
+      .i_reload_we      (reload_we),
+      .i_reload_line    (reload_line),
+      .i_reload_data    (reload_data),
+      .o_tag_valid      (tag_valid),
+      .o_tag_dirty      (tag_dirty),
+      .o_tag_line       (tag_line),
+      .o_victim_ptr     (victim_ptr),
+      .o_fill_out       (fill_out),
+      .o_held           (held),
+      .o_tail           (tail),
+      .o_top            (top)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Replay stage
   //--------------------------------------------------------------------------------------------
 
-  logic rp_hazard;
-
-  assign rp_hazard = rp_write;
-
-  assign r_take_rp = rp_valid_r && !rp_hazard && r_free;
+  assign r_take_rp = rp_valid_r && !rp_write && r_free;
   assign rp_done = r_take_rp;
   assign rp_take = ready_valid && (!rp_valid_r || rp_done);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rp_valid_r <= 1'b0;
+    end else if (rp_take) begin
+      rp_valid_r <= 1'b1;
+    end else if (rp_done) begin
+      rp_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rp_take) begin
+      rp_slot_r  <= ready_slot;
+      rp_use_r   <= ready_use;
+      rp_cline_r <= ready_cline;
+    end
+  end
+
   //--------------------------------------------------------------------------------------------
-  // Read, update and write stages
+  // Fills, and the read, update and write stages
   //--------------------------------------------------------------------------------------------
 
-  // Zero fills go ahead of DRAM fills
-  assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
-  assign fill_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : miss_fill_cline;
-  assign fill_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
-  assign fill_valid = (zq_valid_r != '0) || fill_dram;
-  assign zq_take = (zq_valid_r != '0) && fill_ready;
-  assign fill_take = fill_dram && fill_ready;
-  assign fill_event = zq_take || fill_take;
-  assign o_fill_ready = fill_take || (reloading && (i_fill_id >= RELOAD_ID_BASE));
+  bnv_trk_fill #(
+      .SETS(SETS)
+  ) u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_base       (i_base),
+      .i_zero       (alloc_go && alloc_zero),
+      .i_zero_miss  (b_miss),
+      .i_zero_cline (victim_cline),
+      .o_zero_busy  (zero_busy),
+      .i_fill_valid (i_fill_valid),
+      .o_fill_ready (o_fill_ready),
+      .i_fill_id    (i_fill_id),
+      .i_fill_data  (i_fill_data),
+      .i_fill_err   (i_fill_err),
+      .i_miss_cline (miss_fill_cline),
+      .o_miss_done  (miss_fill_done),
+      .i_reloading  (reloading),
+      .o_reload_we  (reload_we),
+      .o_reload_line(reload_line),
+      .o_reload_data(reload_data),
+      .o_write_valid(fill_valid),
+      .i_write_ready(fill_ready),
+      .o_write_cline(fill_cline),
+      .o_write_data (fill_data),
+      .o_filled     (fill_event),
+      .i_tag_line   (tag_line),
+      .o_rd_err     (o_rd_err),
+      .o_rd_err_addr(o_rd_err_addr)
+  );
 
   bnv_trk_lines #(
       .SETS(SETS)
@@ -631,24 +495,24 @@ module bnv_trk_cache
       .i_base         (i_base),
       .i_op_valid     (r_take_rp || r_take_t),
       .o_op_ready     (r_free),
-      .i_op           (r_take_rp ? rp_op : b_op_r),
+      .i_op           (r_take_rp ? rp_op : b_op),
       .i_op_use       (r_take_rp ? rp_use_r : b_use),
-      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline_r),
+      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline),
       .o_busy_lines   (busy_lines),
       .o_busy_next    (busy_next),
       .o_busy_top     (busy_top),
       .o_write_lines  (write_lines),
       .i_load         (b_load),
       .i_load_alloc   (load_alloc),
-      .i_head_cline   (a_cline),
+      .i_head_cline   (head_cline),
       .i_alloc_cline  (victim_cline),
-      .i_held_cline   (b_cline_r),
+      .i_held_cline   (b_cline),
       .o_write_match  (write_match),
       .i_rp_use       (rp_use_r),
       .i_rp_cline     (rp_cline_r),
       .o_rp_write     (rp_write),
       .o_empty        (lines_empty),
-      .i_top          (top_r),
+      .i_top          (top),
       .o_top_we       (top_we),
       .o_top_line     (top_line),
       .o_top_data     (top_data),
@@ -711,178 +575,23 @@ module bnv_trk_cache
   assign mq_take = !reloading && mq_valid && !i_query_pending && i_rd_ready;
   assign o_query_addr = reloading ? fw_rd_addr : mq_addr;
 
-  //--------------------------------------------------------------------------------------------
-  // State
-  //--------------------------------------------------------------------------------------------
-
-  // Replay stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rp_valid_r <= 1'b0;
-    end else if (rp_take) begin
-      rp_valid_r <= 1'b1;
-    end else if (rp_done) begin
-      rp_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rp_take) begin
-      rp_slot_r  <= ready_slot;
-      rp_use_r   <= ready_use;
-      rp_cline_r <= ready_cline;
-    end
-  end
-
-  // Tags, fills, parked lines and level 3. A line of a set is only ever allocated and parked by
-  // the level that owns the set, so every line takes its tag from that one level.
-  logic [LINES-1:0] alloc_line;
-  logic [LINES-1:0] park_line;
-  logic [LINES-1:0] unpark_line;
-
-  always_comb begin
-    for (int k = 0; k < LINES; k++) begin
-      logic [1:0] level;
-      level = line_level(LINE_W'(k));
-      alloc_line[k] = alloc_go && b_miss[level] && (victim_cline[level] == LINE_W'(k));
-      park_line[k] = park_push && b_use[level] && (park_cline[level] == LINE_W'(k));
-      unpark_line[k] = rp_done && rp_use_r[level] && (rp_cline_r[level] == LINE_W'(k)) &&
-          (tail_r[k] == rp_slot_r);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid_r <= '0;
-      tag_dirty_r <= '0;
-      fill_out_r <= '0;
-      tail_valid_r <= '0;
-      victim_ptr_r <= '0;
-      top_r <= '0;
-      zq_valid_r <= '0;
-    end else begin
-      for (int k = 0; k < LINES; k++) begin
-        // Fills land in the line banks, never in an operation
-        if ((zq_take && (zq_cline_r[zq_level] == LINE_W'(k))) ||
-            (fill_take && (fill_cline == LINE_W'(k)))) begin
-          fill_out_r[k] <= 1'b0;
-        end
-
-        // Allocate every missing line of the operation
-        if (alloc_line[k]) begin
-          tag_valid_r[k] <= 1'b1;
-          fill_out_r[k]  <= 1'b1;
-        end
-
-        // A replay that leaves drops its hold, then a new park takes the line
-        if (unpark_line[k]) begin
-          tail_valid_r[k] <= 1'b0;
-        end
-        if (park_line[k]) begin
-          tail_valid_r[k] <= 1'b1;
-        end
-
-        // Dirty after a walker clear, clean after an allocation, a write-through or a write-back
-        if (alloc_line[k]) begin
-          tag_dirty_r[k] <= 1'b0;
-        end
-        if (line_written && (line_cline == LINE_W'(k))) begin
-          if (line_through) begin
-            tag_dirty_r[k] <= 1'b0;
-          end else if (line_dirty) begin
-            tag_dirty_r[k] <= 1'b1;
-          end
-        end
-        if (wb_write_done && (wb_cline == LINE_W'(k))) begin
-          tag_dirty_r[k] <= 1'b0;
-        end
-      end
-
-      for (int set = 0; set < SETS; set++) begin
-        logic [1:0] level;
-        level = line_level(LINE_W'(set << WAY_W));
-        if (alloc_go && b_miss[level] &&
-            (victim_cline[level][LINE_W-1-:SET_BITS] == SET_BITS'(set))) begin
-          victim_ptr_r[set] <= victim_way_r[level] + 1'b1;
-        end
-      end
-
-      for (int l = 0; l < 3; l++) begin
-        if (zq_take && (zq_level == 2'(l))) begin
-          zq_valid_r[l] <= 1'b0;
-        end
-        if (alloc_go && alloc_zero && b_miss[l]) begin
-          zq_valid_r[l] <= 1'b1;
-        end
-      end
-
-      // Level 3 changes in pipeline order at the update stage
-      for (int i = 0; i < L3_LINES; i++) begin
-        if (top_we && (top_line == 4'(i))) begin
-          top_r[i] <= top_data;
-        end
-        if (i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE) &&
-            (i_fill_id[3:0] == 4'(i))) begin
-          top_r[i] <= i_fill_err ? '0 : i_fill_data;
-        end
-      end
-    end
-  end
-
-  // Tag lines and hold tails carry no control state
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < LINES; k++) begin
-      if (alloc_line[k]) begin
-        tag_line_r[k] <= b_line_r[line_level(LINE_W'(k))];
-      end
-      if (park_line[k]) begin
-        tail_r[k] <= park_slot;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < 3; l++) begin
-      if (alloc_go && alloc_zero && b_miss[l]) begin
-        zq_cline_r[l] <= victim_cline[l];
-      end
-    end
-  end
-
-  // Report a failed fill with the address of its line
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      o_rd_err <= 1'b0;
-      o_rd_err_addr <= '0;
-    end else begin
-      o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
-      if (fill_take) begin
-        o_rd_err_addr <= line_addr(i_base, line_level(fill_cline), tag_line_r[fill_cline]);
-      end else begin
-        o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));
-      end
-    end
-  end
-
-  assign reload_fill = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
-
   bnv_trk_flush #(
       .SETS(SETS)
   ) u_flush (
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
-      .i_op_valid     (b_valid_r),
-      .i_op_kind      (b_op_r.kind),
-      .i_op_drain     (b_op_r.drain),
+      .i_op_valid     (b_valid),
+      .i_op_kind      (b_op.kind),
+      .i_op_drain     (b_op.drain),
       .i_quiet        (quiet),
       .i_pass         (r_take_t),
       .i_pop          (b_leave),
       .i_evict        (wb_start),
-      .i_evict_cline  (victim_cline[wb_level]),
-      .i_tag_valid    (tag_valid_r),
-      .i_tag_dirty    (tag_dirty_r),
-      .i_tag_line     (tag_line_r),
+      .i_evict_cline  (evict_cline),
+      .i_tag_valid    (tag_valid),
+      .i_tag_dirty    (tag_dirty),
+      .i_tag_line     (tag_line),
       .o_cline        (wb_cline),
       .i_bank_free    (wb_bank_free),
       .o_read_want    (wb_want),
@@ -899,7 +608,7 @@ module bnv_trk_cache
       .o_rd_id        (fw_rd_id),
       .o_rd_addr      (fw_rd_addr),
       .i_query_pending(i_query_pending),
-      .i_fill_taken   (reload_fill),
+      .i_fill_taken   (reload_we),
       .o_reloading    (reloading),
       .o_idle         (fw_idle),
       .o_wb_busy      (wb_busy),
@@ -908,7 +617,7 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || (waitq_count != '0) || b_valid_r || !answers_empty ||
+  assign o_busy = (opq_count != '0) || (waitq_count != '0) || b_valid || !answers_empty ||
       !quiet || !fw_idle || !miss_idle;
 
 `ifndef SYNTHESIS
@@ -917,26 +626,20 @@ module bnv_trk_cache
   a_cop_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
   a_fill_known :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> miss_fill_known);
+  assert property (@(posedge clk) disable iff (!rst_n) miss_fill_done |-> miss_fill_known);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_take_rp && r_take_t));
   // A line read by the read stage is present and no fill is pending for it
   a_read_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_read |-> ((r_read_use & {fill_out_r[r_read_cline[2]], fill_out_r[r_read_cline[1]],
-                                              fill_out_r[r_read_cline[0]]}) == '0));
+                   r_read |-> ((r_read_use & {fill_out[r_read_cline[2]], fill_out[r_read_cline[1]],
+                                              fill_out[r_read_cline[0]]}) == '0));
   a_replay_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rp_valid_r |-> ((rp_use_r & {!tag_valid_r[rp_cline_r[2]],
-                                                !tag_valid_r[rp_cline_r[1]],
-                                                !tag_valid_r[rp_cline_r[0]]}) == '0));
-  a_victim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_go |-> ((b_miss & {fill_out_r[victim_cline[2]] || tail_valid_r[victim_cline[2]],
-                                           fill_out_r[victim_cline[1]] || tail_valid_r[victim_cline[1]],
-                                           fill_out_r[victim_cline[0]] || tail_valid_r[victim_cline[0]]})
-                                 == '0));
-  // A park holds every line it uses, and a parked operation not yet taken finds its lines held
+                   rp_valid_r |-> ((rp_use_r & {!tag_valid[rp_cline_r[2]],
+                                                !tag_valid[rp_cline_r[1]],
+                                                !tag_valid[rp_cline_r[0]]}) == '0));
+  // A parked operation not yet taken finds its lines held
   logic [PARK_DEPTH-1:0] park_unheld;
 
   always_comb begin
@@ -944,7 +647,7 @@ module bnv_trk_cache
       park_unheld[i] = 1'b0;
       for (int l = 0; l < 3; l++) begin
         if (u_park.valid_r[i] && !u_park.taken_r[i] && u_park.use_r[i][l] &&
-            !tail_valid_r[u_park.cline_r[i][l]]) begin
+            !held[u_park.cline_r[i][l]]) begin
           park_unheld[i] = 1'b1;
         end
       end
@@ -953,62 +656,18 @@ module bnv_trk_cache
 
   a_parked_held :
   assert property (@(posedge clk) disable iff (!rst_n) park_unheld == '0);
-  for (genvar l = 0; l < 3; l++) begin : g_park_check
-    a_park_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     park_push && b_use[l] |=> tail_valid_r[$past(
-        park_cline[l]
-    )]);
-  end
-
-  // The victim chosen a cycle ahead is still free of every operation, and no dirtier than seen
-  for (genvar l = 0; l < 3; l++) begin : g_victim_check
-    a_victim_usable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     b_valid_r && b_miss[l] && victim_found_r[l] |->
-                     !fill_out_r[victim_cline[l]] && !tail_valid_r[victim_cline[l]] &&
-                     !no_evict[victim_cline[l]] &&
-                     (victim_dirty_r[l] || !tag_valid_r[victim_cline[l]] ||
-                      !tag_dirty_r[victim_cline[l]]));
-  end
-  // The write hazard matched a cycle ahead and level by level equals the one read from the line
-  // sets in this cycle
-  for (genvar l = 0; l < 3; l++) begin : g_ahead_check
-    a_write_ahead :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     b_valid_r && b_use[l] && b_hit_r[l] |->
-                     write_match[l] == write_lines[b_cline_r[l]]);
-  end
   a_replay_write :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rp_valid_r |-> rp_write == ((rp_use_r & {write_lines[rp_cline_r[2]],
                                                              write_lines[rp_cline_r[1]],
                                                              write_lines[rp_cline_r[0]]}) != '0));
-  a_one_step :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
-  // Every level allocates, parks and replays lines of its own sets only
+  // Every level replays lines of its own sets only
   for (genvar l = 0; l < 3; l++) begin : g_level_sets
-    a_alloc_level :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_go && b_miss[l] |-> line_level(
-        victim_cline[l]
-    ) == 2'(l));
-    a_park_level :
-    assert property (@(posedge clk) disable iff (!rst_n) park_push && b_use[l] |-> line_level(
-        park_cline[l]
-    ) == 2'(l));
     a_replay_level :
     assert property (@(posedge clk) disable iff (!rst_n) rp_valid_r && rp_use_r[l] |-> line_level(
         rp_cline_r[l]
     ) == 2'(l));
   end
-  // A line held by the decide stage is present and tagged with its own line
-  a_decide_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   b_valid_r && b_hit_r[0] |-> tag_valid_r[b_cline_r[0]] &&
-                                               (tag_line_r[b_cline_r[0]] == b_line_r[0]) &&
-                                               (line_level(
-      b_cline_r[0]
-  ) == 2'd0));
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
 rtl/trk/bnv_trk_ahead.sv
 rtl/trk/bnv_trk_lines.sv
+rtl/trk/bnv_trk_decide.sv
+rtl/trk/bnv_trk_tags.sv
+rtl/trk/bnv_trk_fill.sv
 rtl/trk/bnv_trk_cache.sv
 rtl/trk/bnv_trk_dsm.sv
 rtl/trk/bnv_trk_fmt.sv

@@ -12,7 +12,7 @@ public_flat_rd -module "bnv_alloc_tracker" -var "pipe_busy"
 public_flat_rd -module "bnv_alloc_tracker" -var "dram_idle"
 public_flat_rd -module "bnv_alloc_tracker" -var "breq_empty"
 public_flat_rd -module "bnv_alloc_tracker" -var "dsm_busy"
-public_flat_rd -module "bnv_trk_cache" -var "fill_out_r"
+public_flat_rd -module "bnv_trk_tags" -var "fill_out_r"
 public_flat_rd -module "bnv_trk_cache" -var "park_empty"
 public_flat_rd -module "bnv_trk_flush" -var "state_r"
 public_flat_rd -module "bnv_trk_miss" -var "busy_r"

@@ -438,7 +438,7 @@ class TrkHarness(uvm_component):
                 cache = self.dut.u_dut.u_cache
                 raise AssertionError(
                     f"tracker never went idle: firmware state {int(cache.u_flush.state_r.value)}, "
-                    f"fills {int(cache.fill_out_r.value):x}, ids {int(cache.u_miss.busy_r.value):x}, "
+                    f"fills {int(cache.u_tags.fill_out_r.value):x}, ids {int(cache.u_miss.busy_r.value):x}, "
                     f"parked empty {int(cache.park_empty.value)}, "
                     f"pipe {int(self.dut.u_dut.pipe_busy.value)}, "
                     f"dram idle {int(self.dut.u_dut.dram_idle.value)}, "

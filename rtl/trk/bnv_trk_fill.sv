@@ -1,0 +1,127 @@
+// Bitmap cache line fills
+
+module bnv_trk_fill
+  import bnv_pkg::*;
+  import bnv_trk_pkg::*;
+#(
+    parameter  int unsigned SETS     = CACHE_SETS,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned LINES    = CACHE_WAYS * SETS,
+    localparam int unsigned LINE_W   = SET_BITS + WAY_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [DRAM_ADDR_W-1:0] i_base,
+
+    // Lines of a mark under a cleared level 3 bit, which start at zero
+    input  logic                   i_zero,
+    input  logic [2:0]             i_zero_miss,
+    input  logic [2:0][LINE_W-1:0] i_zero_cline,
+    output logic                   o_zero_busy,
+
+    // DRAM line reads returned
+    input  logic                   i_fill_valid,
+    output logic                   o_fill_ready,
+    input  logic [  DRAM_ID_W-1:0] i_fill_id,
+    input  logic [  LINE_BITS-1:0] i_fill_data,
+    input  logic                   i_fill_err,
+    input  logic [     LINE_W-1:0] i_miss_cline,
+    output logic                   o_miss_done,
+    input  logic                   i_reloading,
+    output logic                   o_reload_we,
+    output logic [            3:0] o_reload_line,
+    output logic [  LINE_BITS-1:0] o_reload_data,
+
+    // Line bank write
+    output logic                 o_write_valid,
+    input  logic                 i_write_ready,
+    output logic [   LINE_W-1:0] o_write_cline,
+    output logic [LINE_BITS-1:0] o_write_data,
+    output logic                 o_filled,
+
+    // Failed line read
+    input  logic [LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
+    output logic                             o_rd_err,
+    output logic [           DRAM_ADDR_W-1:0] o_rd_err_addr
+);
+
+  function automatic logic [1:0] line_level(input logic [LINE_W-1:0] cline);
+    return !cline[LINE_W-1] ? 2'd0 : (!cline[LINE_W-2] ? 2'd1 : 2'd2);
+  endfunction
+
+  // Zero fills wait here for a bank write port, one line of each level
+  logic [2:0] zq_valid_r;
+  logic [2:0][LINE_W-1:0] zq_cline_r;
+  logic [1:0] zq_level;
+  logic zq_take;
+  logic fill_dram;
+  logic fill_take;
+
+  always_comb begin
+    zq_level = zq_valid_r[0] ? 2'd0 : (zq_valid_r[1] ? 2'd1 : 2'd2);
+  end
+
+  assign o_zero_busy = (zq_valid_r != '0);
+
+  // Zero fills go ahead of DRAM fills
+  assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
+  assign o_write_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : i_miss_cline;
+  assign o_write_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
+  assign o_write_valid = (zq_valid_r != '0) || fill_dram;
+  assign zq_take = (zq_valid_r != '0) && i_write_ready;
+  assign fill_take = fill_dram && i_write_ready;
+  assign o_filled = zq_take || fill_take;
+  assign o_miss_done = fill_take;
+  assign o_fill_ready = fill_take || (i_reloading && (i_fill_id >= RELOAD_ID_BASE));
+
+  // Level 3 lines of a reload
+  assign o_reload_we = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
+  assign o_reload_line = i_fill_id[3:0];
+  assign o_reload_data = i_fill_err ? '0 : i_fill_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zq_valid_r <= '0;
+    end else begin
+      for (int l = 0; l < 3; l++) begin
+        if (zq_take && (zq_level == 2'(l))) begin
+          zq_valid_r[l] <= 1'b0;
+        end
+        if (i_zero && i_zero_miss[l]) begin
+          zq_valid_r[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 3; l++) begin
+      if (i_zero && i_zero_miss[l]) begin
+        zq_cline_r[l] <= i_zero_cline[l];
+      end
+    end
+  end
+
+  // Report a failed fill with the address of its line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_rd_err <= 1'b0;
+      o_rd_err_addr <= '0;
+    end else begin
+      o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
+      if (fill_take) begin
+        o_rd_err_addr <= line_addr(i_base, line_level(i_miss_cline), i_tag_line[i_miss_cline]);
+      end else begin
+        o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_zero_one_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   i_zero |-> ((i_zero_miss & zq_valid_r) == '0));
+`endif
+
+endmodule
