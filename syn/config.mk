@@ -44,7 +44,8 @@ BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sche
   bnv_be_rd_path bnv_be_wr_path bnv_sched_cam bnv_sched_slot_status \
   bnv_sched_count
 BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
-  bnv_trk_dram bnv_trk_group bnv_trk_table bnv_trk_lines bnv_trk_park bnv_trk_fmt
+  bnv_trk_dram bnv_trk_group bnv_trk_table bnv_trk_lines bnv_trk_park bnv_trk_fmt \
+  bnv_trk_decide bnv_trk_tags bnv_trk_fill
 BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw
 BNV_KEEP_bnv_exc = bnv_exc_errlog bnv_exc_wdog
 

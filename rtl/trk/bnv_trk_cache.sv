@@ -165,7 +165,6 @@ module bnv_trk_cache
   logic lines_empty;
   logic answers_empty;
   logic [LINES-1:0] busy_lines;
-  logic [LINES-1:0] busy_next;
   logic [L3_LINES-1:0] busy_top;
   logic [LINES-1:0] write_lines;
   logic [2:0] write_match;
@@ -212,8 +211,6 @@ module bnv_trk_cache
   logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
   logic wb_start;
   logic [LINE_W-1:0] evict_cline;
-  logic [2:0] load_alloc;
-  logic [2:0][LINE_W-1:0] head_cline;
 
   // Parked operations
   logic park_full;
@@ -235,7 +232,6 @@ module bnv_trk_cache
 
   // Write-back, drain and reload
   logic wb_busy;
-  logic wb_want;
   logic wb_grant;
   logic [LINE_W-1:0] wb_cline;
   logic wb_bank_free;
@@ -291,7 +287,6 @@ module bnv_trk_cache
       .i_tail           (tail),
       .i_top            (top),
       .i_busy_lines     (busy_lines),
-      .i_busy_next      (busy_next),
       .i_busy_top       (busy_top),
       .i_write_lines    (write_lines),
       .i_write_match    (write_match),
@@ -304,6 +299,7 @@ module bnv_trk_cache
       .i_zero_busy      (zero_busy),
       .i_read_free      (r_free),
       .i_wb_busy        (wb_busy),
+      .i_wb_cline       (wb_cline),
       .i_reload_ready   (reload_ready),
       .i_scan_done      (scan_done),
       .i_quiet          (quiet),
@@ -329,9 +325,7 @@ module bnv_trk_cache
       .o_lane_cline     (lane_cline),
       .o_lane_addr      (lane_addr),
       .o_evict          (wb_start),
-      .o_evict_cline    (evict_cline),
-      .o_load_alloc     (load_alloc),
-      .o_head_cline     (head_cline)
+      .o_evict_cline    (evict_cline)
   );
 
   bnv_trk_park #(
@@ -431,8 +425,8 @@ module bnv_trk_cache
   //--------------------------------------------------------------------------------------------
 
   assign r_take_rp = rp_valid_r && !rp_write && r_free;
-  assign rp_done = r_take_rp;
-  assign rp_take = ready_valid && (!rp_valid_r || rp_done);
+  assign rp_done   = r_take_rp;
+  assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -499,13 +493,8 @@ module bnv_trk_cache
       .i_op_use       (r_take_rp ? rp_use_r : b_use),
       .i_op_cline     (r_take_rp ? rp_cline_r : b_cline),
       .o_busy_lines   (busy_lines),
-      .o_busy_next    (busy_next),
       .o_busy_top     (busy_top),
       .o_write_lines  (write_lines),
-      .i_load         (b_load),
-      .i_load_alloc   (load_alloc),
-      .i_head_cline   (head_cline),
-      .i_alloc_cline  (victim_cline),
       .i_held_cline   (b_cline),
       .o_write_match  (write_match),
       .i_rp_use       (rp_use_r),
@@ -526,7 +515,6 @@ module bnv_trk_cache
       .i_fill_data    (fill_data),
       .i_wb_cline     (wb_cline),
       .o_wb_bank_free (wb_bank_free),
-      .i_wb_want      (wb_want),
       .i_wb_read      (wb_grant),
       .o_wb_rdata     (wb_rdata),
       .i_wb_wr_valid  (wb_wr_valid),
@@ -594,7 +582,6 @@ module bnv_trk_cache
       .i_tag_line     (tag_line),
       .o_cline        (wb_cline),
       .i_bank_free    (wb_bank_free),
-      .o_read_want    (wb_want),
       .o_read         (wb_grant),
       .i_rdata        (wb_rdata),
       .i_wr_free      (wr_free),
@@ -627,6 +614,16 @@ module bnv_trk_cache
   assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
   a_fill_known :
   assert property (@(posedge clk) disable iff (!rst_n) miss_fill_done |-> miss_fill_known);
+  // A fill is written to a line that still waits for it
+  a_fill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_event |-> fill_out[fill_cline]);
+  // A line under write-back is neither allocated nor replayed until its write is accepted
+  a_wb_line_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wb_busy |-> !(alloc_go && (b_miss != '0) &&
+                                 ((victim_cline[0] == wb_cline && b_miss[0]) ||
+                                  (victim_cline[1] == wb_cline && b_miss[1]) ||
+                                  (victim_cline[2] == wb_cline && b_miss[2]))));
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_take_rp && r_take_t));
   // A line read by the read stage is present and no fill is pending for it

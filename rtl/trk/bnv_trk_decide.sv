@@ -32,7 +32,6 @@ module bnv_trk_decide
 
     // Lines in flight
     input logic [   LINES-1:0] i_busy_lines,
-    input logic [   LINES-1:0] i_busy_next,
     input logic [L3_LINES-1:0] i_busy_top,
     input logic [   LINES-1:0] i_write_lines,
     input logic [         2:0] i_write_match,
@@ -44,11 +43,12 @@ module bnv_trk_decide
     input logic                   i_rp_pass,
 
     // Resources
-    input logic       i_park_full,
-    input logic [2:0] i_miss_room,
-    input logic       i_zero_busy,
-    input logic       i_read_free,
-    input logic       i_wb_busy,
+    input logic              i_park_full,
+    input logic [       2:0] i_miss_room,
+    input logic              i_zero_busy,
+    input logic              i_read_free,
+    input logic              i_wb_busy,
+    input logic [LINE_W-1:0] i_wb_cline,
 
     // Firmware command state
     input logic i_reload_ready,
@@ -67,24 +67,20 @@ module bnv_trk_decide
     output logic [2:0][     WAY_W-1:0] o_victim_way,
 
     // Decisions
-    output logic                   o_pass,
-    output logic                   o_leave,
-    output logic                   o_park,
-    output logic [2:0][LINE_W-1:0] o_park_cline,
-    output logic [2:0]             o_park_fill,
-    output logic [2:0]             o_park_pred_valid,
-    output logic [2:0][PARK_W-1:0] o_park_pred,
-    output logic                   o_alloc,
-    output logic                   o_alloc_zero,
-    output logic [2:0]             o_lanes,
-    output logic [2:0][LINE_W-1:0] o_lane_cline,
-    output logic [2:0][DRAM_ADDR_W-1:0] o_lane_addr,
-    output logic                   o_evict,
-    output logic [    LINE_W-1:0]   o_evict_cline,
-
-    // Lines of the decide stage in the next cycle
-    output logic [2:0]             o_load_alloc,
-    output logic [2:0][LINE_W-1:0] o_head_cline
+    output logic                               o_pass,
+    output logic                               o_leave,
+    output logic                               o_park,
+    output logic [       2:0][     LINE_W-1:0] o_park_cline,
+    output logic [       2:0]                  o_park_fill,
+    output logic [       2:0]                  o_park_pred_valid,
+    output logic [       2:0][     PARK_W-1:0] o_park_pred,
+    output logic                               o_alloc,
+    output logic                               o_alloc_zero,
+    output logic [       2:0]                  o_lanes,
+    output logic [       2:0][     LINE_W-1:0] o_lane_cline,
+    output logic [       2:0][DRAM_ADDR_W-1:0] o_lane_addr,
+    output logic                               o_evict,
+    output logic [LINE_W-1:0]                  o_evict_cline
 );
 
   // Level of the lines of a set. Level 0 owns the lower half of the sets, level 1 the third
@@ -112,8 +108,6 @@ module bnv_trk_decide
       .o_cline    (a_cline),
       .o_line     (a_line)
   );
-
-  assign o_head_cline = a_cline;
 
   // Add the line addresses here, away from the decide stage
   always_comb begin
@@ -154,21 +148,25 @@ module bnv_trk_decide
   logic [2:0] victim_dirty_r;
   logic [2:0][LINE_W-1:0] victim_cline;
   logic [LINES-1:0] no_evict;
-  logic [LINES-1:0] no_evict_next;
+  logic [LINES-1:0] in_flight;
 
   assign o_use = b_use;
   assign o_miss = b_miss;
   assign o_victim_cline = victim_cline;
   assign o_victim_way = victim_way_r;
 
+  // Lines held by a stage, the replay stage or the write-back in this cycle stay out of the victim
+  // choice, even if they leave in this cycle
   always_comb begin
-    no_evict = i_busy_lines;
-    no_evict_next = i_busy_next;
+    in_flight = i_busy_lines;
     for (int l = 0; l < 3; l++) begin
       if (i_rp_valid && i_rp_use[l]) begin
-        no_evict[i_rp_cline[l]] = 1'b1;
-        no_evict_next[i_rp_cline[l]] = 1'b1;
+        in_flight[i_rp_cline[l]] = 1'b1;
       end
+    end
+    no_evict = in_flight;
+    if (i_wb_busy) begin
+      no_evict[i_wb_cline] = 1'b1;
     end
   end
 
@@ -190,11 +188,11 @@ module bnv_trk_decide
       .o_hazard     (b_hazard)
   );
 
-  // Victim ways are chosen a cycle ahead, for the operation that the decide stage holds next,
-  // from the lines still in flight after this cycle. A way can only become unusable through the
-  // decide stage's own operation, whose lines are spared when the next one loads, so the choice
-  // still holds in the decide cycle. Fills, releases and write-backs that end in between are seen
-  // a cycle late.
+  // Victim ways are chosen a cycle ahead from registers, for the operation that the decide stage
+  // holds next. A way can only become unusable in between through an operation that enters the
+  // read stages (the decide stage's own, whose lines are spared when the next one loads, or the
+  // replay stage's, which is held) or a park of the decide stage's own lines, so the choice still
+  // holds in the decide cycle. A way released in this cycle is used from the next.
   logic [2:0][SET_BITS-1:0] next_set;
   logic [2:0][SET_BITS-1:0] held_set;
   logic [5:0] spare_valid;
@@ -226,7 +224,7 @@ module bnv_trk_decide
       .i_victim_ptr (i_victim_ptr),
       .i_fill_out   (i_fill_out),
       .i_held       (i_held),
-      .i_no_evict   (no_evict_next),
+      .i_no_evict   (no_evict),
       .i_spare_valid(spare_valid),
       .i_spare      (spare),
       .o_found      (next_found),
@@ -243,7 +241,7 @@ module bnv_trk_decide
       .i_victim_ptr (i_victim_ptr),
       .i_fill_out   (i_fill_out),
       .i_held       (i_held),
-      .i_no_evict   (no_evict_next),
+      .i_no_evict   (no_evict),
       .i_spare_valid('0),
       .i_spare      ('0),
       .o_found      (held_found),
@@ -320,13 +318,26 @@ module bnv_trk_decide
   assign victims_ok = ((b_miss & ~victim_found_r) == '0) && ((b_miss & victim_dirty_r) == '0);
   assign lines_ok = alloc_zero ? !i_zero_busy :
       ((miss_count == 2'd0) || i_miss_room[miss_count-2'd1]);
-  assign b_go = b_valid_r && !fw_op && !b_hazard;
+  // An operation on a line whose write-back is in flight holds until the write is accepted.
+  // Its write-through could otherwise reach DRAM ahead of the older line.
+  logic wb_hold;
+
+  always_comb begin
+    wb_hold = 1'b0;
+    for (int l = 0; l < 3; l++) begin
+      if (i_wb_busy && b_use[l] && b_hit_r[l] && (b_cline_r[l] == i_wb_cline)) begin
+        wb_hold = 1'b1;
+      end
+    end
+  end
+
+  assign b_go = b_valid_r && !fw_op && !b_hazard && !wb_hold;
 
   // Every missing line is allocated and the operation parked in the same cycle
   assign park_push = b_go && !i_park_full &&
       (alloc_need ? (victims_ok && lines_ok) : ((b_wait_fill | b_wait_held) != '0));
   assign alloc_go = park_push && alloc_need;
-  assign r_take_t = b_valid_r && (b_op_r.kind != POP_RELOAD) && !b_hazard && !alloc_need &&
+  assign r_take_t = b_valid_r && (b_op_r.kind != POP_RELOAD) && !b_hazard && !wb_hold && !alloc_need &&
       ((b_wait_fill | b_wait_held) == '0) && i_read_free && !i_rp_pass && fw_ready && i_fw_idle;
   assign b_leave = park_push || r_take_t ||
       (b_valid_r && (b_op_r.kind == POP_RELOAD) && i_reload_ready);
@@ -357,8 +368,9 @@ module bnv_trk_decide
     end
   end
 
-  // Load the decide stage. The tags change only when the decide stage allocates, so the compare
-  // results are corrected for the lines it allocates in the same cycle.
+  // Load the decide stage. The tags change only when the decide stage allocates, and that write
+  // lands at the edge where the next operation loads, so its compare results are corrected for
+  // the lines allocated in this cycle.
   logic [2:0] load_hit;
   logic [2:0][LINE_W-1:0] load_cline;
   logic top_bit_head;
@@ -368,7 +380,6 @@ module bnv_trk_decide
     for (int l = 0; l < 3; l++) begin
       load_hit[l]   = a_hit[l];
       load_cline[l] = a_cline[l];
-      o_load_alloc[l] = alloc_go && b_miss[l] && (a_line[l] == b_line_r[l]);
       if (alloc_go && b_miss[l]) begin
         if (a_line[l] == b_line_r[l]) begin
           load_hit[l]   = 1'b1;
@@ -421,12 +432,11 @@ module bnv_trk_decide
     assert property (@(posedge clk) disable iff (!rst_n)
                      b_valid_r && b_miss[l] && victim_found_r[l] |->
                      !i_fill_out[victim_cline[l]] && !i_held[victim_cline[l]] &&
-                     !no_evict[victim_cline[l]] &&
+                     !in_flight[victim_cline[l]] &&
                      (victim_dirty_r[l] || !i_tag_valid[victim_cline[l]] ||
                       !i_tag_dirty[victim_cline[l]]));
   end
-  // The write hazard matched a cycle ahead and level by level equals the one read from the line
-  // sets in this cycle
+  // The write hazard matched level by level equals the one read from the line sets
   for (genvar l = 0; l < 3; l++) begin : g_ahead_check
     a_write_ahead :
     assert property (@(posedge clk) disable iff (!rst_n)

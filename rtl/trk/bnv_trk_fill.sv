@@ -21,17 +21,17 @@ module bnv_trk_fill
     output logic                   o_zero_busy,
 
     // DRAM line reads returned
-    input  logic                   i_fill_valid,
-    output logic                   o_fill_ready,
-    input  logic [  DRAM_ID_W-1:0] i_fill_id,
-    input  logic [  LINE_BITS-1:0] i_fill_data,
-    input  logic                   i_fill_err,
-    input  logic [     LINE_W-1:0] i_miss_cline,
-    output logic                   o_miss_done,
-    input  logic                   i_reloading,
-    output logic                   o_reload_we,
-    output logic [            3:0] o_reload_line,
-    output logic [  LINE_BITS-1:0] o_reload_data,
+    input  logic                 i_fill_valid,
+    output logic                 o_fill_ready,
+    input  logic [DRAM_ID_W-1:0] i_fill_id,
+    input  logic [LINE_BITS-1:0] i_fill_data,
+    input  logic                 i_fill_err,
+    input  logic [   LINE_W-1:0] i_miss_cline,
+    output logic                 o_miss_done,
+    input  logic                 i_reloading,
+    output logic                 o_reload_we,
+    output logic [          3:0] o_reload_line,
+    output logic [LINE_BITS-1:0] o_reload_data,
 
     // Line bank write
     output logic                 o_write_valid,
@@ -41,9 +41,9 @@ module bnv_trk_fill
     output logic                 o_filled,
 
     // Failed line read
-    input  logic [LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
-    output logic                             o_rd_err,
-    output logic [           DRAM_ADDR_W-1:0] o_rd_err_addr
+    input  logic [      LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
+    output logic                                   o_rd_err,
+    output logic [DRAM_ADDR_W-1:0]                 o_rd_err_addr
 );
 
   function automatic logic [1:0] line_level(input logic [LINE_W-1:0] cline);
@@ -55,8 +55,6 @@ module bnv_trk_fill
   logic [2:0][LINE_W-1:0] zq_cline_r;
   logic [1:0] zq_level;
   logic zq_take;
-  logic fill_dram;
-  logic fill_take;
 
   always_comb begin
     zq_level = zq_valid_r[0] ? 2'd0 : (zq_valid_r[1] ? 2'd1 : 2'd2);
@@ -64,16 +62,25 @@ module bnv_trk_fill
 
   assign o_zero_busy = (zq_valid_r != '0);
 
+  // A DRAM fill is held in a register with its line before it takes a bank, so that the bank
+  // choice and the bank address never wait for the identifier lookup of the read slice
+  logic f_valid_r;
+  logic [LINE_W-1:0] f_cline_r;
+  logic [LINE_BITS-1:0] f_data_r;
+  logic f_write;
+  logic f_capture;
+
   // Zero fills go ahead of DRAM fills
-  assign fill_dram = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE);
-  assign o_write_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : i_miss_cline;
-  assign o_write_data = (zq_valid_r != '0) ? '0 : (i_fill_err ? '1 : i_fill_data);
-  assign o_write_valid = (zq_valid_r != '0) || fill_dram;
+  assign o_write_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : f_cline_r;
+  assign o_write_data = (zq_valid_r != '0) ? '0 : f_data_r;
+  assign o_write_valid = (zq_valid_r != '0) || f_valid_r;
   assign zq_take = (zq_valid_r != '0) && i_write_ready;
-  assign fill_take = fill_dram && i_write_ready;
-  assign o_filled = zq_take || fill_take;
-  assign o_miss_done = fill_take;
-  assign o_fill_ready = fill_take || (i_reloading && (i_fill_id >= RELOAD_ID_BASE));
+  assign f_write = (zq_valid_r == '0) && f_valid_r && i_write_ready;
+  assign o_filled = zq_take || f_write;
+
+  assign f_capture = i_fill_valid && (i_fill_id < RELOAD_ID_BASE) && (!f_valid_r || f_write);
+  assign o_miss_done = f_capture;
+  assign o_fill_ready = f_capture || (i_reloading && (i_fill_id >= RELOAD_ID_BASE));
 
   // Level 3 lines of a reload
   assign o_reload_we = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
@@ -83,6 +90,7 @@ module bnv_trk_fill
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zq_valid_r <= '0;
+      f_valid_r  <= 1'b0;
     end else begin
       for (int l = 0; l < 3; l++) begin
         if (zq_take && (zq_level == 2'(l))) begin
@@ -92,14 +100,24 @@ module bnv_trk_fill
           zq_valid_r[l] <= 1'b1;
         end
       end
+      if (f_capture) begin
+        f_valid_r <= 1'b1;
+      end else if (f_write) begin
+        f_valid_r <= 1'b0;
+      end
     end
   end
 
+  // A failed read fills its line with ones, so every block reads as deallocated
   always_ff @(posedge clk) begin
     for (int l = 0; l < 3; l++) begin
       if (i_zero && i_zero_miss[l]) begin
         zq_cline_r[l] <= i_zero_cline[l];
       end
+    end
+    if (f_capture) begin
+      f_cline_r <= i_miss_cline;
+      f_data_r  <= i_fill_err ? '1 : i_fill_data;
     end
   end
 
@@ -110,7 +128,7 @@ module bnv_trk_fill
       o_rd_err_addr <= '0;
     end else begin
       o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
-      if (fill_take) begin
+      if (f_capture) begin
         o_rd_err_addr <= line_addr(i_base, line_level(i_miss_cline), i_tag_line[i_miss_cline]);
       end else begin
         o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));

@@ -34,7 +34,6 @@ module bnv_trk_flush
     // Bank read of the line being written back
     output logic [   LINE_W-1:0] o_cline,
     input  logic                 i_bank_free,
-    output logic                 o_read_want,
     output logic                 o_read,
     input  logic [LINE_BITS-1:0] i_rdata,
 
@@ -86,14 +85,14 @@ module bnv_trk_flush
   // Write-back of one line
   logic scan_hit;
   logic [LINE_W-1:0] scan_cline;
+  logic read_want;
 
   assign scan_cline = scan_r[LINE_W-1:0];
   assign scan_hit = (state_r == F_SCAN) && !scan_r[LINE_W] && !o_wb_busy &&
       i_tag_valid[scan_cline] && i_tag_dirty[scan_cline];
-  assign o_read_want = o_wb_busy && !read_r && !data_r;
-  assign o_read = o_read_want && i_bank_free;
+  assign read_want = o_wb_busy && !read_r && !data_r;
+  assign o_read = read_want && i_bank_free;
   assign o_wr_valid = data_r && i_wr_free;
-  assign o_wr_addr = line_addr(i_base, line_level(o_cline), i_tag_line[o_cline]);
   assign o_wr_data = line_r;
   assign o_wr_done = o_wr_valid && i_wr_ready;
 
@@ -119,9 +118,14 @@ module bnv_trk_flush
     end
   end
 
+  // Take the DRAM address with the bank read. The line keeps its tag until the write ends,
+  // because a dirty line is never a victim.
   always_ff @(posedge clk) begin
     if (read_r) begin
       line_r <= i_rdata;
+    end
+    if (o_read) begin
+      o_wr_addr <= line_addr(i_base, line_level(o_cline), i_tag_line[o_cline]);
     end
   end
 
@@ -190,6 +194,10 @@ module bnv_trk_flush
   end
 
 `ifndef SYNTHESIS
+  a_wb_addr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) o_wr_valid |-> o_wr_addr == line_addr(
+      i_base, line_level(o_cline), i_tag_line[o_cline]
+  ));
   a_one_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) i_evict |-> !o_wb_busy);
   a_evict_only_idle :

@@ -23,16 +23,11 @@ module bnv_trk_lines
 
     // Lines and level 3 lines that operations in flight use or write
     output logic [   LINES-1:0] o_busy_lines,
-    output logic [   LINES-1:0] o_busy_next,
     output logic [L3_LINES-1:0] o_busy_top,
     output logic [   LINES-1:0] o_write_lines,
     output logic                o_empty,
 
-    // Lines written in flight that the decide stage uses, matched a cycle ahead
-    input  logic                   i_load,
-    input  logic [2:0]             i_load_alloc,
-    input  logic [2:0][LINE_W-1:0] i_head_cline,
-    input  logic [2:0][LINE_W-1:0] i_alloc_cline,
+    // Lines written in flight that the decide stage uses
     input  logic [2:0][LINE_W-1:0] i_held_cline,
     output logic [2:0]             o_write_match,
 
@@ -62,7 +57,6 @@ module bnv_trk_lines
     // Write-back reads and DRAM writes
     input  logic [     LINE_W-1:0] i_wb_cline,
     output logic                   o_wb_bank_free,
-    input  logic                   i_wb_want,
     input  logic                   i_wb_read,
     output logic [  LINE_BITS-1:0] o_wb_rdata,
     input  logic                   i_wb_wr_valid,
@@ -144,12 +138,12 @@ module bnv_trk_lines
   ack_t ackq_in;
   logic ackq_room;
 
-  // Stage registers. The read stage has a second entry behind it, so that the decide stage can
-  // hand over an operation whatever the banks do in that cycle.
-  logic next_valid_r;
-  cop_t next_op_r;
-  logic [2:0] next_use_r;
-  logic [2:0][LINE_W-1:0] next_cline_r;
+  // Stage registers. Two entries wait in front of the read stage, so that the decide and replay
+  // stages hand over an operation on a registered ready, whatever the banks do in that cycle.
+  logic [1:0] n_valid_r;
+  cop_t [1:0] n_op_r;
+  logic [1:0][2:0] n_use_r;
+  logic [1:0][2:0][LINE_W-1:0] n_cline_r;
 
   logic r_valid_r;
   cop_t r_op_r;
@@ -174,35 +168,57 @@ module bnv_trk_lines
   logic [LINE_BITS-1:0] w_top_data_r;
   logic w_answer_r;
   logic [UNIT_MASK_W-1:0] w_mask_r;
+  logic [3:0][DRAM_ADDR_W-1:0] w_addr_r;
 
-  assign o_empty = !next_valid_r && !r_valid_r && !u_valid_r && !w_valid_r;
+  // Control copies of each stage, so that the operation registers drive only their datapath.
+  // Each copy is clear while its stage is empty.
+  logic [1:0][2:0] n_hold_r;
+  logic [1:0][2:0] n_wr_r;
+  logic [1:0] n_top_wr_r;
+  logic [1:0][3:0] n_top_line_r;
+  logic [2:0] r_hold_r;
+  logic [2:0] r_wr_r;
+  logic r_top_wr_r;
+  logic [3:0] r_top_line_r;
+  logic [2:0] u_hold_r;
+  logic [2:0] u_wr_r;
+  logic u_top_wr_r;
+  logic [3:0] u_top_line_r;
+  logic u_mark_r;
+  logic u_top_step_r;
+
+  assign o_empty = (n_valid_r == '0) && !r_valid_r && !u_valid_r && !w_valid_r;
 
   // Operations in flight may write these lines and level 3 lines
   always_comb begin
     o_busy_lines = '0;
     o_busy_top   = '0;
     for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l]) begin
-        o_busy_lines[next_cline_r[l]] = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        if (n_hold_r[n][l]) begin
+          o_busy_lines[n_cline_r[n][l]] = 1'b1;
+        end
       end
-      if (r_valid_r && r_use_r[l]) begin
+      if (r_hold_r[l]) begin
         o_busy_lines[r_cline_r[l]] = 1'b1;
       end
-      if (u_valid_r && u_use_r[l]) begin
+      if (u_hold_r[l]) begin
         o_busy_lines[u_cline_r[l]] = 1'b1;
       end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
+      if (w_ram_r[l] || w_dram_r[l]) begin
         o_busy_lines[w_cline_r[l]] = 1'b1;
       end
     end
-    if (next_valid_r && op_writes_top(next_op_r)) begin
-      o_busy_top[op_top_line(next_op_r)] = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      if (n_top_wr_r[n]) begin
+        o_busy_top[n_top_line_r[n]] = 1'b1;
+      end
     end
-    if (r_valid_r && op_writes_top(r_op_r)) begin
-      o_busy_top[op_top_line(r_op_r)] = 1'b1;
+    if (r_top_wr_r) begin
+      o_busy_top[r_top_line_r] = 1'b1;
     end
-    if (u_valid_r && op_writes_top(u_op_r)) begin
-      o_busy_top[op_top_line(u_op_r)] = 1'b1;
+    if (u_top_wr_r) begin
+      o_busy_top[u_top_line_r] = 1'b1;
     end
     if (w_valid_r && w_top_r) begin
       o_busy_top[op_top_line(w_op_r)] = 1'b1;
@@ -213,50 +229,38 @@ module bnv_trk_lines
   always_comb begin
     o_write_lines = '0;
     for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l] && op_writes_lines(next_op_r)) begin
-        o_write_lines[next_cline_r[l]] = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        if (n_wr_r[n][l]) begin
+          o_write_lines[n_cline_r[n][l]] = 1'b1;
+        end
       end
-      if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
+      if (r_wr_r[l]) begin
         o_write_lines[r_cline_r[l]] = 1'b1;
       end
-      if (u_valid_r && u_use_r[l] && op_writes_lines(u_op_r)) begin
+      if (u_wr_r[l]) begin
         o_write_lines[u_cline_r[l]] = 1'b1;
       end
-      if (w_valid_r && w_ram_r[l]) begin
+      if (w_ram_r[l]) begin
         o_write_lines[w_cline_r[l]] = 1'b1;
       end
     end
   end
 
-  // Levels that each stage writes
-  logic [2:0] next_writes;
-  logic [2:0] r_writes;
-  logic [2:0] u_writes;
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      next_writes[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
-      r_writes[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
-      u_writes[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
-    end
-  end
-
   // Compare lines level by level instead of through the line sets, because a line belongs to the
-  // sets of one level only. The decide stage's compare is registered a cycle ahead.
-  logic [2:0] next_match;
-  logic [2:0] r_match;
-  logic [2:0] u_match;
-  logic [2:0] w_match;
-
+  // sets of one level only. Both compares start from registers of the stages.
   always_comb begin
     o_rp_write = 1'b0;
     for (int l = 0; l < 3; l++) begin
-      o_write_match[l] = (next_match[l] && next_writes[l]) || (r_match[l] && r_writes[l]) ||
-          (u_match[l] && u_writes[l]) || (w_match[l] && w_valid_r && w_ram_r[l]);
-      if (i_rp_use[l] && ((next_writes[l] && (next_cline_r[l] == i_rp_cline[l])) ||
-                          (r_writes[l] && (r_cline_r[l] == i_rp_cline[l])) ||
-                          (u_writes[l] && (u_cline_r[l] == i_rp_cline[l])) ||
-                          (w_valid_r && w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
+      o_write_match[l] = (n_wr_r[0][l] && (n_cline_r[0][l] == i_held_cline[l])) ||
+          (n_wr_r[1][l] && (n_cline_r[1][l] == i_held_cline[l])) ||
+          (r_wr_r[l] && (r_cline_r[l] == i_held_cline[l])) ||
+          (u_wr_r[l] && (u_cline_r[l] == i_held_cline[l])) ||
+          (w_ram_r[l] && (w_cline_r[l] == i_held_cline[l]));
+      if (i_rp_use[l] && ((n_wr_r[0][l] && (n_cline_r[0][l] == i_rp_cline[l])) ||
+                          (n_wr_r[1][l] && (n_cline_r[1][l] == i_rp_cline[l])) ||
+                          (r_wr_r[l] && (r_cline_r[l] == i_rp_cline[l])) ||
+                          (u_wr_r[l] && (u_cline_r[l] == i_rp_cline[l])) ||
+                          (w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
         o_rp_write = 1'b1;
       end
     end
@@ -311,32 +315,6 @@ module bnv_trk_lines
   assign w_move = w_on_answer && w_answer_ok;
   assign u_move = u_valid_r && (!w_valid_r || w_move);
 
-  // Lines still in flight after this cycle, leaving out those that an operation reaching the read
-  // stage brings. Only a lookup leaving the update stage frees its lines at once.
-  logic u_frees;
-
-  assign u_frees = u_move && !op_writes_lines(u_op_r);
-
-  always_comb begin
-    o_busy_next = o_busy_lines;
-    for (int l = 0; l < 3; l++) begin
-      if (u_valid_r && u_use_r[l] && u_frees) begin
-        o_busy_next[u_cline_r[l]] = 1'b0;
-      end
-    end
-    for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l]) begin
-        o_busy_next[next_cline_r[l]] = 1'b1;
-      end
-      if (r_valid_r && r_use_r[l]) begin
-        o_busy_next[r_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
-        o_busy_next[w_cline_r[l]] = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     bank_taken = '0;
     if (w_level_go && w_level_ram) begin
@@ -380,55 +358,10 @@ module bnv_trk_lines
   end
 
   assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  // Take a new operation when the read stage will move, judged without the fills, whose line is
-  // known late. One that then meets a fill on its bank waits in the second entry.
-  logic [BANKS-1:0] bank_held;
-  logic r_will_issue;
 
-  always_comb begin
-    bank_held = bank_taken;
-    if (i_wb_want) begin
-      bank_held[bank_of(i_wb_cline)] = 1'b1;
-    end
-    r_will_issue = r_valid_r && (!u_valid_r || u_move);
-    for (int l = 0; l < 3; l++) begin
-      if (r_use_r[l] && bank_held[bank_of(r_cline_r[l])]) begin
-        r_will_issue = 1'b0;
-      end
-    end
-  end
+  // Take a new operation while the second entry is free
+  assign o_op_ready = !n_valid_r[1];
 
-  assign o_op_ready = !next_valid_r && (!r_valid_r || r_will_issue);
-
-  // Match the decide stage's next lines against the stages of the next cycle
-  logic r_load;
-
-  assign r_load = !r_valid_r || r_issue;
-
-  bnv_trk_ahead #(
-      .SETS(SETS)
-  ) u_ahead (
-      .clk          (clk),
-      .i_op_cline   (i_op_cline),
-      .i_next_cline (next_cline_r),
-      .i_r_cline    (r_cline_r),
-      .i_u_cline    (u_cline_r),
-      .i_w_cline    (w_cline_r),
-      .i_op_valid   (i_op_valid),
-      .i_next_valid (next_valid_r),
-      .i_r_load     (r_load),
-      .i_r_issue    (r_issue),
-      .i_u_move     (u_move),
-      .i_load       (i_load),
-      .i_load_alloc (i_load_alloc),
-      .i_head_cline (i_head_cline),
-      .i_alloc_cline(i_alloc_cline),
-      .i_held_cline (i_held_cline),
-      .o_next_match (next_match),
-      .o_r_match    (r_match),
-      .o_u_match    (u_match),
-      .o_w_match    (w_match)
-  );
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;
@@ -516,8 +449,8 @@ module bnv_trk_lines
     end
   end
 
-  assign o_top_we = u_move && op_writes_top(u_op_r);
-  assign o_top_line = u_top_line;
+  assign o_top_we = u_move && u_top_wr_r;
+  assign o_top_line = u_top_line_r;
   assign o_top_data = u_top_new;
 
   //--------------------------------------------------------------------------------------------
@@ -572,11 +505,11 @@ module bnv_trk_lines
     o_wr_data  = '0;
     if (w_valid_r && w_level_dram) begin
       o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, w_level, op_line(w_op_r, w_level));
+      o_wr_addr  = w_addr_r[w_level];
       o_wr_data  = w_line_r[w_level];
     end else if (w_on_top) begin
       o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
+      o_wr_addr  = w_addr_r[3];
       o_wr_data  = w_top_data_r;
     end else if (i_wb_wr_valid) begin
       o_wr_valid = 1'b1;
@@ -591,40 +524,132 @@ module bnv_trk_lines
   // State
   //--------------------------------------------------------------------------------------------
 
-  // Stage movement
+  // Intake entries and the read stage
+  logic r_load;
+  logic [2:0] in_wr;
+  logic in_top_wr;
+  logic [3:0] in_top_line;
+
+  assign r_load = !r_valid_r || r_issue;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      in_wr[l] = i_op_use[l] && op_writes_lines(i_op);
+    end
+    in_top_wr   = op_writes_top(i_op);
+    in_top_line = op_top_line(i_op);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_valid_r <= 1'b0;
+      n_valid_r <= '0;
+      n_hold_r <= '0;
+      n_wr_r <= '0;
+      n_top_wr_r <= '0;
       r_valid_r <= 1'b0;
+      r_hold_r <= '0;
+      r_wr_r <= '0;
+      r_top_wr_r <= 1'b0;
+    end else if (r_load) begin
+      // The read stage takes the older entry, or the new operation when none waits
+      r_valid_r <= n_valid_r[0] || i_op_valid;
+      if (n_valid_r[0]) begin
+        r_hold_r <= n_hold_r[0];
+        r_wr_r <= n_wr_r[0];
+        r_top_wr_r <= n_top_wr_r[0];
+      end else begin
+        r_hold_r <= i_op_valid ? i_op_use : 3'b000;
+        r_wr_r <= i_op_valid ? in_wr : 3'b000;
+        r_top_wr_r <= i_op_valid && in_top_wr;
+      end
+      n_valid_r[1] <= 1'b0;
+      n_hold_r[1] <= '0;
+      n_wr_r[1] <= '0;
+      n_top_wr_r[1] <= 1'b0;
+      if (n_valid_r[1]) begin
+        n_valid_r[0] <= 1'b1;
+        n_hold_r[0] <= n_hold_r[1];
+        n_wr_r[0] <= n_wr_r[1];
+        n_top_wr_r[0] <= n_top_wr_r[1];
+      end else begin
+        n_valid_r[0] <= n_valid_r[0] && i_op_valid;
+        n_hold_r[0] <= (n_valid_r[0] && i_op_valid) ? i_op_use : 3'b000;
+        n_wr_r[0] <= (n_valid_r[0] && i_op_valid) ? in_wr : 3'b000;
+        n_top_wr_r[0] <= n_valid_r[0] && i_op_valid && in_top_wr;
+      end
+    end else if (i_op_valid) begin
+      n_valid_r[n_valid_r[0]] <= 1'b1;
+      n_hold_r[n_valid_r[0]] <= i_op_use;
+      n_wr_r[n_valid_r[0]] <= in_wr;
+      n_top_wr_r[n_valid_r[0]] <= in_top_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_load) begin
+      if (n_valid_r[0]) begin
+        r_op_r <= n_op_r[0];
+        r_use_r <= n_use_r[0];
+        r_cline_r <= n_cline_r[0];
+        r_top_line_r <= n_top_line_r[0];
+      end else begin
+        r_op_r <= i_op;
+        r_use_r <= i_op_use;
+        r_cline_r <= i_op_cline;
+        r_top_line_r <= in_top_line;
+      end
+      if (n_valid_r[1]) begin
+        n_op_r[0] <= n_op_r[1];
+        n_use_r[0] <= n_use_r[1];
+        n_cline_r[0] <= n_cline_r[1];
+        n_top_line_r[0] <= n_top_line_r[1];
+      end else begin
+        n_op_r[0] <= i_op;
+        n_use_r[0] <= i_op_use;
+        n_cline_r[0] <= i_op_cline;
+        n_top_line_r[0] <= in_top_line;
+      end
+    end else if (i_op_valid) begin
+      n_op_r[n_valid_r[0]] <= i_op;
+      n_use_r[n_valid_r[0]] <= i_op_use;
+      n_cline_r[n_valid_r[0]] <= i_op_cline;
+      n_top_line_r[n_valid_r[0]] <= in_top_line;
+    end
+  end
+
+  // Update and write stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       u_valid_r <= 1'b0;
       u_first_r <= 1'b0;
+      u_hold_r <= '0;
+      u_wr_r <= '0;
+      u_top_wr_r <= 1'b0;
       w_valid_r <= 1'b0;
       w_ram_r <= '0;
       w_dram_r <= '0;
       w_top_r <= 1'b0;
     end else begin
-      if (!r_valid_r || r_issue) begin
-        r_valid_r <= next_valid_r || i_op_valid;
-        next_valid_r <= 1'b0;
-      end else if (i_op_valid) begin
-        next_valid_r <= 1'b1;
-      end
-
       u_first_r <= r_issue;
       if (r_issue) begin
         u_valid_r <= 1'b1;
+        u_hold_r <= r_hold_r;
+        u_wr_r <= r_wr_r;
+        u_top_wr_r <= r_top_wr_r;
       end else if (u_move) begin
         u_valid_r <= 1'b0;
+        u_hold_r <= '0;
+        u_wr_r <= '0;
+        u_top_wr_r <= 1'b0;
       end
 
       if (u_move) begin
         w_valid_r <= 1'b1;
         for (int l = 0; l < 3; l++) begin
-          w_ram_r[l]  <= op_writes_lines(u_op_r) && u_use_r[l] && changed[l];
-          w_dram_r[l] <= (u_op_r.kind == POP_MARK) && u_use_r[l] && (changed[l] || !parent_set[l]);
+          w_ram_r[l]  <= u_wr_r[l] && changed[l];
+          w_dram_r[l] <= u_mark_r && u_use_r[l] && (changed[l] || !parent_set[l]);
         end
-        w_top_r <= ((u_op_r.kind == POP_MARK) && !u_top_set) ||
-            ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3));
+        w_top_r <= (u_mark_r && !u_top_set) || u_top_step_r;
       end else begin
         if (w_move) begin
           w_valid_r <= 1'b0;
@@ -642,26 +667,13 @@ module bnv_trk_lines
 
   // Stage payloads
   always_ff @(posedge clk) begin
-    if (!r_valid_r || r_issue) begin
-      if (next_valid_r) begin
-        r_op_r <= next_op_r;
-        r_use_r <= next_use_r;
-        r_cline_r <= next_cline_r;
-      end else begin
-        r_op_r <= i_op;
-        r_use_r <= i_op_use;
-        r_cline_r <= i_op_cline;
-      end
-    end
-    if (i_op_valid) begin
-      next_op_r <= i_op;
-      next_use_r <= i_op_use;
-      next_cline_r <= i_op_cline;
-    end
     if (r_issue) begin
       u_op_r <= r_op_r;
       u_use_r <= r_use_r;
       u_cline_r <= r_cline_r;
+      u_top_line_r <= r_top_line_r;
+      u_mark_r <= (r_op_r.kind == POP_MARK);
+      u_top_step_r <= (r_op_r.kind == POP_STEP) && (r_op_r.level == 2'd3);
     end
     if (u_valid_r) begin
       u_line_r <= u_lines;
@@ -675,6 +687,10 @@ module bnv_trk_lines
       w_answer_r <= (u_op_r.kind == POP_LOOKUP) || (u_op_r.kind == POP_MARK) ||
           (u_op_r.kind == POP_FLUSH) || (u_op_r.kind == POP_FWFLUSH);
       w_mask_r <= u_op_r.tmask | (~written_mask & UNIT_MASK_W'((9'd1 << u_op_r.nblocks) - 9'd1));
+      for (int l = 0; l < 3; l++) begin
+        w_addr_r[l] <= line_addr(i_base, 2'(l), op_line(u_op_r, 2'(l)));
+      end
+      w_addr_r[3] <= line_addr(i_base, 2'd3, LINE_IDX_W'(u_top_line_r));
     end
   end
 
@@ -682,7 +698,20 @@ module bnv_trk_lines
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
   a_next_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) next_valid_r |-> r_valid_r);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!n_valid_r[0] || r_valid_r) && (!n_valid_r[1] || n_valid_r[0]));
+  // The control copies follow the operation registers
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_wr_r == (u_use_r & {3{u_valid_r && op_writes_lines(
+      u_op_r
+  )}})) && (u_hold_r == (u_use_r & {3{u_valid_r}})) && (u_top_wr_r == (u_valid_r && op_writes_top(
+      u_op_r
+  ))) && (r_wr_r == (r_use_r & {3{r_valid_r && op_writes_lines(
+      r_op_r
+  )}})) && (r_top_wr_r == (r_valid_r && op_writes_top(
+      r_op_r
+  ))));
   a_lrsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
   a_ackq_room :

@@ -21,14 +21,14 @@ module bnv_trk_tags
     input logic [2:0][LINE_IDX_W-1:0] i_alloc_line,
 
     // Park of the decide stage's operation and the replay that leaves
-    input logic                   i_park,
-    input logic [2:0]             i_park_use,
-    input logic [2:0][LINE_W-1:0] i_park_cline,
-    input logic [    PARK_W-1:0]  i_park_slot,
-    input logic                   i_unpark,
-    input logic [2:0]             i_unpark_use,
-    input logic [2:0][LINE_W-1:0] i_unpark_cline,
-    input logic [    PARK_W-1:0]  i_unpark_slot,
+    input logic                          i_park,
+    input logic [       2:0]             i_park_use,
+    input logic [       2:0][LINE_W-1:0] i_park_cline,
+    input logic [PARK_W-1:0]             i_park_slot,
+    input logic                          i_unpark,
+    input logic [       2:0]             i_unpark_use,
+    input logic [       2:0][LINE_W-1:0] i_unpark_cline,
+    input logic [PARK_W-1:0]             i_unpark_slot,
 
     // Line fills
     input logic              i_fill,

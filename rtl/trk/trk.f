@@ -14,7 +14,6 @@ rtl/trk/bnv_trk_victim.sv
 rtl/trk/bnv_trk_miss.sv
 rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
-rtl/trk/bnv_trk_ahead.sv
 rtl/trk/bnv_trk_lines.sv
 rtl/trk/bnv_trk_decide.sv
 rtl/trk/bnv_trk_tags.sv
