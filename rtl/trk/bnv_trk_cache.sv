@@ -165,6 +165,8 @@ module bnv_trk_cache
   logic lines_empty;
   logic answers_empty;
   logic [LINES-1:0] busy_lines;
+  logic [14:0] flight_valid;
+  logic [14:0][LINE_W-1:0] flight;
   logic [L3_LINES-1:0] busy_top;
   logic [LINES-1:0] write_lines;
   logic [2:0] write_match;
@@ -181,6 +183,9 @@ module bnv_trk_cache
   logic [LINE_W-1:0] fill_cline;
   logic [LINE_BITS-1:0] fill_data;
   logic fill_event;
+  logic [LINE_W-1:0] filled_cline;
+  logic fill_pend;
+  logic [LINE_W-1:0] fill_pend_cline;
   logic [LINE_BITS-1:0] wb_rdata;
   logic r_read;
   logic [2:0] r_read_use;
@@ -287,6 +292,8 @@ module bnv_trk_cache
       .i_tail           (tail),
       .i_top            (top),
       .i_busy_lines     (busy_lines),
+      .i_flight_valid   (flight_valid),
+      .i_flight         (flight),
       .i_busy_top       (busy_top),
       .i_write_lines    (write_lines),
       .i_write_match    (write_match),
@@ -300,6 +307,8 @@ module bnv_trk_cache
       .i_read_free      (r_free),
       .i_wb_busy        (wb_busy),
       .i_wb_cline       (wb_cline),
+      .i_fill_pend      (fill_pend),
+      .i_fill_pend_cline(fill_pend_cline),
       .i_reload_ready   (reload_ready),
       .i_scan_done      (scan_done),
       .i_quiet          (quiet),
@@ -345,7 +354,7 @@ module bnv_trk_cache
       .o_free_slot      (park_slot),
       .o_empty          (park_empty),
       .i_fill           (fill_event),
-      .i_fill_cline     (fill_cline),
+      .i_fill_cline     (filled_cline),
       .o_ready          (ready_valid),
       .o_ready_slot     (ready_slot),
       .o_ready_use      (ready_use),
@@ -397,7 +406,7 @@ module bnv_trk_cache
       .i_unpark_cline   (rp_cline_r),
       .i_unpark_slot    (rp_slot_r),
       .i_fill           (fill_event),
-      .i_fill_cline     (fill_cline),
+      .i_fill_cline     (filled_cline),
       .i_written        (line_written),
       .i_written_cline  (line_cline),
       .i_written_through(line_through),
@@ -453,32 +462,35 @@ module bnv_trk_cache
   bnv_trk_fill #(
       .SETS(SETS)
   ) u_fill (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_base       (i_base),
-      .i_zero       (alloc_go && alloc_zero),
-      .i_zero_miss  (b_miss),
-      .i_zero_cline (victim_cline),
-      .o_zero_busy  (zero_busy),
-      .i_fill_valid (i_fill_valid),
-      .o_fill_ready (o_fill_ready),
-      .i_fill_id    (i_fill_id),
-      .i_fill_data  (i_fill_data),
-      .i_fill_err   (i_fill_err),
-      .i_miss_cline (miss_fill_cline),
-      .o_miss_done  (miss_fill_done),
-      .i_reloading  (reloading),
-      .o_reload_we  (reload_we),
-      .o_reload_line(reload_line),
-      .o_reload_data(reload_data),
-      .o_write_valid(fill_valid),
-      .i_write_ready(fill_ready),
-      .o_write_cline(fill_cline),
-      .o_write_data (fill_data),
-      .o_filled     (fill_event),
-      .i_tag_line   (tag_line),
-      .o_rd_err     (o_rd_err),
-      .o_rd_err_addr(o_rd_err_addr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_base        (i_base),
+      .i_zero        (alloc_go && alloc_zero),
+      .i_zero_miss   (b_miss),
+      .i_zero_cline  (victim_cline),
+      .o_zero_busy   (zero_busy),
+      .i_fill_valid  (i_fill_valid),
+      .o_fill_ready  (o_fill_ready),
+      .i_fill_id     (i_fill_id),
+      .i_fill_data   (i_fill_data),
+      .i_fill_err    (i_fill_err),
+      .i_miss_cline  (miss_fill_cline),
+      .o_miss_done   (miss_fill_done),
+      .i_reloading   (reloading),
+      .o_reload_we   (reload_we),
+      .o_reload_line (reload_line),
+      .o_reload_data (reload_data),
+      .o_write_valid (fill_valid),
+      .i_write_ready (fill_ready),
+      .o_write_cline (fill_cline),
+      .o_write_data  (fill_data),
+      .o_filled      (fill_event),
+      .o_filled_cline(filled_cline),
+      .o_pend_valid  (fill_pend),
+      .o_pend_cline  (fill_pend_cline),
+      .i_tag_line    (tag_line),
+      .o_rd_err      (o_rd_err),
+      .o_rd_err_addr (o_rd_err_addr)
   );
 
   bnv_trk_lines #(
@@ -493,6 +505,8 @@ module bnv_trk_cache
       .i_op_use       (r_take_rp ? rp_use_r : b_use),
       .i_op_cline     (r_take_rp ? rp_cline_r : b_cline),
       .o_busy_lines   (busy_lines),
+      .o_flight_valid (flight_valid),
+      .o_flight       (flight),
       .o_busy_top     (busy_top),
       .o_write_lines  (write_lines),
       .i_held_cline   (b_cline),
@@ -513,6 +527,8 @@ module bnv_trk_cache
       .o_fill_ready   (fill_ready),
       .i_fill_cline   (fill_cline),
       .i_fill_data    (fill_data),
+      .i_pend_valid   (fill_pend),
+      .i_pend_cline   (fill_pend_cline),
       .i_wb_cline     (wb_cline),
       .o_wb_bank_free (wb_bank_free),
       .i_wb_read      (wb_grant),
@@ -616,7 +632,7 @@ module bnv_trk_cache
   assert property (@(posedge clk) disable iff (!rst_n) miss_fill_done |-> miss_fill_known);
   // A fill is written to a line that still waits for it
   a_fill_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_event |-> fill_out[fill_cline]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_event |-> fill_out[filled_cline]);
   // A line under write-back is neither allocated nor replayed until its write is accepted
   a_wb_line_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -630,7 +646,10 @@ module bnv_trk_cache
   a_read_present :
   assert property (@(posedge clk) disable iff (!rst_n)
                    r_read |-> ((r_read_use & {fill_out[r_read_cline[2]], fill_out[r_read_cline[1]],
-                                              fill_out[r_read_cline[0]]}) == '0));
+                                              fill_out[r_read_cline[0]]}) == '0) &&
+                   !(fill_pend && ((r_read_use & {r_read_cline[2] == fill_pend_cline,
+                                                  r_read_cline[1] == fill_pend_cline,
+                                                  r_read_cline[0] == fill_pend_cline}) != '0)));
   a_replay_present :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rp_valid_r |-> ((rp_use_r & {!tag_valid[rp_cline_r[2]],

@@ -31,10 +31,12 @@ module bnv_trk_decide
     input logic [L3_LINES-1:0][ LINE_BITS-1:0] i_top,
 
     // Lines in flight
-    input logic [   LINES-1:0] i_busy_lines,
-    input logic [L3_LINES-1:0] i_busy_top,
-    input logic [   LINES-1:0] i_write_lines,
-    input logic [         2:0] i_write_match,
+    input logic [   LINES-1:0]             i_busy_lines,
+    input logic [        14:0]             i_flight_valid,
+    input logic [        14:0][LINE_W-1:0] i_flight,
+    input logic [L3_LINES-1:0]             i_busy_top,
+    input logic [   LINES-1:0]             i_write_lines,
+    input logic [         2:0]             i_write_match,
 
     // Replay stage
     input logic                   i_rp_valid,
@@ -49,6 +51,8 @@ module bnv_trk_decide
     input logic              i_read_free,
     input logic              i_wb_busy,
     input logic [LINE_W-1:0] i_wb_cline,
+    input logic              i_fill_pend,
+    input logic [LINE_W-1:0] i_fill_pend_cline,
 
     // Firmware command state
     input logic i_reload_ready,
@@ -147,27 +151,30 @@ module bnv_trk_decide
   logic [2:0][WAY_W-1:0] victim_way_r;
   logic [2:0] victim_dirty_r;
   logic [2:0][LINE_W-1:0] victim_cline;
-  logic [LINES-1:0] no_evict;
-  logic [LINES-1:0] in_flight;
 
   assign o_use = b_use;
   assign o_miss = b_miss;
   assign o_victim_cline = victim_cline;
   assign o_victim_way = victim_way_r;
 
-  // Lines held by a stage, the replay stage or the write-back in this cycle stay out of the victim
-  // choice, even if they leave in this cycle
+  // Lines held by a stage, the replay stage, a fill on its way to its bank or the write-back in
+  // this cycle stay out of the victim choice, even if they leave in this cycle
+  localparam int unsigned FLIGHT = 20;
+
+  logic [FLIGHT-1:0] flight_valid;
+  logic [FLIGHT-1:0][LINE_W-1:0] flight;
+
   always_comb begin
-    in_flight = i_busy_lines;
+    flight_valid[14:0] = i_flight_valid;
+    flight[14:0] = i_flight;
     for (int l = 0; l < 3; l++) begin
-      if (i_rp_valid && i_rp_use[l]) begin
-        in_flight[i_rp_cline[l]] = 1'b1;
-      end
+      flight_valid[15+l] = i_rp_valid && i_rp_use[l];
+      flight[15+l] = i_rp_cline[l];
     end
-    no_evict = in_flight;
-    if (i_wb_busy) begin
-      no_evict[i_wb_cline] = 1'b1;
-    end
+    flight_valid[18] = i_fill_pend;
+    flight[18] = i_fill_pend_cline;
+    flight_valid[19] = i_wb_busy;
+    flight[19] = i_wb_cline;
   end
 
   bnv_trk_hazard #(
@@ -218,35 +225,37 @@ module bnv_trk_decide
   bnv_trk_victim #(
       .SETS(SETS)
   ) u_victim_next (
-      .i_set        (next_set),
-      .i_tag_valid  (i_tag_valid),
-      .i_tag_dirty  (i_tag_dirty),
-      .i_victim_ptr (i_victim_ptr),
-      .i_fill_out   (i_fill_out),
-      .i_held       (i_held),
-      .i_no_evict   (no_evict),
-      .i_spare_valid(spare_valid),
-      .i_spare      (spare),
-      .o_found      (next_found),
-      .o_way        (next_way),
-      .o_dirty      (next_dirty)
+      .i_set         (next_set),
+      .i_tag_valid   (i_tag_valid),
+      .i_tag_dirty   (i_tag_dirty),
+      .i_victim_ptr  (i_victim_ptr),
+      .i_fill_out    (i_fill_out),
+      .i_held        (i_held),
+      .i_flight_valid(flight_valid),
+      .i_flight      (flight),
+      .i_spare_valid (spare_valid),
+      .i_spare       (spare),
+      .o_found       (next_found),
+      .o_way         (next_way),
+      .o_dirty       (next_dirty)
   );
 
   bnv_trk_victim #(
       .SETS(SETS)
   ) u_victim_held (
-      .i_set        (held_set),
-      .i_tag_valid  (i_tag_valid),
-      .i_tag_dirty  (i_tag_dirty),
-      .i_victim_ptr (i_victim_ptr),
-      .i_fill_out   (i_fill_out),
-      .i_held       (i_held),
-      .i_no_evict   (no_evict),
-      .i_spare_valid('0),
-      .i_spare      ('0),
-      .o_found      (held_found),
-      .o_way        (held_way),
-      .o_dirty      (held_dirty)
+      .i_set         (held_set),
+      .i_tag_valid   (i_tag_valid),
+      .i_tag_dirty   (i_tag_dirty),
+      .i_victim_ptr  (i_victim_ptr),
+      .i_fill_out    (i_fill_out),
+      .i_held        (i_held),
+      .i_flight_valid(flight_valid),
+      .i_flight      (flight),
+      .i_spare_valid ('0),
+      .i_spare       ('0),
+      .o_found       (held_found),
+      .o_way         (held_way),
+      .o_dirty       (held_dirty)
   );
 
   always_ff @(posedge clk) begin
@@ -418,6 +427,21 @@ module bnv_trk_decide
   end
 
 `ifndef SYNTHESIS
+  // Lines in flight as a line set, for the checks
+  logic [LINES-1:0] in_flight;
+
+  always_comb begin
+    in_flight = i_busy_lines;
+    for (int l = 0; l < 3; l++) begin
+      if (i_rp_valid && i_rp_use[l]) begin
+        in_flight[i_rp_cline[l]] = 1'b1;
+      end
+    end
+    if (i_fill_pend) begin
+      in_flight[i_fill_pend_cline] = 1'b1;
+    end
+  end
+
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> park_push && victims_ok);
   a_victim_free :

@@ -38,7 +38,12 @@ module bnv_trk_fill
     input  logic                 i_write_ready,
     output logic [   LINE_W-1:0] o_write_cline,
     output logic [LINE_BITS-1:0] o_write_data,
-    output logic                 o_filled,
+
+    // Line filled, and a DRAM fill taken but not yet in its bank
+    output logic              o_filled,
+    output logic [LINE_W-1:0] o_filled_cline,
+    output logic              o_pend_valid,
+    output logic [LINE_W-1:0] o_pend_cline,
 
     // Failed line read
     input  logic [      LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
@@ -63,7 +68,9 @@ module bnv_trk_fill
   assign o_zero_busy = (zq_valid_r != '0);
 
   // A DRAM fill is held in a register with its line before it takes a bank, so that the bank
-  // choice and the bank address never wait for the identifier lookup of the read slice
+  // choice and the bank address never wait for the identifier lookup of the read slice. The line
+  // counts as filled when it is taken, to keep the replay of a cold lookup as early as before,
+  // and the read stage holds an operation on it until the bank write.
   logic f_valid_r;
   logic [LINE_W-1:0] f_cline_r;
   logic [LINE_BITS-1:0] f_data_r;
@@ -76,9 +83,13 @@ module bnv_trk_fill
   assign o_write_valid = (zq_valid_r != '0) || f_valid_r;
   assign zq_take = (zq_valid_r != '0) && i_write_ready;
   assign f_write = (zq_valid_r == '0) && f_valid_r && i_write_ready;
-  assign o_filled = zq_take || f_write;
-
-  assign f_capture = i_fill_valid && (i_fill_id < RELOAD_ID_BASE) && (!f_valid_r || f_write);
+  // Zero fills and DRAM fills never end in the same cycle
+  assign f_capture = (zq_valid_r == '0) && i_fill_valid && (i_fill_id < RELOAD_ID_BASE) &&
+      (!f_valid_r || f_write);
+  assign o_filled = zq_take || f_capture;
+  assign o_filled_cline = (zq_valid_r != '0) ? zq_cline_r[zq_level] : i_miss_cline;
+  assign o_pend_valid = f_valid_r;
+  assign o_pend_cline = f_cline_r;
   assign o_miss_done = f_capture;
   assign o_fill_ready = f_capture || (i_reloading && (i_fill_id >= RELOAD_ID_BASE));
 

@@ -133,7 +133,6 @@ module bnv_trk_flush
   assign o_reloading = (state_r == F_RELOAD);
   assign o_rd_valid = o_reloading && !issue_r[4] && !i_query_pending;
   assign o_rd_id = RELOAD_ID_BASE + DRAM_ID_W'(issue_r[3:0]);
-  assign o_rd_addr = line_addr(i_base, 2'd3, LINE_IDX_W'(issue_r[3:0]));
   assign o_idle = (state_r == F_IDLE);
 
   // Drain scan and reload, started once the cache is quiet
@@ -144,6 +143,7 @@ module bnv_trk_flush
       o_scan_done <= 1'b0;
       issue_r <= '0;
       fill_r <= '0;
+      o_rd_addr <= '0;
       o_reload_ready <= 1'b0;
       o_reload_done <= 1'b0;
     end else begin
@@ -156,7 +156,8 @@ module bnv_trk_flush
               state_r <= F_SCAN;
             end else if (i_op_kind == POP_RELOAD) begin
               issue_r <= '0;
-              fill_r  <= '0;
+              o_rd_addr <= line_addr(i_base, 2'd3, '0);
+              fill_r <= '0;
               state_r <= F_RELOAD;
             end
           end
@@ -177,7 +178,8 @@ module bnv_trk_flush
         end
         F_RELOAD: begin
           if (o_rd_valid && i_rd_ready) begin
-            issue_r <= issue_r + 1'b1;
+            issue_r   <= issue_r + 1'b1;
+            o_rd_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(issue_r[3:0] + 4'd1));
           end
           if (i_fill_taken) begin
             fill_r <= fill_r + 1'b1;
@@ -194,6 +196,12 @@ module bnv_trk_flush
   end
 
 `ifndef SYNTHESIS
+  // The reload address is registered a cycle ahead, so that the DRAM master's write match
+  // starts from a register
+  a_reload_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) o_rd_valid |-> o_rd_addr == line_addr(
+      i_base, 2'd3, LINE_IDX_W'(issue_r[3:0])
+  ));
   a_wb_addr_kept :
   assert property (@(posedge clk) disable iff (!rst_n) o_wr_valid |-> o_wr_addr == line_addr(
       i_base, line_level(o_cline), i_tag_line[o_cline]

@@ -22,10 +22,12 @@ module bnv_trk_lines
     input  logic [2:0][LINE_W-1:0] i_op_cline,
 
     // Lines and level 3 lines that operations in flight use or write
-    output logic [   LINES-1:0] o_busy_lines,
-    output logic [L3_LINES-1:0] o_busy_top,
-    output logic [   LINES-1:0] o_write_lines,
-    output logic                o_empty,
+    output logic [   LINES-1:0]             o_busy_lines,
+    output logic [        14:0]             o_flight_valid,
+    output logic [        14:0][LINE_W-1:0] o_flight,
+    output logic [L3_LINES-1:0]             o_busy_top,
+    output logic [   LINES-1:0]             o_write_lines,
+    output logic                            o_empty,
 
     // Lines written in flight that the decide stage uses
     input  logic [2:0][LINE_W-1:0] i_held_cline,
@@ -53,6 +55,8 @@ module bnv_trk_lines
     output logic                 o_fill_ready,
     input  logic [   LINE_W-1:0] i_fill_cline,
     input  logic [LINE_BITS-1:0] i_fill_data,
+    input  logic                 i_pend_valid,
+    input  logic [   LINE_W-1:0] i_pend_cline,
 
     // Write-back reads and DRAM writes
     input  logic [     LINE_W-1:0] i_wb_cline,
@@ -225,6 +229,22 @@ module bnv_trk_lines
     end
   end
 
+  // The same lines by number, for the victim choice
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      o_flight_valid[l] = n_hold_r[0][l];
+      o_flight[l] = n_cline_r[0][l];
+      o_flight_valid[3+l] = n_hold_r[1][l];
+      o_flight[3+l] = n_cline_r[1][l];
+      o_flight_valid[6+l] = r_hold_r[l];
+      o_flight[6+l] = r_cline_r[l];
+      o_flight_valid[9+l] = u_hold_r[l];
+      o_flight[9+l] = u_cline_r[l];
+      o_flight_valid[12+l] = w_ram_r[l] || w_dram_r[l];
+      o_flight[12+l] = w_cline_r[l];
+    end
+  end
+
   // Lines that an operation in flight writes must not be read before the write lands
   always_comb begin
     o_write_lines = '0;
@@ -316,14 +336,15 @@ module bnv_trk_lines
   assign u_move = u_valid_r && (!w_valid_r || w_move);
 
   always_comb begin
+    // The write stage keeps its bank while it waits for the DRAM write port, so that the bank
+    // choice never waits for the DRAM master's ready
     bank_taken = '0;
-    if (w_level_go && w_level_ram) begin
+    if (w_valid_r && w_level_ram) begin
       bank_taken[bank_of(w_cline_r[w_level])] = 1'b1;
     end
   end
 
-  // Fills go after the write stage. A fill waits while the write stage writes any bank, so that
-  // the ready of the DRAM read channel does not wait for the line of the fill to be looked up.
+  // Fills go after the write stage. A fill waits while the write stage has a bank write to make.
   assign o_fill_ready = (bank_taken == '0);
   assign fill_write   = i_fill_valid && o_fill_ready;
 
@@ -352,6 +373,12 @@ module bnv_trk_lines
     r_banks_free = 1'b1;
     for (int l = 0; l < 3; l++) begin
       if (r_use_r[l] && bank_taken3[bank_of(r_cline_r[l])]) begin
+        r_banks_free = 1'b0;
+      end
+    end
+    // A line filled from DRAM is read only once its register has written the bank
+    for (int l = 0; l < 3; l++) begin
+      if (r_use_r[l] && i_pend_valid && (r_cline_r[l] == i_pend_cline)) begin
         r_banks_free = 1'b0;
       end
     end
@@ -700,18 +727,41 @@ module bnv_trk_lines
   a_next_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!n_valid_r[0] || r_valid_r) && (!n_valid_r[1] || n_valid_r[0]));
-  // The control copies follow the operation registers
+  // The control copies follow the operation registers, and are clear in an empty stage
+  logic [3:0][2:0] expect_wr;
+  logic [3:0][2:0] expect_hold;
+  logic [3:0] expect_top_wr;
+  logic [3:0][2:0] copy_wr;
+  logic [3:0][2:0] copy_hold;
+  logic [3:0] copy_top_wr;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      expect_wr[n] = n_use_r[n] & {3{n_valid_r[n] && op_writes_lines(n_op_r[n])}};
+      expect_hold[n] = n_use_r[n] & {3{n_valid_r[n]}};
+      expect_top_wr[n] = n_valid_r[n] && op_writes_top(n_op_r[n]);
+      copy_wr[n] = n_wr_r[n];
+      copy_hold[n] = n_hold_r[n];
+      copy_top_wr[n] = n_top_wr_r[n];
+    end
+    expect_wr[2] = r_use_r & {3{r_valid_r && op_writes_lines(r_op_r)}};
+    expect_hold[2] = r_use_r & {3{r_valid_r}};
+    expect_top_wr[2] = r_valid_r && op_writes_top(r_op_r);
+    copy_wr[2] = r_wr_r;
+    copy_hold[2] = r_hold_r;
+    copy_top_wr[2] = r_top_wr_r;
+    expect_wr[3] = u_use_r & {3{u_valid_r && op_writes_lines(u_op_r)}};
+    expect_hold[3] = u_use_r & {3{u_valid_r}};
+    expect_top_wr[3] = u_valid_r && op_writes_top(u_op_r);
+    copy_wr[3] = u_wr_r;
+    copy_hold[3] = u_hold_r;
+    copy_top_wr[3] = u_top_wr_r;
+  end
+
   a_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (u_wr_r == (u_use_r & {3{u_valid_r && op_writes_lines(
-      u_op_r
-  )}})) && (u_hold_r == (u_use_r & {3{u_valid_r}})) && (u_top_wr_r == (u_valid_r && op_writes_top(
-      u_op_r
-  ))) && (r_wr_r == (r_use_r & {3{r_valid_r && op_writes_lines(
-      r_op_r
-  )}})) && (r_top_wr_r == (r_valid_r && op_writes_top(
-      r_op_r
-  ))));
+                   (copy_wr == expect_wr) && (copy_hold == expect_hold) &&
+                   (copy_top_wr == expect_top_wr));
   a_lrsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
   a_ackq_room :

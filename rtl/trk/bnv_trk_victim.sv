@@ -5,6 +5,7 @@ module bnv_trk_victim
   import bnv_trk_pkg::*;
 #(
     parameter  int unsigned SETS     = CACHE_SETS,
+    parameter  int unsigned FLIGHT   = 20,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned LINES    = CACHE_WAYS * SETS,
     localparam int unsigned LINE_W   = SET_BITS + WAY_W
@@ -17,12 +18,14 @@ module bnv_trk_victim
     input logic [LINES-1:0]            i_tag_dirty,
     input logic [ SETS-1:0][WAY_W-1:0] i_victim_ptr,
 
-    // Lines that must not be evicted, and up to six more lines to leave alone
-    input logic [LINES-1:0]             i_fill_out,
-    input logic [LINES-1:0]             i_held,
-    input logic [LINES-1:0]             i_no_evict,
-    input logic [      5:0]             i_spare_valid,
-    input logic [      5:0][LINE_W-1:0] i_spare,
+    // Lines that must not be evicted: fills and parks by line, lines in flight and up to six
+    // more lines to leave alone by their number
+    input logic [ LINES-1:0]             i_fill_out,
+    input logic [ LINES-1:0]             i_held,
+    input logic [FLIGHT-1:0]             i_flight_valid,
+    input logic [FLIGHT-1:0][LINE_W-1:0] i_flight,
+    input logic [       5:0]             i_spare_valid,
+    input logic [       5:0][LINE_W-1:0] i_spare,
 
     // Victim way of each level
     output logic [2:0]            o_found,
@@ -31,7 +34,8 @@ module bnv_trk_victim
 );
 
   // Pick an empty way, then a clean one, then a dirty one to write back. The three levels use
-  // disjoint sets, so their victims never collide.
+  // disjoint sets, so their victims never collide. Lines in flight are compared with the four
+  // ways by number rather than decoded into a line set, which keeps the choice shallow.
   always_comb begin
     for (int l = 0; l < 3; l++) begin
       logic [CACHE_WAYS-1:0] usable;
@@ -48,7 +52,12 @@ module bnv_trk_victim
             spared = 1'b1;
           end
         end
-        usable[w] = !i_fill_out[idx] && !i_held[idx] && !i_no_evict[idx] && !spared;
+        for (int f = 0; f < FLIGHT; f++) begin
+          if (i_flight_valid[f] && (i_flight[f] == idx)) begin
+            spared = 1'b1;
+          end
+        end
+        usable[w] = !i_fill_out[idx] && !i_held[idx] && !spared;
         clean[w]  = !i_tag_valid[idx] || !i_tag_dirty[idx];
       end
 

@@ -1019,6 +1019,124 @@ class LineOrderTest(TrkTest):
         log(dut, "read after write, chained misses and eviction agree with the model")
 
 
+# Cache stage rules
+
+@pyuvm.test()
+class WritebackReuseTest(TrkTest):
+    """A line under write-back keeps a mark behind it and leaves the other lines of its set alone."""
+
+    config = dict(seed=29, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 22
+        same_set = [base // 256 + 32 * j for j in range(1, 7)]
+        fillers = [(3 << 24) // 256 + 5 * i for i in range(6)]
+        # Every line of the set holds a written block, so a DRAM copy overwritten by another
+        # line's contents shows up after a restart
+        await warm_bitmap(env, model, [base // 256] + same_set + fillers)
+        # Blocks that only the evicted line holds
+        await write_blocks(env, model, base, base + 24)
+        for turn in range(4):
+            await write_blocks(env, model, base + 128, base + 192)
+            await run_dsm(env, model, 60 + turn, [Range(0, 64, base + 128)], Limits())
+            await env.drain_table()
+            for line in fillers:
+                await env.op(TRK_LOOKUP, line * 256, 8)
+            # The walker left the line dirty. With DRAM writes held, marks of other lines fill
+            # the write queue, so the write-back of the line waits in the cache while six misses
+            # of its set evict it and a mark of the line follows
+            env.dram.aw.pause = True
+            for line in fillers:
+                glba = line * 256 + 32 + turn
+                env.send_op(TRK_MARK, glba, 1)
+                model.mark(glba, 1)
+            await env.wait(20)
+            for line in same_set:
+                env.send_op(TRK_LOOKUP, line * 256, 8)
+            mark = base + 130 + 16 * turn
+            env.send_op(TRK_MARK, mark, 1)
+            model.mark(mark, 1)
+            await env.wait(150 + 40 * turn)
+            env.dram.aw.pause = False
+            await env.idle()
+            log(dut, f"round {turn}: mark at {mark} behind the eviction of its line")
+        await firmware_flush(env)
+        await cold_restart(env)
+        await check_lookups(env, model, range(base, base + 256, 8), "evicted line after a restart")
+        await check_lookups(env, model, [line * 256 + 8 * k for line in same_set + fillers
+                                         for k in range(32)],
+                            "other lines after a restart")
+        log(dut, "marks behind evictions under write-back kept, other lines' DRAM copies intact")
+
+
+# Expected to fail: the DRAM master's pending-write check (bnv_trk_dram) compares a queue index
+# with pointers that count to 32 over 16 entries, so once its head has passed 16 a queued write
+# is not seen, and a line read goes ahead of the write-back of its line
+@pyuvm.test(expect_fail=True)
+class PendingWriteReadTest(TrkTest):
+    """A line read waits for the write-back of its line while DRAM writes are held."""
+
+    config = dict(seed=29, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 22
+        same_set = [base // 256 + 32 * j for j in range(1, 7)]
+        await warm_bitmap(env, model, [base // 256] + same_set)
+        for turn in range(4):
+            await write_blocks(env, model, base + 128, base + 192)
+            await run_dsm(env, model, 60 + turn, [Range(0, 64, base + 128)], Limits())
+            await env.drain_table()
+            # The write-back of the dirty line leaves the cache and waits behind the held
+            # channel, and the mark behind the evictions reads the line again
+            env.dram.aw.pause = True
+            for line in same_set:
+                env.send_op(TRK_LOOKUP, line * 256, 8)
+            mark = base + 130 + 16 * turn
+            env.send_op(TRK_MARK, mark, 1)
+            model.mark(mark, 1)
+            await env.wait(150 + 40 * turn)
+            env.dram.aw.pause = False
+            await env.idle()
+            log(dut, f"round {turn}: mark at {mark} after its line was written back")
+        await firmware_flush(env)
+        await cold_restart(env)
+        await check_lookups(env, model, range(base, base + 256, 8), "line after a restart")
+
+
+@pyuvm.test()
+class StageFlagTest(TrkTest):
+    """Marks queued in front of a stalled read stage leave no hold behind once they drain."""
+
+    config = dict(seed=33, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        lines = [(9 << 24) // 256 + 7 * i for i in range(6)]
+        await warm_bitmap(env, model, lines)
+        for line in lines:
+            await env.op(TRK_LOOKUP, line * 256, 8)
+        for turn in range(3):
+            # Hold DRAM writes so that the first mark stops in the write stage and the others
+            # queue behind it in the update, read and intake stages
+            env.dram.aw.pause = True
+            for i, line in enumerate(lines):
+                glba = line * 256 + 16 * turn + i
+                env.send_op(TRK_MARK, glba, 1)
+                model.mark(glba, 1)
+            await env.wait(30)
+            env.dram.aw.pause = False
+            await env.wait(10 + 5 * turn)
+            start = env.cycle
+            await check_lookups(env, model, [line * 256 + 8 * k for line in lines for k in range(4)],
+                                f"round {turn}: lookups after the marks drained")
+            took = env.cycle - start
+            log(dut, f"round {turn}: 24 lookups behind {len(lines)} held marks answered in {took} cycles")
+            assert took < 2000, f"lookups after the drain took {took} cycles"
+            await env.idle()
+
+
 # Namespace format
 async def program_namespace(env, namespaces, nsid, nsze, base, active=True, lbads4k=0, meta8=0):
     entry = NS_TABLE + 32 * (nsid - 1)
