@@ -439,6 +439,75 @@ DRAM. Flush commands send ``TRK_FLUSH``, which carries a slot and becomes
 one back-end flush request. The tracker is the only source of back-end
 requests.
 
+Allocation tracker cache
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker's bitmap cache (``bnv_trk_cache``) holds 256 lines of 256 bits
+in four ways of 64 sets. Level 0 lines own the lower half of the sets, level 1
+the third quarter and level 2 the last quarter, so the three lines of one
+path sit in different banks. Level 3 (4,096 bits) is kept in flops. An
+operation passes the stages below in order. The decide stage either hands
+it to the read intake or parks it, and a parked operation returns through
+the replay stage once its lines are filled and the operations ahead of it
+on them have left.
+
+.. list-table:: Cache stages
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - Compare
+     - ``bnv_trk_decide`` (``bnv_trk_probe``)
+     - Head of the operation queue. Compares the three path lines with the
+       tags and adds their DRAM addresses.
+   * - Decide
+     - ``bnv_trk_decide`` (``bnv_trk_hazard``, ``bnv_trk_victim``)
+     - Decides hit, hold, park, victim ways and miss identifiers from
+       registers, and starts the write-back of a dirty victim.
+   * - Park and replay
+     - ``bnv_trk_park``, ``bnv_trk_cache``
+     - 48 parked operations, each waiting for its fills and for one
+       predecessor on each line. The replay stage holds one operation.
+   * - Read intake
+     - ``bnv_trk_lines``
+     - Two entries, so that the decide and replay stages hand over an
+       operation on a registered ready.
+   * - Read, update, write
+     - ``bnv_trk_lines`` (``bnv_trk_path``)
+     - Reads the lines from the banks, applies the operation, writes the
+       banks, writes marks through to DRAM and queues the answer.
+   * - Fill
+     - ``bnv_trk_fill``, ``bnv_trk_miss``
+     - 48 line reads in flight. A returned line is registered with its
+       cache line before it takes a bank. Zero fills go first.
+   * - Write-back
+     - ``bnv_trk_flush``
+     - One dirty line at a time, the drain scan and the level 3 reload.
+
+Tags, dirty and fill flags, park tails, victim pointers and level 3 sit in
+``bnv_trk_tags``. The rules by which operations on one line hold, park or
+replay are given in the tracker protocol document, section Cache stage
+rules.
+
+Every decision of the decide stage starts from a register, so that the
+decision, the load of the next operation and the writes of the tags, park
+entries and miss identifiers fit in one cycle at 575 MHz. The victim ways of
+the next operation are chosen a cycle ahead from the lines held in that
+cycle, and the read, update and write stages keep control copies of their
+operation (lines held, levels written, level 3 line), so that the operation
+registers drive only their datapath. The write stage's DRAM addresses and
+the write-back address are registered, and a fill takes its bank from a
+register.
+
+The cost falls on operations that collide. A miss whose only free way is
+released in the same cycle waits one cycle. An operation behind a write of
+its line holds until the write stage has written it. An operation on a line
+under write-back holds until the DRAM write is accepted. A DRAM fill reaches
+its bank one cycle after the read slice, which adds one cycle to each cold
+lookup but no cycle between lookups. The read intake loses a cycle only after
+two read-stage stalls without a free cycle between them.
+
 Host transfers
 ~~~~~~~~~~~~~~
 

@@ -476,11 +476,16 @@ whose RTL of these units is the same as this one. The walker, DMA engine,
 command table and scheduler followed on this tree, and the tracker was
 synthesized alone on the same RTL (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker
 BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1``). The glue of the top was synthesized
-last, and the STA step then timed every block and the linked top.
+last, and the STA step then timed every block and the linked top. The
+tracker row is that of a later run of the tracker alone, after the
+redesign of its cache described in `Failing paths`_, with the same command.
+The linked top was not timed again with that netlist, so the ``bnv_top``
+row still gives the slacks of the linked top with the earlier tracker.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
-run in the table, beside small simulations. Setup slack is at WC, hold
+run in the table, beside small simulations, except the tracker's run, in
+which layouts and simulations of other work shared the machine. Setup slack is at WC, hold
 slack at BC and WC, and all slacks are in ps. TNS is the total negative
 setup slack at WC. Cells, flops and area are those of the unit alone,
 without the units below it, and the flops do not include macros. Peak
@@ -600,14 +605,14 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 7.0 min, 0.7 GiB
      - 3.9 to 5.2 (mean 4.5)
    * - ``bnv_alloc_tracker``
-     - 615,624
-     - 58,470
-     - 81,861
+     - 615,921
+     - 59,095
+     - 82,242
      - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
-     - -233.1 / -25,944.3
-     - -11.9 / +37.9
-     - 11.7 min, 1.2 GiB
-     - 4.3 to 7.1 (mean 5.5)
+     - +23.5 / 0
+     - -11.6 / +38.5
+     - 9.2 min, 1.2 GiB
+     - 13.4 to 20.0
    * - ``bnv_top``
      - 316
      - 0
@@ -1162,7 +1167,9 @@ the unit's 16-block step and the next, which gives the same offsets
 writes its tags, dirty and fill flags, park tails, level 3 lines, park
 entries and miss identifiers with one decoded enable per line or entry, and
 each line takes its tag from the one level that owns its set, so the level
-of a line is no longer stored. The 16 groups are alike, so
+of a line is no longer stored. The cache's compare and decide stages
+(``bnv_trk_decide``), tags (``bnv_trk_tags``) and fills (``bnv_trk_fill``)
+are kept as modules of their own as well. The 16 groups are alike, so
 ``syn/keep.tcl`` points their instances at one module (``BNV_SHARE`` in
 ``syn/config.mk``), which ABC maps once. It checks that the copies are the
 same RTL, with the front end's numbered names renumbered, before it does.
@@ -1327,7 +1334,50 @@ clocks, see `Constraints`_.
        11.9 minutes, load 3.8 to 5.9), it failed by 282.2 ps (TNS
        -39,326.1) on the victim path, so it was taken out again. The fill
        from the R slice to a bank address and the write-back address into
-       ``bnv_trk_dram`` are also left.
+       ``bnv_trk_dram`` were also left. The next two rows fix all three.
+   * - ``bnv_alloc_tracker``
+     - After the cache's decisions were moved onto registers (first run of
+       the redesign below). From ``pend_tail_r`` in ``bnv_trk_dram``
+       through ``o_wr_ready``, the write stage's bank write, the fill and
+       write-back bank checks and the read stage's issue to a line bank
+       macro address (43 levels). From ``o_base`` through the reload
+       address adder and the DRAM master's pending-write compare to its
+       read identifiers (``rd_live_r``). From the update stage's line
+       numbers through the line set of the lines in flight and the victim
+       choice to ``victim_dirty_r`` (35 levels).
+     - -208.6, -96.6 and -81.1 setup (563, 104 and 4 endpoints), TNS
+       -21,860.9
+     - Fixed in the RTL. The write stage keeps its bank while it waits for
+       the DRAM write port, so the bank choice no longer waits for
+       ``o_wr_ready``. The reload read address is registered a cycle ahead
+       in ``bnv_trk_flush``. The victim choice compares the 20 lines in
+       flight with the four ways of a set by number instead of decoding
+       them into a line set.
+   * - ``bnv_alloc_tracker``
+     - The cache redesign. Every decision of the decide stage starts from
+       registers of the cycle before: the victim ways leave out every line
+       held in the cycle before (a released line is used a cycle later),
+       the read intake has two entries and a registered ready, the write
+       hazard compares the stages' registered lines and control copies (the
+       update stage's ``u_op_r`` drives only its datapath), a DRAM fill is
+       registered with its line before it takes a bank, and the write
+       stage's DRAM addresses and the write-back address are registers.
+       ``bnv_trk_ahead`` is gone. The rules are given in the tracker
+       protocol document, section Cache stage rules.
+     - +23.5 setup at WC, no failing endpoint
+       (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker BNV_SYNTH_JOBS=1
+       BNV_SYNTH_CORES=1 make synth``), +865.4 at BC
+     - The worst path now runs from the R slice's head through the miss
+       line lookup and the tag line to the failed-read address
+       (``o_rd_err_addr``, 38 levels), then from the table's group valid
+       flags to ``bnv_trk_dsm`` (+59.0) and from the stages' lines through
+       the decide stage to the operation queue's count (+89.2). Hold at BC
+       fails only on flop-to-macro pins (-11.6 ps, 117 endpoints, see the
+       row on macro pins below). The tracker bench (``test_trk.py``, 29
+       cases passing and ``PendingWriteReadTest`` failing as expected), the seven ``trk_order`` tasks of ``formal/trk_order.sby``
+       and ``ReadWriteTest``, ``LoadedReadTest``, ``DsmTest``,
+       ``DsmRandomTest`` and ``HardResetTest`` pass on this RTL, with
+       ``BNV_COVERAGE=0``.
    * - ``bnv_cmd_table``
      - ``i_sq_enabled`` through the dispatch queue's head check, the merge of
        queue failures with ``done`` (one net of 66 loads) and the Abort's

@@ -232,3 +232,53 @@ at the top level.
      - ``RandomMixTest``, ``RandomMixWideTest`` and ``RacesTest``
        (timing dependent; a parked operation that never wakes keeps the
        tracker from going idle, and the tests wait for idle)
+
+Cache stage rules
+-----------------
+
+These are the rules that the cache pipeline model checks and the RTL
+implements. Every decision of the decide stage (hit, hold, victim way, park,
+miss identifier, hand-over to the read intake) is made from registers of the
+cycle before: the compare result loaded with the operation, the fill, park
+and dirty flags of its lines, the lines and write flags that the read
+intake, read, update and write stages hold, the victim ways chosen for it a
+cycle earlier, and the room in the park, the miss identifiers and the read
+intake. Nothing that another stage does in the same cycle reaches a decision.
+Below, B is an operation and A the one directly ahead of it on the same line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - A is in the read intake, read, update or write stage and writes the
+       line (a mark or a walker step)
+     - B holds at the decide stage, or in the replay stage, until the write
+       stage has written the line to its bank. Two lookups never hold, and
+       a write behind a lookup does not hold, because the read pipeline is
+       in order.
+   * - A is parked on the line and not yet taken into the replay stage
+     - B parks behind A and replays after it.
+   * - A allocated the line in the cycle in which B left the compare stage
+     - B's compare result is corrected as it loads, so B parks to wait for
+       the fill and for A.
+   * - A allocated, in that cycle, the way that held B's line
+     - B's hit is cleared as it loads, and B misses and allocates another
+       way.
+   * - A fill of the line is written in the cycle in which B parks
+     - B does not wait for that fill.
+   * - A line is released (a fill written, an operation leaving a stage,
+       the replay stage or the park, a write-back accepted)
+     - The line becomes a victim candidate in the next cycle.
+   * - B uses a line whose write-back is in flight
+     - B holds until the DRAM write is accepted, and the line is no victim
+       until then.
+   * - B misses and no way of its set is free to be a victim
+     - B holds at the decide stage, and its victim is chosen again in every
+       cycle.
+
+The decide stage hands an operation to the read intake only while the
+intake's second entry is empty, and the replay stage goes first. Where a
+rule makes an operation hold, no other operation passes it at the decide
+stage, so every line sees its operations in the order in which they left
+the table stage.
