@@ -470,7 +470,7 @@ on them have left.
      - 48 parked operations, each waiting for its fills and for one
        predecessor on each line. The replay stage holds one operation.
    * - Read intake
-     - ``bnv_trk_lines``
+     - ``bnv_trk_intake``
      - Two entries, so that the decide and replay stages hand over an
        operation on a registered ready.
    * - Read, update, write
@@ -486,7 +486,8 @@ on them have left.
      - One dirty line at a time, the drain scan and the level 3 reload.
 
 Tags, dirty and fill flags, park tails, victim pointers and level 3 sit in
-``bnv_trk_tags``. The rules by which operations on one line hold, park or
+``bnv_trk_tags``, and ``bnv_trk_flight`` gives the lines that the intake
+and the read, update and write stages hold and write. The rules by which operations on one line hold, park or
 replay are given in the tracker protocol document, section Cache stage
 rules.
 

@@ -142,12 +142,17 @@ module bnv_trk_lines
   ack_t ackq_in;
   logic ackq_room;
 
-  // Stage registers. Two entries wait in front of the read stage, so that the decide and replay
-  // stages hand over an operation on a registered ready, whatever the banks do in that cycle.
-  logic [1:0] n_valid_r;
-  cop_t [1:0] n_op_r;
-  logic [1:0][2:0] n_use_r;
-  logic [1:0][2:0][LINE_W-1:0] n_cline_r;
+  // Stage registers. Two intake entries wait in front of the read stage, so that the decide and
+  // replay stages hand over an operation on a registered ready, whatever the banks do in that
+  // cycle.
+  logic [1:0] n_valid;
+  cop_t [1:0] n_op;
+  logic [1:0][2:0] n_use;
+  logic [1:0][2:0][LINE_W-1:0] n_cline;
+  logic [1:0][2:0] n_hold;
+  logic [1:0][2:0] n_wr;
+  logic [1:0] n_top_wr;
+  logic [1:0][3:0] n_top_line;
 
   logic r_valid_r;
   cop_t r_op_r;
@@ -176,10 +181,6 @@ module bnv_trk_lines
 
   // Control copies of each stage, so that the operation registers drive only their datapath.
   // Each copy is clear while its stage is empty.
-  logic [1:0][2:0] n_hold_r;
-  logic [1:0][2:0] n_wr_r;
-  logic [1:0] n_top_wr_r;
-  logic [1:0][3:0] n_top_line_r;
   logic [2:0] r_hold_r;
   logic [2:0] r_wr_r;
   logic r_top_wr_r;
@@ -191,100 +192,45 @@ module bnv_trk_lines
   logic u_mark_r;
   logic u_top_step_r;
 
-  assign o_empty = (n_valid_r == '0) && !r_valid_r && !u_valid_r && !w_valid_r;
+  assign o_empty = (n_valid == '0) && !r_valid_r && !u_valid_r && !w_valid_r;
 
-  // Operations in flight may write these lines and level 3 lines
-  always_comb begin
-    o_busy_lines = '0;
-    o_busy_top   = '0;
-    for (int l = 0; l < 3; l++) begin
-      for (int n = 0; n < 2; n++) begin
-        if (n_hold_r[n][l]) begin
-          o_busy_lines[n_cline_r[n][l]] = 1'b1;
-        end
-      end
-      if (r_hold_r[l]) begin
-        o_busy_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_hold_r[l]) begin
-        o_busy_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_ram_r[l] || w_dram_r[l]) begin
-        o_busy_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-    for (int n = 0; n < 2; n++) begin
-      if (n_top_wr_r[n]) begin
-        o_busy_top[n_top_line_r[n]] = 1'b1;
-      end
-    end
-    if (r_top_wr_r) begin
-      o_busy_top[r_top_line_r] = 1'b1;
-    end
-    if (u_top_wr_r) begin
-      o_busy_top[u_top_line_r] = 1'b1;
-    end
-    if (w_valid_r && w_top_r) begin
-      o_busy_top[op_top_line(w_op_r)] = 1'b1;
-    end
-  end
-
-  // The same lines by number, for the victim choice
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      o_flight_valid[l] = n_hold_r[0][l];
-      o_flight[l] = n_cline_r[0][l];
-      o_flight_valid[3+l] = n_hold_r[1][l];
-      o_flight[3+l] = n_cline_r[1][l];
-      o_flight_valid[6+l] = r_hold_r[l];
-      o_flight[6+l] = r_cline_r[l];
-      o_flight_valid[9+l] = u_hold_r[l];
-      o_flight[9+l] = u_cline_r[l];
-      o_flight_valid[12+l] = w_ram_r[l] || w_dram_r[l];
-      o_flight[12+l] = w_cline_r[l];
-    end
-  end
-
-  // Lines that an operation in flight writes must not be read before the write lands
-  always_comb begin
-    o_write_lines = '0;
-    for (int l = 0; l < 3; l++) begin
-      for (int n = 0; n < 2; n++) begin
-        if (n_wr_r[n][l]) begin
-          o_write_lines[n_cline_r[n][l]] = 1'b1;
-        end
-      end
-      if (r_wr_r[l]) begin
-        o_write_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_wr_r[l]) begin
-        o_write_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_ram_r[l]) begin
-        o_write_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-  end
-
-  // Compare lines level by level instead of through the line sets, because a line belongs to the
-  // sets of one level only. Both compares start from registers of the stages.
-  always_comb begin
-    o_rp_write = 1'b0;
-    for (int l = 0; l < 3; l++) begin
-      o_write_match[l] = (n_wr_r[0][l] && (n_cline_r[0][l] == i_held_cline[l])) ||
-          (n_wr_r[1][l] && (n_cline_r[1][l] == i_held_cline[l])) ||
-          (r_wr_r[l] && (r_cline_r[l] == i_held_cline[l])) ||
-          (u_wr_r[l] && (u_cline_r[l] == i_held_cline[l])) ||
-          (w_ram_r[l] && (w_cline_r[l] == i_held_cline[l]));
-      if (i_rp_use[l] && ((n_wr_r[0][l] && (n_cline_r[0][l] == i_rp_cline[l])) ||
-                          (n_wr_r[1][l] && (n_cline_r[1][l] == i_rp_cline[l])) ||
-                          (r_wr_r[l] && (r_cline_r[l] == i_rp_cline[l])) ||
-                          (u_wr_r[l] && (u_cline_r[l] == i_rp_cline[l])) ||
-                          (w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
-        o_rp_write = 1'b1;
-      end
-    end
-  end
+  // Lines and level 3 lines in flight
+  bnv_trk_flight #(
+      .SETS(SETS)
+  ) u_flight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_n_cline     (n_cline),
+      .i_n_hold      (n_hold),
+      .i_n_wr        (n_wr),
+      .i_n_top_wr    (n_top_wr),
+      .i_n_top_line  (n_top_line),
+      .i_r_cline     (r_cline_r),
+      .i_r_hold      (r_hold_r),
+      .i_r_wr        (r_wr_r),
+      .i_r_top_wr    (r_top_wr_r),
+      .i_r_top_line  (r_top_line_r),
+      .i_u_cline     (u_cline_r),
+      .i_u_hold      (u_hold_r),
+      .i_u_wr        (u_wr_r),
+      .i_u_top_wr    (u_top_wr_r),
+      .i_u_top_line  (u_top_line_r),
+      .i_w_cline     (w_cline_r),
+      .i_w_ram       (w_ram_r),
+      .i_w_dram      (w_dram_r),
+      .i_w_top_wr    (w_valid_r && w_top_r),
+      .i_w_top_line  (op_top_line(w_op_r)),
+      .i_held_cline  (i_held_cline),
+      .i_rp_use      (i_rp_use),
+      .i_rp_cline    (i_rp_cline),
+      .o_busy_lines  (o_busy_lines),
+      .o_busy_top    (o_busy_top),
+      .o_write_lines (o_write_lines),
+      .o_flight_valid(o_flight_valid),
+      .o_flight      (o_flight),
+      .o_write_match (o_write_match),
+      .o_rp_write    (o_rp_write)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Read stage
@@ -387,7 +333,7 @@ module bnv_trk_lines
   assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
 
   // Take a new operation while the second entry is free
-  assign o_op_ready = !n_valid_r[1];
+  assign o_op_ready = !n_valid[1];
 
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
@@ -567,80 +513,70 @@ module bnv_trk_lines
     in_top_line = op_top_line(i_op);
   end
 
+  // Operations wait in the intake unless the read stage takes them at once
+  logic n_push;
+  logic n_pop;
+
+  assign n_pop  = r_load && n_valid[0];
+  assign n_push = i_op_valid && !(r_load && !n_valid[0]);
+
+  bnv_trk_intake #(
+      .SETS(SETS)
+  ) u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_push    (n_push),
+      .i_op      (i_op),
+      .i_use     (i_op_use),
+      .i_cline   (i_op_cline),
+      .i_wr      (in_wr),
+      .i_top_wr  (in_top_wr),
+      .i_top_line(in_top_line),
+      .i_pop     (n_pop),
+      .o_valid   (n_valid),
+      .o_op      (n_op),
+      .o_use     (n_use),
+      .o_cline   (n_cline),
+      .o_hold    (n_hold),
+      .o_wr      (n_wr),
+      .o_top_wr  (n_top_wr),
+      .o_top_line(n_top_line)
+  );
+
+  // The read stage takes the older entry, or the new operation when none waits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      n_valid_r <= '0;
-      n_hold_r <= '0;
-      n_wr_r <= '0;
-      n_top_wr_r <= '0;
       r_valid_r <= 1'b0;
       r_hold_r <= '0;
       r_wr_r <= '0;
       r_top_wr_r <= 1'b0;
     end else if (r_load) begin
-      // The read stage takes the older entry, or the new operation when none waits
-      r_valid_r <= n_valid_r[0] || i_op_valid;
-      if (n_valid_r[0]) begin
-        r_hold_r <= n_hold_r[0];
-        r_wr_r <= n_wr_r[0];
-        r_top_wr_r <= n_top_wr_r[0];
+      r_valid_r <= n_valid[0] || i_op_valid;
+      if (n_valid[0]) begin
+        r_hold_r <= n_hold[0];
+        r_wr_r <= n_wr[0];
+        r_top_wr_r <= n_top_wr[0];
       end else begin
         r_hold_r <= i_op_valid ? i_op_use : 3'b000;
         r_wr_r <= i_op_valid ? in_wr : 3'b000;
         r_top_wr_r <= i_op_valid && in_top_wr;
       end
-      n_valid_r[1] <= 1'b0;
-      n_hold_r[1] <= '0;
-      n_wr_r[1] <= '0;
-      n_top_wr_r[1] <= 1'b0;
-      if (n_valid_r[1]) begin
-        n_valid_r[0] <= 1'b1;
-        n_hold_r[0] <= n_hold_r[1];
-        n_wr_r[0] <= n_wr_r[1];
-        n_top_wr_r[0] <= n_top_wr_r[1];
-      end else begin
-        n_valid_r[0] <= n_valid_r[0] && i_op_valid;
-        n_hold_r[0] <= (n_valid_r[0] && i_op_valid) ? i_op_use : 3'b000;
-        n_wr_r[0] <= (n_valid_r[0] && i_op_valid) ? in_wr : 3'b000;
-        n_top_wr_r[0] <= n_valid_r[0] && i_op_valid && in_top_wr;
-      end
-    end else if (i_op_valid) begin
-      n_valid_r[n_valid_r[0]] <= 1'b1;
-      n_hold_r[n_valid_r[0]] <= i_op_use;
-      n_wr_r[n_valid_r[0]] <= in_wr;
-      n_top_wr_r[n_valid_r[0]] <= in_top_wr;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_load) begin
-      if (n_valid_r[0]) begin
-        r_op_r <= n_op_r[0];
-        r_use_r <= n_use_r[0];
-        r_cline_r <= n_cline_r[0];
-        r_top_line_r <= n_top_line_r[0];
+      if (n_valid[0]) begin
+        r_op_r <= n_op[0];
+        r_use_r <= n_use[0];
+        r_cline_r <= n_cline[0];
+        r_top_line_r <= n_top_line[0];
       end else begin
         r_op_r <= i_op;
         r_use_r <= i_op_use;
         r_cline_r <= i_op_cline;
         r_top_line_r <= in_top_line;
       end
-      if (n_valid_r[1]) begin
-        n_op_r[0] <= n_op_r[1];
-        n_use_r[0] <= n_use_r[1];
-        n_cline_r[0] <= n_cline_r[1];
-        n_top_line_r[0] <= n_top_line_r[1];
-      end else begin
-        n_op_r[0] <= i_op;
-        n_use_r[0] <= i_op_use;
-        n_cline_r[0] <= i_op_cline;
-        n_top_line_r[0] <= in_top_line;
-      end
-    end else if (i_op_valid) begin
-      n_op_r[n_valid_r[0]] <= i_op;
-      n_use_r[n_valid_r[0]] <= i_op_use;
-      n_cline_r[n_valid_r[0]] <= i_op_cline;
-      n_top_line_r[n_valid_r[0]] <= in_top_line;
     end
   end
 
@@ -726,7 +662,7 @@ module bnv_trk_lines
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
   a_next_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (!n_valid_r[0] || r_valid_r) && (!n_valid_r[1] || n_valid_r[0]));
+                   (!n_valid[0] || r_valid_r) && (!n_valid[1] || n_valid[0]));
   // The control copies follow the operation registers, and are clear in an empty stage
   logic [3:0][2:0] expect_wr;
   logic [3:0][2:0] expect_hold;
@@ -737,12 +673,12 @@ module bnv_trk_lines
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      expect_wr[n] = n_use_r[n] & {3{n_valid_r[n] && op_writes_lines(n_op_r[n])}};
-      expect_hold[n] = n_use_r[n] & {3{n_valid_r[n]}};
-      expect_top_wr[n] = n_valid_r[n] && op_writes_top(n_op_r[n]);
-      copy_wr[n] = n_wr_r[n];
-      copy_hold[n] = n_hold_r[n];
-      copy_top_wr[n] = n_top_wr_r[n];
+      expect_wr[n] = n_use[n] & {3{n_valid[n] && op_writes_lines(n_op[n])}};
+      expect_hold[n] = n_use[n] & {3{n_valid[n]}};
+      expect_top_wr[n] = n_valid[n] && op_writes_top(n_op[n]);
+      copy_wr[n] = n_wr[n];
+      copy_hold[n] = n_hold[n];
+      copy_top_wr[n] = n_top_wr[n];
     end
     expect_wr[2] = r_use_r & {3{r_valid_r && op_writes_lines(r_op_r)}};
     expect_hold[2] = r_use_r & {3{r_valid_r}};

@@ -14,6 +14,8 @@ rtl/trk/bnv_trk_victim.sv
 rtl/trk/bnv_trk_miss.sv
 rtl/trk/bnv_trk_flush.sv
 rtl/trk/bnv_trk_answer.sv
+rtl/trk/bnv_trk_intake.sv
+rtl/trk/bnv_trk_flight.sv
 rtl/trk/bnv_trk_lines.sv
 rtl/trk/bnv_trk_decide.sv
 rtl/trk/bnv_trk_tags.sv
