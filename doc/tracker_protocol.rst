@@ -265,8 +265,12 @@ Below, B is an operation and A the one directly ahead of it on the same line.
    * - A allocated, in that cycle, the way that held B's line
      - B's hit is cleared as it loads, and B misses and allocates another
        way.
-   * - A fill of the line is written in the cycle in which B parks
-     - B does not wait for that fill.
+   * - A fill of the line arrives in the cycle in which B parks
+     - B does not wait for that fill. A DRAM fill counts as arrived when it
+       is taken from the read slice, and a zero fill when it is written.
+   * - B reaches the read stage while a DRAM fill of its line has been
+       taken but not yet written to its bank
+     - The read stage holds B until the bank write.
    * - A line is released (a fill written, an operation leaving a stage,
        the replay stage or the park, a write-back accepted)
      - The line becomes a victim candidate in the next cycle.
