@@ -504,10 +504,17 @@ register.
 The cost falls on operations that collide. A miss whose only free way is
 released in the same cycle waits one cycle. An operation behind a write of
 its line holds until the write stage has written it. An operation on a line
-under write-back holds until the DRAM write is accepted. A DRAM fill reaches
-its bank one cycle after the read slice, which adds one cycle to each cold
-lookup but no cycle between lookups. The read intake loses a cycle only after
-two read-stage stalls without a free cycle between them.
+under write-back holds until the DRAM write is accepted. A DRAM fill wakes
+the operations parked on its line when it is taken from the read slice and
+reaches its bank a cycle later, before any of them can reach the read stage,
+so a cold lookup takes as many cycles as before. The read intake loses a
+cycle only after two read-stage stalls without a free cycle between them.
+Measured with ``test_trk.py``, the cold-lookup figures moved by at most a
+few cycles (``LookupBurstTest`` 482 cycles instead of 494,
+``ColdLineBurstTest`` 247 instead of 246, ``CacheRateTest`` 0.503 lookups a
+cycle instead of 0.507), ``ColdMixBurstTest`` still takes 1.0 operations a
+cycle, and the idle 4 KiB read of ``ReadWriteTest`` (``make test``) still
+takes 141 cycles in the controller.
 
 Host transfers
 ~~~~~~~~~~~~~~
