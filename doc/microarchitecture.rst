@@ -509,7 +509,7 @@ the operations parked on its line when it is taken from the read slice and
 reaches its bank a cycle later, before any of them can reach the read stage,
 so a cold lookup takes as many cycles as before. The read intake loses a
 cycle only after two read-stage stalls without a free cycle between them.
-Measured with ``test_trk.py``, the cold-lookup figures moved by at most a
+Measured with ``test_trk.py`` (``make test``), the cold-lookup figures moved by at most a
 few cycles (``LookupBurstTest`` 482 cycles instead of 494,
 ``ColdLineBurstTest`` 247 instead of 246, ``CacheRateTest`` 0.503 lookups a
 cycle instead of 0.507), ``ColdMixBurstTest`` still takes 1.0 operations a
