@@ -479,6 +479,10 @@ BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1``). The glue of the top was synthesized
 last, and the STA step then timed every block and the linked top. The
 tracker row is that of a later run of the tracker alone, after the
 redesign of its cache described in `Failing paths`_, with the same command.
+That run was made before the read intake and the lines in flight were moved
+into modules of their own (``bnv_trk_intake``, ``bnv_trk_flight``), which
+the flow flattens into ``bnv_trk_lines``. The move was not synthesized
+again.
 The linked top was not timed again with that netlist, so the ``bnv_top``
 row still gives the slacks of the linked top with the earlier tracker.
 
