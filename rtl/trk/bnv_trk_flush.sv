@@ -34,7 +34,6 @@ module bnv_trk_flush
     // Bank read of the line being written back
     output logic [   LINE_W-1:0] o_cline,
     input  logic                 i_bank_free,
-    output logic                 o_read_want,
     output logic                 o_read,
     input  logic [LINE_BITS-1:0] i_rdata,
 
@@ -86,14 +85,14 @@ module bnv_trk_flush
   // Write-back of one line
   logic scan_hit;
   logic [LINE_W-1:0] scan_cline;
+  logic read_want;
 
   assign scan_cline = scan_r[LINE_W-1:0];
   assign scan_hit = (state_r == F_SCAN) && !scan_r[LINE_W] && !o_wb_busy &&
       i_tag_valid[scan_cline] && i_tag_dirty[scan_cline];
-  assign o_read_want = o_wb_busy && !read_r && !data_r;
-  assign o_read = o_read_want && i_bank_free;
+  assign read_want = o_wb_busy && !read_r && !data_r;
+  assign o_read = read_want && i_bank_free;
   assign o_wr_valid = data_r && i_wr_free;
-  assign o_wr_addr = line_addr(i_base, line_level(o_cline), i_tag_line[o_cline]);
   assign o_wr_data = line_r;
   assign o_wr_done = o_wr_valid && i_wr_ready;
 
@@ -119,9 +118,14 @@ module bnv_trk_flush
     end
   end
 
+  // Take the DRAM address with the bank read. The line keeps its tag until the write ends,
+  // because a dirty line is never a victim.
   always_ff @(posedge clk) begin
     if (read_r) begin
       line_r <= i_rdata;
+    end
+    if (o_read) begin
+      o_wr_addr <= line_addr(i_base, line_level(o_cline), i_tag_line[o_cline]);
     end
   end
 
@@ -129,7 +133,6 @@ module bnv_trk_flush
   assign o_reloading = (state_r == F_RELOAD);
   assign o_rd_valid = o_reloading && !issue_r[4] && !i_query_pending;
   assign o_rd_id = RELOAD_ID_BASE + DRAM_ID_W'(issue_r[3:0]);
-  assign o_rd_addr = line_addr(i_base, 2'd3, LINE_IDX_W'(issue_r[3:0]));
   assign o_idle = (state_r == F_IDLE);
 
   // Drain scan and reload, started once the cache is quiet
@@ -140,6 +143,7 @@ module bnv_trk_flush
       o_scan_done <= 1'b0;
       issue_r <= '0;
       fill_r <= '0;
+      o_rd_addr <= '0;
       o_reload_ready <= 1'b0;
       o_reload_done <= 1'b0;
     end else begin
@@ -152,7 +156,8 @@ module bnv_trk_flush
               state_r <= F_SCAN;
             end else if (i_op_kind == POP_RELOAD) begin
               issue_r <= '0;
-              fill_r  <= '0;
+              o_rd_addr <= line_addr(i_base, 2'd3, '0);
+              fill_r <= '0;
               state_r <= F_RELOAD;
             end
           end
@@ -173,7 +178,8 @@ module bnv_trk_flush
         end
         F_RELOAD: begin
           if (o_rd_valid && i_rd_ready) begin
-            issue_r <= issue_r + 1'b1;
+            issue_r   <= issue_r + 1'b1;
+            o_rd_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(issue_r[3:0] + 4'd1));
           end
           if (i_fill_taken) begin
             fill_r <= fill_r + 1'b1;
@@ -190,6 +196,16 @@ module bnv_trk_flush
   end
 
 `ifndef SYNTHESIS
+  // The reload address is registered a cycle ahead, so that the DRAM master's write match
+  // starts from a register
+  a_reload_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) o_rd_valid |-> o_rd_addr == line_addr(
+      i_base, 2'd3, LINE_IDX_W'(issue_r[3:0])
+  ));
+  a_wb_addr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) o_wr_valid |-> o_wr_addr == line_addr(
+      i_base, line_level(o_cline), i_tag_line[o_cline]
+  ));
   a_one_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) i_evict |-> !o_wb_busy);
   a_evict_only_idle :

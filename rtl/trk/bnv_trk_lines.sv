@@ -22,17 +22,14 @@ module bnv_trk_lines
     input  logic [2:0][LINE_W-1:0] i_op_cline,
 
     // Lines and level 3 lines that operations in flight use or write
-    output logic [   LINES-1:0] o_busy_lines,
-    output logic [   LINES-1:0] o_busy_next,
-    output logic [L3_LINES-1:0] o_busy_top,
-    output logic [   LINES-1:0] o_write_lines,
-    output logic                o_empty,
+    output logic [   LINES-1:0]             o_busy_lines,
+    output logic [        14:0]             o_flight_valid,
+    output logic [        14:0][LINE_W-1:0] o_flight,
+    output logic [L3_LINES-1:0]             o_busy_top,
+    output logic [   LINES-1:0]             o_write_lines,
+    output logic                            o_empty,
 
-    // Lines written in flight that the decide stage uses, matched a cycle ahead
-    input  logic                   i_load,
-    input  logic [2:0]             i_load_alloc,
-    input  logic [2:0][LINE_W-1:0] i_head_cline,
-    input  logic [2:0][LINE_W-1:0] i_alloc_cline,
+    // Lines written in flight that the decide stage uses
     input  logic [2:0][LINE_W-1:0] i_held_cline,
     output logic [2:0]             o_write_match,
 
@@ -58,11 +55,12 @@ module bnv_trk_lines
     output logic                 o_fill_ready,
     input  logic [   LINE_W-1:0] i_fill_cline,
     input  logic [LINE_BITS-1:0] i_fill_data,
+    input  logic                 i_pend_valid,
+    input  logic [   LINE_W-1:0] i_pend_cline,
 
     // Write-back reads and DRAM writes
     input  logic [     LINE_W-1:0] i_wb_cline,
     output logic                   o_wb_bank_free,
-    input  logic                   i_wb_want,
     input  logic                   i_wb_read,
     output logic [  LINE_BITS-1:0] o_wb_rdata,
     input  logic                   i_wb_wr_valid,
@@ -144,12 +142,17 @@ module bnv_trk_lines
   ack_t ackq_in;
   logic ackq_room;
 
-  // Stage registers. The read stage has a second entry behind it, so that the decide stage can
-  // hand over an operation whatever the banks do in that cycle.
-  logic next_valid_r;
-  cop_t next_op_r;
-  logic [2:0] next_use_r;
-  logic [2:0][LINE_W-1:0] next_cline_r;
+  // Stage registers. Two intake entries wait in front of the read stage, so that the decide and
+  // replay stages hand over an operation on a registered ready, whatever the banks do in that
+  // cycle.
+  logic [1:0] n_valid;
+  cop_t [1:0] n_op;
+  logic [1:0][2:0] n_use;
+  logic [1:0][2:0][LINE_W-1:0] n_cline;
+  logic [1:0][2:0] n_hold;
+  logic [1:0][2:0] n_wr;
+  logic [1:0] n_top_wr;
+  logic [1:0][3:0] n_top_line;
 
   logic r_valid_r;
   cop_t r_op_r;
@@ -174,93 +177,60 @@ module bnv_trk_lines
   logic [LINE_BITS-1:0] w_top_data_r;
   logic w_answer_r;
   logic [UNIT_MASK_W-1:0] w_mask_r;
+  logic [3:0][DRAM_ADDR_W-1:0] w_addr_r;
 
-  assign o_empty = !next_valid_r && !r_valid_r && !u_valid_r && !w_valid_r;
+  // Control copies of each stage, so that the operation registers drive only their datapath.
+  // Each copy is clear while its stage is empty.
+  logic [2:0] r_hold_r;
+  logic [2:0] r_wr_r;
+  logic r_top_wr_r;
+  logic [3:0] r_top_line_r;
+  logic [2:0] u_hold_r;
+  logic [2:0] u_wr_r;
+  logic u_top_wr_r;
+  logic [3:0] u_top_line_r;
+  logic u_mark_r;
+  logic u_top_step_r;
 
-  // Operations in flight may write these lines and level 3 lines
-  always_comb begin
-    o_busy_lines = '0;
-    o_busy_top   = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l]) begin
-        o_busy_lines[next_cline_r[l]] = 1'b1;
-      end
-      if (r_valid_r && r_use_r[l]) begin
-        o_busy_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l]) begin
-        o_busy_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
-        o_busy_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-    if (next_valid_r && op_writes_top(next_op_r)) begin
-      o_busy_top[op_top_line(next_op_r)] = 1'b1;
-    end
-    if (r_valid_r && op_writes_top(r_op_r)) begin
-      o_busy_top[op_top_line(r_op_r)] = 1'b1;
-    end
-    if (u_valid_r && op_writes_top(u_op_r)) begin
-      o_busy_top[op_top_line(u_op_r)] = 1'b1;
-    end
-    if (w_valid_r && w_top_r) begin
-      o_busy_top[op_top_line(w_op_r)] = 1'b1;
-    end
-  end
+  assign o_empty = (n_valid == '0) && !r_valid_r && !u_valid_r && !w_valid_r;
 
-  // Lines that an operation in flight writes must not be read before the write lands
-  always_comb begin
-    o_write_lines = '0;
-    for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l] && op_writes_lines(next_op_r)) begin
-        o_write_lines[next_cline_r[l]] = 1'b1;
-      end
-      if (r_valid_r && r_use_r[l] && op_writes_lines(r_op_r)) begin
-        o_write_lines[r_cline_r[l]] = 1'b1;
-      end
-      if (u_valid_r && u_use_r[l] && op_writes_lines(u_op_r)) begin
-        o_write_lines[u_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && w_ram_r[l]) begin
-        o_write_lines[w_cline_r[l]] = 1'b1;
-      end
-    end
-  end
-
-  // Levels that each stage writes
-  logic [2:0] next_writes;
-  logic [2:0] r_writes;
-  logic [2:0] u_writes;
-
-  always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      next_writes[l] = next_valid_r && next_use_r[l] && op_writes_lines(next_op_r);
-      r_writes[l] = r_valid_r && r_use_r[l] && op_writes_lines(r_op_r);
-      u_writes[l] = u_valid_r && u_use_r[l] && op_writes_lines(u_op_r);
-    end
-  end
-
-  // Compare lines level by level instead of through the line sets, because a line belongs to the
-  // sets of one level only. The decide stage's compare is registered a cycle ahead.
-  logic [2:0] next_match;
-  logic [2:0] r_match;
-  logic [2:0] u_match;
-  logic [2:0] w_match;
-
-  always_comb begin
-    o_rp_write = 1'b0;
-    for (int l = 0; l < 3; l++) begin
-      o_write_match[l] = (next_match[l] && next_writes[l]) || (r_match[l] && r_writes[l]) ||
-          (u_match[l] && u_writes[l]) || (w_match[l] && w_valid_r && w_ram_r[l]);
-      if (i_rp_use[l] && ((next_writes[l] && (next_cline_r[l] == i_rp_cline[l])) ||
-                          (r_writes[l] && (r_cline_r[l] == i_rp_cline[l])) ||
-                          (u_writes[l] && (u_cline_r[l] == i_rp_cline[l])) ||
-                          (w_valid_r && w_ram_r[l] && (w_cline_r[l] == i_rp_cline[l])))) begin
-        o_rp_write = 1'b1;
-      end
-    end
-  end
+  // Lines and level 3 lines in flight
+  bnv_trk_flight #(
+      .SETS(SETS)
+  ) u_flight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_n_cline     (n_cline),
+      .i_n_hold      (n_hold),
+      .i_n_wr        (n_wr),
+      .i_n_top_wr    (n_top_wr),
+      .i_n_top_line  (n_top_line),
+      .i_r_cline     (r_cline_r),
+      .i_r_hold      (r_hold_r),
+      .i_r_wr        (r_wr_r),
+      .i_r_top_wr    (r_top_wr_r),
+      .i_r_top_line  (r_top_line_r),
+      .i_u_cline     (u_cline_r),
+      .i_u_hold      (u_hold_r),
+      .i_u_wr        (u_wr_r),
+      .i_u_top_wr    (u_top_wr_r),
+      .i_u_top_line  (u_top_line_r),
+      .i_w_cline     (w_cline_r),
+      .i_w_ram       (w_ram_r),
+      .i_w_dram      (w_dram_r),
+      .i_w_top_wr    (w_valid_r && w_top_r),
+      .i_w_top_line  (op_top_line(w_op_r)),
+      .i_held_cline  (i_held_cline),
+      .i_rp_use      (i_rp_use),
+      .i_rp_cline    (i_rp_cline),
+      .o_busy_lines  (o_busy_lines),
+      .o_busy_top    (o_busy_top),
+      .o_write_lines (o_write_lines),
+      .o_flight_valid(o_flight_valid),
+      .o_flight      (o_flight),
+      .o_write_match (o_write_match),
+      .o_rp_write    (o_rp_write)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Read stage
@@ -311,41 +281,16 @@ module bnv_trk_lines
   assign w_move = w_on_answer && w_answer_ok;
   assign u_move = u_valid_r && (!w_valid_r || w_move);
 
-  // Lines still in flight after this cycle, leaving out those that an operation reaching the read
-  // stage brings. Only a lookup leaving the update stage frees its lines at once.
-  logic u_frees;
-
-  assign u_frees = u_move && !op_writes_lines(u_op_r);
-
   always_comb begin
-    o_busy_next = o_busy_lines;
-    for (int l = 0; l < 3; l++) begin
-      if (u_valid_r && u_use_r[l] && u_frees) begin
-        o_busy_next[u_cline_r[l]] = 1'b0;
-      end
-    end
-    for (int l = 0; l < 3; l++) begin
-      if (next_valid_r && next_use_r[l]) begin
-        o_busy_next[next_cline_r[l]] = 1'b1;
-      end
-      if (r_valid_r && r_use_r[l]) begin
-        o_busy_next[r_cline_r[l]] = 1'b1;
-      end
-      if (w_valid_r && (w_ram_r[l] || w_dram_r[l])) begin
-        o_busy_next[w_cline_r[l]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
+    // The write stage keeps its bank while it waits for the DRAM write port, so that the bank
+    // choice never waits for the DRAM master's ready
     bank_taken = '0;
-    if (w_level_go && w_level_ram) begin
+    if (w_valid_r && w_level_ram) begin
       bank_taken[bank_of(w_cline_r[w_level])] = 1'b1;
     end
   end
 
-  // Fills go after the write stage. A fill waits while the write stage writes any bank, so that
-  // the ready of the DRAM read channel does not wait for the line of the fill to be looked up.
+  // Fills go after the write stage. A fill waits while the write stage has a bank write to make.
   assign o_fill_ready = (bank_taken == '0);
   assign fill_write   = i_fill_valid && o_fill_ready;
 
@@ -377,58 +322,19 @@ module bnv_trk_lines
         r_banks_free = 1'b0;
       end
     end
-  end
-
-  assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
-  // Take a new operation when the read stage will move, judged without the fills, whose line is
-  // known late. One that then meets a fill on its bank waits in the second entry.
-  logic [BANKS-1:0] bank_held;
-  logic r_will_issue;
-
-  always_comb begin
-    bank_held = bank_taken;
-    if (i_wb_want) begin
-      bank_held[bank_of(i_wb_cline)] = 1'b1;
-    end
-    r_will_issue = r_valid_r && (!u_valid_r || u_move);
+    // A line filled from DRAM is read only once its register has written the bank
     for (int l = 0; l < 3; l++) begin
-      if (r_use_r[l] && bank_held[bank_of(r_cline_r[l])]) begin
-        r_will_issue = 1'b0;
+      if (r_use_r[l] && i_pend_valid && (r_cline_r[l] == i_pend_cline)) begin
+        r_banks_free = 1'b0;
       end
     end
   end
 
-  assign o_op_ready = !next_valid_r && (!r_valid_r || r_will_issue);
+  assign r_issue = r_valid_r && r_banks_free && (!u_valid_r || u_move);
 
-  // Match the decide stage's next lines against the stages of the next cycle
-  logic r_load;
+  // Take a new operation while the second entry is free
+  assign o_op_ready = !n_valid[1];
 
-  assign r_load = !r_valid_r || r_issue;
-
-  bnv_trk_ahead #(
-      .SETS(SETS)
-  ) u_ahead (
-      .clk          (clk),
-      .i_op_cline   (i_op_cline),
-      .i_next_cline (next_cline_r),
-      .i_r_cline    (r_cline_r),
-      .i_u_cline    (u_cline_r),
-      .i_w_cline    (w_cline_r),
-      .i_op_valid   (i_op_valid),
-      .i_next_valid (next_valid_r),
-      .i_r_load     (r_load),
-      .i_r_issue    (r_issue),
-      .i_u_move     (u_move),
-      .i_load       (i_load),
-      .i_load_alloc (i_load_alloc),
-      .i_head_cline (i_head_cline),
-      .i_alloc_cline(i_alloc_cline),
-      .i_held_cline (i_held_cline),
-      .o_next_match (next_match),
-      .o_r_match    (r_match),
-      .o_u_match    (u_match),
-      .o_w_match    (w_match)
-  );
   assign o_read = r_issue;
   assign o_read_use = r_use_r;
   assign o_read_cline = r_cline_r;
@@ -516,8 +422,8 @@ module bnv_trk_lines
     end
   end
 
-  assign o_top_we = u_move && op_writes_top(u_op_r);
-  assign o_top_line = u_top_line;
+  assign o_top_we = u_move && u_top_wr_r;
+  assign o_top_line = u_top_line_r;
   assign o_top_data = u_top_new;
 
   //--------------------------------------------------------------------------------------------
@@ -572,11 +478,11 @@ module bnv_trk_lines
     o_wr_data  = '0;
     if (w_valid_r && w_level_dram) begin
       o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, w_level, op_line(w_op_r, w_level));
+      o_wr_addr  = w_addr_r[w_level];
       o_wr_data  = w_line_r[w_level];
     end else if (w_on_top) begin
       o_wr_valid = 1'b1;
-      o_wr_addr  = line_addr(i_base, 2'd3, LINE_IDX_W'(op_top_line(w_op_r)));
+      o_wr_addr  = w_addr_r[3];
       o_wr_data  = w_top_data_r;
     end else if (i_wb_wr_valid) begin
       o_wr_valid = 1'b1;
@@ -591,40 +497,122 @@ module bnv_trk_lines
   // State
   //--------------------------------------------------------------------------------------------
 
-  // Stage movement
+  // Intake entries and the read stage
+  logic r_load;
+  logic [2:0] in_wr;
+  logic in_top_wr;
+  logic [3:0] in_top_line;
+
+  assign r_load = !r_valid_r || r_issue;
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      in_wr[l] = i_op_use[l] && op_writes_lines(i_op);
+    end
+    in_top_wr   = op_writes_top(i_op);
+    in_top_line = op_top_line(i_op);
+  end
+
+  // Operations wait in the intake unless the read stage takes them at once
+  logic n_push;
+  logic n_pop;
+
+  assign n_pop  = r_load && n_valid[0];
+  assign n_push = i_op_valid && !(r_load && !n_valid[0]);
+
+  bnv_trk_intake #(
+      .SETS(SETS)
+  ) u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_push    (n_push),
+      .i_op      (i_op),
+      .i_use     (i_op_use),
+      .i_cline   (i_op_cline),
+      .i_wr      (in_wr),
+      .i_top_wr  (in_top_wr),
+      .i_top_line(in_top_line),
+      .i_pop     (n_pop),
+      .o_valid   (n_valid),
+      .o_op      (n_op),
+      .o_use     (n_use),
+      .o_cline   (n_cline),
+      .o_hold    (n_hold),
+      .o_wr      (n_wr),
+      .o_top_wr  (n_top_wr),
+      .o_top_line(n_top_line)
+  );
+
+  // The read stage takes the older entry, or the new operation when none waits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_valid_r <= 1'b0;
       r_valid_r <= 1'b0;
+      r_hold_r <= '0;
+      r_wr_r <= '0;
+      r_top_wr_r <= 1'b0;
+    end else if (r_load) begin
+      r_valid_r <= n_valid[0] || i_op_valid;
+      if (n_valid[0]) begin
+        r_hold_r <= n_hold[0];
+        r_wr_r <= n_wr[0];
+        r_top_wr_r <= n_top_wr[0];
+      end else begin
+        r_hold_r <= i_op_valid ? i_op_use : 3'b000;
+        r_wr_r <= i_op_valid ? in_wr : 3'b000;
+        r_top_wr_r <= i_op_valid && in_top_wr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_load) begin
+      if (n_valid[0]) begin
+        r_op_r <= n_op[0];
+        r_use_r <= n_use[0];
+        r_cline_r <= n_cline[0];
+        r_top_line_r <= n_top_line[0];
+      end else begin
+        r_op_r <= i_op;
+        r_use_r <= i_op_use;
+        r_cline_r <= i_op_cline;
+        r_top_line_r <= in_top_line;
+      end
+    end
+  end
+
+  // Update and write stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       u_valid_r <= 1'b0;
       u_first_r <= 1'b0;
+      u_hold_r <= '0;
+      u_wr_r <= '0;
+      u_top_wr_r <= 1'b0;
       w_valid_r <= 1'b0;
       w_ram_r <= '0;
       w_dram_r <= '0;
       w_top_r <= 1'b0;
     end else begin
-      if (!r_valid_r || r_issue) begin
-        r_valid_r <= next_valid_r || i_op_valid;
-        next_valid_r <= 1'b0;
-      end else if (i_op_valid) begin
-        next_valid_r <= 1'b1;
-      end
-
       u_first_r <= r_issue;
       if (r_issue) begin
         u_valid_r <= 1'b1;
+        u_hold_r <= r_hold_r;
+        u_wr_r <= r_wr_r;
+        u_top_wr_r <= r_top_wr_r;
       end else if (u_move) begin
         u_valid_r <= 1'b0;
+        u_hold_r <= '0;
+        u_wr_r <= '0;
+        u_top_wr_r <= 1'b0;
       end
 
       if (u_move) begin
         w_valid_r <= 1'b1;
         for (int l = 0; l < 3; l++) begin
-          w_ram_r[l]  <= op_writes_lines(u_op_r) && u_use_r[l] && changed[l];
-          w_dram_r[l] <= (u_op_r.kind == POP_MARK) && u_use_r[l] && (changed[l] || !parent_set[l]);
+          w_ram_r[l]  <= u_wr_r[l] && changed[l];
+          w_dram_r[l] <= u_mark_r && u_use_r[l] && (changed[l] || !parent_set[l]);
         end
-        w_top_r <= ((u_op_r.kind == POP_MARK) && !u_top_set) ||
-            ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3));
+        w_top_r <= (u_mark_r && !u_top_set) || u_top_step_r;
       end else begin
         if (w_move) begin
           w_valid_r <= 1'b0;
@@ -642,26 +630,13 @@ module bnv_trk_lines
 
   // Stage payloads
   always_ff @(posedge clk) begin
-    if (!r_valid_r || r_issue) begin
-      if (next_valid_r) begin
-        r_op_r <= next_op_r;
-        r_use_r <= next_use_r;
-        r_cline_r <= next_cline_r;
-      end else begin
-        r_op_r <= i_op;
-        r_use_r <= i_op_use;
-        r_cline_r <= i_op_cline;
-      end
-    end
-    if (i_op_valid) begin
-      next_op_r <= i_op;
-      next_use_r <= i_op_use;
-      next_cline_r <= i_op_cline;
-    end
     if (r_issue) begin
       u_op_r <= r_op_r;
       u_use_r <= r_use_r;
       u_cline_r <= r_cline_r;
+      u_top_line_r <= r_top_line_r;
+      u_mark_r <= (r_op_r.kind == POP_MARK);
+      u_top_step_r <= (r_op_r.kind == POP_STEP) && (r_op_r.level == 2'd3);
     end
     if (u_valid_r) begin
       u_line_r <= u_lines;
@@ -675,6 +650,10 @@ module bnv_trk_lines
       w_answer_r <= (u_op_r.kind == POP_LOOKUP) || (u_op_r.kind == POP_MARK) ||
           (u_op_r.kind == POP_FLUSH) || (u_op_r.kind == POP_FWFLUSH);
       w_mask_r <= u_op_r.tmask | (~written_mask & UNIT_MASK_W'((9'd1 << u_op_r.nblocks) - 9'd1));
+      for (int l = 0; l < 3; l++) begin
+        w_addr_r[l] <= line_addr(i_base, 2'(l), op_line(u_op_r, 2'(l)));
+      end
+      w_addr_r[3] <= line_addr(i_base, 2'd3, LINE_IDX_W'(u_top_line_r));
     end
   end
 
@@ -682,7 +661,43 @@ module bnv_trk_lines
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
   a_next_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) next_valid_r |-> r_valid_r);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!n_valid[0] || r_valid_r) && (!n_valid[1] || n_valid[0]));
+  // The control copies follow the operation registers, and are clear in an empty stage
+  logic [3:0][2:0] expect_wr;
+  logic [3:0][2:0] expect_hold;
+  logic [3:0] expect_top_wr;
+  logic [3:0][2:0] copy_wr;
+  logic [3:0][2:0] copy_hold;
+  logic [3:0] copy_top_wr;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      expect_wr[n] = n_use[n] & {3{n_valid[n] && op_writes_lines(n_op[n])}};
+      expect_hold[n] = n_use[n] & {3{n_valid[n]}};
+      expect_top_wr[n] = n_valid[n] && op_writes_top(n_op[n]);
+      copy_wr[n] = n_wr[n];
+      copy_hold[n] = n_hold[n];
+      copy_top_wr[n] = n_top_wr[n];
+    end
+    expect_wr[2] = r_use_r & {3{r_valid_r && op_writes_lines(r_op_r)}};
+    expect_hold[2] = r_use_r & {3{r_valid_r}};
+    expect_top_wr[2] = r_valid_r && op_writes_top(r_op_r);
+    copy_wr[2] = r_wr_r;
+    copy_hold[2] = r_hold_r;
+    copy_top_wr[2] = r_top_wr_r;
+    expect_wr[3] = u_use_r & {3{u_valid_r && op_writes_lines(u_op_r)}};
+    expect_hold[3] = u_use_r & {3{u_valid_r}};
+    expect_top_wr[3] = u_valid_r && op_writes_top(u_op_r);
+    copy_wr[3] = u_wr_r;
+    copy_hold[3] = u_hold_r;
+    copy_top_wr[3] = u_top_wr_r;
+  end
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (copy_wr == expect_wr) && (copy_hold == expect_hold) &&
+                   (copy_top_wr == expect_top_wr));
   a_lrsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) lrsp_push |-> lrsp_room);
   a_ackq_room :
