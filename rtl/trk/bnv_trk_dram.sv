@@ -101,9 +101,10 @@ module bnv_trk_dram
 
   always_comb begin
     for (int i = 0; i < PEND_DEPTH; i++) begin
-      logic [PEND_PTR_W-1:0] offset;
-      offset = PEND_PTR_W'(i) - head_r;
-      pend_live[i] = offset < (tail_r - head_r);
+      logic [PEND_IDX_W-1:0] offset;
+      // Wrap the distance from the head over the entries, not over the pointer range
+      offset = PEND_IDX_W'(i) - head_r[PEND_IDX_W-1:0];
+      pend_live[i] = PEND_PTR_W'(offset) < (tail_r - head_r);
     end
     o_query_pending = 1'b0;
     for (int i = 0; i < PEND_DEPTH; i++) begin

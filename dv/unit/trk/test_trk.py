@@ -1071,10 +1071,7 @@ class WritebackReuseTest(TrkTest):
         log(dut, "marks behind evictions under write-back kept, other lines' DRAM copies intact")
 
 
-# Expected to fail: the DRAM master's pending-write check (bnv_trk_dram) compares a queue index
-# with pointers that count to 32 over 16 entries, so once its head has passed 16 a queued write
-# is not seen, and a line read goes ahead of the write-back of its line
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class PendingWriteReadTest(TrkTest):
     """A line read waits for the write-back of its line while DRAM writes are held."""
 
