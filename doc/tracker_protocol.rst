@@ -333,7 +333,10 @@ at the top level.
      - ``ModelWritebackRaceTest``: three slow misses take the clean ways of
        a set, a fourth starts the write-back of the dirty way and then
        takes the first way filled, a mark of the dirty line follows, and
-       the line is evicted and read again
+       the line is evicted and read again. No run has shown the stimulus
+       reaching the window, so ``WritebackReuseTest`` is the case that fails
+       on a cache without the hold (its DRAM copies are checked after a
+       restart).
 =======
 
 Cache stage rules
