@@ -1044,6 +1044,106 @@ table's interface document.
      - ``NamespaceWrapTest`` and every Flush test (no directed test of an
        all-zero entry)
 
+Review of the cache pipeline with decisions from registers
+----------------------------------------------------------
+
+The tracker cache's stage plan, in which every decision of the decide stage
+is made from registers of the cycle before, was worked through by a
+reviewer who had no part in it, with these cases: two operations on one
+line in consecutive cycles (mark then lookup, lookup then mark, mark then
+mark), an eviction of a line that the operation behind needs, a fill landing
+in the cycle of a release, a mark behind a lookup on a dirty line, a walker
+clear and a host mark back to back on one line in both orders, a full miss
+identifier pool and a full park, and a hard reset. Per-line order, the
+victim choice made a cycle ahead and the hold rule held up in each of them.
+The cache model was brought to the same stages at the same time and found
+CP-8 independently. The control RTL was written beside the review and was
+changed to every row below before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CP-1
+     - A DRAM fill registered before its bank write wakes the operations
+       parked on its line a cycle later, so every cold lookup loses a cycle
+       and the idle read (141 of 150 cycles) moves toward its target.
+     - medium
+     - A fill wakes its waiting operations when it is taken from the read
+       slice, and the read stage holds an operation on that line until the
+       bank write.
+     - ``ReadWriteTest`` (idle read 141 cycles before and after),
+       ``ColdLineBurstTest``
+   * - CP-2
+     - The plan did not say when the per-stage write flags clear. A flag
+       left set after a mark leaves the first intake entry holds a later
+       lookup of that line at the decide stage for ever.
+     - medium
+     - Every stage's flags clear when the stage empties, and are reset.
+       ``a_copies`` and ``a_entry_copies`` compare the copies with the
+       operation they follow.
+     - ``test_trk.py`` (``StageFlagTest``)
+   * - CP-3
+     - The plan did not say whether an operation can enter the read stage
+       directly, so every operation could gain a cycle in the intake.
+     - low
+     - An operation goes straight into the read stage when the stage is
+       free.
+     - Tracker bench figures (``ColdMixBurstTest`` 1.000 operations a
+       cycle)
+   * - CP-4
+     - The cache model still took the write-back in one step and chose
+       victims in the decide cycle, so it could not find a race of the
+       write-back.
+     - medium
+     - The model takes the write-back in steps, chooses victims from the
+       cycle before and has two intake entries and the fill register.
+     - ``make model`` (``trk_cache.m``)
+   * - CP-5
+     - The write-back takes its DRAM address from the live tag, the line
+       under write-back can be chosen as a victim, and nothing holds an
+       operation that uses it. With the DRAM write channel busy, the
+       delayed write-back writes an older copy over a mark's write-through,
+       or writes the line's contents to the DRAM address of the line that
+       took its way. A written block then reads as deallocated after an
+       eviction or a hard reset. The race is in the earlier cache too.
+     - high
+     - The write-back address is a register, the line under write-back is
+       no victim, and an operation that uses it holds at the decide stage
+       until the DRAM write is accepted.
+     - ``test_trk.py`` (``WritebackReuseTest``, which fails on the earlier
+       cache), assertions ``a_wb_addr_kept`` and ``a_wb_line_kept``
+   * - CP-6
+     - A level 3 reload read could pass through the new fill register and
+       be written to a line bank.
+     - low
+     - Reload fills never enter the fill register.
+     - ``test_trk.py`` (``FirmwareFlushTest``, ``FormatHardResetTest``)
+   * - CP-7
+     - The plan gave no layout by parts and no figures before and after.
+     - low
+     - The figures are in ``doc/synthesis.rst`` and the README. The parts
+       are listed in ``doc/synthesis.rst``.
+     - ``make synth`` (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker``)
+   * - CP-8
+     - Found by the cache model: a miss finds only a dirty way usable and
+       starts its write-back, then takes a way freed a cycle later and
+       leaves. A mark or walker step right behind it hits the dirty line
+       and writes it, and the write-back, which read the line before, then
+       clears the dirty flag. The line is clean in the cache and newer than
+       DRAM, so the write is lost at the next eviction.
+     - high
+     - As CP-5: an operation that uses a line whose write-back has not yet
+       had its DRAM write accepted holds at the decide and replay stages.
+     - ``make model`` (``trk_cache.m``, fails with the hold switched off),
+       ``WritebackReuseTest``, ``ModelWritebackRaceTest`` (data checks
+       only)
+
 Protocol models
 ---------------
 
