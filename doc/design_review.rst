@@ -1123,7 +1123,8 @@ changed to every row below before it was merged.
        be written to a line bank.
      - low
      - Reload fills never enter the fill register.
-     - ``test_trk.py`` (``FirmwareFlushTest``, ``FormatHardResetTest``)
+     - ``test_trk.py`` (``HardResetTest``, ``FirmwareFlushTest`` and every
+       case that restarts from a reloaded level 3)
    * - CP-7
      - The plan gave no layout by parts and no figures before and after.
      - low
