@@ -61,10 +61,12 @@ class AxiLatencyMemory:
         self.aw = AxiAWSink(self.bus.write.aw, clock, reset, False)
         self.w = AxiWSink(self.bus.write.w, clock, reset, False)
         self.b = AxiBSource(self.bus.write.b, clock, reset, False)
+        self.patterns = {}
         if busy_percent:
             for channel in (self.ar, self.aw, self.w, self.r, self.b):
-                channel.set_pause_generator(
-                    ready_pattern(random.Random(self.rng.random()), busy_percent))
+                self.patterns[channel] = ready_pattern(random.Random(self.rng.random()), busy_percent)
+                channel.set_pause_generator(self.patterns[channel])
+        self.write_hold = None
         self.write_hooks = []
         self.read_hooks = []
         self.read_done_hooks = []
@@ -122,6 +124,30 @@ class AxiLatencyMemory:
             fault["writes"].append((cycle, hit))
             failed = failed or hit
         return failed
+
+    # Write address hold
+    def hold_writes(self, cycles=None):
+        """Hold AWREADY low for cycles clock cycles from the next edge, or until release_writes."""
+        base = self.patterns.get(self.aw)
+        self.write_hold = dict(start=self.cycles.now, cycles=cycles)
+
+        def pattern():
+            count = 0
+            while cycles is None or count < cycles:
+                yield True
+                count += 1
+            if base is None:
+                yield False
+            else:
+                yield from base
+
+        self.aw.set_pause_generator(pattern())
+
+    def release_writes(self):
+        self.aw.set_pause_generator(self.patterns.get(self.aw))
+        if self.aw not in self.patterns:
+            self.aw.pause = False
+        self.write_hold = None
 
     def send_stale_write_response(self, awid):
         """Return one write response for an ID with nothing outstanding."""

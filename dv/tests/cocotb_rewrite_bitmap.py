@@ -6,9 +6,9 @@ import pyuvm
 
 from cocotb_errors import ErrorsTest
 from env import regmap as R
-from env.backend import NODATA_PATTERN
 from env.streams import BE_WRITE
-from model import INVALID_NAMESPACE, OP_FLUSH, SUCCESS, WRITE_FAULT, Sqe, status_name
+from model import (INVALID_NAMESPACE, OP_FLUSH, SUCCESS, UNRECOVERED_READ, WRITE_FAULT, Sqe,
+                   status_name)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -22,6 +22,17 @@ CACHE_WAYS = 4
 
 # Lines of one level 0 set read after the mark, three times the ways
 EVICTING_LINES = 3 * CACHE_WAYS
+
+# Block of NSID 1 whose write sets the path bits over the evicting reads, in a set of its own
+PATH_LBA = 0x8000
+
+# Attempts of one bitmap line write, RETRIES of the tracker's DRAM master being 4 in every build
+WRITE_RETRIES = 4
+WRITE_ATTEMPTS = WRITE_RETRIES + 1
+
+# Error log record of a bitmap DRAM error, which names the line and no command
+RECORD_SQID = 0xFF
+RECORD_CID = 0xFFFF
 
 # Flushes ahead of the held commands, well past the scheduler's 256 contexts
 REWRITE_FILLERS = 400
@@ -149,19 +160,34 @@ class NamespaceRewrite512Test(NamespaceRewriteBase):
 
 
 class BitmapWriteFaultBase(ErrorsTest):
-    """The DRAM write of a level 0 line that holds a fresh mark fails, then the line is evicted and read again.
+    """Writes of a level 0 line that holds a fresh mark fail a given number of times.
 
-    A line of set s is evicted by reads of EVICTING_LINES other lines of the set. A control line in another
-    set first shows that those reads evict a line and that its next lookup reads it from DRAM again.
+    The line is then evicted and read again, some of its blocks are deallocated, and the flush of the walker's
+    clears fails under the same count. The test keeps the line's bits as the tracker must hold them and judges
+    every block, record, event and CSTS.CFS against them. A line of set s is evicted by reads of EVICTING_LINES
+    other lines of the set, which a control line in another set shows first.
     """
 
-    config = dict(watchdog=400_000)
-    persistent = False
+    config = dict(watchdog=600_000)
+
+    # Failed attempts of the target line's writes in all, None for every attempt
+    failures = 1
+    nsid = 4
     control_line = 6
     target_line = 5
+    written_offset = 80
+    written_count = 8
+    deallocated_offset = 84
+    deallocated_count = 4
+    probe_offsets = (200, 201)
+    conflicting_reads = False
 
     def on_dram_read(self, addr, length, arid, cycle):
         self.dram_reads.append((addr, cycle))
+
+    def on_dram_write(self, written, cycle, awid):
+        if any(a < self.address + LINE_BYTES and self.address < a + len(d) for a, d in written):
+            self.line_writes.append(cycle)
 
     def reads_of(self, line_address, since):
         return [c for a, c in self.dram_reads if a <= line_address < a + LINE_BYTES and c >= since]
@@ -172,149 +198,251 @@ class BitmapWriteFaultBase(ErrorsTest):
     async def csts_cfs(self):
         return (await self.host.read32(R.CSTS)) >> 1 & 1
 
-    def judge_block(self, exp, label):
-        """Let a read end with the model's data, or with an error kept for the CFS check."""
-        def judge(cqe, read):
-            if cqe.status != SUCCESS:
-                self.failed_commands.append((label, exp, cqe))
-                return []
-            texts = []
-            for check in exp.checks:
-                host = b"".join(read(a, n) for a, n, bucket in check["data_pieces"] if not bucket)
-                if host == check["data"]:
-                    continue
-                fill = bytes([self.model.fill_pattern(check["ns"], check["glba"])]) * len(host)
+    def issue(self, sqid, sqe, list_pages=()):
+        exp = super().issue(sqid, sqe, list_pages)
+        self.issued.append(exp)
+        return exp
 
-                # A write that ended with an error leaves its blocks undefined
-                if self.write_failed and host == fill and check["glba"] in self.target_glbas:
-                    continue
-                kind = "the deallocated fill" if host == fill else \
-                    "the back end's no-data pattern" if host == bytes([NODATA_PATTERN]) * len(host) else "other data"
-                texts.append(f"{label}: block {check['glba']:#x} returned {kind} ({host[:8].hex()}...), "
-                             f"expected {check['data'][:8].hex()}...")
-            return texts
-        exp.judge = judge
+    async def evict(self, line):
+        """Read one block of each of EVICTING_LINES lines of the line's set in NSID 1, all under one doorbell.
 
-    def judge_write(self, exp):
-        """Let a write end with an error, kept for the CFS check."""
-        def judge(cqe, read):
-            if cqe.status != SUCCESS:
-                self.failed_commands.append(("write", exp, cqe))
-            return []
-        exp.judge = judge
-
-    async def evict(self, line, label):
-        """Read one block of each of EVICTING_LINES lines of the line's set, all under one doorbell."""
+        NSID 1 has no DULBE, so these reads leave no error log records. Namespace bases are multiples of
+        LEVEL0_SETS lines, so a line of NSID 1 with the same index falls in the same set.
+        """
         exps = []
         for lba in self.evicting_lbas(line):
             sqe, lists = self.read_cmd(1, 1, lba, 1)
-            exp = self.issue(1, sqe, lists)
-            if self.persistent:
-                self.judge_block(exp, f"{label} read of LBA {lba:#x}")
-            exps.append(exp)
+            exps.append(self.issue(1, sqe, lists))
         await self.ring(1)
         await self.wait_done(60_000, exps)
-        return exps
+
+    def expected_attempts(self):
+        """Attempts and failed attempts of the next write of the line, from the fault count left."""
+        left = self.failures_left
+        failed = WRITE_ATTEMPTS if left is None else min(left, WRITE_ATTEMPTS)
+        if left is not None:
+            self.failures_left -= failed
+        given_up = failed == WRITE_ATTEMPTS
+        return failed + (0 if given_up else 1), failed, given_up
+
+    def record(self, status):
+        return (RECORD_SQID, RECORD_CID) + status + (0, 0, self.address)
+
+    async def check_dram_errors(self, label, pulses, want):
+        """Compare the dram_err pulses, the events and the error log since the last call."""
+        await self.cycles(200)
+        count = await self.fw.read(R.EVENT_COUNT)
+        delta, self.event_count = count - self.event_count, count
+        self.check(delta == pulses, f"{label}: EVENT_COUNT rose by {delta}, expected {pulses} dram_err pulses")
+        events = await self.fw.read_events()
+        expected_events = {"dram_err"} if pulses else set()
+        self.check(events == expected_events, f"{label}: events {sorted(events)}, expected {sorted(expected_events)}")
+        records = await self.fw.read_error_log()
+        seen = sorted((r["sqid"], r["cid"], r["sct"], r["sc"], r["ns"], r["kind"], r["lba"]) for r in records
+                      if r["sqid"] == RECORD_SQID)
+        self.check(seen == sorted(want), f"{label}: bitmap error records {[tuple(hex(v) for v in r) for r in seen]}, "
+                   f"expected {[tuple(hex(v) for v in r) for r in sorted(want)]}")
+
+        # Match the records of error completions with the model's statuses
+        commands = self.issued[self.records_checked:]
+        self.records_checked = len(self.issued)
+        want_commands = sorted((e.sqid, e.cid) + e.status for e in commands
+                               if getattr(e, "judge", None) is None and e.status != SUCCESS)
+        seen_commands = sorted((r["sqid"], r["cid"], r["sct"], r["sc"]) for r in records if r["sqid"] != RECORD_SQID)
+        self.check(seen_commands == want_commands, f"{label}: command records {seen_commands}, expected "
+                   f"{want_commands}")
+        self.info("%s: %d dram_err pulses, events %s, %d error log records", label, delta, sorted(events),
+                  len(records))
+
+    async def check_cfs(self, label):
+        cfs = await self.csts_cfs()
+        want = int(self.fatal)
+        self.check(cfs == want, f"{label}: CSTS.CFS {cfs}, expected {want}"
+                   + (" because a line write was given up" if want else " because no line write was given up"))
+
+    async def write_line(self, label):
+        """Let the line's next write run under the fault and check its attempts, records, events and CFS."""
+        attempts, failed, given_up = self.expected_attempts()
+        seen = self.line_writes[self.writes_checked:]
+        self.writes_checked = len(self.line_writes)
+        self.info("%s: line %#x written %d times, expected %d with %d failed", label, self.address, len(seen),
+                  attempts, failed)
+        self.check(len(seen) == attempts, f"{label}: line {self.address:#x} written {len(seen)} times, expected "
+                   f"{attempts} ({failed} failed attempts of at most {WRITE_ATTEMPTS})")
+        if given_up:
+            self.fatal = True
+            self.line_failed = True
+        else:
+            self.line_failed = False
+            self.dram_bits = set(self.line_bits)
+        await self.check_dram_errors(label, failed, [self.record(WRITE_FAULT)] if given_up else [])
+        await self.check_cfs(label)
+
+    def judge_ones(self, exp, label, fill, length, buffer):
+        """A block that the tracker reads as written but the back end holds no data for is filled."""
+        def judge(cqe, read):
+            if cqe.status != SUCCESS:
+                return [f"{label}: {status_name(cqe.status)}, expected success with the fill data, because the "
+                        "block's bit in the line is set and the back end holds no data for it"]
+            host = read(buffer, length)
+            return [] if host == fill else [f"{label}: returned {host[:8].hex()}..., expected the fill "
+                                            f"{fill[:8].hex()}..."]
+        exp.judge = judge
+
+    async def read_line(self, label):
+        """Read each written, deallocated and probe block of the line alone after evicting it.
+
+        A failed line comes back filled with ones, so its deallocated blocks read as written in the tracker
+        and the back end flags them as holding no data. For a DULBE read of such a block the tracker chapter
+        gives success with the fill and the scheduler chapter gives 87h, so only the tests with
+        conflicting_reads set read them, expecting the tracker chapter's outcome.
+        """
+        await self.evict(self.target_line)
+        ns = self.namespaces[self.nsid]
+        if self.line_failed:
+            self.line_bits = set(range(BLOCKS_PER_LINE))
+        else:
+            self.check(self.line_bits == self.dram_bits, "test model: cached and DRAM bits differ on a clean line")
+        since = self.now
+        exps = []
+        skipped = []
+        offsets = list(range(self.written_offset, self.written_offset + self.written_count)) + \
+            list(self.probe_offsets)
+        for offset in offsets:
+            lba = self.target_line * BLOCKS_PER_LINE + offset
+            conflicting = ns.dulbe and ns.base + lba not in self.model.blocks and offset in self.line_bits
+            if conflicting and not self.conflicting_reads:
+                skipped.append(lba)
+                continue
+            sqe, lists = self.read_cmd(1, self.nsid, lba, 1)
+            exp = self.issue(1, sqe, lists)
+            exps.append(exp)
+            if conflicting:
+                fill = bytes([self.model.fill_pattern(ns, ns.base + lba)]) * ns.block_bytes
+                self.judge_ones(exp, f"{label} read of LBA {lba:#x}", fill, ns.block_bytes, sqe.prp1)
+        self.info("%s: %d single-block reads of the line, %d deallocated blocks under set bits left out", label,
+                  len(exps), len(skipped))
+        await self.ring(1)
+        await self.wait_done(60_000, exps)
+        reads = self.reads_of(self.address, since)
+        self.info("%s: line %#x read from DRAM %d times, %s", label, self.address, len(reads),
+                  "as failed" if self.line_failed else "normally")
+        self.check(bool(reads), f"{label}: line {self.address:#x} was not read from DRAM again after "
+                   f"{EVICTING_LINES} reads of its set")
+        pulses = len(reads) if self.line_failed else 0
+        await self.check_dram_errors(label, pulses, [self.record(UNRECOVERED_READ)] * pulses)
+
+    async def controller_reset(self):
+        """Clear and set CC.EN, which must keep the tracker's fatal state."""
+        await self.host.disable()
+        self.check(await self.host.wait_ready(False, 20_000) is not None, "RDY not cleared after CC.EN cleared")
+        self.sb.drop_outstanding()
+        self.host.forget_queues()
+        await self.bring_up(queues=(1,), depth=256, program_tables=False)
+        await self.check_cfs("after a controller reset")
 
     async def body(self):
         self.dram_reads = []
-        self.failed_commands = []
-        self.write_failed = False
-        self.target_glbas = set()
+        self.line_writes = []
+        self.issued = []
+        self.records_checked = 0
+        self.writes_checked = 0
+        self.fatal = False
+        self.line_failed = False
+        self.failures_left = self.failures
+        ns = self.namespaces[self.nsid]
+        target_glba = ns.base + self.target_line * BLOCKS_PER_LINE
+        self.address = level0_line_address(target_glba)
+        self.line_bits = set()
+        self.dram_bits = set()
         self.p.dram.read_hooks.append(self.on_dram_read)
+        self.p.dram.write_hooks.append(self.on_dram_write)
         await self.bring_up(queues=(1,), depth=256)
-        ns = self.namespaces[1]
         await self.fw.read_error_log()
         await self.fw.read_events()
+        self.event_count = await self.fw.read(R.EVENT_COUNT)
+
+        # Set the level 3 bit over the evicting lines, without which their lookups read no line
+        self.info("write of NSID 1 LBA %#x under the level 3 bit of the evicting reads", PATH_LBA)
+        await self.rw(1, "w", 1, PATH_LBA, 1)
 
         # Show on a line without a fault that the reads evict it
         control_lba = self.control_line * BLOCKS_PER_LINE + 40
         control_address = level0_line_address(ns.base + control_lba)
         self.info("control: write of LBA %#x, then %d reads of its level 0 set", control_lba, EVICTING_LINES)
-        await self.rw(1, "w", 1, control_lba, 8)
-        await self.evict(self.control_line, "control")
+        await self.rw(1, "w", self.nsid, control_lba, 8)
+        await self.evict(self.control_line)
         refetch = self.now
-        await self.rw(1, "r", 1, control_lba, 8)
+        await self.rw(1, "r", self.nsid, control_lba, 8)
         control_reads = self.reads_of(control_address, refetch)
         self.info("control: line %#x read from DRAM %d times by the read after the evicting reads",
                   control_address, len(control_reads))
         if not self.check(bool(control_reads), f"control line {control_address:#x} was not read from DRAM again "
                           f"after {EVICTING_LINES} reads of its set, so the stimulus does not evict a line"):
             return
+        await self.check_dram_errors("control", 0, [])
 
-        # Fail the target line's writes
-        target_lba = self.target_line * BLOCKS_PER_LINE + 80
-        target_glba = ns.base + target_lba
-        self.target_glbas = set(range(target_glba, target_glba + 8))
-        address = level0_line_address(target_glba)
-        kind = "every write" if self.persistent else "the first write"
-        self.info("SLVERR on %s of level 0 line %#x, then a write of LBA %#x", kind, address, target_lba)
-        fault = self.p.dram.fail_writes(address, LINE_BYTES, None if self.persistent else 1)
-        sqe, lists = self.write_cmd(1, 1, target_lba, 8)
-        write = self.issue(1, sqe, lists)
-        if self.persistent:
-            self.judge_write(write)
+        # Fail the target line's writes and mark it
+        kind = "every write" if self.failures is None else f"the first {self.failures} writes"
+        written_lba = self.target_line * BLOCKS_PER_LINE + self.written_offset
+        self.info("SLVERR on %s of level 0 line %#x, then a write of LBA %#x", kind, self.address, written_lba)
+        self.p.dram.fail_writes(self.address, LINE_BYTES, self.failures)
+        self.writes_checked = len(self.line_writes)
+        await self.rw(1, "w", self.nsid, written_lba, self.written_count)
+        self.line_bits |= set(range(self.written_offset, self.written_offset + self.written_count))
+        await self.write_line("mark")
+
+        # Evict the line and read its blocks
+        await self.read_line("first read")
+        await self.controller_reset()
+
+        # Deallocate some written blocks and flush the walker's clears
+        dealloc_lba = self.target_line * BLOCKS_PER_LINE + self.deallocated_offset
+        self.info("deallocate %d blocks from LBA %#x, then a tracker FLUSH", self.deallocated_count, dealloc_lba)
+        exp = self.issue(1, self.dsm_cmd(1, self.nsid, [(0, self.deallocated_count, dealloc_lba)]))
         await self.ring(1)
-        await self.wait_done(60_000, [write])
-        self.write_failed = write.completed is not None and write.cqe.status != SUCCESS
-        failed = sum(1 for _, hit in fault["writes"] if hit)
-        self.info("write of LBA %#x ended with %s, line written %d times, %d failed", target_lba,
-                  status_name(write.cqe.status) if write.completed else "no CQE", len(fault["writes"]), failed)
-        if not self.check(failed >= 1, f"no DRAM write of line {address:#x} was failed, so the fault was never "
-                          "applied"):
-            return
+        await self.wait_done(60_000, [exp])
+        self.writes_checked = len(self.line_writes)
+        self.check(await self.fw.flush_bitmap(), "tracker FLUSH did not finish")
+        self.line_bits -= set(range(self.deallocated_offset, self.deallocated_offset + self.deallocated_count))
+        await self.write_line("walker clear")
 
-        # Evict the line and read the block again
-        self.info("%d reads of the set of line %#x", EVICTING_LINES, address)
-        await self.evict(self.target_line, "evicting")
-        refetch = self.now
-        sqe, lists = self.read_cmd(1, 1, target_lba, 8)
-        read = self.issue(1, sqe, lists)
-        self.judge_block(read, f"read of LBA {target_lba:#x} after the failed line write")
-        await self.ring(1)
-        await self.wait_done(60_000, [read])
-        again = self.reads_of(address, refetch)
-        self.info("line %#x read from DRAM %d times since the evicting reads, written %d times in all, %d failed",
-                  address, len(again), len(fault["writes"]), sum(1 for _, hit in fault["writes"] if hit))
-        if read.completed is not None:
-            self.info("read of LBA %#x ended with %s", target_lba, status_name(read.cqe.status))
+        # Evict and read the line again
+        await self.read_line("second read")
 
-        # Judge the outcome against CSTS.CFS
-        cfs = await self.csts_cfs()
-        self.info("CSTS.CFS %d, %d commands failed", cfs, len(self.failed_commands))
-        for label, exp, cqe in self.failed_commands:
-            self.check(cfs == 1, f"{label} ended with {status_name(cqe.status)} while CSTS.CFS is clear")
-        if not self.persistent:
-            self.check(write.completed is not None and write.cqe.status == SUCCESS,
-                       "write under a single failed line write did not succeed")
-            self.check(bool(again), f"line {address:#x} was not read from DRAM again after the evicting reads")
-            self.check(cfs == 0, "CSTS.CFS set by a single failed line write")
-
-        # Check the event and the error record of the failed write
-        events = await self.fw.read_events()
-        self.check("dram_err" in events, f"no dram_err event after a failed bitmap write (events {sorted(events)})")
-        records = await self.fw.read_error_log()
-        faults = [r for r in records if (r["sct"], r["sc"]) == WRITE_FAULT and r["lba"] == address]
-        self.info("%d error log records, %d Write Fault records of line %#x", len(records), len(faults), address)
-        self.check(bool(faults), f"no Write Fault record naming line {address:#x}")
-
-        # Check the bitmap in DRAM after a flush of the transient fault
-        if not self.persistent:
-            self.p.dram.clear_write_faults()
-            self.check(await self.fw.flush_bitmap(), "tracker FLUSH did not finish")
-            line = self.p.dram.mem.read(address, LINE_BYTES)
-            clear = [g for g in sorted(self.target_glbas)
-                     if not line[(g % BLOCKS_PER_LINE) // 8] >> (g % 8) & 1]
-            self.check(not clear, f"level 0 bits of {len(clear)} written blocks from {target_glba:#x} clear in "
-                       "DRAM after the tracker FLUSH")
+        # Compare the line in DRAM after a flush
+        self.check(await self.fw.flush_bitmap(), "tracker FLUSH did not finish")
+        line = self.p.dram.mem.read(self.address, LINE_BYTES)
+        bits = {b for b in range(BLOCKS_PER_LINE) if line[b // 8] >> (b % 8) & 1}
+        self.info("line %#x in DRAM holds %d set bits, expected %d", self.address, len(bits), len(self.dram_bits))
+        self.check(bits == self.dram_bits, f"line {self.address:#x} in DRAM: bits {sorted(bits ^ self.dram_bits)} "
+                   "differ from the last write of it that landed")
+        await self.check_dram_errors("final flush", 0, [])
+        await self.check_cfs("at the end")
         self.sb.final_check()
 
 
 @pyuvm.test()
 class BitmapWriteTransientTest(BitmapWriteFaultBase):
-    persistent = False
+    failures = 1
+
+
+@pyuvm.test()
+class BitmapWriteRetryLimitTest(BitmapWriteFaultBase):
+    failures = WRITE_RETRIES
+
+
+@pyuvm.test()
+class BitmapWriteGiveUpTest(BitmapWriteFaultBase):
+    failures = WRITE_ATTEMPTS
 
 
 @pyuvm.test()
 class BitmapWritePersistentTest(BitmapWriteFaultBase):
-    persistent = True
+    failures = None
+
+
+@pyuvm.test()
+class BitmapGiveUpDulbeTest(BitmapWriteFaultBase):
+    failures = None
+    conflicting_reads = True

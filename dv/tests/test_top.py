@@ -131,6 +131,7 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 3.94 cycles a command apart against 2, worst 138 cycles past the bound, because the DRAM model returns a bitmap line read every 3.28 cycles",
+    "BitmapGiveUpDulbeTest": "a DULBE read of a deallocated block of a given-up bitmap line ends with 87h, as the scheduler chapter states for blocks flagged nodata, while the tracker chapter (Bitmap DRAM errors) states success with the fill",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.280 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
 }
 
@@ -515,10 +516,11 @@ def test_round_robin_identity(name, config, module):
 
 
 # Tests in cocotb_rewrite_bitmap: a namespace entry written 255, 256, 257 and 512 times while a read and a
-# write of it wait in the dispatch queue, and a failed DRAM write of a freshly marked bitmap line that is
-# then evicted and read again, once and on every write
+# write of it wait in the dispatch queue, and DRAM writes of a freshly marked bitmap line failed once, four
+# times (the last retry lands), five times (given up) and always, with the line evicted and read again
 REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "NamespaceRewrite257Test",
-                  "NamespaceRewrite512Test", "BitmapWriteTransientTest", "BitmapWritePersistentTest"]
+                  "NamespaceRewrite512Test", "BitmapWriteTransientTest", "BitmapWriteRetryLimitTest",
+                  "BitmapWriteGiveUpTest", "BitmapWritePersistentTest", "BitmapGiveUpDulbeTest"]
 
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
