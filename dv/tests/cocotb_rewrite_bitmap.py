@@ -1,4 +1,4 @@
-"""Namespace rewrites under held commands and bitmap write faults"""
+"""Namespace rewrites under held commands, bitmap write faults and writeback order"""
 
 import warnings
 
@@ -446,3 +446,173 @@ class BitmapWritePersistentTest(BitmapWriteFaultBase):
 class BitmapGiveUpDulbeTest(BitmapWriteFaultBase):
     failures = None
     conflicting_reads = True
+
+
+class WritebackOrderBase(ErrorsTest):
+    """A dirty level 0 line is written back while DRAM holds AWREADY low, and written again meanwhile.
+
+    Every way of the line's set holds a line with walker clears, so the misses of a burst of reads in the
+    set must evict dirty lines. A write of the target line during the hold needs the line again, which may
+    be read from DRAM only after its writeback has landed. Every block of the line is then read alone.
+    """
+
+    config = dict(watchdog=600_000)
+    nsid = 1
+    target_line = 9
+    hold_cycles = 4000
+
+    # Blocks of the target line written, deallocated and written again during the hold
+    written = ((0, 8), (8, 8), (16, 8), (24, 8))
+    deallocated = ((8, 4), (20, 8))
+    rewritten = (10, 2)
+    read_blocks = 40
+
+    # Other lines of the set, first to dirty every way, then to evict during and after the hold
+    dirty_sets = (1, 2, 3)
+    first_round = range(4, 12)
+    second_round = range(12, 24)
+
+    def on_dram_read(self, addr, length, arid, cycle):
+        if addr <= self.address < addr + length:
+            self.line_reads.append(cycle)
+
+    def on_dram_write(self, written, cycle, awid):
+        for addr, data in written:
+            if addr <= self.address < addr + len(data):
+                offset = self.address - addr
+                line = data[offset:offset + LINE_BYTES]
+                self.line_writes.append((cycle, {b for b in range(BLOCKS_PER_LINE) if line[b // 8] >> (b % 8) & 1}))
+
+    def lba(self, line, offset=0):
+        return line * BLOCKS_PER_LINE + offset
+
+    async def table_empty(self, timeout=50_000):
+        start = self.now
+        while self.now - start < timeout:
+            if not (await self.fw.read(R.TRK_STATUS)) >> 8 & 0x1FF:
+                return True
+            await self.cycles(64)
+        return self.check(False, f"pending-deallocate table not empty {timeout} cycles after the DSM commands")
+
+    async def dirty(self, line, written, deallocated):
+        """Write and deallocate blocks of one line, so that the walker leaves it dirty."""
+        exps = []
+        for offset, count in written:
+            sqe, lists = self.write_cmd(1, self.nsid, self.lba(line, offset), count)
+            exps.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        await self.wait_done(60_000, exps)
+        if line == self.target_line:
+            self.line_writes.clear()
+        ranges = [(0, count, self.lba(line, offset)) for offset, count in deallocated]
+        exp = self.issue(1, self.dsm_cmd(1, self.nsid, ranges))
+        await self.ring(1)
+        await self.wait_done(60_000, [exp])
+
+    async def read_set(self, lines):
+        """Read one block of each line of the target's set in NSID 1, under one doorbell."""
+        exps = []
+        for k in lines:
+            sqe, lists = self.read_cmd(1, 1, self.lba(self.target_line + LEVEL0_SETS * k, 17), 1)
+            exps.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        return exps
+
+    async def body(self):
+        self.line_reads = []
+        self.line_writes = []
+        ns = self.namespaces[self.nsid]
+        self.address = level0_line_address(ns.base + self.lba(self.target_line))
+        self.p.dram.read_hooks.append(self.on_dram_read)
+        self.p.dram.write_hooks.append(self.on_dram_write)
+        await self.bring_up(queues=(1,), depth=256)
+
+        # Set the level 3 bit over the reads of the set
+        await self.rw(1, "w", 1, PATH_LBA, 1)
+
+        # Dirty every way of the set
+        self.info("NSID %d: line %#x and %d more lines of its set written, deallocated in part and walked",
+                  self.nsid, self.address, len(self.dirty_sets))
+        await self.dirty(self.target_line, self.written, self.deallocated)
+        for k in self.dirty_sets:
+            await self.dirty(self.target_line + LEVEL0_SETS * k, ((0, 8),), ((2, 4),))
+        await self.table_empty()
+        bits = set()
+        for offset, count in self.written:
+            bits |= set(range(offset, offset + count))
+        for offset, count in self.deallocated:
+            bits -= set(range(offset, offset + count))
+        walked = set(bits)
+        self.check(not self.line_writes, f"line {self.address:#x} written to DRAM {len(self.line_writes)} times "
+                   "after its marks and before its eviction, though only walker clears changed it")
+        self.line_writes.clear()
+
+        # Hold AWREADY, evict the set and write the target line meanwhile
+        self.info("AWREADY held for %d cycles, %d reads of the set, then a write of %d blocks of line %#x",
+                  self.hold_cycles, len(self.first_round), self.rewritten[1], self.address)
+        hold_start = self.now
+        self.p.dram.hold_writes(self.hold_cycles)
+        reads = await self.read_set(self.first_round)
+        await self.cycles(300)
+        offset, count = self.rewritten
+        sqe, lists = self.write_cmd(1, self.nsid, self.lba(self.target_line, offset), count)
+        write = self.issue(1, sqe, lists)
+        await self.ring(1)
+        await self.wait_done(60_000, reads + [write])
+        hold_end = hold_start + self.hold_cycles
+        bits |= set(range(offset, offset + count))
+        if write.completed is not None:
+            self.info("write answered at cycle %d, hold ended at cycle %d", write.completed, hold_end)
+            self.check(write.completed > hold_end, f"write of line {self.address:#x} completed at cycle "
+                       f"{write.completed}, inside the AWREADY hold that ends at {hold_end}, before its bitmap "
+                       "write could be acknowledged")
+
+        # Check the writeback, the refetch and the write-through of the line
+        self.info("line %#x since the hold began at cycle %d: DRAM writes at cycles %s, reads at cycles %s",
+                  self.address, hold_start, [c for c, _ in self.line_writes],
+                  [c for c in self.line_reads if c >= hold_start])
+        contents = [written_bits for _, written_bits in self.line_writes]
+        self.check(contents == [walked, bits], f"line {self.address:#x} written to DRAM with "
+                   f"{[sorted(c) for c in contents]}, expected its writeback {sorted(walked)} and then its "
+                   f"write-through {sorted(bits)}")
+        if self.line_writes:
+            writeback = self.line_writes[0][0]
+            early = [c for c in self.line_reads if hold_start <= c <= writeback]
+            self.check(not early, f"line {self.address:#x} read from DRAM at cycles {early}, before its writeback "
+                       f"at cycle {writeback} landed")
+
+        # Evict the line again and read every block alone
+        self.info("%d more reads of the set, then %d single-block reads of line %#x", len(self.second_round),
+                  self.read_blocks, self.address)
+        self.line_writes.clear()
+        reads = await self.read_set(self.second_round)
+        await self.wait_done(60_000, reads)
+        refetch = self.now
+        exps = []
+        for offset in range(self.read_blocks):
+            sqe, lists = self.read_cmd(1, self.nsid, self.lba(self.target_line, offset), 1)
+            exps.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        await self.wait_done(60_000, exps)
+        refetched = [c for c in self.line_reads if c >= refetch]
+        self.check(bool(refetched), f"line {self.address:#x} was not read from DRAM again after "
+                   f"{len(self.second_round)} reads of its set")
+        self.check(not self.line_writes, f"clean line {self.address:#x} written to DRAM on its second eviction")
+
+        # Compare the line in DRAM after a flush
+        self.check(await self.fw.flush_bitmap(), "tracker FLUSH did not finish")
+        line = self.p.dram.mem.read(self.address, LINE_BYTES)
+        seen = {b for b in range(BLOCKS_PER_LINE) if line[b // 8] >> (b % 8) & 1}
+        self.check(seen == bits, f"line {self.address:#x} in DRAM: bits {sorted(seen ^ bits)} differ from the "
+                   "written blocks")
+        self.sb.final_check()
+
+
+@pyuvm.test()
+class WritebackOrderTest(WritebackOrderBase):
+    nsid = 1
+
+
+@pyuvm.test()
+class WritebackOrderDulbeTest(WritebackOrderBase):
+    nsid = 4

@@ -517,10 +517,12 @@ def test_round_robin_identity(name, config, module):
 
 # Tests in cocotb_rewrite_bitmap: a namespace entry written 255, 256, 257 and 512 times while a read and a
 # write of it wait in the dispatch queue, and DRAM writes of a freshly marked bitmap line failed once, four
-# times (the last retry lands), five times (given up) and always, with the line evicted and read again
+# times (the last retry lands), five times (given up) and always, with the line evicted and read again, and
+# the writeback of a dirty line while DRAM holds AWREADY low and the line is written again
 REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "NamespaceRewrite257Test",
                   "NamespaceRewrite512Test", "BitmapWriteTransientTest", "BitmapWriteRetryLimitTest",
-                  "BitmapWriteGiveUpTest", "BitmapWritePersistentTest", "BitmapGiveUpDulbeTest"]
+                  "BitmapWriteGiveUpTest", "BitmapWritePersistentTest", "BitmapGiveUpDulbeTest",
+                  "WritebackOrderTest", "WritebackOrderDulbeTest"]
 
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
