@@ -16,7 +16,8 @@ from trk_model import (BE_DEALLOC, BE_FLUSH, BE_READ, BE_WRITE, DMRL, DMRSL, DMS
                        FMT_NSWR, FMT_OK, ns_write_refused,
                        FMT_OUTSIDE, FMT_SLBA_HI, FMT_SLBA_LO, FMT_STATUS, NS_TABLE,
                        LBA_RANGE, SUCCESS, TRK_CTRL, DRAM_WRITE_RETRIES, TRK_FLUSH, TRK_LOOKUP, TRK_MARK,
-                       TRK_READ, TRK_STATUS, AllocModel, Limits, Range, dsm_evaluate,
+                       TRK_READ, TRK_STATUS, DRAM_FAIL_LINES, FAIL_LINE_BASE, FAIL_OVERFLOW,
+                       FAIL_STATUS, TRK_FATAL, TRK_RELOAD_BUSY, TRK_RELOAD_REFUSED, AllocModel, Limits, Range, dsm_evaluate,
                        format_evaluate, ro_addr, rule_mask_addr, rule_value_addr)
 
 
@@ -136,6 +137,8 @@ class TrkTest(uvm_test):
             await program_limits(env, Limits())
             # Cycle watchdog: the longest test needs under 70,000 cycles
             await with_timeout(self.body(cocotb.top, env), WATCHDOG_NS, "ns")
+            assert not env.dram.hold_violations, \
+                f"AW or W offer dropped or changed before its handshake: {env.dram.hold_violations[:4]}"
         except Exception as error:
             self.failure = error
             self.logger.exception("test body failed")
@@ -1750,6 +1753,282 @@ class DramWriteRetryTest(TrkTest):
         await check_lookups(env, model, range(base, base + 768, 8), "after a hard reset")
         log(dut, f"{env.dram.write_errors} failed writes retried, {behind} with a newer write "
             "of the line sent behind them, DRAM copy matches the model")
+
+
+# Write retries, offers, reload errors and given-up lines
+def level3_address(glba):
+    return (glba >> 32) * 32
+
+
+async def prime_lines(env, model, glbas):
+    """Mark the last block of each line so that a later mark writes level 0 alone."""
+    for glba in glbas:
+        line_end = (glba | 0xFF)
+        await env.op(TRK_MARK, line_end, 1)
+        model.mark(line_end, 1)
+    await env.idle()
+
+
+async def give_up_line(env, model, glba):
+    """Mark one block while every write of its level-0 line fails."""
+    address = level0_address(glba)
+    env.dram.write_error_lines.add(address)
+    answer = await env.op(TRK_MARK, glba, 1)
+    model.mark(glba, 1)
+    env.dram.write_error_lines.discard(address)
+    assert answer["err"] == 0, f"mark answer {answer}"
+    return address
+
+
+async def read_fail_lines(env):
+    """FAIL_STATUS and the address of every held line, as firmware reads them."""
+    status = await env.cfg_read(FAIL_STATUS)
+    lines = []
+    for i in range(DRAM_FAIL_LINES):
+        low = await env.cfg_read(FAIL_LINE_BASE + 8 * i)
+        high = await env.cfg_read(FAIL_LINE_BASE + 8 * i + 4)
+        if (status >> i) & 1:
+            lines.append(low | (high << 32))
+    return status, lines
+
+
+def repair_line(env, address):
+    """Firmware repair of a given-up level-0 line: ones, and its bit set at every level above."""
+    env.dram.mem.write(address, b"\xff" * LINE_BYTES)
+    index = (address - L0_OFFSET) // LINE_BYTES
+    for offset, parent, bit in ((0x0100_0000, index >> 8, index & 0xFF),
+                                (0x0010_0000, index >> 16, (index >> 8) & 0xFF),
+                                (0x0000_0000, index >> 24, (index >> 16) & 0xFF)):
+        parent_address = offset + parent * LINE_BYTES
+        value = int.from_bytes(env.dram.mem.read(parent_address, LINE_BYTES), "little")
+        value |= 1 << bit
+        env.dram.mem.write(parent_address, value.to_bytes(LINE_BYTES, "little"))
+
+
+@pyuvm.test()
+class DramOfferHoldTest(TrkTest):
+    """An error response while a write is offered and stalled leaves the offer up until taken."""
+
+    config = dict(seed=71, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 25
+        await prime_lines(env, model, [base + 256 * k for k in range(4)])
+        env.dram.write_latency = 40
+        met = 0
+        for k in range(3):
+            failing = base + 256 * k
+            stalled = base + 256 * (k + 1)
+            log(dut, f"round {k}: B error on line {failing >> 8} while line {stalled >> 8} "
+                "is offered and stalled")
+            env.dram.write_fail_counts[level0_address(failing)] = 1
+            writes = env.dram.writes
+            first = env.send_op(TRK_MARK, failing + 8 + k, 1)
+            model.mark(failing + 8 + k, 1)
+            for _ in range(200):
+                await env.wait(1)
+                if env.dram.writes > writes:
+                    break
+            env.dram.hold_writes(True)
+            second = env.send_op(TRK_MARK, stalled + 16 + k, 1)
+            model.mark(stalled + 16 + k, 1)
+
+            # Hold AW and W past the error response
+            for _ in range(80 + 10 * k):
+                await env.wait(1)
+                if (int(dut.dram_bvalid.value) and int(dut.dram_bresp.value) != 0 and
+                        int(dut.dram_awvalid.value) and not int(dut.dram_awready.value)):
+                    met += 1
+            env.dram.hold_writes(False)
+            for event, answer in (first, second):
+                await event.wait()
+                assert answer["err"] == 0, f"mark answer {answer}"
+            await env.idle()
+            assert not env.dram.hold_violations, f"offer withdrawn: {env.dram.hold_violations[:4]}"
+        assert met > 0, "no error response arrived while a write was offered and stalled"
+        for block in sorted(model.written):
+            assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
+        await check_lookups(env, model, range(base, base + 1024, 8), "after the stalled offers")
+        assert int(dut.o_fatal.value) == 0, "fatal state entered"
+        log(dut, f"{met} error responses met a stalled offer, every offer held until taken")
+
+
+@pyuvm.test()
+class DramReloadErrorTest(TrkTest):
+    """A failed level 3 read of RELOAD loads ones, and RELOAD is refused in the fatal state."""
+
+    config = dict(seed=72, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        glba = 1 << 26
+        await env.op(TRK_MARK, glba, 8)
+        model.mark(glba, 8)
+        await env.idle()
+        await check_lookups(env, model, [glba], "before the reload")
+
+        # One failed read of level 3 line 0 during RELOAD
+        log(dut, "RELOAD with a failed read of level 3 line 0")
+        records = len(env.err_records)
+        env.dram.error_lines.add(level3_address(glba))
+        await cold_restart(env)
+        env.dram.error_lines.clear()
+        assert int(dut.o_fatal.value) == 0
+        await check_lookups(env, model, [glba], "after a failed level 3 reload read")
+        await env.wait(20)
+        new = [(r["status"]["sc"], r["lba"]) for r in env.err_records[records:]]
+        assert (0x81, level3_address(glba)) in new, f"records {new}"
+
+        # A later mark under the line, then a clean reload
+        await env.op(TRK_MARK, glba + 300, 1)
+        model.mark(glba + 300, 1)
+        await env.idle()
+        await cold_restart(env)
+        await check_lookups(env, model, [glba, glba + 300], "after a clean reload")
+        log(dut, "the failed line reloaded as ones, and the DRAM copy kept every mark")
+
+        # RELOAD while fatal
+        other = glba + (1 << 20)
+        await prime_lines(env, model, [other])
+        await give_up_line(env, model, other + 4)
+        await env.idle()
+        assert int(dut.o_fatal.value) == 1, "fatal state not entered"
+        status = await env.cfg_read(TRK_STATUS)
+        assert status & TRK_FATAL and not status & TRK_RELOAD_REFUSED, f"TRK_STATUS {status:#x}"
+        reads = len(env.dram.read_log)
+        await env.cfg_write(TRK_CTRL, 1)
+        await env.wait(100)
+        status = await env.cfg_read(TRK_STATUS)
+        assert not status & TRK_RELOAD_BUSY, f"RELOAD ran in the fatal state: {status:#x}"
+        assert status & TRK_RELOAD_REFUSED, f"refusal not shown: TRK_STATUS {status:#x}"
+        level3_reads = [a for a in env.dram.read_log[reads:] if a < 0x0010_0000]
+        assert not level3_reads, f"level 3 read in the fatal state: {level3_reads}"
+        await check_lookups(env, model, [glba, glba + 300], "after the refused reload")
+        answer = await env.op(TRK_LOOKUP, other, 8)
+        check_never_fill(model, other + 4, answer, "given-up line after the refused reload")
+        log(dut, "RELOAD refused in the fatal state, TRK_STATUS.RELOAD_REFUSED set")
+
+        # A hard reset clears both
+        await cold_restart(env)
+        status = await env.cfg_read(TRK_STATUS)
+        assert not status & (TRK_FATAL | TRK_RELOAD_REFUSED), f"TRK_STATUS {status:#x}"
+        await check_lookups(env, model, [glba, glba + 300], "after the hard reset")
+
+
+@pyuvm.test()
+class DramFailRegistersTest(TrkTest):
+    """Given-up lines and the overflow flag read back, and the documented repair restores them."""
+
+    config = dict(seed=73, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 28
+        lines = [base + 256 * k for k in range(DRAM_FAIL_LINES + 2)]
+        await prime_lines(env, model, lines)
+        status, held = await read_fail_lines(env)
+        assert status == 0 and not held, f"FAIL_STATUS {status:#x} before any failure"
+
+        # One line given up, then a landed rewrite of it
+        first = await give_up_line(env, model, lines[0] + 3)
+        status, held = await read_fail_lines(env)
+        assert held == [first] and not status & FAIL_OVERFLOW, f"{status:#x} {held}"
+        assert (await env.cfg_read(TRK_STATUS)) & TRK_FATAL
+        await env.op(TRK_MARK, lines[0] + 9, 1)
+        model.mark(lines[0] + 9, 1)
+        await env.idle()
+        status, held = await read_fail_lines(env)
+        assert status == 0 and not held, f"rewrite kept the line: {status:#x} {held}"
+        log(dut, "a given-up line reads back, and a landed rewrite clears it")
+
+        # Repair of held lines after a hard reset
+        given = [await give_up_line(env, model, glba + 5) for glba in lines[1:DRAM_FAIL_LINES]]
+        await env.idle()
+        status, held = await read_fail_lines(env)
+        assert sorted(held) == sorted(given) and not status & FAIL_OVERFLOW, f"{status:#x} {held}"
+        await cold_restart(env)
+        status, _ = await read_fail_lines(env)
+        assert status == 0, f"FAIL_STATUS {status:#x} after the hard reset"
+        stale = [glba + 5 for glba in lines[1:DRAM_FAIL_LINES]
+                 if not env.dram.block_written(0, glba + 5)]
+        assert stale, "no given-up line left stale in DRAM"
+        for address in held:
+            repair_line(env, address)
+        await cold_restart(env)
+        for glba in lines[1:DRAM_FAIL_LINES]:
+            answer = await env.op(TRK_LOOKUP, glba, 8)
+            check_never_fill(model, glba + 5, answer, "after the repair")
+        log(dut, f"{len(held)} held lines repaired after the hard reset")
+
+        # More lines given up than held
+        for glba in lines[:DRAM_FAIL_LINES + 1]:
+            await give_up_line(env, model, glba + 11)
+        await env.idle()
+        status, held = await read_fail_lines(env)
+        assert status & FAIL_OVERFLOW, f"overflow not flagged: {status:#x}"
+        assert len(held) == DRAM_FAIL_LINES
+        assert set(held) <= {level0_address(glba) for glba in lines}
+        await cold_restart(env)
+        status, _ = await read_fail_lines(env)
+        assert status == 0, f"FAIL_STATUS {status:#x} after the hard reset"
+        log(dut, "a fifth line sets FAIL_STATUS.OVERFLOW")
+
+
+@pyuvm.test()
+class DramRetryBoundTest(TrkTest):
+    """Every write fails at most RETRIES + 1 times, also behind other failing writes."""
+
+    config = dict(seed=74, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        base = 1 << 29
+        lines = [base + 256 * k for k in range(16)]
+        await prime_lines(env, model, lines)
+        env.dram.write_latency = 40
+        attempts = DRAM_WRITE_RETRIES + 1
+
+        # Each write fails its first RETRIES sends, then lands
+        log(dut, f"16 writes that fail {DRAM_WRITE_RETRIES} times each")
+        start = len(env.dram.write_results)
+        for glba in lines:
+            env.dram.write_fail_counts[level0_address(glba)] = DRAM_WRITE_RETRIES
+        pending = [env.send_op(TRK_MARK, glba + 20, 1) for glba in lines]
+        for glba in lines:
+            model.mark(glba + 20, 1)
+        for event, answer in pending:
+            await event.wait()
+            assert answer["err"] == 0, f"mark answer {answer}"
+        await env.idle()
+        assert int(dut.o_fatal.value) == 0, "a write given up after RETRIES failures"
+        for glba in lines:
+            assert env.dram.block_written(0, glba + 20), f"block {glba + 20} not landed"
+
+        # Every write fails
+        log(dut, "16 writes that fail every send")
+        env.dram.write_fail_counts.clear()
+        start = len(env.dram.write_results)
+        env.dram.write_error_lines.update(level0_address(glba) for glba in lines)
+        sent = env.cycle
+        pending = [env.send_op(TRK_MARK, glba + 30, 1) for glba in lines]
+        for glba in lines:
+            model.mark(glba + 30, 1)
+        for event, answer in pending:
+            await event.wait()
+            assert answer["err"] == 0, f"mark answer {answer}"
+        cycles = env.cycle - sent
+        env.dram.write_error_lines.clear()
+        await env.idle()
+        failures = {}
+        for address, error, _ in env.dram.write_results[start:]:
+            failures[address] = failures.get(address, 0) + error
+        worst = max(failures.values())
+        assert all(count == attempts for count in failures.values()), \
+            f"failed sends per write {sorted(failures.values())}, bound {attempts}"
+        assert int(dut.o_fatal.value) == 1
+        log(dut, f"every write given up after {worst} failed sends, last answer after {cycles} "
+            "cycles with 40-cycle B responses")
 
 
 # Cache pipeline model cases. Each counterexample of the cache model is met here by sweeping the

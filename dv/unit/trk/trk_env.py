@@ -58,6 +58,10 @@ class DramModel:
         self.read_log = []
         self.tasks = []
         self.answers = []
+        self.dut = dut
+        # AW or W offers withdrawn or changed before their handshake
+        self.hold_violations = []
+        self.monitor = None
 
     def _pauses(self, busy):
         rng = random.Random(self.rng.random())
@@ -67,6 +71,35 @@ class DramModel:
     def start(self):
         self.tasks = [cocotb.start_soon(self._read_loop()), cocotb.start_soon(self._write_loop()),
                       cocotb.start_soon(self._b_loop())]
+        if self.monitor is None:
+            self.monitor = cocotb.start_soon(self._hold_loop())
+
+    def hold_writes(self, hold):
+        """Keep AWREADY and WREADY low while hold is set."""
+        self.aw.pause = hold
+        self.w.pause = hold
+
+    async def _hold_loop(self):
+        """Check that an AW or W offer stays up, unchanged, until its handshake."""
+        dut = self.dut
+        aw_offer = None
+        w_offer = None
+        while True:
+            await FallingEdge(self.clock)
+            if not int(dut.rst_n.value):
+                aw_offer = None
+                w_offer = None
+                continue
+            aw_valid = int(dut.dram_awvalid.value)
+            w_valid = int(dut.dram_wvalid.value)
+            aw_now = int(dut.dram_awaddr.value) if aw_valid or aw_offer is not None else None
+            w_now = int(dut.dram_wdata.value) if w_valid or w_offer is not None else None
+            if aw_offer is not None and (not aw_valid or aw_now != aw_offer):
+                self.hold_violations.append(("aw", aw_offer, aw_valid, aw_now))
+            if w_offer is not None and (not w_valid or w_now != w_offer):
+                self.hold_violations.append(("w", w_offer, w_valid, w_now))
+            aw_offer = aw_now if aw_valid and not int(dut.dram_awready.value) else None
+            w_offer = w_now if w_valid and not int(dut.dram_wready.value) else None
 
     def stop(self):
         for task in self.tasks + self.answers:

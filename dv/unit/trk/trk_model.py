@@ -48,6 +48,15 @@ TRK_LOOKUP, TRK_READ, TRK_MARK, TRK_FLUSH = range(4)
 
 # Retries of a failed bitmap line write before the tracker gives it up
 DRAM_WRITE_RETRIES = 4
+# Given-up lines that the tracker holds for firmware
+DRAM_FAIL_LINES = 4
+# TRK_STATUS bits
+TRK_RELOAD_BUSY = 1 << 0
+TRK_FLUSH_BUSY = 1 << 1
+TRK_FATAL = 1 << 2
+TRK_RELOAD_REFUSED = 1 << 3
+# FAIL_STATUS overflow bit, above one valid bit per held line
+FAIL_OVERFLOW = 1 << 8
 BE_READ, BE_WRITE, BE_FLUSH, BE_DEALLOC = range(4)
 
 # Status codes as (sct, sc)
@@ -73,6 +82,8 @@ FMT_NLB_LO = 0x22C
 FMT_NLB_HI = 0x230
 FMT_CTRL = 0x234
 FMT_STATUS = 0x238
+FAIL_STATUS = 0x23C
+FAIL_LINE_BASE = 0x2C0
 NS_TABLE = 0x3000
 
 NS_ENTRY_BYTES = 32
