@@ -870,22 +870,31 @@ in a 16-entry ring until it lands. The addresses sit in flops, because the
 cache compares every line read with them, and the line data sits in a
 16 by 256-bit RAM. Three pointers divide the ring: ``head_r`` (oldest write
 not landed), ``send_r`` (next write to put on AW and W) and ``tail_r`` (next
-free entry). All writes use one AXI ID, so B responses return in send order
-and each one belongs to the entry at ``head_r``. The RAM is read at the next
+free entry). All writes use one AXI ID, so B responses return in send order.
+A 16-entry FIFO (``u_sent``) keeps the index of every entry sent, and each B
+response belongs to the entry at its head, which outside a rewind is
+``head_r``. The RAM is read at the next
 entry to send, and an entry becomes sendable a cycle after it is written,
 because the RAM returns the old word when one address is written and read
 in the same cycle. This adds one cycle to a mark's write.
 
 An OKAY response retires the head entry and advances ``o_b_count``, which
 the cache's answer queue compares with each mark's sequence number. An
-error response on the head starts a rewind: no new entry is sent (a half-sent
-one finishes), the B responses of the entries already sent are counted off
-and ignored, and then ``send_r`` returns to ``head_r``, so the failed write
-and all writes behind it go out again in their first order. A retry count
-per head entry bounds this at ``RETRIES`` (4). An error past the bound
-retires the entry as landed, sets the fatal flag, reports the write, and
-places its address in one of ``FAIL_LINES`` (4) failed-line registers, or
-sets a flag that fails every read once they are full. A line read whose
+error response on the head starts a rewind: no new entry is offered, an
+entry whose AWVALID or WVALID is already up finishes its handshakes
+(``offered_r``, ``aw_sent_r``, ``w_sent_r``), the B responses of the entries
+already sent are counted off, and then ``send_r`` returns to ``head_r``, so
+the failed write and all writes behind it go out again in their first order.
+Every error response, also one counted off in a rewind, adds one to the
+failure count of its own entry (``fails_r``). An entry that fails with its
+count at ``RETRIES`` (4) is given up. At the head this happens at once. In a
+rewind the entry is marked spent instead, the send pointer steps over it in
+later passes, and it is given up when it reaches the head, with BREADY held
+low for that cycle because the next response belongs to a later entry. A
+write given up retires as landed, sets the fatal flag, reports the write,
+and places its address in one of ``FAIL_LINES`` (4) failed-line registers,
+or sets a flag that fails every read once they are full. The registers and
+the flag are read by firmware through the tracker's register block. A line read whose
 address matches a failed line has a bit set for its read ID, and its R beat
 enters the read slice with the error flag set, so the cache sees a failed
 fill. An OKAY response of a later write of the line clears the register.

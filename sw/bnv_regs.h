@@ -260,6 +260,12 @@
 #define BNV_TRK_CTRL_RELOAD      0x00000001u
 #define BNV_TRK_CTRL_FLUSH       0x00000002u
 #define BNV_FW_TRK_STATUS        0x0220u
+#define BNV_TRK_STATUS_RELOAD_BUSY    0x00000001u
+#define BNV_TRK_STATUS_FLUSH_BUSY     0x00000002u
+#define BNV_TRK_STATUS_FATAL          0x00000004u
+#define BNV_TRK_STATUS_RELOAD_REFUSED 0x00000008u
+#define BNV_TRK_STATUS_ENTRIES_SHIFT  8
+#define BNV_TRK_STATUS_ENTRIES_MASK   0x0001FF00u
 #define BNV_FW_FMT_SLBA_LO       0x0224u
 #define BNV_FW_FMT_SLBA_HI       0x0228u
 #define BNV_FW_FMT_NLB_LO        0x022Cu
@@ -279,6 +285,12 @@
 #define BNV_FMT_ERROR_NAMESPACE  1u
 #define BNV_FMT_ERROR_RANGE      2u
 #define BNV_FMT_PIECE_BLOCKS     0x80000000u
+#define BNV_FW_FAIL_STATUS       0x023Cu
+#define BNV_FAIL_STATUS_LINE_VALID_MASK 0x0000000Fu
+#define BNV_FAIL_STATUS_OVERFLOW 0x00000100u
+#define BNV_FW_FAIL_LINE_LO(i)   (0x02C0u + 8u * (i)) /* i = 0..3 */
+#define BNV_FW_FAIL_LINE_HI(i)   (0x02C4u + 8u * (i))
+#define BNV_FAIL_LINES           4u
 #define BNV_FW_RULE80_MASK(i)    (0x0240u + 8u * (i)) /* i = 0..15 */
 #define BNV_FW_RULE80_VALUE(i)   (0x0244u + 8u * (i))
 #define BNV_RULE80_ENTRIES       16u

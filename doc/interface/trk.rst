@@ -274,8 +274,9 @@ A read error (SLVERR or DECERR) fills the line with ones. Every block of the
 line then reads as written, which is the safe answer because the back end
 flags a block it holds no data for and the block is filled. Lookups on the
 line answer without ``err``, and a later mark writes the line through as it
-stands. A failed level 3 read during ``RELOAD`` leaves that level 3 line at
-zero.
+stands. A failed level 3 read during ``RELOAD`` also loads the line as ones,
+so every lookup under it goes on to its level 2 line, and a stale level 2
+line can only make a deallocated block read as written.
 
 Every line write is kept, address and data, from the cache's request until
 DRAM answers it OKAY. A write answered SLVERR or DECERR is sent again, and so
@@ -286,9 +287,28 @@ every write up to its own has landed. While a write of a line is kept, the
 cache does not read the line (see the rules above), so nothing is answered
 from a stale DRAM copy.
 
-A write is sent at most ``RETRIES`` + 1 times. ``RETRIES`` is a parameter
-of ``bnv_trk_dram`` and is 4 in every build, so a write gets five attempts.
+Every failed attempt is charged to its own write, including the failures of
+the writes behind a failed one whose responses arrive while they are sent
+again. A write fails at most ``RETRIES`` + 1 times. ``RETRIES`` is a
+parameter of ``bnv_trk_dram`` and is 4 in every build, so a write gets five
+attempts. A write whose last attempt fails behind another failed write is
+not sent again and is given up once every write ahead of it has landed or
+been given up. A write can still be sent more often without failing,
+because each resend of a failed write sends every write behind it again.
 A retry that lands leaves no error record, and the mark answers as usual.
+
+Each write causes at most ``RETRIES`` resends of itself and the writes
+behind it, and the ring holds 16 writes, so a write waits for at most 64
+resends. A resend takes the write response latency *L* plus one cycle for
+each write behind the failed one and a few cycles of turnaround. Without AW
+or W backpressure, every write therefore lands or is given up within
+65 x (*L* + 20) cycles of entering the ring, 3,900 cycles at *L* = 40 and
+7,800 cycles at *L* = 100. The tracker is not idle meanwhile, so the
+controller's quiescence time after CC.EN is cleared grows by this much when
+DRAM fails writes. When DRAM fails every write, the writes fail together and
+are given up after five rounds. With 16 writes and *L* = 40 the last mark
+answered 973 cycles after the first was sent (``make test``, tracker
+testbench, ``DramRetryBoundTest``).
 
 When the last attempt fails too, the write is given up:
 
@@ -309,24 +329,42 @@ too, and the back end returns it as holding no data, so it is filled, but
 a Read with DULBE set does not end with 87h on it. A line stays failed
 until a later write of it lands. Note that a line refilled with ones is
 written again only when a walker clear or a mark changes it. The tracker
-holds up to four failed lines (parameter ``FAIL_LINES``). Once a fifth line
-is given up, every line read is answered as failed until a hard reset.
+holds up to four failed lines (parameter ``FAIL_LINES``), which you read in
+``FAIL_STATUS`` and ``FAIL_LINE_LO`` / ``FAIL_LINE_HI``. Once a fifth line
+is given up, ``FAIL_STATUS.OVERFLOW`` is set and every line read is
+answered as failed until a hard reset.
 
 The fatal state holds until a hard reset. A controller reset does not clear
 it, and CSTS.CFS stays set across it, because the DRAM copy of a failed
 line stays stale. Operations keep running in the fatal state with the
 answers above.
 
-A hard reset clears the fatal state and the failed lines, and loses the
+A hard reset clears the fatal state and the held lines, and loses the
 writes being retried. The DRAM copy of a line that was given up stays
 stale, so a written block of it may read as deallocated after the reset.
-Firmware must therefore keep the address of every Write Fault record with
-KIND 0 and SQID FFh, and after the hard reset, before ``RELOAD``, write that line in
-DRAM as all ones and set its bit in the line of every level above it.
-Every block of the line then reads as written, as after a read error. Do
-not set ``RELOAD`` while the tracker is in its fatal state, because a
-failed level 3 line reloads as zero and every block under it would read as
-deallocated.
+The Write Fault records are no reliable list of these lines, because a
+record can be dropped here or overwritten in the error log. You repair the
+bitmap as follows:
+
+1. Clear CC.EN and wait for CSTS.RDY to clear, so that no further write is
+   given up.
+2. Read ``FAIL_STATUS``, and for each ``LINE_VALID`` bit the line's DRAM
+   address in ``FAIL_LINE_LO`` and ``FAIL_LINE_HI``.
+3. Assert the hard reset.
+4. If ``OVERFLOW`` was clear, write each line read in step 2 in DRAM as all
+   ones and set its bit in the line of every level above it. Every block of
+   the line then reads as written, as after a read error.
+5. If ``OVERFLOW`` was set, the addresses of some lines are lost. Rebuild
+   the bitmap from the FTL's mapping, or write as ones, at every level,
+   every line that covers a block of an active namespace.
+6. Write ``BITMAP_BASE`` and set ``RELOAD``.
+
+``RELOAD`` is refused while the tracker is in its fatal state, because the
+DRAM copy stays stale until the repair. The write of ``TRK_CTRL.RELOAD``
+then starts nothing, ``RELOAD_BUSY`` stays clear and
+``TRK_STATUS.RELOAD_REFUSED`` is set until the hard reset. Firmware that
+polls ``RELOAD_BUSY`` alone sees such a reload end at once, so check
+``RELOAD_REFUSED`` as well.
 
 A write being retried at a hard reset is lost with the writes behind it.
 Their marks have not answered, so their blocks may read either way after
@@ -441,6 +479,9 @@ Ports
      - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
        misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+       ``o_dram_bready`` is low in the cycles in which a write given up
+       behind another failed write retires, because the next B response
+       belongs to a later write.
        Read responses pass a two-entry register slice before the cache, so
        ``o_dram_rready`` comes from flops and a fill reaches the cache one
        cycle after its R beat.
@@ -511,7 +552,8 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - ``TRK_CTRL.RELOAD``
      - 0
      - W1S
-     - Read level 3 back from DRAM
+     - Read level 3 back from DRAM. Refused in the fatal state (see Bitmap
+       DRAM errors).
    * - 0x21C
      - ``TRK_CTRL.FLUSH``
      - 1
@@ -532,6 +574,16 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - 16:8
      - RO
      - Table entries in use, a few cycles late
+   * - 0x220
+     - ``TRK_STATUS.FATAL``
+     - 2
+     - RO
+     - The fatal state (``o_fatal``)
+   * - 0x220
+     - ``TRK_STATUS.RELOAD_REFUSED``
+     - 3
+     - RO
+     - A ``RELOAD`` was refused in the fatal state. Cleared by a hard reset.
    * - 0x224
      - ``FMT_SLBA_LO``
      - 31:0
@@ -589,6 +641,29 @@ All registers reset to zero. Reads are answered two cycles after the request.
      - RO
      - A write to the table entry of the namespace under format was refused
        (see Namespace attributes). Cleared by ``START``.
+   * - 0x23C
+     - ``FAIL_STATUS.LINE_VALID``
+     - 3:0
+     - RO
+     - Bit ``i`` is set while ``FAIL_LINE[i]`` holds a line given up. Cleared
+       when a later write of the line lands, and by a hard reset.
+   * - 0x23C
+     - ``FAIL_STATUS.OVERFLOW``
+     - 8
+     - RO
+     - A line was given up while every ``FAIL_LINE`` register was in use.
+       Cleared by a hard reset.
+   * - 0x2C0 + 8i
+     - ``FAIL_LINE_LO[i]``
+     - 31:0
+     - RO
+     - DRAM byte address of held line ``i`` (0 to 3), low word, 0 when not
+       valid
+   * - 0x2C4 + 8i
+     - ``FAIL_LINE_HI[i]``
+     - 7:0
+     - RO
+     - Bits 39:32 of the address
    * - 0x240 + 8i
      - ``RULE80_MASK[i]``
      - 31:0
@@ -902,11 +977,11 @@ Errors, resets and modes
    * - DRAM read error
      - Line filled with ones, ``o_evt.dram_err`` pulses, error record
    * - DRAM write error
-     - The write and every write behind it are sent again, up to four
-       retries. Then the write counts as landed, an error record is queued,
-       the fatal state is entered and reads of the line return as failed
-       (see Bitmap DRAM errors). ``o_evt.dram_err`` pulses on every failed
-       attempt.
+     - The write and every write behind it are sent again. After its fifth
+       failed attempt a write counts as landed, an error record is queued,
+       the fatal state is entered, the line is held in ``FAIL_LINE`` and
+       reads of it return as failed (see Bitmap DRAM errors).
+       ``o_evt.dram_err`` pulses on every failed attempt.
    * - Stale DRAM response
      - Dropped, ``o_evt.stale_dram_rsp`` pulses
    * - ``i_ctrl.clear``
@@ -918,7 +993,8 @@ Errors, resets and modes
    * - Hard reset
      - Table, cache, parked operations, queued error records, level 3, a
        format in progress and its namespace values are lost, and so are
-       the fatal state, the failed lines and the writes being retried. You must write
+       the fatal state, the held lines, ``RELOAD_REFUSED`` and the writes
+       being retried. You must write
        ``BITMAP_BASE`` and set ``RELOAD`` before enabling the controller.
        Every port accepts a transfer in the first cycle after reset.
 
@@ -947,6 +1023,13 @@ These points are not fixed by the requirements and were settled as follows.
   leaves its line failed, so that the line reads as written rather than
   from its stale copy. Both are reported with an error log record that
   names the line, not a command, and a write given up also sets CSTS.CFS.
+* A mark whose own write was given up answers without ``err``, so its host
+  command completes with success. The answer queue holds only the sequence
+  number of a mark's last write, and finding out whether one of its writes
+  was given up would need its first number as well and a compare with every
+  give-up in each queue entry. The host data was written, and only the
+  bitmap copy is stale, which CSTS.CFS, the error record and the held lines
+  report and the repair restores.
 * Answers on ``o_rsp`` may leave out of order, matched by ``op`` and
   ``uid``.
 * A unit operation must stay within one 256-block line.

@@ -110,8 +110,10 @@ class FirmwareModel:
     async def reload_bitmap(self, timeout=20000):
         await self.write(R.TRK_CTRL, 1)
         for _ in range(timeout // 16):
-            if not (await self.read(R.TRK_STATUS)) & 1:
-                return True
+            status = await self.read(R.TRK_STATUS)
+            if not status & R.TRK_RELOAD_BUSY:
+                # A reload refused in the fatal state never shows busy
+                return not status & R.TRK_RELOAD_REFUSED
             await ClockCycles(self.clock, 16)
         return False
 

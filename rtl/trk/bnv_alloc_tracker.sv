@@ -119,6 +119,9 @@ module bnv_alloc_tracker
   logic [7:0][GLBA_W-1:0] ro_end;
   logic reload_req;
   logic fwflush_req;
+  logic [DRAM_FAIL_LINES-1:0] fail_valid;
+  logic [DRAM_FAIL_LINES-1:0][DRAM_ADDR_W-1:0] fail_addr;
+  logic fail_all;
   logic reload_done;
   logic fwflush_done;
   logic [PT_IDX_W:0] used;
@@ -150,6 +153,10 @@ module bnv_alloc_tracker
       .i_reload_done (reload_done),
       .i_fwflush_done(fwflush_done),
       .i_used        (used),
+      .i_fatal       (o_fatal),
+      .i_fail_valid  (fail_valid),
+      .i_fail_addr   (fail_addr),
+      .i_fail_all    (fail_all),
       .o_fmt_rd_addr (fmt_rd_addr),
       .i_fmt_rd_hit  (fmt_rd_hit),
       .i_fmt_rd_data (fmt_rd_data)
@@ -440,7 +447,10 @@ module bnv_alloc_tracker
       .o_dram_err     (dram_err),
       .o_stale_rsp    (stale_rsp),
       .o_fatal        (o_fatal),
-      .o_idle         (dram_idle)
+      .o_idle         (dram_idle),
+      .o_fail_valid   (fail_valid),
+      .o_fail_addr    (fail_addr),
+      .o_fail_all     (fail_all)
   );
 
   // Merge the answers into one registered stream

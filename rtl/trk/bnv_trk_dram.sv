@@ -73,13 +73,19 @@ module bnv_trk_dram
     output logic o_dram_err,
     output logic o_stale_rsp,
     output logic o_fatal,
-    output logic o_idle
+    output logic o_idle,
+
+    // Lines given up, held for firmware
+    output logic [FAIL_LINES-1:0] o_fail_valid,
+    output logic [FAIL_LINES-1:0][DRAM_ADDR_W-1:0] o_fail_addr,
+    output logic o_fail_all
 );
 
   localparam int unsigned PEND_DEPTH = 16;
   localparam int unsigned PEND_IDX_W = 4;
   localparam int unsigned PEND_PTR_W = 5;
   localparam int unsigned RETRY_W = (RETRIES > 0) ? $clog2(RETRIES + 1) : 1;
+  localparam int unsigned SENT_W = $clog2(PEND_DEPTH + 1);
   localparam int unsigned NUM_IDS = 1 << DRAM_ID_W;
   localparam logic [2:0] LINE_SIZE = 3'd5;
 
@@ -143,14 +149,21 @@ module bnv_trk_dram
   logic rewind_done;
   logic aw_sent_r;
   logic w_sent_r;
+  logic offered_r;
   logic send_avail;
   logic send_on;
   logic send_done;
+  logic send_skip;
+  logic [PEND_DEPTH-1:0] spent_r;
 
   assign send_avail = (send_r != tail_seen_r);
-  // A rewind lets only a half-sent entry finish
-  assign send_on = send_avail && (!rewind_r || aw_sent_r || w_sent_r);
+  // An entry whose valids are up finishes even in a rewind, because AXI forbids withdrawing an
+  // offer. A rewind holds back only entries not yet offered.
+  assign send_on = send_avail && !spent_r[send_r[PEND_IDX_W-1:0]] &&
+      (!rewind_r || aw_sent_r || w_sent_r || offered_r);
   assign send_done = send_on && (aw_sent_r || i_dram_awready) && (w_sent_r || i_dram_wready);
+  // Step over a write given up, which is never sent again
+  assign send_skip = send_avail && spent_r[send_r[PEND_IDX_W-1:0]] && !rewind_r;
 
   assign o_dram_awvalid = send_on && !aw_sent_r;
   assign o_dram_awid = '0;
@@ -162,6 +175,14 @@ module bnv_trk_dram
   assign o_dram_wdata = send_data;
   assign o_dram_wstrb = '1;
   assign o_dram_wlast = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_r <= 1'b0;
+    end else begin
+      offered_r <= send_on && !send_done;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,37 +201,96 @@ module bnv_trk_dram
     end
   end
 
-  // Take B responses in order
-  logic [PEND_PTR_W-1:0] b_due_r;
-  logic [RETRY_W-1:0] retry_r;
+  // Keep the entries sent, in send order
+  // All writes use one ID, so the B responses return in this order, including those counted off
+  // in a rewind, and each failure is charged to its own write.
+  logic [PEND_IDX_W-1:0] b_entry;
+  logic [SENT_W-1:0] b_due;
+  logic sent_room;
   logic b_expected;
+  logic b_take;
+
+  bnv_fifo #(
+      .WIDTH(PEND_IDX_W),
+      .DEPTH(PEND_DEPTH)
+  ) u_sent (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(send_done),
+      .o_ready(sent_room),
+      .i_data (send_r[PEND_IDX_W-1:0]),
+      .o_valid(b_expected),
+      .i_ready(b_take),
+      .o_data (b_entry),
+      .o_count(b_due)
+  );
+
+  // Take B responses in order
+  logic [RETRY_W-1:0] fails_r[PEND_DEPTH];
+  logic b_last;
   logic b_ok;
   logic b_bad;
+  logic head_spent;
   logic retire_ok;
   logic retry;
   logic give_up;
   logic [DRAM_ADDR_W-1:0] head_addr;
 
-  assign b_expected = (b_due_r != '0);
-  assign b_ok = i_dram_bvalid && b_expected && (i_dram_bresp == 2'b00);
-  assign b_bad = i_dram_bvalid && b_expected && (i_dram_bresp != 2'b00);
-  // Take no response while reset is asserted
-  assign o_dram_bready = rst_n;
+  assign head_spent = (head_r != tail_r) && spent_r[head_r[PEND_IDX_W-1:0]];
+  // Take no response while reset is asserted, nor while a head given up in a rewind retires,
+  // because the next response belongs to an entry behind it
+  assign o_dram_bready = rst_n && !head_spent;
+  assign b_take = i_dram_bvalid && o_dram_bready && b_expected;
+  assign b_last = (fails_r[b_entry] == RETRY_W'(RETRIES));
+  assign b_ok = b_take && (i_dram_bresp == 2'b00);
+  assign b_bad = b_take && (i_dram_bresp != 2'b00);
   assign head_addr = pend_addr_r[head_r[PEND_IDX_W-1:0]];
 
   // Outside a rewind every response is the head's. A failed head is sent again together with every
-  // entry behind it, because those may write the same line and must land after it.
+  // entry behind it, because those may write the same line and must land after it. A write that
+  // fails its last attempt inside a rewind is marked spent and given up once it is the head.
   assign retire_ok = !rewind_r && b_ok;
-  assign retry = !rewind_r && b_bad && (retry_r != RETRY_W'(RETRIES));
-  assign give_up = !rewind_r && b_bad && (retry_r == RETRY_W'(RETRIES));
-  assign rewind_done = rewind_r && !b_expected && !aw_sent_r && !w_sent_r;
+  assign retry = !rewind_r && b_bad && !b_last;
+  assign give_up = (!rewind_r && b_bad && b_last) ||
+      (!rewind_r && head_spent && (send_r != head_r));
+  assign rewind_done = rewind_r && !b_expected && !aw_sent_r && !w_sent_r && !offered_r;
 
   always_comb begin
     send_nxt = send_r;
     if (rewind_done) begin
       send_nxt = head_r;
-    end else if (send_done) begin
+    end else if (send_done || send_skip) begin
       send_nxt = send_r + 1'b1;
+    end
+  end
+
+  // Count failures per write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spent_r <= '0;
+    end else begin
+      if (b_bad && b_last) begin
+        spent_r[b_entry] <= 1'b1;
+      end
+      if (wr_push) begin
+        spent_r[tail_r[PEND_IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < PEND_DEPTH; i++) begin
+        fails_r[i] <= '0;
+      end
+    end else begin
+      if (b_bad && !b_last) begin
+        fails_r[b_entry] <= fails_r[b_entry] + 1'b1;
+      end
+      if (wr_push) begin
+        fails_r[tail_r[PEND_IDX_W-1:0]] <= '0;
+      end
     end
   end
 
@@ -220,8 +300,6 @@ module bnv_trk_dram
       send_r <= '0;
       tail_r <= '0;
       tail_seen_r <= '0;
-      b_due_r <= '0;
-      retry_r <= '0;
       rewind_r <= 1'b0;
       o_wr_count <= '0;
       o_b_count <= '0;
@@ -232,13 +310,9 @@ module bnv_trk_dram
         tail_r <= tail_r + 1'b1;
         o_wr_count <= o_wr_count + 1'b1;
       end
-      b_due_r <= b_due_r + PEND_PTR_W'(send_done) - PEND_PTR_W'(i_dram_bvalid && b_expected);
       if (retire_ok || give_up) begin
         head_r <= head_r + 1'b1;
         o_b_count <= o_b_count + 1'b1;
-        retry_r <= '0;
-      end else if (retry) begin
-        retry_r <= retry_r + 1'b1;
       end
       if (retry) begin
         rewind_r <= 1'b1;
@@ -295,6 +369,14 @@ module bnv_trk_dram
   end
 
   assign o_fatal = fatal_r;
+  assign o_fail_valid = fail_valid_r;
+  assign o_fail_all = fail_all_r;
+
+  always_comb begin
+    for (int i = 0; i < FAIL_LINES; i++) begin
+      o_fail_addr[i] = fail_addr_r[i];
+    end
+  end
 
   // Read address
   logic ar_valid_r;
@@ -402,7 +484,7 @@ module bnv_trk_dram
       o_stale_rsp <= 1'b0;
     end else begin
       o_dram_err  <= (o_fill_valid && i_fill_ready && o_fill_err) || b_bad;
-      o_stale_rsp <= (r_take && !r_known) || (i_dram_bvalid && !b_expected);
+      o_stale_rsp <= (r_take && !r_known) || (i_dram_bvalid && o_dram_bready && !b_expected);
     end
   end
 
@@ -457,12 +539,24 @@ module bnv_trk_dram
   assert property (@(posedge clk) disable iff (!rst_n) rd_push |-> !rd_behind_write);
   a_due_outside_rewind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !rewind_r |-> (b_due_r == PEND_PTR_W'(send_r - head_r)));
+                   !rewind_r |-> (PEND_PTR_W'(b_due) <= PEND_PTR_W'(send_r - head_r)));
+  a_b_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !rewind_r && b_take |-> (b_entry == head_r[PEND_IDX_W-1:0]));
+  a_sent_room :
+  assert property (@(posedge clk) disable iff (!rst_n) send_done |-> sent_room);
+  a_spent_never_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_dram_awvalid || o_dram_wvalid |-> !spent_r[send_r[PEND_IDX_W-1:0]]);
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (o_dram_awvalid && !i_dram_awready) || (o_dram_wvalid && !i_dram_wready)
+                   |=> $stable(send_r));
   a_send_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
                    PEND_PTR_W'(send_r - head_r) <= PEND_PTR_W'(tail_r - head_r));
   a_retry_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(retry_r) <= RETRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> 32'(fails_r[b_entry]) <= RETRIES);
   a_fatal_held :
   assert property (@(posedge clk) disable iff (!rst_n) fatal_r |=> fatal_r);
   a_no_ready_in_reset :

@@ -96,7 +96,8 @@ module bnv_trk_fill
   // Level 3 lines of a reload
   assign o_reload_we = i_fill_valid && o_fill_ready && (i_fill_id >= RELOAD_ID_BASE);
   assign o_reload_line = i_fill_id[3:0];
-  assign o_reload_data = i_fill_err ? '0 : i_fill_data;
+  // A failed read loads ones, as any failed fill does, so every level 2 line under it is read
+  assign o_reload_data = i_fill_err ? '1 : i_fill_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

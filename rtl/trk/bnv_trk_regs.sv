@@ -32,6 +32,12 @@ module bnv_trk_regs
     input logic i_reload_done,
     input logic i_fwflush_done,
     input logic [PT_IDX_W:0] i_used,
+    input logic i_fatal,
+
+    // Lines given up by the DRAM master
+    input logic [DRAM_FAIL_LINES-1:0] i_fail_valid,
+    input logic [DRAM_FAIL_LINES-1:0][DRAM_ADDR_W-1:0] i_fail_addr,
+    input logic i_fail_all,
 
     // Format registers, read through this port
     output logic [CFG_ADDR_W-1:0] o_fmt_rd_addr,
@@ -48,10 +54,17 @@ module bnv_trk_regs
   localparam logic [CFG_ADDR_W-1:0] A_DSM_CTRL = 16'h0218;
   localparam logic [CFG_ADDR_W-1:0] A_TRK_CTRL = 16'h021C;
   localparam logic [CFG_ADDR_W-1:0] A_TRK_STATUS = 16'h0220;
+  localparam logic [CFG_ADDR_W-1:0] A_FAIL_STATUS = 16'h023C;
   localparam logic [CFG_ADDR_W-1:0] A_RULE_BASE = 16'h0240;
+  localparam logic [CFG_ADDR_W-1:0] A_FAIL_BASE = 16'h02C0;
   localparam logic [CFG_ADDR_W-1:0] A_RO_BASE = 16'h0300;
 
+  if (DRAM_FAIL_LINES > 8) begin : g_fail_check
+    $error("bnv_trk_regs: the register map holds at most eight given-up lines");
+  end
+
   logic reload_busy_r;
+  logic reload_refused_r;
   logic fwflush_busy_r;
 
   // Writes
@@ -77,6 +90,7 @@ module bnv_trk_regs
       o_reload_req <= 1'b0;
       o_fwflush_req <= 1'b0;
       reload_busy_r <= 1'b0;
+      reload_refused_r <= 1'b0;
       fwflush_busy_r <= 1'b0;
     end else begin
       o_reload_req  <= 1'b0;
@@ -91,7 +105,11 @@ module bnv_trk_regs
           A_DMSL_HI: o_dmsl[63:32] <= wd;
           A_DSM_CTRL: o_variants <= wd[0];
           A_TRK_CTRL: begin
-            if (wd[0] && !reload_busy_r) begin
+            // Refuse a reload in the fatal state, because the DRAM copy stays stale until a hard reset
+            // and the repair of the given-up lines
+            if (wd[0] && !reload_busy_r && i_fatal) begin
+              reload_refused_r <= 1'b1;
+            end else if (wd[0] && !reload_busy_r) begin
               o_reload_req  <= 1'b1;
               reload_busy_r <= 1'b1;
             end
@@ -154,7 +172,9 @@ module bnv_trk_regs
       A_DMSL_LO: rd_data = o_dmsl[31:0];
       A_DMSL_HI: rd_data = o_dmsl[63:32];
       A_DSM_CTRL: rd_data = 32'(o_variants);
-      A_TRK_STATUS: rd_data = {15'd0, i_used, 6'd0, fwflush_busy_r, reload_busy_r};
+      A_TRK_STATUS:
+      rd_data = {15'd0, i_used, 4'd0, reload_refused_r, i_fatal, fwflush_busy_r, reload_busy_r};
+      A_FAIL_STATUS: rd_data = {23'd0, i_fail_all, 8'(i_fail_valid)};
       default: begin
       end
     endcase
@@ -164,6 +184,14 @@ module bnv_trk_regs
       end
       if (rd_addr_r == A_RULE_BASE + CFG_ADDR_W'(8 * i + 4)) begin
         rd_data = o_rule_value[i];
+      end
+    end
+    for (int k = 0; k < DRAM_FAIL_LINES; k++) begin
+      if (rd_addr_r == A_FAIL_BASE + CFG_ADDR_W'(8 * k)) begin
+        rd_data = i_fail_valid[k] ? i_fail_addr[k][31:0] : '0;
+      end
+      if (rd_addr_r == A_FAIL_BASE + CFG_ADDR_W'(8 * k + 4)) begin
+        rd_data = i_fail_valid[k] ? 32'(i_fail_addr[k][DRAM_ADDR_W-1:32]) : '0;
       end
     end
     if (i_fmt_rd_hit) begin

@@ -1925,7 +1925,7 @@ class DramFailRegistersTest(TrkTest):
     async def body(self, dut, env):
         model = AllocModel()
         base = 1 << 28
-        lines = [base + 256 * k for k in range(DRAM_FAIL_LINES + 2)]
+        lines = [base + 256 * k for k in range(DRAM_FAIL_LINES + 5)]
         await prime_lines(env, model, lines)
         status, held = await read_fail_lines(env)
         assert status == 0 and not held, f"FAIL_STATUS {status:#x} before any failure"
@@ -1961,8 +1961,8 @@ class DramFailRegistersTest(TrkTest):
             check_never_fill(model, glba + 5, answer, "after the repair")
         log(dut, f"{len(held)} held lines repaired after the hard reset")
 
-        # More lines given up than held
-        for glba in lines[:DRAM_FAIL_LINES + 1]:
+        # More lines given up than held, none of them repaired to ones
+        for glba in [lines[0]] + lines[DRAM_FAIL_LINES:]:
             await give_up_line(env, model, glba + 11)
         await env.idle()
         status, held = await read_fail_lines(env)
