@@ -921,6 +921,58 @@ line in one cycle.
      - The assertions, run in ``test_trk.py`` and every top-level test. No
        directed test forces that cycle (``doc/known_issues.rst``).
 
+Review of the bitmap DRAM write retries
+---------------------------------------
+
+The bounded retries of the tracker's DRAM master were worked through after
+their RTL landed, with these cases: an error response while a write is
+offered and stalled, a failed level 3 read during ``RELOAD``, the loss of
+Write Fault records before a hard reset, and a full ring of writes that all
+fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DW-1
+     - An error response arrives while the next write has AWVALID and
+       WVALID up against AWREADY and WREADY low. The rewind drops both
+       valids without a handshake and later offers another address.
+     - high
+     - An offered entry finishes its handshakes before a rewind holds the
+       send pointer (``offered_r``).
+     - ``test_trk.py`` (``DramOfferHoldTest``), the bench's AW and W hold
+       check in every tracker test, ``a_aw_hold``, ``a_offer_kept``
+   * - DW-2
+     - A failed level 3 read during ``RELOAD`` loads zeros, so every written
+       block under the line reads as deallocated, and a later mark
+       overwrites the real level 1 and 2 lines in DRAM.
+     - high
+     - A failed reload read loads ones, as every failed fill does, and
+       ``RELOAD`` is refused in the fatal state (``RELOAD_REFUSED``).
+     - ``test_trk.py`` (``DramReloadErrorTest``)
+   * - DW-3
+     - The addresses of given-up lines live only in Write Fault records,
+       which can be dropped or overwritten before the hard reset that
+       firmware needs for the repair.
+     - medium
+     - ``FAIL_STATUS`` and ``FAIL_LINE`` show the held lines and an
+       overflow flag, and the repair is given for both cases.
+     - ``test_trk.py`` (``DramFailRegistersTest``)
+   * - DW-4
+     - Failures of the writes behind a failed one are not counted, so with
+       16 writes that always fail one write fails 21 times.
+     - low
+     - Each error response is charged to its own write through a FIFO of
+       the entries sent, and a write that fails five times is never sent
+       again. The worst-case time is stated in the tracker interface.
+     - ``test_trk.py`` (``DramRetryBoundTest``)
+
 Review of the layout sizes
 --------------------------
 

@@ -551,7 +551,9 @@ module bnv_trk_dram
   a_offer_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (o_dram_awvalid && !i_dram_awready) || (o_dram_wvalid && !i_dram_wready)
-                   |=> $stable(send_r));
+                   |=> $stable(
+      send_r
+  ));
   a_send_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
                    PEND_PTR_W'(send_r - head_r) <= PEND_PTR_W'(tail_r - head_r));
