@@ -33,12 +33,6 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
-   * - ``BitmapGiveUpDulbeTest``
-     - Fails (``make test``). A Read of a DULBE namespace of a deallocated
-       block in a bitmap line whose write was given up ends with 87h. The
-       allocation tracker chapter (Bitmap DRAM errors) states success with
-       the fill, and the scheduler chapter (Fill) states 87h for every block
-       flagged ``nodata``. The two chapters must be brought to one rule.
    * - Allocation tracker timing at 575 MHz
      - Misses. ``make synth`` of the tracker alone gives -233.1 ps of WC
        setup slack (TNS -25,944.3 ps, 1,063 endpoints), after two attempts

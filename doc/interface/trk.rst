@@ -325,8 +325,9 @@ filled with ones, ``o_evt.dram_err`` pulses, and an Unrecovered Read Error
 record names the line. Every bit of the line then reads as set, so a
 written block returns the back end's data and never fill data. A
 deallocated block of the line whose bits above are set reads as written
-too, and the back end returns it as holding no data, so it is filled, but
-a Read with DULBE set does not end with 87h on it. A line stays failed
+too. The back end returns it as holding no data, so it is filled, and a
+Read with DULBE set ends with 87h on it, as for any block that the back end
+flags as holding no data (see the scheduler's Fill rules). A line stays failed
 until a later write of it lands. Note that a line refilled with ones is
 written again only when a walker clear or a mark changes it. The tracker
 holds up to four failed lines (parameter ``FAIL_LINES``), which you read in

@@ -278,24 +278,12 @@ class BitmapWriteFaultBase(ErrorsTest):
         await self.check_dram_errors(label, failed, [self.record(WRITE_FAULT)] if given_up else [])
         await self.check_cfs(label)
 
-    def judge_ones(self, exp, label, fill, length, buffer):
-        """A block that the tracker reads as written but the back end holds no data for is filled."""
-        def judge(cqe, read):
-            if cqe.status != SUCCESS:
-                return [f"{label}: {status_name(cqe.status)}, expected success with the fill data, because the "
-                        "block's bit in the line is set and the back end holds no data for it"]
-            host = read(buffer, length)
-            return [] if host == fill else [f"{label}: returned {host[:8].hex()}..., expected the fill "
-                                            f"{fill[:8].hex()}..."]
-        exp.judge = judge
-
     async def read_line(self, label):
         """Read each written, deallocated and probe block of the line alone after evicting it.
 
         A failed line comes back filled with ones, so its deallocated blocks read as written in the tracker
-        and the back end flags them as holding no data. For a DULBE read of such a block the tracker chapter
-        gives success with the fill and the scheduler chapter gives 87h, so only the tests with
-        conflicting_reads set read them, expecting the tracker chapter's outcome.
+        and the back end flags them as holding no data, which ends a DULBE read with 87h as the model
+        predicts. Only the tests with conflicting_reads set read those blocks.
         """
         await self.evict(self.target_line)
         ns = self.namespaces[self.nsid]
@@ -317,9 +305,6 @@ class BitmapWriteFaultBase(ErrorsTest):
             sqe, lists = self.read_cmd(1, self.nsid, lba, 1)
             exp = self.issue(1, sqe, lists)
             exps.append(exp)
-            if conflicting:
-                fill = bytes([self.model.fill_pattern(ns, ns.base + lba)]) * ns.block_bytes
-                self.judge_ones(exp, f"{label} read of LBA {lba:#x}", fill, ns.block_bytes, sqe.prp1)
         self.info("%s: %d single-block reads of the line, %d deallocated blocks under set bits left out", label,
                   len(exps), len(skipped))
         await self.ring(1)

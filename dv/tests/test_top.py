@@ -131,7 +131,6 @@ CONFIGS = {
 
 KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 3.94 cycles a command apart against 2, worst 138 cycles past the bound, because the DRAM model returns a bitmap line read every 3.28 cycles",
-    "BitmapGiveUpDulbeTest": "a DULBE read of a deallocated block of a given-up bitmap line ends with 87h, as the scheduler chapter states for blocks flagged nodata, while the tracker chapter (Bitmap DRAM errors) states success with the fill",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.280 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
 }
 
