@@ -100,7 +100,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # route ended with 63 congested regions along the port nets
 BNV_CORE_UTILIZATION_bnv_data_buf = 25
 # The command table's global route at 40 % ended with congestion (GRT-0116)
-# around its queue and context macros
 BNV_CORE_UTILIZATION_bnv_cmd_table = 30
 export CORE_UTILIZATION ?= $(or $(BNV_CORE_UTILIZATION_$(BNV_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
