@@ -91,9 +91,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 BNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The data buffer's global route overflowed at the pins of its 256-bit
-# macros at 40 % and at 25 % utilization, with 13 % of the routing used
-# overall, so its macros get a wider halo for the pin escape
+# The data buffer's global route ended with congestion at 40 % and at 25 %
+# utilization, the second time with an overflow of 83 while 13 % of the
+# routing resources were used, so its macros get a wider halo
 BNV_MACRO_HALO_bnv_data_buf = 10 10
 export MACRO_PLACE_HALO = $(or $(BNV_MACRO_HALO_$(BNV_TOP)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
