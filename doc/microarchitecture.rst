@@ -457,7 +457,8 @@ Allocation tracker cache
 The tracker's bitmap cache (``bnv_trk_cache``) holds 256 lines of 256 bits
 in four ways of 64 sets. Level 0 lines own the lower half of the sets, level 1
 the third quarter and level 2 the last quarter, so the three lines of one
-path sit in different banks. Level 3 (4,096 bits) is kept in flops. An
+path sit in different banks. Level 3 (4,096 bits) is kept in flops, in two
+alike halves of eight lines (``bnv_trk_top``). An
 operation passes the stages below in order. The decide stage either hands
 it to the read intake or parks it, and a parked operation returns through
 the replay stage once its lines are filled and the operations ahead of it
@@ -470,7 +471,7 @@ on them have left.
      - Module
      - Work
    * - Compare
-     - ``bnv_trk_decide`` (``bnv_trk_probe``)
+     - ``bnv_trk_decide`` (``bnv_trk_probe``), ``bnv_trk_queue``
      - Head of the operation queue. Compares the three path lines with the
        tags and adds their DRAM addresses.
    * - Decide
@@ -497,8 +498,11 @@ on them have left.
      - ``bnv_trk_flush``
      - One dirty line at a time, the drain scan and the level 3 reload.
 
-Tags, dirty and fill flags, park tails, victim pointers and level 3 sit in
-``bnv_trk_tags``, and ``bnv_trk_flight`` gives the lines that the intake
+Tags, dirty and fill flags, park tails and victim pointers sit in
+``bnv_trk_tags``. Each level 3 half answers the two bit reads of the decide
+stage and the bit and line reads of the update stage, and the cache picks
+the half of each read by its top address bit. The answer stream and the
+error log records leave the tracker through ``bnv_trk_out``, and ``bnv_trk_flight`` gives the lines that the intake
 and the read, update and write stages hold and write. The rules by which operations on one line hold, park or
 replay are given in the tracker protocol document, section Cache stage
 rules.

@@ -443,84 +443,32 @@ module bnv_alloc_tracker
       .o_idle         (dram_idle)
   );
 
-  // Merge the answers into one registered stream
-  logic rsp_load;
+  // Answer stream and error log records
+  logic out_empty;
 
-  assign rsp_load = !o_rsp_valid || i_rsp_ready;
-  assign arsp_ready = rsp_load;
-  assign lrsp_ready = rsp_load && !arsp_valid;
-  assign read_rsp_ready = rsp_load && !arsp_valid && !lrsp_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      o_rsp_valid <= 1'b0;
-      o_rsp <= '0;
-    end else if (rsp_load) begin
-      o_rsp_valid <= arsp_valid || lrsp_valid || read_rsp_valid;
-      if (arsp_valid) begin
-        o_rsp <= arsp;
-      end else if (lrsp_valid) begin
-        o_rsp <= lrsp;
-      end else if (read_rsp_valid) begin
-        o_rsp <= read_rsp;
-      end
-    end
-  end
-
-  // Error log records, one a cycle, a read error ahead of a write error in the same cycle
-  localparam int unsigned ERRQ_DEPTH = 4;
-
-  logic errq_push;
-  err_rec_t errq_in;
-  logic errq_room;
-  logic wr_err_held_r;
-  logic [DRAM_ADDR_W-1:0] wr_err_held_addr_r;
-  logic [$clog2(ERRQ_DEPTH+1)-1:0] errq_count;
-
-  always_comb begin
-    errq_in = '0;
-    errq_in.sqid = '1;
-    errq_in.cid = '1;
-    errq_push = 1'b0;
-    if (rd_err) begin
-      errq_push = 1'b1;
-      errq_in.status = ST_UNRECOVERED_READ;
-      errq_in.lba = LBA_W'(rd_err_addr);
-    end else if (wr_err || wr_err_held_r) begin
-      errq_push = 1'b1;
-      errq_in.status = ST_WRITE_FAULT;
-      errq_in.lba = LBA_W'(wr_err_held_r ? wr_err_held_addr_r : wr_err_addr);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_err_held_r <= 1'b0;
-      wr_err_held_addr_r <= '0;
-    end else if (rd_err && wr_err) begin
-      wr_err_held_r <= 1'b1;
-      wr_err_held_addr_r <= wr_err_addr;
-    end else if (errq_push && !rd_err) begin
-      wr_err_held_r <= wr_err && wr_err_held_r;
-      wr_err_held_addr_r <= wr_err_addr;
-    end
-  end
-
-  // A record that finds the queue full is dropped, and its event still counts
-  bnv_fifo #(
-      .WIDTH($bits(err_rec_t)),
-      .DEPTH(ERRQ_DEPTH)
-  ) u_errq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(errq_push && errq_room),
-      .o_ready(errq_room),
-      .i_data (errq_in),
-      .o_valid(o_err_valid),
-      .i_ready(i_err_ready),
-      .o_data (o_err),
-      .o_count(errq_count)
+  bnv_trk_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_arsp_valid (arsp_valid),
+      .o_arsp_ready (arsp_ready),
+      .i_arsp       (arsp),
+      .i_lrsp_valid (lrsp_valid),
+      .o_lrsp_ready (lrsp_ready),
+      .i_lrsp       (lrsp),
+      .i_read_valid (read_rsp_valid),
+      .o_read_ready (read_rsp_ready),
+      .i_read       (read_rsp),
+      .o_rsp_valid  (o_rsp_valid),
+      .i_rsp_ready  (i_rsp_ready),
+      .o_rsp        (o_rsp),
+      .i_rd_err     (rd_err),
+      .i_rd_err_addr(rd_err_addr),
+      .i_wr_err     (wr_err),
+      .i_wr_err_addr(wr_err_addr),
+      .o_err_valid  (o_err_valid),
+      .i_err_ready  (i_err_ready),
+      .o_err        (o_err),
+      .o_empty      (out_empty)
   );
 
   // Events and idle
@@ -531,8 +479,7 @@ module bnv_alloc_tracker
   end
 
   assign o_idle = !pipe_busy && !cache_busy && dram_idle && breq_empty && !dsm_busy && !fmt_busy &&
-      !o_rsp_valid &&
-      (errq_count == '0);
+      out_empty;
 
 `ifndef SYNTHESIS
   // Namespaces of the operations and jobs lie below the size
@@ -541,11 +488,6 @@ module bnv_alloc_tracker
   a_dsm_ns_below_size :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_dsm_valid |-> (32'(i_dsm.ns) < NAMESPACES));
-  a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-      o_rsp
-  ));
   a_be_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_be_req_valid && !i_be_req_ready |=> o_be_req_valid && $stable(

@@ -64,8 +64,6 @@ module bnv_trk_cache
     output logic o_busy
 );
 
-  localparam int unsigned OPQ_DEPTH = 4;
-
   // Reject a size that breaks the set ranges of the levels or the DRAM read identifiers
   if ((SETS < 8) || ((SETS & (SETS - 1)) != 0)) begin : g_sets_size
     $error("SETS must be a power of two of at least 8");
@@ -83,64 +81,24 @@ module bnv_trk_cache
     return !cline[LINE_W-1] ? 2'd0 : (!cline[LINE_W-2] ? 2'd1 : 2'd2);
   endfunction
 
-  // Operations wait here while the compare stage is held, so that the table stage keeps moving
-  // reads past cold lookups. Only the short queue behind it feeds the compare stage, which keeps
-  // its head a four-way select.
-  logic waitq_valid;
-  logic waitq_ready;
-  cop_t waitq_head;
-  logic waitq_push;
-  logic waitq_pop;
-  logic [$clog2(WAIT_DEPTH+1)-1:0] waitq_count;
-  logic opq_in_valid;
-  logic opq_in_ready;
-  cop_t opq_in;
-  logic to_opq;
-
-  // Go straight to the head queue while nothing waits
-  assign to_opq = (waitq_count == '0) && opq_in_ready;
-  assign waitq_push = i_cop_valid && !to_opq;
-  assign waitq_pop = !to_opq && waitq_valid && opq_in_ready;
-  assign o_cop_ready = to_opq || waitq_ready;
-  assign opq_in_valid = to_opq ? i_cop_valid : waitq_valid;
-  assign opq_in = to_opq ? i_cop : waitq_head;
-
-  bnv_fifo #(
-      .WIDTH($bits(cop_t)),
-      .DEPTH(WAIT_DEPTH)
-  ) u_waitq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(waitq_push),
-      .o_ready(waitq_ready),
-      .i_data (i_cop),
-      .o_valid(waitq_valid),
-      .i_ready(waitq_pop),
-      .o_data (waitq_head),
-      .o_count(waitq_count)
-  );
-
-  // Operation queue, whose head is the compare stage
+  // Operation queues in front of the compare stage
   logic opq_valid;
   cop_t opq_head;
   logic opq_pop;
-  logic [$clog2(OPQ_DEPTH+1)-1:0] opq_count;
+  logic queue_busy;
 
-  bnv_fifo #(
-      .WIDTH($bits(cop_t)),
-      .DEPTH(OPQ_DEPTH)
-  ) u_opq (
+  bnv_trk_queue #(
+      .WAIT_DEPTH(WAIT_DEPTH)
+  ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(opq_in_valid),
-      .o_ready(opq_in_ready),
-      .i_data (opq_in),
+      .i_valid(i_cop_valid),
+      .o_ready(o_cop_ready),
+      .i_op   (i_cop),
       .o_valid(opq_valid),
-      .i_ready(opq_pop),
-      .o_data (opq_head),
-      .o_count(opq_count)
+      .o_head (opq_head),
+      .i_pop  (opq_pop),
+      .o_busy (queue_busy)
   );
 
   // Tags, fills, parked lines and level 3
@@ -151,7 +109,16 @@ module bnv_trk_cache
   logic [SETS-1:0][WAY_W-1:0] victim_ptr;
   logic [LINES-1:0] held;
   logic [LINES-1:0][PARK_W-1:0] tail;
-  logic [L3_LINES-1:0][LINE_BITS-1:0] top;
+  logic [1:0][11:0] decide_top_addr;
+  logic [1:0] decide_top_bit;
+  logic [3:0] stage_top_line;
+  logic [LINE_BITS-1:0] stage_top_data;
+  logic [11:0] stage_top_addr;
+  logic stage_top_bit;
+  logic [2:0][11:0] top_bit_addr;
+  logic [2:0] top_bit;
+  logic [1:0][2:0] top_half_bit;
+  logic [1:0][LINE_BITS-1:0] top_half_line;
 
   // Replay stage
   logic rp_valid_r;
@@ -290,7 +257,8 @@ module bnv_trk_cache
       .i_fill_out       (fill_out),
       .i_held           (held),
       .i_tail           (tail),
-      .i_top            (top),
+      .o_top_bit_addr   (decide_top_addr),
+      .i_top_bit        (decide_top_bit),
       .i_busy_lines     (busy_lines),
       .i_flight_valid   (flight_valid),
       .i_flight         (flight),
@@ -413,29 +381,52 @@ module bnv_trk_cache
       .i_written_dirty  (line_dirty),
       .i_wb_done        (wb_write_done),
       .i_wb_cline       (wb_cline),
-      .i_top_we         (top_we),
-      .i_top_line       (top_line),
-      .i_top_data       (top_data),
-      .i_reload_we      (reload_we),
-      .i_reload_line    (reload_line),
-      .i_reload_data    (reload_data),
       .o_tag_valid      (tag_valid),
       .o_tag_dirty      (tag_dirty),
       .o_tag_line       (tag_line),
       .o_victim_ptr     (victim_ptr),
       .o_fill_out       (fill_out),
       .o_held           (held),
-      .o_tail           (tail),
-      .o_top            (top)
+      .o_tail           (tail)
   );
+
+  // Level 3 is held in two alike halves of eight lines, so that one layout serves both
+  assign top_bit_addr = {stage_top_addr, decide_top_addr};
+
+  for (genvar h = 0; h < 2; h++) begin : g_top
+    bnv_trk_top u_top (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_we         (top_we && (top_line[3] == 1'(h))),
+        .i_line       (top_line[2:0]),
+        .i_data       (top_data),
+        .i_reload_we  (reload_we && (reload_line[3] == 1'(h))),
+        .i_reload_line(reload_line[2:0]),
+        .i_reload_data(reload_data),
+        .i_bit_addr   ({top_bit_addr[2][10:0], top_bit_addr[1][10:0], top_bit_addr[0][10:0]}),
+        .o_bit        (top_half_bit[h]),
+        .i_line_addr  (stage_top_line[2:0]),
+        .o_line       (top_half_line[h])
+    );
+  end
+
+  // Pick the half of each read
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      top_bit[k] = top_half_bit[top_bit_addr[k][11]][k];
+    end
+  end
+
+  assign {stage_top_bit, decide_top_bit} = top_bit;
+  assign stage_top_data = top_half_line[stage_top_line[3]];
 
   //--------------------------------------------------------------------------------------------
   // Replay stage
   //--------------------------------------------------------------------------------------------
 
   assign r_take_rp = rp_valid_r && !rp_write && r_free;
-  assign rp_done   = r_take_rp;
-  assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
+  assign rp_done = r_take_rp;
+  assign rp_take = ready_valid && (!rp_valid_r || rp_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -515,7 +506,10 @@ module bnv_trk_cache
       .i_rp_cline     (rp_cline_r),
       .o_rp_write     (rp_write),
       .o_empty        (lines_empty),
-      .i_top          (top),
+      .o_top_rd_line  (stage_top_line),
+      .i_top_rd_data  (stage_top_data),
+      .o_top_rd_bit   (stage_top_addr),
+      .i_top_bit      (stage_top_bit),
       .o_top_we       (top_we),
       .o_top_line     (top_line),
       .o_top_data     (top_data),
@@ -620,14 +614,9 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || (waitq_count != '0) || b_valid || !answers_empty ||
-      !quiet || !fw_idle || !miss_idle;
+  assign o_busy = queue_busy || b_valid || !answers_empty || !quiet || !fw_idle || !miss_idle;
 
 `ifndef SYNTHESIS
-  a_waitq_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) waitq_valid |-> !to_opq);
-  a_cop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
   a_fill_known :
   assert property (@(posedge clk) disable iff (!rst_n) miss_fill_done |-> miss_fill_known);
   // A fill is written to a line that still waits for it

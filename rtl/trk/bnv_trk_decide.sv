@@ -21,14 +21,15 @@ module bnv_trk_decide
     output logic o_load,
 
     // Tags, fills, parked lines and level 3
-    input logic [   LINES-1:0]                 i_tag_valid,
-    input logic [   LINES-1:0]                 i_tag_dirty,
-    input logic [   LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
-    input logic [    SETS-1:0][     WAY_W-1:0] i_victim_ptr,
-    input logic [   LINES-1:0]                 i_fill_out,
-    input logic [   LINES-1:0]                 i_held,
-    input logic [   LINES-1:0][    PARK_W-1:0] i_tail,
-    input logic [L3_LINES-1:0][ LINE_BITS-1:0] i_top,
+    input  logic [LINES-1:0]                 i_tag_valid,
+    input  logic [LINES-1:0]                 i_tag_dirty,
+    input  logic [LINES-1:0][LINE_IDX_W-1:0] i_tag_line,
+    input  logic [ SETS-1:0][     WAY_W-1:0] i_victim_ptr,
+    input  logic [LINES-1:0]                 i_fill_out,
+    input  logic [LINES-1:0]                 i_held,
+    input  logic [LINES-1:0][    PARK_W-1:0] i_tail,
+    output logic [      1:0][          11:0] o_top_bit_addr,
+    input  logic [      1:0]                 i_top_bit,
 
     // Lines in flight
     input logic [   LINES-1:0]             i_busy_lines,
@@ -385,6 +386,10 @@ module bnv_trk_decide
   logic top_bit_head;
   logic top_bit_held;
 
+  // Read the level 3 bits of the head and of the held operation
+  assign o_top_bit_addr[0] = i_head.glba[35:24];
+  assign o_top_bit_addr[1] = b_op_r.glba[35:24];
+
   always_comb begin
     for (int l = 0; l < 3; l++) begin
       load_hit[l]   = a_hit[l];
@@ -398,8 +403,8 @@ module bnv_trk_decide
         end
       end
     end
-    top_bit_head = i_top[i_head.glba[35:32]][i_head.glba[31:24]];
-    top_bit_held = i_top[b_op_r.glba[35:32]][b_op_r.glba[31:24]];
+    top_bit_head = i_top_bit[0];
+    top_bit_held = i_top_bit[1];
   end
 
   // Level 3 bit of the operation, one cycle old, read for both operations that may be there

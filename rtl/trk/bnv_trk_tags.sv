@@ -1,4 +1,4 @@
-// Bitmap cache tags and level 3
+// Bitmap cache tags
 
 module bnv_trk_tags
   import bnv_pkg::*;
@@ -42,22 +42,13 @@ module bnv_trk_tags
     input logic              i_wb_done,
     input logic [LINE_W-1:0] i_wb_cline,
 
-    // Level 3 writes of the update stage and of a reload
-    input logic                 i_top_we,
-    input logic [          3:0] i_top_line,
-    input logic [LINE_BITS-1:0] i_top_data,
-    input logic                 i_reload_we,
-    input logic [          3:0] i_reload_line,
-    input logic [LINE_BITS-1:0] i_reload_data,
-
-    output logic [   LINES-1:0]                 o_tag_valid,
-    output logic [   LINES-1:0]                 o_tag_dirty,
-    output logic [   LINES-1:0][LINE_IDX_W-1:0] o_tag_line,
-    output logic [    SETS-1:0][     WAY_W-1:0] o_victim_ptr,
-    output logic [   LINES-1:0]                 o_fill_out,
-    output logic [   LINES-1:0]                 o_held,
-    output logic [   LINES-1:0][    PARK_W-1:0] o_tail,
-    output logic [L3_LINES-1:0][ LINE_BITS-1:0] o_top
+    output logic [LINES-1:0]                 o_tag_valid,
+    output logic [LINES-1:0]                 o_tag_dirty,
+    output logic [LINES-1:0][LINE_IDX_W-1:0] o_tag_line,
+    output logic [ SETS-1:0][     WAY_W-1:0] o_victim_ptr,
+    output logic [LINES-1:0]                 o_fill_out,
+    output logic [LINES-1:0]                 o_held,
+    output logic [LINES-1:0][    PARK_W-1:0] o_tail
 );
 
   function automatic logic [1:0] line_level(input logic [LINE_W-1:0] cline);
@@ -75,9 +66,6 @@ module bnv_trk_tags
   logic [LINES-1:0] tail_valid_r;
   logic [LINES-1:0][PARK_W-1:0] tail_r;
 
-  // Level 3 in flops
-  logic [L3_LINES-1:0][LINE_BITS-1:0] top_r;
-
   assign o_tag_valid = tag_valid_r;
   assign o_tag_dirty = tag_dirty_r;
   assign o_tag_line = tag_line_r;
@@ -85,7 +73,6 @@ module bnv_trk_tags
   assign o_fill_out = fill_out_r;
   assign o_held = tail_valid_r;
   assign o_tail = tail_r;
-  assign o_top = top_r;
 
   // A line of a set is only ever allocated and parked by the level that owns the set, so every
   // line takes its tag from that one level
@@ -106,12 +93,11 @@ module bnv_trk_tags
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_valid_r <= '0;
-      tag_dirty_r <= '0;
-      fill_out_r <= '0;
+      tag_valid_r  <= '0;
+      tag_dirty_r  <= '0;
+      fill_out_r   <= '0;
       tail_valid_r <= '0;
       victim_ptr_r <= '0;
-      top_r <= '0;
     end else begin
       for (int k = 0; k < LINES; k++) begin
         // Fills land in the line banks, never in an operation
@@ -157,16 +143,6 @@ module bnv_trk_tags
           victim_ptr_r[set] <= i_alloc_way[level] + 1'b1;
         end
       end
-
-      // Level 3 changes in pipeline order at the update stage
-      for (int i = 0; i < L3_LINES; i++) begin
-        if (i_top_we && (i_top_line == 4'(i))) begin
-          top_r[i] <= i_top_data;
-        end
-        if (i_reload_we && (i_reload_line == 4'(i))) begin
-          top_r[i] <= i_reload_data;
-        end
-      end
     end
   end
 
@@ -193,8 +169,6 @@ module bnv_trk_tags
         i_park_cline[l]
     )]);
   end
-  a_one_top_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(i_top_we && i_reload_we));
 `endif
 
 endmodule

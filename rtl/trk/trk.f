@@ -19,8 +19,11 @@ rtl/trk/bnv_trk_flight.sv
 rtl/trk/bnv_trk_lines.sv
 rtl/trk/bnv_trk_decide.sv
 rtl/trk/bnv_trk_tags.sv
+rtl/trk/bnv_trk_top.sv
 rtl/trk/bnv_trk_fill.sv
+rtl/trk/bnv_trk_queue.sv
 rtl/trk/bnv_trk_cache.sv
 rtl/trk/bnv_trk_dsm.sv
 rtl/trk/bnv_trk_fmt.sv
+rtl/trk/bnv_trk_out.sv
 rtl/trk/bnv_alloc_tracker.sv
