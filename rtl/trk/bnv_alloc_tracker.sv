@@ -205,14 +205,8 @@ module bnv_alloc_tracker
 
   assign o_dsm_ready = dsm_job_ready && !fmt_hold_dsm;
 
-  // Namespace format engine
-  logic  fmt_hint_valid;
-  logic  fmt_hint_ready;
-  hint_t fmt_hint;
-  logic  fmt_ins_valid;
-  logic  fmt_ins_ready;
-  pop_t  fmt_ins;
-  logic  fmt_busy;
+  // Namespace format engine, which also passes the DSM engine's inserts and hints on
+  logic fmt_busy;
 
   bnv_trk_fmt #(
       .NAMESPACES(NAMESPACES)
@@ -232,25 +226,21 @@ module bnv_alloc_tracker
       .i_dsm_busy        (dsm_busy),
       .o_hold_dsm        (fmt_hold_dsm),
       .o_owns_port       (fmt_owns_port),
-      .o_hint_valid      (fmt_hint_valid),
-      .i_hint_ready      (fmt_hint_ready),
-      .o_hint            (fmt_hint),
-      .o_ins_valid       (fmt_ins_valid),
-      .i_ins_ready       (fmt_ins_ready),
-      .o_ins             (fmt_ins),
+      .o_hint_valid      (o_hint_valid),
+      .i_hint_ready      (i_hint_ready),
+      .o_hint            (o_hint),
+      .o_ins_valid       (ins_valid),
+      .i_ins_ready       (ins_ready),
+      .o_ins             (ins),
+      .i_dsm_hint_valid  (dsm_hint_valid),
+      .o_dsm_hint_ready  (dsm_hint_ready),
+      .i_dsm_hint        (dsm_hint),
+      .i_dsm_ins_valid   (dsm_ins_valid),
+      .o_dsm_ins_ready   (dsm_ins_ready),
+      .i_dsm_ins         (dsm_ins),
       .i_dealloc_accepted(dealloc_accepted && fmt_owns_port),
       .o_busy            (fmt_busy)
   );
-
-  // Give the insert and hint ports to the format engine while it owns them
-  assign ins_valid = fmt_owns_port ? fmt_ins_valid : dsm_ins_valid;
-  assign ins = fmt_owns_port ? fmt_ins : dsm_ins;
-  assign fmt_ins_ready = fmt_owns_port && ins_ready;
-  assign dsm_ins_ready = !fmt_owns_port && ins_ready;
-  assign o_hint_valid = fmt_owns_port ? fmt_hint_valid : dsm_hint_valid;
-  assign o_hint = fmt_owns_port ? fmt_hint : dsm_hint;
-  assign fmt_hint_ready = fmt_owns_port && i_hint_ready;
-  assign dsm_hint_ready = !fmt_owns_port && i_hint_ready;
 
   // Operation pipeline
   logic  breq_valid;

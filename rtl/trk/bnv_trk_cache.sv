@@ -11,8 +11,7 @@ module bnv_trk_cache
     localparam int unsigned SET_BITS   = $clog2(SETS),
     localparam int unsigned LINES      = CACHE_WAYS * SETS,
     localparam int unsigned LINE_W     = SET_BITS + WAY_W,
-    localparam int unsigned PARK_W     = (PARK_DEPTH > 1) ? $clog2(PARK_DEPTH) : 1,
-    localparam int unsigned MISS_ID_W  = $clog2(MISS_IDS)
+    localparam int unsigned PARK_W     = (PARK_DEPTH > 1) ? $clog2(PARK_DEPTH) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -109,16 +108,13 @@ module bnv_trk_cache
   logic [SETS-1:0][WAY_W-1:0] victim_ptr;
   logic [LINES-1:0] held;
   logic [LINES-1:0][PARK_W-1:0] tail;
-  logic [1:0][11:0] decide_top_addr;
-  logic [1:0] decide_top_bit;
-  logic [3:0] stage_top_line;
-  logic [LINE_BITS-1:0] stage_top_data;
-  logic [11:0] stage_top_addr;
-  logic stage_top_bit;
-  logic [2:0][11:0] top_bit_addr;
-  logic [2:0] top_bit;
+  logic [1:0][10:0] decide_top_addr;
+  logic [1:0][1:0] decide_top_bit;
+  logic [2:0] stage_top_line;
+  logic [1:0][LINE_BITS-1:0] stage_top_data;
+  logic [10:0] stage_top_addr;
+  logic [1:0] stage_top_bit;
   logic [1:0][2:0] top_half_bit;
-  logic [1:0][LINE_BITS-1:0] top_half_line;
 
   // Replay stage
   logic rp_valid_r;
@@ -183,6 +179,10 @@ module bnv_trk_cache
   logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
   logic wb_start;
   logic [LINE_W-1:0] evict_cline;
+  logic read_valid;
+  cop_t read_op;
+  logic [2:0] read_use;
+  logic [2:0][LINE_W-1:0] read_cline;
 
   // Parked operations
   logic park_full;
@@ -223,10 +223,6 @@ module bnv_trk_cache
 
   // Miss identifiers and line reads
   logic [2:0] miss_room;
-  logic mq_valid;
-  logic mq_take;
-  logic [MISS_ID_W-1:0] mq_id;
-  logic [DRAM_ADDR_W-1:0] mq_addr;
   logic [LINE_W-1:0] miss_fill_cline;
   logic miss_fill_known;
   logic miss_idle;
@@ -269,6 +265,7 @@ module bnv_trk_cache
       .i_rp_use         (rp_use_r),
       .i_rp_cline       (rp_cline_r),
       .i_rp_pass        (r_take_rp),
+      .i_rp_op          (rp_op),
       .i_park_full      (park_full),
       .i_miss_room      (miss_room),
       .i_zero_busy      (zero_busy),
@@ -302,7 +299,11 @@ module bnv_trk_cache
       .o_lane_cline     (lane_cline),
       .o_lane_addr      (lane_addr),
       .o_evict          (wb_start),
-      .o_evict_cline    (evict_cline)
+      .o_evict_cline    (evict_cline),
+      .o_read_valid     (read_valid),
+      .o_read_op        (read_op),
+      .o_read_use       (read_use),
+      .o_read_cline     (read_cline)
   );
 
   bnv_trk_park #(
@@ -337,21 +338,27 @@ module bnv_trk_cache
       .IDS (MISS_IDS),
       .SETS(SETS)
   ) u_miss (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_alloc      (alloc_lanes),
-      .i_alloc_cline(lane_cline),
-      .i_alloc_addr (lane_addr),
-      .o_room       (miss_room),
-      .o_rd_valid   (mq_valid),
-      .i_rd_take    (mq_take),
-      .o_rd_id      (mq_id),
-      .o_rd_addr    (mq_addr),
-      .i_fill_id    (i_fill_id),
-      .o_fill_cline (miss_fill_cline),
-      .o_fill_known (miss_fill_known),
-      .i_fill_done  (miss_fill_done),
-      .o_idle       (miss_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_alloc        (alloc_lanes),
+      .i_alloc_cline  (lane_cline),
+      .i_alloc_addr   (lane_addr),
+      .o_room         (miss_room),
+      .i_reloading    (reloading),
+      .i_reload_valid (fw_rd_valid),
+      .i_reload_id    (fw_rd_id),
+      .i_reload_addr  (fw_rd_addr),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_id        (o_rd_id),
+      .o_rd_addr      (o_rd_addr),
+      .o_query_addr   (o_query_addr),
+      .i_query_pending(i_query_pending),
+      .i_fill_id      (i_fill_id),
+      .o_fill_cline   (miss_fill_cline),
+      .o_fill_known   (miss_fill_known),
+      .i_fill_done    (miss_fill_done),
+      .o_idle         (miss_idle)
   );
 
   bnv_trk_tags #(
@@ -390,9 +397,8 @@ module bnv_trk_cache
       .o_tail           (tail)
   );
 
-  // Level 3 is held in two alike halves of eight lines, so that one layout serves both
-  assign top_bit_addr = {stage_top_addr, decide_top_addr};
-
+  // Level 3 is held in two alike halves of eight lines, so that one layout serves both. The
+  // decide and update stages pick the half of each read.
   for (genvar h = 0; h < 2; h++) begin : g_top
     bnv_trk_top u_top (
         .clk          (clk),
@@ -403,30 +409,28 @@ module bnv_trk_cache
         .i_reload_we  (reload_we && (reload_line[3] == 1'(h))),
         .i_reload_line(reload_line[2:0]),
         .i_reload_data(reload_data),
-        .i_bit_addr   ({top_bit_addr[2][10:0], top_bit_addr[1][10:0], top_bit_addr[0][10:0]}),
+        .i_bit_addr   ({stage_top_addr, decide_top_addr}),
         .o_bit        (top_half_bit[h]),
-        .i_line_addr  (stage_top_line[2:0]),
-        .o_line       (top_half_line[h])
+        .i_line_addr  (stage_top_line),
+        .o_line       (stage_top_data[h])
     );
   end
 
-  // Pick the half of each read
   always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      top_bit[k] = top_half_bit[top_bit_addr[k][11]][k];
+    for (int h = 0; h < 2; h++) begin
+      decide_top_bit[0][h] = top_half_bit[h][0];
+      decide_top_bit[1][h] = top_half_bit[h][1];
+      stage_top_bit[h] = top_half_bit[h][2];
     end
   end
-
-  assign {stage_top_bit, decide_top_bit} = top_bit;
-  assign stage_top_data = top_half_line[stage_top_line[3]];
 
   //--------------------------------------------------------------------------------------------
   // Replay stage
   //--------------------------------------------------------------------------------------------
 
   assign r_take_rp = rp_valid_r && !rp_write && r_free;
-  assign rp_done = r_take_rp;
-  assign rp_take = ready_valid && (!rp_valid_r || rp_done);
+  assign rp_done   = r_take_rp;
+  assign rp_take   = ready_valid && (!rp_valid_r || rp_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -490,11 +494,11 @@ module bnv_trk_cache
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
-      .i_op_valid     (r_take_rp || r_take_t),
+      .i_op_valid     (read_valid),
       .o_op_ready     (r_free),
-      .i_op           (r_take_rp ? rp_op : b_op),
-      .i_op_use       (r_take_rp ? rp_use_r : b_use),
-      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline),
+      .i_op           (read_op),
+      .i_op_use       (read_use),
+      .i_op_cline     (read_cline),
       .o_busy_lines   (busy_lines),
       .o_flight_valid (flight_valid),
       .o_flight       (flight),
@@ -550,28 +554,6 @@ module bnv_trk_cache
       .i_b_count      (i_b_count)
   );
 
-  //--------------------------------------------------------------------------------------------
-  // DRAM reads
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
-    o_rd_valid = 1'b0;
-    o_rd_id = '0;
-    o_rd_addr = '0;
-    if (reloading) begin
-      o_rd_valid = fw_rd_valid;
-      o_rd_id = fw_rd_id;
-      o_rd_addr = fw_rd_addr;
-    end else begin
-      o_rd_valid = mq_valid && !i_query_pending;
-      o_rd_id = DRAM_ID_W'(mq_id);
-      o_rd_addr = mq_addr;
-    end
-  end
-
-  // A line read waits at the queue head while a write of its line is outstanding
-  assign mq_take = !reloading && mq_valid && !i_query_pending && i_rd_ready;
-  assign o_query_addr = reloading ? fw_rd_addr : mq_addr;
 
   bnv_trk_flush #(
       .SETS(SETS)

@@ -28,8 +28,8 @@ module bnv_trk_decide
     input  logic [LINES-1:0]                 i_fill_out,
     input  logic [LINES-1:0]                 i_held,
     input  logic [LINES-1:0][    PARK_W-1:0] i_tail,
-    output logic [      1:0][          11:0] o_top_bit_addr,
-    input  logic [      1:0]                 i_top_bit,
+    output logic [      1:0][          10:0] o_top_bit_addr,
+    input  logic [      1:0][           1:0] i_top_bit,
 
     // Lines in flight
     input logic [   LINES-1:0]             i_busy_lines,
@@ -44,6 +44,7 @@ module bnv_trk_decide
     input logic [2:0]             i_rp_use,
     input logic [2:0][LINE_W-1:0] i_rp_cline,
     input logic                   i_rp_pass,
+    input cop_t                   i_rp_op,
 
     // Resources
     input logic              i_park_full,
@@ -85,7 +86,13 @@ module bnv_trk_decide
     output logic [       2:0][     LINE_W-1:0] o_lane_cline,
     output logic [       2:0][DRAM_ADDR_W-1:0] o_lane_addr,
     output logic                               o_evict,
-    output logic [LINE_W-1:0]                  o_evict_cline
+    output logic [LINE_W-1:0]                  o_evict_cline,
+
+    // Operation into the read intake, replayed or passed
+    output logic                   o_read_valid,
+    output cop_t                   o_read_op,
+    output logic [2:0]             o_read_use,
+    output logic [2:0][LINE_W-1:0] o_read_cline
 );
 
   // Level of the lines of a set. Level 0 owns the lower half of the sets, level 1 the third
@@ -354,6 +361,12 @@ module bnv_trk_decide
   assign b_load = i_head_valid && (!b_valid_r || b_leave);
 
   assign o_pass = r_take_t;
+
+  // Give the read intake the replayed operation, or this stage's own when it passes
+  assign o_read_valid = i_rp_pass || r_take_t;
+  assign o_read_op = i_rp_pass ? i_rp_op : b_op_r;
+  assign o_read_use = i_rp_pass ? i_rp_use : b_use;
+  assign o_read_cline = i_rp_pass ? i_rp_cline : b_cline_r;
   assign o_park = park_push;
   assign o_alloc = alloc_go;
   assign o_alloc_zero = alloc_zero;
@@ -387,8 +400,8 @@ module bnv_trk_decide
   logic top_bit_held;
 
   // Read the level 3 bits of the head and of the held operation
-  assign o_top_bit_addr[0] = i_head.glba[35:24];
-  assign o_top_bit_addr[1] = b_op_r.glba[35:24];
+  assign o_top_bit_addr[0] = i_head.glba[34:24];
+  assign o_top_bit_addr[1] = b_op_r.glba[34:24];
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
@@ -403,8 +416,8 @@ module bnv_trk_decide
         end
       end
     end
-    top_bit_head = i_top_bit[0];
-    top_bit_held = i_top_bit[1];
+    top_bit_head = i_top_bit[0][i_head.glba[35]];
+    top_bit_held = i_top_bit[1][b_op_r.glba[35]];
   end
 
   // Level 3 bit of the operation, one cycle old, read for both operations that may be there

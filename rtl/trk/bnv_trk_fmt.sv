@@ -38,6 +38,14 @@ module bnv_trk_fmt
     output logic  o_ins_valid,
     input  logic  i_ins_ready,
     output pop_t  o_ins,
+
+    // Insert and hint ports of the DSM engine, passed on while this engine does not own them
+    input  logic  i_dsm_hint_valid,
+    output logic  o_dsm_hint_ready,
+    input  hint_t i_dsm_hint,
+    input  logic  i_dsm_ins_valid,
+    output logic  o_dsm_ins_ready,
+    input  pop_t  i_dsm_ins,
     input  logic  i_dealloc_accepted,
 
     output logic o_busy
@@ -152,7 +160,15 @@ module bnv_trk_fmt
 
   assign piece_len = (remain_r[NSZE_W-1:PIECE_SHIFT] != '0) ? 32'(1) << PIECE_SHIFT :
       32'(remain_r[PIECE_SHIFT-1:0]);
-  assign ins_take = o_ins_valid && i_ins_ready;
+  // Own insert and hint ports, shared with the DSM engine
+  logic  own_hint_valid;
+  logic  own_hint_ready;
+  hint_t own_hint;
+  logic  own_ins_valid;
+  logic  own_ins_ready;
+  pop_t  own_ins;
+
+  assign ins_take = own_ins_valid && own_ins_ready;
 
   // Checks, first failing one wins
   logic slba_outside;
@@ -244,14 +260,14 @@ module bnv_trk_fmt
         end
 
         S_HINT: begin
-          if (i_hint_ready) begin
+          if (own_hint_ready) begin
             state_r <= S_INSERT;
           end
         end
 
         // Step past the inserted piece
         S_INSERT: begin
-          if (i_ins_ready) begin
+          if (own_ins_ready) begin
             remain_r   <= remain_r - NSZE_W'(piece_len_r);
             cur_slba_r <= cur_slba_r + 64'(piece_len_r);
             cur_glba_r <= GLBA_W'(cur_end_r);
@@ -301,24 +317,24 @@ module bnv_trk_fmt
   end
 
   // Hint record and insert of the current piece
-  assign o_hint_valid = (state_r == S_HINT);
-  assign o_ins_valid  = (state_r == S_INSERT);
+  assign own_hint_valid = (state_r == S_HINT);
+  assign own_ins_valid  = (state_r == S_INSERT);
 
   always_comb begin
-    o_hint = '0;
-    o_hint.ns = job_ns_r;
-    o_hint.slba = cur_slba_r;
-    o_hint.nlb = piece_len_r;
-    o_hint.ad = 1'b1;
+    own_hint = '0;
+    own_hint.ns = job_ns_r;
+    own_hint.slba = cur_slba_r;
+    own_hint.nlb = piece_len_r;
+    own_hint.ad = 1'b1;
 
-    o_ins = '0;
-    o_ins.kind = POP_INSERT;
-    o_ins.ns = job_ns_r;
-    o_ins.glba = cur_glba_r;
-    o_ins.glba_end = cur_end_r;
-    o_ins.len = piece_len_r;
-    o_ins.lbads4k = ns_lbads4k_r;
-    o_ins.meta8 = ns_meta8_r;
+    own_ins = '0;
+    own_ins.kind = POP_INSERT;
+    own_ins.ns = job_ns_r;
+    own_ins.glba = cur_glba_r;
+    own_ins.glba_end = cur_end_r;
+    own_ins.len = piece_len_r;
+    own_ins.lbads4k = ns_lbads4k_r;
+    own_ins.meta8 = ns_meta8_r;
   end
 
   // DSM jobs are held from the cycle after START, and the ports change hands once the DSM engine is idle
@@ -327,6 +343,16 @@ module bnv_trk_fmt
       (state_r == S_DRAIN);
   assign o_busy = busy_r || (pending_r != '0);
 
+  // Give the insert and hint ports to this engine while it owns them
+  assign o_ins_valid = o_owns_port ? own_ins_valid : i_dsm_ins_valid;
+  assign o_ins = o_owns_port ? own_ins : i_dsm_ins;
+  assign own_ins_ready = o_owns_port && i_ins_ready;
+  assign o_dsm_ins_ready = !o_owns_port && i_ins_ready;
+  assign o_hint_valid = o_owns_port ? own_hint_valid : i_dsm_hint_valid;
+  assign o_hint = o_owns_port ? own_hint : i_dsm_hint;
+  assign own_hint_ready = o_owns_port && i_hint_ready;
+  assign o_dsm_hint_ready = !o_owns_port && i_hint_ready;
+
 `ifndef SYNTHESIS
   a_no_dsm_while_owned :
   assert property (@(posedge clk) disable iff (!rst_n) o_owns_port |-> !i_dsm_busy);
@@ -334,13 +360,13 @@ module bnv_trk_fmt
   assert property (@(posedge clk) disable iff (!rst_n) i_dealloc_accepted |-> pending_r != '0);
   a_hint_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   o_hint_valid && !i_hint_ready |=> o_hint_valid && $stable(
-      o_hint
+                   own_hint_valid && !own_hint_ready |=> own_hint_valid && $stable(
+      own_hint
   ));
   a_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   o_ins_valid && !i_ins_ready |=> o_ins_valid && $stable(
-      o_ins
+                   own_ins_valid && !own_ins_ready |=> own_ins_valid && $stable(
+      own_ins
   ));
   a_refused_while_locked :
   assert property (@(posedge clk) disable iff (!rst_n) i_ns_wr_refused |-> o_ns_lock_valid);
@@ -350,7 +376,7 @@ module bnv_trk_fmt
   assert property (@(posedge clk) disable iff (!rst_n)
                    job_ns_valid_r |-> (32'(job_ns_r) < NAMESPACES));
   a_piece_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ins_valid |-> piece_len_r != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) own_ins_valid |-> piece_len_r != '0);
 `endif
 
 endmodule

@@ -39,13 +39,13 @@ module bnv_trk_lines
     output logic                   o_rp_write,
 
     // Level 3, written in pipeline order at the update stage
-    output logic [          3:0] o_top_rd_line,
-    input  logic [LINE_BITS-1:0] i_top_rd_data,
-    output logic [         11:0] o_top_rd_bit,
-    input  logic                 i_top_bit,
-    output logic                 o_top_we,
-    output logic [          3:0] o_top_line,
-    output logic [LINE_BITS-1:0] o_top_data,
+    output logic [          2:0]                o_top_rd_line,
+    input  logic [          1:0][LINE_BITS-1:0] i_top_rd_data,
+    output logic [         10:0]                o_top_rd_bit,
+    input  logic [          1:0]                i_top_bit,
+    output logic                                o_top_we,
+    output logic [          3:0]                o_top_line,
+    output logic [LINE_BITS-1:0]                o_top_data,
 
     // Line written by the write stage, for its dirty flag
     output logic              o_line_written,
@@ -393,8 +393,8 @@ module bnv_trk_lines
   end
 
   assign u_top_bit = u_op_r.glba[35:24];
-  assign o_top_rd_bit = u_top_bit;
-  assign u_top_set = i_top_bit;
+  assign o_top_rd_bit = u_top_bit[10:0];
+  assign u_top_set = i_top_bit[u_top_bit[11]];
 
   bnv_trk_path u_path (
       .i_kind        (u_op_r.kind),
@@ -416,10 +416,10 @@ module bnv_trk_lines
   logic [3:0] u_top_line;
 
   assign u_top_line = op_top_line(u_op_r);
-  assign o_top_rd_line = u_top_line;
+  assign o_top_rd_line = u_top_line[2:0];
 
   always_comb begin
-    u_top_new = i_top_rd_data;
+    u_top_new = i_top_rd_data[u_top_line[3]];
     if (u_op_r.kind == POP_MARK) begin
       u_top_new[u_top_bit[7:0]] = 1'b1;
     end else if ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3)) begin

@@ -18,11 +18,17 @@ module bnv_trk_miss
     input  logic [2:0][DRAM_ADDR_W-1:0] i_alloc_addr,
     output logic [2:0]                  o_room,
 
-    // Line reads toward DRAM
+    // DRAM reads, of missing lines or of the level 3 reload
+    input  logic                   i_reloading,
+    input  logic                   i_reload_valid,
+    input  logic [  DRAM_ID_W-1:0] i_reload_id,
+    input  logic [DRAM_ADDR_W-1:0] i_reload_addr,
     output logic                   o_rd_valid,
-    input  logic                   i_rd_take,
-    output logic [       ID_W-1:0] o_rd_id,
+    input  logic                   i_rd_ready,
+    output logic [  DRAM_ID_W-1:0] o_rd_id,
     output logic [DRAM_ADDR_W-1:0] o_rd_addr,
+    output logic [DRAM_ADDR_W-1:0] o_query_addr,
+    input  logic                   i_query_pending,
 
     // Fills
     input  logic [DRAM_ID_W-1:0] i_fill_id,
@@ -73,9 +79,31 @@ module bnv_trk_miss
     end
   end
 
-  assign o_rd_valid = (rq_count_r != '0);
-  assign o_rd_id = rq_id_r[rq_rd_r];
-  assign o_rd_addr = rq_addr_r[rq_rd_r];
+  // Read the queue head unless a reload owns the read port. A line read waits at the head while a
+  // write of its line is outstanding.
+  logic rq_valid;
+  logic [ID_W-1:0] rq_id;
+  logic [DRAM_ADDR_W-1:0] rq_addr;
+  logic rq_take;
+
+  assign rq_valid = (rq_count_r != '0);
+  assign rq_id = rq_id_r[rq_rd_r];
+  assign rq_addr = rq_addr_r[rq_rd_r];
+  assign rq_take = !i_reloading && rq_valid && !i_query_pending && i_rd_ready;
+
+  always_comb begin
+    if (i_reloading) begin
+      o_rd_valid = i_reload_valid;
+      o_rd_id = i_reload_id;
+      o_rd_addr = i_reload_addr;
+    end else begin
+      o_rd_valid = rq_valid && !i_query_pending;
+      o_rd_id = DRAM_ID_W'(rq_id);
+      o_rd_addr = rq_addr;
+    end
+  end
+
+  assign o_query_addr = i_reloading ? i_reload_addr : rq_addr;
   // Identifiers from 48 up belong to RELOAD
   logic [ID_W-1:0] fill_index;
 
@@ -138,10 +166,10 @@ module bnv_trk_miss
       rq_count_r <= '0;
     end else begin
       rq_wr_r <= rq_wr_r + RQ_PTR_W'(taken);
-      if (i_rd_take) begin
+      if (rq_take) begin
         rq_rd_r <= rq_rd_r + 1'b1;
       end
-      rq_count_r <= rq_count_r + RQ_COUNT_W'(taken) - RQ_COUNT_W'(i_rd_take);
+      rq_count_r <= rq_count_r + RQ_COUNT_W'(taken) - RQ_COUNT_W'(rq_take);
     end
   end
 
@@ -152,7 +180,7 @@ module bnv_trk_miss
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) (taken != '0) |-> o_room[taken-2'd1]);
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) i_rd_take |-> o_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rq_take |-> rq_valid);
   a_fill_busy :
   assert property (@(posedge clk) disable iff (!rst_n) i_fill_done |-> o_fill_known);
   a_count_bound :
