@@ -56,25 +56,18 @@ Not built yet
      - Reason
    * - ``make pnr`` on every unit
      - Fails. Every unit has its size parameters and a layout size below
-       40,000 cells except the tracker, and the DMA engine is laid out as
-       its four parts. The exception path, the register file, both
+       40,000 cells, and the DMA engine and the tracker are laid out as
+       their parts. Their glue (18 and 145 cells at the layout sizes) is in
+       no layout. The exception path, the register file, both
        protection-engine sides, the completion engine and the SQ arbiter
        pass ``BNV_TOP=<unit> make pnr`` (setup at least +108.4 ps at WC,
        hold at least +4.6 ps at BC, every net routed, no DRC violation).
        The data buffer's first layout failed its global route with
        congestion at 40 % utilization, and its second layout at 25 % had
-       not finished. The command table, scheduler, walker and the DMA
-       engine's parts have no final layout yet, because the detailed route
-       of such a unit needs 9 to 13 GiB and only one runs at a time on the
-       23 GiB machine (``doc/synthesis.rst``, Not laid out).
-   * - Allocation tracker at the layout size
-     - Misses the 40,000-cell limit of the unit-by-unit layout. The layout
-       flow's synthesis at the sizes of ``syn/sizes.mk`` gives 206,081
-       cells, because level 3 of the bitmap (4,096 bits in flops), the
-       256-bit update stages (``bnv_trk_lines``, 49,770 cells alone), the
-       DRAM master, the DSM engine and the registers follow no size
-       parameter (``doc/synthesis.rst``, Layout sizes). Moving level 3 into
-       a RAM and narrowing the update stages would be needed.
+       not finished. The command table, scheduler, walker and the parts of
+       the DMA engine and the tracker have no final layout yet, because the
+       detailed route of such a unit needs 9 to 13 GiB and only one runs at
+       a time on the 23 GiB machine (``doc/synthesis.rst``, Not laid out).
    * - Gate-level test of the whole netlist
      - Not run. ``make gls`` needs the netlists of ``make synth`` of this
        tree, which was not run after the size parameters. Each unit's

@@ -1566,8 +1566,9 @@ by unit. ``make pnr`` lays out the units listed in ``BNV_PNR_UNITS`` of
 ``syn/config.mk`` one after another, each from the same configuration and
 SDC as synthesis, and ``BNV_TOP=<unit> make pnr`` lays out only that unit.
 A unit of more than 40,000 cells at full size is laid out at the reduced
-sizes of ``syn/sizes.mk`` (see `Layout sizes`_), and the DMA engine, which
-stays past the limit at those sizes, is laid out as its four parts.
+sizes of ``syn/sizes.mk`` (see `Layout sizes`_), and the DMA engine and the
+tracker, which stay past the limit at those sizes, are laid out as their
+parts.
 
 - Every unit is synthesized by the layout flow first, with the parameters
   of its ``BNV_LAYOUT_PARAMS_<unit>`` line if it has one. If its netlist
@@ -1677,10 +1678,10 @@ that, which also indexed the SQ state by the full SQID, gave 54,862 cells.
      - ``NAMESPACES`` 4, ``ENTRIES`` 8, ``SETS`` 16, ``PARK_DEPTH`` 8,
        ``MISS_IDS`` 8, ``WAIT_DEPTH`` 4
      - 615,624
-     - 206,081, past the 40,000-cell limit
-     - The pending table (one group of 8 entries, 8,467 cells, and the
-       table's own 2,407), the cache tags, flags and victim choice (64
-       lines), the park (7,109), the miss identifiers, the waiting queue and
+     - 203,635, past the limit, so laid out as 16 parts (see below)
+     - The pending table (one group of 8 entries, 8,545 cells, and the
+       table's own 2,471), the cache tags, flags and victim choice (64
+       lines), the park (6,234), the miss identifiers, the waiting queue and
        the format engine's namespace read (6,574)
 
    * - ``bnv_be_sched``
@@ -1770,26 +1771,147 @@ about 1,100 cells an entry, so 32 entries in one group would take about
 36,000 cells on their own.
 
 At the layout size most of the tracker does not follow any size parameter.
-The cache's own module keeps 80,328 cells, most of them for level 3 of the
-bitmap, which stays at 4,096 bits in flops because it covers the whole
-36-bit global block space and is read by bit and by line in every cycle.
-The read, update and write stages (``bnv_trk_lines``, 49,770 cells) work on
-three 256-bit lines and a level 3 line at a time. The DRAM master (14,130),
-the DSM engine (13,770), the registers with the rule and read-only tables
-(10,689) and the pipeline (7,842 without the table) have no per-entry
-structure that the parameters size. ``bnv_trk_lines`` alone is past 40,000
-cells, so no choice of these parameters brings the unit under the limit,
-and the layout flow stops the tracker after synthesis.
+Level 3 of the bitmap stays at 4,096 bits in flops, because it covers the
+whole 36-bit global block space and the decide stage reads two of its bits
+in every cycle. The read, update and write stages (``bnv_trk_lines``) work
+on three 256-bit lines at a time. The DRAM master, the DSM engine, the
+registers with the rule and read-only tables and the pipeline have no
+per-entry structure that the parameters size. The whole tracker therefore
+stays past the limit, at 203,635 cells, and ``make pnr`` lays it out as the
+16 parts of the table below, each with the parameters that the tracker
+passes it at these sizes.
 
-The same synthesis step at full size (``BNV_LAYOUT_SIZE=0``) gives 615,452
-cells against the 615,624 of the Results table. The cache, its line stages
+Level 3 is held in two alike halves of eight lines (``bnv_trk_top``), and
+each half answers the level 3 reads itself: two bits for the decide stage,
+and a bit and a line for the update stage. Each stage picks the half of its
+reads. Before, the decide and update stages took all 4,096 bits as ports
+and built their own read muxes, and the update stages alone came to 52,399
+cells. Both halves are one module, which ``syn/keep.tcl`` maps once
+(``BNV_SHARE``) and ``make pnr`` lays out once. The cache's operation
+queues (``bnv_trk_queue``) and the tracker's answer merge and error record
+queue (``bnv_trk_out``) are modules of their own too, so that little of
+the tracker is in no part. Lines stay 256 bits wide and level 3 stays in
+flops, so no size parameter or RAM was needed for the layout. The tracker
+bench (``dv/unit/trk/test_trk.py``, 36 tests), ``make lint-default``,
+``make lint-layout``, ``make elab-default`` and the six layout-size
+top-level tests (``test_top.py -k test_layout``) pass with this change.
+
+.. list-table:: Tracker parts at the layout sizes
+   :header-rows: 1
+
+   * - Part
+     - Layout parameters
+     - Cells alone
+     - Cells in the tracker
+     - Contains
+   * - ``bnv_trk_regs``
+     - none
+     - 10,807
+     - 10,689
+     - Configuration registers, DSM limits, rule and read-only tables
+   * - ``bnv_trk_dsm``
+     - none
+     - 13,737
+     - 13,823
+     - Dataset Management engine
+   * - ``bnv_trk_fmt``
+     - ``NAMESPACES`` 4
+     - 6,688
+     - 6,573
+     - Namespace format engine and the insert and hint ports that it shares with the DSM engine
+   * - ``bnv_trk_pipe``
+     - ``ENTRIES`` 8
+     - 18,816
+     - 18,873
+     - Operation pipeline, pending table (one group of 8 entries, kept as in the tracker) and walker
+   * - ``bnv_trk_breq``
+     - none
+     - 2,659
+     - 2,665
+     - Back-end request queue
+   * - ``bnv_trk_dram``
+     - none
+     - 10,876
+     - 10,959
+     - Bitmap DRAM master
+   * - ``bnv_trk_out``
+     - none
+     - 1,623
+     - 1,664
+     - Answer merge and error record queue
+   * - ``bnv_trk_queue``
+     - ``WAIT_DEPTH`` 4
+     - 5,079
+     - 5,288
+     - Operation queues in front of the compare stage
+   * - ``bnv_trk_decide``
+     - ``SETS`` 16, ``PARK_W`` 3
+     - 9,784
+     - 9,657
+     - Compare and decide stages and the choice of the read intake's operation
+   * - ``bnv_trk_tags``
+     - ``SETS`` 16, ``PARK_W`` 3
+     - 8,521
+     - 8,572
+     - Tags, dirty and fill flags, park tails and victim pointers of 64 lines
+   * - ``bnv_trk_top``
+     - none
+     - 27,849
+     - 27,820 in each of two instances
+     - Half of level 3 (8 lines of 256 bits) and its three bit reads and one line read
+   * - ``bnv_trk_park``
+     - ``DEPTH`` 8, ``SETS`` 16
+     - 6,598
+     - 6,234
+     - Parked operations
+   * - ``bnv_trk_miss``
+     - ``IDS`` 8, ``SETS`` 16
+     - 3,344
+     - 3,773
+     - Miss identifiers and the DRAM read port
+   * - ``bnv_trk_fill``
+     - ``SETS`` 16
+     - 5,962
+     - 5,932
+     - Line fills and zero fills
+   * - ``bnv_trk_lines``
+     - ``SETS`` 16
+     - 37,259
+     - 37,432
+     - Line banks (4 ``fakeram7_64x256``), read intake, read, update and write stages and answer queues
+   * - ``bnv_trk_flush``
+     - ``SETS`` 16
+     - 5,717
+     - 5,716
+     - Write-back, drain scan and level 3 reload
+
+The cells alone were counted by the synthesis step of the layout flow on
+each part (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
+BNV_TOP=<part> BNV_LAYOUT_SIZE=1 NUM_CORES=1 synth``), and the cells in the
+tracker by the same step on the whole tracker
+(``BNV_TOP=bnv_alloc_tracker``). In that netlist the parts add up to
+203,490 cells, with the level 3 half counted twice. The other 145
+cells are in no part: 22 in the tracker's own module (the DSM
+engine's job hold and the idle and event outputs) and 123 in the
+cache's own module (the replay stage register, the level 3 write enables
+of each half, and the busy and idle flags). The widest part is
+``bnv_trk_lines``, 37,259 cells and about 2,700 below the limit,
+so a change that adds logic to the line stages must be checked at this
+size again. Each part was synthesized on one core at a load of 11 to 19
+from layouts and other jobs, in 28 to 108 s, and the whole tracker in
+265 s.
+
+Before the tracker was split into parts, the same synthesis step at full
+size (``BNV_LAYOUT_SIZE=0``) gave 615,452 cells against the 615,624 of the
+Results table. It was not run again after the split. The cache, its line stages
 and park, the format engine and the table group come out cell for cell the
 same, and the DSM engine, the pipeline and the table differ by under 2 %.
 
-The run at the layout size took 23.8 minutes of wall time (9.4 minutes of
-CPU time) at a load of 16 to 25 from other jobs on the machine. The netlist
-has an area of 31,403 um\ :sup:`2`, of which 6,070 are the four
-``fakeram7_64x256`` line banks.
+Before the split, the run at the layout size took 23.8 minutes of wall
+time (9.4 minutes of CPU time) at a load of 16 to 25 from other jobs on the
+machine. After it, the whole tracker's netlist at the layout size has an
+area of 32,342 um\ :sup:`2`, of which 6,070 are the four
+``fakeram7_64x256`` line banks, and 22,663 flops.
 
 The scheduler is laid out without its protection engine, whose two sides
 ``bnv_pi_rd`` and ``bnv_pi_wr`` are laid out as units of their own. With
@@ -1994,10 +2116,9 @@ name.
    * - ``bnv_dma_rd``, ``bnv_dma_place``, ``bnv_dma_park``, ``bnv_dma_wr``
      - 23,307, 34,225, 11,490 and 37,588 as parts of the engine's netlist
      - Not started within the time.
-   * - ``bnv_alloc_tracker``
-     - 206,081
-     - Past the 40,000-cell limit at the layout sizes (see `Layout sizes`_).
-       The layout flow stops it after synthesis.
+   * - The tracker's 16 parts
+     - 37,259 at most (see `Layout sizes`_)
+     - Not started. The parts were synthesized only.
 
 Gate-level check
 ----------------

@@ -14,13 +14,17 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # syn/sizes.mk, which make pnr selects with BNV_LAYOUT_SIZE=1. The flow stops
 # a unit that still has more than 40,000 cells. doc/synthesis.rst gives the
 # figures of every unit at both sizes.
-# The DMA engine stays past the limit at the layout sizes, so its four parts
-# are laid out one by one. Only its few glue cells are in none of them. The
-# scheduler's read and write paths and look-ahead are laid out again with the
-# protection engine, see syn/sizes.mk.
+# The DMA engine and the tracker stay past the limit at the layout sizes, so
+# their parts are laid out one by one. Only their few glue cells are in none
+# of them. The tracker's level 3 half (bnv_trk_top) is laid out once for its
+# two alike instances. The scheduler's read and write paths and look-ahead
+# are laid out again with the protection engine, see syn/sizes.mk.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
   bnv_data_buf bnv_sq_arb bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr \
-  bnv_be_sched bnv_be_rd_path bnv_be_wr_path bnv_sched_lookahead bnv_walker bnv_alloc_tracker
+  bnv_be_sched bnv_be_rd_path bnv_be_wr_path bnv_sched_lookahead bnv_walker \
+  bnv_trk_regs bnv_trk_dsm bnv_trk_fmt bnv_trk_pipe bnv_trk_breq bnv_trk_dram bnv_trk_out \
+  bnv_trk_queue bnv_trk_decide bnv_trk_tags bnv_trk_top bnv_trk_park bnv_trk_miss \
+  bnv_trk_fill bnv_trk_lines bnv_trk_flush
 include $(BNV_ROOT)/syn/sizes.mk
 BNV_LAYOUT_SIZE ?= 0
 ifeq ($(BNV_LAYOUT_SIZE),1)
@@ -47,7 +51,10 @@ BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sche
   bnv_sched_count
 BNV_KEEP_bnv_alloc_tracker = bnv_trk_regs bnv_trk_dsm bnv_trk_pipe bnv_trk_breq bnv_trk_cache \
   bnv_trk_dram bnv_trk_group bnv_trk_table bnv_trk_lines bnv_trk_park bnv_trk_fmt \
-  bnv_trk_decide bnv_trk_tags bnv_trk_fill
+  bnv_trk_decide bnv_trk_tags bnv_trk_fill bnv_trk_top bnv_trk_miss bnv_trk_flush \
+  bnv_trk_queue bnv_trk_out
+# The tracker's pipeline part keeps its table and entry group as the tracker does
+BNV_KEEP_bnv_trk_pipe = bnv_trk_table bnv_trk_group
 BNV_KEEP_bnv_regs = bnv_regs_bar0 bnv_ctrl_fsm bnv_regs_fw
 BNV_KEEP_bnv_exc = bnv_exc_errlog bnv_exc_wdog
 
@@ -77,7 +84,7 @@ export SYNTH_BLACKBOXES = $(BNV_BLACKBOXES_$(BNV_TOP))
 endif
 export BNV_KEEP = $(BNV_KEEP_$(BNV_TOP))
 # Kept submodules whose instances are all alike share one module, mapped once
-BNV_SHARE_bnv_alloc_tracker = bnv_trk_group
+BNV_SHARE_bnv_alloc_tracker = bnv_trk_group bnv_trk_top
 export BNV_SHARE = $(BNV_SHARE_$(BNV_TOP))
 export SYNTH_CANONICALIZE_TCL = $(BNV_ROOT)/syn/keep.tcl
 

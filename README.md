@@ -129,7 +129,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
-| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk` and the DMA engine as its four parts, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
+| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk`, the DMA engine as its four parts and the tracker as its 16 parts, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
 | `make gls` | Icarus simulation of the synthesized netlists from unknown values: every control output of `bnv_top` known after reset, then an idle 4 KiB write and read; fails by name on a missing netlist (not run in CI) |
 
 ## Results
@@ -178,8 +178,9 @@ setup by 233.1 ps at WC (`make synth`). The exception path, the register
 file, both sides of the protection engine, the completion engine and the SQ
 arbiter (these two at their layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
 least +108.4 ps at WC and hold at least +4.6 ps at BC. The other units have
-no final layout yet, and the tracker is past the 40,000-cell limit even at
-its layout sizes (`doc/known_issues.rst`). `make gls` has not been run on
+no final layout yet. The tracker is laid out as 16 parts, each below
+40,000 cells at its layout sizes, with 145 glue cells in none of them
+(`doc/synthesis.rst`, Layout sizes). `make gls` has not been run on
 the whole netlist of this tree. Each unit's netlist alone leaves reset with
 its control outputs known, the DMA engine's from this tree and the others'
 from the tree before the size parameters (`doc/synthesis.rst`, Gate-level
