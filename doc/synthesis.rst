@@ -1793,8 +1793,11 @@ queue (``bnv_trk_out``) are modules of their own too, so that little of
 the tracker is in no part. Lines stay 256 bits wide and level 3 stays in
 flops, so no size parameter or RAM was needed for the layout. The tracker
 bench (``dv/unit/trk/test_trk.py``, 36 tests), ``make lint-default``,
-``make lint-layout``, ``make elab-default`` and the six layout-size
-top-level tests (``test_top.py -k test_layout``) pass with this change.
+``make lint-layout``, ``make elab-default``, the six layout-size
+top-level tests (``test_top.py -k test_layout``) and four default-build
+top-level tests (``ReadWriteTest``, ``DsmTest``, ``DsmRandomTest`` and
+``HardResetTest``) pass with this change. The rest of ``make test`` was not
+run.
 
 .. list-table:: Tracker parts at the layout sizes
    :header-rows: 1
