@@ -11,8 +11,7 @@ module bnv_trk_cache
     localparam int unsigned SET_BITS   = $clog2(SETS),
     localparam int unsigned LINES      = CACHE_WAYS * SETS,
     localparam int unsigned LINE_W     = SET_BITS + WAY_W,
-    localparam int unsigned PARK_W     = (PARK_DEPTH > 1) ? $clog2(PARK_DEPTH) : 1,
-    localparam int unsigned MISS_ID_W  = $clog2(MISS_IDS)
+    localparam int unsigned PARK_W     = (PARK_DEPTH > 1) ? $clog2(PARK_DEPTH) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,8 +63,6 @@ module bnv_trk_cache
     output logic o_busy
 );
 
-  localparam int unsigned OPQ_DEPTH = 4;
-
   // Reject a size that breaks the set ranges of the levels or the DRAM read identifiers
   if ((SETS < 8) || ((SETS & (SETS - 1)) != 0)) begin : g_sets_size
     $error("SETS must be a power of two of at least 8");
@@ -83,64 +80,24 @@ module bnv_trk_cache
     return !cline[LINE_W-1] ? 2'd0 : (!cline[LINE_W-2] ? 2'd1 : 2'd2);
   endfunction
 
-  // Operations wait here while the compare stage is held, so that the table stage keeps moving
-  // reads past cold lookups. Only the short queue behind it feeds the compare stage, which keeps
-  // its head a four-way select.
-  logic waitq_valid;
-  logic waitq_ready;
-  cop_t waitq_head;
-  logic waitq_push;
-  logic waitq_pop;
-  logic [$clog2(WAIT_DEPTH+1)-1:0] waitq_count;
-  logic opq_in_valid;
-  logic opq_in_ready;
-  cop_t opq_in;
-  logic to_opq;
-
-  // Go straight to the head queue while nothing waits
-  assign to_opq = (waitq_count == '0) && opq_in_ready;
-  assign waitq_push = i_cop_valid && !to_opq;
-  assign waitq_pop = !to_opq && waitq_valid && opq_in_ready;
-  assign o_cop_ready = to_opq || waitq_ready;
-  assign opq_in_valid = to_opq ? i_cop_valid : waitq_valid;
-  assign opq_in = to_opq ? i_cop : waitq_head;
-
-  bnv_fifo #(
-      .WIDTH($bits(cop_t)),
-      .DEPTH(WAIT_DEPTH)
-  ) u_waitq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(waitq_push),
-      .o_ready(waitq_ready),
-      .i_data (i_cop),
-      .o_valid(waitq_valid),
-      .i_ready(waitq_pop),
-      .o_data (waitq_head),
-      .o_count(waitq_count)
-  );
-
-  // Operation queue, whose head is the compare stage
+  // Operation queues in front of the compare stage
   logic opq_valid;
   cop_t opq_head;
   logic opq_pop;
-  logic [$clog2(OPQ_DEPTH+1)-1:0] opq_count;
+  logic queue_busy;
 
-  bnv_fifo #(
-      .WIDTH($bits(cop_t)),
-      .DEPTH(OPQ_DEPTH)
-  ) u_opq (
+  bnv_trk_queue #(
+      .WAIT_DEPTH(WAIT_DEPTH)
+  ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_clear(1'b0),
-      .i_valid(opq_in_valid),
-      .o_ready(opq_in_ready),
-      .i_data (opq_in),
+      .i_valid(i_cop_valid),
+      .o_ready(o_cop_ready),
+      .i_op   (i_cop),
       .o_valid(opq_valid),
-      .i_ready(opq_pop),
-      .o_data (opq_head),
-      .o_count(opq_count)
+      .o_head (opq_head),
+      .i_pop  (opq_pop),
+      .o_busy (queue_busy)
   );
 
   // Tags, fills, parked lines and level 3
@@ -151,7 +108,13 @@ module bnv_trk_cache
   logic [SETS-1:0][WAY_W-1:0] victim_ptr;
   logic [LINES-1:0] held;
   logic [LINES-1:0][PARK_W-1:0] tail;
-  logic [L3_LINES-1:0][LINE_BITS-1:0] top;
+  logic [1:0][10:0] decide_top_addr;
+  logic [1:0][1:0] decide_top_bit;
+  logic [2:0] stage_top_line;
+  logic [1:0][LINE_BITS-1:0] stage_top_data;
+  logic [10:0] stage_top_addr;
+  logic [1:0] stage_top_bit;
+  logic [1:0][2:0] top_half_bit;
 
   // Replay stage
   logic rp_valid_r;
@@ -216,6 +179,10 @@ module bnv_trk_cache
   logic [2:0][DRAM_ADDR_W-1:0] lane_addr;
   logic wb_start;
   logic [LINE_W-1:0] evict_cline;
+  logic read_valid;
+  cop_t read_op;
+  logic [2:0] read_use;
+  logic [2:0][LINE_W-1:0] read_cline;
 
   // Parked operations
   logic park_full;
@@ -256,10 +223,6 @@ module bnv_trk_cache
 
   // Miss identifiers and line reads
   logic [2:0] miss_room;
-  logic mq_valid;
-  logic mq_take;
-  logic [MISS_ID_W-1:0] mq_id;
-  logic [DRAM_ADDR_W-1:0] mq_addr;
   logic [LINE_W-1:0] miss_fill_cline;
   logic miss_fill_known;
   logic miss_idle;
@@ -290,7 +253,8 @@ module bnv_trk_cache
       .i_fill_out       (fill_out),
       .i_held           (held),
       .i_tail           (tail),
-      .i_top            (top),
+      .o_top_bit_addr   (decide_top_addr),
+      .i_top_bit        (decide_top_bit),
       .i_busy_lines     (busy_lines),
       .i_flight_valid   (flight_valid),
       .i_flight         (flight),
@@ -301,6 +265,7 @@ module bnv_trk_cache
       .i_rp_use         (rp_use_r),
       .i_rp_cline       (rp_cline_r),
       .i_rp_pass        (r_take_rp),
+      .i_rp_op          (rp_op),
       .i_park_full      (park_full),
       .i_miss_room      (miss_room),
       .i_zero_busy      (zero_busy),
@@ -334,7 +299,11 @@ module bnv_trk_cache
       .o_lane_cline     (lane_cline),
       .o_lane_addr      (lane_addr),
       .o_evict          (wb_start),
-      .o_evict_cline    (evict_cline)
+      .o_evict_cline    (evict_cline),
+      .o_read_valid     (read_valid),
+      .o_read_op        (read_op),
+      .o_read_use       (read_use),
+      .o_read_cline     (read_cline)
   );
 
   bnv_trk_park #(
@@ -369,21 +338,27 @@ module bnv_trk_cache
       .IDS (MISS_IDS),
       .SETS(SETS)
   ) u_miss (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_alloc      (alloc_lanes),
-      .i_alloc_cline(lane_cline),
-      .i_alloc_addr (lane_addr),
-      .o_room       (miss_room),
-      .o_rd_valid   (mq_valid),
-      .i_rd_take    (mq_take),
-      .o_rd_id      (mq_id),
-      .o_rd_addr    (mq_addr),
-      .i_fill_id    (i_fill_id),
-      .o_fill_cline (miss_fill_cline),
-      .o_fill_known (miss_fill_known),
-      .i_fill_done  (miss_fill_done),
-      .o_idle       (miss_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_alloc        (alloc_lanes),
+      .i_alloc_cline  (lane_cline),
+      .i_alloc_addr   (lane_addr),
+      .o_room         (miss_room),
+      .i_reloading    (reloading),
+      .i_reload_valid (fw_rd_valid),
+      .i_reload_id    (fw_rd_id),
+      .i_reload_addr  (fw_rd_addr),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_id        (o_rd_id),
+      .o_rd_addr      (o_rd_addr),
+      .o_query_addr   (o_query_addr),
+      .i_query_pending(i_query_pending),
+      .i_fill_id      (i_fill_id),
+      .o_fill_cline   (miss_fill_cline),
+      .o_fill_known   (miss_fill_known),
+      .i_fill_done    (miss_fill_done),
+      .o_idle         (miss_idle)
   );
 
   bnv_trk_tags #(
@@ -413,21 +388,41 @@ module bnv_trk_cache
       .i_written_dirty  (line_dirty),
       .i_wb_done        (wb_write_done),
       .i_wb_cline       (wb_cline),
-      .i_top_we         (top_we),
-      .i_top_line       (top_line),
-      .i_top_data       (top_data),
-      .i_reload_we      (reload_we),
-      .i_reload_line    (reload_line),
-      .i_reload_data    (reload_data),
       .o_tag_valid      (tag_valid),
       .o_tag_dirty      (tag_dirty),
       .o_tag_line       (tag_line),
       .o_victim_ptr     (victim_ptr),
       .o_fill_out       (fill_out),
       .o_held           (held),
-      .o_tail           (tail),
-      .o_top            (top)
+      .o_tail           (tail)
   );
+
+  // Level 3 is held in two alike halves of eight lines, so that one layout serves both. The
+  // decide and update stages pick the half of each read.
+  for (genvar h = 0; h < 2; h++) begin : g_top
+    bnv_trk_top u_top (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_we         (top_we && (top_line[3] == 1'(h))),
+        .i_line       (top_line[2:0]),
+        .i_data       (top_data),
+        .i_reload_we  (reload_we && (reload_line[3] == 1'(h))),
+        .i_reload_line(reload_line[2:0]),
+        .i_reload_data(reload_data),
+        .i_bit_addr   ({stage_top_addr, decide_top_addr}),
+        .o_bit        (top_half_bit[h]),
+        .i_line_addr  (stage_top_line),
+        .o_line       (stage_top_data[h])
+    );
+  end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      decide_top_bit[0][h] = top_half_bit[h][0];
+      decide_top_bit[1][h] = top_half_bit[h][1];
+      stage_top_bit[h] = top_half_bit[h][2];
+    end
+  end
 
   //--------------------------------------------------------------------------------------------
   // Replay stage
@@ -499,11 +494,11 @@ module bnv_trk_cache
       .clk            (clk),
       .rst_n          (rst_n),
       .i_base         (i_base),
-      .i_op_valid     (r_take_rp || r_take_t),
+      .i_op_valid     (read_valid),
       .o_op_ready     (r_free),
-      .i_op           (r_take_rp ? rp_op : b_op),
-      .i_op_use       (r_take_rp ? rp_use_r : b_use),
-      .i_op_cline     (r_take_rp ? rp_cline_r : b_cline),
+      .i_op           (read_op),
+      .i_op_use       (read_use),
+      .i_op_cline     (read_cline),
       .o_busy_lines   (busy_lines),
       .o_flight_valid (flight_valid),
       .o_flight       (flight),
@@ -515,7 +510,10 @@ module bnv_trk_cache
       .i_rp_cline     (rp_cline_r),
       .o_rp_write     (rp_write),
       .o_empty        (lines_empty),
-      .i_top          (top),
+      .o_top_rd_line  (stage_top_line),
+      .i_top_rd_data  (stage_top_data),
+      .o_top_rd_bit   (stage_top_addr),
+      .i_top_bit      (stage_top_bit),
       .o_top_we       (top_we),
       .o_top_line     (top_line),
       .o_top_data     (top_data),
@@ -556,28 +554,6 @@ module bnv_trk_cache
       .i_b_count      (i_b_count)
   );
 
-  //--------------------------------------------------------------------------------------------
-  // DRAM reads
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
-    o_rd_valid = 1'b0;
-    o_rd_id = '0;
-    o_rd_addr = '0;
-    if (reloading) begin
-      o_rd_valid = fw_rd_valid;
-      o_rd_id = fw_rd_id;
-      o_rd_addr = fw_rd_addr;
-    end else begin
-      o_rd_valid = mq_valid && !i_query_pending;
-      o_rd_id = DRAM_ID_W'(mq_id);
-      o_rd_addr = mq_addr;
-    end
-  end
-
-  // A line read waits at the queue head while a write of its line is outstanding
-  assign mq_take = !reloading && mq_valid && !i_query_pending && i_rd_ready;
-  assign o_query_addr = reloading ? fw_rd_addr : mq_addr;
 
   bnv_trk_flush #(
       .SETS(SETS)
@@ -620,14 +596,9 @@ module bnv_trk_cache
       .o_reload_done  (o_reload_done)
   );
 
-  assign o_busy = (opq_count != '0) || (waitq_count != '0) || b_valid || !answers_empty ||
-      !quiet || !fw_idle || !miss_idle;
+  assign o_busy = queue_busy || b_valid || !answers_empty || !quiet || !fw_idle || !miss_idle;
 
 `ifndef SYNTHESIS
-  a_waitq_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) waitq_valid |-> !to_opq);
-  a_cop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_cop_valid && !o_cop_ready |=> i_cop_valid);
   a_fill_known :
   assert property (@(posedge clk) disable iff (!rst_n) miss_fill_done |-> miss_fill_known);
   // A fill is written to a line that still waits for it
