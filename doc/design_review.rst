@@ -924,11 +924,15 @@ line in one cycle.
 Review of the bitmap DRAM write retries
 ---------------------------------------
 
-The bounded retries of the tracker's DRAM master were worked through after
-their RTL landed, with these cases: an error response while a write is
-offered and stalled, a failed level 3 read during ``RELOAD``, the loss of
-Write Fault records before a hard reset, and a full ring of writes that all
-fail.
+The bounded retries of the tracker's DRAM master were worked through by a
+reviewer who had no part in them, after their RTL was written and before it
+was merged. These cases held up: a failed level 0 write with a parent write
+issued behind it, a mark whose own write lands while an older write is
+retried, a walker clear of a line whose mark write is retried, a lookup of
+a line whose write is in the ring, a full ring during retries, the fifth
+given-up line, a controller reset and a hard reset in mid-retry, a DRAM
+that fails every write, and write responses with one failure in the middle.
+The rows below are the faults found, each fixed before the merge.
 
 .. list-table::
    :header-rows: 1
