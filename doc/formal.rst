@@ -102,12 +102,14 @@ with the macro ``FV_GROUP``.
      - Properties proved
      - Unit assertion
    * - ``flow``
-     - Operations in the stages keep the input rules. The queue's issue
+     - Operations in the stages and inserts in the skid buffer keep the
+       input rules. The queue's issue
        pointer is ahead of its head by the number of queue operations in
        the stages. Every operation that may take an entry has a free one
        reserved. The search for the largest end runs only under a splitting
        write.
-     - ``a_stage_ops_ok``, ``a_iq_in_flight``, ``a_entries_reserved`` in
+     - ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
+       ``a_entries_reserved`` in
        ``bnv_trk_pipe``, ``a_max_under_split`` in ``bnv_trk_table``
    * - ``compare``
      - A write at compare stage 2 holds the compare of the table as it

@@ -302,6 +302,20 @@ module bnv_trk_order_fv
         ((op.kind != POP_MARK) || mark_ok(op)) && ((op.kind != POP_INSERT) || insert_ok(op));
   endfunction
 
+  // Inserts in the skid buffer keep the input rules
+  function automatic logic buffered_ok(input pop_t op);
+    return (op.kind == POP_INSERT) && insert_ok(op) && (op.uid == '0) && (op.slot == '0) &&
+        (op.gen == '0) && (op.ns == '0) && !op.lbads4k && !op.meta8 && !op.fua && !op.deac &&
+        !op.drain && (op.nblocks == '0) && (op.entry == '0);
+  endfunction
+
+  logic flow_buffer;
+
+  assign flow_buffer = (u_pipe.ins_count_r <= 2'd2) &&
+      ((u_pipe.ins_count_r == 2'd0) || buffered_ok(u_pipe.ins_buf_r[u_pipe.ins_rd_ptr_r])) &&
+      ((u_pipe.ins_count_r != 2'd2) || buffered_ok(u_pipe.ins_buf_r[!u_pipe.ins_rd_ptr_r])) &&
+      ((u_pipe.ins_count_r == 2'd1) == (u_pipe.ins_wr_ptr_r != u_pipe.ins_rd_ptr_r));
+
   // Queued unit operations
   function automatic logic from_queue(input pop_t op);
     return (op.kind == POP_LOOKUP) || (op.kind == POP_READ) || (op.kind == POP_MARK) ||
@@ -548,6 +562,7 @@ module bnv_trk_order_fv
       `FV_CHECK(1, flow_reserved)
       `FV_CHECK(1, flow_search)
       `FV_CHECK(1, flow_next)
+      `FV_CHECK(1, flow_buffer)
       `FV_CHECK(2, compare_mark)
       `FV_CHECK(2, compare_step)
       `FV_CHECK(3, stage_young)

@@ -191,6 +191,47 @@ module bnv_trk_pipe
       (c2_valid_r && c2_op_r.kind == POP_STEP) || (t_valid_r && t_op_r.kind == POP_STEP);
   assign drained = table_empty && !steps_in_flight;
 
+  // Insert skid buffer
+  // The insert ready comes from the buffer count alone, to keep the table valid flags and the
+  // issue choice off the paths into the DSM and format engines.
+  localparam int unsigned INS_DEPTH = 2;
+
+  pop_t ins_buf_r[INS_DEPTH];
+  logic ins_wr_ptr_r;
+  logic ins_rd_ptr_r;
+  logic [1:0] ins_count_r;
+  logic ins_push;
+  logic ins_avail;
+  logic ins_take;
+  pop_t ins_head;
+
+  assign o_ins_ready = rst_n && (ins_count_r != 2'(INS_DEPTH));
+  assign ins_push = i_ins_valid && o_ins_ready;
+  assign ins_avail = (ins_count_r != '0);
+  assign ins_head = ins_buf_r[ins_rd_ptr_r];
+
+  always_ff @(posedge clk) begin
+    if (ins_push) begin
+      ins_buf_r[ins_wr_ptr_r] <= i_ins;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ins_wr_ptr_r <= 1'b0;
+      ins_rd_ptr_r <= 1'b0;
+      ins_count_r  <= '0;
+    end else begin
+      if (ins_push) begin
+        ins_wr_ptr_r <= !ins_wr_ptr_r;
+      end
+      if (ins_take) begin
+        ins_rd_ptr_r <= !ins_rd_ptr_r;
+      end
+      ins_count_r <= ins_count_r + 2'(ins_push) - 2'(ins_take);
+    end
+  end
+
   // Admission of each source
   logic iq_needs_entry;
   logic iq_needs_drain;
@@ -203,10 +244,10 @@ module bnv_trk_pipe
   assign iq_needs_entry = (iq_pop.kind == POP_MARK);
   assign iq_needs_drain = (iq_pop.kind == POP_FLUSH) && iq_pop.drain;
   assign iq_ok = iq_avail && (!iq_needs_entry || entry_ok) && (!iq_needs_drain || drained);
-  assign ins_ok = i_ins_valid && entry_ok;
+  assign ins_ok = ins_avail && entry_ok;
   assign fwflush_ok = fwflush_pending_r && drained;
   assign walk_urgent = (iq_avail && ((iq_needs_entry && !any_free) || iq_needs_drain)) ||
-      (i_ins_valid && !any_free) || fwflush_pending_r;
+      (ins_avail && !any_free) || fwflush_pending_r;
 
   // Stage movement
   logic t_needs_breq;
@@ -247,7 +288,7 @@ module bnv_trk_pipe
     issue = 1'b0;
     issue_op = '0;
     iq_issue = 1'b0;
-    o_ins_ready = 1'b0;
+    ins_take = 1'b0;
     step_issue = 1'b0;
     reload_issue = 1'b0;
     fwflush_issue = 1'b0;
@@ -271,8 +312,8 @@ module bnv_trk_pipe
         iq_issue = 1'b1;
       end else if (ins_ok) begin
         issue = 1'b1;
-        issue_op = i_ins;
-        o_ins_ready = 1'b1;
+        issue_op = ins_head;
+        ins_take = 1'b1;
       end else if (step_valid) begin
         issue = 1'b1;
         issue_op.kind = POP_STEP;
@@ -442,13 +483,19 @@ module bnv_trk_pipe
 
   assign o_cop_valid = t_valid_r && t_needs_cop && !t_hold && !(t_needs_breq && !i_breq_ready);
   assign o_busy = c1_valid_r || c2_valid_r || t_valid_r || (iq_tail_r != iq_head_r) ||
-      reload_pending_r || fwflush_pending_r;
+      ins_avail || reload_pending_r || fwflush_pending_r;
 
 `ifndef SYNTHESIS
   a_op_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && !o_op_ready |=> i_op_valid);
   a_ins_hold :
   assert property (@(posedge clk) disable iff (!rst_n) i_ins_valid && !o_ins_ready |=> i_ins_valid);
+  a_ins_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ins_valid |-> i_ins.kind == POP_INSERT);
+  a_ins_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_count_r <= 2'(INS_DEPTH));
+  a_ins_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_take |-> ins_avail);
   a_iq_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (iq_issue_r - iq_head_r) <= (iq_tail_r - iq_head_r));
@@ -509,6 +556,16 @@ module bnv_trk_pipe
 
   a_stage_ops_ok :
   assert property (@(posedge clk) disable iff (!rst_n) stage_ok == '1);
+
+  // Buffered inserts are well formed
+  logic [1:0] buffer_ok;
+
+  assign buffer_ok[0] = !ins_avail || ((ins_head.kind == POP_INSERT) && op_ok(1'b1, ins_head));
+  assign buffer_ok[1] = (ins_count_r != 2'(INS_DEPTH)) ||
+      ((ins_buf_r[!ins_rd_ptr_r].kind == POP_INSERT) && op_ok(1'b1, ins_buf_r[!ins_rd_ptr_r]));
+
+  a_ins_buffer_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_ok == '1);
 
   // Entries written by inserts that have not reached the table stage
   logic [ENTRY_W-1:0] c2_ins_entry_r;
