@@ -309,6 +309,14 @@ module bnv_trk_order_fv
         !op.drain && (op.nblocks == '0) && (op.entry == '0);
   endfunction
 
+  // The registered free count and empty flag of the table never overstate it
+  logic [1:0] free_capped;
+  logic flow_free;
+
+  assign free_capped = ($countones(~table_valid) >= 3) ? 2'd3 : 2'($countones(~table_valid));
+  assign flow_free = (u_pipe.u_table.free_r <= free_capped) &&
+      (!u_pipe.u_table.empty_r || (table_valid == '0));
+
   logic flow_buffer;
 
   assign flow_buffer = (u_pipe.ins_count_r <= 2'd2) &&
@@ -563,6 +571,7 @@ module bnv_trk_order_fv
       `FV_CHECK(1, flow_search)
       `FV_CHECK(1, flow_next)
       `FV_CHECK(1, flow_buffer)
+      `FV_CHECK(1, flow_free)
       `FV_CHECK(2, compare_mark)
       `FV_CHECK(2, compare_step)
       `FV_CHECK(3, stage_young)

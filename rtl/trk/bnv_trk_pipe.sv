@@ -110,8 +110,7 @@ module bnv_trk_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   step_t t_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic any_free;
-  logic free_ge2;
+  logic [1:0] table_free;
   logic table_empty;
   logic [SCAN_W-1:0] scan_group;
   logic [3:0] scan_valid;
@@ -138,8 +137,7 @@ module bnv_trk_pipe
       .o_t_writes   (t_writes),
       .o_t_hold     (t_hold),
       .o_t_step     (t_step),
-      .o_any_free   (any_free),
-      .o_free_ge2   (free_ge2),
+      .o_free       (table_free),
       .o_empty      (table_empty),
       .o_used       (o_used),
       .i_scan_group (scan_group),
@@ -185,8 +183,7 @@ module bnv_trk_pipe
   assign pending_allocs =
       2'(c1_valid_r && (c1_op_r.kind == POP_MARK || c1_op_r.kind == POP_INSERT)) +
       2'(c2_valid_r && (c2_op_r.kind == POP_MARK)) + 2'(t_valid_r && (t_op_r.kind == POP_MARK));
-  assign entry_ok = ((pending_allocs == 2'd0) && any_free) ||
-      ((pending_allocs == 2'd1) && free_ge2);
+  assign entry_ok = (pending_allocs < 2'd2) && (table_free > pending_allocs);
   assign steps_in_flight = (c1_valid_r && c1_op_r.kind == POP_STEP) ||
       (c2_valid_r && c2_op_r.kind == POP_STEP) || (t_valid_r && t_op_r.kind == POP_STEP);
   assign drained = table_empty && !steps_in_flight;
@@ -246,8 +243,8 @@ module bnv_trk_pipe
   assign iq_ok = iq_avail && (!iq_needs_entry || entry_ok) && (!iq_needs_drain || drained);
   assign ins_ok = ins_avail && entry_ok;
   assign fwflush_ok = fwflush_pending_r && drained;
-  assign walk_urgent = (iq_avail && ((iq_needs_entry && !any_free) || iq_needs_drain)) ||
-      (ins_avail && !any_free) || fwflush_pending_r;
+  assign walk_urgent = (iq_avail && ((iq_needs_entry && (table_free == '0)) || iq_needs_drain)) ||
+      (ins_avail && (table_free == '0)) || fwflush_pending_r;
 
   // Stage movement
   logic t_needs_breq;
@@ -281,12 +278,20 @@ module bnv_trk_pipe
   logic issue;
   pop_t issue_op;
   logic iq_issue;
+  logic [GLBA_W-4:0] iq_next;
+  logic [GLBA_W-4:0] ins_next;
+  logic [GLBA_W-4:0] issue_next;
   logic reload_issue;
   logic fwflush_issue;
+
+  // Add the next 16-block step of each source ahead of the choice
+  assign iq_next  = {1'b0, iq_pop.glba[GLBA_W-1:4]} + 1'b1;
+  assign ins_next = {1'b0, ins_head.glba[GLBA_W-1:4]} + 1'b1;
 
   always_comb begin
     issue = 1'b0;
     issue_op = '0;
+    issue_next = (GLBA_W - 3)'(1);
     iq_issue = 1'b0;
     ins_take = 1'b0;
     step_issue = 1'b0;
@@ -309,10 +314,12 @@ module bnv_trk_pipe
       end else if (iq_ok) begin
         issue = 1'b1;
         issue_op = iq_pop;
+        issue_next = iq_next;
         iq_issue = 1'b1;
       end else if (ins_ok) begin
         issue = 1'b1;
         issue_op = ins_head;
+        issue_next = ins_next;
         ins_take = 1'b1;
       end else if (step_valid) begin
         issue = 1'b1;
@@ -413,7 +420,7 @@ module bnv_trk_pipe
   always_ff @(posedge clk) begin
     if (issue) begin
       c1_op_r   <= issue_op;
-      c1_next_r <= {1'b0, issue_op.glba[GLBA_W-1:4]} + 1'b1;
+      c1_next_r <= issue_next;
     end
     if (c1_move) begin
       c2_op_r <= c1_op_r;

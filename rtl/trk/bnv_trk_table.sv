@@ -34,9 +34,8 @@ module bnv_trk_table
     output step_t                   o_t_step,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Free entries
-    output logic o_any_free,
-    output logic o_free_ge2,
+    // Free entries as the cycle starts
+    output logic [1:0] o_free,
     output logic o_empty,
     output logic [ENTRY_W:0] o_used,
 
@@ -237,22 +236,46 @@ module bnv_trk_table
     );
   end
 
-  // Free entries
-  logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0] group_ge2;
+  // Free entries as the cycle starts
+  // The count, at most three, is registered less an allocation of its own cycle, so it is a
+  // lower bound on the free entries and keeps the valid flags off the issue choice. Only an
+  // allocation takes an entry, and one a cycle at most.
+  function automatic logic [1:0] add_capped(input logic [1:0] a, input logic [1:0] b);
+    logic [2:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
+
+  logic [1:0] free_part[ENTRIES];
+  logic [1:0] free_r;
+  logic empty_r;
+  logic allocate;
 
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] free_bits;
-      free_bits = ~entry_valid[g*GROUP_SIZE+:GROUP_SIZE];
-      group_any[g] = |free_bits;
-      group_ge2[g] = (free_bits & (free_bits - 1'b1)) != '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      free_part[k] = {1'b0, !entry_valid[k]};
+    end
+    for (int step = 1; step < ENTRIES; step = step * 2) begin
+      for (int k = 0; k + step < ENTRIES; k = k + 2 * step) begin
+        free_part[k] = add_capped(free_part[k], free_part[k+step]);
+      end
     end
   end
 
-  assign o_any_free = |group_any;
-  assign o_free_ge2 = (|group_ge2) || ((group_any & (group_any - 1'b1)) != '0);
-  assign o_empty = (entry_valid == '0);
+  assign allocate = i_ins_we || split;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_r  <= 2'd3;
+      empty_r <= 1'b1;
+    end else begin
+      free_r  <= free_part[0] - 2'(allocate && (free_part[0] != '0));
+      empty_r <= (entry_valid == '0) && !allocate;
+    end
+  end
+
+  assign o_free  = free_r;
+  assign o_empty = empty_r;
 
   // Count entries in use over two cycles
   logic [INDEX_W:0] group_count_r[GROUPS];
@@ -480,10 +503,20 @@ module bnv_trk_table
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(i_ins_we && mark_commit && t_contain_any_r));
   a_insert_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_ins_we |-> o_any_free);
+  assert property (@(posedge clk) disable iff (!rst_n) i_ins_we |-> entry_valid != '1);
   a_split_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mark_commit && t_contain_any_r |-> o_any_free);
+                   mark_commit && t_contain_any_r |-> entry_valid != '1);
+
+  // Registered free count and empty flag never overstate the table
+  logic [ENTRY_W:0] free_now;
+
+  assign free_now = (ENTRY_W + 1)'($countones(~entry_valid));
+
+  a_free_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (ENTRY_W + 1)'(free_r) <= free_now);
+  a_empty_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_r |-> entry_valid == '0);
   a_insert_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_ins_we |-> (END_W'(i_c1_op.glba) < i_c1_op.glba_end));
