@@ -106,11 +106,13 @@ with the macro ``FV_GROUP``.
        input rules. The queue's issue
        pointer is ahead of its head by the number of queue operations in
        the stages. Every operation that may take an entry has a free one
-       reserved. The search for the largest end runs only under a splitting
-       write.
+       reserved, and the table's registered free count and empty flag
+       never overstate its free entries. The search for the largest end
+       runs only under a splitting write.
      - ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
        ``a_entries_reserved`` in
-       ``bnv_trk_pipe``, ``a_max_under_split`` in ``bnv_trk_table``
+       ``bnv_trk_pipe``, ``a_free_bound``, ``a_empty_bound`` and
+       ``a_max_under_split`` in ``bnv_trk_table``
    * - ``compare``
      - A write at compare stage 2 holds the compare of the table as it
        stands now, and a step there holds its entry as it stands now

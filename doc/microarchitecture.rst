@@ -451,6 +451,37 @@ DRAM. Flush commands send ``TRK_FLUSH``, which carries a slot and becomes
 one back-end flush request. The tracker is the only source of back-end
 requests.
 
+Pending-deallocate table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pending-deallocate table (``bnv_trk_table``) holds 256 ranges in 16
+groups of 16 entries (``bnv_trk_group``). The tracker pipeline
+(``bnv_trk_pipe``) issues one operation a cycle into two compare stages and
+the table stage. It takes firmware commands first, then an urgent walker
+step, then the unit queue (eight entries), then inserts, and last a
+background walker step. An insert writes its entry in the first compare
+stage, and a mark or a walker step writes the table in the table stage and
+squashes the younger operations, which replay in order.
+
+Inserts from the DSM and format engines enter a two-entry skid buffer in
+the pipe. Its ready comes from its own count, so the engines' insert
+handshake starts from flops, and the issue choice reaches only the pipe's
+own registers. An insert
+reaches the first compare stage one cycle later than it would straight from
+the port, at the same rate of one a cycle. A DSM or format job still
+completes only when the back end has accepted every deallocate request of
+its inserts, so the buffer changes no order that a host can see.
+
+A mark or an insert is issued only while a free entry is left for it beside
+those reserved by the marks and inserts already in the stages, and only
+while fewer than two are reserved.
+The table gives its free entries as a registered count, capped at three and
+reduced by an allocation made in the cycle it was counted, so it never
+overstates the free entries as the cycle starts. The empty flag that a
+draining flush waits for is registered the same way. The valid flags
+therefore reach no issue decision in the cycle they change, and a freed
+entry is seen one cycle after its release.
+
 Allocation tracker cache
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -477,12 +477,9 @@ command table and scheduler followed on this tree, and the tracker was
 synthesized alone on the same RTL (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker
 BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1``). The glue of the top was synthesized
 last, and the STA step then timed every block and the linked top. The
-tracker row is that of a later run of the tracker alone, after the
-redesign of its cache described in `Failing paths`_, with the same command.
-That run was made before the read intake and the lines in flight were moved
-into modules of their own (``bnv_trk_intake``, ``bnv_trk_flight``), which
-the flow flattens into ``bnv_trk_lines``. The move was not synthesized
-again.
+tracker row is that of a later run of the tracker alone with the same
+command, on the RTL of this tree after the change to the pending table's
+insert port and free-entry count described in `Failing paths`_.
 The linked top was not timed again with that netlist, so the ``bnv_top``
 row still gives the slacks of the linked top with the earlier tracker.
 
@@ -609,14 +606,14 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 7.0 min, 0.7 GiB
      - 3.9 to 5.2 (mean 4.5)
    * - ``bnv_alloc_tracker``
-     - 615,921
-     - 59,095
-     - 82,242
-     - 2 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
+     - 613,359
+     - 58,465
+     - 82,719
+     - 6 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
      - +23.5 / 0
      - -11.6 / +38.5
-     - 9.2 min, 1.2 GiB
-     - 13.4 to 20.0
+     - 10.3 min, 1.2 GiB
+     - 15.5 to 26.4
    * - ``bnv_top``
      - 316
      - 0
@@ -1382,6 +1379,39 @@ clocks, see `Constraints`_.
        and ``ReadWriteTest``, ``LoadedReadTest``, ``DsmTest``,
        ``DsmRandomTest`` and ``HardResetTest`` pass on this RTL, with
        ``BNV_COVERAGE=0``.
+   * - ``bnv_alloc_tracker``
+     - After the cache redesign, on the tree that added the cache of this
+       release. From the pending table's group valid flags (``o_valid`` in
+       ``bnv_trk_group``) through the free-entry flags, the pipe's issue
+       choice and the insert ready into the DSM engine's feed, range and
+       return registers and the format engine's piece registers, 37 to 40
+       levels. An earlier run of the same RTL of these modules had +59.0
+       ps on this path, so its slack depended on the mapping alone.
+     - -92.4 setup (50 endpoints in ``bnv_trk_dsm``, 36 in
+       ``bnv_trk_fmt``), TNS -2,454.8
+     - Fixed in the RTL. Inserts enter a two-entry skid buffer in
+       ``bnv_trk_pipe`` whose ready is its own count, so the engines'
+       handshake starts from flops. A run with the buffer alone gave +22.5
+       ps, with the worst path from the valid flags through the issue
+       choice and the step increment to ``c1_next_r`` (33 levels). The
+       table now also gives its free entries as a registered count, capped
+       at three and reduced by the allocation of its cycle, and a
+       registered empty flag, and the 16-block step of each source is added
+       ahead of the issue choice. That run (the tracker row in `Results`_)
+       has +23.5 ps at WC and no failing endpoint. Its worst path runs
+       from ``bnv_trk_dram`` through the miss line lookup to the failed-read
+       address (``o_rd_err_addr``, 38 levels), and the pipe's worst from
+       ``c1_op_r`` to the table's compare stage 1 registers (+214.8). An
+       OpenSTA query on the same netlist finds no path from the valid flags
+       into the DSM or format engine, and the valid flags' worst path ends
+       at the registered free count (+573.0). The 36 cases of
+       ``test_trk.py`` and the seven ``trk_order`` tasks of
+       ``formal/trk_order.sby`` pass. ``Dsm256MaxTest`` takes 538 cycles
+       (537 before) and its second job behind a full table 5,696 (5,711),
+       and ``FullTableWriteTest`` inserts into a full table in 38 cycles
+       (36). At the top level ``DsmTest`` posts the 256-range CQE 563
+       cycles after the range list (562 before) and ``HardResetTest``
+       passes, both with ``BNV_COVERAGE=0``.
    * - ``bnv_cmd_table``
      - ``i_sq_enabled`` through the dispatch queue's head check, the merge of
        queue failures with ``done`` (one net of 66 loads) and the Abort's
