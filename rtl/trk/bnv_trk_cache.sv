@@ -643,6 +643,8 @@ module bnv_trk_cache
 
   a_parked_held :
   assert property (@(posedge clk) disable iff (!rst_n) park_unheld == '0);
+  a_one_top_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(top_we && reload_we));
   a_replay_write :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rp_valid_r |-> rp_write == ((rp_use_r & {write_lines[rp_cline_r[2]],

@@ -180,7 +180,8 @@ module bnv_trk_miss
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) (taken != '0) |-> o_room[taken-2'd1]);
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_take |-> rq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_take |-> o_rd_valid && (o_rd_id == DRAM_ID_W'(rq_id)));
   a_fill_busy :
   assert property (@(posedge clk) disable iff (!rst_n) i_fill_done |-> o_fill_known);
   a_count_bound :
