@@ -1201,6 +1201,57 @@ changed to every row below before it was merged.
        ``WritebackReuseTest``, ``ModelWritebackRaceTest`` (data checks
        only)
 
+Review of the tracker's layout parts
+------------------------------------
+
+Moving level 3 into two halves of its own module and moving the cache's
+queues, answer merge and port muxes into modules, so that the tracker can
+be laid out as parts, was worked through by a reviewer who had no part in
+it, against the tree before the move. A lockstep simulation of the old and
+new cache on the same random inputs (13 seeds of 200,000 to 1,000,000
+cycles, with resets and out-of-order DRAM answers, outside the suite) gave
+no mismatch, and a copy with a deliberate fault gave mismatches at once.
+These cases held up: a level 3 write while the decide stage reads either
+half, write-through and a reload filling both halves, a firmware flush and
+a format, a hard reset in mid-reload, a mark and a lookup in different
+halves back to back, the answer merge with its record queue full, and both
+engines wanting the insert port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LP-1
+     - The check that the update stage and a reload never write level 3 in
+       one cycle ran inside each half after the move, so a write to line 3
+       and a reload of line 11 in one cycle fired nothing.
+     - low
+     - ``a_one_top_write`` in ``bnv_trk_cache`` checks both enables over
+       all of level 3 again.
+     - The assertion, run in ``test_trk.py`` and every top-level test
+   * - LP-2
+     - ``a_take_valid`` in ``bnv_trk_miss`` checked ``rq_take`` against a
+       term that ``rq_take`` already contains, so it could not fail.
+     - low
+     - It now checks that a taken line read leaves on the read port with
+       the identifier of the queue head.
+     - The assertion, run in ``test_trk.py``
+   * - LP-3
+     - The update stage's level 3 read and write, and the compare stage's
+       level 3 bit, cross three part boundaries in one cycle. Each part is
+       laid out alone with 30 % of the period on every port, so every part
+       can pass while the path misses 575 MHz.
+     - medium
+     - The tracker is timed whole with its parts kept by ``make synth``,
+       which times these paths end to end. The part layouts time only
+       their own ports against the port budgets.
+     - ``make synth`` (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker``)
+
 Protocol models
 ---------------
 
