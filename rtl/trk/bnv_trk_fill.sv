@@ -133,19 +133,41 @@ module bnv_trk_fill
     end
   end
 
-  // Report a failed fill with the address of its line
+  // Report a failed fill with the address of its line, two cycles after it is taken. The line is
+  // registered first and its tag read a cycle later, which keeps the read slice's miss lookup, the
+  // tag select and the address adder in three cycles. The tag cannot change in between, because a
+  // way whose fill was taken in one cycle is a victim candidate only from the next and is
+  // allocated a cycle after that.
+  logic err_taken_r;
+  logic err_reload_r;
+  logic [LINE_W-1:0] err_cline_r;
+  logic [3:0] err_id_r;
+  logic err_line_valid_r;
+  logic [1:0] err_level_r;
+  logic [LINE_IDX_W-1:0] err_line_r;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      err_taken_r <= 1'b0;
+      err_line_valid_r <= 1'b0;
       o_rd_err <= 1'b0;
       o_rd_err_addr <= '0;
     end else begin
-      o_rd_err <= i_fill_valid && o_fill_ready && i_fill_err;
-      if (f_capture) begin
-        o_rd_err_addr <= line_addr(i_base, line_level(i_miss_cline), i_tag_line[i_miss_cline]);
-      end else begin
-        o_rd_err_addr <= line_addr(i_base, 2'd3, LINE_IDX_W'(i_fill_id[3:0]));
+      err_taken_r <= i_fill_valid && o_fill_ready && i_fill_err;
+      err_line_valid_r <= err_taken_r;
+      o_rd_err <= err_line_valid_r;
+      if (err_line_valid_r) begin
+        o_rd_err_addr <= line_addr(i_base, err_level_r, err_line_r);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    err_reload_r <= !f_capture;
+    err_cline_r <= i_miss_cline;
+    err_id_r <= i_fill_id[3:0];
+    err_level_r <= err_reload_r ? 2'd3 : line_level(err_cline_r);
+    err_line_r <= err_reload_r ? LINE_IDX_W'(err_id_r) : i_tag_line[err_cline_r];
   end
 
 `ifndef SYNTHESIS
