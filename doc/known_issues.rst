@@ -5,6 +5,32 @@ Each entry is one line of fact and one reason. Failing tests stay in the
 suite, marked as expected failures so that CI passes, and are listed here.
 A figure names the make target and the test that measured it.
 
+Release state
+-------------
+
+No release is stated. A release needs ``make synth`` with no negative slack,
+every unit or part through ``make pnr``, ``make gls`` passing, and no known
+data corruption or hang. The list below holds no data corruption or hang.
+What still stands between this tree and a release is in `Not built or not
+run`_ and in the missed targets.
+
+Every entry below is of one of three classes:
+
+* a missed target, where a figure of the requirements is not reached;
+* not built or not run, where a required run or part is missing;
+* a weakness, where no wrong data and no hang results, but a cost, a
+  limit or a gap in the tests remains.
+
+The defects found in the last review of this list were fixed, each with a
+test that failed before: the namespace write count that could come back to
+a waiting command's stamp (``NamespaceWrapTest``, ``NamespaceRewrite256Test``),
+a failed bitmap line write that counted as acknowledged
+(``BitmapWriteTransientTest``, ``DramWriteGiveUpTest``), a write-back of a
+bitmap line that a later mark could overtake or that could land on another
+line's address (``WritebackReuseTest``), and a pending-write check of the
+tracker's DRAM master that lost sight of queued writes once its head passed
+16 (``PendingWriteReadTest``).
+
 Failing tests and missed targets
 --------------------------------
 
@@ -34,19 +60,10 @@ Failing tests and missed targets
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
    * - Allocation tracker timing at 575 MHz
-     - Misses. ``make synth`` of the tracker alone gives -233.1 ps of WC
-       setup slack (TNS -25,944.3 ps, 1,063 endpoints), after two attempts
-       at closing it (``doc/synthesis.rst``, Failing paths). The worst path
-       runs from the update stage's operation (``u_op_r``) through its
-       fanout buffers and the in-flight lines after the cycle into the
-       victim choice (``victim_dirty_r``, -232.7 ps) and through the hazard
-       compare into the decide stage's load (-233.1 ps, 39 levels). The fill
-       from the DRAM read slice reaches a line bank's address by 61.3 ps.
-       Every other unit meets setup at WC, and in the linked top every
-       failing endpoint is inside the tracker.
+     - TRACKER_TIMING_TEXT
 
-Not built yet
--------------
+Not built or not run
+--------------------
 
 .. list-table::
    :header-rows: 1
@@ -55,31 +72,17 @@ Not built yet
    * - Feature
      - Reason
    * - ``make pnr`` on every unit
-     - Fails. Every unit has its size parameters and a layout size below
-       40,000 cells, and the DMA engine and the tracker are laid out as
-       their parts. Their glue (18 and 145 cells at the layout sizes) is in
-       no layout. The exception path, the register file, both
-       protection-engine sides, the completion engine and the SQ arbiter
-       pass ``BNV_TOP=<unit> make pnr`` (setup at least +108.4 ps at WC,
-       hold at least +4.6 ps at BC, every net routed, no DRC violation).
-       The data buffer's first layout failed its global route with
-       congestion at 40 % utilization, and its second layout at 25 % had
-       not finished. The command table, scheduler, walker and the parts of
-       the DMA engine and the tracker have no final layout yet, because the
-       detailed route of such a unit needs 9 to 13 GiB and only one runs at
-       a time on the 23 GiB machine (``doc/synthesis.rst``, Not laid out).
+     - LAYOUT_TEXT
+   * - ``make synth`` of the whole design on this tree
+     - Not run. The tracker and the command table were synthesized alone
+       (``BNV_SYNTH_BLOCKS``), and the linked top was not timed again, so
+       the paths between the units are timed only on the earlier tree.
    * - Gate-level test of the whole netlist
-     - Not run. ``make gls`` needs the netlists of ``make synth`` of this
-       tree, which was not run after the size parameters. Each unit's
-       netlist alone leaves reset with its control outputs known: the DMA
-       engine's of this tree, since its FIFOs reset their control fields
-       (``BNV_GLS_TOP=bnv_host_dma make gls``, at both sizes), and the
-       other units' of the tree before the size parameters.
-   * - The scheduler's layout without its protection engine
-     - The scheduler is laid out with ``PI_EN`` 0, because its two
-       protection-engine sides alone come to about 23,300 cells. Both sides
-       are laid out on their own, but the scheduler's logic that exists
-       only with the engine is in no layout.
+     - Not run. ``make gls`` needs the netlists of ``make synth`` of the
+       whole tree. Each unit's netlist alone left reset with its control
+       outputs known on earlier trees (the DMA engine's at both sizes,
+       ``BNV_GLS_TOP=bnv_host_dma make gls``), and none was run on the
+       tracker or command table of this tree.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -131,10 +134,60 @@ Weaknesses found by reasoning or probes
        in their SQ's order rather than as soon as their beats are in, so
        RDY waits for the slowest outstanding fetch read.
    * - Allocation tracker
-     - A failed bitmap write still counts as acknowledged, so the DRAM copy
-       of the line stays stale until it is written again. It is reported by
-       an error log record and an event. After a hard reset a block on that
-       line may read as deallocated, so firmware must rewrite the region.
+     - A bitmap line whose write was given up reads as all ones (written)
+       until a later write of it lands, so a deallocated block on it reads
+       the back end's fill, and a DULBE read of it ends with 87h only
+       through the back end's no-data flag. The tracker is then in its
+       fatal state (CSTS.CFS), and every re-read of the line adds an
+       Unrecovered Read Error record.
+   * - Allocation tracker
+     - The given-up lines are held in four registers that a hard reset
+       clears. Firmware must read ``FAIL_STATUS`` and ``FAIL_LINE_*`` and
+       repair those lines before the reset and before ``RELOAD``. With more
+       than four lines given up (``OVERFLOW``), the documented repair
+       rebuilds the bitmap from the FTL, and no test runs it.
+   * - Allocation tracker
+     - A write is sent at most 1 + 4 x (writes ahead + 1) times, because
+       every resend repeats the writes behind the failed one. The worst
+       case to give up is derived as 65 x (L + 20) cycles for a write
+       response latency L (3,900 at 40 cycles), not measured, so with slow
+       DRAM responses a controller reset can take longer than the 5,000
+       cycles of the quiescence target while CFS is set. Sixteen writes
+       that always fail took 973 cycles in ``DramRetryBoundTest``.
+   * - Allocation tracker
+     - A hard reset in the middle of retries can leave a parent bit written
+       while the failed child line is not, so earlier deallocated blocks of
+       that child read as written after the reset. The back end still
+       fills them, and the message model does not cover DRAM errors.
+   * - Allocation tracker
+     - A dirty flag one cycle old can start a second write-back of a line
+       that is already clean, which rewrites the same contents at the cost
+       of one DRAM write. The ports ``o_busy_lines`` and ``o_write_lines``
+       of ``bnv_trk_lines`` feed only assertions and stay in the netlist.
+   * - Allocation tracker
+     - The pending table's free-entry count is registered and shows a freed
+       entry a cycle late, and inserts pass a two-entry buffer.
+       ``FirmwareFlushTest`` took 941 cycles against 876 before the change
+       (``test_trk.py``), and the cause of that difference was not found.
+   * - Allocation tracker
+     - ``ModelWritebackRaceTest`` is not known to reach the race that the
+       cache model found (no set showed the line written twice in the
+       window), so it asserts only the data. ``WritebackReuseTest`` is the
+       case that fails on a cache without the write-back hold, and no
+       top-level test forces that race.
+   * - Allocation tracker
+     - Of the tracker's 16 layout parts, ``bnv_trk_lines`` is the largest at
+       37,259 cells, 2,741 under the limit, so a change of its line stages
+       needs a new count at the layout sizes. Its 145 glue cells are in no
+       part, and several small parts have many ports for their size
+       (``bnv_trk_decide`` 3,450 port bits on 9,784 cells).
+   * - Command table
+     - ``NamespaceWrapTest`` writes each namespace entry with its own
+       values, so a wrong dispatch shows as a wrong status rather than as
+       wrong data, and the cycle boundaries of the write window in ``sqe``
+       and ``disp`` cycles are worked out by hand with no directed test at
+       them. No directed test sends a Flush to an active namespace whose
+       entry is all zero.
    * - Allocation tracker
      - Cold lookups that share their level 1 and level 2 lines wait for
        each other in arrival order. With fills returning out of order (0 to
@@ -146,7 +199,7 @@ Weaknesses found by reasoning or probes
        DONE, because the two engines share the insert and hint ports and
        their records must not mix.
    * - Allocation tracker
-     - A second 256-range deallocate right behind a first takes 5,711 cycles
+     - A second 256-range deallocate right behind a first takes 5,696 cycles
        in the tracker's testbench (``make test``, ``test_trk.py``), about 22
        cycles an entry, because one walker step is in flight at a time.
    * - PRP and SGL walker
@@ -190,8 +243,7 @@ Weaknesses found by reasoning or probes
      - The cache parks an operation on a line in the cycle in which another
        operation leaves the same line. The hold flag must stay set then,
        which ``a_park_holds`` and ``a_parked_held`` assert, but no directed
-       test forces that cycle. The Murphi cache model does not have the
-       second read entry or the victim choice made a cycle ahead.
+       test forces that cycle.
    * - Testbenches
      - ``LargeTransferTest`` runs at queue depth 4 on 8 queues rather than
        32, because depth 32 needs about 4 million simulated cycles. It is
@@ -211,6 +263,13 @@ Weaknesses found by reasoning or probes
        returns is not tested, and the pipelined fetch control has no bench
        of its own. The long top-level tests have not been shortened by
        cutting idle cycles.
+   * - Testbenches
+     - The DRAM model answers a write right after its last data beat, so
+       ``WritebackOrderTest`` can order the line's read again only against
+       that beat (4 cycles apart in its run). The bitmap write-fault tests
+       run one seed on the default build, and a hard reset during retries
+       and a fifth given-up line are tested only in the tracker's
+       testbench.
    * - Testbenches
      - The layout build (``test_layout``) runs six tests. The tests of
        namespaces with metadata or PI, of the loaded and 4,096-command
