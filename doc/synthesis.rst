@@ -2003,7 +2003,11 @@ The register file and both protection-engine sides were laid out from an
 earlier tree, and the RTL of these three units, the exception path and the
 completion engine has not changed since, except for two parameters of the
 shared FIFO and RAM wrappers whose defaults keep the old logic. The SQ
-arbiter was laid out from this tree's RTL.
+arbiter was laid out from the tree before this one, and the walker and the
+scheduler's parts from clones made while this tree's other changes were
+being merged. The RTL of these units is the same as this tree's. The
+scheduler's read path and look-ahead are laid out with the protection
+engine (``PI_EN`` 1, see `Layout sizes`_).
 
 .. list-table::
    :header-rows: 1
@@ -2071,6 +2075,33 @@ arbiter was laid out from this tree's RTL.
      - 3,983 / 0, 41.9 %
      - 80 min (paused for 21 min), 9.4 GiB
      - 0.0 to 20.6 (mean 10.0)
+   * - ``bnv_walker``
+     - ``LANES`` 1, ``TAGS`` 256, ``EXT_DEPTH`` 4, ``UNIT_DEPTH`` 2
+     - 29,912 of 29,912, 0
+     - +45.4 / 0
+     - +366.4 / 0
+     - +56.9 / +8.3
+     - 4,023 / 3,745, 41.7 %
+     - 78 min, 11.6 GiB
+     - 0.5 to 28.6 (mean 15.3)
+   * - ``bnv_be_rd_path``
+     - ``SLOTS`` 16, ``PI_EN`` 1
+     - 19,744 of 19,744, 0
+     - +56.2 / 0
+     - +390.7 / 0
+     - +14.6 / +1.5
+     - 2,901 / 468, 42.1 %
+     - 119 min on two cores, 6.8 GiB
+     - 7.3 to 29.0 (mean 15.7)
+   * - ``bnv_sched_lookahead``
+     - ``DEPTH`` 16, ``PI_EN`` 1
+     - 4,643 of 4,643, 0
+     - +167.5 / 0
+     - +445.1 / 0
+     - +38.7 / +5.3
+     - 573 / 702, 42.6 %
+     - 27 min on two cores, 2.3 GiB
+     - 11.3 to 16.3 (mean 13.9)
 
 The exception path's clock-tree step found hold violations at 37
 endpoints, all on write data pins of the watchdog's start-time macro
