@@ -2152,8 +2152,8 @@ so every input registered without logic needed that delay in buffers.
 Not laid out
 ~~~~~~~~~~~~
 
-These units have no final layout yet. Each one makes ``make pnr`` fail by
-name.
+These units and parts have no final layout yet. Each one makes ``make pnr``
+fail by name.
 
 .. list-table::
    :header-rows: 1
@@ -2163,22 +2163,27 @@ name.
      - State
    * - ``bnv_data_buf``
      - 17,112
-     - At 40 % core utilization the global route ended with congestion
-       (``GRT-0116``) in 63 regions of one track of overflow, along the
-       nets of the read and write ports at the core edge. The layout runs
-       again at 25 % (``BNV_CORE_UTILIZATION_bnv_data_buf``), which had
-       not finished.
-   * - ``bnv_cmd_table``, ``bnv_be_sched``
-     - 32,353 and 39,967
-     - Stopped in the detailed route when several layouts ran at once and
-       the machine ran out of memory. The detailed route of these units
-       needs 9 to 13 GiB on two threads, so only one runs at a time on
-       this 23 GiB machine.
-   * - ``bnv_walker``
-     - 27,104
-     - Routed globally. Its detailed route had not finished.
-   * - ``bnv_dma_rd``, ``bnv_dma_place``, ``bnv_dma_park``, ``bnv_dma_wr``
-     - 23,307, 34,225, 11,490 and 37,588 as parts of the engine's netlist
+     - DATA_BUF_STATE
+   * - ``bnv_cmd_table``
+     - 32,075
+     - Failed twice in the global route with congestion (``GRT-0116``): at
+       40 % core utilization with a total overflow of 10, and at 30 % with
+       2,409. On the tree before this one, whose command table had the 8-bit
+       namespace count, the 40 % layout passed the global route and was
+       stopped in its detailed route for memory.
+   * - ``bnv_be_wr_path``, ``bnv_be_sched``
+     - 17,437 and 39,940
+     - SCHED_STATE
+   * - ``bnv_dma_rd``, ``bnv_dma_place``
+     - 23,167 and 34,129
+     - Stopped for memory, the read engine in the timing repair after its
+       global route and the placement engine in its detailed route. The
+       read engine had +99.5 ps of setup slack after the clock tree, and
+       after the global route -365.5 ps at first and -279.6 ps when it was
+       stopped, on write data pins of the macros of its landing RAM
+       (``u_land.u_ram``) and list reorder RAM (``u_list_rob.u_ram``).
+   * - ``bnv_dma_park``, ``bnv_dma_wr``
+     - 11,490 and 37,588 as parts of the engine's netlist
      - Not started within the time.
    * - The tracker's 16 parts
      - 37,259 at most (see `Layout sizes`_)

@@ -61,7 +61,9 @@ not work yet.
 - 4,096 command tags and 4,096 commands in flight through a dispatch queue,
   (SQID, CID) conflict detection, opcode, namespace, LBA range, MDTS, FUSE,
   PSDT and PRP offset checks, Abort by (SQID, CID) with 07h, and 08h for
-  the unstarted commands of a deleted SQ.
+  the unstarted commands of a deleted SQ. A command whose namespace entry
+  is written while it waits ends with 0Bh, however many times the entry is
+  written.
 - PRP walker with list chaining and SGL walker with data blocks, bit buckets
   and segments, any number of descriptors per unit, metadata in
   extended-LBA and separate (MPTR) formats. A walk that fails part way
@@ -87,7 +89,11 @@ not work yet.
   outstanding, a walker, a Dataset Management engine with DMRL, DMRSL and
   DMSL clipping, 80h, 82h and 83h, hint records, a firmware command that
   formats a namespace or a block range of one through the pending table,
-  and error records for bitmap DRAM errors.
+  and error records for bitmap DRAM errors. The cache's decide stage makes
+  every decision from registers of the cycle before. A failed bitmap line
+  write is kept and sent again a bounded number of times, and when it is
+  given up the tracker enters its fatal state (CSTS.CFS), refuses the stale
+  DRAM copy of the line and shows the line to firmware.
 - T10 protection information: 16-bit guard CRC at one beat per cycle,
   reference and application tags for types 1 to 3, insert, check and strip.
 - Completion engine with phase tags, CQ heads in RAM, CQ reservation, interrupt coalescing by
@@ -142,19 +148,19 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | --- | --- | --- | --- |
 | Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 141 cycles | `make test`, `ReadWriteTest` |
 | Idle 4 KiB write, in-controller | at most 200 cycles | 84 cycles | `make test`, `ReadWriteTest` |
-| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 562 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,462 cycles | `make test`, `DsmTest` |
-| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 419 cycles (met) | `make test`, `LoadedReadTest` |
+| 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 563 cycles | `make test`, `DsmTest` |
+| Two 256-range deallocates back to back, doorbell to second CQE | none | 6,368 cycles | `make test`, `DsmTest` |
+| 128 queues of 32 random 4 KiB reads, p99.9 in-controller | at most 600 cycles | 418 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.2 %, 96.3 %, 46 of 46 | `make test coverage` |
-| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.507 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
-| Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.520 (246 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
+| Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
+| Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
-| Tracker alone: burst of 128 cold lookups drained | none | 494 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
+| Tracker alone: burst of 128 cold lookups drained | none | 482 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
 | DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
 | DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
