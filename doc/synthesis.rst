@@ -467,26 +467,24 @@ their netlists from ``make synth``.
 Results
 -------
 
-The table gives the figures of the RTL of this tree. The runs were made by
-``make synth`` with ``BNV_SYNTH_BLOCKS`` naming the units to synthesize,
-two runs at a time at most, and the timing of every block by its STA step.
-The SQ arbiter, completion engine, data buffer, exception path, register
-file and both protection-engine sides were synthesized first, from a tree
-whose RTL of these units is the same as this one. The walker, DMA engine,
-command table and scheduler followed on this tree, and the tracker was
-synthesized alone on the same RTL (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker
-BNV_SYNTH_JOBS=1 BNV_SYNTH_CORES=1``). The glue of the top was synthesized
-last, and the STA step then timed every block and the linked top. The
-tracker row is that of a later run of the tracker alone with the same
-command, on the RTL of this tree after the change to the pending table's
-insert port and free-entry count described in `Failing paths`_.
-The linked top was not timed again with that netlist, so the ``bnv_top``
-row still gives the slacks of the linked top with the earlier tracker.
+The runs were made by ``make synth`` with ``BNV_SYNTH_BLOCKS`` naming the
+units to synthesize, two runs at a time at most, and the timing of every
+block by its STA step. The command table and the tracker rows are of this
+tree, from one run with nothing else running on the machine (layouts
+paused): ``BNV_SYNTH_BLOCKS="bnv_alloc_tracker bnv_cmd_table"
+BNV_SYNTH_JOBS=2 BNV_SYNTH_CORES=1 make synth``. The other rows are of the
+tree before it, whose RTL of those units is the same except that the
+scheduler's dispatch port carries six more bits, which it does not read.
+The linked top was not timed again on this tree, so the ``bnv_top`` row and
+`Top level`_ give the earlier tree, whose tracker failed setup.
+On the earlier tree the SQ arbiter, completion engine, data buffer,
+exception path, register file and both protection-engine sides were
+synthesized first, then the walker, DMA engine and scheduler, then the glue
+of the top, and the STA step timed every block and the linked top.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
-run in the table, beside small simulations, except the tracker's run, in
-which layouts and simulations of other work shared the machine. Setup slack is at WC, hold
+run in the table. Setup slack is at WC, hold
 slack at BC and WC, and all slacks are in ps. TNS is the total negative
 setup slack at WC. Cells, flops and area are those of the unit alone,
 without the units below it, and the flops do not include macros. Peak
@@ -516,14 +514,14 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 2.4 min, 0.2 GiB
      - 0.6 to 2.2 (mean 1.6)
    * - ``bnv_cmd_table``
-     - 75,040
-     - 8,735
-     - 74,519
+     - 73,172
+     - 8,849
+     - 74,417
      - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
-     - +73.6 / 0
+     - +9.3 / 0
      - -11.9 / +37.9
-     - 2.3 min, 0.3 GiB
-     - 2.8 to 3.5 (mean 3.1)
+     - 1.9 min, 0.3 GiB
+     - 5.5 to 7.2 (mean 6.6)
    * - ``bnv_sq_arb``
      - 167,351
      - 25,124
@@ -606,15 +604,15 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 7.0 min, 0.7 GiB
      - 3.9 to 5.2 (mean 4.5)
    * - ``bnv_alloc_tracker``
-     - 613,359
-     - 58,465
-     - 82,719
+     - 615,596
+     - 58,698
+     - 83,062
      - 6 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
-     - +23.5 / 0
-     - -11.6 / +38.5
-     - 10.3 min, 1.2 GiB
-     - 15.5 to 26.4
-   * - ``bnv_top``
+     - +31.2 / 0
+     - -11.6 / +38.4
+     - 7.5 min, 1.2 GiB
+     - 3.4 to 7.2 (mean 5.2)
+   * - ``bnv_top`` (earlier tree)
      - 316
      - 0
      - 30
