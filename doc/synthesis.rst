@@ -625,12 +625,14 @@ black box) and the slacks of the linked top, see `Top level`_.
 Top level
 ~~~~~~~~~
 
-The top was linked from its own netlist and the netlists of all eleven
-units in the table above (the protection engine's two sides inside the
-scheduler), and timed by the STA step of ``make synth`` with the top's port
-constraints, so the paths between units are timed as well as those inside
-them. OpenSTA needed 6.3 minutes and 7.7 GB for the linked design, beside
-other simulations.
+The figures of this section are of the earlier tree, whose tracker failed
+setup by 233.1 ps. The linked top of this tree has not been timed, because
+its unit netlists were not all synthesized again. On the earlier tree the
+top was linked from its own netlist and the netlists of all eleven units
+(the protection engine's two sides inside the scheduler), and timed by the
+STA step of ``make synth`` with the top's port constraints, so the paths
+between units are timed as well as those inside them. OpenSTA needed 6.3
+minutes and 7.7 GB for the linked design, beside other simulations.
 
 .. list-table::
    :header-rows: 1
