@@ -59,8 +59,6 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
-   * - Allocation tracker timing at 575 MHz
-     - TRACKER_TIMING_TEXT
 
 Not built or not run
 --------------------
@@ -75,8 +73,10 @@ Not built or not run
      - LAYOUT_TEXT
    * - ``make synth`` of the whole design on this tree
      - Not run. The tracker and the command table were synthesized alone
-       (``BNV_SYNTH_BLOCKS``), and the linked top was not timed again, so
-       the paths between the units are timed only on the earlier tree.
+       (``BNV_SYNTH_BLOCKS``) and meet setup at WC (+31.2 ps and +9.3 ps),
+       but the linked top was not timed again, so the paths between the
+       units are timed only on the earlier tree, whose tracker failed setup
+       by 233.1 ps.
    * - Gate-level test of the whole netlist
      - Not run. ``make gls`` needs the netlists of ``make synth`` of the
        whole tree. Each unit's netlist alone left reset with its control

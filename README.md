@@ -166,13 +166,18 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
-| Linked top, WC setup WNS at 575 MHz (1,739 ps) | not negative | -233.1 ps (missed, all 1,063 failing endpoints in the tracker) | `make synth` |
+| Tracker alone, WC setup WNS at 575 MHz (1,739 ps) | not negative | +31.2 ps | `make synth` (`BNV_SYNTH_BLOCKS="bnv_alloc_tracker bnv_cmd_table"`) |
+| Command table alone, same figure | not negative | +9.3 ps | same run |
+| Linked top, same figure | not negative | not timed on this tree (-233.1 ps on the earlier tree, all in its tracker) | `make synth` |
 | Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
 | Exception path layout, same figures | not negative, all, 0 | +406.9 ps, +4.6 ps, all 13,437, 0 | `BNV_TOP=bnv_exc make pnr` |
 | Completion engine layout at 9 queues and 9 vectors, same figures | not negative, all, 0 | +108.4 ps, +21.0 ps, all 27,887, 0 | `BNV_TOP=bnv_cpl_engine make pnr` |
 | SQ arbiter layout at 9 queues, 256 tags and 8 fetch entries, same figures | not negative, all, 0 | +119.8 ps, +27.8 ps, all 27,481, 0 | `BNV_TOP=bnv_sq_arb make pnr` |
+| Walker layout at one lane and 256 tags, same figures | not negative, all, 0 | +45.4 ps, +8.3 ps, all 29,912, 0 | `BNV_TOP=bnv_walker make pnr` |
+| Scheduler read path with the protection engine, same figures | not negative, all, 0 | +56.2 ps, +1.5 ps, all 19,744, 0 | `BNV_TOP=bnv_be_rd_path make pnr` |
+| Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.5 ps, +5.3 ps, all 4,643, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
