@@ -181,21 +181,19 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
-layout results are in `doc/synthesis.rst`. The SQ arbiter, data buffer,
-walker, DMA engine, command table, back-end scheduler, completion engine,
-exception path, register file and both protection-engine sides have timed
-netlists with positive setup slack at the slow corner, and the tracker fails
-setup by 233.1 ps at WC (`make synth`). The exception path, the register
-file, both sides of the protection engine, the completion engine and the SQ
-arbiter (these two at their layout sizes) pass `make pnr`: every net routed, no DRC violation, setup at
-least +108.4 ps at WC and hold at least +4.6 ps at BC. The other units have
-no final layout yet. The tracker is laid out as 16 parts, each below
-40,000 cells at its layout sizes, with 145 glue cells in none of them
-(`doc/synthesis.rst`, Layout sizes). `make gls` has not been run on
-the whole netlist of this tree. Each unit's netlist alone leaves reset with
-its control outputs known, the DMA engine's from this tree and the others'
-from the tree before the size parameters (`doc/synthesis.rst`, Gate-level
-results).
+layout results are in `doc/synthesis.rst`. Every unit has a timed netlist
+with positive setup slack at the slow corner (`make synth`), the tracker
+and the command table from this tree and the others from the tree before,
+but the linked top of this tree has not been timed. The exception path, the
+register file, both sides of the protection engine, the completion engine,
+the SQ arbiter, the walker, and the scheduler's read path and look-ahead
+with the protection engine pass `make pnr`: every net routed, no DRC
+violation, setup at least +45.4 ps at WC and hold at least +1.5 ps at BC.
+README_LAYOUT_REST The tracker is laid out as 16 parts, each below 40,000
+cells at its layout sizes, with 145 glue cells in none of them, and none of
+the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
+gls` has not been run on the whole netlist of this tree. No release is
+stated (`doc/known_issues.rst`, Release state).
 
 ## Continuous integration
 
