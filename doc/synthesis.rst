@@ -2093,6 +2093,15 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 2,901 / 468, 42.1 %
      - 119 min on two cores, 6.8 GiB
      - 7.3 to 29.0 (mean 15.7)
+   * - ``bnv_be_wr_path``
+     - ``SLOTS`` 16, ``PI_EN`` 1
+     - 18,119 of 18,119, 0
+     - +294.3 / 0
+     - +556.5 / 0
+     - +47.9 / +1.2
+     - 2,663 / 468, 42.1 %
+     - 61 min on two cores, 6.3 GiB
+     - 1.9 to 16.3 (mean 10.7)
    * - ``bnv_sched_lookahead``
      - ``DEPTH`` 16, ``PI_EN`` 1
      - 4,643 of 4,643, 0
@@ -2171,8 +2180,8 @@ fail by name.
        2,409. On the tree before this one, whose command table had the 8-bit
        namespace count, the 40 % layout passed the global route and was
        stopped in its detailed route for memory.
-   * - ``bnv_be_wr_path``, ``bnv_be_sched``
-     - 17,437 and 39,940
+   * - ``bnv_be_sched``
+     - 39,940
      - SCHED_STATE
    * - ``bnv_dma_rd``, ``bnv_dma_place``
      - 23,167 and 34,129

@@ -177,6 +177,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | SQ arbiter layout at 9 queues, 256 tags and 8 fetch entries, same figures | not negative, all, 0 | +119.8 ps, +27.8 ps, all 27,481, 0 | `BNV_TOP=bnv_sq_arb make pnr` |
 | Walker layout at one lane and 256 tags, same figures | not negative, all, 0 | +45.4 ps, +8.3 ps, all 29,912, 0 | `BNV_TOP=bnv_walker make pnr` |
 | Scheduler read path with the protection engine, same figures | not negative, all, 0 | +56.2 ps, +1.5 ps, all 19,744, 0 | `BNV_TOP=bnv_be_rd_path make pnr` |
+| Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.5 ps, +5.3 ps, all 4,643, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
@@ -186,9 +187,10 @@ with positive setup slack at the slow corner (`make synth`), the tracker
 and the command table from this tree and the others from the tree before,
 but the linked top of this tree has not been timed. The exception path, the
 register file, both sides of the protection engine, the completion engine,
-the SQ arbiter, the walker, and the scheduler's read path and look-ahead
-with the protection engine pass `make pnr`: every net routed, no DRC
-violation, setup at least +45.4 ps at WC and hold at least +1.5 ps at BC.
+the SQ arbiter, the walker, and the scheduler's read path, write path and
+look-ahead with the protection engine pass `make pnr`: every net routed, no
+DRC violation, setup at least +45.4 ps at WC and hold at least +1.2 ps at
+BC.
 README_LAYOUT_REST The tracker is laid out as 16 parts, each below 40,000
 cells at its layout sizes, with 145 glue cells in none of them, and none of
 the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
