@@ -1531,20 +1531,6 @@ clocks, see `Constraints`_.
        copy, so the ports behave as the interface states. The same path
        from the registered copy has +186.9 ps.
 
-The walker's timing was checked with ``BNV_STA_ONLY=1 make synth`` after a
-synthesis of the walker alone (see `Results`_). It has no failing setup
-endpoint at WC, and its worst path is now ``i_list_beat_valid`` to
-``o_list_beat_ready`` (+110.6 ps, 15 levels), followed by the segmenter's
-extent position to a lane's extent credits (+129.7 ps, 31 levels). The
-lane adds a taken extent back to those credits as a last select, because
-the segmenter's ready arrives late. Hold fails only where an input or flop
-is wired straight to a macro pin (-10.0 ps at BC, ``i_list_beat`` to the
-lanes' frame RAMs). ``test_walk.py`` (all 30 cases with SGL and the six
-without), the walker's mutants M08 and M40, the ``xerr_reset`` proof and
-23 top-level tests that use the walker (``ReadWriteTest``,
-``LargeTransferTest``, the SGL, PRP offset, metadata, disable, hard reset
-and first-cycle reset tests) pass with the three changes, run with
-coverage off.
    * - ``bnv_be_sched``
      - ``u_rsp.w_trk_r`` through the 128-way retire pick, ``o_release_busy``,
        the lookahead's bind and ``o_issued`` to the 32-bit ``issued_r``
@@ -1580,6 +1566,21 @@ coverage off.
        with it (136 before), and the last two runs have +29.9 ps of WC
        setup slack with no failing endpoint. Its worst path runs from the ring
        RAM's read clock through the bind to ``u_rsp.in_use_r``, 31 levels.
+
+The walker's timing was checked with ``BNV_STA_ONLY=1 make synth`` after a
+synthesis of the walker alone (see `Results`_). It has no failing setup
+endpoint at WC, and its worst path is now ``i_list_beat_valid`` to
+``o_list_beat_ready`` (+110.6 ps, 15 levels), followed by the segmenter's
+extent position to a lane's extent credits (+129.7 ps, 31 levels). The
+lane adds a taken extent back to those credits as a last select, because
+the segmenter's ready arrives late. Hold fails only where an input or flop
+is wired straight to a macro pin (-10.0 ps at BC, ``i_list_beat`` to the
+lanes' frame RAMs). ``test_walk.py`` (all 30 cases with SGL and the six
+without), the walker's mutants M08 and M40, the ``xerr_reset`` proof and
+23 top-level tests that use the walker (``ReadWriteTest``,
+``LargeTransferTest``, the SGL, PRP offset, metadata, disable, hard reset
+and first-cycle reset tests) pass with the three changes, run with
+coverage off.
 
 High-fanout nets are not buffered before placement, so the slack of a path
 through one (a RAM address to 160 macros, for example) improves once the

@@ -1,5 +1,5 @@
 Allocation tracker protocol models
-===========================
+==================================
 The allocation tracker's protocol is model-checked with Rumur, in three small
 Murphi models under ``model/``. Run them with ``make model`` (outside CI).
 The pipeline is checked in two parts, the table pipeline and the cache
@@ -337,7 +337,6 @@ at the top level.
        reaching the window, so ``WritebackReuseTest`` is the case that fails
        on a cache without the hold (its DRAM copies are checked after a
        restart).
-=======
 
 Cache stage rules
 -----------------
