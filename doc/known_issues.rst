@@ -70,7 +70,24 @@ Not built or not run
    * - Feature
      - Reason
    * - ``make pnr`` on every unit
-     - LAYOUT_TEXT
+     - Fails. Every unit has a layout size below 40,000 cells, and the DMA
+       engine and the tracker are laid out as parts (their glue, 18 and 145
+       cells, is in no layout). The scheduler is laid out as its rest at
+       ``PI_EN`` 0 and its three modules that change with the protection
+       engine at ``PI_EN`` 1. These pass ``BNV_TOP=<unit> make pnr`` (setup
+       at least +45.4 ps at WC, hold at least +1.2 ps at BC, every net
+       routed, no DRC violation): the exception path, the register file,
+       both protection-engine sides, the completion engine, the SQ arbiter,
+       the walker, and the scheduler's read path, write path and
+       look-ahead. The command table failed its global route twice with
+       congestion (total overflow 10 at 40 % utilization, 2,409 at 30 %),
+       and the data buffer twice (63 regions at 40 %, overflow 83 at 25 %),
+       so both are missed layouts after two attempts. A third data buffer
+       layout with a wider macro halo, and the rest of the scheduler, had
+       not finished. The DMA engine's read and placement parts were stopped
+       for memory (the read part at -279.6 ps of setup slack after its
+       global route), and its park and write parts and the tracker's 16
+       parts were not started (``doc/synthesis.rst``, Not laid out).
    * - ``make synth`` of the whole design on this tree
      - Not run. The tracker and the command table were synthesized alone
        (``BNV_SYNTH_BLOCKS``) and meet setup at WC (+31.2 ps and +9.3 ps),

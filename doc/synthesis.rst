@@ -2173,7 +2173,12 @@ fail by name.
      - State
    * - ``bnv_data_buf``
      - 17,112
-     - DATA_BUF_STATE
+     - Failed twice in the global route with congestion (``GRT-0116``): at
+       40 % core utilization in 63 regions along the nets of the read and
+       write ports at the core edge, and at 25 % with a total overflow of
+       83 while 13 % of the routing resources were used. A third layout at
+       25 % with a 10 um macro halo (``BNV_MACRO_HALO_bnv_data_buf``) was in
+       its global route when this tree was taken.
    * - ``bnv_cmd_table``
      - 32,075
      - Failed twice in the global route with congestion (``GRT-0116``): at
@@ -2183,7 +2188,9 @@ fail by name.
        stopped in its detailed route for memory.
    * - ``bnv_be_sched``
      - 39,940
-     - SCHED_STATE
+     - The rest of the scheduler, laid out at ``PI_EN`` 0 because with the
+       protection engine it comes to 61,257 cells. Its detailed route had
+       not finished when this tree was taken (13.6 GiB on two threads).
    * - ``bnv_dma_rd``, ``bnv_dma_place``
      - 23,167 and 34,129
      - Stopped for memory, the read engine in the timing repair after its

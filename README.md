@@ -156,7 +156,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Same with SGLs | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.2 %, 96.3 %, 46 of 46 | `make test coverage` |
+| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.3 %, 96.5 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -191,9 +191,11 @@ the SQ arbiter, the walker, and the scheduler's read path, write path and
 look-ahead with the protection engine pass `make pnr`: every net routed, no
 DRC violation, setup at least +45.4 ps at WC and hold at least +1.2 ps at
 BC.
-README_LAYOUT_REST The tracker is laid out as 16 parts, each below 40,000
-cells at its layout sizes, with 145 glue cells in none of them, and none of
-the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
+The command table and the data buffer failed their global routes twice with
+congestion, the rest of the scheduler had not finished its detailed route,
+and the DMA engine's parts have no final layout. The tracker is laid out as
+16 parts, each below 40,000 cells at its layout sizes, with 145 glue cells
+in none of them, and none of the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
 gls` has not been run on the whole netlist of this tree. No release is
 stated (`doc/known_issues.rst`, Release state).
 
@@ -215,22 +217,17 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 14
-minutes 52 seconds of wall time and 97.6 minutes of CPU time. Two layouts
-on the same machine were paused during the run, so nothing else ran beside
-it. The jobs took these CPU times in that run:
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 18
+minutes 4 seconds of wall time and 110.1 minutes of CPU time. One layout's
+detailed route (two threads) ran beside it, and every other layout was
+paused. The jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (126 tests) | 55.7 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 27.7 min | `make mutants` |
+| Tests, `make test coverage` (138 tests) | 65.0 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 30.9 min | `make mutants` |
 | Proofs, Python environment, default testbench build, lint and elaboration, coverage | 14.2 min | the rest of the run |
-| Whole run | 97.6 min | the last `ci:` line |
-
-An earlier run, before the option builds stopped collecting coverage and
-with the data buffer's layout-size bench failing to read its sizes, ran
-beside layouts at a load of 10 to 17 and took 29 minutes 44 seconds and
-157.4 minutes of CPU time.
+| Whole run | 110.1 min | the last `ci:` line |
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
