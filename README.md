@@ -135,7 +135,7 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
-| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk`, the DMA engine as its four parts and the tracker as its 16 parts, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
+| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk`, the DMA engine as its four parts, the tracker as its 16 parts and the scheduler's three protection-dependent modules again with the engine, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
 | `make gls` | Icarus simulation of the synthesized netlists from unknown values: every control output of `bnv_top` known after reset, then an idle 4 KiB write and read; fails by name on a missing netlist (not run in CI) |
 
 ## Results
