@@ -198,6 +198,14 @@ Weaknesses found by reasoning or probes
        needs a new count at the layout sizes. Its 145 glue cells are in no
        part, and several small parts have many ports for their size
        (``bnv_trk_decide`` 3,450 port bits on 9,784 cells).
+   * - Allocation tracker
+     - Repeated code that the split left: the function that gives a cache
+       line's level is copied in five modules (``bnv_trk_cache``,
+       ``bnv_trk_decide``, ``bnv_trk_fill``, ``bnv_trk_flush`` and
+       ``bnv_trk_tags``), because its width follows each module's line
+       parameter, ``bnv_trk_flight`` decodes its busy and written lines in
+       two loops of the same shape, and ``WritebackReuseTest`` repeats the
+       body of its rounds. Found by a duplicate-code scan, not changed.
    * - Command table
      - ``NamespaceWrapTest`` writes each namespace entry with its own
        values, so a wrong dispatch shows as a wrong status rather than as
