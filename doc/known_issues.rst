@@ -83,8 +83,9 @@ Not built or not run
        congestion (total overflow 10 at 40 % utilization, 2,409 at 30 %),
        and the data buffer twice (63 regions at 40 %, overflow 83 at 25 %),
        so both are missed layouts after two attempts. A third data buffer
-       layout with a wider macro halo, and the rest of the scheduler, had
-       not finished. The DMA engine's read and placement parts were stopped
+       layout with a wider macro halo had not finished, and the detailed
+       route of the rest of the scheduler was stopped for memory in its
+       second pass. The DMA engine's read and placement parts were stopped
        for memory (the read part at -279.6 ps of setup slack after its
        global route), and its park and write parts and the tracker's 16
        parts were not started (``doc/synthesis.rst``, Not laid out).

@@ -2189,8 +2189,10 @@ fail by name.
    * - ``bnv_be_sched``
      - 39,940
      - The rest of the scheduler, laid out at ``PI_EN`` 0 because with the
-       protection engine it comes to 61,257 cells. Its detailed route had
-       not finished when this tree was taken (13.6 GiB on two threads).
+       protection engine it comes to 61,257 cells. Its detailed route
+       (two threads, 13.6 GiB) left 11,684 violations after its first pass
+       and was stopped in its second, to leave memory for the data
+       buffer's route.
    * - ``bnv_dma_rd``, ``bnv_dma_place``
      - 23,167 and 34,129
      - Stopped for memory, the read engine in the timing repair after its

@@ -192,7 +192,7 @@ look-ahead with the protection engine pass `make pnr`: every net routed, no
 DRC violation, setup at least +45.4 ps at WC and hold at least +1.2 ps at
 BC.
 The command table and the data buffer failed their global routes twice with
-congestion, the rest of the scheduler had not finished its detailed route,
+congestion, the detailed route of the rest of the scheduler was stopped,
 and the DMA engine's parts have no final layout. The tracker is laid out as
 16 parts, each below 40,000 cells at its layout sizes, with 145 glue cells
 in none of them, and none of the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
