@@ -2177,8 +2177,9 @@ fail by name.
        40 % core utilization in 63 regions along the nets of the read and
        write ports at the core edge, and at 25 % with a total overflow of
        83 while 13 % of the routing resources were used. A third layout at
-       25 % with a 10 um macro halo (``BNV_MACRO_HALO_bnv_data_buf``) was in
-       its global route when this tree was taken.
+       25 % with a 10 um macro halo (``BNV_MACRO_HALO_bnv_data_buf``)
+       passed its global route with no overflow and was in its detailed
+       route when this tree was taken.
    * - ``bnv_cmd_table``
      - 32,075
      - Failed twice in the global route with congestion (``GRT-0116``): at
