@@ -527,3 +527,12 @@ REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "Namespa
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
 def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_dsm_pair: two 256-range deallocates rung together, each CQE measured from its own range-list read
+DSM_PAIR = ["DsmPairTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_dsm_pair") for n in DSM_PAIR])
+def test_dsm_pair(name, config, module):
+    run(name, config, module=module)
