@@ -527,3 +527,13 @@ REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "Namespa
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
 def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_sqhead: the SQ head of an SQ's first CQEs after a hard reset, after the SQ is enabled again
+# and after CC.EN is set again
+SQHEAD = ["SqHeadTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_sqhead") for n in SQHEAD])
+def test_sqhead(name, config, module):
+    run(name, config, module=module)

@@ -35,6 +35,7 @@ module bnv_cpl_engine
     input logic i_sqhead_valid,
     output logic o_sqhead_ready,
     input sq_head_t i_sqhead,
+    input logic [NUM_QUEUES-1:0] i_sq_enabled,
     input logic i_cqres_valid,
     output logic o_cqres_ready,
     input cq_res_t i_cqres,
@@ -152,6 +153,7 @@ module bnv_cpl_engine
       .clk           (clk),
       .rst_n         (rst_n),
       .i_stop        (i_ctrl.stop),
+      .i_clear       (i_ctrl.clear),
       .i_cpl_valid   (i_cpl_valid),
       .o_cpl_ready   (o_cpl_ready),
       .i_cpl         (i_cpl),
@@ -161,6 +163,7 @@ module bnv_cpl_engine
       .i_sqhead_valid(i_sqhead_valid),
       .o_sqhead_ready(o_sqhead_ready),
       .i_sqhead      (i_sqhead),
+      .i_sq_enabled  (i_sq_enabled[QUEUES-1:0]),
       .o_map_re      (map_re),
       .o_map_raddr   (map_raddr),
       .o_map_sqid    (map_sqid),
@@ -295,6 +298,10 @@ module bnv_cpl_engine
   a_sqhead_sqid :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_sqhead_valid |-> 32'(i_sqhead.sqid) < QUEUES);
+  if (QUEUES < NUM_QUEUES) begin : g_sq_enabled_check
+    a_sq_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) i_sq_enabled[NUM_QUEUES-1:QUEUES] == '0);
+  end
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(cq_rd_valid && coal_rd_valid));
   // Allow the bus limit, because CQ table writes can hold a read back

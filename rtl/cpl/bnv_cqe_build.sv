@@ -10,6 +10,7 @@ module bnv_cqe_build
     input logic clk,
     input logic rst_n,
     input logic i_stop,
+    input logic i_clear,
 
     // Completions
     input  logic  i_cpl_valid,
@@ -23,6 +24,7 @@ module bnv_cqe_build
     input logic i_sqhead_valid,
     output logic o_sqhead_ready,
     input sq_head_t i_sqhead,
+    input logic [QUEUES-1:0] i_sq_enabled,
 
     // CQ state
     output logic o_map_re,
@@ -91,6 +93,31 @@ module bnv_cqe_build
       .o_rdata(sqhd_rdata)
   );
 
+  // Mark the SQs whose head has been reported since they were enabled
+  // Reset, clear and enable write no RAM word, so an SQ gives head 0 until
+  // its first report after the enable, as the arbiter's HEAD does.
+  logic [NQ-1:0] sq_enabled_r;
+  logic [NQ-1:0] head_set_r;
+  logic [NQ-1:0] sq_enable_rise;
+
+  assign sq_enable_rise = i_sq_enabled & ~sq_enabled_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_enabled_r <= '0;
+      head_set_r   <= '0;
+    end else begin
+      sq_enabled_r <= i_sq_enabled;
+      for (int q = 0; q < NQ; q++) begin
+        if (i_clear || sq_enable_rise[q]) begin
+          head_set_r[q] <= 1'b0;
+        end else if (sqhd_we && (Q_W'(i_sqhead.sqid) == Q_W'(q))) begin
+          head_set_r[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Register the completion
   logic a_valid_r;
   logic a_admin_r;
@@ -100,12 +127,15 @@ module bnv_cqe_build
   logic [31:0] a_dw0_r;
   logic [31:0] a_dw1_r;
   logic a_fresh_r;
+  logic a_head_set_r;
   logic [QPTR_W-1:0] a_sqhd_hold_r;
+  logic [QPTR_W-1:0] a_sqhd_read;
   logic [QPTR_W-1:0] a_sqhd;
   logic a_to_b;
   logic b_free;
 
-  assign a_sqhd = a_fresh_r ? sqhd_rdata : a_sqhd_hold_r;
+  assign a_sqhd_read = a_head_set_r ? sqhd_rdata : '0;
+  assign a_sqhd = a_fresh_r ? a_sqhd_read : a_sqhd_hold_r;
   assign a_to_b = a_valid_r && b_free && !i_look_stall;
   assign a_free = !a_valid_r || a_to_b;
 
@@ -119,10 +149,12 @@ module bnv_cqe_build
       a_dw0_r <= '0;
       a_dw1_r <= '0;
       a_fresh_r <= 1'b0;
+      a_head_set_r <= 1'b0;
       a_sqhd_hold_r <= '0;
       last_admin_r <= 1'b0;
     end else begin
       a_fresh_r <= a_load;
+      a_head_set_r <= head_set_r[o_map_raddr];
       a_sqhd_hold_r <= a_sqhd;
       if (i_stop) begin
         a_valid_r <= 1'b0;
@@ -301,6 +333,10 @@ module bnv_cqe_build
   a_cpl_sqid :
   assert property (@(posedge clk) disable iff (!rst_n)
                    i_cpl_valid && o_cpl_ready |-> (32'(i_cpl.sqid) < NQ));
+  // A report in the cycle its SQ is enabled would be lost
+  a_head_after_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sqhd_we |-> !sq_enable_rise[Q_W'(i_sqhead.sqid)]);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !((i_cpl_valid && o_cpl_ready && !i_stop) &&

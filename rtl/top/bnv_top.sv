@@ -1036,6 +1036,7 @@ module bnv_top
       .i_sqhead_valid   (sqhead_valid),
       .o_sqhead_ready   (sqhead_ready),
       .i_sqhead         (sqhead),
+      .i_sq_enabled     (sq_enabled),
       .i_cqres_valid    (cqres_valid),
       .o_cqres_ready    (cqres_ready),
       .i_cqres          (cqres),
