@@ -865,7 +865,11 @@ fields that hold no value yet: ``attr_set_r`` (SIZE, IV and IEN read as
 after enable or clear), ``fresh_r`` (head 0 and a free count of SIZE until
 the first doorbell or reservation) and ``map_set_r`` (CQ 0 until the SQ
 table entry is written). The enable bits also stay in flops, because the
-state stage, the doorbell check and the reservations each read them.
+state stage, the doorbell check and the reservations each read them. In
+``bnv_cqe_build`` a per-SQ flag does the same for ``u_sqhead``:
+``head_set_r`` gives head 0 until the SQ's first ``sqhead`` report after
+reset, clear or the rise of its ``i_sq_enabled`` bit, and stage A reads it
+beside the RAM.
 
 The coalescing block keeps each vector's count (``u_count``, 129 x 8) and
 timer stamp (``u_stamp``, 129 x 11) in RAM. The CQE build stage gives the

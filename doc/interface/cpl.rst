@@ -34,6 +34,10 @@ Ports
    * - ``i_sqhead_*``, ``o_sqhead_ready``
      - ``sq_head_t`` stream in
      - New SQ head for the SQHD field. Always ready.
+   * - ``i_sq_enabled``
+     - level, 129 bits
+     - ENABLE bit of every SQ, from the arbiter. A rising bit sets the SQ's
+       head to 0.
    * - ``i_cqres_*``, ``o_cqres_ready``
      - ``cq_res_t`` stream in
      - Reservation request (CQ number, count of one to eight)
@@ -221,7 +225,8 @@ tail and phase, and writes this entry at BASE + 16 × TAIL.
      - ``dw1`` of an admin completion, 0 for I/O
    * - DW2
      - 15:0
-     - SQHD, the latest head received on ``i_sqhead`` for the SQ
+     - SQHD, the latest head received on ``i_sqhead`` for the SQ since it
+       was enabled, or 0 before the first
    * - DW2
      - 31:16
      - SQID
@@ -333,6 +338,10 @@ Requests that meet
        is not yet on ``o_cplwr`` is invalid.
    * - SQ head report and completion of that SQ in the same cycle
      - The CQE carries the previous head.
+   * - SQ head report in the cycle in which the SQ's ``i_sq_enabled`` bit
+       rises
+     - The head is 0. The arbiter sends no such report, because an SQ is
+       enabled only while BUSY is clear, and an assertion checks this.
    * - Admin and I/O completion in the same cycle
      - They alternate, starting with the one not taken last.
    * - Vector fires again while its message is being read
@@ -365,13 +374,14 @@ never withdrawn. Reservations and doorbells are still served. ``o_idle``
 rises once the FIFO is empty.
 
 A ``ctrl.clear`` pulse disables every CQ (tail 0, head 0, phase 1, nothing
-reserved), clears the SQ-to-CQ map, and clears every aggregation count,
-timer and vector waiting to fire. THR, TIME, DIS, the CQ attributes, the
-MSI-X table, the masks and the pending bits are kept.
+reserved), clears the SQ-to-CQ map, sets the head of every SQ to 0, and
+clears every aggregation count, timer and vector waiting to fire. THR,
+TIME, DIS, the CQ attributes, the MSI-X table, the masks and the pending
+bits are kept.
 
-A hard reset returns every register to its reset value. The CQ base
-addresses, the SQ heads and the MSI-X addresses and data sit in RAM and
-keep no defined value.
+A hard reset returns every register to its reset value and the head of
+every SQ to 0. The CQ base addresses and the MSI-X addresses and data sit
+in RAM and keep no defined value.
 
 Verification
 ------------
