@@ -104,10 +104,10 @@ keeps its own copy of each SQ's CQ number, for example). A read
 (``o_cfg_rd_valid`` with an address) is answered by the one owning unit with
 a one-cycle ``o_cfg_rd_valid`` pulse and data, at most 16 cycles later. Units
 drive zero data when not answering, and the top level ORs the answers.
-``bnv_regs`` answers an address that no unit owns with zero. One read is
-outstanding at a time. Admin queue registers (AQA, ASQ, ACQ) written through
-BAR0 are forwarded on the same bus as writes to entry 0 of the SQ and CQ
-tables.
+``bnv_regs`` answers a read of an address that no unit owns with zero and
+SLVERR after 16 cycles. One read is outstanding at a time. Admin queue
+registers (AQA, ASQ, ACQ) written through BAR0 are forwarded on the same bus
+as writes to entry 0 of the SQ and CQ tables.
 
 .. list-table:: Firmware address map
    :header-rows: 1
