@@ -257,8 +257,8 @@ after the request, with zero where no field is defined.
      - 31:0
      - RO
      - 0
-     - Units bound to a slot since reset, wrapping. The shutdown flush is
-       not counted.
+     - Units bound to a slot since a hard reset, wrapping. A controller
+       reset keeps it. The shutdown flush is not counted.
    * - 0x14C
      - SLOTS_IN_USE
      - 7:0
@@ -374,6 +374,9 @@ Errors
      - 87h
    * - ``i_dsm_done``
      - Its status
+
+DNR is set on every status except Data Transfer Error (04h), Internal Error
+(06h), 07h, 08h, Write Fault and Unrecovered Read Error.
 
 A command ends with the first error recorded in time for any of its units.
 When several units fail, which of their errors is reported is free, and a

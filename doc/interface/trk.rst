@@ -704,7 +704,8 @@ article) describes in its section three, "Limits of Dataset Management".
   100 blocks processes all of range 0 and the first 80 blocks of range 1).
 * A limit of 0 means no limit, and each limit applies on its own.
 
-A range is processed when its clipped length is nonzero. With
+A range is processed when its clipped length is nonzero. A range numbered
+at or above ``DMRL`` is excluded whatever its length. With
 ``SUPPORT_VARIANTS`` clear, any excluded block or range fails the command
 with 83h, so a command that fits its limits exactly (a range of exactly
 ``DMRSL`` blocks, say) succeeds. The processed ranges are then checked, and
