@@ -188,6 +188,12 @@ The back end must keep these rules, and the testbench's back-end model does.
    event.
 5. Write data for a slot may arrive before or after its request. The back
    end pairs them by slot and generation.
+6. The back end sends read data and a response only for a request that it
+   has accepted. Anything sent earlier for the same slot and generation may
+   be taken or dropped.
+7. A ``BE_FLUSH`` carries NSID - 1 of its command, and 0 for NSID FFFFFFFFh
+   and for the shutdown's drain flush. The back end commits every write
+   that it accepted before the flush, of every namespace.
 
 Resets
 ------

@@ -135,13 +135,15 @@ Key table
 In-flight keys are held in a set-associative table of 1,024 sets and eight
 ways, one 288-bit RAM word a set that holds the key (SQID and CID) and the
 tag of every way. The set index is
-``CID[9:0] ^ CID[15:10] ^ {SQID[3:0], 6'b0} ^ SQID[7:4]``. The table has
-twice as many ways as there are tags, so that a set rarely fills even with
-every tag in use. A command whose key matches a valid
-way completes with Command ID Conflict. Its own tag is used for that
-completion, and the existing entry is not touched. Otherwise the key is
-written into the lowest free way with its tag, and it is cleared when the
-tag is released. Only the Abort lookup reads the tags.
+``CID[9:0] ^ CID[15:10] ^ {SQID[3:0], 6'b0} ^ SQID[7:4]``. At other sizes
+the table has ``TAGS`` / 4 sets of eight ways, and the set index XORs the
+CID cut into pieces of log2(``TAGS`` / 4) bits, SQID[3:0] in its top four
+bits and SQID[7:4]. The table has twice as many ways as there are tags, so
+that a set rarely fills even with every tag in use. A command whose key
+matches a valid way completes with Command ID Conflict. Its own tag is used
+for that completion, and the existing entry is not touched. Otherwise the
+key is written into the lowest free way with its tag, and it is cleared when
+the tag is released. Only the Abort lookup reads the tags.
 
 A way is valid while its insert flag and its release flag differ. Both
 live in RAMs of 128 rows of 64 bits, each row the eight ways of eight sets.

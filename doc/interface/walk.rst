@@ -241,7 +241,8 @@ The unit waits only when its extent FIFO is full or its next descriptor has
 not arrived, and nothing of it is walked or read twice. A walk that meets
 more than 1,024 descriptors in a row that map no data (Segment and Last
 Segment descriptors and zero-length data blocks or bit buckets) fails with
-Invalid SGL Descriptor, so a list that loops onto itself ends the unit.
+Invalid SGL Descriptor, so a list that loops onto itself ends the unit. The
+descriptor in DPTR counts.
 Metadata with an SGL uses MPTR as a contiguous pointer, as with PRPs.
 
 Errors
