@@ -104,10 +104,10 @@ keeps its own copy of each SQ's CQ number, for example). A read
 (``o_cfg_rd_valid`` with an address) is answered by the one owning unit with
 a one-cycle ``o_cfg_rd_valid`` pulse and data, at most 16 cycles later. Units
 drive zero data when not answering, and the top level ORs the answers.
-``bnv_regs`` answers an address that no unit owns with zero. One read is
-outstanding at a time. Admin queue registers (AQA, ASQ, ACQ) written through
-BAR0 are forwarded on the same bus as writes to entry 0 of the SQ and CQ
-tables.
+``bnv_regs`` answers a read of an address that no unit owns with zero and
+SLVERR after 16 cycles. One read is outstanding at a time. Admin queue
+registers (AQA, ASQ, ACQ) written through BAR0 are forwarded on the same bus
+as writes to entry 0 of the SQ and CQ tables.
 
 .. list-table:: Firmware address map
    :header-rows: 1
@@ -865,7 +865,11 @@ fields that hold no value yet: ``attr_set_r`` (SIZE, IV and IEN read as
 after enable or clear), ``fresh_r`` (head 0 and a free count of SIZE until
 the first doorbell or reservation) and ``map_set_r`` (CQ 0 until the SQ
 table entry is written). The enable bits also stay in flops, because the
-state stage, the doorbell check and the reservations each read them.
+state stage, the doorbell check and the reservations each read them. In
+``bnv_cqe_build`` a per-SQ flag does the same for ``u_sqhead``:
+``head_set_r`` gives head 0 until the SQ's first ``sqhead`` report after
+reset, clear or the rise of its ``i_sq_enabled`` bit, and stage A reads it
+beside the RAM.
 
 The coalescing block keeps each vector's count (``u_count``, 129 x 8) and
 timer stamp (``u_stamp``, 129 x 11) in RAM. The CQE build stage gives the

@@ -537,3 +537,13 @@ DSM_PAIR = ["DsmPairTest"]
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_dsm_pair") for n in DSM_PAIR])
 def test_dsm_pair(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_sqhead: the SQ head of an SQ's first CQEs after a hard reset, after the SQ is enabled again
+# and after CC.EN is set again
+SQHEAD = ["SqHeadTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_sqhead") for n in SQHEAD])
+def test_sqhead(name, config, module):
+    run(name, config, module=module)
