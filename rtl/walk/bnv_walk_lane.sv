@@ -154,6 +154,7 @@ module bnv_walk_lane
   walk_done_t done_in;
   logic [EXT_CNT_W-1:0] done_reserve;
   logic res_sgl;
+  logic meta_owed;
   logic ext_push;
   walk_unit_t uq_in;
   logic res_busy;
@@ -376,6 +377,11 @@ module bnv_walk_lane
       unit_r.read1_entries = '0;
       unit_r.chain = 1'b0;
     end
+
+    // Mark a failed unit as not walked, since the resolver answers it at once
+    if (unit_r.err) begin
+      unit_r.sgl = 1'b0;
+    end
   end
 
   // Push a unit only when its extents and result are sure to fit, so the
@@ -399,7 +405,11 @@ module bnv_walk_lane
     uq_in.reserve = reserve;
   end
 
-  assign room = uq_ready && (ext_credit_r >= reserve) && (unit_credit_r != '0);
+  // Leave room for the metadata extent that a walked SGL unit still owes
+  // The resolver pushes it after the front end has moved on, so a unit reserved
+  // in that time would otherwise count on the same FIFO entry.
+  assign room = uq_ready && (ext_credit_r >= reserve + EXT_CNT_W'(meta_owed)) &&
+      (unit_credit_r != '0);
   assign uq_push = (state_r == F_PUSH) && room;
   assign fe_rd_valid = (state_r == F_READ1) || (state_r == F_READ2);
 
@@ -525,6 +535,7 @@ module bnv_walk_lane
       .o_done(done_in),
       .o_done_reserve(done_reserve),
       .o_unit_sgl(res_sgl),
+      .o_meta_owed(meta_owed),
       .o_busy(res_busy)
   );
 
@@ -611,6 +622,9 @@ module bnv_walk_lane
                    ext_valid && !res_sgl |-> ext_ready);
   a_done_fits :
   assert property (@(posedge clk) disable iff (!rst_n || drop_r) done_valid |-> done_ready);
+  a_sgl_ext_unreserved :
+  assert property (@(posedge clk) disable iff (!rst_n || drop_r)
+                   ext_push && res_sgl |-> ext_credit_r != '0);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ext_credit_r <= EXT_CNT_W'(EXT_DEPTH) &&

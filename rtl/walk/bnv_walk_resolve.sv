@@ -43,6 +43,7 @@ module bnv_walk_resolve
     output walk_done_t o_done,
     output logic [EXT_CNT_W-1:0] o_done_reserve,
     output logic o_unit_sgl,
+    output logic o_meta_owed,
 
     output logic o_busy
 );
@@ -266,6 +267,7 @@ module bnv_walk_resolve
 
   assign o_done_reserve = unit_r.reserve;
   assign o_unit_sgl = unit_r.sgl;
+  assign o_meta_owed = (state_r == R_META) && unit_r.sgl && unit_r.sep_meta;
 
   assign o_ptr_valid = list_step && is_ptr;
   assign o_ptr_page = qword[ADDR_W-1:PAGE_W];
