@@ -321,9 +321,10 @@ List reads of different lanes are issued in any order, at most 32 at once
 in request order, as the DMA engine delivers them, and the walker routes
 each read's beats to the lane that issued it. A lane never holds the beat
 stream waiting for room. A lane pushes a PRP unit only when its extent FIFO
-has room for every extent the unit can produce, and the beats of a
-descriptor block read go into a frame that was free when the read was
-issued.
+has room for every extent the unit can produce, besides the separate
+metadata extent that a walked SGL unit ahead of it has still to write. The
+beats of a descriptor block read go into a frame that was free when the
+read was issued.
 
 Throughput
 ----------

@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge, SimTi
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_test
 
-from bnv_types import CTRL
+from bnv_types import CTRL, ST_DATA_XFER_ERROR, ST_SUCCESS
 from stream_agent import send
 from walk_env import CLOCK_NS, NUM_SLOTS, WalkConfig, WalkEnv
 from walk_model import PAGE, SGL_BLOCK_BYTES, SGL_BUCKET, SGL_DATA, SGL_LAST, SGL_SEGMENT, \
@@ -1195,3 +1195,101 @@ class sgl_small_descriptor_rate(WalkTest):
         assert board.units_checked == units and board.errors_checked == 0
         # A 4 KiB unit is 128 beats on the host data path, which moves one beat a cycle
         assert per_unit <= 128, f"{per_unit:.1f} cycles per unit, more than 128"
+
+
+@pyuvm.test()
+class sgl_metadata_between_prp_units(WalkTest):
+    """Separate metadata of SGL writes over small data blocks, with PRP units between them.
+
+    Units of the two kinds alternate, so with one lane each SGL unit's
+    metadata extent meets the reservation of the PRP unit loaded after it.
+    """
+
+    seed = 132
+
+    async def body(self):
+        env, layout, rng, board = self.env, self.layout, self.rng, self.board
+        # Hold the segment port back, so the extent FIFO stays full across the change of command
+        env.agents["seg"].driver.busy = 0.9
+        units_per_cmd = 4
+        tags = iter(layout.unique_tags(16))
+        cmds = []
+        for _ in range(8):
+            lengths = layout.split(units_per_cmd * PAGE, 12 * units_per_cmd, 8)
+            cmds.append(layout.scatter_command(next(tags), [(SGL_DATA, n) for n in lengths],
+                                               [63], False, lbads4k=True, host_meta=True))
+            cmds.append(self.command(tag=next(tags), lbads4k=False, host_meta=False,
+                                     nlb=8 * units_per_cmd - 1, c2h=False,
+                                     offset=rng.choice([0, 512 * rng.randrange(1, 8)])))
+        await ctx_sent(env, cmds)
+
+        # Alternate the units of SGL and PRP commands
+        waits = []
+        for index in range(units_per_cmd):
+            for cmd in cmds:
+                first_block, nblocks = cmd.units()[index]
+                waits.append(await send_unit(env, cmd, first_block, nblocks))
+        for done in waits:
+            await with_timeout(done.wait(), 1000000, "ns")
+        self.logger.info(f"{board.units_checked} units ({board.segments_checked} segments), "
+                         "SGL units with separate metadata between PRP units")
+        assert await wait_idle(self.dut), "walker not idle"
+        errors = env.errors()
+        assert not errors, errors[0]
+        assert board.units_checked == len(waits) and board.errors_checked == 0
+
+
+@pyuvm.test()
+class sgl_list_read_error_later_units(WalkTest):
+    """A failed SGL list read fails its unit and every later unit already issued.
+
+    Each Read has four units, all issued at once as the scheduler issues bound
+    units. The first or the second segment list, of 1 KiB or of 64-byte data
+    blocks, is answered with an error. Good commands follow the failed ones.
+    """
+
+    seed = 133
+
+    async def body(self):
+        rng, env, layout, board = self.rng, self.env, self.layout, self.board
+        tags = iter(layout.unique_tags(16))
+        cmds = []
+        for length, per_list in ((1024, 4), (64, 63)):
+            for bad_list in (0, 1):
+                pieces = [(SGL_DATA, length)] * (4 * PAGE // length)
+                cmd = layout.scatter_command(next(tags), pieces, [per_list], True, lbads4k=True)
+                # Find the second list through the Segment descriptor that ends the first
+                lists = (cmd.dptr1, env.mem.read_qword(cmd.dptr1 + 16 * per_list))
+                bad = lists[bad_list] + 16 * rng.randrange(per_list) + 8 * rng.randrange(2)
+                env.mem.bad.add(bad)
+                cmds.append(cmd)
+
+        # Count the failing units from the model, every one with Data Transfer Error
+        failing = 0
+        for cmd in cmds:
+            prev_pages, poisoned = set(), False
+            for first_block, nblocks in cmd.units():
+                if not poisoned:
+                    status, _, prev_pages, poisoned = expect_unit(cmd, env.mem, first_block,
+                                                                  nblocks, prev_pages, True)
+                    assert status in (ST_SUCCESS, ST_DATA_XFER_ERROR), f"status {status:#x}"
+                failing += int(poisoned)
+        assert failing >= 2 * len(cmds), "later units of a failed command were not exercised"
+        await ctx_sent(env, cmds)
+
+        # Issue every unit of every command at once
+        waits = []
+        for cmd in cmds:
+            for first_block, nblocks in cmd.units():
+                waits.append(await send_unit(env, cmd, first_block, nblocks))
+        for done in waits:
+            await with_timeout(done.wait(), 400000, "ns")
+        self.logger.info(f"{board.units_checked} units, {board.errors_checked} failed, "
+                         f"{failing} expected to fail")
+        assert board.units_checked == len(waits) and board.errors_checked == failing
+
+        # Run good commands after the failed ones
+        good = [(self.command(tag=next(tags), sgl=True, c2h=True, lbads4k=True, nlb=3), 0, True)
+                for _ in range(4)]
+        await self.run_all(good)
+        assert board.errors_checked == failing, "a command after the failed ones failed"

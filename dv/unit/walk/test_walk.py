@@ -19,7 +19,8 @@ TESTS = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset
          "reset_under_traffic", "many_commands_random_return", "list_read_rate",
          "sgl_descriptor_count", "sgl_scatter", "sgl_block_read_once",
          "sgl_failed_block_read", "sgl_invalid_type_mid_unit", "sgl_empty_run_bound",
-         "prp_chain_pointer_read_error", "sgl_small_descriptor_rate", "stop_boundary")
+         "prp_chain_pointer_read_error", "sgl_small_descriptor_rate", "stop_boundary",
+         "sgl_metadata_between_prp_units", "sgl_list_read_error_later_units")
 TESTS_WITHOUT_SGL = ("prp1_only", "prp1_prp2", "prp_list_chain", "prp_list_page_cross_offset",
                      "invalid_offsets", "psdt_ignored_without_sgl")
 # Reduced sizes of the layout come from syn/sizes.mk (BNV_LAYOUT_PARAMS_bnv_walker). The rate
