@@ -636,8 +636,10 @@ validator, the dispatch queue and the scheduler are probed in one cycle:
   NOT_ABORTED = 0.
 - A command in the dispatch queue RAM or check stage is marked and ends
   with 07h when it reaches the check stage. The answer is NOT_ABORTED = 0,
-  and the scheduler is not probed. A command leaving the check stage in the
-  probe cycle is not marked, and the scheduler finds it on ``disp``.
+  and the scheduler is not probed. A command there that an earlier Abort
+  has already marked keeps its mark, and the answer is NOT_ABORTED = 1. A
+  command leaving the check stage in the probe cycle is not marked, and the
+  scheduler finds it on ``disp``.
 - The cancel request leaves on ``o_cancel`` in the cycle after the probe,
   and the scheduler answers cancelled, started or not held three cycles
   after that.

@@ -527,3 +527,14 @@ REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "Namespa
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
 def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_abort_stale, on the default and the layout build: a second Abort of queued commands
+# already cancelled by an Abort, and Aborts of queued commands of an SQ being deleted
+ABORT_STALE = ["AbortAgainTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_abort_stale") for n in ABORT_STALE
+                                                for c in ("default", "layout")])
+def test_abort_stale(name, config, module):
+    run(name, config, module=module)

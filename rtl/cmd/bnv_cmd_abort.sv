@@ -46,6 +46,7 @@ module bnv_cmd_abort
     output logic o_probe_cancel,
     output logic [TAG_W-1:0] o_probe_tag,
     input logic i_probe_hit,
+    input logic i_probe_marked,
     input logic i_cancel_ready,
     input logic i_cancel_rsp_valid,
     input cancel_rsp_e i_cancel_rsp
@@ -131,6 +132,8 @@ module bnv_cmd_abort
       end
       AB_PROBE: begin
         if (stopping || ended_r || ended_now || (age_r >= AGE_LIMIT)) begin
+          finish = 1'b1;
+        end else if (o_probe_valid && i_probe_marked) begin
           finish = 1'b1;
         end else if (o_probe_valid && i_probe_hit) begin
           finish = 1'b1;
@@ -252,6 +255,8 @@ module bnv_cmd_abort
   assert property (@(posedge clk) disable iff (!rst_n) o_probe_valid |-> !ended_r);
   a_no_hit_on_end :
   assert property (@(posedge clk) disable iff (!rst_n) o_probe_valid && ended_now |-> !i_probe_hit);
+  a_hit_or_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) o_probe_valid |-> !(i_probe_hit && i_probe_marked));
 `endif
 
 endmodule

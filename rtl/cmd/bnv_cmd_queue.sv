@@ -44,6 +44,7 @@ module bnv_cmd_queue
     input  logic             i_probe_valid,
     input  logic [TAG_W-1:0] i_probe_tag,
     output logic             o_probe_hit,
+    output logic             o_probe_marked,
 
     // Status
     output logic o_idle
@@ -177,6 +178,7 @@ module bnv_cmd_queue
   logic watch_pop_ok_r;
   logic watch_p_r;
   logic watch_o_r;
+  logic watch_m_r;
   logic watch_p;
   logic watch_ready;
 
@@ -186,6 +188,9 @@ module bnv_cmd_queue
   logic in_flag;
   logic [PREFETCH_DEPTH-1:0] in_buf;
   logic probe_queued;
+  logic mark_waiting;
+  logic ram_marked;
+  logic probe_marked;
   logic probe_hit;
 
   // Route a push. A push goes into the RAM exactly when the RAM holds entries, a read is in
@@ -570,8 +575,10 @@ module bnv_cmd_queue
   always_ff @(posedge clk) begin
     if (pop_flag_write && (pop_flag_waddr == watch_tag_r[T_W-1:POP_LANE_W])) begin
       watch_o_r <= pop_flag_wdata[{watch_lane, 1'b0}];
+      watch_m_r <= pop_flag_wdata[{watch_lane, 1'b1}];
     end else if (watch_pop_read_r) begin
       watch_o_r <= pop_flag_word[{watch_lane, 1'b0}];
+      watch_m_r <= pop_flag_word[{watch_lane, 1'b1}];
     end
   end
 
@@ -594,9 +601,17 @@ module bnv_cmd_queue
   end
 
   assign probe_queued = in_ram || in_pend || in_flag || (in_buf != '0);
-  assign probe_hit = i_probe_valid && watch_ready && probe_queued &&
+
+  // Find an Abort mark already set for the tag. A command that an earlier Abort has marked is
+  // answered as not aborted and keeps its mark, so only its first Abort reports success.
+  assign mark_waiting = (mark_pend_r || mark_write_r) && (mark_tag_r == watch_tag_r);
+  assign ram_marked = watch_m_r || mark_waiting || (in_flag && flag_probe_mark_r);
+  assign probe_marked = (in_ram && ram_marked) || ((in_buf & buf_mark_r) != '0);
+
+  assign probe_hit = i_probe_valid && watch_ready && probe_queued && !probe_marked &&
                      !(head_pop && (head.tag == i_probe_tag));
   assign o_probe_hit = probe_hit;
+  assign o_probe_marked = i_probe_valid && watch_ready && probe_marked;
 
   // Keep a mark for a command found only in the RAM until its pop flags are written
   always_ff @(posedge clk) begin
@@ -678,7 +693,12 @@ module bnv_cmd_queue
   a_probe_answer :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear)
                    i_probe_valid |-> o_probe_hit == (queued_mirror_r[i_probe_tag] &&
+                                                     !aborted_mirror_r[i_probe_tag] &&
                                                      !(head_pop && (head.tag == i_probe_tag))));
+  a_probe_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   i_probe_valid |-> o_probe_marked == (queued_mirror_r[i_probe_tag] &&
+                                                        aborted_mirror_r[i_probe_tag]));
   a_probe_ready :
   assert property (@(posedge clk) disable iff (!rst_n || i_clear) i_probe_valid |-> watch_ready);
   a_watch_flags :

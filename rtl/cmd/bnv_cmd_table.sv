@@ -161,6 +161,7 @@ module bnv_cmd_table
   logic queue_fail_ready;
   done_t queue_fail;
   logic queue_probe_hit;
+  logic queue_probe_marked;
   logic queue_idle;
 
   // Command ends from the scheduler and the queue
@@ -432,29 +433,30 @@ module bnv_cmd_table
       .QUEUES    (QUEUES),
       .NAMESPACES(NAMESPACES)
   ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_clear      (i_ctrl.clear),
-      .i_stop       (i_ctrl.stop),
-      .i_push_valid (push_valid),
-      .o_push_ready (push_ready),
-      .i_push       (push_cmd),
-      .i_nsi        (ns_info),
-      .i_epoch      (ns_epoch),
-      .i_active     (ns_active),
-      .o_disp_valid (o_disp_valid),
-      .i_disp_ready (i_disp_ready),
-      .o_disp       (o_disp),
-      .o_fail_valid (queue_fail_valid),
-      .i_fail_ready (queue_fail_ready),
-      .o_fail       (queue_fail),
-      .i_sq_enabled (sq_enabled),
-      .i_probe_arm  (probe_arm),
-      .o_probe_ready(probe_ready),
-      .i_probe_valid(probe_valid),
-      .i_probe_tag  (probe_tag),
-      .o_probe_hit  (queue_probe_hit),
-      .o_idle       (queue_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (i_ctrl.clear),
+      .i_stop        (i_ctrl.stop),
+      .i_push_valid  (push_valid),
+      .o_push_ready  (push_ready),
+      .i_push        (push_cmd),
+      .i_nsi         (ns_info),
+      .i_epoch       (ns_epoch),
+      .i_active      (ns_active),
+      .o_disp_valid  (o_disp_valid),
+      .i_disp_ready  (i_disp_ready),
+      .o_disp        (o_disp),
+      .o_fail_valid  (queue_fail_valid),
+      .i_fail_ready  (queue_fail_ready),
+      .o_fail        (queue_fail),
+      .i_sq_enabled  (sq_enabled),
+      .i_probe_arm   (probe_arm),
+      .o_probe_ready (probe_ready),
+      .i_probe_valid (probe_valid),
+      .i_probe_tag   (probe_tag),
+      .o_probe_hit   (queue_probe_hit),
+      .o_probe_marked(queue_probe_marked),
+      .o_idle        (queue_idle)
   );
 
   // Merge commands ended in the queue with the scheduler's ends. The turn is a flop, because
@@ -551,6 +553,7 @@ module bnv_cmd_table
       .o_probe_cancel    (probe_cancel),
       .o_probe_tag       (probe_tag),
       .i_probe_hit       (probe_hit),
+      .i_probe_marked    (queue_probe_marked),
       .i_cancel_ready    (!sweep_valid_r),
       .i_cancel_rsp_valid(i_cancel_rsp_valid),
       .i_cancel_rsp      (i_cancel_rsp)
@@ -570,12 +573,12 @@ module bnv_cmd_table
   end
 
   // Register the cancel requests, so that no Abort probe reaches the port in the cycle it is
-  // decided. A probe that marks a queued command is not passed on.
+  // decided. A probe that finds a queued command, marked now or earlier, is not passed on.
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
       cancel_valid_r <= 1'b0;
     end else begin
-      cancel_valid_r <= sweep_valid_r || (probe_cancel && !queue_probe_hit);
+      cancel_valid_r <= sweep_valid_r || (probe_cancel && !queue_probe_hit && !queue_probe_marked);
     end
   end
 
