@@ -205,7 +205,10 @@ later, with the entry of its burst on ``o_wr_err_id`` in the same cycle.
 ``o_wr_err_id`` is valid only in a cycle of that pulse. A B response with
 an ID other than 0, or with no burst outstanding, is dropped and pulses
 ``o_evt.stale_host_rsp``. So is an R beat whose ID is 128 or above or has no
-read outstanding. An R and a B stale response in the same cycle give one
+read outstanding. A read is outstanding from its AR handshake to its last
+beat, and a burst from its AW handshake to its B response, so a beat with
+the ID that AR presents, or loads in that cycle, is stale although its tag
+is already taken. An R and a B stale response in the same cycle give one
 pulse. ``o_evt.host_fetch_err`` is not driven by the engine, because the
 client sees the error on its beats.
 
@@ -427,6 +430,13 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
        with the write the test failed
    * - ``StaleResponseTest``
      - R and B responses with nothing outstanding are dropped and reported
+   * - ``StalePresentedTagTest``
+     - A stale R beat with the tag of a fetch or list read while its AR
+       waits, and one in the cycle of its handshake, with other reads in
+       flight. Stale beats on the next tag in every cycle from before its
+       read is issued until its AR is presented, and a B response while the
+       only write waits on AW. Each is dropped with one pulse, and every
+       read and write is intact
    * - ``ResetMidTrafficTest``
      - Hard reset with reads, placement and writes in flight, no ready
        during reset, a fetch taken in the first cycle after

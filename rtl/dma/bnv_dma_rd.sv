@@ -152,6 +152,7 @@ module bnv_dma_rd
   logic [3:0] beat_bypass_r;
   logic beat_hit_r;
   logic fresh_r;
+  logic r_unsent_r;
   logic r_stale;
   logic r_live;
   kind_e r_kind;
@@ -359,11 +360,22 @@ module bnv_dma_rd
     beat_bypass_r <= beat_next;
   end
 
+  // Mark a beat whose tag is loaded into AR in its cycle or still waits there. A tag is busy from
+  // issue, but its read is outstanding only after the AR handshake, so such a beat is stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_unsent_r <= 1'b0;
+    end else begin
+      r_unsent_r <= (issue && (tag_pick == rid_tag)) ||
+          (o_host_arvalid && (o_host_arid == i_host_rid));
+    end
+  end
+
   // Route the beat by the kind of its tag
   // The first beat of a tag counts from zero, so the issue writes no beat count.
   always_comb begin
     r_tag   = r_id_r[TAG_ID_W-1:0];
-    r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(RD_TAGS)) || !tag_busy_r[r_tag]);
+    r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(RD_TAGS)) || !tag_busy_r[r_tag] || r_unsent_r);
     r_live  = r_valid_r && !r_stale;
     r_kind  = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
     r_base  = info_hit_r ? info_bypass_r.base : info_rdata.base;
@@ -523,6 +535,29 @@ module bnv_dma_rd
       list_client_idle && fetch_rob_idle && list_rob_idle && land_empty;
 
 `ifndef SYNTHESIS
+  // Reads outstanding from their AR handshake to their last beat, sampled as each beat arrives
+  logic [RD_TAGS-1:0] accepted_mirror_r;
+  logic r_accepted_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_mirror_r <= '0;
+      r_accepted_r <= 1'b0;
+    end else begin
+      if (r_live && r_last_r) begin
+        accepted_mirror_r[r_tag] <= 1'b0;
+      end
+      if (o_host_arvalid && i_host_arready) begin
+        accepted_mirror_r[o_host_arid[TAG_ID_W-1:0]] <= 1'b1;
+      end
+      r_accepted_r <= (i_host_rid < HOST_ID_W'(RD_TAGS)) && accepted_mirror_r[rid_tag] &&
+          !(r_live && r_last_r && (r_tag == rid_tag));
+    end
+  end
+
+  a_stale_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_r |-> r_stale == !r_accepted_r);
+
   // Mirror of the per-tag fields in flops, to check the RAMs and their bypasses
   kind_e mirror_kind_r[RD_TAGS];
   logic [BASE_W-1:0] mirror_base_r[RD_TAGS];

@@ -8,6 +8,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 OKAY = 0
 SLVERR = 2
 BEAT = 32
+# Data of the stale R beats that the host model sends on the ID of a read not yet accepted
+STALE_DATA = int.from_bytes(b"\xa5" * BEAT, "little")
 
 
 class Bench:
@@ -190,6 +192,7 @@ class AxiHost:
         self.read_error = lambda addr: False
         self.write_error = lambda addr: False
         self.hold_w = False
+        self.hold_aw = False
         self.reset()
         dut.i_host_arready.value = 0
         dut.i_host_awready.value = 0
@@ -215,6 +218,10 @@ class AxiHost:
         self.w_log = []
         self.stale_r = deque()
         self.stale_b = deque()
+        self.ambush = None
+        self.ambush_log = []
+        self.flood_id = None
+        self.flood_beats = 0
         self.outstanding_reads = 0
         self.max_outstanding_reads = 0
         self.written = set()
@@ -244,6 +251,7 @@ class AxiHost:
                              int(d.o_host_wlast.value))
         self.r_fired = self.r_beat is not None and int(d.o_host_rready.value)
         self.b_fired = self.b_current is not None and int(d.o_host_bready.value)
+        self._sample_ambush()
 
     def drive(self):
         d = self.dut
@@ -285,7 +293,9 @@ class AxiHost:
                     self.finished += 1
             self.r_beat = None
         if self.r_beat is None:
-            if self.stale_r:
+            if self._drive_ambush_beat():
+                pass
+            elif self.stale_r:
                 self.r_beat = ("stale", self.stale_r.popleft())
                 d.i_host_rid.value = self.r_beat[1]
                 d.i_host_rdata.value = 0
@@ -320,11 +330,72 @@ class AxiHost:
         d.i_host_bvalid.value = int(self.b_current is not None)
 
         self.ar_ready = int(self.rng.random() >= self.busy)
-        self.aw_ready = int(self.rng.random() >= self.busy)
+        if self.ambush is not None or self.flood_id is not None:
+            self.ar_ready = self._ambush_ar_ready()
+        self.aw_ready = int(self.rng.random() >= self.busy and not self.hold_aw)
         self.w_ready = int(self.rng.random() >= self.busy and not self.hold_w)
         d.i_host_arready.value = self.ar_ready
         d.i_host_awready.value = self.aw_ready
         d.i_host_wready.value = self.w_ready
+
+    # Stale R beats on the ID of a read that is presented on AR but not yet accepted
+    def ambush_next_read(self, mode):
+        """Hold ARREADY low until an AR is presented whose ID has no read outstanding, then send one
+        stale beat with that ID and RLAST. In "wait" mode the AR is accepted the cycle after the
+        beat, in "handshake" mode in the beat's own cycle."""
+        assert mode in ("wait", "handshake")
+        self.ambush = {"mode": mode, "state": "armed", "id": None}
+
+    def flood(self, rid):
+        """Send a stale beat with this ID every cycle and hold ARREADY low until an AR with the ID
+        is presented, so that the beats cover the cycle in which the read is issued."""
+        self.flood_id = rid
+        self.flood_beats = 0
+
+    def _sample_ambush(self):
+        d = self.dut
+        if self.ambush is not None and self.ambush["state"] == "armed" and int(d.o_host_arvalid.value):
+            rid = int(d.o_host_arid.value)
+            if not self.reads.get(rid):
+                self.ambush.update(state="seen", id=rid, cycle=self.bench.cycle)
+        elif self.ambush is not None and self.ambush["state"] == "accept":
+            assert int(d.o_host_arvalid.value) and int(d.o_host_arid.value) == self.ambush["id"], \
+                "AR withdrawn or changed before its handshake"
+        if self.flood_id is not None and int(d.o_host_arvalid.value) and \
+                int(d.o_host_arid.value) == self.flood_id:
+            self.ambush_log.append(("flood", self.flood_id, self.flood_beats, self.bench.cycle))
+            self.flood_id = None
+
+    def _drive_ambush_beat(self):
+        d = self.dut
+        rid = None
+        if self.ambush is not None and self.ambush["state"] == "seen":
+            rid = self.ambush["id"]
+            self.ambush["state"] = "sent"
+            self.ambush_log.append((self.ambush["mode"], rid, 1, self.bench.cycle))
+        elif self.flood_id is not None:
+            rid = self.flood_id
+            self.flood_beats += 1
+        if rid is None:
+            return False
+        self.r_beat = ("stale", rid)
+        d.i_host_rid.value = rid
+        d.i_host_rdata.value = STALE_DATA
+        d.i_host_rresp.value = OKAY
+        d.i_host_rlast.value = 1
+        return True
+
+    def _ambush_ar_ready(self):
+        if self.flood_id is not None:
+            return 0
+        state = self.ambush["state"]
+        if state in ("armed", "seen"):
+            return 0
+        if state == "sent" and self.ambush["mode"] == "wait":
+            self.ambush["state"] = "accept"
+            return 0
+        self.ambush = None
+        return 1
 
     def _match_writes(self, now):
         while self.aw_queue and self.w_beats:

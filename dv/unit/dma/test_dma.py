@@ -725,6 +725,71 @@ class StaleResponseTest(DmaTest):
 
 
 @pyuvm.test()
+class StalePresentedTagTest(DmaTest):
+    """R beats on a tag presented on AR but not yet accepted are dropped, and its read is delivered."""
+
+    seed_scale = (71, 19)
+    options = dict(latency=(40, 120))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        host, rng = env.host, env.rng
+        requests = {"fetch": [], "list": []}
+
+        def send(kind, region):
+            if kind == "fetch":
+                addr = region + rng.randrange(0, 64) * 4096 + rng.randrange(0, 56) * 64
+                length = 64 * rng.randint(1, 8)
+            else:
+                addr = region + rng.randrange(0, 64) * 4096 + rng.randrange(0, 448) * 8
+                length = 8 * rng.randint(1, 64)
+            length = min(length, 4096 - (addr & 0xFFF))
+            requests[kind].append((addr, length))
+            getattr(env, kind).send({"addr": addr, "len": length})
+
+        # A stale beat while the AR waits, and one in the cycle of its handshake, with other reads in flight
+        stale = 0
+        for mode, kind in (("wait", "fetch"), ("handshake", "fetch"), ("wait", "list"), ("handshake", "list")):
+            issued = len(host.ar_log) + 4
+            for _ in range(4):
+                send("fetch", 0x58_0000_0000)
+            await env.bench.wait_until(lambda: len(host.ar_log) >= issued, 2000, "reads in flight")
+            host.ambush_next_read(mode)
+            send(kind, 0x59_0000_0000)
+            await env.bench.wait_until(lambda: host.ambush is None, 2000, f"{mode} ambush")
+            stale += 1
+            _, rid, _, cycle = host.ambush_log[-1]
+            log(dut, f"stale: {kind} read on tag {rid} met a stale beat in cycle {cycle} ({mode}), "
+                     f"{host.outstanding_reads} reads outstanding")
+
+        # Beats on the next tag every cycle from before its read is issued until it is presented
+        await env.drain()
+        host.flood(0)
+        await env.bench.wait(3)
+        send("fetch", 0x5A_0000_0000)
+        await env.bench.wait_until(lambda: host.flood_id is None, 2000, "read on tag 0")
+        stale += host.flood_beats
+        log(dut, f"stale: {host.flood_beats} stale beats on tag 0 up to its AR")
+        assert host.flood_beats >= 5, "the stale beats began after the read was issued"
+        await env.drain()
+        check_client(dut, "fetch", requests["fetch"], env.fetch_beats.items, env.mem)
+        check_client(dut, "list", requests["list"], env.list_beats.items, env.mem)
+        assert env.events.stale == stale, f"{env.events.stale} stale pulses, {stale} stale beats sent"
+
+        # A B response while the only write waits on AW
+        host.hold_aw = True
+        env.cplwr.send({"addr": 0x5B_0000_0040, "data": 0x1234_5678, "msix": 0, "index": 0})
+        await env.bench.wait_until(lambda: int(dut.o_host_awvalid.value), 200, "write on AW")
+        host.stale_b.append(0)
+        await env.bench.wait(4)
+        host.hold_aw = False
+        await env.drain()
+        assert env.events.stale == stale + 1, f"{env.events.stale - stale} stale pulses for one early B"
+        assert env.mem.read(0x5B_0000_0040, 4) == (0x1234_5678).to_bytes(4, "little"), "CQE write"
+        log(dut, f"stale: {stale} R beats and one B response dropped, every read and write intact")
+
+
+@pyuvm.test()
 class ResetMidTrafficTest(DmaTest):
     """Hard reset with traffic in flight, then a transfer in the first cycle after."""
 
@@ -1266,5 +1331,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 15
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 16
     assert tests >= expected and failed == 0
