@@ -719,10 +719,11 @@ so each reader handles that case itself:
 - A drain read in the cycle of a cancel pulse, or of the registered cancel,
   is bucketed, as the cancel flag is set only a cycle after the registered
   event.
-- An R beat takes the kind and base from a register when its tag is issued
-  in the cycle of the beat, and the beat count when the beat ahead of it
-  belongs to the same tag. A per-tag flag set at issue makes the first beat
-  of a read count from zero, so ``u_tag_beat`` has one writer.
+- An R beat takes the beat count from a register when the beat ahead of
+  it belongs to the same tag. A per-tag flag set at issue makes the first
+  beat of a read count from zero, so ``u_tag_beat`` has one writer. The
+  kind and base are read without a bypass, because a beat in the cycle of
+  its tag's issue comes before the AR handshake and is stale.
 
 Reset and ``ctrl.clear`` write no RAM, because no word is read before it
 is written: a head only after its list was started, a tail only while its

@@ -145,8 +145,6 @@ module bnv_dma_rd
   logic [TAG_ID_W-1:0] r_tag;
   logic [TAG_ID_W-1:0] rid_tag;
   tag_info_t info_rdata;
-  tag_info_t info_bypass_r;
-  logic info_hit_r;
   logic [3:0] beat_rdata;
   logic [3:0] beat_next;
   logic [3:0] beat_bypass_r;
@@ -334,29 +332,27 @@ module bnv_dma_rd
       .o_rdata(beat_rdata)
   );
 
-  // Take a word written in the cycle of the read from a register, because the RAM returns the old word
+  // Take a beat count written in the cycle of the read from a register, because the RAM returns
+  // the old word. The tag info needs no such bypass, because a live beat comes at least two cycles
+  // after its tag's issue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      info_hit_r <= 1'b0;
       beat_hit_r <= 1'b0;
     end else begin
-      info_hit_r <= issue && (tag_pick == rid_tag);
       beat_hit_r <= r_live && (r_tag == rid_tag);
     end
   end
 
-  // Read the first-beat flag with the RAMs, with this cycle's updates applied as in the flag vector
+  // Read the first-beat flag with the RAMs, with this cycle's update applied as in the flag vector
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh_r <= 1'b0;
     end else begin
-      fresh_r <= (issue && (tag_pick == rid_tag)) ||
-          (tag_fresh_r[rid_tag] && !(r_live && (r_tag == rid_tag)));
+      fresh_r <= tag_fresh_r[rid_tag] && !(r_live && (r_tag == rid_tag));
     end
   end
 
   always_ff @(posedge clk) begin
-    info_bypass_r <= {issue_kind, issue_base};
     beat_bypass_r <= beat_next;
   end
 
@@ -377,8 +373,8 @@ module bnv_dma_rd
     r_tag   = r_id_r[TAG_ID_W-1:0];
     r_stale = r_valid_r && ((r_id_r >= HOST_ID_W'(RD_TAGS)) || !tag_busy_r[r_tag] || r_unsent_r);
     r_live  = r_valid_r && !r_stale;
-    r_kind  = info_hit_r ? info_bypass_r.kind : info_rdata.kind;
-    r_base  = info_hit_r ? info_bypass_r.base : info_rdata.base;
+    r_kind  = info_rdata.kind;
+    r_base  = info_rdata.base;
     if (fresh_r) begin
       r_beat = '0;
     end else if (beat_hit_r) begin
