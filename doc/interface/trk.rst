@@ -480,6 +480,9 @@ Ports
      - Single-beat 32-byte bursts. Writes use ID 0. Reads use IDs 0 to 47 for
        misses and 48 to 63 for ``RELOAD``. A response with an ID that has
        nothing outstanding is dropped and pulses ``o_evt.stale_dram_rsp``.
+       A read is outstanding from its AR handshake, so an R beat with the
+       ID that AR still presents is dropped as well. The ID stays reserved
+       from the cycle its read is placed on AR until its R beat.
        ``o_dram_bready`` is low in the cycles in which a write given up
        behind another failed write retires, because the next B response
        belongs to a later write.
@@ -1163,6 +1166,12 @@ model, and, after a drain flush, compare the DRAM bitmap block by block.
 that the first entry to leave is the shortest one. ``LineOrderTest`` covers
 the cache model's counterexamples, and ``DramEventsTest`` injects read and
 write errors and checks the answers, events and error records.
+``DramStalePresentedIdTest`` holds ARREADY low at the first line miss after
+40 written level-0 lines were pushed out, sends one R beat of zeros with the
+ID that AR presents and then accepts the AR. It checks that the beat is
+dropped with one pulse, that every lookup matches the model and that no
+read is issued on an ID still outstanding, and then that a B response sent
+while the only line write waits on AW is dropped as well.
 ``DramWriteRetryTest`` fails writes of three lines up to four times each
 while marks of the same lines queue behind them, with B responses 40 cycles
 after the data (in its seed, 10 of the 16 failures had a newer write of the

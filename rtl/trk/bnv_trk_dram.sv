@@ -383,6 +383,7 @@ module bnv_trk_dram
   logic [DRAM_ID_W-1:0] ar_id_r;
   logic [DRAM_ADDR_W-1:0] ar_addr_r;
   logic [NUM_IDS-1:0] rd_live_r;
+  logic [NUM_IDS-1:0] rd_accepted_r;
   logic [NUM_IDS-1:0] rd_failed_r;
   logic rd_failed;
   logic rd_push;
@@ -397,7 +398,11 @@ module bnv_trk_dram
   assign o_dram_arlen = 8'd0;
   assign o_dram_arsize = LINE_SIZE;
   assign o_dram_arburst = 2'b01;
-  assign r_known = rd_live_r[i_dram_rid];
+
+  // Take R beats only for IDs accepted on AR. An ID is live, and never reused, from the push into
+  // the AR register, but its read is outstanding only from the AR handshake, so a beat on the ID
+  // that AR still presents is stale.
+  assign r_known = rd_accepted_r[i_dram_rid];
 
   always_comb begin
     rd_failed = fail_all_r;
@@ -414,6 +419,7 @@ module bnv_trk_dram
       ar_id_r <= '0;
       ar_addr_r <= '0;
       rd_live_r <= '0;
+      rd_accepted_r <= '0;
     end else begin
       if (rd_push) begin
         ar_valid_r <= 1'b1;
@@ -424,9 +430,13 @@ module bnv_trk_dram
       end
       if (r_take && r_known && i_dram_rlast) begin
         rd_live_r[i_dram_rid] <= 1'b0;
+        rd_accepted_r[i_dram_rid] <= 1'b0;
       end
       if (rd_push) begin
         rd_live_r[i_rd_id] <= 1'b1;
+      end
+      if (ar_valid_r && i_dram_arready) begin
+        rd_accepted_r[ar_id_r] <= 1'b1;
       end
     end
   end
@@ -523,6 +533,10 @@ module bnv_trk_dram
   ));
   a_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_push |-> !rd_live_r[i_rd_id]);
+  a_accepted_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_accepted_r & ~rd_live_r) == '0);
+  a_presented_not_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_r |-> !rd_accepted_r[ar_id_r]);
   // The cache reads no line while a write of it is kept here
   logic rd_behind_write;
 

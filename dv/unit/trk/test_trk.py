@@ -2303,3 +2303,119 @@ def test_trk():
     from cocotb_tools.check_results import get_results
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tracker tests failed"
+
+
+# Lines of the stale-beat test: written level-0 lines, and other written lines that push them out
+STALE_WRITTEN_LINES = 40
+STALE_EVICT_LINES = 400
+
+
+async def watch_dram_ids(env, state):
+    """Record AR handshakes whose ID already has a read outstanding, until state["stop"] is set."""
+    dut = env.dut
+    outstanding = set()
+    while not state["stop"]:
+        await env.wait(1)
+        if not int(dut.rst_n.value):
+            outstanding.clear()
+            continue
+        if int(dut.dram_rvalid.value) and int(dut.dram_rready.value) and int(dut.dram_rlast.value):
+            outstanding.discard(int(dut.dram_rid.value))
+        if int(dut.dram_arvalid.value) and int(dut.dram_arready.value):
+            arid = int(dut.dram_arid.value)
+            if arid in outstanding:
+                state["reused"].append((env.cycle, arid))
+            outstanding.add(arid)
+
+
+@pyuvm.test()
+class DramStalePresentedIdTest(TrkTest):
+    """A DRAM R beat on the ID that AR presents before its handshake is dropped, and the line is read."""
+
+    config = dict(seed=41, busy=0)
+
+    async def body(self, dut, env):
+        rng = random.Random(41)
+        model = AllocModel()
+        lines = [(3 << 16) + 5 * i for i in range(STALE_WRITTEN_LINES)]
+        glbas = [line * 256 + 8 * rng.randrange(32) for line in lines]
+        log(dut, f"{len(lines)} level-0 lines written, then one block of each of {STALE_EVICT_LINES} other lines")
+        pending = []
+        for glba in glbas:
+            pending.append(env.send_op(TRK_MARK, glba, 8))
+            model.mark(glba, 8)
+        for event, _ in pending:
+            await event.wait()
+        # A lookup under a clear level-1 bit reads no level-0 line, so the other lines are written too
+        others = [(7 << 16) + i for i in range(STALE_EVICT_LINES)]
+        for first in range(0, len(others), 64):
+            pending = []
+            for line in others[first:first + 64]:
+                pending.append(env.send_op(TRK_MARK, line * 256 + 255, 1))
+                model.mark(line * 256 + 255, 1)
+            for event, _ in pending:
+                await event.wait()
+        await env.idle()
+
+        # Hold ARREADY low, send one beat of zeros with the ID that AR presents, then accept the AR
+        state = {"stop": False, "reused": []}
+        watcher = cocotb.start_soon(watch_dram_ids(env, state))
+        stale_before = env.events["stale_dram_rsp"]
+        reads_before = env.dram.reads
+        env.dram.ar.pause = True
+        pending = [(glba, env.send_op(TRK_LOOKUP, glba, 8)) for glba in glbas]
+        for _ in range(2000):
+            await env.wait(1)
+            if int(dut.dram_arvalid.value):
+                break
+        assert int(dut.dram_arvalid.value), "no DRAM read for the lookups of evicted lines"
+        arid = int(dut.dram_arid.value)
+        address = int(dut.dram_araddr.value)
+        env.dram.inject_stale_read(arid)
+        for _ in range(200):
+            await env.wait(1)
+            if int(dut.dram_rvalid.value) and int(dut.dram_rready.value) and int(dut.dram_rid.value) == arid:
+                break
+        assert int(dut.dram_arvalid.value) and int(dut.dram_arid.value) == arid, \
+            "AR withdrawn or changed before its handshake"
+        stale_cycle = env.cycle
+        env.dram.ar.pause = False
+        log(dut, f"stale beat of zeros on ID {arid} in cycle {stale_cycle}, while AR presents line {address:#x}")
+
+        for glba, (event, answer) in pending:
+            await event.wait()
+        await env.idle()
+        state["stop"] = True
+        await watcher
+        wrong = [glba for glba, (_, answer) in pending if answer["dealloc"] != model.lookup(glba, 8)]
+        stale = env.events["stale_dram_rsp"] - stale_before
+        log(dut, f"{len(pending)} lookups answered, {env.dram.reads - reads_before} DRAM reads, "
+                 f"{stale} stale_dram_rsp pulses, {len(wrong)} wrong answers, IDs reused while "
+                 f"outstanding {state['reused']}")
+        assert not wrong, f"lookups at {wrong[:4]} disagree with the model"
+        assert stale == 1, f"{stale} stale_dram_rsp pulses for one stale beat"
+        assert not state["reused"], f"DRAM reads issued on an ID still outstanding: {state['reused']}"
+
+        # A B response while the only line write waits on AW
+        from cocotbext.axi.axi_channels import AxiBTransaction
+        glba = (11 << 16) * 256 + 40
+        env.dram.hold_writes(True)
+        event, _ = env.send_op(TRK_MARK, glba, 4)
+        model.mark(glba, 4)
+        for _ in range(2000):
+            await env.wait(1)
+            if int(dut.dram_awvalid.value):
+                break
+        assert int(dut.dram_awvalid.value), "no line write for the mark"
+        writes = env.dram.writes
+        env.dram.b.send_nowait(AxiBTransaction(bid=0, bresp=0))
+        await env.wait(20)
+        env.dram.hold_writes(False)
+        await event.wait()
+        await env.idle()
+        stale = env.events["stale_dram_rsp"] - stale_before
+        log(dut, f"B response before the AW handshake: {stale - 1} stale_dram_rsp pulse, "
+                 f"{env.dram.writes - writes} line writes after it")
+        assert stale == 2, f"{stale - 1} stale_dram_rsp pulses for one early B response"
+        assert env.dram.block_written(0, glba), "the marked line did not reach DRAM"
+        assert (await env.op(TRK_LOOKUP, glba - 40, 8))["dealloc"] == model.lookup(glba - 40, 8)
