@@ -71,11 +71,14 @@ class AbortAgainTest(ErrorsTest):
         self.check(used == slots, f"{used} slots in use with {total} reads held by the back end")
         await self.cycles(200)
 
-        self.info("aborting queued reads twice each")
+        self.info("aborting waiting reads twice each, in the queue RAM, near the queue head and in the scheduler")
         aborted = []
         for exp, where in ((reads[-1], "last in the queue RAM"), (reads[-2], "queue RAM"),
                            (reads[-QUEUED_BEYOND // 2], "middle of the queue RAM"),
-                           (reads[contexts + 2], "near the queue head")):
+                           (reads[contexts + 2], "third beyond the scheduler's contexts"),
+                           (reads[contexts + 1], "second beyond the scheduler's contexts"),
+                           (reads[contexts], "first beyond the scheduler's contexts"),
+                           (reads[contexts - 1], "last held by the scheduler")):
             await self.abort_twice(exp, where)
             aborted.append(exp)
 
