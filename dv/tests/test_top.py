@@ -547,3 +547,14 @@ SQHEAD = ["SqHeadTest"]
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_sqhead") for n in SQHEAD])
 def test_sqhead(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_abort_stale, on the default and the layout build: a second Abort of queued commands
+# already cancelled by an Abort, and Aborts of queued commands of an SQ being deleted
+ABORT_STALE = ["AbortAgainTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_abort_stale") for n in ABORT_STALE
+                                                for c in ("default", "layout")])
+def test_abort_stale(name, config, module):
+    run(name, config, module=module)
