@@ -527,3 +527,12 @@ REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "Namespa
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
 def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_format_reset: a hard reset while the back end holds the deallocates of a format's later pieces
+FORMAT_RESET = ["FormatResetTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_format_reset") for n in FORMAT_RESET])
+def test_format_reset(name, config, module):
+    run(name, config, module=module)

@@ -2303,3 +2303,52 @@ def test_trk():
     from cocotb_tools.check_results import get_results
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tracker tests failed"
+
+
+@pyuvm.test()
+class DeallocHeldWalkerTest(TrkTest):
+    """The walker clears nothing while the back end holds a deallocate, and goes on once it is taken."""
+
+    config = dict(seed=45)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        region = 6 << 24
+        start, length = region - 16, (1 << 24) + 32
+        blocks = [region - 8, region + 4096, region + (1 << 24) + 8]
+        for glba in blocks:
+            await env.op(TRK_MARK, glba, 8)
+            model.mark(glba, 8)
+        await firmware_flush(env)
+        assert all(env.dram.block_written(0, glba) for glba in blocks), "marks not in DRAM after the flush"
+
+        # The range has a partial level-0 line at each end and one whole level-3 bit
+        env.be_ready_hold = True
+        writes = env.dram.writes
+        event, result = env.send_dsm(62, 3, [Range(0, length, start)], nsze=1 << 36)
+        await env.wait(400)
+        answer = await env.op(TRK_LOOKUP, region + 4096, 8)
+        assert answer["dealloc"] == 0xFF, "lookup of the held range does not read deallocated"
+        await env.cfg_write(TRK_CTRL, 2)
+        await env.wait(200)
+        assert (await env.cfg_read(TRK_STATUS)) & 2, "firmware flush ended with a deallocate held"
+        assert not env.dealloc_requests(), "a deallocate left while the back end held its ready low"
+        log(dut, f"deallocate held 600 cycles: {env.dram.writes - writes} DRAM writes, "
+                 f"{await env.table_used()} entries")
+        assert env.dram.writes == writes, \
+            f"{env.dram.writes - writes} bitmap writes before the back end took the deallocate"
+        assert all(env.dram.block_written(0, glba) for glba in blocks), \
+            "DRAM bitmap cleared before the back end took the deallocate"
+
+        # Once the deallocate is taken the walker retires the range and the flush ends
+        env.be_ready_hold = False
+        await event.wait()
+        assert result["status"] == SUCCESS, f"DSM status {result['status']}"
+        assert [(d["glba"], d["nblocks"]) for d in env.dealloc_requests()] == [(start, length)]
+        model.deallocate(start, length)
+        cycles = await firmware_flush(env)
+        log(dut, f"walker and flush done {cycles} cycles after the deallocate was taken")
+        for glba in blocks:
+            for block in range(glba, glba + 8):
+                assert not env.dram.block_written(0, block), f"block {block} still written in DRAM"
+        await check_lookups(env, model, blocks, "after the held deallocate")
