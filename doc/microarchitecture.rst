@@ -482,6 +482,14 @@ draining flush waits for is registered the same way. The valid flags
 therefore reach no issue decision in the cycle they change, and a freed
 entry is seen one cycle after its release.
 
+A walker step is issued only while a count of inserts, kept from their issue
+until the back end accepts their deallocate request, is zero. The count
+covers the three stages and the four-entry back-end queue, so it never
+exceeds seven, and the issue choice sees only its compare with zero, taken
+from the register. An insert always counts itself when it writes its entry,
+and a split only cuts entries that exist, so with the count at zero every
+entry lies inside deallocates that the back end has taken.
+
 Allocation tracker cache
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -76,8 +76,13 @@ check the tracker's own lookup results (DULBE completions depend on them).
 
 What the message model leaves out: more than one level-0 line, lines of
 other levels in the cache, several misses outstanding, the pipeline timing
-(covered by the second model), DSM range checks, and more than one hard
-reset.
+(covered by the second model), DSM range checks, more than one hard
+reset, and the tracker's queue in front of the back end. A request pushed
+on the model's stream counts as accepted, so an insert's deallocate is
+accepted in the step that writes its entry, and the model's walker may step
+any entry. In the design a deallocate can wait in that queue, is lost at a
+hard reset, and the walker issues no step until the back end has accepted
+every queued deallocate (allocation tracker interface, Bitmap).
 
 Pipeline model
 --------------

@@ -32,6 +32,7 @@ module bnv_trk_order_fv
     input logic    i_reload_req,
     input logic    i_fwflush_req,
     input logic    i_breq_ready,
+    input logic    i_dealloc_accepted,
     input logic    i_cop_ready,
 
     // Symbolic block, free in the first cycle and constant afterwards
@@ -68,25 +69,26 @@ module bnv_trk_order_fv
       .ENTRIES (ENTRIES),
       .IQ_DEPTH(IQ_DEPTH)
   ) u_pipe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_op_valid   (i_op_valid),
-      .o_op_ready   (op_ready),
-      .i_op         (i_op),
-      .i_ins_valid  (i_ins_valid),
-      .o_ins_ready  (ins_ready),
-      .i_ins        (i_ins),
-      .i_run        (i_run),
-      .i_reload_req (i_reload_req),
-      .i_fwflush_req(i_fwflush_req),
-      .o_breq_valid (breq_valid),
-      .i_breq_ready (i_breq_ready),
-      .o_breq       (breq),
-      .o_cop_valid  (cop_valid),
-      .i_cop_ready  (i_cop_ready),
-      .o_cop        (cop),
-      .o_used       (used),
-      .o_busy       (busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_op_valid        (i_op_valid),
+      .o_op_ready        (op_ready),
+      .i_op              (i_op),
+      .i_ins_valid       (i_ins_valid),
+      .o_ins_ready       (ins_ready),
+      .i_ins             (i_ins),
+      .i_run             (i_run),
+      .i_reload_req      (i_reload_req),
+      .i_fwflush_req     (i_fwflush_req),
+      .o_breq_valid      (breq_valid),
+      .i_breq_ready      (i_breq_ready),
+      .o_breq            (breq),
+      .i_dealloc_accepted(i_dealloc_accepted),
+      .o_cop_valid       (cop_valid),
+      .i_cop_ready       (i_cop_ready),
+      .o_cop             (cop),
+      .o_used            (used),
+      .o_busy            (busy)
   );
 
   // Keep units inside one line and inserts well formed
@@ -157,6 +159,24 @@ module bnv_trk_order_fv
     end else if (insert_pass && insert_covers) begin
       written_r <= 1'b0;
     end
+  end
+
+  // Deallocates in the back-end queue and not yet accepted, which the queue's depth bounds
+  localparam int unsigned QUEUE_DEPTH = 4;
+
+  logic [2:0] unaccepted_r = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unaccepted_r <= '0;
+    end else begin
+      unaccepted_r <= unaccepted_r + 3'(insert_pass) - 3'(i_dealloc_accepted);
+    end
+  end
+
+  always_comb begin
+    assume (!i_dealloc_accepted || (unaccepted_r != '0));
+    assume (!(breq_valid && breq.dealloc && i_breq_ready) || (unaccepted_r < 3'(QUEUE_DEPTH)));
   end
 
   // Entries written by inserts that have not reached the table stage
@@ -238,6 +258,23 @@ module bnv_trk_order_fv
   logic written_outside;
 
   assign no_undo = !(step_pass && written_r && step_covers);
+
+  // A step reaches the cache only once every deallocate ahead of it is accepted, and no insert
+  // is ahead of a step in the stages
+  logic c1_step;
+  logic c2_step;
+  logic t_step_op;
+  logic step_accepted;
+  logic step_alone;
+
+  assign c1_step = u_pipe.c1_valid_r && (u_pipe.c1_op_r.kind == POP_STEP);
+  assign c2_step = u_pipe.c2_valid_r && (u_pipe.c2_op_r.kind == POP_STEP);
+  assign t_step_op = u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_STEP);
+  assign step_accepted = !step_pass || (unaccepted_r == '0);
+  assign step_alone = (!(c1_step || c2_step || t_step_op) || (unaccepted_r == '0)) &&
+      (!c1_step || !((u_pipe.c2_valid_r && (u_pipe.c2_op_r.kind == POP_INSERT)) ||
+                     (u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_INSERT)))) &&
+      (!c2_step || !(u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_INSERT)));
   assign step_inside = !step_pass || (u_pipe.u_table.entry_valid[step_entry] &&
                                       (clear_first >= entry_lo) && (clear_end <= entry_hi) &&
                                       (clear_first < clear_end));
@@ -253,6 +290,10 @@ module bnv_trk_order_fv
 
       // A written block lies in no entry older than the mark
       `FV_CHECK(5, written_outside)
+
+      // A step leaves for the cache only after the back end took every deallocate ahead of it
+      `FV_CHECK(6, step_alone)
+      `FV_CHECK(6, step_accepted)
     end
   end
 
@@ -504,6 +545,13 @@ module bnv_trk_order_fv
   assign flow_next = !c1_valid ||
       (u_pipe.c1_next_r == (GLBA_W - 3)'(c1_op.glba[GLBA_W-1:4]) + 1'b1);
 
+  // The pipe's deallocate count holds the inserts in the stages and the unaccepted deallocates
+  logic flow_dealloc;
+
+  assign flow_dealloc = (unaccepted_r <= 3'(QUEUE_DEPTH)) &&
+      (u_pipe.dealloc_wait_r == 4'(unaccepted_r) + 4'(c1_valid && (c1_op.kind == POP_INSERT)) +
+       4'(c2_valid && (c2_op.kind == POP_INSERT)) + 4'(t_valid && (t_op.kind == POP_INSERT)));
+
   // Every operation that may take an entry has a free one reserved
   assign flow_reserved = ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs;
 
@@ -572,6 +620,7 @@ module bnv_trk_order_fv
       `FV_CHECK(1, flow_next)
       `FV_CHECK(1, flow_buffer)
       `FV_CHECK(1, flow_free)
+      `FV_CHECK(1, flow_dealloc)
       `FV_CHECK(2, compare_mark)
       `FV_CHECK(2, compare_step)
       `FV_CHECK(3, stage_young)
@@ -591,6 +640,7 @@ module bnv_trk_order_fv
       cover (step_pass && written_r);
       cover (step_pass && step_covers && !written_r);
       cover (mark_pass && u_pipe.u_table.t_contain_any_r);
+      cover (u_pipe.step_valid && (u_pipe.dealloc_wait_r != '0));
     end
   end
 

@@ -116,6 +116,14 @@ level-2 lines, and then level-3 bits, 256 at a time. An entry of any length
 therefore retires in at most six line operations and sixteen level-3 steps.
 Walker clears are written back when a line is evicted or flushed.
 
+The walker issues no step while an insert is in the pipeline or its
+``BE_DEALLOC`` waits for the back end to accept it, so that no clear reaches
+the cache, and through it DRAM, before the back end has taken the deallocate
+of its blocks. While the back end holds ``i_be_req_ready`` low the walker
+therefore stops, and a mark or insert that waits for a free entry, a
+draining ``TRK_FLUSH`` and a firmware ``FLUSH`` wait for the back end too.
+Lookups go on meanwhile.
+
 Cache
 ~~~~~
 
@@ -1002,8 +1010,11 @@ Errors, resets and modes
 After a hard reset, marks are safe because they were written through before
 their answers. Walker clears that never reached DRAM leave blocks marked
 written, so their reads go to the back end, which flags them as holding no
-data. A hard reset must be asserted together with the DRAM port, because a
-read answered after the reset could carry an ID that is in use again.
+data. A clear that did reach DRAM covers only blocks whose ``BE_DEALLOC`` the
+back end had accepted, so no block reads deallocated while the back end
+still holds its data. A hard reset must be asserted together with the DRAM
+port, because a read answered after the reset could carry an ID that is in
+use again.
 
 Decisions
 ---------
@@ -1042,6 +1053,11 @@ These points are not fixed by the requirements and were settled as follows.
 * A format holds off DSM jobs instead of sharing the insert port with them,
   so the hint queue keeps the records of one command together and each
   engine counts only its own accepted deallocates.
+* The walker waits until the back end has accepted every queued
+  ``BE_DEALLOC``, not only that of its own entry. This needs one count in
+  place of a flag per entry, which a split would have to take from every
+  entry that it cuts. A table that is full while inserts wait therefore
+  refills more slowly (see Measured results).
 
 Verification
 ------------
@@ -1058,7 +1074,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 27 tests pass with fixed seeds. The build directory is
+All 41 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -1115,7 +1131,7 @@ that size.
      - 537 cycles from job to done
      - 800 cycles
    * - A second such deallocate right behind the first
-     - 5,711 cycles from job to done, while the walker frees entries
+     - 6,751 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
      - 26 cycles to its answer
@@ -1152,9 +1168,11 @@ lookups share the level 1 and level 2 lines, so they replay in arrival order.
 This costs no cycles there, because the 60-cycle reads return in the order they
 were issued. With the fills out of order, a lookup would wait for the fills of
 every earlier lookup.
-The back-to-back deallocate costs about 22 cycles a retired entry,
-which is the walker's one step in flight through the three table-pipeline
-stages for each of the entry's line operations.
+The back-to-back deallocate costs about 26 cycles a retired entry. About
+22 of them are the walker's one step in flight through the three
+table-pipeline stages for each of the entry's line operations, and the rest
+is the insert that takes the freed entry, which passes the pipeline and has
+its ``BE_DEALLOC`` accepted before the walker issues its next step.
 
 The random mixes check every lookup against the model while the walker runs,
 then retire the whole table, compare the back end's per-block state with the
@@ -1185,5 +1203,10 @@ request falls inside a DSM job, and compares the DRAM bitmap after a flush.
 its seed, 64 writes reached the stream after the deallocate and 56 before
 it) and checks every block against the back end's per-block state.
 ``FormatHardResetTest`` resets in mid-format and repeats the format.
+``DeallocHeldWalkerTest`` holds the back end's ready low behind a
+deallocate of a range with a partial level-0 line at each end and a whole
+level-3 bit, checks for 600 cycles that no bitmap write reaches DRAM and
+that a firmware ``FLUSH`` stays busy while lookups are answered, and then
+checks that the walker and the flush finish once the request is taken.
 
 Not run: coverage and synthesis timing at 575 MHz.

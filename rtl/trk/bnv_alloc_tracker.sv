@@ -261,25 +261,26 @@ module bnv_alloc_tracker
   bnv_trk_pipe #(
       .ENTRIES(ENTRIES)
   ) u_pipe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_op_valid   (i_op_valid),
-      .o_op_ready   (o_op_ready),
-      .i_op         (i_op),
-      .i_ins_valid  (ins_valid),
-      .o_ins_ready  (ins_ready),
-      .i_ins        (ins),
-      .i_run        (i_ctrl.enable),
-      .i_reload_req (reload_req),
-      .i_fwflush_req(fwflush_req),
-      .o_breq_valid (breq_valid),
-      .i_breq_ready (breq_ready),
-      .o_breq       (breq),
-      .o_cop_valid  (cop_valid),
-      .i_cop_ready  (cop_ready),
-      .o_cop        (cop),
-      .o_used       (table_used),
-      .o_busy       (pipe_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_op_valid        (i_op_valid),
+      .o_op_ready        (o_op_ready),
+      .i_op              (i_op),
+      .i_ins_valid       (ins_valid),
+      .o_ins_ready       (ins_ready),
+      .i_ins             (ins),
+      .i_run             (i_ctrl.enable),
+      .i_reload_req      (reload_req),
+      .i_fwflush_req     (fwflush_req),
+      .o_breq_valid      (breq_valid),
+      .i_breq_ready      (breq_ready),
+      .o_breq            (breq),
+      .i_dealloc_accepted(dealloc_accepted),
+      .o_cop_valid       (cop_valid),
+      .i_cop_ready       (cop_ready),
+      .o_cop             (cop),
+      .o_used            (table_used),
+      .o_busy            (pipe_busy)
   );
 
   assign used = (PT_IDX_W + 1)'(table_used);

@@ -33,6 +33,7 @@ module bnv_trk_pipe
     output logic  o_breq_valid,
     input  logic  i_breq_ready,
     output breq_t o_breq,
+    input  logic  i_dealloc_accepted,
 
     // Bitmap stage
     output logic o_cop_valid,
@@ -246,6 +247,27 @@ module bnv_trk_pipe
   assign walk_urgent = (iq_avail && ((iq_needs_entry && (table_free == '0)) || iq_needs_drain)) ||
       (ins_avail && (table_free == '0)) || fwflush_pending_r;
 
+  // Count inserts from issue until the back end accepts their deallocate
+  // A walker step waits while any is counted, so that no clear reaches DRAM, by write-through or
+  // write-back, before the back end has taken the deallocate of its blocks. A split only cuts
+  // existing entries, so every entry then lies in ranges whose deallocate was taken. The three
+  // stages and the four-entry back-end queue hold at most seven.
+  localparam int unsigned DEALLOC_WAIT_W = 4;
+
+  logic [DEALLOC_WAIT_W-1:0] dealloc_wait_r;
+  logic step_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dealloc_wait_r <= '0;
+    end else begin
+      dealloc_wait_r <= dealloc_wait_r + DEALLOC_WAIT_W'(ins_take) -
+          DEALLOC_WAIT_W'(i_dealloc_accepted);
+    end
+  end
+
+  assign step_go = step_valid && (dealloc_wait_r == '0);
+
   // Stage movement
   logic t_needs_breq;
   logic t_needs_cop;
@@ -306,7 +328,7 @@ module bnv_trk_pipe
         issue = 1'b1;
         issue_op.kind = POP_FWFLUSH;
         fwflush_issue = 1'b1;
-      end else if (walk_urgent && step_valid) begin
+      end else if (walk_urgent && step_go) begin
         issue = 1'b1;
         issue_op.kind = POP_STEP;
         issue_op.entry = PT_IDX_W'(step_entry);
@@ -321,7 +343,7 @@ module bnv_trk_pipe
         issue_op = ins_head;
         issue_next = ins_next;
         ins_take = 1'b1;
-      end else if (step_valid) begin
+      end else if (step_go) begin
         issue = 1'b1;
         issue_op.kind = POP_STEP;
         issue_op.entry = PT_IDX_W'(step_entry);
@@ -680,6 +702,13 @@ module bnv_trk_pipe
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_op_ready);
+
+  // The deallocate count never wraps, and no step is issued while an insert is counted
+  a_dealloc_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (dealloc_wait_r != '1) && (!i_dealloc_accepted || (dealloc_wait_r != '0)));
+  a_step_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) step_issue |-> dealloc_wait_r == '0);
 `endif
 
 endmodule
