@@ -558,3 +558,12 @@ ABORT_STALE = ["AbortAgainTest"]
                                                 for c in ("default", "layout")])
 def test_abort_stale(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_format_reset: a hard reset while the back end holds the deallocates of a format's later pieces
+FORMAT_RESET = ["FormatResetTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_format_reset") for n in FORMAT_RESET])
+def test_format_reset(name, config, module):
+    run(name, config, module=module)
