@@ -435,7 +435,9 @@ their reset state. Fenced slots are kept, so the late response of a slot in
 ``o_kept`` is still taken after the clear and frees the slot.
 
 An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
-set, ahead of any queued unit. Its back-end response pulses
+set, ahead of any queued unit. Its ``TRK_FLUSH`` carries namespace 0 and
+zero in every other unit field (block index, count, format, FUA and
+DEAC). Its back-end response pulses
 ``o_flush_done``.
 
 Abort and SQ deletion

@@ -527,3 +527,16 @@ REWRITE_BITMAP = ["NamespaceRewrite255Test", "NamespaceRewrite256Test", "Namespa
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_rewrite_bitmap") for n in REWRITE_BITMAP])
 def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_stop_drain: the drain flush's fields on the default and layout builds, Read slots under
+# fill at a controller reset, and SHST 10b only once the drain's bitmap write-back has landed
+STOP_DRAIN = [
+    ("DrainFlushFieldsTest", "default"),
+    ("DrainFlushFieldsTest", "layout"),
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_stop_drain") for n, c in STOP_DRAIN])
+def test_stop_drain(name, config, module):
+    run(name, config, module=module)

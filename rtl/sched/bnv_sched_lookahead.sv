@@ -85,6 +85,10 @@ module bnv_sched_lookahead
   logic nolk_valid_r;
   logic [PTR_W-1:0] nolk_idx_r;
   unit_t head_unit;
+  // The SQID, epoch and first block of a unit are not bound
+  /* verilator lint_off UNUSEDSIGNAL */
+  unit_t bind_unit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic unit_push;
   logic unit_lookup;
@@ -312,29 +316,34 @@ module bnv_sched_lookahead
   assign o_fin.ctx = head_unit.ctx;
   assign o_fin.status = head_status;
 
+  // Give the drain flush a unit of zeros
+  // No unit is bound while the flush is pending, so the registered flag selects the zeros
+  // without waiting for the bind decision.
+  assign bind_unit = flush_pend_r ? '0 : head_unit;
+
   // Bind record and per-slot contexts
   always_comb begin
     o_bind_valid = bind_fire || drain_fire;
     o_bind.slot = i_alloc.slot;
     o_bind.gen = i_alloc.gen;
-    o_bind.ctx = head_unit.ctx;
-    o_bind.tag = head_unit.tag;
+    o_bind.ctx = bind_unit.ctx;
+    o_bind.tag = bind_unit.tag;
     o_bind.cls = drain_fire ? CLS_FLUSH : head_cls;
     o_bind.drain = drain_fire;
     o_bind.fill = !drain_fire && head_lookup && head_all;
     o_bind.pi = PI_EN && !drain_fire && (head_cls != CLS_FLUSH) && (head_cls != CLS_DSM);
-    o_bind.nblocks = head_unit.dp.nblocks;
-    o_bind.lbads4k = head_unit.dp.lbads4k;
-    o_bind.meta8 = head_unit.dp.meta8;
-    o_bind_dp = head_unit.dp;
-    o_bind_dp.dealloc = head_mask;
-    o_bind_trk.ns = head_unit.ns;
-    o_bind_trk.glba = head_unit.glba;
-    o_bind_trk.nblocks = head_unit.dp.nblocks;
-    o_bind_trk.lbads4k = head_unit.dp.lbads4k;
-    o_bind_trk.meta8 = head_unit.dp.meta8;
-    o_bind_trk.fua = head_unit.fua;
-    o_bind_trk.deac = head_unit.deac;
+    o_bind.nblocks = bind_unit.dp.nblocks;
+    o_bind.lbads4k = bind_unit.dp.lbads4k;
+    o_bind.meta8 = bind_unit.dp.meta8;
+    o_bind_dp = bind_unit.dp;
+    o_bind_dp.dealloc = flush_pend_r ? '0 : head_mask;
+    o_bind_trk.ns = bind_unit.ns;
+    o_bind_trk.glba = bind_unit.glba;
+    o_bind_trk.nblocks = bind_unit.dp.nblocks;
+    o_bind_trk.lbads4k = bind_unit.dp.lbads4k;
+    o_bind_trk.meta8 = bind_unit.dp.meta8;
+    o_bind_trk.fua = bind_unit.fua;
+    o_bind_trk.deac = bind_unit.deac;
   end
 
   // Queue the host transfer
@@ -369,13 +378,13 @@ module bnv_sched_lookahead
     op_in = '0;
     op_in.slot = i_alloc.slot;
     op_in.gen = i_alloc.gen;
-    op_in.ns = head_unit.ns;
-    op_in.glba = head_unit.glba;
-    op_in.nblocks = head_unit.dp.nblocks;
-    op_in.lbads4k = head_unit.dp.lbads4k;
-    op_in.meta8 = head_unit.dp.meta8;
-    op_in.fua = head_unit.fua;
-    op_in.deac = head_unit.deac;
+    op_in.ns = bind_unit.ns;
+    op_in.glba = bind_unit.glba;
+    op_in.nblocks = bind_unit.dp.nblocks;
+    op_in.lbads4k = bind_unit.dp.lbads4k;
+    op_in.meta8 = bind_unit.dp.meta8;
+    op_in.fua = bind_unit.fua;
+    op_in.deac = bind_unit.deac;
     if (drain_fire) begin
       op_in.op = TRK_FLUSH;
       op_in.drain = 1'b1;
