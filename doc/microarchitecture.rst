@@ -74,7 +74,8 @@ Controller state
      - CC.EN was cleared. Units stop fetching and dispatching, drop work that
        has no back-end request outstanding without a completion, and wait for
        outstanding back-end and AXI responses. A slot that host reads are
-       still filling is kept until the DMA engine is idle. A unit raises
+       still filling is kept until the DMA engine is idle, and a Read
+       unit's slot also until its back-end data or fill is in. A unit raises
        ``o_idle`` when it holds nothing outstanding. A fenced slot whose
        command has completed counts as idle in the scheduler and the data
        buffer (``kept``).

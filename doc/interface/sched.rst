@@ -410,7 +410,9 @@ Stop, clear and shutdown
 While ``i_ctrl.stop`` is set, commands are taken and dropped, the command
 being split stops, and units in the ring are cancelled without a slot.
 Because the walker and the DMA drop unfinished transfers during stop, no
-unit waits for ``i_placed`` or ``i_sent`` any more. A Compare, Write or
+unit waits for ``i_placed`` or ``i_sent`` any more. A Read unit still waits
+for every beat of its back-end data or fill, because those beats keep
+writing its slot during stop. A Compare, Write or
 Dataset Management unit that has not been placed sends nothing further, and
 the tracker operations already queued at bind are still sent, so every
 back-end request issued runs to its response. No ``o_done`` is sent during

@@ -51,11 +51,9 @@ class StopDrainTest(NvmeTest):
 # The drain flush of a shutdown after a hard reset, and after a wrapped unit ring
 @pyuvm.test()
 class DrainFlushFieldsTest(StopDrainTest):
-    """The ring word at the head holds no unit when the drain flush is bound.
-
-    After the hard reset it holds the RAM's random initial contents. After more
-    units than the ring has entries it holds an old Write Zeroes unit of NSID 2
-    (4 KiB blocks, FUA), so every field that leaks from it is not zero.
+    """A shutdown with no command since the hard reset, and one after more Write Zeroes units than the
+    scheduler's unit ring has entries, all on NSID 2 (4 KiB blocks) with FUA. Both drain flushes must
+    carry namespace 0 and zero in every other field, whatever the units before them held.
     """
 
     config = dict(watchdog=200_000)
@@ -84,4 +82,54 @@ class DrainFlushFieldsTest(StopDrainTest):
         self.check(len(flushes) == 1, f"{len(flushes)} back-end flushes after the second shutdown, expected 1")
         if flushes:
             self.check_drain_fields(flushes[-1], "second shutdown")
+        self.sb.final_check()
+
+
+# CC.EN cleared while Read units of never-written blocks have their fill written into the slot
+@pyuvm.test()
+class DisableFillTest(StopDrainTest):
+    """Twelve Reads of 64 blocks on two SQs, every unit filled, CC.EN cleared soon after the doorbells.
+
+    A dropped Read keeps its slot until its fill is in the slot and the DMA
+    engine is done with it, so no fill beat may be written to a freed slot
+    (the data buffer's a_write_to_allocated) and every slot is free once RDY
+    clears.
+    """
+
+    config = dict(watchdog=300_000)
+    delays = (100, 250, 400, 600)
+
+    def reads(self, queues, first):
+        exps = []
+        for index in range(12):
+            qid = queues[index % len(queues)]
+            sqe, lists = self.read_cmd(qid, 1, first + 64 * index, 64)
+            exps.append(self.issue(qid, sqe, lists))
+        return exps
+
+    async def body(self):
+        queues = (1, 2)
+        await self.bring_up(queues=queues, depth=64)
+        for round_index, delay in enumerate(self.delays):
+            self.reads(queues, 4096 * round_index)
+            for qid in queues:
+                await self.ring(qid)
+            await self.cycles(delay)
+            self.info("round %d: CC.EN cleared %d cycles after the doorbells", round_index, delay)
+            await self.host.disable()
+            waited = await self.host.wait_ready(False, 40_000)
+            self.check(waited is not None, f"round {round_index}: RDY not cleared within 40,000 cycles")
+            slots = await self.fw.read(R.SLOTS_IN_USE)
+            self.check(slots == 0, f"round {round_index}: SLOTS_IN_USE {slots} after RDY cleared, expected 0")
+            dropped = self.sb.drop_outstanding()
+            self.info("round %d: RDY cleared after %s cycles, %d of 12 reads dropped", round_index, waited,
+                      len(dropped))
+            self.host.forget_queues()
+            await self.bring_up(queues=queues, depth=64, program_tables=False)
+
+        self.info("the same reads to completion")
+        exps = self.reads(queues, 0)
+        for qid in queues:
+            await self.ring(qid)
+        await self.wait_done(60_000, exps)
         self.sb.final_check()

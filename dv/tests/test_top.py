@@ -534,6 +534,7 @@ def test_rewrite_bitmap(name, config, module):
 STOP_DRAIN = [
     ("DrainFlushFieldsTest", "default"),
     ("DrainFlushFieldsTest", "layout"),
+    ("DisableFillTest", "default"),
 ]
 
 

@@ -176,6 +176,7 @@ module bnv_sched_rsp
   slot_vec_t rd_out_r;
   slot_vec_t rd_started_r;
   slot_vec_t cls_write;
+  slot_vec_t cls_read;
   slot_vec_t fill_req_r;
   slot_vec_t wr_req_r;
   logic [SLOTS-1:0][GEN_W-1:0] gen_r;
@@ -215,6 +216,7 @@ module bnv_sched_rsp
   slot_vec_t ack_fail;
   slot_vec_t stop_vec;
   slot_vec_t stop_abandon;
+  slot_vec_t stop_data;
   slot_vec_t settled;
   slot_vec_t settled_r;
   logic dma_drained_r;
@@ -348,8 +350,11 @@ module bnv_sched_rsp
   assign o_dsm_req_ctx = CTX_W'(dsm_req_ctx);
 
   // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
+  // A Read unit still waits for its data, because its fill or back-end beats keep writing the
+  // slot after stop rises.
   assign stop_vec = {SLOTS{i_ctrl.stop}};
   assign stop_abandon = (w_placed_r | w_sent_r) & stop_vec;
+  assign stop_data = stop_abandon & ~cls_read;
   assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | fill_req_r | wr_req_r);
 
   // Keep an abandoned slot until the DMA has been idle with the unit settled
@@ -418,6 +423,7 @@ module bnv_sched_rsp
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       cls_write[s] = (cls_r[s] == CLS_WRITE) || (cls_r[s] == CLS_ZEROES);
+      cls_read[s]  = (cls_r[s] == CLS_READ);
     end
   end
 
@@ -471,12 +477,12 @@ module bnv_sched_rsp
                       (i_bind.cls == CLS_ZEROES) || (i_bind.cls == CLS_FLUSH)),
           i_bind.slot
       );
-      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~fence_drop & ~stop_abandon &
+      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
                    ~(ack_fail & ~ack_fill)) |
                   hit(
           i_bind_valid && (i_bind.cls != CLS_FLUSH) && (i_bind.cls != CLS_DSM), i_bind.slot
       );
-      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~fence_drop & ~stop_abandon &
+      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
                  ~(ack_fail & ~ack_fill)) | hit(
           i_bind_valid && i_bind.pi, i_bind.slot
       );
