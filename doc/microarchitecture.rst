@@ -88,7 +88,9 @@ Controller state
    * - ``flush``
      - One-cycle pulse once every unit is idle during ``shutdown``. The
        scheduler sends one drain Flush through the tracker to the back end
-       and pulses ``o_flush_done`` on its response.
+       and pulses ``o_flush_done`` once the back end has answered it and the
+       tracker has answered its drain, whose write-back DRAM has then
+       acknowledged.
    * - ``ready``
      - CSTS.RDY.
 

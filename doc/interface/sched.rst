@@ -104,8 +104,9 @@ the unit without a slot with status Deallocated or Unwritten Logical Block
 A unit holds its slot until every one of these has happened: the back-end
 response (when a request was sent), the last beat written, compared or
 dropped, the protection result (when ``PI_EN``), ``i_sent`` (Read),
-``i_placed`` (Compare, Write, Dataset Management) and ``i_dsm_done``
-(Dataset Management). The slot is then freed on ``o_free`` and the unit is
+``i_placed`` (Compare, Write, Dataset Management), ``i_dsm_done``
+(Dataset Management) and the tracker's ``TRK_FLUSH`` answer (the shutdown's
+drain flush). The slot is then freed on ``o_free`` and the unit is
 counted against its command. A slot is never held while its command waits
 for anything else.
 
@@ -159,12 +160,14 @@ Ports
        not wait for it is dropped.
    * - ``o_trk_*``, ``i_trk_ready``
      - ``trk_op_t`` stream out
-     - Tracker operations. ``uid`` of a lookup is the ring index (0 to 127).
+     - Tracker operations. ``uid`` of a lookup is the ring index (0 to 127),
+       ``uid`` of the drain flush is all ones and of any other operation 0.
    * - ``i_trk_rsp_*``, ``o_trk_rsp_ready``
      - ``trk_rsp_t`` stream in
      - Lookup answers by ``uid`` in any order, ``TRK_READ`` and
-       ``TRK_MARK`` answers by slot. ``TRK_FLUSH`` answers are accepted and
-       ignored.
+       ``TRK_MARK`` answers by slot. The drain flush's ``TRK_FLUSH``
+       answer is taken by slot, and the other ``TRK_FLUSH`` answers are
+       accepted and ignored.
    * - ``o_dsm_*``, ``i_dsm_ready``
      - ``dsm_job_t`` stream out
      - Dataset Management job for a placed range list
@@ -203,7 +206,8 @@ Ports
        tag and slot. The shutdown flush reports tag 0.
    * - ``o_flush_done``
      - pulse
-     - The shutdown flush has its back-end response
+     - The shutdown flush has its back-end response (or watchdog timeout)
+       and its tracker answer
    * - ``o_evt``
      - ``exc_evt_t``
      - ``stale_be_rsp`` and ``stale_be_data``, one pulse per dropped
@@ -439,8 +443,41 @@ their reset state. Fenced slots are kept, so the late response of a slot in
 An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
 set, ahead of any queued unit. Its ``TRK_FLUSH`` carries namespace 0 and
 zero in every other unit field (block index, count, format, FUA and
-DEAC). Its back-end response pulses
-``o_flush_done``.
+DEAC). The tracker puts the ``BE_FLUSH`` on the stream first and answers
+the ``TRK_FLUSH`` only after its walker has retired every entry and DRAM
+has acknowledged the write-back of every dirty bitmap line. The slot is
+freed and ``o_flush_done`` pulses once both the back-end response and the
+tracker's answer have arrived, in either order, so SHST reaches 10b with
+the bitmap clean in DRAM.
+
+When something fails, the drain flush ends as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Back-end response with an error status
+     - Taken like an OKAY response. The shutdown completes, and nothing
+       reports the status, because the flush belongs to no command.
+   * - No back-end response within WD_TIMEOUT
+     - The watchdog fences the slot, which then waits for the tracker's
+       answer alone. The slot stays fenced after ``o_flush_done``, as for
+       a command's unit, until its late response or SLOT_RELEASE.
+   * - A bitmap line write answered SLVERR or DECERR
+     - The tracker sends it again. A write that fails every attempt is
+       given up and counts as landed (see Allocation tracker, Bitmap DRAM
+       errors), so the answer still comes, without ``err``. SHST reaches
+       10b and CSTS.CFS is set, which tells you that the bitmap in DRAM is
+       not clean.
+   * - CC.EN cleared before ``o_flush_done``
+     - Stop does not end either wait. The tracker keeps running during
+       stop, so both answers arrive, the slot is freed and ``o_idle``
+       rises as for any unit.
+
+The wait for the tracker's answer has no timer of its own. It ends within
+the tracker's bound on a line write, which lands or is given up after at
+most ``RETRIES`` + 1 attempts, as long as DRAM answers every write.
 
 Abort and SQ deletion
 ---------------------

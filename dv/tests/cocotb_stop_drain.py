@@ -4,7 +4,7 @@ import warnings
 
 import pyuvm
 
-from cocotb_top import NvmeTest
+from cocotb_top import BITMAP_BASE, NvmeTest
 from env import regmap as R
 from env.streams import BE_FLUSH
 from model import OP_WRITE_ZEROES, rw_sqe
@@ -13,6 +13,21 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 CC_IO_SIZES = 6 << 16 | 4 << 20
 CC_SHN_NORMAL = 1 << 14
+
+WD_TIMEOUT_RESET = 0x0100_0000
+
+# Bitmap levels in DRAM: offset of each level from BITMAP_BASE, 32-byte lines of 256 bits
+LEVEL_OFFSETS = (0x0400_0000, 0x0100_0000, 0x0010_0000, 0)
+LINE_BYTES = 32
+
+# Resends of a bitmap line write before the tracker gives it up
+WRITE_RETRIES = 4
+
+
+def bit_address(glba, level):
+    """DRAM byte and bit of a block's bit at one bitmap level."""
+    index = glba >> (8 * level)
+    return BITMAP_BASE + LEVEL_OFFSETS[level] + LINE_BYTES * (index >> 8) + (index & 0xFF) // 8, index & 7
 
 
 class StopDrainTest(NvmeTest):
@@ -132,4 +147,112 @@ class DisableFillTest(StopDrainTest):
         for qid in queues:
             await self.ring(qid)
         await self.wait_done(60_000, exps)
+        self.sb.final_check()
+
+
+# SHST 10b only once the drain flush's bitmap write-back has landed in DRAM
+@pyuvm.test()
+class DrainWritebackTest(StopDrainTest):
+    """Written blocks deallocated by whole level-0 lines leave a walker-cleared level-1 line dirty in the cache.
+
+    The drain flush of the shutdown writes it back while DRAM holds AWREADY low for longer than the back
+    end takes to answer the BE_FLUSH. When SHST reads 10b the bitmap in DRAM must show the range
+    deallocated. In four rounds the write-back lands at once after the hold, fails twice and lands on its
+    third attempt, lands while the BE_FLUSH has timed out in the watchdog, and fails every attempt, which
+    the tracker gives up with CSTS.CFS set.
+    """
+
+    config = dict(watchdog=300_000)
+    hold_cycles = 3500
+    flush_timeout = 1000
+
+    # Level-1 line of each round, DRAM write failures of that line, and whether the BE_FLUSH times out
+    rounds = ((0, 0, False), (1, 2, False), (2, 0, True), (3, 5, False))
+
+    def written_in_dram(self, glba):
+        """Whether every bitmap level in DRAM marks the block written."""
+        dram = self.p.dram.mem
+        for level in range(4):
+            addr, bit = bit_address(glba, level)
+            if not dram.read(addr, 1)[0] >> bit & 1:
+                return False
+        return True
+
+    async def table_empty(self, timeout=40_000):
+        start = self.now
+        while self.now - start < timeout:
+            if not (await self.fw.read(R.TRK_STATUS)) >> 8 & 0x1FF:
+                return True
+            await self.cycles(64)
+        return self.check(False, f"pending-deallocate table not empty {timeout} cycles after the DSM")
+
+    async def dirty_level1(self, line):
+        """Write eight blocks in level-0 line 0x8A and eight outside the range, then deallocate level-0
+        lines 0x80 to 0xFF. Returns the blocks inside and outside the range."""
+        first = line << 16
+        inside = [first + 0x8AC0 + k for k in range(8)]
+        outside = [first + 0x2000 + k for k in range(8)]
+        exps = []
+        for lbas in (inside, outside):
+            sqe, lists = self.write_cmd(1, 1, lbas[0], len(lbas))
+            exps.append(self.issue(1, sqe, lists))
+        await self.ring(1)
+        await self.wait_done(30_000, exps)
+        exp = self.issue(1, self.dsm_cmd(1, 1, [(0, 0x8000, first + 0x8000)]))
+        await self.ring(1)
+        await self.wait_done(30_000, [exp])
+        await self.table_empty()
+        self.check(all(self.written_in_dram(lba) for lba in inside + outside),
+                   f"line {line}: written blocks not marked in DRAM before the shutdown")
+        return inside, outside
+
+    async def run_round(self, line, failures, flush_timeout):
+        inside, outside = await self.dirty_level1(line)
+        level1, _ = bit_address(inside[0], 1)
+        level1 -= (level1 - BITMAP_BASE) % LINE_BYTES
+        fault = self.p.dram.fail_writes(level1, LINE_BYTES, failures) if failures else None
+        if flush_timeout:
+            await self.fw.write(R.WD_TIMEOUT, self.flush_timeout)
+            self.p.ftl.inject("timeout", lambda req: req.op == BE_FLUSH)
+        given_up = failures > WRITE_RETRIES
+        self.p.dram.hold_writes(self.hold_cycles)
+        self.info("line %d: CC.SHN 01b with DRAM writes held %d cycles, %d write failures of the level-1 line at "
+                  "%#x%s", line, self.hold_cycles, failures, level1,
+                  f", BE_FLUSH timed out after {self.flush_timeout} cycles" if flush_timeout else "")
+        waited = await self.shut_down()
+        self.check(waited is not None, f"line {line}: SHST not 10b within 40,000 cycles of CC.SHN")
+        still = [lba for lba in inside if self.written_in_dram(lba)]
+        lost = [lba for lba in outside if not self.written_in_dram(lba)]
+        csts = await self.host.read32(R.CSTS)
+        flushes = [r for r in self.p.ftl.stream if r.op == BE_FLUSH]
+        self.info("line %d: SHST 10b %s cycles after CC.SHN, drain BE_FLUSH accepted at %s and answered at %s, "
+                  "now %d", line, waited, flushes[-1].accepted if flushes else None,
+                  flushes[-1].answered if flushes else None, self.now)
+        if fault is not None:
+            self.info("line %d: level-1 line writes (cycle, failed): %s", line, fault["writes"])
+        if given_up:
+            self.check(csts >> 1 & 1 == 1, f"line {line}: CSTS.CFS clear after the write-back was given up")
+            self.check(bool(still), f"line {line}: DRAM shows the range clean although every write failed")
+        else:
+            self.check(csts >> 1 & 1 == 0, f"line {line}: CSTS.CFS set, CSTS {csts:#x}")
+            self.check(not still, f"line {line}: SHST 10b while DRAM still marks {len(still)} deallocated blocks "
+                       f"written, first {still[0] if still else 0:#x}")
+        self.check(not lost, f"line {line}: {len(lost)} written blocks outside the range marked deallocated")
+
+        # A timed-out drain keeps its slot fenced until the late response
+        if flush_timeout:
+            fenced = await self.fw.read(R.FENCED_COUNT)
+            self.check(fenced == 1, f"line {line}: FENCED_COUNT {fenced} after the drain timed out, expected 1")
+            self.p.ftl.release_late()
+            await self.cycles(200)
+            fenced = await self.fw.read(R.FENCED_COUNT)
+            self.check(fenced == 0, f"line {line}: FENCED_COUNT {fenced} after the late response, expected 0")
+            await self.fw.write(R.WD_TIMEOUT, WD_TIMEOUT_RESET)
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        for index, (line, failures, flush_timeout) in enumerate(self.rounds):
+            if index:
+                await self.disable_and_enable((1,))
+            await self.run_round(line, failures, flush_timeout)
         self.sb.final_check()

@@ -529,12 +529,15 @@ def test_rewrite_bitmap(name, config, module):
     run(name, config, module=module)
 
 
-# Tests in cocotb_stop_drain: the drain flush's fields on the default and layout builds, Read slots under
+# Tests in cocotb_stop_drain, on the default and layout builds: the drain flush's fields, Read slots under
 # fill at a controller reset, and SHST 10b only once the drain's bitmap write-back has landed
 STOP_DRAIN = [
     ("DrainFlushFieldsTest", "default"),
     ("DrainFlushFieldsTest", "layout"),
     ("DisableFillTest", "default"),
+    ("DisableFillTest", "layout"),
+    ("DrainWritebackTest", "default"),
+    ("DrainWritebackTest", "layout"),
 ]
 
 

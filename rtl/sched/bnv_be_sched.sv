@@ -200,6 +200,8 @@ module bnv_be_sched
   logic [SLOT_W-1:0] ack_slot;
   logic ack_read;
   logic ack_err;
+  logic drain_ack_valid;
+  logic [SLOT_W-1:0] drain_ack_slot;
   logic trk_idle;
 
   // Slot table
@@ -329,37 +331,39 @@ module bnv_be_sched
   bnv_sched_trk #(
       .SLOTS(SLOTS)
   ) u_trk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_lk_valid     (lk_valid),
-      .o_lk_ready     (lk_ready),
-      .i_lk           (lk),
-      .i_op_valid     (op_valid),
-      .o_op_ready     (op_ready),
-      .i_op           (op),
-      .i_opb_valid    (opb_valid),
-      .o_opb_ready    (opb_ready),
-      .i_opb_slot     (opb_slot),
-      .i_opb_gen      (opb_gen),
-      .i_opb_read     (opb_read),
-      .i_bind_valid   (bind_valid),
-      .i_bind_slot    (bind_rec.slot),
-      .i_bind_trk     (bind_trk),
-      .o_trk_valid    (o_trk_valid),
-      .i_trk_ready    (i_trk_ready),
-      .o_trk          (o_trk),
-      .i_trk_rsp_valid(i_trk_rsp_valid),
-      .o_trk_rsp_ready(trk_rsp_ready_int),
-      .i_trk_rsp      (i_trk_rsp),
-      .o_lk_rsp_valid (lk_rsp_valid),
-      .o_lk_rsp       (lk_rsp),
-      .o_ack_valid    (ack_valid),
-      .o_ack_slot     (ack_slot),
-      .o_ack_read     (ack_read),
-      .o_ack_err      (ack_err),
-      .o_wd_arm_valid (o_wd_arm_valid),
-      .o_wd_arm_slot  (o_wd_arm_slot),
-      .o_idle         (trk_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_lk_valid       (lk_valid),
+      .o_lk_ready       (lk_ready),
+      .i_lk             (lk),
+      .i_op_valid       (op_valid),
+      .o_op_ready       (op_ready),
+      .i_op             (op),
+      .i_opb_valid      (opb_valid),
+      .o_opb_ready      (opb_ready),
+      .i_opb_slot       (opb_slot),
+      .i_opb_gen        (opb_gen),
+      .i_opb_read       (opb_read),
+      .i_bind_valid     (bind_valid),
+      .i_bind_slot      (bind_rec.slot),
+      .i_bind_trk       (bind_trk),
+      .o_trk_valid      (o_trk_valid),
+      .i_trk_ready      (i_trk_ready),
+      .o_trk            (o_trk),
+      .i_trk_rsp_valid  (i_trk_rsp_valid),
+      .o_trk_rsp_ready  (trk_rsp_ready_int),
+      .i_trk_rsp        (i_trk_rsp),
+      .o_lk_rsp_valid   (lk_rsp_valid),
+      .o_lk_rsp         (lk_rsp),
+      .o_ack_valid      (ack_valid),
+      .o_ack_slot       (ack_slot),
+      .o_ack_read       (ack_read),
+      .o_ack_err        (ack_err),
+      .o_drain_ack_valid(drain_ack_valid),
+      .o_drain_ack_slot (drain_ack_slot),
+      .o_wd_arm_valid   (o_wd_arm_valid),
+      .o_wd_arm_slot    (o_wd_arm_slot),
+      .o_idle           (trk_idle)
   );
 
   bnv_sched_rsp #(
@@ -383,6 +387,8 @@ module bnv_be_sched
       .i_ack_slot        (ack_slot),
       .i_ack_read        (ack_read),
       .i_ack_err         (ack_err),
+      .i_drain_ack_valid (drain_ack_valid),
+      .i_drain_ack_slot  (drain_ack_slot),
       .o_opb_valid       (opb_valid),
       .i_opb_ready       (opb_ready),
       .o_opb_slot        (opb_slot),

@@ -36,6 +36,10 @@ module bnv_sched_rsp
     input logic              i_ack_read,
     input logic              i_ack_err,
 
+    // Tracker answer of the drain flush
+    input logic              i_drain_ack_valid,
+    input logic [SLOT_W-1:0] i_drain_ack_slot,
+
     // Operations released by placement
     output logic              o_opb_valid,
     input  logic              i_opb_ready,
@@ -171,6 +175,7 @@ module bnv_sched_rsp
   slot_vec_t w_sent_r;
   slot_vec_t w_placed_r;
   slot_vec_t w_dsm_r;
+  slot_vec_t w_drain_r;
   slot_vec_t w_land_r;
   slot_vec_t xfail_r;
   slot_vec_t rd_out_r;
@@ -195,6 +200,7 @@ module bnv_sched_rsp
   slot_vec_t xerr_hit;
   slot_vec_t dsm_hit;
   slot_vec_t ack_hit;
+  slot_vec_t drain_ack_hit;
   slot_vec_t rsp_hit;
   slot_vec_t fence_hit;
   slot_vec_t fence_nodata;
@@ -355,7 +361,7 @@ module bnv_sched_rsp
   assign stop_vec = {SLOTS{i_ctrl.stop}};
   assign stop_abandon = (w_placed_r | w_sent_r) & stop_vec;
   assign stop_data = stop_abandon & ~cls_read;
-  assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | fill_req_r | wr_req_r);
+  assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_drain_r | fill_req_r | wr_req_r);
 
   // Keep an abandoned slot until the DMA has been idle with the unit settled
   // Host reads of an abandoned placement still land in the slot, and a Read unit's
@@ -387,6 +393,7 @@ module bnv_sched_rsp
   assign ack_mark = hit(i_ack_valid && !i_ack_read && !i_ack_err, i_ack_slot) & ack_hit;
   assign ack_fail = hit(i_ack_valid && i_ack_err, i_ack_slot) & ack_hit;
   assign ack_fill = hit(i_ack_valid && i_ack_read && i_ack_err, i_ack_slot) & ack_hit;
+  assign drain_ack_hit = hit(i_drain_ack_valid, i_drain_ack_slot) & active_r & w_drain_r;
 
   // Back-end responses are checked against the slot and its generation
   assign o_be_rsp_ready = 1'b1;
@@ -460,6 +467,7 @@ module bnv_sched_rsp
       w_sent_r     <= '0;
       w_placed_r   <= '0;
       w_dsm_r      <= '0;
+      w_drain_r    <= '0;
       rd_out_r     <= '0;
       rd_started_r <= '0;
       fill_req_r   <= '0;
@@ -495,6 +503,7 @@ module bnv_sched_rsp
           i_bind.slot
       );
       w_dsm_r <= (w_dsm_r & ~dsm_hit & ~fence_hit) | placed_dsm;
+      w_drain_r <= (w_drain_r & ~drain_ack_hit) | hit(i_bind_valid && i_bind.drain, i_bind.slot);
       rd_out_r <= (rd_out_r & ~rd_last_hit & ~ack_fill & ~fence_nodata) | (placed_op & hit(
           placed_cls == CLS_COMPARE, i_placed.slot
       )) | hit(
@@ -643,8 +652,8 @@ module bnv_sched_rsp
   // readiness, so the registered pick is still valid one cycle later. The slot
   // retiring now is left out of the next pick.
   assign retire_ready = active_r & (~done_ctx_r | release_r) & ~w_trk_r & ~w_rsp_r & ~w_data_r &
-                        ~w_pi_r & ~w_sent_r & ~w_placed_r & ~w_dsm_r & ~w_land_r & ~fill_req_r &
-                        ~wr_req_r & ~retire_hit;
+                        ~w_pi_r & ~w_sent_r & ~w_placed_r & ~w_dsm_r & ~w_drain_r & ~w_land_r &
+                        ~fill_req_r & ~wr_req_r & ~retire_hit;
 
   always_comb begin
     pick_found = 1'b0;
@@ -818,6 +827,8 @@ module bnv_sched_rsp
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> !w_sent_r[retire_pick]);
   a_opb_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n) (placed_op != '0) |-> opb_ready);
+  a_drain_ack_waited :
+  assert property (@(posedge clk) disable iff (!rst_n) i_drain_ack_valid |-> (drain_ack_hit != '0));
   a_land_before_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_found && retire_frees |-> !w_land_r[retire_pick]);
@@ -826,7 +837,7 @@ module bnv_sched_rsp
   a_kept_waits_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (kept & (w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_sent_r | w_placed_r | w_dsm_r |
-                            w_land_r | fill_req_r | wr_req_r)) == '0);
+                            w_drain_r | w_land_r | fill_req_r | wr_req_r)) == '0);
   a_kept_across_clear :
   assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.clear |=> (($past(
       kept

@@ -49,6 +49,8 @@ module bnv_sched_trk
     output logic     [SLOT_W-1:0] o_ack_slot,
     output logic                  o_ack_read,
     output logic                  o_ack_err,
+    output logic                  o_drain_ack_valid,
+    output logic     [SLOT_W-1:0] o_drain_ack_slot,
 
     // Watchdog
     output logic              o_wd_arm_valid,
@@ -58,6 +60,7 @@ module bnv_sched_trk
 );
 
   localparam int unsigned SLOT_IW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam logic [UNIT_ID_W-1:0] DRAIN_UID = '1;
 
   logic b_valid_r;
   logic [SLOT_W-1:0] b_slot_r;
@@ -142,11 +145,15 @@ module bnv_sched_trk
     end
   end
 
+  // Mark the drain flush in its uid, so that its answer is told from a Flush command's
   always_ff @(posedge clk) begin
     if (b_take) begin
       out_r <= b_op;
     end else if (a_take) begin
       out_r <= i_op;
+      if (i_op.drain) begin
+        out_r.uid <= DRAIN_UID;
+      end
     end else if (l_take) begin
       out_r <= i_lk;
     end
@@ -180,6 +187,11 @@ module bnv_sched_trk
   assign o_ack_read = (i_trk_rsp.op == TRK_READ);
   assign o_ack_err = i_trk_rsp.err;
   assign ack_arm = o_ack_valid && !i_trk_rsp.err;
+
+  // Answers of Flush commands are dropped, and the drain's ends the shutdown's write-back wait
+  assign o_drain_ack_valid = i_trk_rsp_valid && o_trk_rsp_ready && (i_trk_rsp.op == TRK_FLUSH) &&
+                             (i_trk_rsp.uid == DRAIN_UID);
+  assign o_drain_ack_slot = i_trk_rsp.slot;
 
   assign o_wd_arm_valid = arm_flush_r || ack_arm;
   assign o_wd_arm_slot = arm_flush_r ? arm_flush_slot_r : i_trk_rsp.slot;
