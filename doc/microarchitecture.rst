@@ -74,7 +74,8 @@ Controller state
      - CC.EN was cleared. Units stop fetching and dispatching, drop work that
        has no back-end request outstanding without a completion, and wait for
        outstanding back-end and AXI responses. A slot that host reads are
-       still filling is kept until the DMA engine is idle. A unit raises
+       still filling is kept until the DMA engine is idle, and a Read
+       unit's slot also until its back-end data or fill is in. A unit raises
        ``o_idle`` when it holds nothing outstanding. A fenced slot whose
        command has completed counts as idle in the scheduler and the data
        buffer (``kept``).
@@ -87,7 +88,9 @@ Controller state
    * - ``flush``
      - One-cycle pulse once every unit is idle during ``shutdown``. The
        scheduler sends one drain Flush through the tracker to the back end
-       and pulses ``o_flush_done`` on its response.
+       and pulses ``o_flush_done`` once the back end has answered it and the
+       tracker has answered its drain, whose write-back DRAM has then
+       acknowledged.
    * - ``ready``
      - CSTS.RDY.
 

@@ -567,3 +567,20 @@ FORMAT_RESET = ["FormatResetTest"]
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_format_reset") for n in FORMAT_RESET])
 def test_format_reset(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_stop_drain, on the default and layout builds: the drain flush's fields, Read slots under
+# fill at a controller reset, and SHST 10b only once the drain's bitmap write-back has landed
+STOP_DRAIN = [
+    ("DrainFlushFieldsTest", "default"),
+    ("DrainFlushFieldsTest", "layout"),
+    ("DisableFillTest", "default"),
+    ("DisableFillTest", "layout"),
+    ("DrainWritebackTest", "default"),
+    ("DrainWritebackTest", "layout"),
+]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_stop_drain") for n, c in STOP_DRAIN])
+def test_stop_drain(name, config, module):
+    run(name, config, module=module)
