@@ -4,8 +4,10 @@ The allocation tracker's protocol is model-checked with Rumur, in three small
 Murphi models under ``model/``. Run them with ``make model`` (outside CI).
 The pipeline is checked in two parts, the table pipeline and the cache
 pipeline, because one model of both multiplies their state spaces. Each model
-finishes within about a minute on a loaded eight-core machine (``make model``
-took 2 minutes 19 seconds for all three, compiles included).
+finishes within about a minute on a loaded eight-core machine, and
+``make model`` took 1 minute 58 seconds for all three, compiles included.
+``scripts/model.sh`` stops a model that runs past 300 seconds and reports it
+as failed.
 
 .. list-table::
    :header-rows: 1
@@ -13,36 +15,53 @@ took 2 minutes 19 seconds for all three, compiles included).
    * - Model
      - Size
      - States (``make model``)
+     - Time
    * - ``trk_messages.m``
      - 2 blocks in one level-0 line with one parent bit, 2 table entries,
-       2 data values, a back-end stream of 4, 5 host operations, one hard
-       reset
-     - 6,090,249, no error
+       2 data values, a tracker request queue of 4, 4 accepted requests not
+       yet applied, 5 host operations, one hard reset
+     - 10,728,263, no error
+     - 42 s
    * - ``trk_pipeline.m``
      - 3 blocks, 2 table entries, compare split over two stages, 5 host
-       operations
-     - 1,140,966, no error
+       operations, acceptance of queued deallocates in any cycle
+     - 3,399,582, no error
+     - 24 s
    * - ``trk_cache.m``
      - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, two intake
        entries, one fill register, one write-back, 3 operations of one or
        two lines, cold or warm start
      - 847,710, no error
+     - 32 s
 
 Message model
 -------------
 
 The message model has the pending-deallocate table, a level-0 bitmap line
 behind a one-line cache, a parent bit in flops written through to DRAM, DRAM
-read and write messages, the back-end request stream and back-end contents,
-and a hard reset at any point. Host operations are a one-block write (mark),
-a one-block read (lookup, then a back-end read), and a one-range deallocate
-(insert). A namespace format sends the same insert message for each of its
-pieces, so the models cover it without change. The walker steps any entry. A ghost copy of what each block must
-read as is updated when an operation completes. A read must return what the
-ghost says. A read completed after a reset that lost an unacknowledged write
-may return either the old or the new contents, and every later read must
-agree with it. A fill without a miss and a read response without a read are
-errors.
+read and write messages, the tracker's back-end request queue, the requests
+that the back end has accepted, the back-end contents, and a hard reset at
+any point. The back end accepts the head of the tracker's queue in any step,
+so it may also hold its ready low until the reset. A hard reset loses the
+tracker's queue, while accepted writes and deallocates survive it. Host
+operations are a one-block write (mark), a one-block read (lookup, then a
+back-end read), and a one-range deallocate (insert). A namespace format
+sends the same insert message for each of its pieces, so the models cover it
+without change. The walker steps any entry while no deallocate waits in the
+tracker's queue.
+
+A ghost copy of what each block must read as is updated when an operation
+completes. A deallocate completes when it is inserted, and a write when its
+bitmap writes are acknowledged and the back end has accepted its data. A
+read must return what the ghost says. A deallocate that a hard reset takes
+from the tracker's queue is lost, and its blocks return to what they read as
+before it (so the later pieces of a format keep their contents). A read
+completed after a reset that lost an unacknowledged write may return either
+the old or the new contents, and every later read must agree with it. A fill
+without a miss and a read response without a read are errors. A walker clear
+of a block, whether it goes to the parent bit and DRAM or to the cached line
+that is later written back, is an error unless the latest write or
+deallocate of the block that the back end has accepted is a deallocate.
 
 The model settled these rules, which the design follows:
 
@@ -68,6 +87,14 @@ The model settled these rules, which the design follows:
    one entry for the union of the right parts, so one free entry is always
    enough. Removing the trim makes the model fail (a walker clear undoes an
    acknowledged write).
+6. The walker takes no step while a deallocate waits in the tracker's queue
+   (``WALK_AFTER_ACCEPT``). With the rule switched off the model fails. A
+   written block is deallocated with its whole line, the walker clears the
+   parent bit and the write reaches DRAM, a hard reset loses the queued
+   deallocate, and the block then reads as fill although the back end still
+   holds its data. The same happens to a range of part of a line, whose
+   cleared line is written back before the reset. The clear check above
+   fails one step earlier, at the walker's clear.
 
 Note that the back end's no-data flag makes many tracker faults invisible to
 the host. A split that loses its right part, for example, still reads as
@@ -76,8 +103,11 @@ check the tracker's own lookup results (DULBE completions depend on them).
 
 What the message model leaves out: more than one level-0 line, lines of
 other levels in the cache, several misses outstanding, the pipeline timing
-(covered by the second model), DSM range checks, and more than one hard
-reset.
+(covered by the second model), DSM range checks, more than one hard reset,
+and a back-end reset on its own (the back end's accepted requests and the
+tracker's queue are lost or kept only together with the tracker's hard
+reset). The back end's response to a write is taken to follow its acceptance
+at once.
 
 Pipeline model
 --------------
@@ -86,14 +116,18 @@ The pipeline model is cycle by cycle. It has two compare stages (entry 0 is
 compared in the first and entry 1 in the second) and a table stage. Insert
 writes its entry in the first compare stage and is never squashed. Mark and
 walker Step write the table in the table stage and squash the operations in
-the compare stages, which replay in order ahead of new work. A mark that
-needs a free entry for its split, or an insert that finds none, waits
-outside the pipeline. While anything waits, only walker steps and replays
-enter. A sequential reference applies every operation in table-stage order.
-A lookup must agree with it, a walker clear must never touch a block the
-reference holds as written (unless an insert already in the pipeline covers
-it), and with the pipeline drained the table and bitmap must equal the
-reference.
+the compare stages, which replay in order ahead of new work (a squashed
+step goes back to the walker instead). A mark that needs a free entry for
+its split, or an insert that finds none, waits outside the pipeline. While
+anything waits, only walker steps and replays enter. An insert queues its deallocate as it leaves the table stage, and the
+back end accepts the oldest queued deallocate in any cycle. The walker issues
+a step only while every issued insert's deallocate has been accepted. A
+sequential reference applies every operation in table-stage order. A lookup
+must agree with it, a walker clear must never touch a block the reference
+holds as written (unless an insert already in the pipeline covers it), a
+step must never clear an entry (or the split part of one) whose deallocate
+has not been accepted, and with the pipeline drained the table and bitmap
+must equal the reference.
 
 The model settled these rules:
 
@@ -101,20 +135,47 @@ The model settled these rules:
    one a stage). An insert in the first compare stage can take the last
    free entry while a mark in the table stage also needs one, so two can
    wait at once.
-2. The walker has one step in flight at a time. With a step issued every
-   cycle, each step in the table stage squashed the next, and the replay
-   queue overflowed. A step that the pipeline does not take is simply not
-   issued.
+2. The walker has one step in flight at a time, because a step that writes
+   the table squashes the steps behind it. A step that the pipeline does not
+   take is simply not issued.
 3. The replay queue holds two operations (the compare depth).
-4. A waiting operation is served within twelve cycles in the model. The
-   model checks this bound.
+4. A waiting operation is served within five cycles once every issued
+   insert's deallocate has been accepted. The model counts the cycles from
+   the last cycle in which the walker was stopped by an unaccepted
+   deallocate and checks the bound (four fails). While the back end holds
+   its ready low the wait has no bound, and the walker, a mark that needs an
+   entry and an insert behind a full table all wait for the back end.
+5. The walker issues a step only while no issued insert's deallocate waits
+   for the back end (``WALK_AFTER_ACCEPT``). With the rule switched off the
+   model fails: two inserts fill the table, a third waits, and the urgent
+   step clears an entry whose deallocate is still queued.
+6. The count behind that gate includes only inserts that hold an entry. The
+   design reserves the entry when it issues an insert, so it counts from the
+   issue. In the model an insert can still find no entry in the first
+   compare stage and wait outside the pipeline, and counting it there
+   deadlocks: every queued deallocate is accepted, the table is full, the
+   waiting inserts keep the walker stopped, and nothing frees an entry.
+7. A squashed step goes back to the walker, which issues it again through
+   the gate. Replayed in order like other operations, it fails: the mark
+   that squashed it frees an entry, a waiting insert takes that entry, and
+   the replayed step enters behind the insert and clears its entry before
+   its deallocate is accepted.
+8. A step reads its entry as it leaves the first compare stage, and any
+   table write after that squashes it. A step that looked at its entry only
+   in the table stage fails: chosen in the cycle in which a mark removes its
+   entry, it clears the entry of an insert issued right behind it, which the
+   gate does not stop because the insert is younger than the step.
 
 Removing the squash makes the model fail. Squashing inserts as well does
 not, because a replayed insert only duplicates an entry, so the exemption
 of Insert saves an entry rather than being needed for correctness.
 
 What the pipeline model leaves out: the bitmap cache and its miss replay,
-DRAM, the back-end stream, and resets (covered by the message model).
+DRAM, resets (covered by the message model), and of the back-end stream all
+but the acceptance of deallocates. The request queue has no depth in the
+model, so an insert never waits in the table stage for room, and the
+requests of marks and lookups are not in it. The design's entry reservation
+at issue is replaced by the wait outside the pipeline.
 
 Cache pipeline model
 --------------------
@@ -292,6 +353,25 @@ at the top level.
      - Full table, a mark that splits and an insert in flight together
    * - Walker steps squashing each other
      - Full table with a mark waiting while the walker retires entries
+   * - A whole-line range cleared by the walker and written through to DRAM
+       while its deallocate waits in the tracker's queue, then a hard reset
+       and a read of a written block
+     - ``FormatResetTest``: a format of four pieces, the back end accepts
+       two deallocates and holds its ready low, a hard reset with DRAM
+       kept, and reads of written blocks of the third and fourth pieces
+   * - Part of a line cleared by the walker and written back while its
+       deallocate waits, and a step of an entry whose deallocate is queued
+     - ``test_trk.py::DeallocHeldWalkerTest``: a DSM range with partial
+       lines at both ends and one whole level 3 bit, held by the back end,
+       then a firmware flush. No bitmap write reaches DRAM until the back
+       end takes the deallocate.
+   * - Inserts waiting behind a full table while the walker waits for the
+       back end
+     - ``test_trk.py::FullTableWriteTest``: a second DSM into a full table
+       with random back-end backpressure
+   * - A step that clears the entry of an insert issued behind it
+     - The assertion ``a_step_entry_old`` in every tracker test, and
+       ``test_trk.py::RacesTest``
    * - A lookup reading a line before the mark ahead has written it
      - ``LineOrderTest``: a lookup right behind a mark of the same line,
        eight times

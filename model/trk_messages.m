@@ -4,14 +4,20 @@ const
   NBLK: 2;
   NENT: 2;
   NVAL: 2;
+  TQLEN: 4;
   QLEN: 4;
   BUDGET: 5;
+
+  -- Rule of the design, which can be switched off to see the model fail
+  WALK_AFTER_ACCEPT: true;
 
 type
   blk_t: 0..NBLK-1;
   edge_t: 0..NBLK;
   ent_t: 0..NENT-1;
   val_t: 0..NVAL-1;
+  tqidx_t: 0..TQLEN-1;
+  tqcnt_t: 0..TQLEN;
   qidx_t: 0..QLEN-1;
   qcnt_t: 0..QLEN;
   budget_t: 0..BUDGET;
@@ -85,7 +91,11 @@ var
   dop_lo: edge_t;
   dop_hi: edge_t;
 
-  -- Back-end stream and back-end contents
+  -- Tracker request queue, lost at a hard reset
+  tq: array [tqidx_t] of req_t;
+  tqn: tqcnt_t;
+
+  -- Requests the back end has accepted, and back-end contents
   q: array [qidx_t] of req_t;
   qn: qcnt_t;
   be_has: array [blk_t] of boolean;
@@ -93,6 +103,7 @@ var
 
   -- Ghost state
   expect: array [blk_t] of exp_t;
+  old_expect: array [blk_t] of exp_t;
   budget: budget_t;
   resets: 0..1;
 
@@ -121,9 +132,80 @@ end;
 
 procedure push(r: req_t);
 begin
-  assert qn < QLEN "back-end stream overflow";
-  q[qn] := r;
-  qn := qn + 1;
+  assert tqn < TQLEN "tracker request queue overflow";
+  tq[tqn] := r;
+  tqn := tqn + 1;
+end;
+
+procedure pop_tracker();
+begin
+  for i: tqidx_t do
+    if i < TQLEN - 1 then
+      tq[i] := tq[i + 1];
+    endif;
+  endfor;
+  undefine tq[TQLEN - 1];
+  tqn := tqn - 1;
+end;
+
+-- A deallocate of the block still waits in the tracker's queue
+function dealloc_queued(b: blk_t): boolean;
+begin
+  for i: tqidx_t do
+    if i < tqn then
+      if tq[i].kind = RQ_DEALLOC & tq[i].lo <= b & b < tq[i].hi then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function any_dealloc_queued(): boolean;
+begin
+  return exists i: tqidx_t do
+    i < tqn & tq[i].kind = RQ_DEALLOC
+  endexists;
+end;
+
+function write_queued(): boolean;
+begin
+  return exists i: tqidx_t do
+    i < tqn & tq[i].kind = RQ_WR
+  endexists;
+end;
+
+-- The latest accepted write or deallocate of the block is a deallocate
+function accepted_dealloc(b: blk_t): boolean;
+var dealloc: boolean;
+begin
+  dealloc := !be_has[b];
+  for i: qidx_t do
+    if i < qn then
+      if q[i].kind = RQ_WR & q[i].blk = b then
+        dealloc := false;
+      elsif q[i].kind = RQ_DEALLOC & q[i].lo <= b & b < q[i].hi then
+        dealloc := true;
+      endif;
+    endif;
+  endfor;
+  return dealloc;
+end;
+
+-- A walker step may start only while no deallocate waits in the tracker
+function walker_may_step(): boolean;
+begin
+  return !WALK_AFTER_ACCEPT | !any_dealloc_queued();
+end;
+
+procedure check_walker_clear(e: ent_t);
+begin
+  for b: blk_t do
+    if ent[e].lo <= b & b < ent[e].hi then
+      assert accepted_dealloc(b)
+        "walker clears a block whose deallocate the back end has not accepted";
+    endif;
+  endfor;
 end;
 
 procedure pop();
@@ -210,6 +292,12 @@ begin
   endif;
 end;
 
+procedure set_old_fill(b: blk_t);
+begin
+  old_expect[b].kind := EX_FILL;
+  undefine old_expect[b].val;
+end;
+
 procedure check_read(b: blk_t; is_fill: boolean; v: val_t);
 begin
   switch expect[b].kind
@@ -270,22 +358,27 @@ ruleset lo: blk_t; hi: edge_t do
   end;
 end;
 
--- Insert writes a free entry and posts the deallocate; the CQE follows
+-- Insert writes a free entry and queues the deallocate; the CQE follows.
+-- Until the back end accepts the deallocate, a hard reset returns the block
+-- to what it held before.
 rule "insert"
-  dop = DO_WAIT & free_entries() > 0 & qn < QLEN
+  dop = DO_WAIT & free_entries() > 0 & tqn < TQLEN
 ==>
 var r: req_t;
 begin
   add_entry(dop_lo, dop_hi);
+  for b: blk_t do
+    if dop_lo <= b & b < dop_hi then
+      if resets = 0 & !dealloc_queued(b) then old_expect[b] := expect[b]; endif;
+      set_expect(b, EX_FILL, 0);
+    endif;
+  endfor;
   r.kind := RQ_DEALLOC;
   r.lo := dop_lo;
   r.hi := dop_hi;
   undefine r.blk;
   undefine r.val;
   push(r);
-  for b: blk_t do
-    if dop_lo <= b & b < dop_hi then set_expect(b, EX_FILL, 0); endif;
-  endfor;
   dop := DO_IDLE;
   undefine dop_lo;
   undefine dop_hi;
@@ -293,7 +386,7 @@ end;
 
 -- Mark through a cleared parent materializes the line as zeros
 rule "mark materialize"
-  wop = WO_WAIT & !l1 & free_entries() > 0 & qn < QLEN & w0 = W_IDLE &
+  wop = WO_WAIT & !l1 & free_entries() > 0 & tqn < TQLEN & w0 = W_IDLE &
   !miss & cst != C_DIRTY
 ==>
 var r: req_t;
@@ -318,7 +411,7 @@ end;
 
 -- Mark on a cached line writes it through
 rule "mark hit"
-  wop = WO_WAIT & l1 & cst != C_INV & free_entries() > 0 & qn < QLEN &
+  wop = WO_WAIT & l1 & cst != C_INV & free_entries() > 0 & tqn < TQLEN &
   w0 = W_IDLE
 ==>
 var r: req_t;
@@ -339,9 +432,11 @@ begin
   wop := WO_MARKED;
 end;
 
--- Child line acknowledged, then the parent bit goes out
+-- Child line acknowledged, then the parent bit goes out. A write completes
+-- only once the back end has accepted its data.
 rule "mark child acked"
-  wop = WO_MARKED & w0 = W_ACKED & w0_owner_write
+  wop = WO_MARKED & w0 = W_ACKED & w0_owner_write &
+  (wop_materialized | !write_queued())
 ==>
 begin
   w0 := W_IDLE;
@@ -369,7 +464,7 @@ begin
 end;
 
 rule "mark parent acked"
-  wop = WO_CHILD_DONE & w1 = W_ACKED & w1_owner_write
+  wop = WO_CHILD_DONE & w1 = W_ACKED & w1_owner_write & !write_queued()
 ==>
 begin
   w1 := W_IDLE;
@@ -392,7 +487,7 @@ begin
 end;
 
 rule "lookup hit"
-  rop = RO_LOOKUP & !pending(rop_blk) & l1 & cst != C_INV & qn < QLEN
+  rop = RO_LOOKUP & !pending(rop_blk) & l1 & cst != C_INV & tqn < TQLEN
 ==>
 var r: req_t;
 begin
@@ -448,9 +543,11 @@ end;
 -- Walker step: a whole-line entry clears the parent, a partial one the line
 ruleset e: ent_t do
   rule "walker parent"
-    ent[e].valid & ent[e].lo = 0 & ent[e].hi = NBLK & w1 = W_IDLE
+    ent[e].valid & ent[e].lo = 0 & ent[e].hi = NBLK & w1 = W_IDLE &
+    walker_may_step()
   ==>
   begin
+    check_walker_clear(e);
     l1 := false;
     w1 := W_SENT;
     w1_bit := false;
@@ -461,7 +558,7 @@ ruleset e: ent_t do
   end;
 
   rule "walker parent already clear"
-    ent[e].valid & !l1
+    ent[e].valid & !l1 & walker_may_step()
   ==>
   begin
     ent[e].valid := false;
@@ -470,9 +567,11 @@ ruleset e: ent_t do
   end;
 
   rule "walker line"
-    ent[e].valid & !(ent[e].lo = 0 & ent[e].hi = NBLK) & l1 & cst != C_INV
+    ent[e].valid & !(ent[e].lo = 0 & ent[e].hi = NBLK) & l1 & cst != C_INV &
+    walker_may_step()
   ==>
   begin
+    check_walker_clear(e);
     for b: blk_t do
       if ent[e].lo <= b & b < ent[e].hi then cbits[b] := false; endif;
     endfor;
@@ -533,7 +632,30 @@ begin
   w1 := W_ACKED;
 end;
 
--- The back end applies its stream in order
+-- The back end accepts the head of the tracker's queue whenever it is ready
+rule "back end accepts"
+  tqn > 0 & qn < QLEN
+==>
+var r: req_t;
+begin
+  r := tq[0];
+  pop_tracker();
+  q[qn] := r;
+  qn := qn + 1;
+  if r.kind = RQ_DEALLOC & resets = 0 then
+    for b: blk_t do
+      if r.lo <= b & b < r.hi then
+        if dealloc_queued(b) then
+          set_old_fill(b);
+        else
+          undefine old_expect[b];
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
+-- The back end applies what it accepted in order
 rule "back end applies"
   qn > 0
 ==>
@@ -564,8 +686,9 @@ begin
   pop();
 end;
 
--- Hard reset: table, cache and top level lost; DRAM writes land or not;
--- accepted back-end requests survive; firmware reloads the top level
+-- Hard reset: table, cache, top level and the tracker's queue lost; DRAM
+-- writes land or not; accepted back-end requests survive; firmware reloads
+-- the top level
 ruleset land0: boolean; land1: boolean do
   rule "hard reset"
     resets = 0
@@ -591,6 +714,10 @@ ruleset land0: boolean; land1: boolean do
     rd_sent := false;
     fill_valid := false;
     undefine fill_bits;
+    for b: blk_t do
+      if dealloc_queued(b) then expect[b] := old_expect[b]; endif;
+      undefine old_expect[b];
+    endfor;
     if wop = WO_MARKED | wop = WO_CHILD_DONE then
       set_expect(wop_blk, EX_ANY, 0);
     endif;
@@ -603,13 +730,16 @@ ruleset land0: boolean; land1: boolean do
     dop := DO_IDLE;
     undefine dop_lo;
     undefine dop_hi;
+    for i: tqidx_t do undefine tq[i]; endfor;
+    tqn := 0;
     drop_reads();
     l1 := dram_l1;
   end;
 end;
 
 rule "quiescent"
-  budget = 0 & wop = WO_IDLE & rop = RO_IDLE & dop = DO_IDLE & qn = 0
+  budget = 0 & wop = WO_IDLE & rop = RO_IDLE & dop = DO_IDLE & tqn = 0 &
+  qn = 0
 ==>
 begin
 end;
@@ -628,6 +758,7 @@ begin
     be_has[b] := false;
     undefine be_val[b];
     set_expect(b, EX_FILL, 0);
+    undefine old_expect[b];
   endfor;
   cst := C_INV;
   undefine cbits;
@@ -650,6 +781,8 @@ begin
   dop := DO_IDLE;
   undefine dop_lo;
   undefine dop_hi;
+  for i: tqidx_t do undefine tq[i]; endfor;
+  tqn := 0;
   for i: qidx_t do undefine q[i]; endfor;
   qn := 0;
   budget := BUDGET;

@@ -1,5 +1,6 @@
 -- Allocation tracker pipeline, cycle by cycle: split table compare,
--- squash and replay, inserts at the compare stage, waits for a free entry
+-- squash and replay, inserts at the compare stage, waits for a free entry,
+-- walker gated on the back end's acceptance of deallocates
 
 const
   NBLK: 3;
@@ -7,13 +8,17 @@ const
   BUDGET: 5;
   RQLEN: 2;
   WQLEN: 3;
-  MAX_WAIT: 12;
+  MAX_WAIT: 5;
+
+  -- Rule of the design, which can be switched off to see the model fail
+  WALK_AFTER_ACCEPT: true;
 
 type
   blk_t: 0..NBLK-1;
   edge_t: 0..NBLK;
   ent_t: 0..NENT-1;
   budget_t: 0..BUDGET;
+  ins_t: 0..BUDGET;
   rq_idx_t: 0..RQLEN-1;
   rq_cnt_t: 0..RQLEN;
   wq_idx_t: 0..WQLEN-1;
@@ -26,6 +31,7 @@ type
     lo: edge_t;
     hi: edge_t;
     ent: ent_t;
+    live: boolean;
     hit: array [ent_t] of boolean;
   end;
 
@@ -39,6 +45,7 @@ type
     lo: edge_t;
     hi: edge_t;
     committed: boolean;
+    origin: ins_t;
   end;
 
 var
@@ -61,7 +68,13 @@ var
   -- The walker has one step in flight at a time
   step_inflight: boolean;
 
-  -- Cycles the oldest waiting operation has waited
+  -- Inserts that have written their entry, passed the table stage (their
+  -- deallocate queued), and had their deallocate accepted by the back end
+  ins_written: ins_t;
+  ins_queued: ins_t;
+  ins_accepted: ins_t;
+
+  -- Cycles the oldest waiting operation has waited with the walker free to step
   wait_age: 0..MAX_WAIT;
 
   -- Sequential reference in table-stage order
@@ -128,22 +141,26 @@ end;
 -- Trim every hit entry to its left part and add one entry for the right parts
 procedure apply_mark(o: op_t);
 var right_hi: edge_t;
+var right_origin: ins_t;
 var any_right: boolean;
 var placed: boolean;
 begin
   right_hi := 0;
+  right_origin := 0;
   any_right := false;
   for e: ent_t do
     if o.hit[e] & overlaps(e, o.lo, o.hi) then
       if ent[e].hi > o.hi then
         any_right := true;
         if ent[e].hi > right_hi then right_hi := ent[e].hi; endif;
+        if ent[e].origin > right_origin then right_origin := ent[e].origin; endif;
       endif;
       if ent[e].lo >= o.lo then
         ent[e].valid := false;
         undefine ent[e].lo;
         undefine ent[e].hi;
         ent[e].committed := false;
+        undefine ent[e].origin;
       else
         ent[e].hi := o.lo;
       endif;
@@ -157,6 +174,7 @@ begin
         ent[e].lo := o.hi;
         ent[e].hi := right_hi;
         ent[e].committed := true;
+        ent[e].origin := right_origin;
         placed := true;
       endif;
     endfor;
@@ -180,16 +198,41 @@ begin
   endexists);
 end;
 
+-- Issued inserts whose deallocate the back end has not accepted. An insert
+-- waiting outside the pipeline holds no entry and is not counted, because
+-- counting it would stop the walker step that has to free its entry.
+function unaccepted(): 0..BUDGET+1;
+begin
+  if c1.valid & c1.op.kind = K_INS then
+    return ins_written - ins_accepted + 1;
+  else
+    return ins_written - ins_accepted;
+  endif;
+end;
+
+function walker_may_step(): boolean;
+begin
+  return !WALK_AFTER_ACCEPT | unaccepted() = 0;
+end;
+
 -- One clock edge; the table stage acts before the compare stages see the table
-procedure clock(has_new: boolean; n: op_t);
+procedure clock(has_new: boolean; n: op_t; accept: boolean);
 var squash: boolean;
 var o: op_t;
 var pending: boolean;
 var next_in_valid: boolean;
 var next_in: op_t;
 var placed: boolean;
+var may_step: boolean;
 begin
   squash := false;
+  may_step := walker_may_step();
+
+  -- Back end accepts the oldest queued deallocate
+  if accept then
+    assert ins_accepted < ins_queued "accept without a queued deallocate";
+    ins_accepted := ins_accepted + 1;
+  endif;
 
   -- Table stage
   if ts.valid then
@@ -204,6 +247,7 @@ begin
         for b: blk_t do
           if o.lo <= b & b < o.hi then ref_written[b] := false; endif;
         endfor;
+        ins_queued := ins_queued + 1;
       case K_MARK:
         if mark_needs_entry(o) & !free_entry_exists() then
           push_wait(o);
@@ -220,7 +264,10 @@ begin
         assert pending = !ref_written[o.lo] "lookup disagrees with the reference";
       case K_STEP:
         step_inflight := false;
-        if ent[o.ent].valid then
+        if o.live then
+          assert ent[o.ent].valid "a live step finds its entry gone";
+          assert ent[o.ent].origin < ins_accepted
+            "walker steps an entry whose deallocate the back end has not accepted";
           for b: blk_t do
             if ent[o.ent].lo <= b & b < ent[o.ent].hi then
               assert !ref_written[b] | uncommitted_cover(b)
@@ -232,18 +279,27 @@ begin
           undefine ent[o.ent].lo;
           undefine ent[o.ent].hi;
           ent[o.ent].committed := false;
+          undefine ent[o.ent].origin;
           squash := true;
         endif;
     endswitch;
   endif;
 
-  -- Squash younger compares, except inserts, which already wrote the table
+  -- Squash younger compares, except inserts, which already wrote the table.
+  -- A squashed step goes back to the walker, which issues it again through
+  -- the gate, because a replayed step could pass an insert issued meanwhile.
   if squash then
-    if c2.valid & c2.op.kind != K_INS then
+    if c2.valid & c2.op.kind = K_STEP then
+      step_inflight := false;
+      clear_stage(c2);
+    elsif c2.valid & c2.op.kind != K_INS then
       push_replay(c2.op);
       clear_stage(c2);
     endif;
-    if c1.valid & c1.op.kind != K_INS then
+    if c1.valid & c1.op.kind = K_STEP then
+      step_inflight := false;
+      clear_stage(c1);
+    elsif c1.valid & c1.op.kind != K_INS then
       push_replay(c1.op);
       clear_stage(c1);
     endif;
@@ -271,9 +327,11 @@ begin
             ent[e].lo := c1.op.lo;
             ent[e].hi := c1.op.hi;
             ent[e].committed := false;
+            ent[e].origin := ins_written;
             placed := true;
           endif;
         endfor;
+        ins_written := ins_written + 1;
         c2 := c1;
       else
         push_wait(c1.op);
@@ -281,6 +339,8 @@ begin
     else
       c2 := c1;
       c2.op.hit[0] := overlaps(0, c1.op.lo, c1.op.hi);
+      -- Read the step's entry here; a later table write squashes the step
+      if c1.op.kind = K_STEP then c2.op.live := ent[c1.op.ent].valid; endif;
     endif;
   endif;
 
@@ -293,7 +353,7 @@ begin
     next_in_valid := true;
     pop_wait();
     wait_age := 0;
-  elsif wqn > 0 & !step_inflight then
+  elsif wqn > 0 & !step_inflight & may_step then
     for e: ent_t do
       if !next_in_valid & ent[e].valid & ent[e].committed then
         next_in.kind := K_STEP;
@@ -322,7 +382,9 @@ begin
     next_in_valid := true;
     if n.kind = K_STEP then step_inflight := true; endif;
   endif;
-  if wqn > 0 then
+  if wqn > 0 & !may_step then
+    wait_age := 0;
+  elsif wqn > 0 then
     assert wait_age < MAX_WAIT "an operation waits for an entry without bound";
     wait_age := wait_age + 1;
   endif;
@@ -331,13 +393,15 @@ begin
   if next_in_valid then
     c1.valid := true;
     c1.op := next_in;
+    c1.op.live := false;
     for e: ent_t do c1.op.hit[e] := false; endfor;
   endif;
 end;
 
-ruleset lo: blk_t; hi: edge_t; k: kind_t do
+ruleset lo: blk_t; hi: edge_t; k: kind_t; accept: boolean do
   rule "clock with new operation"
-    budget > 0 & wqn = 0 & lo < hi & (k = K_INS | k = K_MARK | (k = K_LOOK & hi = lo + 1))
+    budget > 0 & wqn = 0 & lo < hi & (k = K_INS | k = K_MARK | (k = K_LOOK & hi = lo + 1)) &
+    (!accept | ins_accepted < ins_queued)
   ==>
   var n: op_t;
   begin
@@ -347,22 +411,25 @@ ruleset lo: blk_t; hi: edge_t; k: kind_t do
     n.ent := 0;
     for e: ent_t do n.hit[e] := false; endfor;
     budget := budget - 1;
-    clock(true, n);
+    clock(true, n, accept);
   end;
 end;
 
-rule "clock idle"
-  true
-==>
-var n: op_t;
-begin
-  undefine n;
-  clock(false, n);
+ruleset accept: boolean do
+  rule "clock idle"
+    !accept | ins_accepted < ins_queued
+  ==>
+  var n: op_t;
+  begin
+    undefine n;
+    clock(false, n, accept);
+  end;
 end;
 
-ruleset e: ent_t do
+ruleset e: ent_t; accept: boolean do
   rule "clock with walker step"
-    ent[e].valid & ent[e].committed & wqn = 0 & rqn = 0 & !step_inflight
+    ent[e].valid & ent[e].committed & wqn = 0 & rqn = 0 & !step_inflight &
+    walker_may_step() & (!accept | ins_accepted < ins_queued)
   ==>
   var n: op_t;
   begin
@@ -371,7 +438,7 @@ ruleset e: ent_t do
     n.lo := 0;
     n.hi := 0;
     for x: ent_t do n.hit[x] := false; endfor;
-    clock(true, n);
+    clock(true, n, accept);
   end;
 end;
 
@@ -382,6 +449,7 @@ begin
     undefine ent[e].lo;
     undefine ent[e].hi;
     ent[e].committed := false;
+    undefine ent[e].origin;
   endfor;
   for b: blk_t do
     bitmap[b] := false;
@@ -395,6 +463,9 @@ begin
   for i: rq_idx_t do undefine rq[i]; endfor;
   rqn := 0;
   step_inflight := false;
+  ins_written := 0;
+  ins_queued := 0;
+  ins_accepted := 0;
   wait_age := 0;
   budget := BUDGET;
 end;
