@@ -1288,3 +1288,38 @@ Protocol models
      - medium
      - The walker has one step in flight at a time.
      - ``make model`` (``trk_pipeline.m``)
+   * - M-5
+     - A written block is deallocated with its whole line while the back
+       end holds its ready low. The walker clears the parent bit, the write
+       reaches DRAM, and a hard reset loses the queued deallocate. After
+       ``RELOAD`` the block reads as fill although the back end still holds
+       its data.
+     - high
+     - The walker takes no step while a deallocate waits in the tracker's
+       queue.
+     - ``make model`` (``trk_messages.m``, ``WALK_AFTER_ACCEPT``),
+       ``FormatResetTest``, ``test_trk.py::DeallocHeldWalkerTest``
+   * - M-6
+     - Inserts are counted behind the walker's gate while they still wait
+       for an entry. Every queued deallocate is accepted and the table is
+       full, but the waiting inserts keep the walker stopped.
+     - high
+     - An insert is issued only with its entry reserved, so the count holds
+       only inserts that own an entry.
+     - ``make model`` (``trk_pipeline.m``), ``a_dealloc_wait_bound``
+   * - M-7
+     - A step squashed by a mark is replayed in order. The mark frees an
+       entry, a waiting insert takes it, and the replayed step clears the
+       insert's entry before its deallocate is accepted.
+     - high
+     - A squashed step goes back to the walker, which issues it again
+       through the gate.
+     - ``make model`` (``trk_pipeline.m``), ``test_trk.py::RacesTest``
+   * - M-8
+     - A step is chosen in the cycle in which a mark removes its entry, and
+       an insert issued right behind it takes that entry. The step clears
+       the younger insert's entry.
+     - high
+     - A step reads its entry as it leaves the first compare stage, and any
+       table write after that squashes it.
+     - ``make model`` (``trk_pipeline.m``), ``a_step_entry_old``

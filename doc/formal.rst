@@ -70,7 +70,11 @@ at its product depth of eight entries and the full 36-bit block index. The back-
 ``FLUSH`` arrive in any cycle. A unit operation covers one to eight blocks
 inside one 256-block line, and an insert covers a nonempty range whose length
 fits in 32 bits. Fields that do not steer the table (unit ID, slot,
-namespace and the format flags) are held at zero.
+namespace and the format flags) are held at zero. The free input
+``i_dealloc_accepted`` stands for the back end taking a queued
+``BE_DEALLOC``. The harness counts the inserts that have left the table
+stage and are not yet accepted, assumes an acceptance only while that count
+is above zero, and holds the count within the queue's four entries.
 
 The proof tasks cut the walker's choice. They replace ``step_valid`` and
 ``step_entry`` of ``bnv_trk_walker`` by free inputs, so a step of any entry,
@@ -108,8 +112,9 @@ with the macro ``FV_GROUP``.
        the stages. Every operation that may take an entry has a free one
        reserved, and the table's registered free count and empty flag
        never overstate its free entries. The search for the largest end
-       runs only under a splitting write.
-     - ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
+       runs only under a splitting write. The walker gate's count equals
+       the inserts in the stages plus the unaccepted deallocates.
+     - ``a_dealloc_wait_bound``, ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
        ``a_entries_reserved`` in
        ``bnv_trk_pipe``, ``a_free_bound``, ``a_empty_bound`` and
        ``a_max_under_split`` in ``bnv_trk_table``
@@ -140,8 +145,10 @@ with the macro ``FV_GROUP``.
    * - ``order``
      - No walker clear covers ``b`` while the shadow bit says written, and
        a clear lies inside its entry as the table holds it at the table
-       stage
-     - ``a_step_inside_entry`` (the second part)
+       stage. A step leaves the table stage only when the back end has
+       accepted every deallocate, and no insert is ahead of a step in the
+       stages while a deallocate is unaccepted.
+     - ``a_step_inside_entry`` (the second part), ``a_step_after_accept``
 
 The unit assertions are the same properties written as concurrent SVA in
 ``bnv_trk_pipe`` and ``bnv_trk_table``, so every tracker simulation checks
@@ -262,7 +269,7 @@ processes, and the wall time includes the wait for a core.
      - 8 s
    * - ``trk_order cover``
      - smtbmc boolector
-     - PASS, all four covers reached by step 16 (depth 20)
+     - PASS, all five covers reached by step 17 (depth 20)
      - 35 s
      - 47 s
    * - ``buf_alloc prove``
@@ -303,7 +310,10 @@ average of about 24, and all passed, taking 8, 18, 54, 19, 124, 5 and 36 s
 of process time in the order of the table. After the table was split into
 groups with the new search for the largest end, the seven tasks were run
 again on their own with ``sby``, one at a time at a load average of 6 to 10,
-and all passed in 4, 11, 10, 18, 24, 3 and 18 s of wall time.
+and all passed in 4, 11, 10, 18, 24, 3 and 18 s of wall time. With the walker's wait for
+accepted deallocates, ``make formal`` passed every task at a load average of
+about 9 to 12, the seven ``trk_order`` tasks in 8, 13, 13, 17, 30, 6 and
+18 s of wall time.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no
