@@ -900,7 +900,8 @@ Exceptions
 
 Each unit reports one-cycle event pulses in an ``exc_evt_t``. The top level
 ORs them into the exception path. The scheduler arms a per-slot watchdog when
-a back-end request is issued and disarms it on the response. A timeout is
+a back-end request is issued, and for the shutdown's drain flush when the
+tracker answers it, and disarms it on the response. A timeout is
 answered by completing the unit with Internal Error and fencing the slot
 until the late response arrives or firmware releases it.
 

@@ -443,9 +443,19 @@ cycle. The next ``i_flush_done`` pulse sets SHST to 10b. ``ctrl.shutdown``
 and SHST 10b stay until a controller reset, because a new SHN write does not
 restart a finished shutdown. RDY is not changed by the shutdown.
 
+The scheduler pulses ``i_flush_done`` once the back end has answered the
+drain flush and the tracker has written the bitmap back (see Back-end
+scheduler, Stop, clear and shutdown). A back-end error status on the drain
+flush is reported nowhere, and SHST still reaches 10b, because the back end
+is your own FTL, which knows that its flush failed. When the watchdog times
+out the drain flush, the ``be_timeout`` event is raised and SHST stays 01b
+until the late response arrives.
+
 Clearing CC.EN during a shutdown runs the disable sequence. The shutdown
-stops where it is, and SHST returns to 00b with ``ctrl.clear``. A SHN write
-while CC.EN is 0 is stored but starts nothing.
+stops where it is, and SHST returns to 00b with ``ctrl.clear``. A drain
+flush in flight still completes during the stop, so SHST can read 10b for a
+few cycles before RDY clears, and it reads 00b once RDY is clear. A SHN
+write while CC.EN is 0 is stored but starts nothing.
 
 Resets
 ------

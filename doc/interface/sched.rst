@@ -206,8 +206,8 @@ Ports
        tag and slot. The shutdown flush reports tag 0.
    * - ``o_flush_done``
      - pulse
-     - The shutdown flush has its back-end response (or watchdog timeout)
-       and its tracker answer
+     - The shutdown flush has its tracker answer and its back-end response,
+       which can be a late one after a watchdog timeout
    * - ``o_evt``
      - ``exc_evt_t``
      - ``stale_be_rsp`` and ``stale_be_data``, one pulse per dropped
@@ -392,9 +392,12 @@ Watchdog and fencing
 ~~~~~~~~~~~~~~~~~~~~
 
 The watchdog is armed when the tracker answers a ``TRK_READ`` or
-``TRK_MARK`` and when the tracker takes a ``TRK_FLUSH``. A timeout for a slot
-that waits for its response fences the slot and completes the unit with
-Internal Error.
+``TRK_MARK`` and when the tracker takes the ``TRK_FLUSH`` of a Flush command.
+The drain flush of a shutdown is armed when the tracker answers its
+``TRK_FLUSH`` and only if its back-end response has not arrived yet. The
+tracker holds that flush while its walker empties the table, and this wait
+is no back-end time. A timeout for a slot that waits for its response fences
+the slot and completes the unit with Internal Error.
 
 * A read unit whose data has not started stops waiting for it.
 * A Read unit that still waits for ``i_sent`` has its host transfer
@@ -446,12 +449,12 @@ their reset state. Fenced slots are kept, so the late response of a slot in
 An ``i_ctrl.flush`` pulse binds the next free slot to a flush with ``drain``
 set, ahead of any queued unit. Its ``TRK_FLUSH`` carries namespace 0 and
 zero in every other unit field (block index, count, format, FUA and
-DEAC). The tracker puts the ``BE_FLUSH`` on the stream first and answers
-the ``TRK_FLUSH`` only after its walker has retired every entry and DRAM
-has acknowledged the write-back of every dirty bitmap line. The slot is
-freed and ``o_flush_done`` pulses once both the back-end response and the
-tracker's answer have arrived, in either order, so SHST reaches 10b with
-the bitmap clean in DRAM.
+DEAC). The tracker holds the ``TRK_FLUSH`` until its walker has retired
+every entry, then puts the ``BE_FLUSH`` on the stream, and answers once
+DRAM has acknowledged the write-back of every dirty bitmap line. The slot
+is freed and ``o_flush_done`` pulses once both the back-end response and
+the tracker's answer have arrived, in either order, so SHST reaches 10b
+with the bitmap clean in DRAM.
 
 When something fails, the drain flush ends as follows.
 
@@ -461,22 +464,27 @@ When something fails, the drain flush ends as follows.
    * - Event
      - Outcome
    * - Back-end response with an error status
-     - Taken like an OKAY response. The shutdown completes, and nothing
-       reports the status, because the flush belongs to no command.
-   * - No back-end response within WD_TIMEOUT
-     - The watchdog fences the slot, which then waits for the tracker's
-       answer alone. The slot stays fenced after ``o_flush_done``, as for
-       a command's unit, until its late response or SLOT_RELEASE.
+     - Taken like an OKAY response, and the shutdown completes. Nothing
+       reports the status, because the flush belongs to no command and
+       the back end is your own FTL, which knows that its flush failed.
+   * - No back-end response within WD_TIMEOUT of the tracker's answer
+     - The watchdog fences the slot and raises ``be_timeout``, and
+       ``o_flush_done`` does not pulse, so SHST stays 01b. The slot is kept
+       as for a command's unit and does not hold ``o_idle``. A late
+       response frees it and pulses ``o_flush_done`` then. SLOT_RELEASE
+       frees it without the pulse, and so does a late response after
+       ``i_ctrl.clear``.
    * - A bitmap line write answered SLVERR or DECERR
      - The tracker sends it again. A write that fails every attempt is
        given up and counts as landed (see Allocation tracker, Bitmap DRAM
        errors), so the answer still comes, without ``err``. SHST reaches
-       10b and CSTS.CFS is set, which tells you that the bitmap in DRAM is
-       not clean.
+       10b with CSTS.CFS set (see Allocation tracker, Resets and shutdown
+       during a format).
    * - CC.EN cleared before ``o_flush_done``
      - Stop does not end either wait. The tracker keeps running during
        stop, so both answers arrive, the slot is freed and ``o_idle``
-       rises as for any unit.
+       rises as for any unit. A fenced drain slot is kept, so ``o_idle``
+       rises without its late response.
 
 The wait for the tracker's answer has no timer of its own. It ends within
 the tracker's bound on a line write, which lands or is given up after at

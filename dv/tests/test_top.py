@@ -570,7 +570,8 @@ def test_format_reset(name, config, module):
 
 
 # Tests in cocotb_stop_drain, on the default and layout builds: the drain flush's fields, Read slots under
-# fill at a controller reset, and SHST 10b only once the drain's bitmap write-back has landed
+# fill at a controller reset, SHST 10b only once the drain's bitmap write-back has landed and the back end has
+# answered its flush, and the drain's watchdog
 STOP_DRAIN = [
     ("DrainFlushFieldsTest", "default"),
     ("DrainFlushFieldsTest", "layout"),
@@ -578,6 +579,10 @@ STOP_DRAIN = [
     ("DisableFillTest", "layout"),
     ("DrainWritebackTest", "default"),
     ("DrainWritebackTest", "layout"),
+    ("DrainWalkTimeTest", "default"),
+    ("DrainNoResponseTest", "default"),
+    ("DrainNoResponseTest", "layout"),
+    ("DrainLateResponseTest", "default"),
 ]
 
 

@@ -202,6 +202,7 @@ module bnv_be_sched
   logic ack_err;
   logic drain_ack_valid;
   logic [SLOT_W-1:0] drain_ack_slot;
+  logic drain_wait_rsp;
   logic trk_idle;
 
   // Slot table
@@ -361,6 +362,7 @@ module bnv_be_sched
       .o_ack_err        (ack_err),
       .o_drain_ack_valid(drain_ack_valid),
       .o_drain_ack_slot (drain_ack_slot),
+      .i_drain_wait_rsp (drain_wait_rsp),
       .o_wd_arm_valid   (o_wd_arm_valid),
       .o_wd_arm_slot    (o_wd_arm_slot),
       .o_idle           (trk_idle)
@@ -389,6 +391,7 @@ module bnv_be_sched
       .i_ack_err         (ack_err),
       .i_drain_ack_valid (drain_ack_valid),
       .i_drain_ack_slot  (drain_ack_slot),
+      .o_drain_wait_rsp  (drain_wait_rsp),
       .o_opb_valid       (opb_valid),
       .i_opb_ready       (opb_ready),
       .o_opb_slot        (opb_slot),

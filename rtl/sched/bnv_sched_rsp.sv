@@ -11,7 +11,7 @@ module bnv_sched_rsp
     input logic rst_n,
 
     // Control
-    // Only stop matters here
+    // Only stop and clear matter here
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,8 +37,9 @@ module bnv_sched_rsp
     input logic              i_ack_err,
 
     // Tracker answer of the drain flush
-    input logic              i_drain_ack_valid,
-    input logic [SLOT_W-1:0] i_drain_ack_slot,
+    input  logic              i_drain_ack_valid,
+    input  logic [SLOT_W-1:0] i_drain_ack_slot,
+    output logic              o_drain_wait_rsp,
 
     // Operations released by placement
     output logic              o_opb_valid,
@@ -167,6 +168,11 @@ module bnv_sched_rsp
   slot_vec_t fenced_r;
   slot_vec_t release_r;
   slot_vec_t drain_r;
+  slot_vec_t drain_open_r;
+  slot_vec_t drain_bind;
+  slot_vec_t drain_close;
+  slot_vec_t free_hit;
+  slot_vec_t release_cfg_hit;
   slot_vec_t fill_r;
   slot_vec_t w_trk_r;
   slot_vec_t w_rsp_r;
@@ -262,6 +268,7 @@ module bnv_sched_rsp
   logic retire_frees;
   logic retire_valid_r;
   logic retire_free_r;
+  logic retire_reports;
   logic retire_drain_r;
   logic [SLOT_IW-1:0] retire_slot_r;
 
@@ -394,6 +401,7 @@ module bnv_sched_rsp
   assign ack_fail = hit(i_ack_valid && i_ack_err, i_ack_slot) & ack_hit;
   assign ack_fill = hit(i_ack_valid && i_ack_read && i_ack_err, i_ack_slot) & ack_hit;
   assign drain_ack_hit = hit(i_drain_ack_valid, i_drain_ack_slot) & active_r & w_drain_r;
+  assign o_drain_wait_rsp = ((active_r & drain_r & w_rsp_r) != '0);
 
   // Back-end responses are checked against the slot and its generation
   assign o_be_rsp_ready = 1'b1;
@@ -540,6 +548,22 @@ module bnv_sched_rsp
     end
   end
 
+  // Keep a drain flush open until it reports done or is given up
+  // A fenced drain reports done only with its late response. SLOT_RELEASE gives it up, and so
+  // does the clear, so that a late response cannot end the next shutdown's wait.
+  assign drain_bind = hit(i_bind_valid && i_bind.drain, i_bind.slot);
+  assign free_hit = retire_hit & hit(retire_frees, SLOT_W'(retire_pick));
+  assign release_cfg_hit = hit(release_take, SLOT_W'(release_slot));
+  assign drain_close = free_hit | release_cfg_hit | {SLOTS{i_ctrl.clear}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_open_r <= '0;
+    end else begin
+      drain_open_r <= (drain_open_r & ~drain_close) | drain_bind;
+    end
+  end
+
   assign bind_slot = SLOT_IW'(i_bind.slot);
 
   always_ff @(posedge clk) begin
@@ -681,6 +705,8 @@ module bnv_sched_rsp
   assign retire_frees = !fenced_r[retire_pick] || release_r[retire_pick];
   assign retire_hit = hit(retire_take, SLOT_W'(retire_pick));
   assign o_release_busy = retire_take && retire_frees;
+  assign retire_reports = drain_open_r[retire_pick] &&
+                          (!fenced_r[retire_pick] || release_r[retire_pick]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -690,7 +716,7 @@ module bnv_sched_rsp
     end else begin
       retire_valid_r <= retire_take;
       retire_free_r  <= retire_take && retire_frees;
-      retire_drain_r <= retire_take && !done_ctx_r[retire_pick] && drain_r[retire_pick];
+      retire_drain_r <= retire_take && retire_reports;
     end
   end
 
@@ -829,6 +855,12 @@ module bnv_sched_rsp
   assert property (@(posedge clk) disable iff (!rst_n) (placed_op != '0) |-> opb_ready);
   a_drain_ack_waited :
   assert property (@(posedge clk) disable iff (!rst_n) i_drain_ack_valid |-> (drain_ack_hit != '0));
+  a_one_drain_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(active_r & drain_r & w_rsp_r));
+  a_drain_fence_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_hit & drain_r & w_drain_r) == '0);
+  a_drain_open_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_open_r & ~active_r) == '0);
   a_land_before_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_found && retire_frees |-> !w_land_r[retire_pick]);

@@ -51,6 +51,7 @@ module bnv_sched_trk
     output logic                  o_ack_err,
     output logic                  o_drain_ack_valid,
     output logic     [SLOT_W-1:0] o_drain_ack_slot,
+    input  logic                  i_drain_wait_rsp,
 
     // Watchdog
     output logic              o_wd_arm_valid,
@@ -162,12 +163,14 @@ module bnv_sched_trk
   assign o_trk_valid = out_valid_r;
   assign o_trk = out_r;
 
-  // Arm the watchdog for a flush once the tracker takes it
+  // Arm the watchdog for a Flush command's flush once the tracker takes it
+  // The drain flush is armed on its answer instead, because the tracker holds it until the
+  // walker has emptied the table and that wait must not count as back-end time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arm_flush_r <= 1'b0;
     end else begin
-      arm_flush_r <= out_valid_r && i_trk_ready && (out_r.op == TRK_FLUSH);
+      arm_flush_r <= out_valid_r && i_trk_ready && (out_r.op == TRK_FLUSH) && !out_r.drain;
     end
   end
 
@@ -186,12 +189,14 @@ module bnv_sched_trk
   assign o_ack_slot = i_trk_rsp.slot;
   assign o_ack_read = (i_trk_rsp.op == TRK_READ);
   assign o_ack_err = i_trk_rsp.err;
-  assign ack_arm = o_ack_valid && !i_trk_rsp.err;
 
   // Answers of Flush commands are dropped, and the drain's ends the shutdown's write-back wait
   assign o_drain_ack_valid = i_trk_rsp_valid && o_trk_rsp_ready && (i_trk_rsp.op == TRK_FLUSH) &&
                              (i_trk_rsp.uid == DRAIN_UID);
   assign o_drain_ack_slot = i_trk_rsp.slot;
+
+  // Arm on an answer, and on the drain's only while its back-end response is still due
+  assign ack_arm = (o_ack_valid && !i_trk_rsp.err) || (o_drain_ack_valid && i_drain_wait_rsp);
 
   assign o_wd_arm_valid = arm_flush_r || ack_arm;
   assign o_wd_arm_slot = arm_flush_r ? arm_flush_slot_r : i_trk_rsp.slot;
