@@ -839,7 +839,8 @@ record and puts no request on the stream.
      - ``FMT_SLBA`` is at or above ``NSZE`` (this includes every range of a
        namespace with ``NSZE`` 0)
    * - 3
-     - Not used
+     - A shutdown is in progress (``i_ctrl.shutdown`` is set when ``START``
+       is written)
 
 A range that starts inside the namespace and ends past it is clipped to
 ``[FMT_SLBA, NSZE)`` without an error, and so is an ``FMT_NLB`` of 0.
@@ -931,6 +932,10 @@ Resets and shutdown during a format
    * - Shutdown
      - The shutdown waits for idle, so its drain flush follows the last
        piece. When SHST reaches 10b the range is clean in DRAM.
+   * - ``START`` during a shutdown
+     - The format ends at once with ``ERROR`` 3 and sends nothing, because
+       its deallocates could follow the drain flush. After the controller
+       reset that ends the shutdown you can start it again.
    * - Hard reset
      - The format and its registers are lost. Pieces whose ``BE_DEALLOC``
        the back end accepted stay deallocated in the back end (its

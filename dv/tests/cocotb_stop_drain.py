@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 from cocotb_top import BITMAP_BASE, NvmeTest
 from env import regmap as R
 from env.firmware import Namespace
-from env.streams import BE_FLUSH
+from env.streams import BE_DEALLOC, BE_FLUSH
 from model import OP_WRITE_ZEROES, rw_sqe
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
@@ -510,3 +510,56 @@ class DrainLateResponseTest(DrainWatchdogTest):
         await self.disable("second shutdown")
         self.sb.final_check()
 
+
+# A format started once the shutdown's drain flush is on its way is refused
+@pyuvm.test()
+class FormatShutdownTest(StopDrainTest):
+    """Firmware writes FMT_CTRL.START for namespace 5 as soon as the drain's BE_FLUSH of a shutdown is on the
+    stream. The format must end with ERROR 3 and send no BE_DEALLOC or hint record, and SHST must still read
+    10b. After a controller reset the same format runs.
+    """
+
+    config = dict(watchdog=300_000)
+    NSID = 5
+
+    async def body(self):
+        await self.bring_up(queues=(1,), depth=64)
+        await self.fw.write64(R.FMT_SLBA_LO, 0)
+        await self.fw.write64(R.FMT_NLB_LO, 0)
+        hints = len(self.p.ftl.hints)
+        requested = await self.request_shutdown()
+        while not self.drain_flushes(requested) and self.now - requested < 5_000:
+            await self.cycles(1)
+        flushes = self.drain_flushes(requested)
+        if not self.check(len(flushes) == 1, f"{len(flushes)} back-end flushes within 5,000 cycles of CC.SHN"):
+            return
+        await self.fw.write(R.FMT_CTRL, self.NSID | R.FMT_START)
+        started = self.now
+        error = None
+        while self.now - started < 5_000:
+            status = await self.fw.read(R.FMT_STATUS)
+            if status & R.FMT_DONE and not status & R.FMT_BUSY:
+                error = status >> R.FMT_ERROR_SHIFT & 3
+                break
+            await self.cycles(8)
+        self.info("START written %d cycles after the drain's BE_FLUSH was taken, ERROR %s", started - flushes[0].accepted,
+                  error)
+        self.check(error == 3, f"format started during the shutdown ended with ERROR {error}, expected 3")
+        done = await self.wait_shst_done(40_000)
+        self.check(done is not None, "SHST not 10b within 40,000 cycles of CC.SHN")
+        await self.cycles(500)
+        late = [(r.glba, r.nblocks) for r in self.p.ftl.stream if r.op == BE_DEALLOC and r.accepted > flushes[0].accepted]
+        self.check(not late, f"BE_DEALLOC {late} after the drain's BE_FLUSH")
+        sent = self.p.ftl.hints[hints:]
+        self.check(not sent, f"{len(sent)} hint records sent for the refused format")
+
+        self.info("controller reset, then the same format")
+        await self.disable_and_enable((1,))
+        mark = len(self.p.ftl.stream)
+        error = await self.fw.format_namespace(self.NSID)
+        expect, pieces = self.model.format_namespace(self.NSID, 0, 0)
+        self.check(error == expect, f"format after the controller reset: ERROR {error}, model gives {expect}")
+        seen = [(r.glba, r.nblocks) for r in self.p.ftl.stream[mark:] if r.op == BE_DEALLOC]
+        self.check(seen == [(g, n) for g, _, n in pieces], f"format after the controller reset: deallocates {seen}, "
+                   f"model gives {[(g, n) for g, _, n in pieces]}")
+        self.sb.final_check()

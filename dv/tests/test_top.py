@@ -571,7 +571,7 @@ def test_format_reset(name, config, module):
 
 # Tests in cocotb_stop_drain, on the default and layout builds: the drain flush's fields, Read slots under
 # fill at a controller reset, SHST 10b only once the drain's bitmap write-back has landed and the back end has
-# answered its flush, and the drain's watchdog
+# answered its flush, the drain's watchdog, and a format started during the shutdown
 STOP_DRAIN = [
     ("DrainFlushFieldsTest", "default"),
     ("DrainFlushFieldsTest", "layout"),
@@ -583,6 +583,7 @@ STOP_DRAIN = [
     ("DrainNoResponseTest", "default"),
     ("DrainNoResponseTest", "layout"),
     ("DrainLateResponseTest", "default"),
+    ("FormatShutdownTest", "default"),
 ]
 
 

@@ -16,7 +16,7 @@ module bnv_alloc_tracker
     input logic rst_n,
 
     // Control
-    // Only enable gates the walker
+    // Only enable and shutdown are used, by the walker and the format engine
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -220,6 +220,7 @@ module bnv_alloc_tracker
   ) u_fmt (
       .clk               (clk),
       .rst_n             (rst_n),
+      .i_shutdown        (i_ctrl.shutdown),
       .i_cfg_wr_valid    (i_cfg_wr_valid),
       .i_cfg_wr          (i_cfg_wr),
       .i_rd_addr         (fmt_rd_addr),

@@ -10,6 +10,9 @@ module bnv_trk_fmt
     input logic clk,
     input logic rst_n,
 
+    // Shutdown in progress
+    input logic i_shutdown,
+
     // Configuration bus
     input logic i_cfg_wr_valid,
     input cfg_wr_t i_cfg_wr,
@@ -64,6 +67,7 @@ module bnv_trk_fmt
   localparam logic [1:0] ERR_NONE = 2'd0;
   localparam logic [1:0] ERR_NAMESPACE = 2'd1;
   localparam logic [1:0] ERR_RANGE = 2'd2;
+  localparam logic [1:0] ERR_SHUTDOWN = 2'd3;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -138,6 +142,7 @@ module bnv_trk_fmt
   logic [63:0] job_slba_r;
   logic [64:0] job_end_r;
   logic job_to_end_r;
+  logic job_shutdown_r;
   logic ns_ok_r;
   logic [NSZE_W-1:0] ns_nsze_r;
   logic [GLBA_W-1:0] ns_base_r;
@@ -189,6 +194,7 @@ module bnv_trk_fmt
       job_slba_r <= '0;
       job_end_r <= '0;
       job_to_end_r <= 1'b0;
+      job_shutdown_r <= 1'b0;
       ns_ok_r <= 1'b0;
       ns_nsze_r <= '0;
       ns_base_r <= '0;
@@ -213,6 +219,7 @@ module bnv_trk_fmt
             job_slba_r <= slba_r;
             job_end_r <= {1'b0, slba_r} + {1'b0, nlb_r};
             job_to_end_r <= (nlb_r == '0);
+            job_shutdown_r <= i_shutdown;
             ns_ok_r <= start_ns_valid;
             state_r <= S_LOOKUP;
           end
@@ -239,6 +246,10 @@ module bnv_trk_fmt
             state_r <= S_END;
           end else if (slba_outside) begin
             error_r <= ERR_RANGE;
+            state_r <= S_END;
+          end else if (job_shutdown_r) begin
+            // Refuse the format, because the drain flush may already be ahead of its deallocates
+            error_r <= ERR_SHUTDOWN;
             state_r <= S_END;
           end else begin
             state_r <= S_WAIT_DSM;
