@@ -116,13 +116,9 @@ level-2 lines, and then level-3 bits, 256 at a time. An entry of any length
 therefore retires in at most six line operations and sixteen level-3 steps.
 Walker clears are written back when a line is evicted or flushed.
 
-The walker issues no step while an insert is in the pipeline or its
-``BE_DEALLOC`` waits for the back end to accept it, so that no clear reaches
-the cache, and through it DRAM, before the back end has taken the deallocate
-of its blocks. While the back end holds ``i_be_req_ready`` low the walker
-therefore stops, and a mark or insert that waits for a free entry, a
-draining ``TRK_FLUSH`` and a firmware ``FLUSH`` wait for the back end too.
-Lookups go on meanwhile.
+The walker waits for the back end to accept every queued ``BE_DEALLOC``
+(see Where requests meet), so that no clear reaches the cache, and through
+it DRAM, before the back end has taken the deallocate of its blocks.
 
 Cache
 ~~~~~
@@ -471,9 +467,10 @@ Ports
        answers when the back end accepts it. ``TRK_MARK`` puts a ``BE_WRITE``
        on the stream and answers when its bitmap writes are acknowledged.
        ``TRK_FLUSH`` puts a ``BE_FLUSH`` on the stream. With ``drain`` set it
-       first waits until the walker has retired every entry and then writes
-       back every dirty line before it answers. Answers carry ``op`` and
-       ``uid``, and their order across operations is free.
+       first waits until the walker has retired every entry, and after the
+       ``BE_FLUSH`` it writes back every dirty line and answers once DRAM
+       has acknowledged every write-back. Answers carry ``op`` and ``uid``,
+       and their order across operations is free.
    * - ``o_be_req``
      - The only source of back-end requests, in table-stage order.
        ``BE_DEALLOC`` carries the range start in ``glba``, the range length
@@ -931,7 +928,11 @@ Resets and shutdown during a format
        clears only after the last piece's ``BE_DEALLOC`` has been accepted.
    * - Shutdown
      - The shutdown waits for idle, so its drain flush follows the last
-       piece. When SHST reaches 10b the range is clean in DRAM.
+       piece. When SHST reaches 10b the range is clean in DRAM, unless
+       CSTS.CFS or ``TRK_STATUS.FATAL`` is set. Either means that a line
+       write may have been given up (see Bitmap DRAM errors) and the bitmap
+       in DRAM may not be clean, so you read ``FAIL_STATUS`` before you
+       save the bitmap.
    * - ``START`` during a shutdown
      - The format ends at once with ``ERROR`` 3 and sends nothing, because
        its deallocates could follow the drain flush. After the controller
@@ -963,6 +964,14 @@ Where requests meet
    * - Mark and walker step on one entry
      - The step uses the entry as it stands at the table stage, so a clear
        never covers a block written by an earlier mark.
+   * - Walker step and an insert whose ``BE_DEALLOC`` is not accepted
+     - No step is issued until the back end has accepted the
+       ``BE_DEALLOC`` of every insert issued before it. While the back end
+       holds ``i_be_req_ready`` low, a firmware ``FLUSH`` (``FLUSH_BUSY``
+       stays 1), a draining ``TRK_FLUSH`` and a mark or insert that needs a
+       free entry while the table is full therefore wait for the back end as
+       well. So do the unit operations queued behind such a mark or drain,
+       lookups included. Other lookups go on.
    * - Two operations on one bitmap line
      - Applied in pipeline order. Operations on other lines may pass a
        parked one, so answers of different lines leave in any order.
