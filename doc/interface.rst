@@ -227,8 +227,10 @@ response is still outstanding. The slot stays fenced across the controller
 reset. When the response arrives, also in the first cycle after RDY clears
 or SHST becomes 10b, it frees the slot and raises no stale event. The
 drain Flush of a shutdown is sent after every write that completed before
-the fence as well as after the later ones. A hard reset clears every fenced
-slot, so a response that arrives after it is dropped as stale.
+the fence as well as after the later ones. A fenced drain Flush does not
+hold the controller reset either, but SHST stays 01b until its late
+response arrives (scheduler, Stop, clear and shutdown). A hard reset clears every
+fenced slot, so a response that arrives after it is dropped as stale.
 
 Unit sections
 -------------
