@@ -1252,6 +1252,113 @@ engines wanting the insert port.
        their own ports against the port budgets.
      - ``make synth`` (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker``)
 
+Review of the deallocate acceptance and the shutdown order
+----------------------------------------------------------
+
+Two ordering rules were worked through by a reviewer who had no part in
+them, from their plans and with the RTL as it was being changed: the walker
+takes no step while a ``BE_DEALLOC`` that the tracker has queued is not yet
+accepted by the back end, and a shutdown reaches SHST 10b only once both the
+back end and the tracker's drain have answered the drain flush. These cases
+held up: an insert and a step in one cycle, a step issued one cycle ahead of
+an insert, a write that splits an entry whose deallocate is still queued, a
+full table with an insert or a split waiting while the back end accepts, a
+steady stream of inserts with a drain or a firmware ``FLUSH`` waiting, a DSM
+and a format, bitmap writes retried or given up, a controller reset and a
+hard reset in mid-format (the filed case), the count's bound of seven, the
+single 256-range deallocate (563 cycles, unchanged), a back end that answers
+the drain flush before the write-backs land or after the tracker, a
+shutdown with an empty table, a late plain Flush answer on a slot that the
+drain reuses, CC.SHN during a format, CC.EN cleared before the drain is
+bound, and a hard reset in mid-drain. The tracker rows are TO and the
+shutdown rows SD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TO-1
+     - The gate also stops steps on old entries whose deallocate was
+       accepted long ago. With the table full, each refill insert must be
+       accepted before the next step, so the second of two 256-range
+       deallocates rung together posts its CQE 4,951 cycles after its
+       range list against 4,107 before, and the tracker's bench takes 6,751
+       cycles for the second job against 5,696.
+     - medium
+     - None. A hold flag per entry, set by inserts and by splits made while
+       a deallocate is unaccepted, would let old entries be stepped, but
+       every split would carry the flag and the ordering proof would need
+       it too. The cost is listed with the missed 800-cycle target.
+     - ``DsmPairTest`` (expected failure), ``test_trk.py::Dsm256MaxTest``
+   * - TO-2
+     - A firmware ``FLUSH`` and a write that splits an entry of a full
+       table now wait for the back end to accept the queued deallocates, and
+       so do the lookups queued behind that write.
+     - low
+     - Kept, because the rule needs it, and stated in the tracker
+       interface (Where requests meet).
+     - ``test_trk.py::DeallocHeldWalkerTest`` (``FLUSH_BUSY`` stays set
+       while the back end holds its ready low)
+   * - TO-3
+     - The message model counted a request as accepted when the tracker
+       queued it and kept every queued deallocate through a hard reset, so
+       it could not show the defect or check the rule. The pipeline model's
+       bound of twelve cycles for a waiting operation no longer holds.
+     - medium
+     - The message model holds the tracker's queue, which a hard reset
+       loses, apart from the back end's accepted requests, and checks every
+       walker clear against them. The pipeline model accepts queued
+       deallocates in any cycle and bounds the wait from the last
+       acceptance (five cycles).
+     - ``make model``, M-5 to M-8 below
+   * - SD-1
+     - The drain slot's watchdog was armed when the tracker took the flush,
+       so the walker's drain and the bitmap write-back counted as back-end
+       time, and a fence stood in for the back end's answer: SHST reached
+       10b although the back end never answered the flush.
+     - medium
+     - The drain flush is armed on the tracker's answer, and only a real
+       back-end response ends the shutdown. A fenced drain keeps SHST at
+       01b until its late response, and SLOT_RELEASE or a controller reset
+       gives it up without ``o_flush_done``.
+     - ``DrainNoResponseTest``, ``DrainLateResponseTest``,
+       ``DrainWritebackTest`` (write-back held past the watchdog), and
+       ``DrainWalkTimeTest`` (a full table at CC.SHN, no timeout)
+   * - SD-2
+     - An error status on the drain flush is reported nowhere.
+     - low
+     - None. The back end is the firmware's own FTL, which knows that its
+       flush failed. The register file and scheduler interfaces say so.
+     - none, documents only
+   * - SD-3
+     - With CC.EN cleared during the drain, SHST can read 10b for a few
+       cycles while RDY is still 1.
+     - low
+     - None in the RTL. The register file interface states it.
+     - none, documents only
+   * - SD-4
+     - A format started after the shutdown's idle point sends its
+       deallocates behind the drain flush, so SHST reaches 10b with the
+       range not clean.
+     - low
+     - ``START`` during a shutdown ends at once with ``ERROR`` 3 and sends
+       nothing.
+     - ``FormatShutdownTest``
+   * - SD-5
+     - A bitmap write given up during the drain still lets the shutdown
+       reach 10b, with that line stale in DRAM.
+     - low
+     - None in the RTL. The tracker interface states that SHST 10b with
+       CSTS.CFS or ``TRK_STATUS.FATAL`` set means the bitmap is not clean,
+       so firmware reads ``FAIL_STATUS`` first.
+     - ``DrainWritebackTest`` (a write-back that fails every attempt sets
+       CSTS.CFS)
+
 Protocol models
 ---------------
 
