@@ -1252,6 +1252,87 @@ engines wanting the insert port.
        their own ports against the port budgets.
      - ``make synth`` (``BNV_SYNTH_BLOCKS=bnv_alloc_tracker``)
 
+Cases found by the top-level probes
+-----------------------------------
+
+Directed probes at the top level, some at the reduced sizes of the layout
+build, found the cases below. Each was fixed at its cause, and each test
+failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P-1
+     - The first CQE of an SQ, written before the SQ's first head report,
+       carries whatever the SQ head RAM holds: a random value after a hard
+       reset, or the head from before the SQ was deleted or CC.EN cleared.
+     - high
+     - A flag per SQ gives SQHD 0 until the SQ's first head report after
+       reset, clear or enable.
+     - ``SqHeadTest``
+   * - P-2
+     - A walked SGL unit's metadata extent takes room in the lane's extent
+       FIFO that a PRP unit has already reserved, and the credit wraps.
+     - high
+     - A PRP unit also reserves room for the metadata extent that the
+       resolver still owes.
+     - ``test_walk.py`` (``sgl_metadata_between_prp_units``)
+   * - P-3
+     - A later unit of a failed SGL command is pushed with ``sgl`` set, and
+       the resolver takes it while the front end is idle.
+     - medium
+     - A failed unit is marked as not walked.
+     - ``test_walk.py`` (``sgl_list_read_error_later_units``)
+   * - P-4
+     - At a controller reset, a Read unit stops waiting for its fill, and
+       its slot is freed while the fill generator still writes it.
+     - high
+     - A Read unit keeps its data wait through a stop.
+     - ``DisableFillTest``
+   * - P-5
+     - The shutdown's drain flush takes its namespace and unit fields from
+       the look-ahead ring word at the head, which holds no unit.
+     - medium
+     - The drain flush is bound with a unit of zeros.
+     - ``DrainFlushFieldsTest`` (default and layout builds)
+   * - P-6
+     - A format piece or a DSM range is walked while its ``BE_DEALLOC``
+       waits in the tracker's queue, and after a hard reset with DRAM kept
+       a written block of a piece that the back end never deallocated reads
+       as fill.
+     - high
+     - The walker takes no step while a queued deallocate is unaccepted
+       (see the review above).
+     - ``FormatResetTest``, ``test_trk.py::DeallocHeldWalkerTest``
+   * - P-7
+     - A second Abort of a command already cancelled in the dispatch queue
+       answers NOT_ABORTED 0.
+     - medium
+     - The queue's probe reports an already marked command, which answers
+       NOT_ABORTED 1.
+     - ``AbortAgainTest`` (default and layout builds)
+   * - P-8
+     - A read beat on the ID that the host or DRAM port is presenting on AR,
+       before the AR handshake, is taken as that read's data.
+     - high
+     - An ID counts as outstanding from its AR handshake and stays reserved
+       from issue.
+     - ``test_dma.py`` (``StalePresentedTagTest``),
+       ``test_trk.py::DramStalePresentedIdTest``
+   * - P-9
+     - SHST reaches 10b on the drain flush's back-end response while the
+       drain's bitmap write-back has not landed in DRAM.
+     - high
+     - The shutdown also waits for the tracker's drain answer (see the
+       review above).
+     - ``DrainWritebackTest`` (default and layout builds)
+
 Review of the deallocate acceptance and the shutdown order
 ----------------------------------------------------------
 
