@@ -83,21 +83,27 @@ not work yet.
   from the back end to the host.
 - Back-end scheduler with 4 KiB units, lookup before slot grant, slot
   generations, Write Zeroes, Flush, Compare, Verify, deallocated-block fill,
-  back-end timeout fencing and a slot trace port.
+  back-end timeout fencing, a slot trace port, and a shutdown drain that
+  sets SHST to 10b only once the back end has answered its flush and the
+  tracker has written the bitmap back to DRAM.
 - Allocation tracker with a 256-entry pending-deallocate table, a
   hierarchical bitmap behind a pipelined 256-line cache with 48 misses
   outstanding, a walker, a Dataset Management engine with DMRL, DMRSL and
   DMSL clipping, 80h, 82h and 83h, hint records, a firmware command that
   formats a namespace or a block range of one through the pending table,
-  and error records for bitmap DRAM errors. The cache's decide stage makes
-  every decision from registers of the cycle before. A failed bitmap line
+  and error records for bitmap DRAM errors. The walker clears no range
+  before the back end has accepted every queued deallocate, so a hard reset
+  never leaves a range cleared in DRAM that the back end still holds. The
+  cache's decide stage makes every decision from registers of the cycle
+  before. A failed bitmap line
   write is kept and sent again a bounded number of times, and when it is
   given up the tracker enters its fatal state (CSTS.CFS), refuses the stale
   DRAM copy of the line and shows the line to firmware.
 - T10 protection information: 16-bit guard CRC at one beat per cycle,
   reference and application tags for types 1 to 3, insert, check and strip.
-- Completion engine with phase tags, CQ heads in RAM, CQ reservation, interrupt coalescing by
-  count and time, MSI-X table and PBA with pending-on-unmask.
+- Completion engine with phase tags, CQ heads in RAM, SQ heads that read 0
+  until an SQ's first fetch after its enable, CQ reservation, interrupt
+  coalescing by count and time, MSI-X table and PBA with pending-on-unmask.
 - Exception path with error log records (including posted-write errors,
   which name the failed write's kind and source),
   asynchronous events, a per-slot back-end watchdog and CSTS.CFS.
