@@ -1018,6 +1018,17 @@ class sgl_block_read_once(WalkTest):
         assert self.board.errors_checked == 0, "a unit failed"
 
 
+async def send_every_unit(env, cmds, limit_ns):
+    """Issue every unit of every command at once, as the scheduler does once they are bound, and wait for them."""
+    waits = []
+    for cmd in cmds:
+        for first_block, nblocks in cmd.units():
+            waits.append(await send_unit(env, cmd, first_block, nblocks))
+    for done in waits:
+        await with_timeout(done.wait(), limit_ns, "ns")
+    return len(waits)
+
+
 async def run_failing_unit(test, cmd, limit):
     """Run a one-unit command alone and return the cycles until its closing segment."""
     env = test.env
@@ -1137,15 +1148,9 @@ class prp_chain_pointer_read_error(WalkTest):
             env.mem.bad.add(pointers[0])
             cmds.append(cmd)
         await ctx_sent(env, cmds)
-        # Issue every unit, as the scheduler does once they are bound
-        waits = []
-        for cmd in cmds:
-            for first_block, nblocks in cmd.units():
-                waits.append(await send_unit(env, cmd, first_block, nblocks))
-        for done in waits:
-            await with_timeout(done.wait(), 200000, "ns")
+        units = await send_every_unit(env, cmds, 200000)
         self.logger.info(f"{board.units_checked} units, {board.errors_checked} failed")
-        assert board.units_checked == len(waits)
+        assert board.units_checked == units
         assert board.errors_checked > len(cmds), "units after the failed pointer did not fail"
         assert await wait_idle(self.dut), "walker not idle"
         errors = env.errors()
@@ -1277,16 +1282,10 @@ class sgl_list_read_error_later_units(WalkTest):
         assert failing >= 2 * len(cmds), "later units of a failed command were not exercised"
         await ctx_sent(env, cmds)
 
-        # Issue every unit of every command at once
-        waits = []
-        for cmd in cmds:
-            for first_block, nblocks in cmd.units():
-                waits.append(await send_unit(env, cmd, first_block, nblocks))
-        for done in waits:
-            await with_timeout(done.wait(), 400000, "ns")
+        units = await send_every_unit(env, cmds, 400000)
         self.logger.info(f"{board.units_checked} units, {board.errors_checked} failed, "
                          f"{failing} expected to fail")
-        assert board.units_checked == len(waits) and board.errors_checked == failing
+        assert board.units_checked == units and board.errors_checked == failing
 
         # Run good commands after the failed ones
         good = [(self.command(tag=next(tags), sgl=True, c2h=True, lbads4k=True, nlb=3), 0, True)
