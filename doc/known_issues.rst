@@ -21,15 +21,16 @@ Every entry below is of one of three classes:
 * a weakness, where no wrong data and no hang results, but a cost, a
   limit or a gap in the tests remains.
 
-The defects found in the last review of this list were fixed, each with a
-test that failed before: the namespace write count that could come back to
-a waiting command's stamp (``NamespaceWrapTest``, ``NamespaceRewrite256Test``),
-a failed bitmap line write that counted as acknowledged
-(``BitmapWriteTransientTest``, ``DramWriteGiveUpTest``), a write-back of a
-bitmap line that a later mark could overtake or that could land on another
-line's address (``WritebackReuseTest``), and a pending-write check of the
-tracker's DRAM master that lost sight of queued writes once its head passed
-16 (``PendingWriteReadTest``).
+The defects found by the last top-level probes were fixed, each with a
+test that failed before (``doc/design_review.rst``, Cases found by the
+top-level probes): the SQ head of an SQ's first CQEs (``SqHeadTest``), the
+walker's extent credit and its failed SGL units (``test_walk.py``), a Read
+slot freed under its fill at a controller reset (``DisableFillTest``), the
+drain flush's namespace (``DrainFlushFieldsTest``), a format piece walked
+before the back end accepted its deallocate (``FormatResetTest``), a second
+Abort's answer (``AbortAgainTest``), read beats taken before their AR
+handshake (``StalePresentedTagTest``, ``DramStalePresentedIdTest``), and
+SHST 10b before the drain's bitmap write-back (``DrainWritebackTest``).
 
 Failing tests and missed targets
 --------------------------------
@@ -59,6 +60,21 @@ Failing tests and missed targets
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
+   * - ``DsmPairTest`` (two 256-range deallocates rung together)
+     - Misses the 800-cycle target for the second command (``make test``).
+       Each command has 256 ranges of 1 to 2\ :sup:`20` blocks at distinct
+       2\ :sup:`24`-block steps. The first CQE comes 563 cycles after its
+       range-list read and the second 4,951 cycles after its own. The
+       second command's job starts only when the first is done, and its
+       first ``BE_DEALLOC`` leaves about 770 cycles after its range list
+       arrived. The pending table then holds the first command's 256
+       entries, so each further insert waits for the walker to retire an
+       entry, and the walker steps only once the refill's deallocate has
+       been accepted. Its requests leave 16.3 cycles apart. Measured at the
+       ports with the walker's acceptance wait in place; before that wait
+       the same test gave 4,107 cycles at 13.0 cycles apart. Even with a
+       free entry for every insert the second CQE would come about 1,050
+       cycles after its range list, estimated from the measured parts.
 
 Not built or not run
 --------------------
@@ -225,9 +241,32 @@ Weaknesses found by reasoning or probes
        DONE, because the two engines share the insert and hint ports and
        their records must not mix.
    * - Allocation tracker
-     - A second 256-range deallocate right behind a first takes 5,696 cycles
-       in the tracker's testbench (``make test``, ``test_trk.py``), about 22
-       cycles an entry, because one walker step is in flight at a time.
+     - The walker waits until the back end has accepted every queued
+       ``BE_DEALLOC``, not only that of the entry it steps, because one
+       count replaces a flag per entry that every split would have to
+       carry. With the table full, each refill insert must therefore be
+       accepted before the next step: a second 256-range deallocate right
+       behind a first takes 6,751 cycles in the tracker's testbench against
+       5,696 without the wait (``test_trk.py``, ``Dsm256MaxTest``). While
+       the back end holds its ready low, the walker, a firmware ``FLUSH``
+       and a write that splits an entry of a full table all wait for it.
+   * - Back-end scheduler
+     - A Read unit that is being filled keeps its slot through a controller
+       reset until the fill generator has written its last beat, and the
+       generator fills one unit at a time at one beat a cycle. With every
+       slot holding a filled Read at CC.EN clear, RDY can clear about
+       128 x 128 cycles later, a case that the quiescence target (counted
+       from the last back-end response) does not bound. In
+       ``DisableFillTest``'s 600-cycle round RDY cleared 4,180 cycles after
+       CC.EN.
+   * - Back-end scheduler
+     - An error status on the shutdown's drain flush is reported nowhere
+       (no record, event or CSTS.CFS), because the back end is the
+       firmware's own FTL. A back end that is slower than WD_TIMEOUT but
+       answers the drain flush before the tracker's drain answer arms the
+       watchdog is never flagged. A Dataset Management command that a host
+       submits after CC.SHN still sends its deallocates behind the drain
+       flush.
    * - PRP and SGL walker
      - The eight lanes add about 50 Kbit of flops over a single front end.
        With more SGL commands than lanes, a command reads the rest of its
