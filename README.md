@@ -179,12 +179,12 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
 | Exception path layout, same figures | not negative, all, 0 | +406.9 ps, +4.6 ps, all 13,437, 0 | `BNV_TOP=bnv_exc make pnr` |
-| Completion engine layout at 9 queues and 9 vectors, same figures | not negative, all, 0 | +108.4 ps, +21.0 ps, all 27,887, 0 | `BNV_TOP=bnv_cpl_engine make pnr` |
+| Completion engine layout at 9 queues and 9 vectors, same figures | not negative, all, 0 | +138.9 ps, +26.9 ps, all 27,822, 0 | `BNV_TOP=bnv_cpl_engine make pnr` |
 | SQ arbiter layout at 9 queues, 256 tags and 8 fetch entries, same figures | not negative, all, 0 | +119.8 ps, +27.8 ps, all 27,481, 0 | `BNV_TOP=bnv_sq_arb make pnr` |
-| Walker layout at one lane and 256 tags, same figures | not negative, all, 0 | +45.4 ps, +8.3 ps, all 29,912, 0 | `BNV_TOP=bnv_walker make pnr` |
+| Walker layout at one lane and 256 tags, same figures | not negative, all, 0 | +43.2 ps, +17.2 ps, all 29,454, 0 | `BNV_TOP=bnv_walker make pnr` |
 | Scheduler read path with the protection engine, same figures | not negative, all, 0 | +56.2 ps, +1.5 ps, all 19,744, 0 | `BNV_TOP=bnv_be_rd_path make pnr` |
 | Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
-| Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.5 ps, +5.3 ps, all 4,643, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
+| Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 
 The loaded case meets both its targets. The burst of cold reads misses its
 rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
