@@ -2000,13 +2000,14 @@ eight-core machine ran synthesis, simulations and other layouts beside them,
 up to six at once, so the run times are not run-time figures. The load
 column gives the one-minute load average sampled once a minute during each
 run. Slacks are in ps, with the extracted parasitics of the final layout.
-The register file and both protection-engine sides were laid out from an
-earlier tree, and the RTL of these three units, the exception path and the
-completion engine has not changed since, except for two parameters of the
-shared FIFO and RAM wrappers whose defaults keep the old logic. The SQ
-arbiter was laid out from the tree before this one, and the walker and the
-scheduler's parts from clones made while this tree's other changes were
-being merged. The RTL of these units is the same as this tree's. The
+The completion engine, the walker and the scheduler's look-ahead were laid
+out from clones that hold this tree's RTL of those units. The register file,
+both protection-engine sides and the exception path were laid out from
+earlier trees, and their RTL has not changed since, except for two
+parameters of the shared FIFO and RAM wrappers whose defaults keep the old
+logic. The SQ arbiter and the scheduler's read and write paths were laid
+out from earlier trees whose RTL of those units is the same as this
+tree's. The
 scheduler's read path and look-ahead are laid out with the protection
 engine (``PI_EN`` 1, see `Layout sizes`_).
 
@@ -2060,13 +2061,13 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 4.9 to 12.2 (mean 7.1)
    * - ``bnv_cpl_engine``
      - ``QUEUES`` 9, ``VECTORS`` 9
-     - 27,887 of 27,887, 0
-     - +108.4 / 0
-     - +443.4 / 0
-     - +56.7 / +21.0
-     - 4,057 / 0, 41.0 %
-     - 112 min, 9.1 GiB
-     - 2.9 to 25.7 (mean 13.7)
+     - 27,822 of 27,822, 0
+     - +138.9 / 0
+     - +442.0 / 0
+     - +41.9 / +26.9
+     - 4,058 / 0, 41.0 %
+     - 64 min on two cores, 9.0 GiB
+     - 3.6 to 20.9 (mean 9.6)
    * - ``bnv_sq_arb``
      - ``QUEUES`` 9, ``TAGS`` 256, ``ENTRIES`` 8
      - 27,481 of 27,481, 0
@@ -2078,13 +2079,13 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 0.0 to 20.6 (mean 10.0)
    * - ``bnv_walker``
      - ``LANES`` 1, ``TAGS`` 256, ``EXT_DEPTH`` 4, ``UNIT_DEPTH`` 2
-     - 29,912 of 29,912, 0
-     - +45.4 / 0
-     - +366.4 / 0
-     - +56.9 / +8.3
-     - 4,023 / 3,745, 41.7 %
-     - 78 min, 11.6 GiB
-     - 0.5 to 28.6 (mean 15.3)
+     - 29,454 of 29,454, 0
+     - +43.2 / 0
+     - +439.3 / 0
+     - +76.7 / +17.2
+     - 3,980 / 3,745, 41.6 %
+     - 84 min on two cores, 10.6 GiB
+     - 2.4 to 21.3 (mean 9.0)
    * - ``bnv_be_rd_path``
      - ``SLOTS`` 16, ``PI_EN`` 1
      - 19,744 of 19,744, 0
@@ -2105,13 +2106,13 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 1.9 to 16.3 (mean 10.7)
    * - ``bnv_sched_lookahead``
      - ``DEPTH`` 16, ``PI_EN`` 1
-     - 4,643 of 4,643, 0
-     - +167.5 / 0
-     - +445.1 / 0
-     - +38.7 / +5.3
-     - 573 / 702, 42.6 %
-     - 27 min on two cores, 2.3 GiB
-     - 11.3 to 16.3 (mean 13.9)
+     - 4,882 of 4,882, 0
+     - +167.1 / 0
+     - +439.0 / 0
+     - +38.2 / +6.5
+     - 589 / 702, 42.5 %
+     - 25 min on two cores, 5.4 GiB
+     - 6.8 to 20.4 (mean 13.9)
 
 The exception path's clock-tree step found hold violations at 37
 endpoints, all on write data pins of the watchdog's start-time macro
@@ -2120,16 +2121,19 @@ buffers (+0.1 % area). With the earlier constraints, which took the port
 delays from the ``clk`` port, the same step had found 1,973 failing
 endpoints and added 1,452 buffers. Its detailed route needed six passes
 (2,818, 166, 69, 1, 1 and 0 violations). The completion engine's clock tree
-has 324 buffers, its repair after the clock tree found no setup or hold
-violation, and its detailed route needed five passes (5,611, 451, 203, 1
-and 0). The SQ arbiter's clock tree has 316 buffers, its repair found no
+has 329 buffers, its repair after the clock tree found no hold violation,
+and its detailed route needed five passes (5,456, 444, 212, 4 and 0). The
+walker's hold repair after the clock tree found 471 failing endpoints and
+added 835 buffers, and its detailed route needed seven passes (7,770, 882,
+555, 8, 3, 3 and 0). The SQ arbiter's clock tree has 316 buffers, its repair found no
 violation either, and its detailed route needed seven passes (5,665, 506,
 191, 4, 1, 1 and 0).
 
 Cell area counts every standard cell except fill, so it includes the tap
 cells, the clock buffers and the buffers added by repair (12,634 cells in
 ``bnv_pi_rd``, 12,553 in ``bnv_pi_wr``, 18,880 in ``bnv_regs``, 14,069 in
-``bnv_exc``, 29,040 in ``bnv_cpl_engine`` and 28,596 in ``bnv_sq_arb``).
+``bnv_exc``, 28,967 in ``bnv_cpl_engine``, 28,596 in ``bnv_sq_arb``, 29,998
+in ``bnv_walker`` and 5,014 in ``bnv_sched_lookahead``).
 
 With the port delays taken from the clock pin of a flop, the hold repair
 after clock-tree synthesis found no hold violation in any of the three
