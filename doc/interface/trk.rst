@@ -1092,7 +1092,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 41 tests pass with fixed seeds. The build directory is
+All 42 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -1117,19 +1117,17 @@ that size.
      - Result
      - Bound in the test
    * - 2,000 random lookups over cold level-0 lines, 60-cycle DRAM reads
-     - 0.507 lookups a cycle (3,941 cycles), 48 DRAM reads outstanding
+     - 0.503 lookups a cycle (3,974 cycles), 48 DRAM reads outstanding
      - at least 0.25
    * - 64 lookups that hit
      - 75 cycles
      - 64 plus 40 cycles of latency
    * - Burst of 128 lookups over 64 cold lines
-     - 494 cycles to drain, 48 DRAM reads outstanding (471 before the read
-       stage had a second entry, whose lines are also kept from eviction,
-       and 489 before the DRAM read slice)
+     - 482 cycles to drain, 48 DRAM reads outstanding
      - 700 cycles
    * - Burst of 128 lookups over 128 cold level-0 lines, levels 1 and 2
        cached (``ColdLineBurstTest``)
-     - 246 cycles (0.520 lookups a cycle), 128 DRAM reads
+     - 247 cycles (0.518 lookups a cycle), 128 DRAM reads
      - 256 cycles (0.5 lookups a cycle)
    * - A lookup and a read of each of 128 commands on cold level-0 lines,
        offered back to back, each read eight lookups behind its own
@@ -1146,19 +1144,19 @@ that size.
      - 686 cycles, all 48 miss IDs in use
      - all 48 IDs in use
    * - 256-range deallocate at maximum lengths, empty table, no backpressure
-     - 537 cycles from job to done
+     - 538 cycles from job to done
      - 800 cycles
    * - A second such deallocate right behind the first
      - 6,751 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
-     - 26 cycles to its answer
+     - 27 cycles to its answer
      -
    * - Insert into a full table
-     - 47 cycles from job to done for a four-range DSM
+     - 37 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 928 cycles
+     - 941 cycles
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
