@@ -19,6 +19,7 @@ module bnv_cmd_queue
     input  logic      i_push_valid,
     output logic      o_push_ready,
     input  disp_cmd_t i_push,
+    input  logic      i_ns_changed,
 
     // Namespace table
     input ns_info_t i_nsi[NAMESPACES],
@@ -111,7 +112,6 @@ module bnv_cmd_queue
   logic head_ns_changed;
   logic [N_W-1:0] head_ns;
   logic [N_W-1:0] push_ns;
-  logic push_ns_changed;
   logic head_fail;
   status_t head_status;
   logic fail_valid_r;
@@ -198,7 +198,7 @@ module bnv_cmd_queue
   assign push = i_push_valid && o_push_ready;
   assign out_free = !out_valid_r || i_disp_ready;
   assign may_ram = (count_r != '0) || read_pend_r || flag_pend_r || !buf_ready;
-  assign direct = push && !may_ram && !head_valid && out_free && !i_stop && !push_ns_changed;
+  assign direct = push && !may_ram && !head_valid && out_free && !i_stop && !i_ns_changed;
   assign prefetch_push = push && !may_ram && !direct;
   assign ram_push = push && may_ram;
 
@@ -454,8 +454,6 @@ module bnv_cmd_queue
   assign push_ns = N_W'(i_push.ns);
   assign head_ns_changed = !head.ns_all &&
                            ((i_epoch[head_ns] != head.ns_epoch) || !i_active[head_ns]);
-  assign push_ns_changed = !i_push.ns_all &&
-                           ((i_epoch[push_ns] != i_push.ns_epoch) || !i_active[push_ns]);
   assign head_fail = head_aborted || head_sq_gone || head_ns_changed || i_stop;
   assign head_pop = head_valid && (head_fail ? (!fail_valid_r || i_fail_ready) : out_free);
 
@@ -733,6 +731,10 @@ module bnv_cmd_queue
                    o_fail_valid && !i_fail_ready |=> o_fail_valid && $stable(
       o_fail
   ));
+  a_push_ns_changed :
+  assert property (@(posedge clk) disable iff (!rst_n || i_clear)
+                   i_push_valid |-> i_ns_changed == (!i_push.ns_all &&
+                   ((i_epoch[push_ns] != i_push.ns_epoch) || !i_active[push_ns])));
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_push_ready);
 `endif

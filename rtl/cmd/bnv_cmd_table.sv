@@ -142,6 +142,7 @@ module bnv_cmd_table
   logic check_busy;
   logic check_ready_out;
   cmd_t check_cmd;
+  logic check_ns_changed;
   status_t check_status;
   logic check_success;
   logic check_keyed;
@@ -361,6 +362,7 @@ module bnv_cmd_table
       .o_valid      (check_valid),
       .i_ready      (check_ready_out),
       .o_cmd        (check_cmd),
+      .o_ns_changed (check_ns_changed),
       .o_status     (check_status),
       .o_success    (check_success),
       .o_keyed      (check_keyed),
@@ -440,6 +442,7 @@ module bnv_cmd_table
       .i_push_valid  (push_valid),
       .o_push_ready  (push_ready),
       .i_push        (push_cmd),
+      .i_ns_changed  (check_ns_changed),
       .i_nsi         (ns_info),
       .i_epoch       (ns_epoch),
       .i_active      (ns_active),

@@ -41,6 +41,7 @@ module bnv_validator
     output logic o_valid,
     input logic i_ready,
     output cmd_t o_cmd,
+    output logic o_ns_changed,
     output status_t o_status,
     output logic o_success,
     output logic o_keyed,
@@ -120,6 +121,7 @@ module bnv_validator
   // Result stage
   logic                 c_valid_r;
   cmd_t                 c_cmd_r;
+  logic                 c_changed_r;
   status_t              c_status_r;
   logic                 c_success_r;
   logic                 c_keyed_r;
@@ -145,6 +147,8 @@ module bnv_validator
   logic     [  N_W-1:0] b_ns_index;
   logic                 b_written;
   logic                 b_ns_changed;
+  logic     [  N_W-1:0] c_ns_index;
+  logic                 c_written;
   logic                 claim_valid_r;
   logic     [ NS_W-1:0] claim_ns_r;
   status_t              b_status;
@@ -413,6 +417,20 @@ module bnv_validator
     end
   end
 
+  // Note a write of the entry while the command waits in the output register. The dispatch
+  // queue takes this flop in place of a count compare in the push cycle, which would drive
+  // the queue's output and buffer enables from the namespace mux.
+  assign c_ns_index = N_W'(c_cmd_r.ns);
+  assign c_written  = !c_cmd_r.ns_all && (32'(c_cmd_r.ns) < NAMESPACES) && i_written[c_ns_index];
+
+  always_ff @(posedge clk) begin
+    if (c_ready && b_valid_r) begin
+      c_changed_r <= b_ns_changed;
+    end else if (c_valid_r) begin
+      c_changed_r <= c_changed_r || c_written;
+    end
+  end
+
   // Claim the namespace count for a good command, which now holds the entry it was checked with
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
@@ -433,6 +451,7 @@ module bnv_validator
 
   assign o_valid  = c_valid_r;
   assign o_cmd    = c_cmd_r;
+  assign o_ns_changed = c_changed_r;
   assign o_status = c_status_r;
   assign o_success = c_success_r;
   assign o_keyed  = c_keyed_r;
