@@ -467,20 +467,12 @@ their netlists from ``make synth``.
 Results
 -------
 
-The runs were made by ``make synth`` with ``BNV_SYNTH_BLOCKS`` naming the
-units to synthesize, two runs at a time at most, and the timing of every
-block by its STA step. The command table and the tracker rows are of this
-tree, from one run with nothing else running on the machine (layouts
-paused): ``BNV_SYNTH_BLOCKS="bnv_alloc_tracker bnv_cmd_table"
-BNV_SYNTH_JOBS=2 BNV_SYNTH_CORES=1 make synth``. The other rows are of the
-tree before it, whose RTL of those units is the same except that the
-scheduler's dispatch port carries six more bits, which it does not read.
-The linked top was not timed again on this tree, so the ``bnv_top`` row and
-`Top level`_ give the earlier tree, whose tracker failed setup.
-On the earlier tree the SQ arbiter, completion engine, data buffer,
-exception path, register file and both protection-engine sides were
-synthesized first, then the walker, DMA engine and scheduler, then the glue
-of the top, and the STA step timed every block and the linked top.
+Every row is of this tree. The whole design was synthesized and timed by
+one run of ``BNV_SYNTH_JOBS=2 BNV_SYNTH_CORES=1 make synth``, beside one
+or two layouts of two threads each. The command table was then synthesized again
+alone with its final RTL (``BNV_SYNTH_BLOCKS=bnv_cmd_table``), and that
+run's STA step timed every block and the linked top again, so the
+``bnv_cmd_table`` and ``bnv_top`` rows come from it.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
@@ -505,41 +497,41 @@ black box) and the slacks of the linked top, see `Top level`_.
      - Run time, peak memory
      - Load
    * - ``bnv_cpl_engine``
-     - 60,215
-     - 9,623
-     - 9,778
+     - 60,523
+     - 9,882
+     - 9,881
      - 6 ``fakeregfile_128x64``
-     - +253.8 / 0
-     - -8.6 / +42.9
-     - 2.4 min, 0.2 GiB
-     - 0.6 to 2.2 (mean 1.6)
+     - +231.4 / 0
+     - -8.6 / +41.7
+     - 1.7 min, 0.2 GiB
+     - 4.3 to 6.0 (mean 5.4)
    * - ``bnv_cmd_table``
-     - 73,172
-     - 8,849
-     - 74,417
+     - 73,024
+     - 8,851
+     - 74,391
      - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
-     - +9.3 / 0
+     - +74.1 / 0
      - -11.9 / +37.9
-     - 1.9 min, 0.3 GiB
-     - 5.5 to 7.2 (mean 6.6)
+     - 1.8 min, 0.3 GiB
+     - 1.4 to 3.1 (mean 2.1)
    * - ``bnv_sq_arb``
-     - 167,351
+     - 167,507
      - 25,124
-     - 22,459
+     - 22,493
      - 1 ``fakeregfile_128x64``
-     - +103.7 / 0
+     - +152.1 / 0
      - -10.0 / -10.0
-     - 6.3 min, 0.6 GiB
-     - 2.1 to 5.4 (mean 3.7)
+     - 4.9 min, 0.6 GiB
+     - 4.2 to 6.6 (mean 5.2)
    * - ``bnv_data_buf``
-     - 108,907
+     - 108,772
      - 3,143
-     - 191,062
+     - 191,042
      - 65 ``fakeram7_256x256``
-     - +176.7 / 0
+     - +227.7 / 0
      - +13.6 / +22.6
-     - 4.9 min, 0.5 GiB
-     - 4.1 to 7.0 (mean 5.3)
+     - 3.5 min, 0.5 GiB
+     - 4.4 to 6.6 (mean 5.5)
    * - ``bnv_exc``
      - 13,499
      - 2,315
@@ -547,8 +539,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 1 ``fakeregfile_128x64``
      - +730.3 / 0
      - -11.9 / -10.0
-     - 0.5 min, 0.2 GiB
-     - 5.0 to 5.7 (mean 5.4)
+     - 0.3 min, 0.2 GiB
+     - 4.2 to 4.4 (mean 4.3)
    * - ``bnv_regs``
      - 17,482
      - 3,250
@@ -556,83 +548,80 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +538.4 / 0
      - +13.2 / +48.2
-     - 0.5 min, 0.2 GiB
-     - 4.3 to 5.0 (mean 4.7)
+     - 0.4 min, 0.2 GiB
+     - 4.0 to 4.2 (mean 4.1)
    * - ``bnv_pi_rd``
-     - 11,712
+     - 11,692
      - 2,093
-     - 1,717
+     - 1,711
      - none
-     - +501.7 / 0
+     - +575.2 / 0
      - +25.4 / +51.6
-     - 0.5 min, 0.2 GiB
-     - 4.3 to 4.7 (mean 4.5)
+     - 0.4 min, 0.2 GiB
+     - 3.9 to 4.0 (mean 4.0)
    * - ``bnv_pi_wr``
-     - 11,595
+     - 11,453
      - 2,093
-     - 1,702
+     - 1,685
      - none
-     - +485.2 / 0
+     - +531.2 / 0
      - +25.5 / +51.6
-     - 0.5 min, 0.2 GiB
-     - 4.7 to 5.0 (mean 4.8)
+     - 0.3 min, 0.2 GiB
+     - 3.9 to 4.3 (mean 4.1)
    * - ``bnv_walker``
-     - 378,513
+     - 378,757
      - 61,612
-     - 101,927
+     - 101,916
      - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
-     - +105.1 / 0
+     - +110.0 / 0
      - -10.0 / -10.0
-     - 10.1 min, 0.8 GiB
-     - 2.8 to 4.6 (mean 3.7)
+     - 8.0 min, 0.8 GiB
+     - 3.9 to 4.7 (mean 4.3)
    * - ``bnv_host_dma``
-     - 175,944
-     - 27,754
-     - 41,582
+     - 176,434
+     - 27,743
+     - 41,570
      - 62 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
-     - +131.5 / 0
+     - +77.9 / 0
      - -12.0 / +22.6
-     - 5.5 min, 0.5 GiB
-     - 2.8 to 4.6 (mean 3.6)
+     - 4.7 min, 0.5 GiB
+     - 3.7 to 4.5 (mean 4.2)
    * - ``bnv_be_sched``
-     - 187,811
-     - 25,250
-     - 30,215
+     - 190,870
+     - 25,506
+     - 30,557
      - 20 ``fakeregfile_128x64``
-     - +29.9 / 0
+     - +17.4 / 0
      - -11.9 / -10.0
-     - 7.0 min, 0.7 GiB
-     - 3.9 to 5.2 (mean 4.5)
+     - 5.9 min, 0.7 GiB
+     - 4.4 to 5.7 (mean 4.8)
    * - ``bnv_alloc_tracker``
-     - 615,596
-     - 58,698
-     - 83,062
+     - 618,491
+     - 58,767
+     - 83,378
      - 6 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
-     - +31.2 / 0
+     - +137.9 / 0
      - -11.6 / +38.4
-     - 7.5 min, 1.2 GiB
-     - 3.4 to 7.2 (mean 5.2)
-   * - ``bnv_top`` (earlier tree)
-     - 316
+     - 7.7 min, 1.2 GiB
+     - 3.7 to 5.9 (mean 4.5)
+   * - ``bnv_top``
+     - 317
      - 0
      - 30
      - none
-     - -233.1 / -25,944.3
+     - +17.4 / 0
      - -12.0 / +22.6
-     - 0.4 min, 0.2 GiB
-     - 3.2 to 6.1 (mean 4.7)
+     - 0.2 min, 0.2 GiB
+     - 5.7 to 5.9 (mean 5.8)
 
 Top level
 ~~~~~~~~~
 
-The figures of this section are of the earlier tree, whose tracker failed
-setup by 233.1 ps. The linked top of this tree has not been timed, because
-its unit netlists were not all synthesized again. On the earlier tree the
-top was linked from its own netlist and the netlists of all eleven units
+The top is linked from its own netlist and the netlists of all eleven units
 (the protection engine's two sides inside the scheduler), and timed by the
 STA step of ``make synth`` with the top's port constraints, so the paths
-between units are timed as well as those inside them. OpenSTA needed 6.3
-minutes and 7.7 GB for the linked design, beside other simulations.
+between units are timed as well as those inside them. OpenSTA needed 3.8
+minutes and 7.7 GB for the linked design.
 
 .. list-table::
    :header-rows: 1
@@ -642,131 +631,23 @@ minutes and 7.7 GB for the linked design, beside other simulations.
      - Setup TNS
      - Hold WNS
    * - WC
-     - -233.1
-     - -25,944.3
+     - +17.4
+     - 0
      - +22.6
    * - BC
-     - +395.1
+     - +352.6
      - 0
      - -12.0
 
-Every one of the 1,063 failing setup endpoints at WC is inside the tracker
-(``setup_wc_units.txt`` counts them by the pair of units that their worst
-path joins), and no path between two units fails setup. Hold fails at BC
-only where a flop drives a macro pin with no gate between (0 levels, -8.3
-to -12.0 ps), the class described in `Failing paths`_, including two such
-pins between units (``u_regs`` to the SQ arbiter's ``u_base_hi`` and
-``u_cmd_table`` to the scheduler's ``u_dsm_ram``). The 20 worst setup
-paths at WC, one per bus and pair of cells, are all in the tracker:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slack
-     - Levels
-     - Fanout
-     - Units
-     - Startpoint to endpoint
-   * - -233.1
-     - 39
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_next_match[2]$_DFF_P_/D``
-   * - -232.7
-     - 40
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/victim_dirty_r[1]$_SDFF_PN0_/D``
-   * - -204.1
-     - 38
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_r_match[0]$_DFF_P_/D``
-   * - -173.1
-     - 40
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/lane_cline[17]$_SDFF_PN0_/D``
-   * - -148.5
-     - 37
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_w_match[0]$_DFF_P_/D``
-   * - -143.7
-     - 37
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/u_ahead.o_u_match[0]$_DFF_P_/D``
-   * - -141.1
-     - 37
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/spare[33]$_SDFF_PN0_/D``
-   * - -79.2
-     - 37
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_miss.rq_addr_r[19]$_DFFE_PP_/D``
-   * - -68.4
-     - 37
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_miss.cline_r[128]$_DFFE_PP_/D``
-   * - -64.3
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_addr_r[28]$_DFFE_PP_/D``
-   * - -64.3
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_hit_r[1]$_DFFE_PP_/D``
-   * - -61.3
-     - 40
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_dram/_22440_/CLK`` to ``u_alloc_tracker/u_cache/u_stages/g_bank[1].u_lines.g_macro.g_row[0].g_col[0].g_64x256.u_macro/addr_in[5]``
-   * - -55.3
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_op_r[114]$_DFFE_PP_/D``
-   * - -51.6
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/b_cline_r[2]$_DFFE_PP_/D``
-   * - -43.0
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/fill_wait_r[12]$_SDFFE_PN0P_/D``
-   * - -43.0
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/pred_valid_r[12]$_SDFFE_PN0P_/D``
-   * - -40.2
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/use_r[12]$_DFFE_PP_/D``
-   * - -40.2
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/pred_r[82]$_DFFE_PP_/D``
-   * - -40.2
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/cline_r[105]$_DFFE_PP_/D``
-   * - -36.5
-     - 35
-     - 10
-     - ``u_alloc_tracker``
-     - ``u_alloc_tracker/u_cache/u_stages/u_op_r[115]$_DFFE_PP_/CLK`` to ``u_alloc_tracker/u_cache/u_park/valid_r[4]$_SDFFE_PN0P_/D``
+No path fails setup at WC. The worst is the back end's read data port
+through the scheduler's read path to its ready output (``i_be_rdata_slot``
+to ``o_be_rdata_ready``, 16 levels, +17.4 ps), whose budget is the port
+delays of the SDC, and the worst paths inside a unit are in the scheduler
+(+26.4 ps from its look-ahead ring RAM to the slot status). Hold fails at
+BC only where a flop drives a macro pin with no gate between (0 levels,
+-2.5 to -12.0 ps), the class described in `Failing paths`_, including two
+such pins between units (``u_regs`` to the SQ arbiter's ``u_base_hi`` and
+``u_cmd_table`` to the scheduler's ``u_dsm_ram``).
 
 Structures
 ----------
@@ -1212,6 +1093,20 @@ clocks, see `Constraints`_.
      - Path
      - Slack
      - Fix
+   * - ``bnv_cmd_table``
+     - The validator's output register ``o_cmd.ns`` (73 loads) through the
+       dispatch queue's read of the namespace write count and active bit by
+       that index and a 13-bit compare in the push cycle, to the direct-path
+       select that enables ``o_disp``, the prefetch buffer entries, its
+       count and marks, 18 to 20 levels
+     - -29.0 setup (TNS -9,049.4)
+     - Fixed in the RTL. The validator keeps one flop that notes a counted
+       write of the command's namespace entry while the command waits in its
+       output register, and the queue takes that flop in place of the
+       compare (``a_push_ns_changed`` checks the two agree on every push).
+       The table then has +74.1 ps. ``AbortAgainTest``, the Abort and SQ
+       deletion tests, ``NamespaceRewriteTest`` and ``NamespaceWrapTest``
+       pass with it.
    * - ``bnv_cpl_engine``
      - ``i_func_mask`` (and ``i_msix_enable``) through the MSI-X send
        check, the output FIFO arbitration and the CQE pipeline's ready
