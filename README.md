@@ -172,9 +172,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
-| Tracker alone, WC setup WNS at 575 MHz (1,739 ps) | not negative | +31.2 ps | `make synth` (`BNV_SYNTH_BLOCKS="bnv_alloc_tracker bnv_cmd_table"`) |
-| Command table alone, same figure | not negative | +9.3 ps | same run |
-| Linked top, same figure | not negative | not timed on this tree (-233.1 ps on the earlier tree, all in its tracker) | `make synth` |
+| Linked top, WC setup WNS at 575 MHz (1,739 ps), whole design | not negative | +17.4 ps, TNS 0 | `make synth` |
+| Every unit alone, same figure | not negative | at least +17.4 ps (scheduler), tracker +137.9 ps, command table +74.1 ps | `make synth` |
 | Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
@@ -186,24 +185,25 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 
-The loaded case meets both its targets. The burst of cold reads misses its
-rate, and `doc/known_issues.rst` gives the measured cause. Synthesis and
-layout results are in `doc/synthesis.rst`. Every unit has a timed netlist
-with positive setup slack at the slow corner (`make synth`), the tracker
-and the command table from this tree and the others from the tree before,
-but the linked top of this tree has not been timed. The exception path, the
-register file, both sides of the protection engine, the completion engine,
-the SQ arbiter, the walker, and the scheduler's read path, write path and
-look-ahead with the protection engine pass `make pnr`: every net routed, no
-DRC violation, setup at least +45.4 ps at WC and hold at least +1.2 ps at
-BC.
-The command table and the data buffer failed their global routes twice with
-congestion, the detailed route of the rest of the scheduler was stopped,
-and the DMA engine's parts have no final layout. The tracker is laid out as
-16 parts, each below 40,000 cells at its layout sizes, with 145 glue cells
-in none of them, and none of the parts has been laid out yet (`doc/synthesis.rst`, Layout sizes). `make
-gls` has not been run on the whole netlist of this tree. No release is
-stated (`doc/known_issues.rst`, Release state).
+The loaded case meets both its targets. The burst of cold reads and the
+pair of 256-range deallocates miss theirs, and `doc/known_issues.rst` gives
+the measured causes. Synthesis and layout results are in
+`doc/synthesis.rst`. `make synth` of this tree times the whole design and
+every unit with positive setup slack at the slow corner. Hold fails before
+placement only where a flop drives a macro pin directly (at worst -12.0 ps
+at BC), which the layouts repair after the clock tree. The completion
+engine, the walker and the scheduler's look-ahead were laid out again with
+this tree's RTL. With the exception path, the register file, both sides of
+the protection engine, the SQ arbiter and the scheduler's read and write
+paths, whose RTL this tree does not change, they pass `make pnr`: every
+net routed, no DRC violation, setup at least +43.2 ps at WC and hold at
+least +1.2 ps at BC. The command table and the data buffer failed their
+global routes twice with congestion, the rest of the scheduler and the DMA
+engine's parts have no final layout, and none of the tracker's 16 layout
+parts has been laid out (`doc/synthesis.rst`, Not laid out). No ECO was
+made, so the tree holds no ECO scripts. `make gls` has not been run on the
+whole netlist of this tree. No release is stated (`doc/known_issues.rst`,
+Release state).
 
 ## Continuous integration
 
