@@ -8,9 +8,10 @@ A figure names the make target and the test that measured it.
 Release state
 -------------
 
-No release is stated. A release needs ``make synth`` with no negative slack,
-every unit or part through ``make pnr``, ``make gls`` passing, and no known
-data corruption or hang. The list below holds no data corruption or hang.
+No release is stated. A release needs ``make synth`` with no negative setup
+slack, which this tree has (+17.4 ps at WC for the linked top), every unit
+or part through ``make pnr``, ``make gls`` passing, and no known data
+corruption or hang. The list below holds no data corruption or hang.
 What still stands between this tree and a release is in `Not built or not
 run`_ and in the missed targets.
 
@@ -91,32 +92,33 @@ Not built or not run
        cells, is in no layout). The scheduler is laid out as its rest at
        ``PI_EN`` 0 and its three modules that change with the protection
        engine at ``PI_EN`` 1. These pass ``BNV_TOP=<unit> make pnr`` (setup
-       at least +45.4 ps at WC, hold at least +1.2 ps at BC, every net
+       at least +43.2 ps at WC, hold at least +1.2 ps at BC, every net
        routed, no DRC violation): the exception path, the register file,
        both protection-engine sides, the completion engine, the SQ arbiter,
        the walker, and the scheduler's read path, write path and
-       look-ahead. The command table failed its global route twice with
+       look-ahead. The completion engine, the walker and the look-ahead
+       were laid out again with this tree's RTL, and the others are of
+       earlier trees whose RTL of those units this tree does not change.
+       The command table, the rest of the scheduler, the DMA engine's read
+       part and the tracker's parts hold RTL changed in this tree, and none
+       of them has a final layout. The command table failed its global route twice with
        congestion (total overflow 10 at 40 % utilization, 2,409 at 30 %),
        and the data buffer twice (63 regions at 40 %, overflow 83 at 25 %),
-       so both are missed layouts after two attempts. A third data buffer
-       layout with a wider macro halo had not finished, and the detailed
+       so both are missed layouts after two attempts. A further data buffer
+       layout with a wider macro halo was in its global route when this
+       tree was taken, and the detailed
        route of the rest of the scheduler was stopped for memory in its
        second pass. The DMA engine's read and placement parts were stopped
        for memory (the read part at -279.6 ps of setup slack after its
        global route), and its park and write parts and the tracker's 16
        parts were not started (``doc/synthesis.rst``, Not laid out).
-   * - ``make synth`` of the whole design on this tree
-     - Not run. The tracker and the command table were synthesized alone
-       (``BNV_SYNTH_BLOCKS``) and meet setup at WC (+31.2 ps and +9.3 ps),
-       but the linked top was not timed again, so the paths between the
-       units are timed only on the earlier tree, whose tracker failed setup
-       by 233.1 ps.
    * - Gate-level test of the whole netlist
-     - Not run. ``make gls`` needs the netlists of ``make synth`` of the
-       whole tree. Each unit's netlist alone left reset with its control
+     - Not run to the end. A ``make gls`` of this tree's netlists was
+       stopped in Icarus's compile, at 11 GB and growing, to leave memory
+       for a layout. Each unit's netlist alone left reset with its control
        outputs known on earlier trees (the DMA engine's at both sizes,
        ``BNV_GLS_TOP=bnv_host_dma make gls``), and none was run on the
-       tracker or command table of this tree.
+       units that this tree changes.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
