@@ -226,6 +226,16 @@ Weaknesses found by reasoning or probes
        two loops of the same shape, and ``WritebackReuseTest`` repeats the
        body of its rounds. Found by a duplicate-code scan, not changed.
    * - Command table
+     - The dispatch queue learns that a command's namespace entry was
+       written while the command waited in the validator's output register
+       from one flop of the validator, in place of a count compare in the
+       push cycle (``a_push_ns_changed`` asserts on every push that the two
+       agree). No test writes an entry while a command waits there, so the
+       flop is never set at a push in the suite. A bench outside the suite
+       (validator and namespace table with random writes and output ready)
+       compared the two over 102,177 output cycles, 1,471 pushes with the
+       flop set, and found no difference.
+   * - Command table
      - ``NamespaceWrapTest`` writes each namespace entry with its own
        values, so a wrong dispatch shows as a wrong status rather than as
        wrong data, and the cycle boundaries of the write window in ``sqe``
