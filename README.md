@@ -162,7 +162,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Same with SGLs of 4 KiB data blocks | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 3.94 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.3 %, 96.5 %, 46 of 46 | `make test coverage` |
+| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.8 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -223,17 +223,17 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 18
-minutes 4 seconds of wall time and 110.1 minutes of CPU time. One layout's
-detailed route (two threads) ran beside it, and every other layout was
-paused. The jobs took these CPU times in that run:
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 17
+minutes 57 seconds of wall time and 102.6 minutes of CPU time. Simulations
+of two other test builds ran beside it, and the one layout was paused. The
+jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (138 tests) | 65.0 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 30.9 min | `make mutants` |
-| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 14.2 min | the rest of the run |
-| Whole run | 110.1 min | the last `ci:` line |
+| Tests, `make test coverage` (154 tests) | 62.5 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 26.5 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 13.6 min | the rest of the run |
+| Whole run | 102.6 min | the last `ci:` line |
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
