@@ -46,18 +46,22 @@ Failing tests and missed targets
        SQs)
      - Miss the rate of one command per two cycles from SQE arrival to the
        first back-end request (``make test``). The SQEs arrive over 284
-       cycles and the first back-end requests follow over 501 cycles, 3.94
+       cycles and the first back-end requests follow over 513 cycles, 4.04
        cycles a command, 117 of the 128 past the rate-latency bound and the
-       worst by 138 cycles
+       worst by 149 cycles
        (``SqeBurstTest``). The limit is the cold lookups' bitmap line reads,
-       one every 3.28 cycles, because the testbench's DRAM model leaves two
+       one every 3.42 cycles, because the testbench's DRAM model leaves two
        idle cycles after each single-beat read. Lookup answers therefore
-       leave the tracker at 0.280 a cycle, and slot bind runs at 0.360 a
-       cycle while offered
-       (``FrontendBurstTest``). The tracker takes 0.921 operations a cycle
+       leave the tracker at 0.294 a cycle over their span, and slot bind
+       runs at 0.360 a cycle while offered
+       (``FrontendBurstTest``). The tracker takes 0.911 operations a cycle
        while offered, and 1.0 in its own testbench (``ColdMixBurstTest``).
-       With the DRAM model returning reads back to back, measured with a
-       changed copy of the testbench settings that is not in the suite,
+       The tree before this one gave 501 cycles (3.94 a command), worst 138,
+       and a line read every 3.28 cycles. Which change of this tree moved
+       the figure was not found.
+       On that earlier tree, with the DRAM model returning reads back to
+       back, measured with a changed copy of the testbench settings that is
+       not in the suite,
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
        bound) and ``FrontendBurstTest`` fails only at slot bind, 0.339 a
        cycle while offered.
