@@ -109,8 +109,8 @@ Not built or not run
        congestion (total overflow 10 at 40 % utilization, 2,409 at 30 %),
        and the data buffer twice (63 regions at 40 %, overflow 83 at 25 %),
        so both are missed layouts after two attempts. A further data buffer
-       layout with a wider macro halo was in its global route when this
-       tree was taken, and the detailed
+       layout with a wider macro halo passed its global route and was in
+       its detailed route when this tree was taken, and the detailed
        route of the rest of the scheduler was stopped for memory in its
        second pass. The DMA engine's read and placement parts were stopped
        for memory (the read part at -279.6 ps of setup slack after its
