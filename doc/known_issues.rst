@@ -56,10 +56,17 @@ Failing tests and missed targets
        runs at 0.360 a cycle while offered
        (``FrontendBurstTest``). The tracker takes 0.911 operations a cycle
        while offered, and 1.0 in its own testbench (``ColdMixBurstTest``).
-       The tree before this one gave 501 cycles (3.94 a command), worst 138,
-       and a line read every 3.28 cycles. Which change of this tree moved
-       the figure was not found.
-       On that earlier tree, with the DRAM model returning reads back to
+       The figure depends on the order in which the DRAM model returns
+       due reads, which it draws at random: the cold lookups share their
+       level 1 and 2 lines, so they replay in the order they parked, one
+       late fill holds back every lookup behind it, and the 48-entry park
+       fills. Over seeds 1 to 4 the same test took 558, 486, 501 and 498
+       cycles, and with reads returned in order (``BNV_REORDER=0``) 381
+       cycles (3.00 a command). Each of these runs was outside the suite.
+       A lookup that did not park behind another parked lookup on a shared
+       line that neither writes would remove the chain. That changes the
+       tracker protocol's park rule, so it is not made here.
+       On an earlier tree, with the DRAM model returning reads back to
        back, measured with a changed copy of the testbench settings that is
        not in the suite,
        ``SqeBurstTest`` passes (2.97 cycles a command, 4 cycles inside the
