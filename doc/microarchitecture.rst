@@ -922,10 +922,12 @@ in a 16-entry ring until it lands. The addresses sit in flops, because the
 cache compares every line read with them, and the line data sits in a
 16 by 256-bit RAM. Three pointers divide the ring: ``head_r`` (oldest write
 not landed), ``send_r`` (next write to put on AW and W) and ``tail_r`` (next
-free entry). All writes use one AXI ID, so B responses return in send order.
-A 16-entry FIFO (``u_sent``) keeps the index of every entry sent, and each B
-response belongs to the entry at its head, which outside a rewind is
-``head_r``. The RAM is read at the next
+free entry). All writes use AXI ID 0, so their B responses return in send
+order. A 16-entry FIFO (``u_sent``) keeps the index of every entry sent, and
+each B response with ID 0 belongs to the entry at its head, which outside a
+rewind is ``head_r``. A B response with another ID, or one that comes while
+no sent entry waits for a response, retires nothing and is dropped with a
+stale pulse, so a write lands only by its own response. The RAM is read at the next
 entry to send, and an entry becomes sendable a cycle after it is written,
 because the RAM returns the old word when one address is written and read
 in the same cycle. This adds one cycle to a mark's write.

@@ -1203,6 +1203,17 @@ ID that AR presents and then accepts the AR. It checks that the beat is
 dropped with one pulse, that every lookup matches the model and that no
 read is issued on an ID still outstanding, and then that a B response sent
 while the only line write waits on AW is dropped as well.
+``DramForeignBidTest`` sends a B response with ID 5 and OKAY two cycles
+after the data of a line write that DRAM answers after 3,000 cycles. It
+checks that the response is dropped with one pulse within two cycles, that
+the mark answers only after the write's own B response, and that the line
+was written once. ``DramForeignBidRandomTest`` runs random marks of fresh
+blocks and lookups with B responses 300 cycles after the data, and while a
+write waits for its response, it sends, about once in 25 cycles, a B
+response with an ID from 1 to 63 and OKAY, SLVERR or DECERR (544 in its
+seed). It checks one pulse within two cycles for each of them, no
+``dram_err`` pulse, that no mark answers before the responses of the writes
+sent before it, and the DRAM bitmap against the model.
 ``DramWriteRetryTest`` fails writes of three lines up to four times each
 while marks of the same lines queue behind them, with B responses 40 cycles
 after the data (in its seed, 10 of the 16 failures had a newer write of the

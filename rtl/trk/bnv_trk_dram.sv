@@ -48,10 +48,7 @@ module bnv_trk_dram
     output logic o_dram_wlast,
     input logic i_dram_bvalid,
     output logic o_dram_bready,
-    // Every write uses ID 0, so B responses need no ID match
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [DRAM_ID_W-1:0] i_dram_bid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] i_dram_bresp,
     output logic o_dram_arvalid,
     input logic i_dram_arready,
@@ -228,6 +225,7 @@ module bnv_trk_dram
 
   // Take B responses in order
   logic [RETRY_W-1:0] fails_r[PEND_DEPTH];
+  logic b_own;
   logic b_last;
   logic b_ok;
   logic b_bad;
@@ -241,7 +239,9 @@ module bnv_trk_dram
   // Take no response while reset is asserted, nor while a head given up in a rewind retires,
   // because the next response belongs to an entry behind it
   assign o_dram_bready = rst_n && !head_spent;
-  assign b_take = i_dram_bvalid && o_dram_bready && b_expected;
+  // Drop a B with an ID other than 0, because no line write uses it
+  assign b_own = (i_dram_bid == '0);
+  assign b_take = i_dram_bvalid && o_dram_bready && b_expected && b_own;
   assign b_last = (fails_r[b_entry] == RETRY_W'(RETRIES));
   assign b_ok = b_take && (i_dram_bresp == 2'b00);
   assign b_bad = b_take && (i_dram_bresp != 2'b00);
@@ -493,8 +493,9 @@ module bnv_trk_dram
       o_dram_err  <= 1'b0;
       o_stale_rsp <= 1'b0;
     end else begin
-      o_dram_err  <= (o_fill_valid && i_fill_ready && o_fill_err) || b_bad;
-      o_stale_rsp <= (r_take && !r_known) || (i_dram_bvalid && o_dram_bready && !b_expected);
+      o_dram_err <= (o_fill_valid && i_fill_ready && o_fill_err) || b_bad;
+      o_stale_rsp <= (r_take && !r_known) ||
+          (i_dram_bvalid && o_dram_bready && !(b_expected && b_own));
     end
   end
 

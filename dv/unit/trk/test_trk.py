@@ -2421,6 +2421,190 @@ class DramStalePresentedIdTest(TrkTest):
         assert (await env.op(TRK_LOOKUP, glba - 40, 8))["dealloc"] == model.lookup(glba - 40, 8)
 
 
+async def watch_b_channel(env, state):
+    """Record W beats, B handshakes by ID and stale_dram_rsp pulses, until state["stop"] is set."""
+    dut = env.dut
+    while not state["stop"]:
+        await env.wait(1)
+        cycle = env.cycle
+        if not int(dut.rst_n.value):
+            continue
+        if (int(dut.o_evt.value) >> 4) & 1:
+            state["stale"].append(cycle)
+        if int(dut.dram_wvalid.value) and int(dut.dram_wready.value):
+            state["w"].append(cycle)
+        if int(dut.dram_bvalid.value) and int(dut.dram_bready.value):
+            bid = int(dut.dram_bid.value)
+            state["own" if bid == 0 else "foreign"].append(cycle)
+
+
+def b_channel_state():
+    return {"stop": False, "w": [], "own": [], "foreign": [], "stale": []}
+
+
+def check_stale_pulses(state, what):
+    """Each foreign B gives one stale_dram_rsp pulse in the next cycle or the one after."""
+    pulses = list(state["stale"])
+    late = []
+    for cycle in state["foreign"]:
+        match = next((p for p in pulses if cycle < p <= cycle + 2), None)
+        if match is None:
+            late.append(cycle)
+        else:
+            pulses.remove(match)
+    assert not late, f"{what}: foreign B responses at {late[:4]} gave no stale_dram_rsp pulse at once"
+    assert not pulses, f"{what}: stale_dram_rsp pulses at {pulses[:4]} without a foreign B"
+
+
+async def wait_event(env, event, limit, what):
+    for _ in range(limit):
+        if event.is_set():
+            return
+        await env.wait(1)
+    assert event.is_set(), what
+
+
+@pyuvm.test()
+class DramForeignBidTest(TrkTest):
+    """A B response with an ID other than 0 is dropped at once, and the line write waits for its own."""
+
+    config = dict(seed=47, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        glba = 4096
+        # Set the parent bits of the line, then read the unit, so the mark writes one line
+        await env.op(TRK_MARK, glba + 200, 1)
+        model.mark(glba + 200, 1)
+        answer = await env.op(TRK_LOOKUP, glba, 8)
+        assert answer["dealloc"] == 0xFF, f"unit at {glba} reads {answer['dealloc']:08b}"
+        await env.idle()
+
+        # Mark the unit with DRAM answering writes 3,000 cycles after their data
+        env.dram.write_latency = 3000
+        state = b_channel_state()
+        watcher = cocotb.start_soon(watch_b_channel(env, state))
+        stale_before = env.events["stale_dram_rsp"]
+        errors_before = env.events["dram_err"]
+        writes = env.dram.writes
+        event, answer = env.send_op(TRK_MARK, glba, 8)
+        model.mark(glba, 8)
+        for _ in range(500):
+            await env.wait(1)
+            if state["w"]:
+                break
+        assert state["w"], "no line write for the mark"
+        w_cycle = state["w"][0]
+
+        # Send a B with BID 5 two cycles after the W beat
+        await env.wait(1)
+        env.dram.inject_b(5, 0)
+        await env.wait(40)
+        log(dut, f"W beat in cycle {w_cycle}, B with BID 5 in cycles {state['foreign']}, "
+                 f"stale pulses in {state['stale']}, mark answered {event.is_set()}")
+        assert len(state["foreign"]) == 1, f"B with BID 5 taken in cycles {state['foreign']}"
+        check_stale_pulses(state, "BID 5")
+        assert not event.is_set(), "the mark answered before its own B response"
+        assert env.dram.writes - writes == 1, f"{env.dram.writes - writes} line writes for the mark"
+
+        # Wait for the write's own B, which alone may answer the mark
+        await wait_event(env, event, 4000, "the mark did not answer after its own B response")
+        own = state["own"]
+        log(dut, f"own B in cycles {own}, mark answered in cycle {answer['cycle']}")
+        assert len(own) == 1 and own[0] - w_cycle >= 3000, f"own B responses in cycles {own}"
+        assert answer["err"] == 0
+        await env.idle()
+        state["stop"] = True
+        await watcher
+        check_stale_pulses(state, "after the own B")
+        assert env.events["stale_dram_rsp"] - stale_before == 1, f"events {env.events}"
+        assert env.events["dram_err"] == errors_before, f"events {env.events}"
+        assert env.dram.writes - writes == 1, "the line write was sent again"
+        for block in range(glba, glba + 8):
+            assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
+        await check_lookups(env, model, [glba, glba + 200], "after the foreign B")
+
+
+# Rate of foreign B responses while a write waits, and marks of the random variant
+FOREIGN_B_PERIOD = 25
+FOREIGN_B_MARKS = 160
+
+
+async def inject_foreign_b(env, rng, state):
+    """Send B responses with IDs 1 to 63 at random while DRAM holds a write's B."""
+    while not state["stop"]:
+        await env.wait(1)
+        if env.dram.b_due and rng.randrange(FOREIGN_B_PERIOD) == 0:
+            env.dram.inject_b(rng.randrange(1, 64), rng.choice((0, 0, 2, 3)))
+            state["sent"] += 1
+
+
+@pyuvm.test()
+class DramForeignBidRandomTest(TrkTest):
+    """Random marks and lookups with foreign-ID B responses while line writes wait for theirs."""
+
+    config = dict(seed=48, dram_busy=20)
+
+    async def body(self, dut, env):
+        rng = random.Random(48 + SEED_OFFSET)
+        model = AllocModel()
+        lines = [(5 << 16) + 3 * i for i in range(6)]
+        units = [line * 256 + 8 * k for line in lines for k in range(32)]
+        rng.shuffle(units)
+        env.dram.write_latency = 300
+        errors_before = env.events["dram_err"]
+        stale_before = env.events["stale_dram_rsp"]
+        state = b_channel_state()
+        state["sent"] = 0
+        watcher = cocotb.start_soon(watch_b_channel(env, state))
+        injector = cocotb.start_soon(inject_foreign_b(env, rng, state))
+
+        # Mark fresh blocks only, so every mark writes its level-0 line
+        log(dut, f"{FOREIGN_B_MARKS} marks of fresh blocks, B responses after 300 cycles")
+        marks = []
+        queue = units[:FOREIGN_B_MARKS]
+        while queue:
+            pending = []
+            for _ in range(rng.randrange(1, 11)):
+                if not queue:
+                    break
+                unit = queue.pop()
+                first = rng.randrange(8)
+                count = rng.randrange(1, 9 - first)
+                event, answer = env.send_op(TRK_MARK, unit + first, count)
+                model.mark(unit + first, count)
+                marks.append((answer, len(state["w"])))
+                pending.append(event)
+                if rng.randrange(3) == 0:
+                    pending.append(env.send_op(TRK_LOOKUP, rng.choice(units), 8)[0])
+            for event in pending:
+                await wait_event(env, event, 20000, "an operation did not answer")
+        await env.idle()
+        await env.wait(20)
+        state["stop"] = True
+        await watcher
+        await injector
+
+        log(dut, f"{len(state['w'])} line writes, {len(state['own'])} own B responses, "
+                 f"{state['sent']} foreign B responses sent, {len(state['foreign'])} taken, "
+                 f"{len(state['stale'])} stale pulses")
+        assert state["sent"] > 20, f"only {state['sent']} foreign B responses sent"
+        assert len(state["foreign"]) == state["sent"], "foreign B responses lost"
+        check_stale_pulses(state, "random foreign B responses")
+        assert env.events["stale_dram_rsp"] - stale_before == state["sent"], f"events {env.events}"
+        assert env.events["dram_err"] == errors_before, f"foreign B errors counted: {env.events}"
+        assert len(state["own"]) == len(state["w"]), \
+            f"{len(state['w'])} line writes and {len(state['own'])} own B responses"
+
+        # Check that no mark answers before the own B responses of the writes ahead of it
+        early = [answer["uid"] for answer, before in marks
+                 if sum(1 for c in state["own"] if c < answer["cycle"]) < before]
+        assert not early, f"marks {early[:4]} answered before the B responses of earlier writes"
+        for block in sorted(model.written):
+            assert env.dram.block_written(0, block), f"block {block} not in the DRAM copy"
+        await check_lookups(env, model, units, "after the foreign B responses")
+
+
 @pyuvm.test()
 class DeallocHeldWalkerTest(TrkTest):
     """The walker clears nothing while the back end holds a deallocate, and goes on once it is taken."""

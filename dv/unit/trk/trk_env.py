@@ -162,6 +162,9 @@ class DramModel:
     def inject_stale_read(self, arid):
         self.r.send_nowait(AxiRTransaction(rid=arid, rdata=0, rresp=0, rlast=1))
 
+    def inject_b(self, bid, bresp=0):
+        self.b.send_nowait(AxiBTransaction(bid=bid, bresp=bresp))
+
     # Bitmap access by level and line
     def line(self, base, level, index):
         offset = [L0_OFFSET, L1_OFFSET, L2_OFFSET, L3_OFFSET][level]
