@@ -1293,7 +1293,8 @@ failed before the fix.
      - At a controller reset, a Read unit stops waiting for its fill, and
        its slot is freed while the fill generator still writes it.
      - high
-     - A Read unit keeps its data wait through a stop.
+     - A Read unit keeps its data wait through a stop while its back-end
+       data or a fill already taken can still write the slot.
      - ``DisableFillTest``
    * - P-5
      - The shutdown's drain flush takes its namespace and unit fields from

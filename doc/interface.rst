@@ -215,10 +215,11 @@ back-end response has arrived. The tracker keeps its table and cache across
 it, and its fatal state, so CSTS.CFS stays set if the tracker set it. Host data that was already being read for a dropped command is still
 placed in the command's slot when it returns, and the slot is freed only
 after that, so the data is discarded and never reaches the back end. A
-dropped Read keeps each slot until its back-end data is in the slot and the
-DMA engine has finished every host write that reads it. The beats of those
-writes that are formed after CC.EN clears carry no byte strobe, so they do
-not change host memory.
+dropped Read keeps each slot until its back-end data, or a fill that had
+started before CC.EN cleared, is in the slot and the DMA engine has finished
+every host write that reads it. A fill that had not started is not written,
+and its slot is freed without it. The beats of those writes that are formed
+after CC.EN clears carry no byte strobe, so they do not change host memory.
 
 A slot that the watchdog has fenced and whose command has completed is the
 one exception. Neither the controller reset nor a shutdown waits for its

@@ -274,15 +274,6 @@ Weaknesses found by reasoning or probes
        the back end holds its ready low, the walker, a firmware ``FLUSH``
        and a write that splits an entry of a full table all wait for it.
    * - Back-end scheduler
-     - A Read unit that is being filled keeps its slot through a controller
-       reset until the fill generator has written its last beat, and the
-       generator fills one unit at a time at one beat a cycle. With every
-       slot holding a filled Read at CC.EN clear, RDY can clear about
-       128 x 128 cycles later, a case that the quiescence target (counted
-       from the last back-end response) does not bound. In
-       ``DisableFillTest``'s 600-cycle round RDY cleared 4,180 cycles after
-       CC.EN.
-   * - Back-end scheduler
      - An error status on the shutdown's drain flush is reported nowhere
        (no record, event or CSTS.CFS), because the back end is the
        firmware's own FTL. A back end that is slower than WD_TIMEOUT but

@@ -75,7 +75,8 @@ Controller state
        has no back-end request outstanding without a completion, and wait for
        outstanding back-end and AXI responses. A slot that host reads are
        still filling is kept until the DMA engine is idle, and a Read
-       unit's slot also until its back-end data or fill is in. A unit raises
+       unit's slot also until its back-end data, or a fill that had started,
+       is in. Fills not yet started are dropped. A unit raises
        ``o_idle`` when it holds nothing outstanding. A fenced slot whose
        command has completed counts as idle in the scheduler and the data
        buffer (``kept``).

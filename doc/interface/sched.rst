@@ -421,13 +421,17 @@ While ``i_ctrl.stop`` is set, commands are taken and dropped, the command
 being split stops, and units in the ring are cancelled without a slot.
 Because the walker and the DMA drop unfinished transfers during stop, no
 unit waits for ``i_placed`` or ``i_sent`` any more. A Read unit still waits
-for every beat of its back-end data or fill, because those beats keep
-writing its slot during stop. A Compare, Write or
-Dataset Management unit that has not been placed sends nothing further, and
-the tracker operations already queued at bind are still sent, so every
-back-end request issued runs to its response. No ``o_done`` is sent during
-stop, and a command that ends during stop is dropped. ``o_idle`` rises when
-nothing is left in progress.
+for every beat of its back-end data, and of a fill that the read path took
+before stop rose, because those beats keep writing its slot during stop.
+No fill is offered to the read path during stop. A fill request not yet
+taken is dropped, and so is one that a bind, a placement or a tracker
+answer raises during stop, and its unit stops waiting for that data,
+because nothing will write its slot from the back-end side. A Compare,
+Write or Dataset Management unit that has not been placed sends nothing
+further, and the tracker operations already queued at bind are still sent,
+so every back-end request issued runs to its response. No ``o_done`` is sent
+during stop, and a command that ends during stop is dropped. ``o_idle``
+rises when nothing is left in progress.
 
 Host reads that the DMA issued for an unplaced unit before the stop still
 return, and the DMA writes their data into the unit's slot. Segments of a
@@ -435,13 +439,15 @@ Read unit that the DMA has released still read the unit's slot, and more are
 released when the slot's first beat arrives during stop. A unit that waited
 for ``i_placed`` or ``i_sent`` when stop rose therefore keeps its slot until
 every other wait of the unit has ended and ``i_dma_idle`` has been high in a
-later cycle of stop. A Read unit's data is then in the slot, so its
-``o_avail`` pulse came before, and once the DMA is idle no slot read can
-follow. The DMA takes no segment during stop, so no placement write can
-follow either, and the data placed is discarded with the slot. No slot is
-handed out during stop, so the wait is for the whole DMA engine rather than
-for the reads of each slot. ``o_idle`` then rises about three cycles plus one
-cycle per held slot after the DMA becomes idle.
+later cycle of stop. Either a Read unit's data is then in the slot and its
+``o_avail`` pulse came before, or its fill was dropped and no ``o_avail``
+pulse comes, which leaves its segments parked until ``i_ctrl.clear``. Once
+the DMA is idle no slot read can follow. The DMA takes no segment during
+stop, so no placement write can follow either, and the data placed is
+discarded with the slot. No slot is handed out during stop, so the wait is
+for the whole DMA engine rather than for the reads of each slot. ``o_idle``
+then rises about three cycles plus one cycle per held slot after the DMA
+becomes idle.
 ``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
 their reset state. Fenced slots are kept, so the late response of a slot in
 ``o_kept`` is still taken after the clear and frees the slot.

@@ -132,10 +132,11 @@ class DrainFlushFieldsTest(StopDrainTest):
 class DisableFillTest(StopDrainTest):
     """Twelve Reads of 64 blocks on two SQs, every unit filled, CC.EN cleared soon after the doorbells.
 
-    A dropped Read keeps its slot until its fill is in the slot and the DMA
-    engine is done with it, so no fill beat may be written to a freed slot
-    (the data buffer's a_write_to_allocated) and every slot is free once RDY
-    clears.
+    A dropped Read whose fill has started keeps its slot until the fill is
+    in the slot and the DMA engine is done with it, and one whose fill has
+    not started is never filled, so no fill beat may be written to a freed
+    slot (the data buffer's a_write_to_allocated) and every slot is free
+    once RDY clears.
     """
 
     config = dict(watchdog=300_000)

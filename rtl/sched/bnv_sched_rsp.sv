@@ -221,6 +221,8 @@ module bnv_sched_rsp
   slot_vec_t bind_fill;
   slot_vec_t placed_fill;
   slot_vec_t ack_fill;
+  slot_vec_t fill_raise;
+  slot_vec_t fill_drop;
   slot_vec_t placed_op;
   slot_vec_t placed_drop;
   slot_vec_t placed_dsm;
@@ -363,18 +365,25 @@ module bnv_sched_rsp
   assign o_dsm_req_ctx = CTX_W'(dsm_req_ctx);
 
   // The walker and the DMA drop unfinished transfers while stopped, so no unit waits for them
-  // A Read unit still waits for its data, because its fill or back-end beats keep writing the
-  // slot after stop rises.
+  // A Read unit still waits for its data, because its back-end beats, or a fill that the
+  // generator has taken, keep writing the slot after stop rises.
   assign stop_vec = {SLOTS{i_ctrl.stop}};
   assign stop_abandon = (w_placed_r | w_sent_r) & stop_vec;
   assign stop_data = stop_abandon & ~cls_read;
+
+  // Drop fills not yet taken while stopped
+  // No fill is offered during stop, so a dropped request never writes its slot and its unit
+  // stops waiting for that data at once.
+  assign fill_raise = bind_fill | placed_fill | ack_fill;
+  assign fill_drop = (fill_req_r | fill_raise) & stop_vec;
   assign settled = ~(w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_drain_r | fill_req_r | wr_req_r);
 
   // Keep an abandoned slot until the DMA has been idle with the unit settled
   // Host reads of an abandoned placement still land in the slot, and a Read unit's
   // segments already released still read it. Its avail pulse precedes its last data
-  // beat, so once the data is in and the DMA is idle no slot read can follow. The DMA
-  // takes no segment during stop, so no placement write can follow either.
+  // beat, so once the data is in and the DMA is idle no slot read can follow. A dropped
+  // fill sends no avail pulse, so its segments stay parked. The DMA takes no segment
+  // during stop, so no placement write can follow either.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dma_drained_r <= 1'b0;
@@ -493,15 +502,15 @@ module bnv_sched_rsp
                       (i_bind.cls == CLS_ZEROES) || (i_bind.cls == CLS_FLUSH)),
           i_bind.slot
       );
-      w_data_r <= (w_data_r & ~data_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
-                   ~(ack_fail & ~ack_fill)) |
-                  hit(
+      w_data_r <= ((w_data_r & ~data_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
+                    ~(ack_fail & ~ack_fill)) |
+                   hit(
           i_bind_valid && (i_bind.cls != CLS_FLUSH) && (i_bind.cls != CLS_DSM), i_bind.slot
-      );
-      w_pi_r <= (w_pi_r & ~pi_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
-                 ~(ack_fail & ~ack_fill)) | hit(
+      )) & ~fill_drop;
+      w_pi_r <= ((w_pi_r & ~pi_done_hit & ~placed_drop & ~fence_drop & ~stop_data &
+                  ~(ack_fail & ~ack_fill)) | hit(
           i_bind_valid && i_bind.pi, i_bind.slot
-      );
+      )) & ~fill_drop;
       w_sent_r <= (w_sent_r & ~sent_hit & ~stop_vec) | hit(
           i_bind_valid && (i_bind.cls == CLS_READ), i_bind.slot
       );
@@ -518,7 +527,7 @@ module bnv_sched_rsp
           i_bind_valid && !i_bind.fill && ((i_bind.cls == CLS_READ) || (i_bind.cls == CLS_VERIFY)),
           i_bind.slot
       );
-      fill_req_r <= (fill_req_r & ~fill_take_hit) | bind_fill | placed_fill | ack_fill;
+      fill_req_r <= ((fill_req_r & ~fill_take_hit) | fill_raise) & ~stop_vec;
       wr_req_r <= (wr_req_r & ~wr_take_hit & ~(fence_hit & cls_write)) | ack_mark;
       rd_started_r <= (rd_started_r & ~bind_hit) | hit(i_rd_first_valid, i_rd_first_slot);
     end
@@ -641,7 +650,7 @@ module bnv_sched_rsp
     end
   end
 
-  assign o_fill_valid = fill_found;
+  assign o_fill_valid = fill_found && !i_ctrl.stop;
   assign o_fill.slot = SLOT_W'(fill_pick);
   assign o_fill.gen = gen_r[fill_pick];
   assign o_fill.nblocks = nblocks_r[fill_pick];
@@ -866,6 +875,12 @@ module bnv_sched_rsp
                    retire_found && retire_frees |-> !w_land_r[retire_pick]);
   a_land_only_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n) (w_land_r != '0) |-> i_ctrl.stop);
+  a_no_fill_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.stop |-> !o_fill_valid);
+  a_no_fill_req_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) i_ctrl.stop && $past(
+      i_ctrl.stop
+  ) |-> (fill_req_r == '0));
   a_kept_waits_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (kept & (w_trk_r | w_rsp_r | w_data_r | w_pi_r | w_sent_r | w_placed_r | w_dsm_r |
