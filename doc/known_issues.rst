@@ -87,6 +87,15 @@ Failing tests and missed targets
        the same test gave 4,107 cycles at 13.0 cycles apart. Even with a
        free entry for every insert the second CQE would come about 1,050
        cycles after its range list, estimated from the measured parts.
+   * - ``LoadedReadStreamTest`` (128 queues of 32 random 4 KiB reads, back
+       end streaming at one beat a cycle)
+     - Misses the p99.9 target of 600 cycles (``make test``). With host
+       writes answered 2 to 12 cycles after their data, p99.9 of
+       in-controller latency is 791 cycles, the median 347 and host-write
+       utilization 96.5 %. Read data waits in its slot for the host write
+       channel, and in the middle half of the run the channel carries
+       96.95 % data beats, 1.52 % CQE and MSI-X beats and 1.54 % idle
+       cycles, which the latency rule counts as controller time.
 
 Not built or not run
 --------------------

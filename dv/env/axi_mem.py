@@ -38,10 +38,13 @@ class AxiLatencyMemory:
     Read bursts return after a fixed latency. Bursts of different IDs are
     returned in random order once due, bursts of one ID in order. Write hooks
     see every completed write burst with the cycle of its last W beat.
+    Write responses follow the last W beat at once, or after a delay drawn
+    from write_delay (lo, hi) in cycles, in the order of the writes.
     """
 
     def __init__(self, dut, prefix, clock, reset, cycle_counter, read_latency,
-                 seed, size=2**64, busy_percent=0, reorder=True, back_to_back=False, name="mem"):
+                 seed, size=2**64, busy_percent=0, reorder=True, back_to_back=False, name="mem",
+                 write_delay=None):
         self.name = name
         self.log = logging.getLogger(f"cocotb.tb.{name}")
         self.verbose = name in os.environ.get("BNV_LOG_AXI", "").split(",")
@@ -77,13 +80,22 @@ class AxiLatencyMemory:
         self.pending = {}
         self.outstanding_reads = 0
         self.read_wake = Event()
+
+        # Delayed write responses
+        self.write_delay = write_delay
+        self.write_rng = random.Random(seed + 1)
+        self.responses = deque()
+        self.response_wake = Event()
+        self.last_response_due = 0
+        self.writes_outstanding = 0
         self._tasks = []
 
     # Start and stop
     def start(self):
         self._tasks = [cocotb.start_soon(self._read_accept()),
                        cocotb.start_soon(self._read_return()),
-                       cocotb.start_soon(self._write_loop())]
+                       cocotb.start_soon(self._write_loop()),
+                       cocotb.start_soon(self._write_response())]
         if self.back_to_back:
             self._tasks.append(cocotb.start_soon(self._read_last_monitor()))
 
@@ -93,6 +105,8 @@ class AxiLatencyMemory:
         self.returning.clear()
         self.outstanding_reads = 0
         self.read_wake.set()
+        self.responses.clear()
+        self.writes_outstanding = 0
         for channel in (self.ar, self.aw, self.w, self.r, self.b):
             channel.clear()
 
@@ -227,6 +241,7 @@ class AxiLatencyMemory:
     async def _write_loop(self):
         while True:
             aw = await self.aw.recv()
+            self.writes_outstanding += 1
             addr = int(aw.awaddr)
             burst_len = int(aw.awlen) + 1
             awid = int(aw.awid)
@@ -262,4 +277,28 @@ class AxiLatencyMemory:
                     self.mem.write(a, d)
             for hook in self.write_hooks:
                 hook(written, cycle, awid)
-            self.b.send_nowait(AxiBTransaction(bid=awid, bresp=SLVERR if error else OKAY))
+            if self.write_delay is None and not self.responses:
+                self._respond(awid, error, written)
+                continue
+
+            # Queue the response behind the earlier ones, so that responses keep write order
+            lo, hi = self.write_delay or (0, 0)
+            due = max(self.last_response_due, cycle + self.write_rng.randint(lo, hi))
+            self.last_response_due = due
+            self.responses.append((due, awid, error, written))
+            self.response_wake.set()
+
+    def _respond(self, awid, error, written):
+        self.writes_outstanding -= 1
+        self.b.send_nowait(AxiBTransaction(bid=awid, bresp=SLVERR if error else OKAY))
+
+    async def _write_response(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            if not self.responses:
+                self.response_wake.clear()
+                await self.response_wake.wait()
+            await edge
+            while self.responses and self.responses[0][0] <= self.cycles.now:
+                _, awid, error, written = self.responses.popleft()
+                self._respond(awid, error, written)

@@ -1,5 +1,6 @@
 """FTL back-end model"""
 
+import heapq
 import random
 from collections import deque
 
@@ -67,10 +68,16 @@ class BackendRequest:
 
 
 class FtlModel:
-    """Stores data per global block and applies requests per block in stream order."""
+    """Stores data per global block and applies requests per block in stream order.
+
+    By default one request is answered at a time, a due one at random, with a
+    few idle cycles between answers. With stream set, due reads are served in
+    order of their due cycle and their beats follow each other at one beat a
+    cycle, each read's response after its last beat.
+    """
 
     def __init__(self, dut, clock, reset, cycles, seed, latency=2000, jitter=0,
-                 busy_percent=0):
+                 busy_percent=0, stream=False):
         self.dut = dut
         self.clock = clock
         self.reset = reset
@@ -103,11 +110,29 @@ class FtlModel:
         self.wake = Event()
         self.holding = False
 
+        # Streaming answers: requests by due cycle, due reads in turn, reads whose beats are queued, and the
+        # requests behind the responses queued on the response channel (None for a stale one)
+        self.stream_mode = stream
+        self.due_heap = []
+        self.due_reads = deque()
+        self.due_others = []
+        self.streaming = deque()
+        self.responding = deque()
+        self.stream_cycles = 0
+        self.stream_offered = 0
+        self.stream_beats = 0
+
     def start(self):
         cocotb.start_soon(self._accept_requests())
         cocotb.start_soon(self._accept_wdata())
         cocotb.start_soon(self._accept_hints())
-        cocotb.start_soon(self._answer())
+        cocotb.start_soon(self._stream() if self.stream_mode else self._answer())
+
+    def stream_rate(self):
+        """Beats offered and beats taken per cycle in which a due read had beats left to send."""
+        if not self.stream_cycles:
+            return None, None
+        return self.stream_offered / self.stream_cycles, self.stream_beats / self.stream_cycles
 
     # Fault injection
     def inject(self, fault, match=lambda req: True):
@@ -115,6 +140,8 @@ class FtlModel:
         self.fault_queue.append((fault, match))
 
     def send_stale_response(self, slot, gen, status=BE_ST_OK):
+        if self.stream_mode:
+            self.responding.append(None)
         self.rsp.send_nowait(BeRspTransaction(slot=slot, gen=gen, status=status))
 
     def release_late(self):
@@ -122,12 +149,18 @@ class FtlModel:
         for req in self.late_rsp:
             req.fault = None
             req.due = self.cycles.now
-            self.outstanding.append(req)
+            self._enqueue(req)
         self.late_rsp = []
         self.wake.set()
 
+    def _enqueue(self, req):
+        self.outstanding.append(req)
+        if self.stream_mode:
+            heapq.heappush(self.due_heap, (req.due, req.seq, req))
+
     def send_late_data(self):
         """Send the read data of requests held back by a timeout fault; their responses stay held."""
+        assert not self.stream_mode, "late read data would break the pairing of streamed beats and responses"
         for req in self.late_rsp:
             if req.op == BE_READ:
                 self._send_read(req, [self._read_block(req, b) for b in range(req.nblocks)])
@@ -143,6 +176,7 @@ class FtlModel:
         follow in order (reqs when not given) once the last data beat is taken, one a cycle. status
         gives the response code of a request, by default its injected fault.
         """
+        assert not self.stream_mode, "a burst would break the pairing of streamed beats and responses"
         order = list(reqs) if order is None else list(order)
         for req in reqs:
             self.outstanding.remove(req)
@@ -177,6 +211,11 @@ class FtlModel:
         self.late_rsp = []
         self.wbeats = {}
         self.early_data = {}
+        self.due_heap = []
+        self.due_reads.clear()
+        self.due_others = []
+        self.streaming.clear()
+        self.responding.clear()
         for channel in (self.req, self.wdata, self.rdata, self.rsp, self.hint):
             channel.clear()
 
@@ -238,7 +277,7 @@ class FtlModel:
             if req.fault == "timeout":
                 self.late_rsp.append(req)
             else:
-                self.outstanding.append(req)
+                self._enqueue(req)
                 self.wake.set()
 
     async def _accept_wdata(self):
@@ -320,6 +359,74 @@ class FtlModel:
             await self.rsp.wait()
             req.answered = self.cycles.now
             self.answered.append(req)
+
+    async def _stream(self):
+        edge = RisingEdge(self.clock)
+        rdata_valid, rdata_ready, rdata_last = self.dut.be_rdata_valid, self.dut.be_rdata_ready, self.dut.be_rdata_last
+        rsp_valid, rsp_ready = self.dut.be_rsp_valid, self.dut.be_rsp_ready
+        while True:
+            if not (self.outstanding or self.streaming or self.responding):
+                self.wake.clear()
+                await self.wake.wait()
+            await edge
+            if self.reset.value == 0:
+                continue
+            now = self.cycles.now
+
+            # Take the handshakes of the cycle: a read's response follows its last beat
+            offered = int(rdata_valid.value)
+            taken = offered and int(rdata_ready.value)
+            if self.streaming or self.due_reads:
+                self.stream_cycles += 1
+                self.stream_offered += offered
+                self.stream_beats += taken
+            if taken and int(rdata_last.value) and self.streaming:
+                req = self.streaming.popleft()
+                self._queue_response(req)
+            if int(rsp_valid.value) and int(rsp_ready.value) and self.responding:
+                req = self.responding.popleft()
+                if req is not None:
+                    req.answered = now
+                    self.answered.append(req)
+            if self.holding:
+                continue
+
+            # Move due requests out of the heap, skipping those answered or dropped meanwhile
+            while self.due_heap and self.due_heap[0][0] <= now:
+                _, _, req = heapq.heappop(self.due_heap)
+                if req in self.outstanding:
+                    (self.due_reads if req.op == BE_READ else self.due_others).append(req)
+
+            # Answer due writes once their data is in, and flushes
+            for req in list(self.due_others):
+                if req not in self.outstanding:
+                    self.due_others.remove(req)
+                elif req.op != BE_WRITE or req.beats:
+                    self.due_others.remove(req)
+                    self.outstanding.remove(req)
+                    self._queue_response(req)
+
+            # Queue the next due read behind the last beats of the one in flight, so that no cycle is lost
+            if self.rdata.count() > 1:
+                continue
+            for index, req in enumerate(self.due_reads):
+                if req not in self.outstanding:
+                    continue
+                blocks = [self._read_block(req, b) for b in range(req.nblocks)]
+                if "wait" in blocks:
+                    continue
+                del self.due_reads[index]
+                self.outstanding.remove(req)
+                self._send_read(req, blocks)
+                self.streaming.append(req)
+                break
+            while self.due_reads and self.due_reads[0] not in self.outstanding:
+                self.due_reads.popleft()
+
+    def _queue_response(self, req):
+        status = BE_ST_MEDIA if req.fault == "media" else BE_ST_OK
+        self.responding.append(req)
+        self.rsp.send_nowait(BeRspTransaction(slot=req.slot, gen=req.gen, status=status))
 
     def _send_read(self, req, blocks):
         nodata = 0

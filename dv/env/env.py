@@ -49,6 +49,9 @@ class TbConfig:
         self.dram_latency = 60
         self.be_latency = 2000
         self.be_jitter = 0
+        self.be_stream = False
+        self.host_write_delay = None
+        self.dram_write_delay = None
         self.host_busy = 0
         self.host_back_to_back = False
         self.dram_busy = 0
@@ -71,12 +74,14 @@ class PartnerModels(uvm_component):
         self.cycles = CycleCounter(dut.clk)
         self.host_mem = AxiLatencyMemory(dut, "host_axi", dut.clk, dut.rst_n, self.cycles,
                                          cfg.host_latency, cfg.seed * 11 + 1, busy_percent=cfg.host_busy,
-                                         reorder=cfg.reorder, back_to_back=cfg.host_back_to_back, name="host")
+                                         reorder=cfg.reorder, back_to_back=cfg.host_back_to_back, name="host",
+                                         write_delay=cfg.host_write_delay)
         self.dram = AxiLatencyMemory(dut, "dram_axi", dut.clk, dut.rst_n, self.cycles,
                                      cfg.dram_latency, cfg.seed * 11 + 2, busy_percent=cfg.dram_busy,
-                                     reorder=cfg.reorder, name="dram")
+                                     reorder=cfg.reorder, name="dram", write_delay=cfg.dram_write_delay)
         self.ftl = FtlModel(dut, dut.clk, dut.rst_n, self.cycles, cfg.seed * 11 + 3,
-                            latency=cfg.be_latency, jitter=cfg.be_jitter, busy_percent=cfg.be_busy)
+                            latency=cfg.be_latency, jitter=cfg.be_jitter, busy_percent=cfg.be_busy,
+                            stream=cfg.be_stream)
         self.firmware = FirmwareModel(dut, dut.clk, dut.rst_n, self.cycles, self.logger)
         self.host = HostDriver(dut, dut.clk, dut.rst_n, self.cycles, self.host_mem, self.logger)
         if cfg.bar_busy or cfg.fw_busy:

@@ -133,6 +133,7 @@ KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.04 cycles a command apart against 2, worst 149 cycles past the bound, because the DRAM model returns a bitmap line read every 3.42 cycles",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 4,951 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table, and the walker steps only once the refill's deallocate is accepted",
+    "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
 }
 
 
@@ -277,6 +278,7 @@ ORDER = [
 # Long tests of any list and unit testbenches start before all others, longest first, because
 # one of them started last would hold up the end of a parallel run
 START_FIRST = [
+    "test_loaded_stream[default-LoadedReadStreamTest]",
     "test_top[default-LoadedReadTest]",
     "test_top[default-LargeTransferTest]",
     "test_resets[default-SqWrapLoadTest]",
@@ -536,6 +538,15 @@ DSM_PAIR = ["DsmPairTest"]
 
 @pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_dsm_pair") for n in DSM_PAIR])
 def test_dsm_pair(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_loaded_stream: the loaded reads with a back end that streams read data at one beat a cycle
+LOADED_STREAM = ["LoadedReadStreamTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_loaded_stream") for n in LOADED_STREAM])
+def test_loaded_stream(name, config, module):
     run(name, config, module=module)
 
 
