@@ -1,4 +1,4 @@
-"""Host AXI port monitor"""
+"""AXI and stream port monitors"""
 
 from collections import deque
 
@@ -8,11 +8,12 @@ from cocotb.triggers import RisingEdge
 BEAT_BYTES = 32
 
 
-class HostPortMonitor:
-    """Records every handshake on the host AXI channels with its cycle."""
+class AxiPortMonitor:
+    """Records every handshake on the AXI channels of one master port of the harness with its cycle."""
 
-    def __init__(self, dut, clock, cycles):
+    def __init__(self, dut, clock, cycles, prefix):
         self.dut = dut
+        self.prefix = prefix
         self.clock = clock
         self.cycles = cycles
         self.ar = []
@@ -20,8 +21,9 @@ class HostPortMonitor:
         self.aw = []
         self.w_last = []
         self.b = []
+        self.b_ids = []
         self.open_reads = {}
-        self.open_writes = 0
+        self.open_writes = {}
         self.beat_cycles = {}
         self._task = None
 
@@ -36,7 +38,7 @@ class HostPortMonitor:
     def forget_outstanding(self):
         """Drop the reads and writes cut by a hard reset."""
         self.open_reads = {}
-        self.open_writes = 0
+        self.open_writes = {}
 
     # Counts
     @property
@@ -45,7 +47,7 @@ class HostPortMonitor:
 
     @property
     def writes_outstanding(self):
-        return self.open_writes
+        return sum(self.open_writes.values())
 
     def arrival(self, addr):
         """Cycles in which the beat holding host byte addr was taken, in order."""
@@ -57,21 +59,24 @@ class HostPortMonitor:
     # Sampling
     async def _run(self):
         dut = self.dut
+        port = {name: getattr(dut, f"{self.prefix}_{name}") for name in (
+            "arvalid", "arready", "arid", "araddr", "arlen", "rvalid", "rready", "rid", "rlast", "awvalid",
+            "awready", "awid", "awaddr", "awlen", "wvalid", "wready", "wlast", "bvalid", "bready", "bid")}
         edge = RisingEdge(self.clock)
         while True:
             await edge
             if not int(dut.rst_n.value):
                 continue
             now = self.cycles.now
-            if int(dut.host_axi_arvalid.value) and int(dut.host_axi_arready.value):
-                arid = int(dut.host_axi_arid.value)
-                addr = int(dut.host_axi_araddr.value)
-                beats = int(dut.host_axi_arlen.value) + 1
+            if int(port["arvalid"].value) and int(port["arready"].value):
+                arid = int(port["arid"].value)
+                addr = int(port["araddr"].value)
+                beats = int(port["arlen"].value) + 1
                 self.ar.append((now, arid, addr - addr % BEAT_BYTES, beats))
                 self.open_reads.setdefault(arid, deque()).append([addr - addr % BEAT_BYTES, 0])
-            if int(dut.host_axi_rvalid.value) and int(dut.host_axi_rready.value):
-                rid = int(dut.host_axi_rid.value)
-                last = int(dut.host_axi_rlast.value)
+            if int(port["rvalid"].value) and int(port["rready"].value):
+                rid = int(port["rid"].value)
+                last = int(port["rlast"].value)
                 queue = self.open_reads.get(rid)
                 addr = None
                 if queue:
@@ -82,14 +87,26 @@ class HostPortMonitor:
                         queue.popleft()
                     self.beat_cycles.setdefault(addr, []).append(now)
                 self.r.append((now, rid, addr, last))
-            if int(dut.host_axi_awvalid.value) and int(dut.host_axi_awready.value):
-                self.aw.append((now, int(dut.host_axi_awaddr.value), int(dut.host_axi_awlen.value) + 1))
-                self.open_writes += 1
-            if int(dut.host_axi_wvalid.value) and int(dut.host_axi_wready.value) and int(dut.host_axi_wlast.value):
+            if int(port["awvalid"].value) and int(port["awready"].value):
+                self.aw.append((now, int(port["awaddr"].value), int(port["awlen"].value) + 1))
+                awid = int(port["awid"].value)
+                self.open_writes[awid] = self.open_writes.get(awid, 0) + 1
+            if int(port["wvalid"].value) and int(port["wready"].value) and int(port["wlast"].value):
                 self.w_last.append(now)
-            if int(dut.host_axi_bvalid.value) and int(dut.host_axi_bready.value):
+            if int(port["bvalid"].value) and int(port["bready"].value):
+                # A response with nothing outstanding on its ID is recorded and leaves the counts alone
+                bid = int(port["bid"].value)
                 self.b.append(now)
-                self.open_writes -= 1
+                self.b_ids.append(bid)
+                if self.open_writes.get(bid):
+                    self.open_writes[bid] -= 1
+
+
+class HostPortMonitor(AxiPortMonitor):
+    """Records every handshake on the host AXI channels with its cycle."""
+
+    def __init__(self, dut, clock, cycles):
+        super().__init__(dut, clock, cycles, "host_axi")
 
 
 class StreamPortMonitor:
