@@ -81,8 +81,10 @@ class AxiLatencyMemory:
         self.outstanding_reads = 0
         self.read_wake = Event()
 
-        # Delayed write responses
+        # Delayed write responses. With writes_land_at_response set, a write changes the memory only
+        # when its response is sent, so a read issued before that response returns the old data
         self.write_delay = write_delay
+        self.writes_land_at_response = False
         self.write_rng = random.Random(seed + 1)
         self.responses = deque()
         self.response_wake = Event()
@@ -272,7 +274,7 @@ class AxiLatencyMemory:
                               sum(len(d) for _, d in written))
             error = self._write_fault(written, cycle)
             error = any(self.write_error(a, len(d)) for a, d in written) or error
-            if not error:
+            if not error and not self.writes_land_at_response:
                 for a, d in written:
                     self.mem.write(a, d)
             for hook in self.write_hooks:
@@ -289,6 +291,9 @@ class AxiLatencyMemory:
             self.response_wake.set()
 
     def _respond(self, awid, error, written):
+        if not error and self.writes_land_at_response:
+            for a, d in written:
+                self.mem.write(a, d)
         self.writes_outstanding -= 1
         self.b.send_nowait(AxiBTransaction(bid=awid, bresp=SLVERR if error else OKAY))
 
