@@ -11,9 +11,7 @@ Release state
 No release is stated. A release needs ``make synth`` with no negative setup
 slack, which this tree has (+17.4 ps at WC for the linked top), every unit
 or part through ``make pnr``, ``make gls`` passing, and no known data
-corruption or hang. The list below holds one data corruption, which
-follows a DRAM write response with an ID that no write uses
-(``StaleDramResponseTest``), and no hang.
+corruption or hang. The list below holds no data corruption or hang.
 What still stands between this tree and a release is in `Not built or not
 run`_ and in the missed targets.
 
@@ -104,15 +102,6 @@ Failing tests and missed targets
        4,053 of 4,096 Reads of never-written blocks in flight and no
        back-end request outstanding, RDY clears 16,748 cycles after the CC
        write. At the layout sizes (16 slots) it clears after 2,088 cycles.
-   * - ``StaleDramResponseTest`` and ``StaleDramMixTest`` (a DRAM B with an
-       ID that no write uses)
-     - Fail (``make test``). A B with ID 5 that arrives while a bitmap line
-       write is outstanding is not counted as ``stale_dram_rsp`` and
-       retires the line write. The write's CQE then comes before the line's
-       own B, the line can be read from DRAM before its write has landed,
-       and the written blocks read back as fill. In the random run
-       EVENT_COUNT was 6 short of the 797 such responses 55 cycles after
-       the last completion.
 
 Not built or not run
 --------------------

@@ -135,8 +135,6 @@ KNOWN_FAILURES = {
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 4,951 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table, and the walker steps only once the refill's deallocate is accepted",
     "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
     "default-ResetFilledReadsTest": "with 4,053 Reads of never-written blocks in flight and every slot held by a fill, RDY clears 16,748 cycles after the CC write against 5,000, although no back-end request is outstanding",
-    "StaleDramResponseTest": "a DRAM B with ID 5 while a bitmap line write is outstanding is not counted within 40 cycles and retires the line write, so the write's CQE comes 990 cycles before the line's own B and the line is read from DRAM before it, and the written blocks read back as fill",
-    "StaleDramMixTest": "EVENT_COUNT, read 55 cycles after the last completion, rose by 791 for 797 DRAM B responses with ID 5 sent while line writes were outstanding",
 }
 
 
