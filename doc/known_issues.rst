@@ -87,6 +87,21 @@ Failing tests and missed targets
        the same test gave 4,107 cycles at 13.0 cycles apart. Even with a
        free entry for every insert the second CQE would come about 1,050
        cycles after its range list, estimated from the measured parts.
+   * - ``LoadedReadStreamTest`` (128 queues of 32 random 4 KiB reads, back
+       end streaming at one beat a cycle)
+     - Misses the p99.9 target of 600 cycles (``make test``). With host
+       writes answered 2 to 12 cycles after their data, p99.9 of
+       in-controller latency is 791 cycles, the median 347 and host-write
+       utilization 96.5 %. Read data waits in its slot for the host write
+       channel, and in the middle half of the run the channel carries
+       96.95 % data beats, 1.52 % CQE and MSI-X beats and 1.54 % idle
+       cycles, which the latency rule counts as controller time.
+   * - ``ResetFilledReadsTest`` (CC.EN cleared with every slot held by a
+       filled Read)
+     - Misses the quiescence target of 5,000 cycles (``make test``). With
+       4,053 of 4,096 Reads of never-written blocks in flight and no
+       back-end request outstanding, RDY clears 16,748 cycles after the CC
+       write. At the layout sizes (16 slots) it clears after 2,088 cycles.
 
 Not built or not run
 --------------------
