@@ -96,12 +96,6 @@ Failing tests and missed targets
        channel, and in the middle half of the run the channel carries
        96.95 % data beats, 1.52 % CQE and MSI-X beats and 1.54 % idle
        cycles, which the latency rule counts as controller time.
-   * - ``ResetFilledReadsTest`` (CC.EN cleared with every slot held by a
-       filled Read)
-     - Misses the quiescence target of 5,000 cycles (``make test``). With
-       4,053 of 4,096 Reads of never-written blocks in flight and no
-       back-end request outstanding, RDY clears 16,748 cycles after the CC
-       write. At the layout sizes (16 slots) it clears after 2,088 cycles.
 
 Not built or not run
 --------------------

@@ -134,7 +134,6 @@ KNOWN_FAILURES = {
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 4,951 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table, and the walker steps only once the refill's deallocate is accepted",
     "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
-    "default-ResetFilledReadsTest": "with 4,053 Reads of never-written blocks in flight and every slot held by a fill, RDY clears 16,748 cycles after the CC write against 5,000, although no back-end request is outstanding",
 }
 
 
