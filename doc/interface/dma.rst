@@ -155,7 +155,9 @@ is issued on ``AWID`` 0 in the order in which it was accepted. When a segment an
 the posted write is taken first. A read needs two posted writes (its CQE and
 its message) for each segment, so taking the two in turn would let
 completions fall behind the data. Writes of different sources interleave
-only between bursts.
+only between bursts. The queue holds up to two released segments and four
+posted writes, so that the CQEs and messages of a stream of reads keep pace
+with its data instead of collecting behind it.
 
 A segment is written in INCR bursts that end at every 512-byte host boundary,
 so no burst crosses 4 KiB. The first burst starts at the segment's exact
@@ -361,12 +363,25 @@ Ports
 Performance
 -----------
 
-Each direction sustains one 256-bit beat per cycle. A segment costs one
-idle cycle when it is loaded, and a read whose slot and host offsets differ
-costs one more cycle to write its tail word. The testbench measures both
-directions with a 400-cycle host and no back-pressure.
+Each direction sustains one 256-bit beat per cycle. On the write side the
+slot reader and the beat sequencer each take the next segment or posted
+write in the cycle in which the one ahead ends, so units and posted writes
+follow each other on the W channel with no idle cycle, apart from two cases:
 
-.. list-table:: Measured by ``ThroughputTest`` and ``C2hDataOrderRateTest`` with seed 1
+* The buffer holds the first read of a new slot for one cycle while it looks
+  up the slot's count (Data buffer manager, Cut-through of host reads). The
+  W channel loses that cycle only when no posted write since the previous
+  new slot has let the reader get ahead, as in a stream of data alone.
+* A segment whose first beat takes two slot words, because its host offset
+  within the beat is below its slot offset, costs one cycle, since the
+  sequencer takes one slot word a cycle. The second page of a 4 KiB read
+  whose buffer is not 32-byte aligned is such a segment.
+
+A 4 KiB read whose host buffer is not 32-byte aligned spans 129 W beats.
+The testbench measures both directions with a 400-cycle host and no
+back-pressure.
+
+.. list-table:: Measured by ``ThroughputTest``, ``C2hDataOrderRateTest`` and ``C2hBackToBackRateTest`` with seed 1
    :header-rows: 1
 
    * - Case
@@ -374,14 +389,22 @@ directions with a 400-cycle host and no back-pressure.
    * - 48 aligned 4 KiB units, host to slot
      - 6,144 beats placed in 6,201 cycles (0.991 beats per cycle)
    * - 48 aligned 4 KiB units, slot to host
-     - 6,144 W beats in 6,238 cycles (0.985 beats per cycle)
+     - 6,144 W beats in 6,191 cycles (0.992 beats per cycle)
    * - 64 unaligned 4 KiB units landed, released in random order, CQE and
        message after each
-     - W channel busy 0.970 of 8,639 cycles (bound 0.95)
+     - W channel busy 0.993 of 8,444 cycles (bound 0.95)
    * - 64 unaligned 4 KiB units streamed by the back end in random order,
        cut-through
-     - W channel busy 0.977 of 8,568 cycles, back-end stream 1.000 beats
+     - W channel busy 0.993 of 8,428 cycles, back-end stream 1.000 beats
        per cycle (bound 0.95 of the stream)
+   * - 48 aligned 4 KiB units landed and released one a cycle
+     - 6,144 W beats in 6,191 cycles, 47 idle, one at each new slot
+   * - The same with a CQE and message after each unit's ``o_sent``
+     - 6,232 W beats up to the last data beat in 6,235 cycles, 3 idle, at
+       new slots before the first posted write
+   * - The same with host buffers at byte offset 100
+     - 6,284 W beats up to the last data beat in 6,332 cycles, 48 idle, one
+       at each second-page segment
 
 Verification
 ------------
@@ -450,6 +473,12 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
        written in data order with a CQE and message after each unit's
        ``o_sent``. No data burst follows its unit's CQE, and the W channel
        use meets the bounds above
+   * - ``C2hBackToBackRateTest``
+     - Landed units released one a cycle, aligned without posted writes,
+       and aligned and unaligned with a CQE and message after each unit's
+       ``o_sent``, are written in release order with no data burst after
+       its unit's CQE. Between the first W beat and the last data beat the
+       W channel is idle only in the cycles that the two cases above allow
    * - ``CancelFenceTest``
      - A cancel while the host holds W reports ``o_sent`` only after the
        last W beat. Cancelled parked units and units cancelled before their

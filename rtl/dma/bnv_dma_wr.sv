@@ -3,8 +3,9 @@
 module bnv_dma_wr
   import bnv_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned DATA_DEPTH  = 8
+    parameter int unsigned QUEUE_DEPTH  = 2,
+    parameter int unsigned POSTED_DEPTH = 4,
+    parameter int unsigned DATA_DEPTH   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,6 +59,9 @@ module bnv_dma_wr
   localparam int unsigned BYTES = DATA_W / 8;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned POSTED_CNT_W = $clog2(POSTED_DEPTH + 1);
+  localparam int unsigned ORDER_DEPTH = QUEUE_DEPTH + POSTED_DEPTH;
+  localparam int unsigned ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned DCNT_W = $clog2(DATA_DEPTH + 1);
   localparam int unsigned BEAT_W = 8;
   localparam int unsigned BURST_BEATS = HOST_RD_MAX_BYTES / BYTES;
@@ -65,19 +69,15 @@ module bnv_dma_wr
   localparam int unsigned WRITES = 2 ** OUTSTANDING_W;
 
   typedef struct packed {
-    logic                   msix;
-    logic [QID_W-1:0]       index;
-    logic [127:0]           pdata;
     logic [HOST_ADDR_W-1:0] addr;
     logic [SEG_LEN_W-1:0]   len;
     logic [SLOT_W-1:0]      slot;
     logic [SLOT_BYTE_W-1:0] slot_off;
     logic [TAG_W-1:0]       tag;
-  } wcmd_t;
+  } wseg_t;
 
-  // Command flags steer both heads, so they are kept apart and reset
+  // Segment flags steer both heads, so they are kept apart and reset
   typedef struct packed {
-    logic posted;
     logic bucket;
     logic last;
   } wflags_t;
@@ -101,30 +101,46 @@ module bnv_dma_wr
     hwr_id_t                id;
   } aw_t;
 
-  // Write command queue with a reader head and a sequencer head
-  wcmd_t queue_r[QUEUE_DEPTH];
+  // Segment queue with a reader head and a sequencer head
+  wseg_t queue_r[QUEUE_DEPTH];
   wflags_t queue_flags_r[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
   logic [QUEUE_PTR_W-1:0] queue_seq_r;
   logic [QUEUE_CNT_W-1:0] queue_count_r;
   logic [QUEUE_CNT_W-1:0] queue_unread_r;
-  logic queue_push;
-  wcmd_t queue_in;
-  wflags_t queue_flags_in;
   logic take_seg;
   logic take_cpl;
   logic queue_free;
 
-  // Slot reader
-  wcmd_t rd_cmd;
+  // Posted writes and the order of acceptance
+  logic posted_ready;
+  logic posted_valid;
+  cpl_wr_t posted_head;
+  logic posted_pop;
+  logic order_ready;
+  logic order_valid;
+  logic order_posted;
+  logic [POSTED_CNT_W-1:0] posted_count_unused;
+  logic [ORDER_CNT_W-1:0] order_count_unused;
+
+  // Slot reader and the segment queued behind it
+  wseg_t rd_cmd;
   wflags_t rd_flags;
   logic rd_active_r;
   logic [WORD_W-1:0] rd_word_r;
   logic [WORD_W-1:0] rd_final_word_r;
   logic [SLOT_W-1:0] rd_slot_r;
+  logic rd_next_valid_r;
+  logic [WORD_W-1:0] rd_next_word_r;
+  logic [WORD_W-1:0] rd_next_final_word_r;
+  logic [SLOT_W-1:0] rd_next_slot_r;
+  logic [WORD_W-1:0] rd_first_word;
+  logic [WORD_W-1:0] rd_final_word;
   logic rd_skip;
   logic rd_start;
+  logic rd_last;
+  logic rd_advance;
   logic [DCNT_W-1:0] data_owed_r;
   logic hrd_load;
   logic data_valid;
@@ -133,9 +149,12 @@ module bnv_dma_wr
   logic data_push_ready;
 
   // Sequencer
-  wcmd_t seq_cmd;
+  wseg_t seq_cmd;
   wflags_t seq_flags;
   logic seq_active_r;
+  logic seq_posted_r;
+  logic seq_msix_r;
+  logic [31:0] seq_posted_info_r;
   logic [BEAT_W-1:0] seq_beat_r;
   logic [BEAT_W-1:0] seq_beats_r;
   logic [BEAT_W-1:0] seq_words_r;
@@ -150,9 +169,11 @@ module bnv_dma_wr
   logic seq_last_r;
   logic [DATA_W-1:0] word_lo_r;
   logic [DATA_W-1:0] word_hi_r;
-  logic seq_ready;
+  logic seq_entry;
+  logic seq_final;
+  logic seq_free;
   logic seq_load;
-  logic seq_posted;
+  logic seq_load_posted;
   logic seq_skip;
   logic [BEAT_W-1:0] seq_need;
   logic seq_shift;
@@ -168,6 +189,8 @@ module bnv_dma_wr
   logic seq_done;
   logic [SEG_LEN_W:0] load_span_host;
   logic [SEG_LEN_W:0] load_span_slot;
+  logic [5:0] posted_end;
+  logic [DATA_W-1:0] posted_data;
 
   // Output queues
   logic wbeat_push;
@@ -194,40 +217,31 @@ module bnv_dma_wr
   logic wr_err_r;
   hwr_id_t id_rdata;
 
-  // Accept segments and posted writes into one queue
+  // Reject sizes that the queue pointers cannot wrap
+  if (QUEUE_DEPTH < 2 || (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) != 0) begin : g_queue_check
+    $error("bnv_dma_wr: QUEUE_DEPTH must be a power of two of at least 2");
+  end
+
+  // Accept segments and posted writes, one a cycle, and keep their order
+  // Give posted writes the cycle before a segment, and hold twice as many of
+  // them. A read's CQE and message are two writes against its one segment,
+  // so with less room the posted writes fall behind the data and then leave
+  // in batches.
   assign queue_free = (queue_count_r != QUEUE_CNT_W'(QUEUE_DEPTH)) && rst_n;
-  // Give posted writes the free entry before a segment. A command's CQE and
-  // message need two entries against its one data segment, so taking the two
-  // sources in turn starves the completion engine under a full queue.
-  assign take_cpl = queue_free && i_cplwr_valid;
+  assign take_cpl = posted_ready && i_cplwr_valid;
   assign take_seg = queue_free && i_seg_valid && !take_cpl;
   assign o_seg_ready = take_seg;
   assign o_cplwr_ready = take_cpl;
-  assign queue_push = take_seg || take_cpl;
-
-  always_comb begin
-    queue_in = '0;
-    queue_flags_in = '0;
-    if (take_cpl) begin
-      queue_flags_in.posted = 1'b1;
-      queue_in.msix = i_cplwr.msix;
-      queue_in.index = i_cplwr.index;
-      queue_in.pdata = i_cplwr.data;
-      queue_in.addr = i_cplwr.addr;
-    end else begin
-      queue_flags_in.bucket = i_seg.bucket;
-      queue_flags_in.last = i_seg.last;
-      queue_in.addr = i_seg.addr;
-      queue_in.len = i_seg.len;
-      queue_in.slot = i_seg.slot;
-      queue_in.slot_off = i_seg.slot_off;
-      queue_in.tag = i_seg.tag;
-    end
-  end
 
   always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue_r[queue_wr_r] <= queue_in;
+    if (take_seg) begin
+      queue_r[queue_wr_r] <= '{
+          addr: i_seg.addr,
+          len: i_seg.len,
+          slot: i_seg.slot,
+          slot_off: i_seg.slot_off,
+          tag: i_seg.tag
+      };
     end
   end
 
@@ -236,10 +250,44 @@ module bnv_dma_wr
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         queue_flags_r[i] <= '0;
       end
-    end else if (queue_push) begin
-      queue_flags_r[queue_wr_r] <= queue_flags_in;
+    end else if (take_seg) begin
+      queue_flags_r[queue_wr_r] <= '{bucket: i_seg.bucket, last: i_seg.last};
     end
   end
+
+  bnv_fifo #(
+      .WIDTH($bits(cpl_wr_t)),
+      .DEPTH(POSTED_DEPTH)
+  ) u_posted (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(take_cpl),
+      .o_ready(posted_ready),
+      .i_data (i_cplwr),
+      .o_valid(posted_valid),
+      .i_ready(posted_pop),
+      .o_data (posted_head),
+      .o_count(posted_count_unused)
+  );
+
+  // Note one bit per accepted write, set for a posted write
+  bnv_fifo #(
+      .WIDTH (1),
+      .DEPTH (ORDER_DEPTH),
+      .CTRL_W(1)
+  ) u_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_clear(1'b0),
+      .i_valid(take_cpl || take_seg),
+      .o_ready(order_ready),
+      .i_data (take_cpl),
+      .o_valid(order_valid),
+      .i_ready(seq_done),
+      .o_data (order_posted),
+      .o_count(order_count_unused)
+  );
 
   assign rd_cmd = queue_r[queue_rd_r];
   assign rd_flags = queue_flags_r[queue_rd_r];
@@ -247,10 +295,18 @@ module bnv_dma_wr
   assign seq_flags = queue_flags_r[queue_seq_r];
 
   // Read the slot words of each segment ahead of the sequencer
-  assign rd_skip = !rd_active_r && (queue_unread_r != '0) && (rd_flags.posted || rd_flags.bucket);
-  assign rd_start = !rd_active_r && (queue_unread_r != '0) && !rd_flags.posted && !rd_flags.bucket;
+  // Buckets pass the reader head in any cycle. A segment waits behind the
+  // active one, so that the first read of the next slot follows the last read
+  // of the active segment with no gap.
+  assign rd_skip = (queue_unread_r != '0) && rd_flags.bucket;
+  assign rd_start = (queue_unread_r != '0) && !rd_flags.bucket && !rd_next_valid_r;
+  assign rd_first_word = WORD_W'(rd_cmd.slot_off >> 5);
+  assign rd_final_word = WORD_W'(((SLOT_BYTE_W + 1)'(rd_cmd.slot_off) +
+                                  (SLOT_BYTE_W + 1)'(rd_cmd.len) - 1'b1) >> 5);
   assign hrd_load = rd_active_r && (!o_brd_valid || i_brd_ready) &&
       (data_owed_r != DCNT_W'(DATA_DEPTH));
+  assign rd_last = hrd_load && (rd_word_r == rd_final_word_r);
+  assign rd_advance = rd_next_valid_r && (!rd_active_r || rd_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,21 +314,38 @@ module bnv_dma_wr
       rd_word_r <= '0;
       rd_final_word_r <= '0;
       rd_slot_r <= '0;
+      rd_next_valid_r <= 1'b0;
+      rd_next_word_r <= '0;
+      rd_next_final_word_r <= '0;
+      rd_next_slot_r <= '0;
       o_brd_valid <= 1'b0;
       o_brd <= '0;
       data_owed_r <= '0;
     end else begin
-      if (rd_start) begin
+      // Start an idle reader at once, otherwise queue the segment behind it
+      if (rd_advance) begin
+        rd_active_r <= 1'b1;
+        rd_slot_r <= rd_next_slot_r;
+        rd_word_r <= rd_next_word_r;
+        rd_final_word_r <= rd_next_final_word_r;
+      end else if (rd_start && !rd_active_r) begin
         rd_active_r <= 1'b1;
         rd_slot_r <= rd_cmd.slot;
-        rd_word_r <= WORD_W'(rd_cmd.slot_off >> 5);
-        rd_final_word_r <= WORD_W'(((SLOT_BYTE_W + 1)'(rd_cmd.slot_off) +
-                                    (SLOT_BYTE_W + 1)'(rd_cmd.len) - 1'b1) >> 5);
+        rd_word_r <= rd_first_word;
+        rd_final_word_r <= rd_final_word;
       end else if (hrd_load) begin
         rd_word_r <= rd_word_r + 1'b1;
-        if (rd_word_r == rd_final_word_r) begin
+        if (rd_last) begin
           rd_active_r <= 1'b0;
         end
+      end
+      if (rd_start && rd_active_r) begin
+        rd_next_valid_r <= 1'b1;
+        rd_next_slot_r <= rd_cmd.slot;
+        rd_next_word_r <= rd_first_word;
+        rd_next_final_word_r <= rd_final_word;
+      end else if (rd_advance) begin
+        rd_next_valid_r <= 1'b0;
       end
       if (hrd_load) begin
         o_brd_valid <= 1'b1;
@@ -315,35 +388,47 @@ module bnv_dma_wr
       queue_count_r <= '0;
       queue_unread_r <= '0;
     end else begin
-      if (queue_push) begin
+      if (take_seg) begin
         queue_wr_r <= queue_wr_r + 1'b1;
       end
       if (rd_skip || rd_start) begin
         queue_rd_r <= queue_rd_r + 1'b1;
       end
-      if (seq_done) begin
+      if (seq_done && !order_posted) begin
         queue_seq_r <= queue_seq_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(seq_done);
-      queue_unread_r <= queue_unread_r + QUEUE_CNT_W'(queue_push) -
-          QUEUE_CNT_W'(rd_skip || rd_start);
+      queue_count_r <= queue_count_r + QUEUE_CNT_W'(take_seg) -
+          QUEUE_CNT_W'(seq_done && !order_posted);
+      queue_unread_r <= queue_unread_r + QUEUE_CNT_W'(take_seg) - QUEUE_CNT_W'(rd_skip || rd_start);
     end
   end
 
-  // Load the next segment into the sequencer
-  // The sequencer only takes entries that the reader has passed
-  assign seq_ready = !seq_active_r && (queue_count_r != queue_unread_r);
-  assign seq_posted = seq_ready && seq_flags.posted;
-  assign seq_skip = seq_ready && !seq_flags.posted && seq_flags.bucket;
-  assign seq_load = seq_ready && !seq_flags.posted && !seq_flags.bucket;
+  // Load the next write into the sequencer in acceptance order
+  // A segment is taken once the reader has passed it. The next write is
+  // loaded in the cycle of the last beat of the one ahead, so that its first
+  // beat follows in the next cycle. A posted write is loaded as a one-beat
+  // item with its data in the window.
+  assign seq_entry = order_valid && (order_posted || (queue_count_r != queue_unread_r));
+  assign seq_final = seg_emit && (seq_beat_r == seq_beats_r - 1'b1);
+  assign seq_free = !seq_active_r || seq_final;
+  assign seq_skip = !seq_active_r && seq_entry && !order_posted && seq_flags.bucket;
+  assign seq_load = seq_free && seq_entry && (order_posted || !seq_flags.bucket);
+  assign seq_load_posted = seq_load && order_posted;
   assign load_span_host = (SEG_LEN_W + 1)'(seq_cmd.addr[4:0]) +
       (SEG_LEN_W + 1)'(seq_cmd.len) - 1'b1;
   assign load_span_slot = (SEG_LEN_W + 1)'(seq_cmd.slot_off[4:0]) +
       (SEG_LEN_W + 1)'(seq_cmd.len) - 1'b1;
 
+  // Strobe a posted write up to the end of its beat at most
+  assign posted_end = 6'(posted_head.addr[4:0]) + (posted_head.msix ? 6'd3 : 6'd15);
+  assign posted_data = DATA_W'({128'd0, posted_head.data} << (8 * posted_head.addr[4:0]));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_active_r <= 1'b0;
+      seq_posted_r <= 1'b0;
+      seq_msix_r <= 1'b0;
+      seq_posted_info_r <= '0;
       seq_beat_r <= '0;
       seq_beats_r <= '0;
       seq_words_r <= '0;
@@ -356,8 +441,28 @@ module bnv_dma_wr
       seq_slot_r <= '0;
       seq_tag_r <= '0;
       seq_last_r <= 1'b0;
+    end else if (seq_load_posted) begin
+      seq_active_r <= 1'b1;
+      seq_posted_r <= 1'b1;
+      seq_msix_r <= posted_head.msix;
+      seq_posted_info_r <= {
+        posted_head.index,
+        posted_head.msix ? QID_W'('1) : posted_head.data[87:80],
+        posted_head.msix ? CID_W'('1) : posted_head.data[111:96]
+      };
+      seq_beat_r <= '0;
+      seq_beats_r <= BEAT_W'(1);
+      seq_words_r <= '0;
+      seq_taken_r <= '0;
+      seq_extra_r <= 1'b0;
+      seq_window_r <= '0;
+      seq_head_r <= posted_head.addr[4:0];
+      seq_tail_r <= posted_end[5] ? 5'd31 : posted_end[4:0];
+      seq_addr_r <= posted_head.addr;
+      seq_last_r <= 1'b0;
     end else if (seq_load) begin
       seq_active_r <= 1'b1;
+      seq_posted_r <= 1'b0;
       seq_beat_r   <= '0;
       seq_beats_r  <= BEAT_W'(load_span_host >> 5) + 1'b1;
       seq_words_r  <= BEAT_W'(load_span_slot >> 5) + 1'b1;
@@ -380,7 +485,7 @@ module bnv_dma_wr
       end
       if (seg_emit) begin
         seq_beat_r <= seq_beat_r + 1'b1;
-        if (seq_beat_r == seq_beats_r - 1'b1) begin
+        if (seq_final) begin
           seq_active_r <= 1'b0;
         end
       end
@@ -401,7 +506,10 @@ module bnv_dma_wr
         seq_shift = 1'b1;
       end
     end
-    seq_have = seq_active_r && ((seq_taken_r + BEAT_W'(seq_shift)) >= seq_need);
+    // Compare the fill with and without this cycle's word, so that the data FIFO's valid
+    // enters late on the path to the next entry's load
+    seq_have = seq_active_r && ((seq_taken_r >= seq_need) ||
+                                (seq_shift && ((seq_taken_r + 1'b1) >= seq_need)));
     window = seq_shift ? {shift_word, word_hi_r} : {word_hi_r, word_lo_r};
     seg_beat_data = DATA_W'(window >> (8 * seq_window_r));
     for (int j = 0; j < BYTES; j++) begin
@@ -418,16 +526,16 @@ module bnv_dma_wr
   always_ff @(posedge clk) begin
     if (seq_load) begin
       word_lo_r <= '0;
-      word_hi_r <= '0;
+      word_hi_r <= order_posted ? posted_data : '0;
     end else if (seq_shift) begin
       word_lo_r <= word_hi_r;
       word_hi_r <= shift_word;
     end
   end
 
-  assign seg_emit = seq_have && wbeat_ready && (!burst_first || aw_ready);
-  assign seq_done = (seq_posted && wbeat_ready && aw_ready) || (seq_skip && wbeat_ready) ||
-      (seg_emit && seq_beat_r == seq_beats_r - 1'b1);
+  assign seg_emit   = seq_have && wbeat_ready && (!burst_first || aw_ready);
+  assign seq_done   = seq_load || (seq_skip && wbeat_ready);
+  assign posted_pop = seq_load_posted;
 
   // Build W beats and AW bursts
   always_comb begin
@@ -435,32 +543,17 @@ module bnv_dma_wr
     wbeat_in = '0;
     aw_push = 1'b0;
     aw_in = '0;
-    if (seq_posted) begin
-      wbeat_push = wbeat_ready && aw_ready;
-      wbeat_in.data = DATA_W'({128'd0, seq_cmd.pdata} << (8 * seq_cmd.addr[4:0]));
-      wbeat_in.strb = (seq_cmd.msix ? BYTES'(32'h0000_000F) : BYTES'(32'h0000_FFFF))
-          << seq_cmd.addr[4:0];
-      wbeat_in.last = 1'b1;
-      aw_push = wbeat_ready && aw_ready;
-      aw_in.addr = seq_cmd.addr;
-      aw_in.len = '0;
-      aw_in.id.kind = seq_cmd.msix ? HWR_MSIX : HWR_CQE;
-      aw_in.id.info = HWR_INFO_W'({
-        seq_cmd.index,
-        seq_cmd.msix ? QID_W'('1) : seq_cmd.pdata[87:80],
-        seq_cmd.msix ? CID_W'('1) : seq_cmd.pdata[111:96]
-      });
-    end else if (seq_skip) begin
+    if (seq_skip) begin
       wbeat_push = wbeat_ready && seq_flags.last;
       wbeat_in.nobeat = 1'b1;
       wbeat_in.evt = 1'b1;
       wbeat_in.slot = seq_cmd.slot;
       wbeat_in.tag = seq_cmd.tag;
     end else if (seg_emit) begin
-      // Clear the strobes during stop, since the slot data may be stale then
+      // Clear the data strobes during stop, since the slot data may be stale then
       wbeat_push = 1'b1;
       wbeat_in.data = seg_beat_data;
-      wbeat_in.strb = i_stop ? '0 : seg_beat_strb;
+      wbeat_in.strb = (i_stop && !seq_posted_r) ? '0 : seg_beat_strb;
       wbeat_in.last = burst_final;
       wbeat_in.evt = seq_last_r && (seq_beat_r == seq_beats_r - 1'b1);
       wbeat_in.slot = seq_slot_r;
@@ -471,8 +564,13 @@ module bnv_dma_wr
       end else begin
         aw_in.addr = {seq_addr_r[HOST_ADDR_W-1:5] + (HOST_ADDR_W - 5)'(seq_beat_r), 5'd0};
       end
-      aw_in.id.kind = HWR_DATA;
-      aw_in.id.info = aw_in.addr[HOST_ADDR_W-1:5];
+      if (seq_posted_r) begin
+        aw_in.id.kind = seq_msix_r ? HWR_MSIX : HWR_CQE;
+        aw_in.id.info = HWR_INFO_W'(seq_posted_info_r);
+      end else begin
+        aw_in.id.kind = HWR_DATA;
+        aw_in.id.info = aw_in.addr[HOST_ADDR_W-1:5];
+      end
       if (seq_beats_r - seq_beat_r < BEAT_W'(BURST_BEATS) - BEAT_W'(burst_pos)) begin
         aw_in.len = 8'(seq_beats_r - seq_beat_r - 1'b1);
       end else begin
@@ -602,8 +700,9 @@ module bnv_dma_wr
   logic unused_bits;
   assign unused_bits = ^{i_seg.c2h, i_host_bresp[0], rd_cmd, rd_flags.last};
 
-  assign o_idle = (queue_count_r == '0) && !rd_active_r && !o_brd_valid && (data_owed_r == '0) &&
-      !seq_active_r && !wbeat_valid && !aw_valid && !o_sent_valid && (outstanding_r == '0);
+  assign o_idle = !order_valid && !rd_active_r && !rd_next_valid_r &&
+      !o_brd_valid && (data_owed_r == '0) && !seq_active_r && !wbeat_valid && !aw_valid &&
+      !o_sent_valid && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
   // Track live table entries
@@ -624,6 +723,23 @@ module bnv_dma_wr
 
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_brd_rvalid |-> data_push_ready);
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cpl || take_seg |-> order_ready);
+  a_order_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   order_valid && order_posted |-> posted_valid);
+  a_order_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   order_valid && !order_posted |-> queue_count_r != '0);
+  a_reader_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_unread_r <= queue_count_r);
+  a_words_taken_at_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_final |-> (seq_taken_r + BEAT_W'(seq_shift)) >= seq_words_r);
+  a_posted_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_active_r && seq_posted_r |-> seq_beats_r == BEAT_W'(1) &&
+                   seq_words_r == '0);
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_host_awvalid && !i_host_awready |=> o_host_awvalid && $stable(

@@ -1028,10 +1028,10 @@ class C2hDataOrderRateTest(DmaTest):
     async def body(self):
         dut, env = self.dut, self.env
         env.bwr.busy = 0.0
-        # Each unaligned 4 KiB unit needs 129 data beats, its CQE and its message, and may
-        # lose one cycle per segment load, so 131 of 134 cycles (0.977) is the write side's
-        # rate. The top level needs 0.90 of the bus, and 0.95 leaves margin for the gaps
-        # between announcements.
+        # Each unaligned 4 KiB unit needs 129 data beats, its CQE and its message, and its
+        # second page's segment costs one cycle when its first beat takes two slot words, so
+        # the write side's rate is at least 131 of 132 cycles (0.992). The top level needs 0.90
+        # of the bus, and 0.95 leaves margin for the gaps between announcements.
         busy, _ = await c2h_rate_phase(env, "landed", 0x72_0000_0000, 64, landed=True)
         assert busy >= 0.95, f"W channel busy {busy:.3f} below 0.95 with landed data"
 
@@ -1040,6 +1040,119 @@ class C2hDataOrderRateTest(DmaTest):
         busy, stream = await c2h_rate_phase(env, "streamed", 0x7A_0000_0000, 64, landed=False)
         assert busy >= 0.95 * stream, (f"W channel busy {busy:.3f} below 0.95 of the back-end "
                                        f"stream {stream:.3f}")
+
+
+async def back_to_back_phase(env, label, base, count, offset, posted):
+    """Sends landed units released one a cycle and returns the idle and allowed W cycles."""
+    dut, rng = env.dut, env.rng
+    slots = await env.alloc(count)
+    units = []
+    for index, slot in enumerate(slots):
+        content = bytes(rng.getrandbits(8) for _ in range(4096))
+        addr = base + index * 0x4000 + offset
+        pieces = []
+        pos = 0
+        for piece_addr, take in page_split(addr, 4096):
+            pieces.append((piece_addr, take, pos))
+            pos += take
+        units.append((slot, index, content, pieces))
+        await env.fill_slot(slot, content, list(range(128)))
+        for k, (piece_addr, take, slot_off) in enumerate(pieces):
+            env.seg.send({"c2h": 1, "bucket": 0, "addr": piece_addr, "len": take, "slot": slot,
+                          "slot_off": slot_off, "tag": index, "last": int(k == len(pieces) - 1)})
+    await env.bench.wait_until(lambda: env.seg.idle() and env.bwr.idle(), 40000, "units landed")
+    await env.bench.wait(20)
+
+    # Post each unit's CQE and message as its sent event arrives
+    cqe_addr = {}
+    first_sent = len(env.sent.items)
+    first_aw = len(env.host.aw_log)
+    first_w = len(env.host.w_log)
+
+    def post_cqe(item):
+        tag = item["tag"]
+        cqe_addr[tag] = base + 0x100_0000 + 16 * tag
+        env.cplwr.send({"addr": cqe_addr[tag], "data": tag, "msix": 0})
+        env.cplwr.send({"addr": 0xFEE0_0000 + 4 * tag, "data": tag, "msix": 1})
+
+    env.sent.on_item = post_cqe if posted else None
+    for slot, _, _, _ in units:
+        env.avail.send(slot)
+    await env.bench.wait_until(lambda: len(env.sent.items) == first_sent + count, 40000,
+                               "sent events")
+    await env.drain()
+    env.sent.on_item = None
+
+    # Check data, sent order and the CQE rule
+    sent = env.sent.items[first_sent:]
+    assert [e["tag"] for e in sent] == list(range(count)), f"{label}: sent order"
+    for _, index, content, pieces in units:
+        assert env.mem.read(pieces[0][0], 4096) == content, f"{label}: host data of unit {index}"
+    aw_log = env.host.aw_log[first_aw:]
+    position = {addr: k for k, (_, addr, _) in enumerate(aw_log)}
+    last_data = {}
+    for k, (_, addr, _) in enumerate(aw_log):
+        if base <= addr < base + count * 0x4000:
+            last_data[(addr - base) // 0x4000] = k
+    for tag, addr in cqe_addr.items():
+        assert last_data[tag] < position[addr], f"{label}: a data burst of unit {tag} follows its CQE"
+    assert len(cqe_addr) == (count if posted else 0), f"{label}: {len(cqe_addr)} CQEs posted"
+
+    # Count the cycles without a W beat from the first beat to the last data beat. W beats
+    # follow the AW order, since every burst uses ID 0
+    units_of = []
+    for _, addr, length in aw_log:
+        unit = (addr - base) // 0x4000 if base <= addr < base + count * 0x4000 else None
+        units_of += [unit] * (length + 1)
+    w_cycles = [entry[0] for entry in env.host.w_log[first_w:]]
+    assert len(units_of) == len(w_cycles), \
+        f"{label}: {len(w_cycles)} W beats for {len(units_of)} AW beats"
+    end = max(cycle for cycle, unit in zip(w_cycles, units_of) if unit is not None)
+    window = [cycle for cycle in w_cycles if cycle <= end]
+    span = end - window[0] + 1
+    idle = span - len(window)
+
+    # A new slot costs the reader one cycle in the buffer's count lookup, which reaches the W
+    # channel only when no posted beat since the last new slot let the reader get ahead. A
+    # segment whose first beat takes two slot words costs the sequencer one cycle
+    allowed = 0
+    seen_posted = False
+    started = set()
+    for unit in units_of[:len(window)]:
+        if unit is None:
+            seen_posted = True
+        elif unit not in started:
+            allowed += int(bool(started) and not seen_posted)
+            started.add(unit)
+            seen_posted = False
+    lookups = allowed
+    allowed += sum(int(a % BEAT < off % BEAT) for _, _, _, p in units for a, _, off in p)
+    log(dut, f"back to back: {label}: {len(window)} W beats ({sum(u is not None for u in units_of)} "
+             f"data) in {span} cycles, {idle} idle, {allowed} allowed ({lookups} slot lookups)")
+    for slot in slots:
+        env.slots.free_queue.append(slot)
+    await env.bench.wait(5)
+    return idle, allowed
+
+
+@pyuvm.test()
+class C2hBackToBackRateTest(DmaTest):
+    """Landed units released together keep a W beat on every cycle."""
+
+    seed_scale = (59, 13)
+    options = dict(busy=0.0, latency=(400, 400))
+
+    async def body(self):
+        env = self.env
+        env.bwr.busy = 0.0
+        results = {}
+        for label, base, offset, posted in (("aligned", 0x76_0000_0000, 0, False),
+                                            ("aligned with CQEs", 0x77_0000_0000, 0, True),
+                                            ("unaligned with CQEs", 0x78_0000_0000, 100, True)):
+            results[label] = await back_to_back_phase(env, label, base, 48, offset, posted)
+        for label, (idle, allowed) in results.items():
+            assert idle <= allowed, (f"{label}: {idle} idle W cycles while units were ready, "
+                                     f"{allowed} allowed")
 
 
 @pyuvm.test()
@@ -1331,5 +1444,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 16
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 17
     assert tests >= expected and failed == 0
