@@ -134,6 +134,7 @@ KNOWN_FAILURES = {
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 4,951 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table, and the walker steps only once the refill's deallocate is accepted",
     "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
+    "ResetStreamLoadTest": "CC.EN cleared under the loaded reads with a streaming back end, with 2,075 Reads in flight, 128 slots in use and 80 back-end reads outstanding: RDY clears 16,688 cycles after the CC write and 6,431 after the last back-end response against 5,000, because the DMA engine still writes the data of every slot to the host without strobes (16,275 W beats after the CC write) before it reports idle",
 }
 
 
@@ -279,6 +280,7 @@ ORDER = [
 # one of them started last would hold up the end of a parallel run
 START_FIRST = [
     "test_loaded_stream[default-LoadedReadStreamTest]",
+    "test_reset_stream[default-ResetStreamLoadTest]",
     "test_top[default-LoadedReadTest]",
     "test_top[default-LargeTransferTest]",
     "test_resets[default-SqWrapLoadTest]",
@@ -557,6 +559,16 @@ RESET_FILL = [("ResetFilledReadsTest", "default"), ("ResetFilledReadsTest", "lay
 
 @pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_reset_fill") for n, c in RESET_FILL])
 def test_reset_fill(name, config, module):
+    run(name, config, module=module)
+
+
+# Tests in cocotb_reset_stream: a controller reset under the loaded reads with a streaming back end, while slots
+# hold data that waits for the host write channel
+RESET_STREAM = ["ResetStreamLoadTest"]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, module="cocotb_reset_stream") for n in RESET_STREAM])
+def test_reset_stream(name, config, module):
     run(name, config, module=module)
 
 
