@@ -179,12 +179,14 @@ Weaknesses found by reasoning or probes
        table (1,024 x 61 bits) fills 95 % of its eight
        ``fakeregfile_128x64`` macros.
    * - Host DMA engine
-     - During a controller reset the engine still writes every released
-       segment of a slot that holds data, with no byte strobes, before it
-       reports idle. With the host W channel paused 40 % of cycles, RDY
-       clears 18,577 cycles after the last back-end response
-       (``DisableLargeReadTest``), which the 5,000-cycle target does not
-       cover because that target assumes an unthrottled host.
+     - The write queue does not drop a segment that it has taken, so during
+       a controller reset up to four slot-to-host segments taken before
+       CC.EN cleared are still written whole before the engine reports
+       idle, with no byte strobe on the beats formed after the clear. That
+       adds at most 512 W beats to the reset.
+       Every other segment leaves the park as a bit bucket. With the host W
+       channel paused 40 % of cycles, RDY clears 33 cycles after the last
+       back-end response (``DisableLargeReadTest``).
    * - SQ arbiter
      - During a controller reset, fetch reads held in the fetch store leave
        in their SQ's order rather than as soon as their beats are in, so

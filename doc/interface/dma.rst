@@ -217,20 +217,27 @@ Stop, clear and reset
 
 While ``i_ctrl.stop`` is high the engine takes no new segment and no new
 client request. It still takes posted writes. Work already accepted is
-completed: reads are issued and drained, units are placed and released
-segments are written. Parked segments of a slot that gets ``i_avail`` during
-stop are released and written too. A placement read issued before stop is
-written into its slot when it returns, even when the scheduler has dropped
-the command. The scheduler keeps such a slot allocated until ``o_idle`` is
-high, so the write never reaches a freed slot. A slot-to-host beat formed during stop carries no byte strobe,
-because its slot data may never have been written by the back end (the
-buffer releases held slot reads during stop). The burst is still sent, so
-every AW issued gets its W beats and its B response. A segment offered but
-not taken may be withdrawn while stop is high. ``o_idle`` rises when no AXI
-transaction is outstanding and nothing is queued. Merge entries of a unit
-whose segments stopped arriving and parked segments of slots without data do
-not hold ``o_idle`` low during stop, and ``i_ctrl.clear`` drops them together
-with the unit state of every slot.
+completed: reads are issued and drained, and units are placed. A placement
+read issued before stop is written into its slot when it returns, even when
+the scheduler has dropped the command. The scheduler keeps such a slot
+allocated until ``o_idle`` is high, so the write never reaches a freed slot.
+
+Every slot-to-host segment that leaves the park during stop has ``bucket``
+set, as for a cancelled unit. This covers segments that waited at the park's
+output when stop rose and the parked segments of a slot that gets
+``i_avail`` during stop. Such a segment writes nothing, and the one with
+``last`` still reports its unit on ``o_sent``. Only the segments that the
+write queue (four entries, shared with posted writes) had taken before stop
+are written. Their beats formed during stop carry no byte strobe, because
+the slot data may never have been written by the back end (the buffer
+releases held slot reads during stop). Each of them is still sent whole, so
+every AW issued gets its W beats and its B response.
+
+A segment offered but not taken may be withdrawn while stop is high.
+``o_idle`` rises when no AXI transaction is outstanding and nothing is
+queued. Merge entries of a unit whose segments stopped arriving and parked
+segments of slots without data do not hold ``o_idle`` low during stop, and
+``i_ctrl.clear`` drops them together with the unit state of every slot.
 
 A hard reset returns every queue, tag and count to its reset state. No port
 accepts a transfer while ``rst_n`` is low, including R and B, and a transfer
@@ -443,6 +450,13 @@ starting from random values, and a fixed seed (``BNV_SEED``, default 1).
    * - ``StopDrainTest``
      - Stop in mid-traffic, drain to idle, clear of a half-sent unit and
        placement afterwards
+   * - ``StopParkTest``
+     - Stop while the host holds W after a unit's first AW. Segments waiting
+       at the park's output and parked segments released during stop leave
+       as bit buckets with no AW or W beat, the segments already in the
+       write queue are sent whole, every unit with its last segment released
+       reports ``o_sent``, and idle follows with a unit without data still
+       parked
    * - ``ThroughputTest``
      - The performance figures above
    * - ``C2hDataOrderRateTest``

@@ -435,8 +435,9 @@ rises when nothing is left in progress.
 
 Host reads that the DMA issued for an unplaced unit before the stop still
 return, and the DMA writes their data into the unit's slot. Segments of a
-Read unit that the DMA has released still read the unit's slot, and more are
-released when the slot's first beat arrives during stop. A unit that waited
+Read unit that the DMA's write queue took before stop still read the unit's
+slot, and the DMA's park releases the others as bit buckets, which read
+nothing. A unit that waited
 for ``i_placed`` or ``i_sent`` when stop rose therefore keeps its slot until
 every other wait of the unit has ended and ``i_dma_idle`` has been high in a
 later cycle of stop. Either a Read unit's data is then in the slot and its

@@ -133,6 +133,7 @@ module bnv_dma_park
   logic read_cancel_r;
   logic [$bits(seg_t)-1:0] read_data;
   seg_t read_seg;
+  seg_t out_seg;
   logic [OUT_CNT_W-1:0] out_count;
   logic out_room;
   logic out_ready;
@@ -489,9 +490,18 @@ module bnv_dma_park
       .i_data (read_seg),
       .o_valid(o_seg_valid),
       .i_ready(i_seg_ready),
-      .o_data (o_seg),
+      .o_data (out_seg),
       .o_count(out_count)
   );
+
+  // Release every segment as a bucket during stop, so that no burst starts for slot data that no
+  // host will read. The bucket of a segment already offered rises with stop.
+  always_comb begin
+    o_seg = out_seg;
+    if (i_stop) begin
+      o_seg.bucket = 1'b1;
+    end
+  end
 
   // Recycle entries as they are read
   bnv_fifo #(
@@ -596,8 +606,12 @@ module bnv_dma_park
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(
-      o_seg
-  ));
+      out_seg
+  ) && ($stable(
+      o_seg.bucket
+  ) || $rose(
+      i_stop
+  )));
 `endif
 
 endmodule

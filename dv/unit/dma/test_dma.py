@@ -223,6 +223,44 @@ class EventCounter:
         pass
 
 
+# Field positions of seg_t, counted from its last flag
+SEG_ADDR_LSB = 1 + 12 + 13 + 7 + 13
+SEG_BUCKET_BIT = SEG_ADDR_LSB + 64
+
+
+class StopMonitor:
+    """Records, with the level of stop, each segment the write path takes from the park and
+    each AW and W handshake on the host."""
+
+    def __init__(self, bench, dut):
+        self.bench, self.dut = bench, dut
+        self.taken = []
+        self.aw = []
+        self.w = []
+
+    def reset(self):
+        self.taken.clear()
+        self.aw.clear()
+        self.w.clear()
+
+    def sample(self):
+        d = self.dut
+        if self.bench.in_reset:
+            return
+        stop = int(d.i_stop.value)
+        if int(d.u_dma.park_valid.value) and int(d.u_dma.park_take.value):
+            seg = int(d.u_dma.park_seg.value)
+            self.taken.append((stop, (seg >> SEG_ADDR_LSB) & ((1 << 64) - 1),
+                               (seg >> SEG_BUCKET_BIT) & 1))
+        if int(d.o_host_awvalid.value) and int(d.i_host_awready.value):
+            self.aw.append((stop, int(d.o_host_awaddr.value), int(d.o_host_awlen.value)))
+        if int(d.o_host_wvalid.value) and int(d.i_host_wready.value):
+            self.w.append((stop, int(d.o_host_wlast.value)))
+
+    def drive(self):
+        pass
+
+
 def log(dut, text):
     dut._log.info(text)
 
@@ -886,6 +924,132 @@ class StopDrainTest(DmaTest):
 
 
 @pyuvm.test()
+class StopParkTest(DmaTest):
+    """Segments still in the park at stop write nothing, while a burst already on AW completes."""
+
+    seed_scale = (71, 16)
+    options = dict(busy=0.0, latency=(30, 30))
+
+    async def body(self):
+        dut, env = self.dut, self.env
+        env.bwr.busy = 0.0
+        rng = env.rng
+        monitor = env.bench.add(StopMonitor(env.bench, dut))
+        held, parked, late, orphan = await env.alloc(4)
+        region = {slot: 0x7C_0000_0000 + k * 0x10000
+                  for k, slot in enumerate((held, parked, late, orphan))}
+
+        def send_unit(slot, tag, pieces):
+            for k, (addr, take, offset) in enumerate(pieces):
+                env.seg.send({"c2h": 1, "bucket": 0, "addr": addr, "len": take, "slot": slot,
+                              "slot_off": offset, "tag": tag, "last": int(k == len(pieces) - 1)})
+
+        def page_unit(slot):
+            pieces = []
+            pos = 0
+            for piece_addr, take in page_split(region[slot] + 100, 4096):
+                pieces.append((piece_addr, take, pos))
+                pos += take
+            return pieces
+
+        def region_of(addr):
+            return next((slot for slot, start in region.items() if start <= addr < start + 0x10000),
+                        None)
+
+        # Fill three slots, so that only stop keeps their segments off the host
+        for slot in (held, parked, late):
+            await env.fill_slot(slot, bytes(rng.getrandbits(8) for _ in range(4096)),
+                                list(range(128)))
+        await env.bench.wait_until(lambda: env.bwr.idle(), 5000, "slot fill")
+
+        # Start the held unit's first burst with W held, so that its later segments queue
+        env.host.hold_w = True
+        send_unit(held, 1, [(region[held] + j * 512, 512, j * 512) for j in range(8)])
+        env.avail.send(held)
+        await env.bench.wait_until(lambda: monitor.aw, 2000, "first AW of the held unit")
+        send_unit(parked, 2, page_unit(parked))
+        send_unit(late, 3, page_unit(late))
+        send_unit(orphan, 4, [(region[orphan] + j * 512, 512, j * 512) for j in range(4)])
+        await env.bench.wait_until(lambda: env.seg.idle(), 2000, "segments parked")
+        await env.bench.wait(20)
+        assert all(region_of(addr) == held for _, addr, _ in monitor.aw), "AW of a parked unit"
+        log(dut, f"stop park: {len(monitor.aw)} AW issued and {len(monitor.taken)} segments in the "
+                 f"write path before stop, W held")
+
+        # Raise stop, release one parked slot with it and one later, then let W go
+        dut.i_stop.value = 1
+        env.avail.send(parked)
+        await env.bench.wait(30)
+        env.avail.send(late)
+        await env.bench.wait(30)
+        env.host.hold_w = False
+        released = env.bench.cycle
+        await env.bench.wait_until(lambda: int(dut.o_dma_idle.value) and env.host.idle(), 3000,
+                                   "idle under stop")
+        log(dut, f"stop park: idle {env.bench.cycle - released} cycles after W was released")
+
+        # Nothing leaves the park with data during stop
+        before_aw = [(addr, length) for stop, addr, length in monitor.aw if not stop]
+        before_taken = [addr for stop, addr, bucket in monitor.taken if not stop and not bucket]
+        during = [(addr, bucket) for stop, addr, bucket in monitor.taken if stop]
+        unbucketed = [addr for addr, bucket in during if not bucket]
+        assert not unbucketed, (f"{len(unbucketed)} segments left the park with data during stop, "
+                                f"first {unbucketed[0]:#x}")
+
+        # Every AW of stop belongs to a segment that the write path held before stop
+        stop_aw = [(addr, length) for stop, addr, length in monitor.aw if stop]
+        stray = [addr for addr, _ in stop_aw
+                 if not any(seg <= addr < seg + 512 for seg in before_taken)]
+        assert not stray, f"AW at {stray[0]:#x} during stop for a segment taken during stop"
+        assert not any(region_of(addr) != held for addr, _ in stop_aw), "AW of a parked unit"
+
+        # The burst already on AW completes, and every AW gets exactly its beats
+        assert before_aw, "no burst was on AW before stop"
+        beats = sum(length + 1 for _, _, length in monitor.aw)
+        lasts = sum(last for _, last in monitor.w)
+        assert len(monitor.w) == beats and lasts == len(monitor.aw), \
+            f"{len(monitor.w)} W beats and {lasts} WLAST for {len(monitor.aw)} AW of {beats} beats"
+        assert any(stop for stop, _ in monitor.w), "the started burst sent no beat during stop"
+        written_in_stop = len({addr & ~511 for addr, _ in stop_aw})
+        log(dut, f"stop park: {len(during)} segments left the park as buckets, {written_in_stop} "
+                 f"segments already in the write path were sent, every AW got its beats")
+
+        # Every unit whose last segment was released reports once, the orphan stays parked
+        sent = [(e["slot"], e["tag"]) for e in env.sent.items]
+        assert sorted(sent) == sorted([(held, 1), (parked, 2), (late, 3)]), f"sent events {sent}"
+        held_sent = next(e["cycle"] for e in env.sent.items if e["slot"] == held)
+        assert held_sent >= env.host.w_log[-1][0], "held unit reported before its last W beat"
+        assert not any(region_of(addr) in (parked, late, orphan) for _, addr, _ in env.host.aw_log), \
+            "a unit parked at stop wrote to the host"
+
+        # Clear, then a unit on a fresh slot waits for its own data as usual
+        dut.i_clear.value = 1
+        await env.bench.wait(1)
+        dut.i_clear.value = 0
+        dut.i_stop.value = 0
+        for slot in (held, parked, late, orphan):
+            env.slots.free_queue.append(slot)
+        await env.bench.wait(10)
+        slot, = await env.alloc(1)
+        content = bytes(rng.getrandbits(8) for _ in range(4096))
+        addr = 0x7D_0000_0000 + 100
+        pieces = []
+        pos = 0
+        for piece_addr, take in page_split(addr, 4096):
+            pieces.append((piece_addr, take, pos))
+            pos += take
+        send_unit(slot, 5, pieces)
+        await env.fill_slot(slot, content, list(range(128)))
+        env.avail.send(slot)
+        await env.bench.wait_until(lambda: len(env.sent.items) == 4, 5000, "sent after the clear")
+        await env.drain()
+        assert env.mem.read(addr, 4096) == content, "host data after the clear"
+        assert not any(region_of(a) in (parked, late, orphan) for _, a, _ in env.host.aw_log), \
+            "a unit parked at stop wrote after the clear"
+        log(dut, "stop park: the unit after the clear is written after its own data")
+
+
+@pyuvm.test()
 class ThroughputTest(DmaTest):
     """One beat per cycle each way with a 400-cycle host and no backpressure."""
 
@@ -1331,5 +1495,5 @@ def test_dma():
                           extra_env={"PYTHONPATH": str(here)})
     tests, failed = get_results(results)
     print(f"test_dma: {tests} tests, {failed} failed")
-    expected = 1 if os.environ.get("BNV_TESTCASE") else 16
+    expected = 1 if os.environ.get("BNV_TESTCASE") else 17
     assert tests >= expected and failed == 0

@@ -160,7 +160,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs of 4 KiB data blocks | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
-| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 294 cycles | `make test`, `DisableTest` |
+| CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 42 cycles | `make test`, `DisableTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.04 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.8 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
