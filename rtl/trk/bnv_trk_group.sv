@@ -31,14 +31,19 @@ module bnv_trk_group
     output logic                   o_c2_contain,
 
     // Entry writes of the table stage and of inserts, one source a cycle
-    input logic               i_mark,
-    input logic [ GLBA_W-1:0] i_trim_end,
-    input logic               i_step,
-    input logic [INDEX_W-1:0] i_step_index,
-    input logic               i_retire,
-    input logic               i_alloc,
-    input logic [ GLBA_W-1:0] i_wr_start,
-    input logic [  END_W-1:0] i_wr_end,
+    input logic                     i_mark,
+    input logic [       GLBA_W-1:0] i_trim_end,
+    input logic                     i_step,
+    input logic [      INDEX_W-1:0] i_step_index,
+    input logic                     i_retire,
+    input logic                     i_alloc,
+    input logic [       GLBA_W-1:0] i_wr_start,
+    input logic [        END_W-1:0] i_wr_end,
+    input logic [DEALLOC_SEQ_W-1:0] i_wr_seq,
+
+    // Insert numbers whose deallocate the back end has not accepted
+    input logic [DEALLOC_SEQS-1:0] i_seq_held,
+    output logic o_t_cut_held,
 
     // Lowest free entry
     output logic [INDEX_W-1:0] o_free_index,
@@ -52,28 +57,32 @@ module bnv_trk_group
     // Walker scan
     input  logic [QUAD_W-1:0]             i_scan_quad,
     output logic [       3:0]             o_scan_valid,
+    output logic [       3:0]             o_scan_held,
     output logic [       3:0][GLBA_W-1:0] o_scan_start,
     output logic [       3:0][ END_W-1:0] o_scan_end,
 
     // Entry state, and the compare state that the checks read
-    output logic [SIZE-1:0]             o_valid,
-    output logic [SIZE-1:0][GLBA_W-1:0] o_start,
-    output logic [SIZE-1:0][ END_W-1:0] o_end,
-    output logic [SIZE-1:0]             o_c2_valid,
-    output logic [SIZE-1:0]             o_c2_lt,
-    output logic [SIZE-1:0]             o_c2_gt,
-    output logic [SIZE-1:0]             o_c2_found,
-    output logic [SIZE-1:0]             o_t_set_end,
-    output logic [SIZE-1:0]             o_t_set_start,
-    output logic [SIZE-1:0]             o_t_kill,
-    output logic [SIZE-1:0]             o_t_contain,
-    output logic [SIZE-1:0]             o_max_cand
+    output logic [SIZE-1:0]                    o_valid,
+    output logic [SIZE-1:0]                    o_held,
+    output logic [SIZE-1:0][DEALLOC_SEQ_W-1:0] o_seq,
+    output logic [SIZE-1:0][       GLBA_W-1:0] o_start,
+    output logic [SIZE-1:0][        END_W-1:0] o_end,
+    output logic [SIZE-1:0]                    o_c2_valid,
+    output logic [SIZE-1:0]                    o_c2_lt,
+    output logic [SIZE-1:0]                    o_c2_gt,
+    output logic [SIZE-1:0]                    o_c2_found,
+    output logic [SIZE-1:0]                    o_t_set_end,
+    output logic [SIZE-1:0]                    o_t_set_start,
+    output logic [SIZE-1:0]                    o_t_kill,
+    output logic [SIZE-1:0]                    o_t_contain,
+    output logic [SIZE-1:0]                    o_max_cand
 );
 
   // Entries
   logic [SIZE-1:0] valid_r;
   logic [SIZE-1:0][GLBA_W-1:0] start_r;
   logic [SIZE-1:0][END_W-1:0] end_r;
+  logic [SIZE-1:0][DEALLOC_SEQ_W-1:0] seq_r;
 
   // Compare stage 2 registers
   logic [SIZE-1:0] c2_valid_r;
@@ -252,7 +261,7 @@ module bnv_trk_group
     end
   end
 
-  // Range fields hold no control state and need no reset
+  // Range fields and insert numbers are read only while their entry is valid, so need no reset
   always_ff @(posedge clk) begin
     for (int k = 0; k < SIZE; k++) begin
       logic entry_step;
@@ -267,8 +276,22 @@ module bnv_trk_group
       end else if (entry_step || entry_alloc) begin
         end_r[k] <= i_wr_end;
       end
+      if (entry_alloc) begin
+        seq_r[k] <= i_wr_seq;
+      end
     end
   end
+
+  // Entries whose deallocate the back end has not accepted
+  logic [SIZE-1:0] held;
+
+  always_comb begin
+    for (int k = 0; k < SIZE; k++) begin
+      held[k] = i_seq_held[seq_r[k]];
+    end
+  end
+
+  assign o_t_cut_held = |(t_contain_r & held);
 
   // Walker scan port
   always_comb begin
@@ -280,6 +303,7 @@ module bnv_trk_group
         index = INDEX_W'(j);
       end
       o_scan_valid[j] = valid_r[index];
+      o_scan_held[j]  = held[index];
       o_scan_start[j] = start_r[index];
       o_scan_end[j]   = end_r[index];
     end
@@ -287,6 +311,8 @@ module bnv_trk_group
 
   // State for the checks
   assign o_valid       = valid_r;
+  assign o_held        = held;
+  assign o_seq         = seq_r;
   assign o_start       = start_r;
   assign o_end         = end_r;
   assign o_c2_valid    = c2_valid_r;

@@ -92,6 +92,7 @@ module bnv_trk_pipe
   // Stage registers
   logic c1_valid_r;
   pop_t c1_op_r;
+  logic [DEALLOC_SEQ_W-1:0] c1_seq_r;
   // Next 16-block step of the compare stage 1 operand, added at issue
   logic [GLBA_W-4:0] c1_next_r;
   logic c2_valid_r;
@@ -115,10 +116,17 @@ module bnv_trk_pipe
   logic table_empty;
   logic [SCAN_W-1:0] scan_group;
   logic [3:0] scan_valid;
+  logic [3:0] scan_held;
   logic [3:0][GLBA_W-1:0] scan_start;
   logic [3:0][END_W-1:0] scan_end;
   logic [ENTRY_W-1:0] probe_entry;
   logic probe_valid;
+  logic probe_held;
+  logic [ENTRY_W-1:0] step_entry;
+  logic step_ready;
+  logic [DEALLOC_SEQ_W-1:0] seq_issue_r;
+  logic [DEALLOC_SEQ_W-1:0] seq_accept_r;
+  logic [DEALLOC_SEQS-1:0] seq_held_r;
 
   bnv_trk_table #(
       .ENTRIES(ENTRIES)
@@ -129,6 +137,7 @@ module bnv_trk_pipe
       .i_c1_op      (c1_op_r),
       .i_c1_next    (c1_next_r),
       .i_ins_we     (ins_we),
+      .i_ins_seq    (c1_seq_r),
       .i_c2_adv     (c2_move),
       .i_c2_op      (c2_op_r),
       .i_t_valid    (t_valid_r),
@@ -138,21 +147,28 @@ module bnv_trk_pipe
       .o_t_writes   (t_writes),
       .o_t_hold     (t_hold),
       .o_t_step     (t_step),
+      .i_seq_issue  (seq_issue_r),
+      .i_seq_accept (seq_accept_r),
+      .i_seq_held   (seq_held_r),
       .o_free       (table_free),
       .o_empty      (table_empty),
       .o_used       (o_used),
       .i_scan_group (scan_group),
       .o_scan_valid (scan_valid),
+      .o_scan_held  (scan_held),
       .o_scan_start (scan_start),
       .o_scan_end   (scan_end),
       .i_probe_entry(probe_entry),
-      .o_probe_valid(probe_valid)
+      .o_probe_valid(probe_valid),
+      .o_probe_held (probe_held),
+      .i_step_entry (step_entry),
+      .o_step_ready (step_ready)
   );
 
   // Walker
   logic walk_urgent;
   logic step_valid;
-  logic [ENTRY_W-1:0] step_entry;
+  logic step_go;
   logic step_issue;
   logic step_end;
 
@@ -163,10 +179,12 @@ module bnv_trk_pipe
       .rst_n        (rst_n),
       .o_scan_group (scan_group),
       .i_scan_valid (scan_valid),
+      .i_scan_held  (scan_held),
       .i_scan_start (scan_start),
       .i_scan_end   (scan_end),
       .o_probe_entry(probe_entry),
       .i_probe_valid(probe_valid),
+      .i_probe_held (probe_held),
       .i_urgent     (walk_urgent),
       .i_run        (i_run),
       .o_step_valid (step_valid),
@@ -247,26 +265,32 @@ module bnv_trk_pipe
   assign walk_urgent = (iq_avail && ((iq_needs_entry && (table_free == '0)) || iq_needs_drain)) ||
       (ins_avail && (table_free == '0)) || fwflush_pending_r;
 
-  // Count inserts from issue until the back end accepts their deallocate
-  // A walker step waits while any is counted, so that no clear reaches DRAM, by write-through or
-  // write-back, before the back end has taken the deallocate of its blocks. A split only cuts
-  // existing entries, so every entry then lies in ranges whose deallocate was taken. The three
-  // stages and the four-entry back-end queue hold at most seven.
-  localparam int unsigned DEALLOC_WAIT_W = 4;
-
-  logic [DEALLOC_WAIT_W-1:0] dealloc_wait_r;
-  logic step_go;
-
+  // Number inserts at issue and keep the numbers whose deallocate the back end has not accepted
+  // The walker steps no entry that carries one of them, so that no clear reaches DRAM, by
+  // write-through or write-back, before the back end has taken the deallocate of its blocks. The
+  // back end takes deallocates in issue order, and the three stages and the four-entry back-end
+  // queue hold at most seven, so the waiting numbers are the last ones issued and never repeat.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dealloc_wait_r <= '0;
+      seq_issue_r  <= '0;
+      seq_accept_r <= '0;
+      seq_held_r   <= '0;
     end else begin
-      dealloc_wait_r <= dealloc_wait_r + DEALLOC_WAIT_W'(ins_take) -
-          DEALLOC_WAIT_W'(i_dealloc_accepted);
+      if (ins_take) begin
+        seq_issue_r <= seq_issue_r + 1'b1;
+        seq_held_r[seq_issue_r] <= 1'b1;
+      end
+      if (i_dealloc_accepted) begin
+        seq_accept_r <= seq_accept_r + 1'b1;
+        seq_held_r[seq_accept_r] <= 1'b0;
+      end
     end
   end
 
-  assign step_go = step_valid && (dealloc_wait_r == '0);
+  // The walker chooses such entries last, and the issue checks the step's own entry again. An
+  // entry freed since the walker chose it is also refused, because an insert may fill it in the
+  // cycle of the issue and the step would then read the new entry.
+  assign step_go = step_valid && step_ready;
 
   // Stage movement
   logic t_needs_breq;
@@ -443,6 +467,7 @@ module bnv_trk_pipe
     if (issue) begin
       c1_op_r   <= issue_op;
       c1_next_r <= issue_next;
+      c1_seq_r  <= seq_issue_r;
     end
     if (c1_move) begin
       c2_op_r <= c1_op_r;
@@ -513,6 +538,7 @@ module bnv_trk_pipe
   assign o_cop_valid = t_valid_r && t_needs_cop && !t_hold && !(t_needs_breq && !i_breq_ready);
   assign o_busy = c1_valid_r || c2_valid_r || t_valid_r || (iq_tail_r != iq_head_r) ||
       ins_avail || reload_pending_r || fwflush_pending_r;
+
 
 `ifndef SYNTHESIS
   a_op_hold :
@@ -703,12 +729,38 @@ module bnv_trk_pipe
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_op_ready);
 
-  // The deallocate count never wraps, and no step is issued while an insert is counted
+  // At most seven inserts wait for the back end, and it takes only deallocates that were issued
+  logic [DEALLOC_SEQ_W-1:0] dealloc_wait;
+  logic [ DEALLOC_SEQS-1:0] seq_window;
+
+  assign dealloc_wait = seq_issue_r - seq_accept_r;
+
+  always_comb begin
+    for (int v = 0; v < DEALLOC_SEQS; v++) begin
+      seq_window[v] = (DEALLOC_SEQ_W'(v) - seq_accept_r) < dealloc_wait;
+    end
+  end
+
   a_dealloc_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (dealloc_wait_r != '1) && (!i_dealloc_accepted || (dealloc_wait_r != '0)));
+                   (dealloc_wait <= 4'd7) && (!i_dealloc_accepted || (dealloc_wait != '0)));
+
+  // The waiting numbers are the last ones issued
+  a_seq_window :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_held_r == seq_window);
+
+  // An insert at compare stage 1 carries the newest number, and a young entry waits
+  a_insert_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c1_valid_r && (c1_op_r.kind == POP_INSERT) |->
+                   seq_held_r[c1_seq_r] && (c1_seq_r == seq_issue_r - 1'b1));
+  a_young_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (young & ~u_table.entry_held) == '0);
+
+  // No step is issued on an entry whose deallocate waits for the back end
   a_step_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) step_issue |-> dealloc_wait_r == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_issue |-> !u_table.entry_held[step_entry]);
 `endif
 
 endmodule

@@ -18,6 +18,11 @@ package bnv_trk_pkg;
   localparam int unsigned MAX_BITS = 5;
   localparam int unsigned MAX_STEPS = (END_W + MAX_BITS - 1) / MAX_BITS;
 
+  // Insert numbers that tie a table entry to its deallocate, from a wrapping counter. At most
+  // seven inserts wait for the back end, so the numbers of those never repeat.
+  localparam int unsigned DEALLOC_SEQ_W = 4;
+  localparam int unsigned DEALLOC_SEQS = 1 << DEALLOC_SEQ_W;
+
   // Fixed byte offsets of each level from BITMAP_BASE
   localparam logic [DRAM_ADDR_W-1:0] L0_OFFSET = 40'h00_0400_0000;
   localparam logic [DRAM_ADDR_W-1:0] L1_OFFSET = 40'h00_0100_0000;

@@ -19,6 +19,7 @@ module bnv_trk_table
     input pop_t i_c1_op,
     input logic [HIGH_W:0] i_c1_next,
     input logic i_ins_we,
+    input logic [DEALLOC_SEQ_W-1:0] i_ins_seq,
 
     // Compare stage 2
     input logic i_c2_adv,
@@ -34,6 +35,11 @@ module bnv_trk_table
     output step_t                   o_t_step,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Insert numbers issued and accepted, and those whose deallocate is not accepted
+    input logic [DEALLOC_SEQ_W-1:0] i_seq_issue,
+    input logic [DEALLOC_SEQ_W-1:0] i_seq_accept,
+    input logic [ DEALLOC_SEQS-1:0] i_seq_held,
+
     // Free entries as the cycle starts
     output logic [1:0] o_free,
     output logic o_empty,
@@ -42,10 +48,14 @@ module bnv_trk_table
     // Walker scan and target check
     input  logic [ SCAN_W-1:0]             i_scan_group,
     output logic [        3:0]             o_scan_valid,
+    output logic [        3:0]             o_scan_held,
     output logic [        3:0][GLBA_W-1:0] o_scan_start,
     output logic [        3:0][ END_W-1:0] o_scan_end,
     input  logic [ENTRY_W-1:0]             i_probe_entry,
-    output logic                           o_probe_valid
+    output logic                           o_probe_valid,
+    output logic                           o_probe_held,
+    input  logic [ENTRY_W-1:0]             i_step_entry,
+    output logic                           o_step_ready
 );
 
   // Reject a size that the walker's four-entry scan cannot cover
@@ -78,11 +88,18 @@ module bnv_trk_table
   logic [GROUPS-1:0][INDEX_W-1:0] g_free_index;
   logic [GROUPS-1:0][END_W-1:0] g_max_end;
   logic [GROUPS-1:0][3:0] g_scan_valid;
+  logic [GROUPS-1:0][3:0] g_scan_held;
+  logic [GROUPS-1:0] g_cut_held;
   logic [GROUPS-1:0][3:0][GLBA_W-1:0] g_scan_start;
   logic [GROUPS-1:0][3:0][END_W-1:0] g_scan_end;
 
   // Entry and compare state of all groups, for the checks
   logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] entry_held;
+  // Insert numbers are read only by the order proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ENTRIES-1:0][DEALLOC_SEQ_W-1:0] entry_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRIES-1:0][GLBA_W-1:0] entry_start;
   logic [ENTRIES-1:0][END_W-1:0] entry_end;
   logic [ENTRIES-1:0] c2_valid;
@@ -117,6 +134,8 @@ module bnv_trk_table
   logic [GLBA_W-1:0] wr_start;
   logic [END_W-1:0] wr_end;
   logic [END_W-1:0] max_end_r;
+  logic [DEALLOC_SEQ_W-1:0] wr_seq;
+  logic split_held_r;
 
   assign t_is_mark = i_t_valid && (i_t_op.kind == POP_MARK);
   assign t_is_step = i_t_valid && (i_t_op.kind == POP_STEP);
@@ -137,6 +156,29 @@ module bnv_trk_table
     end else begin
       wr_start = i_c1_op.glba;
       wr_end   = i_c1_op.glba_end;
+    end
+  end
+
+  // Insert number of an allocation
+  // The right part of a split takes the newest number issued if any entry it cuts waits for its
+  // deallocate, because that insert is accepted only after the ones the cut entries come from.
+  // Otherwise it takes the number accepted last, which no waiting insert holds.
+  always_comb begin
+    if (t_is_mark) begin
+      wr_seq = split_held_r ? i_seq_issue - 1'b1 : i_seq_accept - 1'b1;
+    end else begin
+      wr_seq = i_ins_seq;
+    end
+  end
+
+  // Register whether a cut entry waits for its deallocate
+  // A split commits only after the largest-end search, and the table does not change during that
+  // search, so the flag is current at the commit. An accept since then only leaves it cautious.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_held_r <= 1'b0;
+    end else begin
+      split_held_r <= |g_cut_held;
     end
   end
 
@@ -212,6 +254,9 @@ module bnv_trk_table
         .i_alloc      (group_alloc[g]),
         .i_wr_start   (wr_start),
         .i_wr_end     (wr_end),
+        .i_wr_seq     (wr_seq),
+        .i_seq_held   (i_seq_held),
+        .o_t_cut_held (g_cut_held[g]),
         .o_free_index (g_free_index[g]),
         .i_max_load   (max_load),
         .i_max_run    (max_run_r),
@@ -219,9 +264,12 @@ module bnv_trk_table
         .o_max_end    (g_max_end[g]),
         .i_scan_quad  (scan_quad),
         .o_scan_valid (g_scan_valid[g]),
+        .o_scan_held  (g_scan_held[g]),
         .o_scan_start (g_scan_start[g]),
         .o_scan_end   (g_scan_end[g]),
         .o_valid      (entry_valid[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_held       (entry_held[g*GROUP_SIZE+:GROUP_SIZE]),
+        .o_seq        (entry_seq[g*GROUP_SIZE+:GROUP_SIZE]),
         .o_start      (entry_start[g*GROUP_SIZE+:GROUP_SIZE]),
         .o_end        (entry_end[g*GROUP_SIZE+:GROUP_SIZE]),
         .o_c2_valid   (c2_valid[g*GROUP_SIZE+:GROUP_SIZE]),
@@ -491,11 +539,14 @@ module bnv_trk_table
     logic [GROUP_W-1:0] scan_group;
     scan_group   = group_of(scan_base);
     o_scan_valid = g_scan_valid[scan_group];
+    o_scan_held  = g_scan_held[scan_group];
     o_scan_start = g_scan_start[scan_group];
     o_scan_end   = g_scan_end[scan_group];
   end
 
   assign o_probe_valid = entry_valid[i_probe_entry];
+  assign o_probe_held  = entry_held[i_probe_entry];
+  assign o_step_ready  = entry_valid[i_step_entry] && !entry_held[i_step_entry];
 
 `ifndef SYNTHESIS
   // Insert and split never meet in one cycle
@@ -507,6 +558,12 @@ module bnv_trk_table
   a_split_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    mark_commit && t_contain_any_r |-> entry_valid != '1);
+
+  // The wait flag of a split was registered from the same write
+  a_split_held_current :
+  assert property (@(posedge clk) disable iff (!rst_n) split |-> $past(
+      t_is_mark && t_contain_any_r && !i_t_commit
+  ));
 
   // Registered free count and empty flag never overstate the table
   logic [ENTRY_W:0] free_now;
