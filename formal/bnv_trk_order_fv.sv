@@ -210,6 +210,49 @@ module bnv_trk_order_fv
     end
   end
 
+  // Deallocates that each entry still waits for, counted down at every accept. An insert waits
+  // for every unaccepted one issued before it and its own, and the right part of a split for the
+  // most of those it cuts.
+  localparam int unsigned NEED_W = 3;
+
+  logic [ENTRIES-1:0][NEED_W-1:0] need_r;
+  logic [NEED_W-1:0] insert_need;
+  logic [NEED_W-1:0] split_need;
+  logic split_commit;
+
+  assign insert_need = NEED_W'(unaccepted_r) + NEED_W'(c2_insert) + NEED_W'(t_insert) + 1'b1 -
+      NEED_W'(i_dealloc_accepted);
+  assign split_commit = u_pipe.u_table.split;
+
+  always_comb begin
+    split_need = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (u_pipe.u_table.t_contain[k] && (need_r[k] > split_need)) begin
+        split_need = need_r[k];
+      end
+    end
+    if (i_dealloc_accepted && (split_need != '0)) begin
+      split_need = split_need - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_r <= '0;
+    end else begin
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (i_dealloc_accepted && (need_r[k] != '0)) begin
+          need_r[k] <= need_r[k] - 1'b1;
+        end
+      end
+      if (u_pipe.ins_we) begin
+        need_r[u_pipe.u_table.free_idx] <= insert_need;
+      end else if (split_commit) begin
+        need_r[u_pipe.u_table.free_idx] <= split_need;
+      end
+    end
+  end
+
   // Clear range of the step at the table stage against its entry as it stands
   logic [ENTRY_W-1:0] step_entry;
   logic [  KEY_W-1:0] entry_lo;
@@ -259,22 +302,55 @@ module bnv_trk_order_fv
 
   assign no_undo = !(step_pass && written_r && step_covers);
 
-  // A step reaches the cache only once every deallocate ahead of it is accepted, and no insert
-  // is ahead of a step in the stages
+  // A step reaches the cache only once the back end has taken the deallocates of its entry, and
+  // a step in any stage works on such an entry
   logic c1_step;
   logic c2_step;
-  logic t_step_op;
+  logic [ENTRY_W-1:0] c1_step_entry;
+  logic [ENTRY_W-1:0] c2_step_entry;
   logic step_accepted;
-  logic step_alone;
+  logic step_stages_accepted;
 
   assign c1_step = u_pipe.c1_valid_r && (u_pipe.c1_op_r.kind == POP_STEP);
   assign c2_step = u_pipe.c2_valid_r && (u_pipe.c2_op_r.kind == POP_STEP);
-  assign t_step_op = u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_STEP);
-  assign step_accepted = !step_pass || (unaccepted_r == '0);
-  assign step_alone = (!(c1_step || c2_step || t_step_op) || (unaccepted_r == '0)) &&
-      (!c1_step || !((u_pipe.c2_valid_r && (u_pipe.c2_op_r.kind == POP_INSERT)) ||
-                     (u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_INSERT)))) &&
-      (!c2_step || !(u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_INSERT)));
+  assign c1_step_entry = u_pipe.c1_op_r.entry[ENTRY_W-1:0];
+  assign c2_step_entry = u_pipe.c2_op_r.entry[ENTRY_W-1:0];
+  assign step_accepted = !step_pass || (need_r[step_entry] == '0);
+  assign step_stages_accepted =
+      (!c1_step || !u_pipe.u_table.entry_valid[c1_step_entry] || (need_r[c1_step_entry] == '0)) &&
+      (!c2_step || !u_pipe.u_table.c2_entry_valid_r || (need_r[c2_step_entry] == '0)) &&
+      (!(u_pipe.t_valid_r && (u_pipe.t_op_r.kind == POP_STEP) && u_pipe.u_table.t_step_r.live) ||
+       (need_r[step_entry] == '0));
+
+  // Every entry that waits carries the number of an unaccepted insert no older than the last one
+  // it waits for, and a split under way has registered that a cut entry waits
+  logic [DEALLOC_SEQ_W-1:0] seq_wait;
+  logic [ENTRIES-1:0] entry_need_ok;
+  logic cut_waits;
+  logic split_flag_ok;
+
+  assign seq_wait = u_pipe.seq_issue_r - u_pipe.seq_accept_r;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      logic [DEALLOC_SEQ_W-1:0] age;
+      age = u_pipe.u_table.entry_seq[k] - u_pipe.seq_accept_r;
+      entry_need_ok[k] = !u_pipe.u_table.entry_valid[k] || (need_r[k] == '0) ||
+          (u_pipe.u_table.entry_held[k] && (age < seq_wait) &&
+           (4'(need_r[k]) <= 4'(age) + 1'b1));
+    end
+  end
+
+  always_comb begin
+    cut_waits = 1'b0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (u_pipe.u_table.t_contain[k] && (need_r[k] != '0)) begin
+        cut_waits = 1'b1;
+      end
+    end
+  end
+
+  assign split_flag_ok = !u_pipe.u_table.max_busy || u_pipe.u_table.split_held_r || !cut_waits;
   assign step_inside = !step_pass || (u_pipe.u_table.entry_valid[step_entry] &&
                                       (clear_first >= entry_lo) && (clear_end <= entry_hi) &&
                                       (clear_first < clear_end));
@@ -291,8 +367,10 @@ module bnv_trk_order_fv
       // A written block lies in no entry older than the mark
       `FV_CHECK(5, written_outside)
 
-      // A step leaves for the cache only after the back end took every deallocate ahead of it
-      `FV_CHECK(6, step_alone)
+      // A step leaves for the cache only after the back end took the deallocates of its entry
+      `FV_CHECK(6, entry_need_ok == '1)
+      `FV_CHECK(6, split_flag_ok)
+      `FV_CHECK(6, step_stages_accepted)
       `FV_CHECK(6, step_accepted)
     end
   end
@@ -545,12 +623,22 @@ module bnv_trk_order_fv
   assign flow_next = !c1_valid ||
       (u_pipe.c1_next_r == (GLBA_W - 3)'(c1_op.glba[GLBA_W-1:4]) + 1'b1);
 
-  // The pipe's deallocate count holds the inserts in the stages and the unaccepted deallocates
+  // The pipe's insert numbers span the inserts in the stages and the unaccepted deallocates, its
+  // mask holds exactly those numbers, and an insert at compare stage 1 has the newest
   logic flow_dealloc;
+  logic [DEALLOC_SEQS-1:0] seq_window;
+
+  always_comb begin
+    for (int v = 0; v < DEALLOC_SEQS; v++) begin
+      seq_window[v] = (DEALLOC_SEQ_W'(v) - u_pipe.seq_accept_r) < seq_wait;
+    end
+  end
 
   assign flow_dealloc = (unaccepted_r <= 3'(QUEUE_DEPTH)) &&
-      (u_pipe.dealloc_wait_r == 4'(unaccepted_r) + 4'(c1_valid && (c1_op.kind == POP_INSERT)) +
-       4'(c2_valid && (c2_op.kind == POP_INSERT)) + 4'(t_valid && (t_op.kind == POP_INSERT)));
+      (seq_wait == 4'(unaccepted_r) + 4'(c1_valid && (c1_op.kind == POP_INSERT)) +
+       4'(c2_valid && (c2_op.kind == POP_INSERT)) + 4'(t_valid && (t_op.kind == POP_INSERT))) &&
+      (u_pipe.seq_held_r == seq_window) &&
+      (!(c1_valid && (c1_op.kind == POP_INSERT)) || (u_pipe.c1_seq_r == u_pipe.seq_issue_r - 1'b1));
 
   // Every operation that may take an entry has a free one reserved
   assign flow_reserved = ENTRY_W'(0) + $countones(~table_valid) >= u_pipe.pending_allocs;
@@ -640,7 +728,9 @@ module bnv_trk_order_fv
       cover (step_pass && written_r);
       cover (step_pass && step_covers && !written_r);
       cover (mark_pass && u_pipe.u_table.t_contain_any_r);
-      cover (u_pipe.step_valid && (u_pipe.dealloc_wait_r != '0));
+      cover (step_pass && (seq_wait != '0));
+      cover (split_commit && u_pipe.u_table.split_held_r);
+      cover (u_pipe.u_walker.target_valid_r && u_pipe.probe_valid && u_pipe.probe_held);
     end
   end
 
