@@ -8,6 +8,9 @@ const
   QLEN: 4;
   BUDGET: 5;
 
+  -- Insert numbers repeat after SEQS inserts, fewer than the design's so that they do
+  SEQS: 3;
+
   -- Rule of the design, which can be switched off to see the model fail
   WALK_AFTER_ACCEPT: true;
 
@@ -21,6 +24,7 @@ type
   qidx_t: 0..QLEN-1;
   qcnt_t: 0..QLEN;
   budget_t: 0..BUDGET;
+  seq_t: 0..SEQS-1;
 
   -- Back-end stream request
   req_kind_t: enum { RQ_WR, RQ_DEALLOC, RQ_RD };
@@ -30,6 +34,7 @@ type
     val: val_t;
     lo: edge_t;
     hi: edge_t;
+    seq: seq_t;
   end;
 
   -- What a block must read as
@@ -43,6 +48,7 @@ type
     valid: boolean;
     lo: edge_t;
     hi: edge_t;
+    seq: seq_t;
   end;
 
   cache_st_t: enum { C_INV, C_CLEAN, C_DIRTY };
@@ -56,8 +62,9 @@ type
   dop_st_t: enum { DO_IDLE, DO_WAIT };
 
 var
-  -- Pending-deallocate table
+  -- Pending-deallocate table, and the number the next insert takes
   ent: array [ent_t] of ent_rec_t;
+  seq_next: seq_t;
 
   -- Top level in flops, written through
   l1: boolean;
@@ -161,13 +168,6 @@ begin
   return false;
 end;
 
-function any_dealloc_queued(): boolean;
-begin
-  return exists i: tqidx_t do
-    i < tqn & tq[i].kind = RQ_DEALLOC
-  endexists;
-end;
-
 function write_queued(): boolean;
 begin
   return exists i: tqidx_t do
@@ -192,10 +192,32 @@ begin
   return dealloc;
 end;
 
--- A walker step may start only while no deallocate waits in the tracker
-function walker_may_step(): boolean;
+function deallocs_queued(): 0..TQLEN;
+var n: 0..TQLEN;
 begin
-  return !WALK_AFTER_ACCEPT | !any_dealloc_queued();
+  n := 0;
+  for i: tqidx_t do
+    if i < tqn then
+      if tq[i].kind = RQ_DEALLOC then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- An entry waits while its number is among those of the deallocates in the
+-- tracker's queue, which are the last ones issued, and every entry waits when
+-- those are SEQS or more. A number that comes round again only adds waits.
+function held(e: ent_t): boolean;
+var waiting: 0..TQLEN;
+begin
+  waiting := deallocs_queued();
+  return waiting >= SEQS | (seq_next + SEQS - 1 - ent[e].seq) % SEQS < waiting;
+end;
+
+-- A walker step may start only on an entry that does not wait
+function walker_may_step(e: ent_t): boolean;
+begin
+  return !WALK_AFTER_ACCEPT | !held(e);
 end;
 
 procedure check_walker_clear(e: ent_t);
@@ -239,7 +261,7 @@ begin
   qn := k;
 end;
 
-procedure add_entry(lo: edge_t; hi: edge_t);
+procedure add_entry(lo: edge_t; hi: edge_t; seq: seq_t);
 var done: boolean;
 begin
   done := false;
@@ -248,6 +270,7 @@ begin
       ent[e].valid := true;
       ent[e].lo := lo;
       ent[e].hi := hi;
+      ent[e].seq := seq;
       done := true;
     endif;
   endfor;
@@ -255,30 +278,40 @@ begin
 end;
 
 -- Trim every entry holding the block to its left part, then add one entry for
--- the union of the right parts, so one free entry always suffices
+-- the union of the right parts, so one free entry always suffices. The new
+-- entry takes the newest number if a cut entry waits, else the number of the
+-- deallocate accepted last, which no waiting one has.
 procedure trim_for_write(b: blk_t);
 var right_hi: edge_t;
 var any_right: boolean;
+var right_held: boolean;
 begin
   any_right := false;
+  right_held := false;
   right_hi := 0;
   for e: ent_t do
     if contains(e, b) then
       if ent[e].hi > b + 1 then
         any_right := true;
         if ent[e].hi > right_hi then right_hi := ent[e].hi; endif;
+        if held(e) then right_held := true; endif;
       endif;
       if ent[e].lo = b then
         ent[e].valid := false;
         undefine ent[e].lo;
         undefine ent[e].hi;
+        undefine ent[e].seq;
       else
         ent[e].hi := b;
       endif;
     endif;
   endfor;
   if any_right then
-    add_entry(b + 1, right_hi);
+    if right_held then
+      add_entry(b + 1, right_hi, (seq_next + SEQS - 1) % SEQS);
+    else
+      add_entry(b + 1, right_hi, (seq_next + 2 * SEQS - 1 - deallocs_queued()) % SEQS);
+    endif;
   endif;
 end;
 
@@ -366,7 +399,7 @@ rule "insert"
 ==>
 var r: req_t;
 begin
-  add_entry(dop_lo, dop_hi);
+  add_entry(dop_lo, dop_hi, seq_next);
   for b: blk_t do
     if dop_lo <= b & b < dop_hi then
       if resets = 0 & !dealloc_queued(b) then old_expect[b] := expect[b]; endif;
@@ -376,9 +409,11 @@ begin
   r.kind := RQ_DEALLOC;
   r.lo := dop_lo;
   r.hi := dop_hi;
+  r.seq := seq_next;
   undefine r.blk;
   undefine r.val;
   push(r);
+  seq_next := (seq_next + 1) % SEQS;
   dop := DO_IDLE;
   undefine dop_lo;
   undefine dop_hi;
@@ -405,6 +440,7 @@ begin
   r.val := wop_val;
   undefine r.lo;
   undefine r.hi;
+  undefine r.seq;
   push(r);
   wop := WO_MARKED;
 end;
@@ -428,6 +464,7 @@ begin
   r.val := wop_val;
   undefine r.lo;
   undefine r.hi;
+  undefine r.seq;
   push(r);
   wop := WO_MARKED;
 end;
@@ -497,6 +534,7 @@ begin
     undefine r.val;
     undefine r.lo;
     undefine r.hi;
+    undefine r.seq;
     push(r);
     rop := RO_BE;
   else
@@ -544,7 +582,7 @@ end;
 ruleset e: ent_t do
   rule "walker parent"
     ent[e].valid & ent[e].lo = 0 & ent[e].hi = NBLK & w1 = W_IDLE &
-    walker_may_step()
+    walker_may_step(e)
   ==>
   begin
     check_walker_clear(e);
@@ -555,20 +593,22 @@ ruleset e: ent_t do
     ent[e].valid := false;
     undefine ent[e].lo;
     undefine ent[e].hi;
+    undefine ent[e].seq;
   end;
 
   rule "walker parent already clear"
-    ent[e].valid & !l1 & walker_may_step()
+    ent[e].valid & !l1 & walker_may_step(e)
   ==>
   begin
     ent[e].valid := false;
     undefine ent[e].lo;
     undefine ent[e].hi;
+    undefine ent[e].seq;
   end;
 
   rule "walker line"
     ent[e].valid & !(ent[e].lo = 0 & ent[e].hi = NBLK) & l1 & cst != C_INV &
-    walker_may_step()
+    walker_may_step(e)
   ==>
   begin
     check_walker_clear(e);
@@ -579,6 +619,7 @@ ruleset e: ent_t do
     ent[e].valid := false;
     undefine ent[e].lo;
     undefine ent[e].hi;
+    undefine ent[e].seq;
   end;
 end;
 
@@ -707,6 +748,7 @@ ruleset land0: boolean; land1: boolean do
       ent[e].valid := false;
       undefine ent[e].lo;
       undefine ent[e].hi;
+      undefine ent[e].seq;
     endfor;
     cst := C_INV;
     undefine cbits;
@@ -732,6 +774,7 @@ ruleset land0: boolean; land1: boolean do
     undefine dop_hi;
     for i: tqidx_t do undefine tq[i]; endfor;
     tqn := 0;
+    seq_next := 0;
     drop_reads();
     l1 := dram_l1;
   end;
@@ -750,6 +793,7 @@ begin
     ent[e].valid := false;
     undefine ent[e].lo;
     undefine ent[e].hi;
+    undefine ent[e].seq;
   endfor;
   l1 := false;
   dram_l1 := false;
@@ -787,6 +831,7 @@ begin
   qn := 0;
   budget := BUDGET;
   resets := 0;
+  seq_next := 0;
 end;
 
 invariant "a fill is never in flight without a miss"

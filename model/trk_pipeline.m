@@ -1,6 +1,6 @@
 -- Allocation tracker pipeline, cycle by cycle: split table compare,
 -- squash and replay, inserts at the compare stage, waits for a free entry,
--- walker gated on the back end's acceptance of deallocates
+-- walker gated per entry on the back end's acceptance of its deallocates
 
 const
   NBLK: 3;
@@ -8,7 +8,10 @@ const
   BUDGET: 5;
   RQLEN: 2;
   WQLEN: 3;
-  MAX_WAIT: 5;
+  MAX_WAIT: 8;
+
+  -- Insert numbers repeat after SEQS inserts, fewer than the design's so that they do
+  SEQS: 3;
 
   -- Rule of the design, which can be switched off to see the model fail
   WALK_AFTER_ACCEPT: true;
@@ -23,6 +26,7 @@ type
   rq_cnt_t: 0..RQLEN;
   wq_idx_t: 0..WQLEN-1;
   wq_cnt_t: 0..WQLEN;
+  seq_t: 0..SEQS-1;
 
   kind_t: enum { K_INS, K_MARK, K_LOOK, K_STEP };
 
@@ -46,6 +50,7 @@ type
     hi: edge_t;
     committed: boolean;
     origin: ins_t;
+    seq: seq_t;
   end;
 
 var
@@ -138,22 +143,47 @@ begin
   rqn := rqn - 1;
 end;
 
+-- An insert takes the next number as it writes its entry. An entry waits
+-- while its number is among those of the last inserts written whose
+-- deallocate the back end has not accepted, and every entry waits when those
+-- are SEQS or more. A number that comes round again only adds waits.
+function held(e: ent_t): boolean;
+var waiting: 0..BUDGET;
+begin
+  waiting := ins_written - ins_accepted;
+  return waiting >= SEQS |
+    (ins_written + SEQS - 1 - ent[e].seq) % SEQS < waiting;
+end;
+
+function walker_may_step(e: ent_t): boolean;
+begin
+  return ent[e].valid & (!WALK_AFTER_ACCEPT | !held(e));
+end;
+
+function walker_can_step(): boolean;
+begin
+  return exists e: ent_t do walker_may_step(e) endexists;
+end;
+
 -- Trim every hit entry to its left part and add one entry for the right parts
 procedure apply_mark(o: op_t);
 var right_hi: edge_t;
 var right_origin: ins_t;
 var any_right: boolean;
+var right_held: boolean;
 var placed: boolean;
 begin
   right_hi := 0;
   right_origin := 0;
   any_right := false;
+  right_held := false;
   for e: ent_t do
     if o.hit[e] & overlaps(e, o.lo, o.hi) then
       if ent[e].hi > o.hi then
         any_right := true;
         if ent[e].hi > right_hi then right_hi := ent[e].hi; endif;
         if ent[e].origin > right_origin then right_origin := ent[e].origin; endif;
+        if held(e) then right_held := true; endif;
       endif;
       if ent[e].lo >= o.lo then
         ent[e].valid := false;
@@ -161,6 +191,7 @@ begin
         undefine ent[e].hi;
         ent[e].committed := false;
         undefine ent[e].origin;
+        undefine ent[e].seq;
       else
         ent[e].hi := o.lo;
       endif;
@@ -175,6 +206,12 @@ begin
         ent[e].hi := right_hi;
         ent[e].committed := true;
         ent[e].origin := right_origin;
+        -- The newest number if a cut entry waits, else the one accepted last
+        if right_held then
+          ent[e].seq := (ins_written + SEQS - 1) % SEQS;
+        else
+          ent[e].seq := (ins_accepted + SEQS - 1) % SEQS;
+        endif;
         placed := true;
       endif;
     endfor;
@@ -198,23 +235,6 @@ begin
   endexists);
 end;
 
--- Issued inserts whose deallocate the back end has not accepted. An insert
--- waiting outside the pipeline holds no entry and is not counted, because
--- counting it would stop the walker step that has to free its entry.
-function unaccepted(): 0..BUDGET+1;
-begin
-  if c1.valid & c1.op.kind = K_INS then
-    return ins_written - ins_accepted + 1;
-  else
-    return ins_written - ins_accepted;
-  endif;
-end;
-
-function walker_may_step(): boolean;
-begin
-  return !WALK_AFTER_ACCEPT | unaccepted() = 0;
-end;
-
 -- One clock edge; the table stage acts before the compare stages see the table
 procedure clock(has_new: boolean; n: op_t; accept: boolean);
 var squash: boolean;
@@ -223,10 +243,12 @@ var pending: boolean;
 var next_in_valid: boolean;
 var next_in: op_t;
 var placed: boolean;
-var may_step: boolean;
+var may_step: array [ent_t] of boolean;
+var can_step: boolean;
 begin
   squash := false;
-  may_step := walker_may_step();
+  for e: ent_t do may_step[e] := walker_may_step(e); endfor;
+  can_step := walker_can_step();
 
   -- Back end accepts the oldest queued deallocate
   if accept then
@@ -280,6 +302,7 @@ begin
           undefine ent[o.ent].hi;
           ent[o.ent].committed := false;
           undefine ent[o.ent].origin;
+          undefine ent[o.ent].seq;
           squash := true;
         endif;
     endswitch;
@@ -328,6 +351,7 @@ begin
             ent[e].hi := c1.op.hi;
             ent[e].committed := false;
             ent[e].origin := ins_written;
+            ent[e].seq := ins_written % SEQS;
             placed := true;
           endif;
         endfor;
@@ -345,7 +369,9 @@ begin
   endif;
 
   -- Pick the next input: a waiting operation once an entry is free, else the
-  -- walker while something waits, else replays, else new work, else the walker
+  -- walker while something waits, else replays, else new work, else the walker.
+  -- No step is issued in a cycle in which the table stage writes the table,
+  -- because the step would read an entry that changed after its choice.
   next_in_valid := false;
   undefine next_in;
   if wqn > 0 & free_entry_exists() then
@@ -353,9 +379,9 @@ begin
     next_in_valid := true;
     pop_wait();
     wait_age := 0;
-  elsif wqn > 0 & !step_inflight & may_step then
+  elsif wqn > 0 & !step_inflight & can_step & !squash then
     for e: ent_t do
-      if !next_in_valid & ent[e].valid & ent[e].committed then
+      if !next_in_valid & may_step[e] then
         next_in.kind := K_STEP;
         next_in.ent := e;
         next_in.lo := 0;
@@ -377,12 +403,12 @@ begin
     next_in := rq[0];
     next_in_valid := true;
     pop_replay();
-  elsif has_new then
+  elsif has_new & !(squash & n.kind = K_STEP) then
     next_in := n;
     next_in_valid := true;
     if n.kind = K_STEP then step_inflight := true; endif;
   endif;
-  if wqn > 0 & !may_step then
+  if wqn > 0 & !can_step then
     wait_age := 0;
   elsif wqn > 0 then
     assert wait_age < MAX_WAIT "an operation waits for an entry without bound";
@@ -428,8 +454,8 @@ end;
 
 ruleset e: ent_t; accept: boolean do
   rule "clock with walker step"
-    ent[e].valid & ent[e].committed & wqn = 0 & rqn = 0 & !step_inflight &
-    walker_may_step() & (!accept | ins_accepted < ins_queued)
+    walker_may_step(e) & wqn = 0 & rqn = 0 & !step_inflight &
+    (!accept | ins_accepted < ins_queued)
   ==>
   var n: op_t;
   begin
@@ -450,6 +476,7 @@ begin
     undefine ent[e].hi;
     ent[e].committed := false;
     undefine ent[e].origin;
+    undefine ent[e].seq;
   endfor;
   for b: blk_t do
     bitmap[b] := false;
