@@ -2468,3 +2468,116 @@ class DeallocHeldWalkerTest(TrkTest):
             for block in range(glba, glba + 8):
                 assert not env.dram.block_written(0, block), f"block {block} still written in DRAM"
         await check_lookups(env, model, blocks, "after the held deallocate")
+
+
+@pyuvm.test()
+class DeallocSlowPairTest(TrkTest):
+    """Behind a full table, the walker steps accepted entries while the next job's deallocates wait."""
+
+    config = dict(seed=46, busy=0)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        env.enable = 0
+        first = [Range(0, 0xFFFFF0, (i << 24) + 5) for i in range(256)]
+        await run_dsm(env, model, 11, first, Limits(), nsze=1 << 36)
+        assert await env.table_used() == 256, "first job did not fill the table"
+
+        # Hold the back end while the second job enters behind the full table. The walker runs
+        # only for the inserts that wait, so every one of them needs a retirement
+        env.step_check = True
+        env.be_ready_hold = True
+        second = [Range(0, 0xFFFFF0, ((256 + i) << 24) + 3) for i in range(256)]
+        status, processed = dsm_evaluate(second, Limits(), 1 << 36, 0, 1)
+        before = len(env.dealloc_requests())
+        event, result = env.send_dsm(12, 4, second, nsze=1 << 36)
+        await env.wait(3000)
+        held_steps = env.steps_while_held
+        log(dut, f"back end held 3,000 cycles: {env.step_clears} walker clears, "
+                 f"{held_steps} of them while a deallocate waited, {await env.table_used()} entries")
+        assert len(env.dealloc_requests()) == before, "a deallocate left while the back end was held"
+        assert held_steps > 0, "the walker stopped on every entry while one deallocate waited"
+
+        # Take one deallocate every 40 cycles
+        env.be_dealloc_gap = 40
+        env.be_ready_hold = False
+        start = env.cycle
+        await event.wait()
+        assert result["status"] == status, f"DSM status {result['status']}, model {status}"
+        assert [(d["glba"], d["nblocks"]) for d in env.dealloc_requests()[before:]] == \
+            [(slba, clip) for _, slba, clip, _ in processed], "deallocate requests of the second job"
+        for _, slba, clip, _ in processed:
+            model.deallocate(slba, clip)
+        slow_steps = env.steps_while_held - held_steps
+        log(dut, f"one deallocate taken every 40 cycles: second job done {result['cycle'] - start} "
+                 f"cycles after the release, {slow_steps} walker clears while a deallocate waited")
+        assert slow_steps > 0, "the walker stopped while the slow back end held a deallocate"
+
+        env.be_dealloc_gap = 0
+        env.enable = 1
+        await env.drain_table()
+        env.step_check = False
+        log(dut, f"{env.step_clears} walker clears checked, {len(env.step_violations)} outside "
+                 f"taken deallocates")
+        assert not env.step_violations, \
+            f"walker clears before the back end took their deallocate: {env.step_violations[:4]}"
+        blocks = [(i << 24) + 4 for i in range(0, 512, 37)] + [(i << 24) + 0xFFFFF8 for i in range(0, 512, 41)]
+        await check_lookups(env, model, blocks, "after the slow pair")
+
+
+@pyuvm.test()
+class DeallocHeldSplitTest(TrkTest):
+    """A write splits an entry whose deallocate is held; no piece is stepped until it is taken."""
+
+    config = dict(seed=47)
+
+    async def body(self, dut, env):
+        model = AllocModel()
+        done_start, done_length = (9 << 24) + 7, 600
+        held_start, held_length = (10 << 24) + 9, 3000
+        mark_glba = held_start + 1500
+        written = [held_start - 8, mark_glba, held_start + held_length]
+        for glba in written:
+            await env.op(TRK_MARK, glba, 4)
+            model.mark(glba, 4)
+        env.enable = 0
+        await run_dsm(env, model, 13, [Range(0, done_length, done_start)], Limits())
+
+        # Hold the back end, insert the second range and split it with a write
+        env.step_check = True
+        env.be_ready_hold = True
+        event, result = env.send_dsm(14, 5, [Range(0, held_length, held_start)])
+        for _ in range(100):
+            await env.wait(10)
+            if await env.table_used() == 2:
+                break
+        assert await env.table_used() == 2, "held range not inserted"
+        answer = await env.op(TRK_MARK, mark_glba, 4)
+        assert answer["op"] == TRK_MARK
+        assert await env.table_used() == 3, "the write did not split the held range"
+
+        # The accepted range retires, the two pieces of the held one stay
+        env.enable = 1
+        await env.wait(1500)
+        used = await env.table_used()
+        log(dut, f"back end held 1,500 cycles with the walker on: {env.step_clears} walker clears, "
+                 f"{used} entries")
+        assert not env.dealloc_requests()[1:], "the held deallocate left"
+        assert not env.step_violations, \
+            f"walker cleared blocks of the held range: {env.step_violations[:4]}"
+        assert used == 2, f"{used} entries, the accepted range was not retired beside the held one"
+
+        # Once taken, both pieces retire and the write stays
+        env.be_ready_hold = False
+        await event.wait()
+        assert result["status"] == SUCCESS, f"DSM status {result['status']}"
+        model.deallocate(held_start, held_length)
+        model.mark(mark_glba, 4)
+        await env.drain_table()
+        env.step_check = False
+        assert not env.step_violations, \
+            f"walker clears before the back end took their deallocate: {env.step_violations[:4]}"
+        log(dut, f"pieces retired after the accept, {env.step_clears} walker clears checked")
+        blocks = list(range(done_start - 8, done_start + done_length + 8, 8))
+        blocks += list(range(held_start - 8, held_start + held_length + 8, 8))
+        await check_lookups(env, model, blocks, "after the held split")

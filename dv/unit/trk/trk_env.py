@@ -1,5 +1,6 @@
 """Drivers, monitors and memory models around the allocation tracker."""
 
+import bisect
 import random
 from collections import deque
 
@@ -14,7 +15,7 @@ from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
                                         AxiRTransaction, AxiWSink)
 
 from trk_model import (BE_DEALLOC, BUF_RD, CFG_WR, CTRL, DSM_DONE, DSM_JOB, ERR_REC, HINT,
-                       NS_INFO, STATUS, TRK_OP, TRK_RSP, BE_REQ, FtlModel)
+                       NS_INFO, POP_STEP, STATUS, TRK_OP, TRK_RSP, BE_REQ, FtlModel)
 
 LINE_BYTES = 32
 L3_OFFSET = 0x0000_0000
@@ -232,6 +233,17 @@ class TrkHarness(uvm_component):
         self.enable = 1
         self.rsp_ready_hold = False
         self.be_ready_hold = False
+        # Cycles the back end leaves between two deallocates it takes, 0 for no gap
+        self.be_dealloc_gap = 0
+        self.last_dealloc_cycle = 0
+        # Merged block ranges of the deallocates the back end has taken
+        self.accepted_starts = []
+        self.accepted_ends = []
+        # Walker clears checked against the taken deallocates while step_check is set
+        self.step_check = False
+        self.step_clears = 0
+        self.steps_while_held = 0
+        self.step_violations = []
         self.cur_op = None
         self.cur_dsm = None
         self.op_sent = False
@@ -307,6 +319,7 @@ class TrkHarness(uvm_component):
             self._rsp_cycle()
             self._dsm_cycle()
             self._drd_cycle()
+            self._step_cycle()
             self._be_cycle()
             self._hint_cycle()
             self._evt_cycle()
@@ -404,12 +417,56 @@ class TrkHarness(uvm_component):
     def _be_cycle(self):
         dut = self.dut
         ready = 0 if self.be_ready_hold else int(self._chance())
-        if int(dut.o_be_req_valid.value) and ready:
+        if int(dut.o_be_req_valid.value):
             req = BE_REQ.unpack(int(dut.o_be_req.value))
-            req["cycle"] = self.cycle
-            self.be_log.append(req)
-            self.ftl.apply(req)
+            if (req["op"] == BE_DEALLOC and self.be_dealloc_gap and
+                    self.cycle - self.last_dealloc_cycle < self.be_dealloc_gap):
+                ready = 0
+            if ready:
+                req["cycle"] = self.cycle
+                self.be_log.append(req)
+                self.ftl.apply(req)
+                if req["op"] == BE_DEALLOC:
+                    self.last_dealloc_cycle = self.cycle
+                    self._add_accepted(req["glba"], req["glba"] + req["nblocks"])
         dut.i_be_req_ready.value = ready
+
+    def _add_accepted(self, start, end):
+        """Merge [start, end) into the ranges of taken deallocates."""
+        lo = bisect.bisect_left(self.accepted_ends, start)
+        hi = bisect.bisect_right(self.accepted_starts, end)
+        if lo < hi:
+            start = min(start, self.accepted_starts[lo])
+            end = max(end, self.accepted_ends[hi - 1])
+        self.accepted_starts[lo:hi] = [start]
+        self.accepted_ends[lo:hi] = [end]
+
+    def accepted_covers(self, start, end):
+        i = bisect.bisect_right(self.accepted_starts, start) - 1
+        return i >= 0 and self.accepted_ends[i] >= end
+
+    def _step_cycle(self):
+        """Check that a walker clear entering the bitmap stage lies in taken deallocates."""
+        if not self.step_check:
+            return
+        pipe = self.dut.u_dut.u_pipe
+        if not (int(pipe.o_cop_valid.value) and int(pipe.i_cop_ready.value)):
+            return
+        cop = int(pipe.o_cop.value)
+        if cop >> (len(pipe.o_cop) - 3) != POP_STEP:
+            return
+        hi = cop & 0x1FF
+        lo = (cop >> 9) & 0xFF
+        line = (cop >> 17) & ((1 << 28) - 1)
+        level = (cop >> 45) & 0x3
+        first = ((line << 8) + lo) << (8 * level)
+        end = ((line << 8) + hi) << (8 * level)
+        self.step_clears += 1
+        if not self.accepted_covers(first, end):
+            self.step_violations.append((self.cycle, level, first, end))
+        if int(self.dut.o_be_req_valid.value) and \
+                BE_REQ.unpack(int(self.dut.o_be_req.value))["op"] == BE_DEALLOC:
+            self.steps_while_held += 1
 
     def _hint_cycle(self):
         dut = self.dut

@@ -45,6 +45,8 @@ CTRL = Struct(("enable", 1), ("stop", 1), ("clear", 1), ("shutdown", 1), ("flush
               ("ready", 1))
 
 TRK_LOOKUP, TRK_READ, TRK_MARK, TRK_FLUSH = range(4)
+# Walker step kind of the tracker's bitmap stage operations
+POP_STEP = 5
 
 # Retries of a failed bitmap line write before the tracker gives it up
 DRAM_WRITE_RETRIES = 4
