@@ -83,7 +83,14 @@ pipeline at once. Every sequence of steps that the walker can issue is one of
 these, so the property holds on the real unit too. The walker only decides
 which entry shrinks next and when, and a step is applied by the table stage
 against the entry as the table holds it, which is what the proof covers. The
-cover task keeps the real walker.
+pipe's own check at issue refuses an entry that is not valid or waits for
+its deallocate, so the proof does not rely on the walker's scan. The cover
+task keeps the real walker.
+
+For each entry the harness counts the accepts that the entry still waits
+for. An insert waits for every unaccepted insert issued before it and for
+itself, the right part of a split for the most of those that the entries it
+cuts wait for, and every accept takes one off each count.
 
 A symbolic block ``b`` is chosen in the first cycle and held. A shadow bit
 records whether the last table-stage event that covered ``b`` was a mark
@@ -112,9 +119,12 @@ with the macro ``FV_GROUP``.
        the stages. Every operation that may take an entry has a free one
        reserved, and the table's registered free count and empty flag
        never overstate its free entries. The search for the largest end
-       runs only under a splitting write. The walker gate's count equals
-       the inserts in the stages plus the unaccepted deallocates.
-     - ``a_dealloc_wait_bound``, ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
+       runs only under a splitting write. The span of the pipe's insert
+       numbers equals the inserts in the stages plus the unaccepted
+       deallocates, its mask holds exactly the numbers of that span, and an
+       insert at compare stage 1 has the newest number.
+     - ``a_dealloc_wait_bound``, ``a_seq_window``, ``a_insert_seq``,
+       ``a_stage_ops_ok``, ``a_ins_buffer_ok``, ``a_iq_in_flight``,
        ``a_entries_reserved`` in
        ``bnv_trk_pipe``, ``a_free_bound``, ``a_empty_bound`` and
        ``a_max_under_split`` in ``bnv_trk_table``
@@ -145,10 +155,14 @@ with the macro ``FV_GROUP``.
    * - ``order``
      - No walker clear covers ``b`` while the shadow bit says written, and
        a clear lies inside its entry as the table holds it at the table
-       stage. A step leaves the table stage only when the back end has
-       accepted every deallocate, and no insert is ahead of a step in the
-       stages while a deallocate is unaccepted.
+       stage. A step leaves the table stage only when its entry waits for
+       no accept, and a step in any stage works on such an entry. An entry
+       that waits is marked in the pipe's mask by a number no older than
+       the last insert it waits for, and a split under way has registered
+       that an entry it cuts waits.
      - ``a_step_inside_entry`` (the second part), ``a_step_after_accept``
+       and ``a_young_held`` in ``bnv_trk_pipe``, ``a_split_held_current``
+       in ``bnv_trk_table``
 
 The unit assertions are the same properties written as concurrent SVA in
 ``bnv_trk_pipe`` and ``bnv_trk_table``, so every tracker simulation checks
@@ -310,10 +324,10 @@ average of about 24, and all passed, taking 8, 18, 54, 19, 124, 5 and 36 s
 of process time in the order of the table. After the table was split into
 groups with the new search for the largest end, the seven tasks were run
 again on their own with ``sby``, one at a time at a load average of 6 to 10,
-and all passed in 4, 11, 10, 18, 24, 3 and 18 s of wall time. With the walker's wait for
-accepted deallocates, ``make formal`` passed every task at a load average of
-about 9 to 12, the seven ``trk_order`` tasks in 8, 13, 13, 17, 30, 6 and
-18 s of wall time.
+and all passed in 4, 11, 10, 18, 24, 3 and 18 s of wall time. With the
+walker's wait for the deallocates of each entry, ``make formal`` with
+``FORMAL_JOBS=2`` passed every task, the seven ``trk_order`` tasks in 5, 7,
+6, 9, 11, 5 and 20 s of wall time.
 
 A bounded check of the tracker does not reach far enough. Step 12 is the
 first at which the real walker's clear can meet a written block, and no

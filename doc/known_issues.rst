@@ -76,17 +76,15 @@ Failing tests and missed targets
      - Misses the 800-cycle target for the second command (``make test``).
        Each command has 256 ranges of 1 to 2\ :sup:`20` blocks at distinct
        2\ :sup:`24`-block steps. The first CQE comes 563 cycles after its
-       range-list read and the second 4,951 cycles after its own. The
-       second command's job starts only when the first is done, and its
-       first ``BE_DEALLOC`` leaves about 770 cycles after its range list
-       arrived. The pending table then holds the first command's 256
-       entries, so each further insert waits for the walker to retire an
-       entry, and the walker steps only once the refill's deallocate has
-       been accepted. Its requests leave 16.3 cycles apart. Measured at the
-       ports with the walker's acceptance wait in place; before that wait
-       the same test gave 4,107 cycles at 13.0 cycles apart. Even with a
-       free entry for every insert the second CQE would come about 1,050
-       cycles after its range list, estimated from the measured parts.
+       range-list read and the second 3,963 cycles after its own (3,963 to
+       4,070 over six seeds). The second command's job starts only when the
+       first is done, and its first ``BE_DEALLOC`` leaves about 770 cycles
+       after its range list arrived. The pending table then holds the first
+       command's 256 entries, so each further insert waits for the walker
+       to retire an entry. Its requests leave 12.4 cycles apart, measured
+       at the ports. Even with a free entry for every insert the second CQE
+       would come about 1,050 cycles after its range list, estimated from
+       the measured parts.
 
 Not built or not run
 --------------------
@@ -264,15 +262,15 @@ Weaknesses found by reasoning or probes
        DONE, because the two engines share the insert and hint ports and
        their records must not mix.
    * - Allocation tracker
-     - The walker waits until the back end has accepted every queued
-       ``BE_DEALLOC``, not only that of the entry it steps, because one
-       count replaces a flag per entry that every split would have to
-       carry. With the table full, each refill insert must therefore be
-       accepted before the next step: a second 256-range deallocate right
-       behind a first takes 6,751 cycles in the tracker's testbench against
-       5,696 without the wait (``test_trk.py``, ``Dsm256MaxTest``). While
-       the back end holds its ready low, the walker, a firmware ``FLUSH``
-       and a write that splits an entry of a full table all wait for it.
+     - The right part of a split that cuts an entry whose ``BE_DEALLOC``
+       the back end has not accepted takes the newest insert number, so it
+       waits for every insert issued before the split (at most seven), not
+       only for those it comes from. An accepted entry whose number comes
+       round again waits until the insert that now holds the number is
+       accepted. While the back end holds its ready low, an insert waits at
+       the table stage once the back-end queue is full and the pipeline
+       stops behind it, so the walker, a firmware ``FLUSH`` and a write
+       that splits an entry of a full table then wait for the back end.
    * - Back-end scheduler
      - A Read unit that is being filled keeps its slot through a controller
        reset until the fill generator has written its last beat, and the

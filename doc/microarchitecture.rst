@@ -485,13 +485,35 @@ draining flush waits for is registered the same way. The valid flags
 therefore reach no issue decision in the cycle they change, and a freed
 entry is seen one cycle after its release.
 
-A walker step is issued only while a count of inserts, kept from their issue
-until the back end accepts their deallocate request, is zero. The count
-covers the three stages and the four-entry back-end queue, so it never
-exceeds seven, and the issue choice sees only its compare with zero, taken
-from the register. An insert always counts itself when it writes its entry,
-and a split only cuts entries that exist, so with the count at zero every
-entry lies inside deallocates that the back end has taken.
+A walker step is issued only on an entry whose deallocate requests the back
+end has accepted. Every insert takes a 4-bit number from a wrapping counter
+when it is issued, and its entry keeps that number in flops beside its range.
+A 16-bit mask in the pipe holds the numbers of the inserts issued and not yet
+accepted. Its bit is set at the issue and cleared by the back-end queue's
+accept pulse, which comes in issue order. The three stages and the
+four-entry back-end queue hold at most seven such inserts, so the waiting
+numbers never repeat. An entry waits while the mask bit of its number is
+set. The bit is read through a 16-to-1 multiplexer from flops, and the issue
+choice sees it for the step's own entry, next to the valid flag.
+
+A split gives its right part the number of the newest insert issued when
+any entry that it cuts waits, and otherwise the number accepted last, which
+no waiting insert holds. The newest insert is accepted after every insert
+that the cut entries come from. Whether a cut entry waits is registered
+during the search for the largest end, which every split waits for. The
+left parts keep their numbers. An old entry whose number comes round again
+waits until the insert that now holds the number is accepted, which is at
+most seven accepts. An entry therefore waits only when the count of
+unaccepted inserts is not zero.
+
+The walker's scan ranks an entry by its length below a flag that the entry
+waits, so a waiting entry is chosen only when no other is valid. The scan
+keeps the best two entries of each sweep. When the walker's target retires
+or waits, it takes the last sweep's first or second choice, the running
+sweep's best two or the entry that the scan passes, and it drops a choice of
+the last sweep that its probe finds retired. It therefore goes on with
+accepted entries while the insert that refilled a freed entry passes the
+pipeline and the back-end queue.
 
 Allocation tracker cache
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -5,7 +5,7 @@ Murphi models under ``model/``. Run them with ``make model`` (outside CI).
 The pipeline is checked in two parts, the table pipeline and the cache
 pipeline, because one model of both multiplies their state spaces. Each model
 finishes within about a minute on a loaded eight-core machine, and
-``make model`` took 1 minute 58 seconds for all three, compiles included.
+``make model`` took 2 minutes 16 seconds for all three, compiles included.
 ``scripts/model.sh`` stops a model that runs past 300 seconds and reports it
 as failed.
 
@@ -19,14 +19,15 @@ as failed.
    * - ``trk_messages.m``
      - 2 blocks in one level-0 line with one parent bit, 2 table entries,
        2 data values, a tracker request queue of 4, 4 accepted requests not
-       yet applied, 5 host operations, one hard reset
-     - 10,728,263, no error
-     - 42 s
+       yet applied, 5 host operations, one hard reset, 3 insert numbers
+     - 17,687,816, no error
+     - 60 s
    * - ``trk_pipeline.m``
      - 3 blocks, 2 table entries, compare split over two stages, 5 host
-       operations, acceptance of queued deallocates in any cycle
-     - 3,399,582, no error
-     - 24 s
+       operations, acceptance of queued deallocates in any cycle, 3 insert
+       numbers
+     - 4,125,721, no error
+     - 33 s
    * - ``trk_cache.m``
      - 3 lines, 2 ways, 3 parked operations, 2 miss IDs, two intake
        entries, one fill register, one write-back, 3 operations of one or
@@ -47,8 +48,12 @@ tracker's queue, while accepted writes and deallocates survive it. Host
 operations are a one-block write (mark), a one-block read (lookup, then a
 back-end read), and a one-range deallocate (insert). A namespace format
 sends the same insert message for each of its pieces, so the models cover it
-without change. The walker steps any entry while no deallocate waits in the
-tracker's queue.
+without change. Each insert takes the next of three numbers, which its entry
+and its queued deallocate carry. The walker steps an entry while no
+deallocate with the entry's number waits in the tracker's queue, and no
+entry while three or more wait. The numbers repeat within five operations,
+so an accepted entry can wait for a later insert's deallocate, as it can in
+the design.
 
 A ghost copy of what each block must read as is updated when an operation
 completes. A deallocate completes when it is inserted, and a write when its
@@ -87,14 +92,19 @@ The model settled these rules, which the design follows:
    one entry for the union of the right parts, so one free entry is always
    enough. Removing the trim makes the model fail (a walker clear undoes an
    acknowledged write).
-6. The walker takes no step while a deallocate waits in the tracker's queue
-   (``WALK_AFTER_ACCEPT``). With the rule switched off the model fails. A
+6. The walker takes no step on an entry while a deallocate with the entry's
+   number waits in the tracker's queue (``WALK_AFTER_ACCEPT``). With the
+   rule switched off the model fails. A
    written block is deallocated with its whole line, the walker clears the
    parent bit and the write reaches DRAM, a hard reset loses the queued
    deallocate, and the block then reads as fill although the back end still
    holds its data. The same happens to a range of part of a line, whose
    cleared line is written back before the reset. The clear check above
    fails one step earlier, at the walker's clear.
+7. The right part of a split takes the newest number issued when an entry
+   that it cuts waits, and otherwise the number of the deallocate accepted
+   last. Giving it the number accepted last in both cases makes the model
+   fail at the walker's clear of the right part.
 
 Note that the back end's no-data flag makes many tracker faults invisible to
 the host. A split that loses its right part, for example, still reads as
@@ -119,9 +129,13 @@ walker Step write the table in the table stage and squash the operations in
 the compare stages, which replay in order ahead of new work (a squashed
 step goes back to the walker instead). A mark that needs a free entry for
 its split, or an insert that finds none, waits outside the pipeline. While
-anything waits, only walker steps and replays enter. An insert queues its deallocate as it leaves the table stage, and the
-back end accepts the oldest queued deallocate in any cycle. The walker issues
-a step only while every issued insert's deallocate has been accepted. A
+anything waits, only walker steps and replays enter. An insert queues its
+deallocate as it leaves the table stage, and the back end accepts the oldest
+queued deallocate in any cycle. An insert takes the next of three numbers
+as it writes its entry, and the walker issues a step only on a valid entry
+whose number is not among those of the written inserts not yet accepted
+(every entry waits while three or more are). No step is issued in a cycle in
+which the table stage writes the table. A
 sequential reference applies every operation in table-stage order. A lookup
 must agree with it, a walker clear must never touch a block the reference
 holds as written (unless an insert already in the pipeline covers it), a
@@ -139,32 +153,36 @@ The model settled these rules:
    the table squashes the steps behind it. A step that the pipeline does not
    take is simply not issued.
 3. The replay queue holds two operations (the compare depth).
-4. A waiting operation is served within five cycles once every issued
-   insert's deallocate has been accepted. The model counts the cycles from
-   the last cycle in which the walker was stopped by an unaccepted
-   deallocate and checks the bound (four fails). While the back end holds
-   its ready low the wait has no bound, and the walker, a mark that needs an
-   entry and an insert behind a full table all wait for the back end.
-5. The walker issues a step only while no issued insert's deallocate waits
-   for the back end (``WALK_AFTER_ACCEPT``). With the rule switched off the
-   model fails: two inserts fill the table, a third waits, and the urgent
-   step clears an entry whose deallocate is still queued.
-6. The count behind that gate includes only inserts that hold an entry. The
-   design reserves the entry when it issues an insert, so it counts from the
-   issue. In the model an insert can still find no entry in the first
-   compare stage and wait outside the pipeline, and counting it there
-   deadlocks: every queued deallocate is accepted, the table is full, the
-   waiting inserts keep the walker stopped, and nothing frees an entry.
+4. A waiting operation is served within eight cycles once an entry can be
+   stepped. The model counts the cycles from the last cycle in which every
+   valid entry waited for its deallocate and checks the bound (seven
+   fails). Each squash of a step costs the cycle in which no step is
+   issued. While every entry waits for the back end the wait has no bound.
+5. The walker issues a step only on an entry whose insert's deallocate the
+   back end has accepted (``WALK_AFTER_ACCEPT``). With the rule switched off
+   the model fails: two inserts fill the table, a third waits, and the
+   urgent step clears an entry whose deallocate is still queued.
+6. Only an entry waits, so an insert takes its number when it writes its
+   entry. The design reserves the entry when it issues an insert and
+   numbers it then.
 7. A squashed step goes back to the walker, which issues it again through
-   the gate. Replayed in order like other operations, it fails: the mark
-   that squashed it frees an entry, a waiting insert takes that entry, and
-   the replayed step enters behind the insert and clears its entry before
-   its deallocate is accepted.
+   the check of its entry. Replayed in order like other operations, it
+   fails: the mark that squashed it frees an entry, a waiting insert takes
+   that entry, and the replayed step enters behind the insert and clears
+   its entry before its deallocate is accepted.
 8. A step reads its entry as it leaves the first compare stage, and any
-   table write after that squashes it. A step that looked at its entry only
-   in the table stage fails: chosen in the cycle in which a mark removes its
-   entry, it clears the entry of an insert issued right behind it, which the
-   gate does not stop because the insert is younger than the step.
+   table write after that squashes it.
+9. No step is issued in a cycle in which the table stage writes the table,
+   as in the design, where nothing is issued in that cycle. Without this
+   rule the model fails: a step is chosen for an accepted entry in the
+   cycle in which a mark removes that entry and puts the right part of its
+   split, whose deallocate is not accepted, in the same entry, and the step
+   reads and clears the new entry. The design also never puts the right
+   part in an entry freed in the same cycle.
+10. The right part of a split takes the newest number when an entry that it
+    cuts waits. Giving it the number accepted last makes the model fail: a
+    write splits an entry whose deallocate is queued, and the walker clears
+    the right part.
 
 Removing the squash makes the model fail. Squashing inserts as well does
 not, because a replayed insert only duplicates an entry, so the exemption
@@ -175,7 +193,10 @@ DRAM, resets (covered by the message model), and of the back-end stream all
 but the acceptance of deallocates. The request queue has no depth in the
 model, so an insert never waits in the table stage for room, and the
 requests of marks and lookups are not in it. The design's entry reservation
-at issue is replaced by the wait outside the pipeline.
+at issue is replaced by the wait outside the pipeline. The walker may step
+any entry that does not wait, so its scan and its shortest-first choice are
+left out. The design has sixteen numbers, of which at most seven wait, so it
+never reaches the case in which every entry waits because of the count.
 
 Cache pipeline model
 --------------------
@@ -372,6 +393,20 @@ at the top level.
    * - A step that clears the entry of an insert issued behind it
      - The assertion ``a_step_entry_old`` in every tracker test, and
        ``test_trk.py::RacesTest``
+   * - A step chosen in the cycle in which a mark removes its entry and
+       puts the right part of its split, whose deallocate waits, in the
+       same entry
+     - The assertions ``a_step_after_accept`` and ``a_alloc_free`` in every
+       tracker test, and ``test_trk.py::DeallocSlowPairTest``, whose walker
+       clears are each checked against the deallocates the back end has
+       taken
+   * - The right part of a split given a number that no waiting insert
+       holds while the entry it cuts waits
+     - ``test_trk.py::DeallocHeldSplitTest``: a write splits a range whose
+       deallocate the back end holds, beside an accepted range. The
+       accepted range retires, no walker clear touches the held range
+       until the back end takes its deallocate, and both parts retire
+       after it.
    * - A lookup reading a line before the mark ahead has written it
      - ``LineOrderTest``: a lookup right behind a mark of the same line,
        eight times

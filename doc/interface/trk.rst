@@ -107,18 +107,25 @@ pending) and must be followed by ``RELOAD``, because the level 3 flops and
 the cached lines are not updated by it.
 
 The walker takes the shortest entry found by a background scan of four
-entries a cycle (a sweep of the table takes 64 cycles). At the end of every
-sweep it moves to that sweep's shortest entry unless a step is in flight, and
-when its entry retires it takes the last sweep's choice. It applies one line
-operation per step, with one step in flight. It first clears the
-partial level-0 lines at each end of the entry, then the partial level-1 and
-level-2 lines, and then level-3 bits, 256 at a time. An entry of any length
-therefore retires in at most six line operations and sixteen level-3 steps.
-Walker clears are written back when a line is evicted or flushed.
+entries a cycle (a sweep of the table takes 64 cycles). The scan ranks an
+entry whose deallocate waits for the back end after every other entry. At
+the end of every sweep the walker moves to that sweep's choice unless a step
+is in flight. When its entry retires or waits, it takes the last sweep's
+first or second choice, the best two so far of the running sweep, or else
+the entry that the scan passes, and it stays on a waiting entry when none of
+these is left. A choice of the last sweep that turns out retired is dropped
+until the next sweep closes. It applies one line operation per step, with
+one step in flight. It first clears the partial level-0 lines at each end
+of the entry, then the partial level-1 and level-2 lines, and then level-3
+bits, 256 at a time. An entry of any length therefore retires in at most
+six line operations and sixteen level-3 steps. Walker clears are written
+back when a line is evicted or flushed.
 
-The walker waits for the back end to accept every queued ``BE_DEALLOC``
-(see Where requests meet), so that no clear reaches the cache, and through
-it DRAM, before the back end has taken the deallocate of its blocks.
+The walker steps no entry until the back end has accepted the
+``BE_DEALLOC`` requests that the entry's blocks come from (see Where requests
+meet), so that no clear reaches the cache, and through it DRAM, before the
+back end has taken the deallocate of its blocks. It steps the accepted
+entries meanwhile.
 
 Cache
 ~~~~~
@@ -965,13 +972,16 @@ Where requests meet
      - The step uses the entry as it stands at the table stage, so a clear
        never covers a block written by an earlier mark.
    * - Walker step and an insert whose ``BE_DEALLOC`` is not accepted
-     - No step is issued until the back end has accepted the
-       ``BE_DEALLOC`` of every insert issued before it. While the back end
-       holds ``i_be_req_ready`` low, a firmware ``FLUSH`` (``FLUSH_BUSY``
-       stays 1), a draining ``TRK_FLUSH`` and a mark or insert that needs a
-       free entry while the table is full therefore wait for the back end as
-       well. So do the unit operations queued behind such a mark or drain,
-       lookups included. Other lookups go on.
+     - No step is issued on the insert's entry until the back end has
+       accepted its ``BE_DEALLOC``. A write that splits such an entry gives
+       its right part the same wait, which ends once every insert issued
+       before the split is accepted. Other entries are stepped meanwhile.
+       While the back end holds ``i_be_req_ready`` low, an insert waits at
+       the table stage once the four-entry back-end queue is full, and the
+       pipeline stops behind it. The walker, a firmware ``FLUSH``
+       (``FLUSH_BUSY`` stays 1), a draining ``TRK_FLUSH``, a mark or insert
+       that needs a free entry, and the unit operations queued behind them,
+       lookups included, then wait for the back end as well.
    * - Two operations on one bitmap line
      - Applied in pipeline order. Operations on other lines may pass a
        parked one, so answers of different lines leave in any order.
@@ -1071,11 +1081,14 @@ These points are not fixed by the requirements and were settled as follows.
 * A format holds off DSM jobs instead of sharing the insert port with them,
   so the hint queue keeps the records of one command together and each
   engine counts only its own accepted deallocates.
-* The walker waits until the back end has accepted every queued
-  ``BE_DEALLOC``, not only that of its own entry. This needs one count in
-  place of a flag per entry, which a split would have to take from every
-  entry that it cuts. A table that is full while inserts wait therefore
-  refills more slowly (see Measured results).
+* Each entry keeps the 4-bit number of its insert, and the walker waits
+  for that insert's ``BE_DEALLOC`` only. The right part of a split that
+  cuts a waiting entry takes the newest number issued rather than the
+  youngest of the cut entries, which would need a modular compare over all
+  of them. It may therefore also wait for inserts issued after those it
+  comes from, at most seven accepts in all. An accepted entry whose number
+  comes round again waits until the insert that now holds the number is
+  accepted.
 
 Verification
 ------------
@@ -1092,7 +1105,7 @@ block in order. DRAM is modelled with the AXI channel classes and sparse
 memory of cocotbext-axi, because its ``AxiRam`` has no read-latency setting.
 Reads return after 60 cycles plus up to 20 random cycles, read and write
 errors can be injected per line, and every stream has random backpressure.
-All 42 tests pass with fixed seeds. The build directory is
+All 44 tests pass with fixed seeds. The build directory is
 ``build/trk``, ``TRK_TESTCASE`` selects tests by class name (``LineOrderTest``,
 for example), and ``TRK_SEED`` offsets the seeds of the random mixes and
 races. The offsets 101 and 202 passed before the cache was split into
@@ -1147,7 +1160,7 @@ that size.
      - 538 cycles from job to done
      - 800 cycles
    * - A second such deallocate right behind the first
-     - 6,751 cycles from job to done, while the walker frees entries
+     - 5,654 cycles from job to done, while the walker frees entries
      -
    * - Write into a pending range with the table full
      - 27 cycles to its answer
@@ -1156,14 +1169,14 @@ that size.
      - 37 cycles from job to done for a four-range DSM
      -
    * - Firmware ``FLUSH`` of nine entries, controller disabled
-     - 941 cycles
+     - 616 cycles
      -
    * - Format of a whole namespace of 2\ :sup:`33` + 100 blocks (five
        pieces), from the first format register write to ``DONE`` read
      - 41 cycles
      -
    * - Firmware ``FLUSH`` behind that format and four others
-     - 525 cycles
+     - 499 cycles
      -
 
 The sustained rate of cold lookups is limited by the 48 miss IDs and park
@@ -1184,11 +1197,11 @@ lookups share the level 1 and level 2 lines, so they replay in arrival order.
 This costs no cycles there, because the 60-cycle reads return in the order they
 were issued. With the fills out of order, a lookup would wait for the fills of
 every earlier lookup.
-The back-to-back deallocate costs about 26 cycles a retired entry. About
-22 of them are the walker's one step in flight through the three
-table-pipeline stages for each of the entry's line operations, and the rest
-is the insert that takes the freed entry, which passes the pipeline and has
-its ``BE_DEALLOC`` accepted before the walker issues its next step.
+The back-to-back deallocate costs about 22 cycles a retired entry, which is
+the walker's one step in flight through the three table-pipeline stages for
+each of the entry's line operations. While the insert that takes a freed
+entry passes the pipeline and has its ``BE_DEALLOC`` accepted, the walker
+steps other entries.
 
 The random mixes check every lookup against the model while the walker runs,
 then retire the whole table, compare the back end's per-block state with the
@@ -1230,5 +1243,15 @@ deallocate of a range with a partial level-0 line at each end and a whole
 level-3 bit, checks for 600 cycles that no bitmap write reaches DRAM and
 that a firmware ``FLUSH`` stays busy while lookups are answered, and then
 checks that the walker and the flush finish once the request is taken.
+``DeallocSlowPairTest`` fills the table with one 256-range deallocate and
+sends a second while the back end holds its ready low for 3,000 cycles and
+then takes one ``BE_DEALLOC`` every 40 cycles. It checks that walker clears
+go on while a deallocate waits at the back-end port (20 of 25 in the hold in
+its seed), and it checks every walker clear that leaves the table stage
+against the ranges whose ``BE_DEALLOC`` the back end has taken.
+``DeallocHeldSplitTest`` holds the back end behind a deallocate of 3,000
+blocks and splits it with a write, beside an accepted range of 600 blocks.
+The accepted range must retire while no walker clear touches the held range,
+and both parts retire once the deallocate is taken.
 
 Not run: coverage and synthesis timing at 575 MHz.

@@ -132,7 +132,7 @@ CONFIGS = {
 KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.04 cycles a command apart against 2, worst 149 cycles past the bound, because the DRAM model returns a bitmap line read every 3.42 cycles",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
-    "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 4,951 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table, and the walker steps only once the refill's deallocate is accepted",
+    "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 3,963 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table",
 }
 
 

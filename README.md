@@ -92,8 +92,9 @@ not work yet.
   DMSL clipping, 80h, 82h and 83h, hint records, a firmware command that
   formats a namespace or a block range of one through the pending table,
   and error records for bitmap DRAM errors. The walker clears no range
-  before the back end has accepted every queued deallocate, so a hard reset
-  never leaves a range cleared in DRAM that the back end still holds. The
+  before the back end has accepted the deallocates that it comes from, so a
+  hard reset never leaves a range cleared in DRAM that the back end still
+  holds, and it steps other ranges meanwhile. The
   cache's decide stage makes every decision from registers of the cycle
   before. A failed bitmap line
   write is kept and sent again a bounded number of times, and when it is
@@ -155,7 +156,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Idle 4 KiB read, in-controller, cold bitmap cache | at most 150 cycles | 141 cycles | `make test`, `ReadWriteTest` |
 | Idle 4 KiB write, in-controller | at most 200 cycles | 84 cycles | `make test`, `ReadWriteTest` |
 | 256-range deallocate, CQE beyond the range-list read | at most 800 cycles | 563 cycles | `make test`, `DsmTest` |
-| Two 256-range deallocates rung together, each CQE beyond its range-list read | at most 800 cycles | 563 and 4,951 cycles (missed) | `make test`, `DsmPairTest` |
+| Two 256-range deallocates rung together, each CQE beyond its range-list read | at most 800 cycles | 563 and 3,963 cycles (missed) | `make test`, `DsmPairTest` |
 | 128 queues of 32 random 4 KiB reads, all 4,096 rung at once, p99.9 in-controller, with slot waits on the host or back end counted as host or back-end waits (`dv/README.rst`, Slot waits) | at most 600 cycles | 418 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
