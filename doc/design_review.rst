@@ -1372,18 +1372,20 @@ shutdown rows SD.
        range list against 4,107 before, and the tracker's bench takes 6,751
        cycles for the second job against 5,696.
      - medium
-     - None. A hold flag per entry, set by inserts and by splits made while
-       a deallocate is unaccepted, would let old entries be stepped, but
-       every split would carry the flag and the ordering proof would need
-       it too. The cost is listed with the missed 800-cycle target.
-     - ``DsmPairTest`` (expected failure), ``test_trk.py::Dsm256MaxTest``
+     - The wait is now kept per entry, so old entries are stepped while a
+       refill waits (G-1 to G-5 below). The second CQE comes 3,963 cycles
+       after its range list and the bench's second job takes 5,654 cycles.
+     - ``DsmPairTest`` (expected failure against 800 cycles),
+       ``test_trk.py::Dsm256MaxTest``
    * - TO-2
      - A firmware ``FLUSH`` and a write that splits an entry of a full
        table now wait for the back end to accept the queued deallocates, and
        so do the lookups queued behind that write.
      - low
-     - Kept, because the rule needs it, and stated in the tracker
-       interface (Where requests meet).
+     - Kept where the rule needs it. With the wait per entry, a write into
+       a full table waits for the back end only while every entry waits,
+       and a firmware ``FLUSH`` until the last entry's deallocate is taken.
+       Stated in the tracker interface (Where requests meet).
      - ``test_trk.py::DeallocHeldWalkerTest`` (``FLUSH_BUSY`` stays set
        while the back end holds its ready low)
    * - TO-3
@@ -1484,8 +1486,8 @@ Protocol models
        ``RELOAD`` the block reads as fill although the back end still holds
        its data.
      - high
-     - The walker takes no step while a deallocate waits in the tracker's
-       queue.
+     - The walker takes no step on an entry whose deallocate waits in the
+       tracker's queue.
      - ``make model`` (``trk_messages.m``, ``WALK_AFTER_ACCEPT``),
        ``FormatResetTest``, ``test_trk.py::DeallocHeldWalkerTest``
    * - M-6
@@ -1512,3 +1514,117 @@ Protocol models
      - A step reads its entry as it leaves the first compare stage, and any
        table write after that squashes it.
      - ``make model`` (``trk_pipeline.m``), ``a_step_entry_old``
+
+Review of the per-entry deallocate wait and the fill drop at a controller reset
+-------------------------------------------------------------------------------
+
+Two changes were worked through by a reviewer who had no part in them, from
+their plans and the RTL, with a copy of the design that carried an exact
+check of every walker step against the deallocates the back end had taken.
+The walker's wait for the back end is now kept per pending-table entry: each
+insert takes a 4-bit number, a 16-bit mask holds the numbers of inserts whose
+``BE_DEALLOC`` is not yet accepted, and the right part of a split takes the
+newest number when any entry it cuts still waits. At a controller reset, the
+scheduler drops the fill requests that the read path has not taken, and the
+units of those slots stop waiting for data. These cases held up: a split that
+cuts a waiting and an accepted entry in one write, a right part allocated in
+the cycle its container's deallocate is accepted, a step squashed by a table
+write, the wrap of the 16 numbers with an old entry on an outstanding number,
+a full table with every entry waiting, a hard reset with inserts in the
+back-end queue, a format piece, a drain or firmware ``FLUSH`` waiting on the
+table, a step in flight on an entry that a later mark splits, and a scan
+whose choice starts to wait before its step issues; for the reset, a fill
+taken in the cycle stop rises, a tracker answer in the first stop cycle, a
+Compare with fill, a DMA segment parked for a slot whose fill is dropped, a
+clear followed at once by a new enable, protection information enabled, the
+layout sizes, and a back-end read whose data has not started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G-1
+     - After a step retires an entry, the walker's choices of the last and
+       the running sweep still name it, the next insert refills it, and the
+       walker waits for that insert's acceptance as under the global wait.
+       The bench's second job took 6,544 cycles against 5,696 before the
+       wait.
+     - medium
+     - The walker keeps the best two entries of each sweep, and on a
+       retired or waiting target it tries those of the last sweep, then
+       those of the running sweep, then the entry that the scan passes. The
+       second job takes 5,654 cycles.
+     - ``test_trk.py::Dsm256MaxTest``, ``DsmPairTest``,
+       ``test_trk.py::WalkerSmallestFirstTest``
+   * - G-2
+     - With the wait only in the walker, the ordering proof, which cuts the
+       walker's step outputs, loses the gate, and no property states the
+       per-entry rule.
+     - high
+     - The pipe checks the step's own entry at issue through a table port
+       of its own, and the proof counts, per entry, the acceptances that it
+       still waits for. The proof fails with the issue check removed or the
+       split numbering weakened.
+     - ``make formal`` (``trk_order``)
+   * - G-3
+     - No test reached a split of a waiting entry. With every right part
+       numbered as accepted, the 42 tracker tests still passed.
+     - medium
+     - A directed test splits a waiting deallocate beside an accepted one,
+       and the bench checks every walker clear against the deallocates that
+       the back end has taken.
+     - ``test_trk.py::DeallocHeldSplitTest``,
+       ``test_trk.py::DeallocSlowPairTest``
+   * - G-4
+     - The Murphi models, the proof's document and the tracker documents
+       stated the global wait, and one outcome at the ports changes: a write
+       that splits an entry of a full table no longer waits for the back
+       end unless every entry waits.
+     - medium
+     - Both models carry the numbers (repeating after three, so the wrap is
+       reached) and fail with the rule off or the split numbering weakened.
+       The documents state the per-entry rule.
+     - ``make model``, tracker interface (Where requests meet)
+   * - G-5
+     - The walker retires the shortest entry whose deallocate is accepted,
+       not the shortest entry, when the shortest one waits.
+     - low
+     - Kept, because a waiting entry cannot be stepped. A write that needs
+       an entry waits while the walker retires the shortest entry that it
+       may step, which is the shortest entry whenever none waits. Stated in
+       the tracker interface (Walker).
+     - ``test_trk.py::WalkerSmallestFirstTest``
+   * - G-6
+     - A per-entry wait bit kept in its own register would still hold the
+       number of an entry's last occupant in the cycle after an insert
+       refills it, so a step could issue on the new insert's entry.
+     - high
+     - The issue reads the entry's valid flag, and its wait from its
+       number and the mask, in the cycle of issue. The scan's registered
+       copy only ranks the entries.
+     - ``a_step_after_accept`` in ``bnv_trk_pipe``,
+       ``test_trk.py::DeallocSlowPairTest``
+   * - S-1
+     - Under loaded reads with a back end that streams at one beat a cycle,
+       CC.EN cleared while 48 slots hold data waiting for the host: the DMA
+       engine still writes every released segment without strobes, and
+       RDY clears 6,431 cycles after the last back-end response against
+       5,000.
+     - medium
+     - Every segment that leaves the park during stop is a bit bucket, so
+       only the segments that the write path had taken before stop, at
+       most three, are still written.
+     - ``ResetStreamLoadTest``, ``test_dma.py::StopParkTest``,
+       ``DisableLargeReadTest``
+   * - S-2
+     - The scheduler's text said that no slot is handed out during stop,
+       but a pending drain flush can take a freed slot then.
+     - low
+     - The text is corrected. The flush moves no data, so the slot's wait
+       for the DMA is unchanged.
+     - documents only

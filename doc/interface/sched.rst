@@ -445,8 +445,9 @@ later cycle of stop. Either a Read unit's data is then in the slot and its
 pulse comes, which leaves its segments parked until ``i_ctrl.clear``. Once
 the DMA is idle no slot read can follow. The DMA takes no segment during
 stop, so no placement write can follow either, and the data placed is
-discarded with the slot. No slot is handed out during stop, so the wait is
-for the whole DMA engine rather than for the reads of each slot. ``o_idle``
+discarded with the slot. During stop a slot is handed out only to a pending drain flush, which
+moves no data, so the wait is for the whole DMA engine rather than for the
+reads of each slot. ``o_idle``
 then rises about three cycles plus one cycle per held slot after the DMA
 becomes idle.
 ``i_ctrl.clear`` returns the command contexts, the splitter and the ring to
