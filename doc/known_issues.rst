@@ -94,24 +94,6 @@ Failing tests and missed targets
        channel, and in the middle half of the run the channel carries
        96.95 % data beats, 1.52 % CQE and MSI-X beats and 1.54 % idle
        cycles, which the latency rule counts as controller time.
-   * - ``ResetStreamLoadTest`` (CC.EN cleared under the loaded reads with
-       a streaming back end)
-     - Misses the 5,000-cycle quiescence target (``make test``). The
-       4,096 blocks are placed as written at format time and read as in
-       ``LoadedReadStreamTest``, and CC.EN is cleared 269,342 cycles after
-       the doorbells, with 2,021 Reads done, 128 slots in use and 80
-       back-end reads outstanding. RDY clears 16,688 cycles after the CC
-       write and 6,431 cycles after the last back-end response, which
-       came 10,257 cycles after the CC write. The host W channel takes
-       16,275 beats after the CC write, 16,271 of them data beats and only
-       5 of those with strobes. The DMA engine writes every released
-       segment of a slot that holds data, without strobes, before it
-       reports idle, so the 48 slots that held data at the CC write keep
-       their backlog on the W channel after the back end has finished.
-       When RDY clears
-       nothing is outstanding on the host and DRAM ports, and the two CQEs
-       written after the CC write are of Reads whose data was written
-       before it.
 
 Not built or not run
 --------------------

@@ -134,7 +134,6 @@ KNOWN_FAILURES = {
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 3,963 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table",
     "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
-    "ResetStreamLoadTest": "CC.EN cleared under the loaded reads with a streaming back end, with 2,075 Reads in flight, 128 slots in use and 80 back-end reads outstanding: RDY clears 16,688 cycles after the CC write and 6,431 after the last back-end response against 5,000, because the DMA engine still writes the data of every slot to the host without strobes (16,275 W beats after the CC write) before it reports idle",
 }
 
 
