@@ -22,16 +22,16 @@ Every entry below is of one of three classes:
 * a weakness, where no wrong data and no hang results, but a cost, a
   limit or a gap in the tests remains.
 
-The defects found by the last top-level probes were fixed, each with a
-test that failed before (``doc/design_review.rst``, Cases found by the
-top-level probes): the SQ head of an SQ's first CQEs (``SqHeadTest``), the
-walker's extent credit and its failed SGL units (``test_walk.py``), a Read
-slot freed under its fill at a controller reset (``DisableFillTest``), the
-drain flush's namespace (``DrainFlushFieldsTest``), a format piece walked
-before the back end accepted its deallocate (``FormatResetTest``), a second
-Abort's answer (``AbortAgainTest``), read beats taken before their AR
-handshake (``StalePresentedTagTest``, ``DramStalePresentedIdTest``), and
-SHST 10b before the drain's bitmap write-back (``DrainWritebackTest``).
+The defects last found at the top level were fixed, each with a test that
+failed before: a DRAM B response with an ID that no write uses retired a
+bitmap line write (``StaleDramResponseTest``, ``StaleDramMixTest``,
+``test_trk.py::DramForeignBidTest``), fills not yet started were served
+during a controller reset (``ResetFilledReadsTest``), the walker waited for
+every queued deallocate rather than those of its own entry
+(``test_trk.py::DeallocSlowPairTest``, ``DeallocHeldSplitTest``), the host
+write channel lost cycles between units and posted writes
+(``test_dma.py::C2hBackToBackRateTest``), and the park released segments
+with data during a controller reset (``test_dma.py::StopParkTest``).
 
 Failing tests and missed targets
 --------------------------------
@@ -87,13 +87,23 @@ Failing tests and missed targets
        the measured parts.
    * - ``LoadedReadStreamTest`` (128 queues of 32 random 4 KiB reads, back
        end streaming at one beat a cycle)
-     - Misses the p99.9 target of 600 cycles (``make test``). With host
-       writes answered 2 to 12 cycles after their data, p99.9 of
-       in-controller latency is 791 cycles, the median 347 and host-write
-       utilization 96.5 %. Read data waits in its slot for the host write
-       channel, and in the middle half of the run the channel carries
-       96.95 % data beats, 1.52 % CQE and MSI-X beats and 1.54 % idle
-       cycles, which the latency rule counts as controller time.
+     - Misses the p99.9 target of 600 cycles (``make test``). p99.9 of
+       in-controller latency is 775 cycles, the median 179 and host-write
+       utilization 98.0 %, and the host write channel carries a data,
+       CQE or MSI-X beat in every cycle of the middle half of the run. The
+       tail is the first wave of about 128 reads, rung in the first 40
+       cycles of the doorbells. Their blocks are random over 2\ :sup:`24`,
+       so each cold lookup reads its level 0 line and most also a level 1
+       line from DRAM (298 line reads in the first 1,500 cycles). The DRAM
+       model returns one line read every 3.3 to 3.5 cycles, so slot grants
+       run at 0.14 a cycle while slots are free, and the worst reads are
+       charged about 600 cycles between SQE and slot grant. With a DRAM
+       model that returns reads back to back, measured with a changed copy
+       of the testbench that is not in the suite, p99.9 is 365 cycles. The
+       requirements state a DRAM read latency but no read rate. Fewer
+       start-up line reads would need a change of the tracker's park rule
+       (see ``SqeBurstTest``), which would still leave about 600 cycles by
+       estimate.
 
 Not built or not run
 --------------------
@@ -298,6 +308,14 @@ Weaknesses found by reasoning or probes
        discarded (up to four reads a lane change). One PRP command alone
        runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
+   * - PRP and SGL walker
+     - The walker's front end takes a unit request only in its idle state,
+       and a unit whose command is not in a lane passes three states
+       before the next request is taken, so slot bind is held to one unit
+       every three cycles, below the rate of one command every two cycles.
+       Found by reading the RTL while the loaded-read tail was measured,
+       and not probed by a test. It fits the 0.339 slot binds a cycle
+       recorded with a faster DRAM model under ``FrontendBurstTest``.
    * - Data buffer manager
      - Timed only before placement (+176.7 ps of setup slack at the slow
        corner, ``make synth``), with no wire delay across the 65 macros. A host read loses about two cycles a unit (one at each new

@@ -133,7 +133,7 @@ KNOWN_FAILURES = {
     "SqeBurstTest": "first back-end requests of 128 cold reads 4.04 cycles a command apart against 2, worst 149 cycles past the bound, because the DRAM model returns a bitmap line read every 3.42 cycles",
     "FrontendBurstTest": "lookup answers leave the tracker at 0.294 a cycle, bound by the DRAM model's bitmap line reads, so slot bind runs at 0.360 a cycle while offered",
     "DsmPairTest": "the second of two 256-range deallocates rung together posts its CQE 3,963 cycles beyond its range-list read against 800, because its job starts when the first ends and each of its inserts then waits for the walker to retire an entry of the full pending table",
-    "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 791 cycles against 600 (median 347, host-write utilization 96.5 %), because read data waits in its slot for the host write channel, and the channel's cycles without a data beat (1.5 % CQE and MSI-X, 1.5 % idle) count as controller time",
+    "LoadedReadStreamTest": "with a back end that streams read data at one beat a cycle, p99.9 in-controller latency is 775 cycles against 600 (median 179, host-write utilization 98.0 %), because the first wave of about 128 reads waits for cold bitmap lookups, which the DRAM model's return of one line read every 3.3 to 3.5 cycles holds to about 0.14 slot grants a cycle",
 }
 
 
