@@ -192,6 +192,8 @@ module bnv_trk_lines
   logic [2:0] u_wr_r;
   logic u_top_wr_r;
   logic [3:0] u_top_line_r;
+  // Bits that a walker step clears, decoded a stage early to keep them off the level 3 write
+  logic [LINE_BITS-1:0] u_clear_r;
   logic u_mark_r;
   logic u_top_step_r;
 
@@ -400,8 +402,7 @@ module bnv_trk_lines
       .i_kind        (u_op_r.kind),
       .i_glba        (u_op_r.glba[23:0]),
       .i_nblocks     (u_op_r.nblocks),
-      .i_lo          (u_op_r.lo),
-      .i_hi          (u_op_r.hi),
+      .i_clear       (u_clear_r),
       .i_lines       (u_lines),
       .i_use         (u_use_r),
       .i_top_set     (u_top_set),
@@ -413,17 +414,14 @@ module bnv_trk_lines
 
   // Level 3 after this operation
   logic [LINE_BITS-1:0] u_top_new;
-  logic [3:0] u_top_line;
-
-  assign u_top_line = op_top_line(u_op_r);
-  assign o_top_rd_line = u_top_line[2:0];
+  assign o_top_rd_line = u_top_line_r[2:0];
 
   always_comb begin
-    u_top_new = i_top_rd_data[u_top_line[3]];
+    u_top_new = i_top_rd_data[u_top_line_r[3]];
     if (u_op_r.kind == POP_MARK) begin
       u_top_new[u_top_bit[7:0]] = 1'b1;
     end else if ((u_op_r.kind == POP_STEP) && (u_op_r.level == 2'd3)) begin
-      u_top_new = u_top_new & ~range_bits(u_op_r.lo, u_op_r.hi);
+      u_top_new = u_top_new & ~u_clear_r;
     end
   end
 
@@ -640,6 +638,7 @@ module bnv_trk_lines
       u_use_r <= r_use_r;
       u_cline_r <= r_cline_r;
       u_top_line_r <= r_top_line_r;
+      u_clear_r <= range_bits(r_op_r.lo, r_op_r.hi);
       u_mark_r <= (r_op_r.kind == POP_MARK);
       u_top_step_r <= (r_op_r.kind == POP_STEP) && (r_op_r.level == 2'd3);
     end
@@ -663,6 +662,12 @@ module bnv_trk_lines
   end
 
 `ifndef SYNTHESIS
+  a_top_line_early :
+  assert property (@(posedge clk) disable iff (!rst_n) u_valid_r |-> (u_top_line_r == op_top_line(
+      u_op_r
+  )) && (u_clear_r == range_bits(
+      u_op_r.lo, u_op_r.hi
+  )));
   a_op_ready :
   assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> o_op_ready);
   a_next_behind :
