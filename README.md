@@ -159,17 +159,21 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Two 256-range deallocates rung together, each CQE beyond its range-list read | at most 800 cycles | 563 and 3,963 cycles (missed) | `make test`, `DsmPairTest` |
 | 128 queues of 32 random 4 KiB reads, all 4,096 rung at once, p99.9 in-controller, with slot waits on the host or back end counted as host or back-end waits (`dv/README.rst`, Slot waits) | at most 600 cycles | 418 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
+| Same case with a back end that serves due reads back to back at one beat a cycle, p99.9 in-controller | at most 600 cycles | 775 cycles (missed), median 179 | `make test`, `LoadedReadStreamTest` |
+| Same case and back end, host-write utilization | at least 90 % | 98.0 % (met) | `make test`, `LoadedReadStreamTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs of 4 KiB data blocks | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
 | CC.EN cleared with 4,096 reads queued, RDY clear after the last back-end response | at most 5,000 cycles | 42 cycles | `make test`, `DisableTest` |
+| CC.EN cleared with every slot held by a Read of never-written blocks, no back-end request sent, RDY clear after the CC write | at most 5,000 cycles | 848 cycles | `make test`, `ResetFilledReadsTest` |
+| CC.EN cleared under the loaded reads with the streaming back end, RDY clear after the last back-end response | at most 5,000 cycles | 19 cycles | `make test`, `ResetStreamLoadTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.04 cycles a command (missed) | `make test`, `SqeBurstTest` |
 | Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.8 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
 | Tracker alone: burst of 128 cold lookups drained | none | 482 cycles | `make test`, `test_trk.py` (`LookupBurstTest`) |
-| DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.985 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
-| DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.970 and 0.977 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
+| DMA engine alone: host-to-slot and slot-to-host rate | one beat a cycle | 0.991 and 0.992 beats a cycle | `make test`, `test_dma.py` (`ThroughputTest`) |
+| DMA engine alone: write channel busy with units ready in random order, landed and streamed | none | 0.993 and 0.993 | `make test`, `test_dma.py` (`C2hDataOrderRateTest`) |
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
@@ -186,9 +190,12 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 
-The loaded case meets both its targets. The burst of cold reads and the
-pair of 256-range deallocates miss theirs, and `doc/known_issues.rst` gives
-the measured causes. Synthesis and layout results are in
+The loaded case meets both its targets with the default back-end model,
+which serves one read at a time. With a back end that streams read data at
+its full rate it misses the p99.9 target, because the first wave of cold
+bitmap lookups waits for the DRAM model's line reads. That case, the burst
+of cold reads and the pair of 256-range deallocates miss their targets, and
+`doc/known_issues.rst` gives the measured causes. Synthesis and layout results are in
 `doc/synthesis.rst`. `make synth` of this tree times the whole design and
 every unit with positive setup slack at the slow corner. Hold fails before
 placement only where a flop drives a macro pin directly (at worst -12.0 ps
