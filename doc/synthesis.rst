@@ -1093,6 +1093,23 @@ clocks, see `Constraints`_.
      - Path
      - Slack
      - Fix
+   * - ``bnv_alloc_tracker``
+     - The cache's update stage: from the level 3 bit address
+       (``o_top_rd_bit``) through the 2,048-bit level 3 read, the path bits
+       of levels 2 and 1 and the 256-bit compares that decide each level's
+       change, to ``w_dram_r``, ``w_line_r``, ``w_mask_r`` and ``w_ram_r``,
+       39 levels, and from the operation through the step's clear range and
+       the level 3 line select to the level 3 flops, 37 levels
+     - -41.6 setup (TNS -4,133.7) and -20.0
+     - Fixed in the RTL. The path bits are ANDs of bits read in parallel,
+       and each level's change is chosen by its parent bit between two
+       reductions that need no parent bit (``bnv_trk_path``). The step's
+       clear range is decoded at the read stage into a register, and the
+       level 3 line read uses the registered line (``a_top_line_early``
+       checks both). The tracker then has +226.6 ps. The cache's RTL was
+       the same as on the tree before, whose tracker had +137.9 ps at
+       worst, and why the same path timed 180 ps worse after the pipe,
+       table, group and walker changed was not found.
    * - ``bnv_cmd_table``
      - The validator's output register ``o_cmd.ns`` (73 loads) through the
        dispatch queue's read of the namespace write count and active bit by
@@ -1954,6 +1971,24 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 2,577 / 0, 42.6 %
      - 47 min, 6.0 GiB
      - 4.9 to 12.2 (mean 7.1)
+   * - ``bnv_trk_dram``
+     - full
+     - 14,141 of 14,141, 0
+     - +12.0 / 0
+     - +363.5 / 0
+     - +24.9 / +2.3
+     - 1,815 / 936, 42.7 %
+     - 32 min, 5.1 GiB
+     - 3.5 to 8.4 (mean 6.5)
+   * - ``bnv_dma_park``
+     - ``SLOTS`` 16, ``ENTRIES`` 64
+     - 11,951 of 11,951, 0
+     - +285.2 / 0
+     - +530.5 / 0
+     - +47.0 / -3.1 (TNS -30.8, fails)
+     - 1,733 / 468, 41.6 %
+     - 27 min, 4.4 GiB
+     - 4.2 to 8.7 (mean 6.8)
    * - ``bnv_cpl_engine``
      - ``QUEUES`` 9, ``VECTORS`` 9
      - 27,822 of 27,822, 0

@@ -116,3 +116,10 @@ export CORE_UTILIZATION ?= $(or $(BNV_CORE_UTILIZATION_$(BNV_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
+
+# Hold repair
+# The park's pointer flops drive the pins of its entry macro directly, and
+# after the route their hold slack at BC came 3.1 ps short of what the
+# repair after the clock tree had left, so that repair aims 20 ps higher
+BNV_HOLD_MARGIN_bnv_dma_park = 20
+export HOLD_SLACK_MARGIN = $(or $(BNV_HOLD_MARGIN_$(BNV_TOP)),0)
