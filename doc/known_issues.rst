@@ -120,26 +120,22 @@ Not built or not run
        cells, is in no layout). The scheduler is laid out as its rest at
        ``PI_EN`` 0 and its three modules that change with the protection
        engine at ``PI_EN`` 1. These pass ``BNV_TOP=<unit> make pnr`` (setup
-       at least +43.2 ps at WC, hold at least +1.2 ps at BC, every net
+       at least +12.0 ps at WC, hold at least +1.2 ps at BC, every net
        routed, no DRC violation): the exception path, the register file,
        both protection-engine sides, the completion engine, the SQ arbiter,
-       the walker, and the scheduler's read path, write path and
-       look-ahead. The completion engine, the walker and the look-ahead
-       were laid out again with this tree's RTL, and the others are of
-       earlier trees whose RTL of those units this tree does not change.
-       The command table, the rest of the scheduler, the DMA engine's read
-       part and the tracker's parts hold RTL changed in this tree, and none
-       of them has a final layout. The command table failed its global route twice with
-       congestion (total overflow 10 at 40 % utilization, 2,409 at 30 %),
-       and the data buffer twice (63 regions at 40 %, overflow 83 at 25 %),
-       so both are missed layouts after two attempts. A further data buffer
-       layout with a wider macro halo passed its global route and was in
-       its detailed route when this tree was taken, and the detailed
-       route of the rest of the scheduler was stopped for memory in its
-       second pass. The DMA engine's read and placement parts were stopped
-       for memory (the read part at -279.6 ps of setup slack after its
-       global route), and its park and write parts and the tracker's 16
-       parts were not started (``doc/synthesis.rst``, Not laid out).
+       the walker, the scheduler's read path, write path and look-ahead,
+       and the tracker's DRAM master and pipeline. The DMA engine's park
+       routes with no DRC violation but fails hold at BC by 3.1 ps, and a
+       second layout with a larger hold margin was not finished. The
+       command table failed its global route twice with congestion (total
+       overflow 10 at 40 % utilization, 2,409 at 30 %), and the data buffer
+       twice (63 regions at 40 %, overflow 83 at 25 %), so both are missed
+       layouts after two attempts. Later data buffer layouts with a wider
+       macro halo passed the global route, and the last was stopped in its
+       detailed route at 21.7 GiB. The rest of the scheduler, the DMA
+       engine's read, placement and write parts and 14 of the tracker's 16
+       parts have no layout of this tree's RTL (``doc/synthesis.rst``, Not
+       laid out).
    * - Gate-level test of the whole netlist
      - Not run to the end. A ``make gls`` of this tree's netlists was
        stopped in Icarus's compile, at 11 GB and growing, to leave memory

@@ -1912,8 +1912,10 @@ eight-core machine ran synthesis, simulations and other layouts beside them,
 up to six at once, so the run times are not run-time figures. The load
 column gives the one-minute load average sampled once a minute during each
 run. Slacks are in ps, with the extracted parasitics of the final layout.
-The completion engine, the walker and the scheduler's look-ahead were laid
-out from clones that hold this tree's RTL of those units. The register file,
+The tracker's DRAM master and pipeline and the DMA engine's park were laid
+out from clones that hold this tree's RTL of those parts, and the
+completion engine, the walker and the scheduler's look-ahead from clones
+of an earlier tree whose RTL of those units is the same as this tree's. The register file,
 both protection-engine sides and the exception path were laid out from
 earlier trees, and their RTL has not changed since, except for two
 parameters of the shared FIFO and RAM wrappers whose defaults keep the old
@@ -1980,6 +1982,15 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 1,815 / 936, 42.7 %
      - 32 min, 5.1 GiB
      - 3.5 to 8.4 (mean 6.5)
+   * - ``bnv_trk_pipe``
+     - ``ENTRIES`` 8
+     - 20,401 of 20,401, 0
+     - +184.0 / 0
+     - +558.7 / 0
+     - +60.4 / +25.1
+     - 2,972 / 0, 41.0 %
+     - 45 min, 6.9 GiB
+     - 3.1 to 8.4 (mean 5.7)
    * - ``bnv_dma_park``
      - ``SLOTS`` 16, ``ENTRIES`` 64
      - 11,951 of 11,951, 0
@@ -2110,38 +2121,50 @@ fail by name.
      - Failed twice in the global route with congestion (``GRT-0116``): at
        40 % core utilization in 63 regions along the nets of the read and
        write ports at the core edge, and at 25 % with a total overflow of
-       83 while 13 % of the routing resources were used. A third layout at
+       83 while 13 % of the routing resources were used. Later layouts at
        25 % with a 10 um macro halo (``BNV_MACRO_HALO_bnv_data_buf``)
-       passed its global route with no overflow and was in its detailed
-       route when this tree was taken.
+       passed the global route with no overflow. The last one was stopped
+       in its detailed route at 40 % of the first pass, with 4,008
+       violations and 21.7 GiB of memory, to leave memory for the other
+       runs.
    * - ``bnv_cmd_table``
      - 32,075
      - Failed twice in the global route with congestion (``GRT-0116``): at
        40 % core utilization with a total overflow of 10, and at 30 % with
-       2,409. On the tree before this one, whose command table had the 8-bit
+       2,409. On an earlier tree, whose command table had the 8-bit
        namespace count, the 40 % layout passed the global route and was
        stopped in its detailed route for memory.
    * - ``bnv_be_sched``
      - 39,940
      - The rest of the scheduler, laid out at ``PI_EN`` 0 because with the
-       protection engine it comes to 61,257 cells. Its detailed route
-       (two threads, 13.6 GiB) left 11,684 violations after its first pass
-       and was stopped in its second, to leave memory for the data
-       buffer's route.
+       protection engine it comes to 61,257 cells. Its detailed route on an
+       earlier tree (two threads, 13.6 GiB) left 11,684 violations after
+       its first pass and was stopped in its second for memory. Not run
+       on this tree, whose scheduler RTL changed.
    * - ``bnv_dma_rd``, ``bnv_dma_place``
      - 23,167 and 34,129
-     - Stopped for memory, the read engine in the timing repair after its
-       global route and the placement engine in its detailed route. The
-       read engine had +99.5 ps of setup slack after the clock tree, and
-       after the global route -365.5 ps at first and -279.6 ps when it was
-       stopped, on write data pins of the macros of its landing RAM
-       (``u_land.u_ram``) and list reorder RAM (``u_list_rob.u_ram``).
-   * - ``bnv_dma_park``, ``bnv_dma_wr``
-     - 11,490 and 37,588 as parts of the engine's netlist
+     - Stopped for memory on an earlier tree, the read engine in the
+       timing repair after its global route and the placement engine in
+       its detailed route. The read engine had +99.5 ps of setup slack
+       after the clock tree, and after the global route -365.5 ps at first
+       and -279.6 ps when it was stopped, on write data pins of the macros
+       of its landing RAM (``u_land.u_ram``) and list reorder RAM
+       (``u_list_rob.u_ram``).
+   * - ``bnv_dma_park``
+     - 11,856
+     - Routed with no DRC violation and positive setup slack, but hold
+       failed at BC by 3.1 ps (TNS -30.8 ps) on ten endpoints, the pins of
+       the entry macro (``u_store``) driven by the pointer flops
+       (``ptr_r``). A second layout with a 20 ps hold margin for the
+       repair after the clock tree (``BNV_HOLD_MARGIN_bnv_dma_park``) was
+       running when this tree was taken.
+   * - ``bnv_dma_wr``
+     - 37,588 as a part of the engine's netlist
      - Not started within the time.
-   * - The tracker's 16 parts
+   * - 14 of the tracker's 16 parts
      - 37,259 at most (see `Layout sizes`_)
-     - Not started. The parts were synthesized only.
+     - Not started. The parts were synthesized only. ``bnv_trk_dram`` and
+       ``bnv_trk_pipe`` pass (`Layout results`_).
 
 Gate-level check
 ----------------
