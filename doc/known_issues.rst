@@ -9,7 +9,7 @@ Release state
 -------------
 
 No release is stated. A release needs ``make synth`` with no negative setup
-slack, which this tree has (+17.4 ps at WC for the linked top), every unit
+slack, which this tree has (+77.9 ps at WC for the linked top), every unit
 or part through ``make pnr``, ``make gls`` passing, and no known data
 corruption or hang. The list below holds no data corruption or hang.
 What still stands between this tree and a release is in `Not built or not

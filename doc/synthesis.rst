@@ -469,10 +469,12 @@ Results
 
 Every row is of this tree. The whole design was synthesized and timed by
 one run of ``BNV_SYNTH_JOBS=2 BNV_SYNTH_CORES=1 make synth``, beside one
-or two layouts of two threads each. The command table was then synthesized again
-alone with its final RTL (``BNV_SYNTH_BLOCKS=bnv_cmd_table``), and that
-run's STA step timed every block and the linked top again, so the
-``bnv_cmd_table`` and ``bnv_top`` rows come from it.
+to three layouts of two threads each. The tracker was then synthesized
+again with its final RTL, and the completion engine, the command table,
+the SQ arbiter and the data buffer again because the load had passed 8
+during their first run (``BNV_SYNTH_BLOCKS`` naming those five). That
+run's STA step timed every block and the linked top again, so every
+slack and the rows of those five blocks come from it.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
@@ -504,7 +506,7 @@ black box) and the slacks of the linked top, see `Top level`_.
      - +231.4 / 0
      - -8.6 / +41.7
      - 1.7 min, 0.2 GiB
-     - 4.3 to 6.0 (mean 5.4)
+     - 4.3 to 5.2 (mean 4.7)
    * - ``bnv_cmd_table``
      - 73,024
      - 8,851
@@ -513,7 +515,7 @@ black box) and the slacks of the linked top, see `Top level`_.
      - +74.1 / 0
      - -11.9 / +37.9
      - 1.8 min, 0.3 GiB
-     - 1.4 to 3.1 (mean 2.1)
+     - 3.7 to 4.3 (mean 4.1)
    * - ``bnv_sq_arb``
      - 167,507
      - 25,124
@@ -521,8 +523,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 1 ``fakeregfile_128x64``
      - +152.1 / 0
      - -10.0 / -10.0
-     - 4.9 min, 0.6 GiB
-     - 4.2 to 6.6 (mean 5.2)
+     - 4.4 min, 0.6 GiB
+     - 3.5 to 5.9 (mean 4.3)
    * - ``bnv_data_buf``
      - 108,772
      - 3,143
@@ -530,8 +532,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 65 ``fakeram7_256x256``
      - +227.7 / 0
      - +13.6 / +22.6
-     - 3.5 min, 0.5 GiB
-     - 4.4 to 6.6 (mean 5.5)
+     - 3.1 min, 0.5 GiB
+     - 3.0 to 4.6 (mean 3.4)
    * - ``bnv_exc``
      - 13,499
      - 2,315
@@ -539,8 +541,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 1 ``fakeregfile_128x64``
      - +730.3 / 0
      - -11.9 / -10.0
-     - 0.3 min, 0.2 GiB
-     - 4.2 to 4.4 (mean 4.3)
+     - 0.5 min, 0.2 GiB
+     - 4.0 to 4.1 (mean 4.1)
    * - ``bnv_regs``
      - 17,482
      - 3,250
@@ -548,8 +550,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +538.4 / 0
      - +13.2 / +48.2
-     - 0.4 min, 0.2 GiB
-     - 4.0 to 4.2 (mean 4.1)
+     - 0.5 min, 0.2 GiB
+     - 4.0 to 4.0 (mean 4.0)
    * - ``bnv_pi_rd``
      - 11,692
      - 2,093
@@ -557,8 +559,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +575.2 / 0
      - +25.4 / +51.6
-     - 0.4 min, 0.2 GiB
-     - 3.9 to 4.0 (mean 4.0)
+     - 0.5 min, 0.2 GiB
+     - 3.7 to 4.0 (mean 3.9)
    * - ``bnv_pi_wr``
      - 11,453
      - 2,093
@@ -566,8 +568,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +531.2 / 0
      - +25.5 / +51.6
-     - 0.3 min, 0.2 GiB
-     - 3.9 to 4.3 (mean 4.1)
+     - 0.4 min, 0.2 GiB
+     - 3.6 to 3.7 (mean 3.7)
    * - ``bnv_walker``
      - 378,757
      - 61,612
@@ -575,44 +577,44 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
      - +110.0 / 0
      - -10.0 / -10.0
-     - 8.0 min, 0.8 GiB
-     - 3.9 to 4.7 (mean 4.3)
+     - 9.4 min, 0.8 GiB
+     - 2.5 to 3.9 (mean 3.1)
    * - ``bnv_host_dma``
-     - 176,434
-     - 27,743
-     - 41,570
+     - 176,194
+     - 27,853
+     - 41,504
      - 62 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
      - +77.9 / 0
      - -12.0 / +22.6
-     - 4.7 min, 0.5 GiB
-     - 3.7 to 4.5 (mean 4.2)
+     - 5.2 min, 0.5 GiB
+     - 2.6 to 3.9 (mean 3.1)
    * - ``bnv_be_sched``
-     - 190,870
+     - 190,476
      - 25,506
-     - 30,557
+     - 30,539
      - 20 ``fakeregfile_128x64``
-     - +17.4 / 0
+     - +101.7 / 0
      - -11.9 / -10.0
-     - 5.9 min, 0.7 GiB
-     - 4.4 to 5.7 (mean 4.8)
+     - 6.9 min, 0.7 GiB
+     - 2.6 to 4.4 (mean 3.1)
    * - ``bnv_alloc_tracker``
-     - 618,491
-     - 58,767
-     - 83,378
+     - 630,252
+     - 60,121
+     - 84,789
      - 6 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
-     - +137.9 / 0
+     - +226.6 / 0
      - -11.6 / +38.4
-     - 7.7 min, 1.2 GiB
-     - 3.7 to 5.9 (mean 4.5)
+     - 7.3 min, 1.2 GiB
+     - 3.4 to 5.2 (mean 4.3)
    * - ``bnv_top``
      - 317
      - 0
      - 30
      - none
-     - +17.4 / 0
+     - +77.9 / 0
      - -12.0 / +22.6
      - 0.2 min, 0.2 GiB
-     - 5.7 to 5.9 (mean 5.8)
+     - 4.4 to 4.6 (mean 4.5)
 
 Top level
 ~~~~~~~~~
@@ -620,8 +622,8 @@ Top level
 The top is linked from its own netlist and the netlists of all eleven units
 (the protection engine's two sides inside the scheduler), and timed by the
 STA step of ``make synth`` with the top's port constraints, so the paths
-between units are timed as well as those inside them. OpenSTA needed 3.8
-minutes and 7.7 GB for the linked design.
+between units are timed as well as those inside them. OpenSTA needed 6.1
+minutes and 7.8 GB for the linked design.
 
 .. list-table::
    :header-rows: 1
@@ -631,19 +633,19 @@ minutes and 7.7 GB for the linked design.
      - Setup TNS
      - Hold WNS
    * - WC
-     - +17.4
+     - +77.9
      - 0
      - +22.6
    * - BC
-     - +352.6
+     - +396.9
      - 0
      - -12.0
 
-No path fails setup at WC. The worst is the back end's read data port
-through the scheduler's read path to its ready output (``i_be_rdata_slot``
-to ``o_be_rdata_ready``, 16 levels, +17.4 ps), whose budget is the port
-delays of the SDC, and the worst paths inside a unit are in the scheduler
-(+26.4 ps from its look-ahead ring RAM to the slot status). Hold fails at
+No path fails setup at WC. The worst is the host read address handshake
+into the DMA engine's placement context (``i_host_arready`` to
+``u_place.cur_addr_r``, 22 levels, +77.9 ps), whose budget is the port
+delays of the SDC, and the worst path inside a unit is in the command table
+(+96.5 ps from the validator's output register to the Abort unit's age). Hold fails at
 BC only where a flop drives a macro pin with no gate between (0 levels,
 -2.5 to -12.0 ps), the class described in `Failing paths`_, including two
 such pins between units (``u_regs`` to the SQ arbiter's ``u_base_hi`` and

@@ -167,7 +167,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | CC.EN cleared with every slot held by a Read of never-written blocks, no back-end request sent, RDY clear after the CC write | at most 5,000 cycles | 848 cycles | `make test`, `ResetFilledReadsTest` |
 | CC.EN cleared under the loaded reads with the streaming back end, RDY clear after the last back-end response | at most 5,000 cycles | 19 cycles | `make test`, `ResetStreamLoadTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.04 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.8 %, 46 of 46 | `make test coverage` |
+| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.6 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -177,8 +177,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
-| Linked top, WC setup WNS at 575 MHz (1,739 ps), whole design | not negative | +17.4 ps, TNS 0 | `make synth` |
-| Every unit alone, same figure | not negative | at least +17.4 ps (scheduler), tracker +137.9 ps, command table +74.1 ps | `make synth` |
+| Linked top, WC setup WNS at 575 MHz (1,739 ps), whole design | not negative | +77.9 ps, TNS 0 | `make synth` |
+| Every unit alone, same figure | not negative | at least +74.1 ps (command table), tracker +226.6 ps | `make synth` |
 | Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
@@ -189,6 +189,9 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Scheduler read path with the protection engine, same figures | not negative, all, 0 | +56.2 ps, +1.5 ps, all 19,744, 0 | `BNV_TOP=bnv_be_rd_path make pnr` |
 | Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
+| Tracker DRAM master layout, same figures | not negative, all, 0 | +12.0 ps, +2.3 ps, all 14,141, 0 | `BNV_TOP=bnv_trk_dram make pnr` |
+| Tracker pipeline layout at 8 entries, same figures | not negative, all, 0 | +184.0 ps, +25.1 ps, all 20,401, 0 | `BNV_TOP=bnv_trk_pipe make pnr` |
+| DMA park layout at 16 slots and 64 entries, same figures | not negative, all, 0 | +285.2 ps, -3.1 ps (missed), all 11,951, 0 | `BNV_TOP=bnv_dma_park make pnr` |
 
 The loaded case meets both its targets with the default back-end model,
 which serves one read at a time. With a back end that streams read data at
@@ -199,19 +202,21 @@ of cold reads and the pair of 256-range deallocates miss their targets, and
 `doc/synthesis.rst`. `make synth` of this tree times the whole design and
 every unit with positive setup slack at the slow corner. Hold fails before
 placement only where a flop drives a macro pin directly (at worst -12.0 ps
-at BC), which the layouts repair after the clock tree. The completion
-engine, the walker and the scheduler's look-ahead were laid out again with
-this tree's RTL. With the exception path, the register file, both sides of
-the protection engine, the SQ arbiter and the scheduler's read and write
-paths, whose RTL this tree does not change, they pass `make pnr`: every
-net routed, no DRC violation, setup at least +43.2 ps at WC and hold at
-least +1.2 ps at BC. The command table and the data buffer failed their
-global routes twice with congestion, the rest of the scheduler and the DMA
-engine's parts have no final layout, and none of the tracker's 16 layout
-parts has been laid out (`doc/synthesis.rst`, Not laid out). No ECO was
-made, so the tree holds no ECO scripts. `make gls` has not been run on the
-whole netlist of this tree. No release is stated (`doc/known_issues.rst`,
-Release state).
+at BC), which the layouts repair after the clock tree. The tracker's DRAM
+master and pipeline, whose RTL this tree changes, were laid out with it.
+With the exception path, the register file, both sides of the protection
+engine, the completion engine, the SQ arbiter, the walker and the
+scheduler's read path, write path and look-ahead, whose RTL this tree does
+not change, they pass `make pnr`: every net routed, no DRC violation, setup
+at least +12.0 ps at WC and hold at least +1.2 ps at BC. The DMA engine's
+park, also changed, routes cleanly but fails hold at BC by 3.1 ps. The
+command table and the data buffer failed their global routes twice with
+congestion, and the rest of the scheduler, the DMA engine's other parts
+and 14 of the tracker's 16 parts have no layout of this tree's RTL
+(`doc/synthesis.rst`, Not laid out). No unit that was signed off before
+changed, so no ECO was made and the tree holds no ECO scripts. `make gls`
+has not been run on the whole netlist of this tree. No release is stated
+(`doc/known_issues.rst`, Release state).
 
 ## Continuous integration
 
@@ -231,17 +236,18 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 17
-minutes 57 seconds of wall time and 102.6 minutes of CPU time. Simulations
-of two other test builds ran beside it, and the one layout was paused. The
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 20
+minutes 54 seconds of wall time and 108.4 minutes of CPU time. Nine
+simulations of top-level tests, one or two at a time, and a layout of two
+threads ran beside it, so the load reached 18. The
 jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (154 tests) | 62.5 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 26.5 min | `make mutants` |
-| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 13.6 min | the rest of the run |
-| Whole run | 102.6 min | the last `ci:` line |
+| Tests, `make test coverage` (160 tests) | 72.5 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 24.4 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 11.5 min | the rest of the run |
+| Whole run | 108.4 min | the last `ci:` line |
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
