@@ -124,9 +124,9 @@ Not built or not run
        routed, no DRC violation): the exception path, the register file,
        both protection-engine sides, the completion engine, the SQ arbiter,
        the walker, the scheduler's read path, write path and look-ahead,
-       and the tracker's DRAM master and pipeline. The DMA engine's park
-       routes with no DRC violation but fails hold at BC by 3.1 ps, and a
-       second layout with a larger hold margin was not finished. The
+       the tracker's DRAM master and pipeline, and the DMA engine's park
+       with a 20 ps hold margin. The park's layout ran with the load up to
+       20.2 on eight cores and is to be run again on a quiet machine. The
        command table failed its global route twice with congestion (total
        overflow 10 at 40 % utilization, 2,409 at 30 %), and the data buffer
        twice (63 regions at 40 %, overflow 83 at 25 %), so both are missed

@@ -1995,13 +1995,13 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 3.1 to 8.4 (mean 5.7)
    * - ``bnv_dma_park``
      - ``SLOTS`` 16, ``ENTRIES`` 64
-     - 11,951 of 11,951, 0
-     - +285.2 / 0
-     - +530.5 / 0
-     - +47.0 / -3.1 (TNS -30.8, fails)
-     - 1,733 / 468, 41.6 %
-     - 27 min, 4.4 GiB
-     - 4.2 to 8.7 (mean 6.8)
+     - 12,148 of 12,148, 0
+     - +281.0 / 0
+     - +530.9 / 0
+     - +47.0 / +17.0
+     - 1,747 / 468, 41.9 %
+     - 33 min, 4.5 GiB
+     - 1.2 to 20.2 (mean 9.5)
    * - ``bnv_cpl_engine``
      - ``QUEUES`` 9, ``VECTORS`` 9
      - 27,822 of 27,822, 0
@@ -2152,14 +2152,6 @@ fail by name.
        and -279.6 ps when it was stopped, on write data pins of the macros
        of its landing RAM (``u_land.u_ram``) and list reorder RAM
        (``u_list_rob.u_ram``).
-   * - ``bnv_dma_park``
-     - 11,856
-     - Routed with no DRC violation and positive setup slack, but hold
-       failed at BC by 3.1 ps (TNS -30.8 ps) on ten endpoints, the pins of
-       the entry macro (``u_store``) driven by the pointer flops
-       (``ptr_r``). A second layout with a 20 ps hold margin for the
-       repair after the clock tree (``BNV_HOLD_MARGIN_bnv_dma_park``) was
-       running when this tree was taken.
    * - ``bnv_dma_wr``
      - 37,588 as a part of the engine's netlist
      - Not started within the time.
@@ -2167,6 +2159,14 @@ fail by name.
      - 37,259 at most (see `Layout sizes`_)
      - Not started. The parts were synthesized only. ``bnv_trk_dram`` and
        ``bnv_trk_pipe`` pass (`Layout results`_).
+
+The DMA engine's park passes with a 20 ps hold margin for the repair after
+the clock tree (``BNV_HOLD_MARGIN_bnv_dma_park``). Its first layout, without
+it, routed with no DRC violation and positive setup slack but failed hold
+at BC by 3.1 ps (TNS -30.8 ps) on ten pins of its entry macro
+(``u_store``) driven by the pointer flops (``ptr_r``). The passing layout
+ran beside CI with the load up to 20.2, so its figures are to be confirmed
+on a quiet machine.
 
 Gate-level check
 ----------------

@@ -191,7 +191,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
 | Tracker DRAM master layout, same figures | not negative, all, 0 | +12.0 ps, +2.3 ps, all 14,141, 0 | `BNV_TOP=bnv_trk_dram make pnr` |
 | Tracker pipeline layout at 8 entries, same figures | not negative, all, 0 | +184.0 ps, +25.1 ps, all 20,401, 0 | `BNV_TOP=bnv_trk_pipe make pnr` |
-| DMA park layout at 16 slots and 64 entries, same figures | not negative, all, 0 | +285.2 ps, -3.1 ps (missed), all 11,951, 0 | `BNV_TOP=bnv_dma_park make pnr` |
+| DMA park layout at 16 slots and 64 entries, same figures | not negative, all, 0 | +281.0 ps, +17.0 ps, all 12,148, 0 | `BNV_TOP=bnv_dma_park make pnr` |
 
 The loaded case meets both its targets with the default back-end model,
 which serves one read at a time. With a back end that streams read data at
@@ -203,14 +203,14 @@ of cold reads and the pair of 256-range deallocates miss their targets, and
 every unit with positive setup slack at the slow corner. Hold fails before
 placement only where a flop drives a macro pin directly (at worst -12.0 ps
 at BC), which the layouts repair after the clock tree. The tracker's DRAM
-master and pipeline, whose RTL this tree changes, were laid out with it.
-With the exception path, the register file, both sides of the protection
+master and pipeline and the DMA engine's park, whose RTL this tree
+changes, were laid out with it. With the exception path, the register file, both sides of the protection
 engine, the completion engine, the SQ arbiter, the walker and the
 scheduler's read path, write path and look-ahead, whose RTL this tree does
 not change, they pass `make pnr`: every net routed, no DRC violation, setup
-at least +12.0 ps at WC and hold at least +1.2 ps at BC. The DMA engine's
-park, also changed, routes cleanly but fails hold at BC by 3.1 ps. The
-command table and the data buffer failed their global routes twice with
+at least +12.0 ps at WC and hold at least +1.2 ps at BC. The park's layout
+ran beside CI, with the load up to 20.2, so its figures are to be confirmed
+on a quiet machine. The command table and the data buffer failed their global routes twice with
 congestion, and the rest of the scheduler, the DMA engine's other parts
 and 14 of the tracker's 16 parts have no layout of this tree's RTL
 (`doc/synthesis.rst`, Not laid out). No unit that was signed off before
