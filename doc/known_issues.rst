@@ -304,6 +304,11 @@ Weaknesses found by reasoning or probes
        discarded (up to four reads a lane change). One PRP command alone
        runs at 52.4 cycles a unit (``test_walk.py``,
        ``list_read_overlap``).
+   * - Host DMA engine
+     - A host B response whose ID is not 0 is dropped as stale, but no test
+       sends one while a write is outstanding (``StaleResponseTest`` sends
+       it only when none is), so that case was checked by reading the RTL
+       only.
    * - PRP and SGL walker
      - The walker's front end takes a unit request only in its idle state,
        and a unit whose command is not in a lane passes three states
