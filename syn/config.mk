@@ -21,7 +21,7 @@ BNV_UNITS = bnv_cpl_engine bnv_cmd_table bnv_sq_arb bnv_data_buf bnv_exc \
 # are laid out again with the protection engine, see syn/sizes.mk.
 BNV_PNR_UNITS = bnv_exc bnv_pi_rd bnv_pi_wr bnv_regs bnv_cpl_engine bnv_cmd_table \
   bnv_data_buf bnv_sq_arb bnv_dma_rd bnv_dma_place bnv_dma_park bnv_dma_wr \
-  bnv_be_sched bnv_be_rd_path bnv_be_wr_path bnv_sched_lookahead bnv_walker \
+  bnv_be_sched bnv_be_rd_path bnv_be_wr_path bnv_sched_lookahead bnv_sched_ctl bnv_walker \
   bnv_trk_regs bnv_trk_dsm bnv_trk_fmt bnv_trk_pipe bnv_trk_breq bnv_trk_dram bnv_trk_out \
   bnv_trk_queue bnv_trk_decide bnv_trk_tags bnv_trk_top bnv_trk_park bnv_trk_miss \
   bnv_trk_fill bnv_trk_lines bnv_trk_flush
@@ -46,6 +46,7 @@ BNV_KEEP_bnv_walker = bnv_walk_lane bnv_walk_seg
 BNV_KEEP_bnv_host_dma = bnv_dma_rd bnv_dma_place bnv_dma_merge bnv_dma_units bnv_dma_park bnv_dma_wr
 BNV_KEEP_bnv_dma_place = bnv_dma_merge bnv_dma_units
 BNV_KEEP_bnv_data_buf = bnv_buf_banks bnv_buf_alloc
+BNV_KEEP_bnv_sched_ctl = bnv_sched_cam bnv_sched_count
 BNV_KEEP_bnv_be_sched = bnv_sched_ctl bnv_sched_lookahead bnv_sched_trk bnv_sched_rsp \
   bnv_be_rd_path bnv_be_wr_path bnv_sched_cam bnv_sched_slot_status \
   bnv_sched_count

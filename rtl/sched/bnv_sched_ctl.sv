@@ -288,7 +288,8 @@ module bnv_sched_ctl
     o_unit = cur_unit_r;
     o_unit.dp.nblocks = unit_blocks;
   end
-  assign o_unit_valid = splitting && !cancel;
+  // A last unit is offered only with room for its end record, as it is counted
+  assign o_unit_valid = splitting && !cancel && (end_ready || !unit_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_ctrl.clear) begin
@@ -843,6 +844,9 @@ module bnv_sched_ctl
                    o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
       o_unit
   )) || cancel);
+  // Every unit that the lookahead takes is counted in the cycle it is taken
+  a_unit_take_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) o_unit_valid && i_unit_ready |-> unit_fire);
   a_dsm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_dsm_valid && !i_dsm_ready |=> o_dsm_valid && $stable(
