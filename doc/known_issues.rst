@@ -100,7 +100,7 @@ Failing tests and missed targets
        charged about 600 cycles between SQE and slot grant. With a DRAM
        model that returns reads back to back, measured with a changed copy
        of the testbench that is not in the suite, p99.9 is 365 cycles. The
-       requirements state a DRAM read latency but no read rate. Fewer
+       requirements give no DRAM latency or read rate. Fewer
        start-up line reads would need a change of the tracker's park rule
        (see ``SqeBurstTest``), which would still leave about 600 cycles by
        estimate.

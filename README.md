@@ -159,7 +159,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Two 256-range deallocates rung together, each CQE beyond its range-list read | at most 800 cycles | 563 and 3,963 cycles (missed) | `make test`, `DsmPairTest` |
 | 128 queues of 32 random 4 KiB reads, all 4,096 rung at once, p99.9 in-controller, with slot waits on the host or back end counted as host or back-end waits (`dv/README.rst`, Slot waits) | at most 600 cycles | 418 cycles (met) | `make test`, `LoadedReadTest` |
 | Same case, host-write utilization | at least 90 % | 95.8 % (met) | `make test`, `LoadedReadTest` |
-| Same case with a back end that serves due reads back to back at one beat a cycle, p99.9 in-controller | at most 600 cycles | 775 cycles (missed), median 179 | `make test`, `LoadedReadStreamTest` |
+| Same case with a back end that serves due reads back to back at one beat a cycle, DRAM returning one line read every 3.3 to 3.5 cycles, p99.9 in-controller | at most 600 cycles | 775 cycles (missed), median 179 | `make test`, `LoadedReadStreamTest` |
 | Same case and back end, host-write utilization | at least 90 % | 98.0 % (met) | `make test`, `LoadedReadStreamTest` |
 | 128 KiB reads and writes on 8 queues at depth 4, PRP: host-write and host-read utilization | at least 90 % | reads 94.5 %, writes 96.9 % | `make test`, `LargeTransferTest` |
 | Same with SGLs of 4 KiB data blocks | at least 90 % | reads 94.5 %, writes 96.8 % | `make test`, `LargeTransferTest` |
