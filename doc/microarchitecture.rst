@@ -823,7 +823,9 @@ at ``ctrl.clear``. The end FIFO holds one entry per live context and
 never fills, so counting never waits for ``o_done``. A command that ends
 with no unit left when its split ends goes through a two-entry FIFO of its
 own. ``o_done`` is loaded from the two FIFOs in turn, one end every two
-cycles as before.
+cycles as before. A command's last unit may end its split, so the splitter
+offers it to the ring only while that two-entry FIFO has room, and the
+unit is counted in the cycle the ring takes it.
 
 An Abort compares its tag with the 256 context tags in flops
 (``bnv_sched_cam``), which is the one search over all contexts. Tags are
