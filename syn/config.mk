@@ -123,4 +123,7 @@ export PLACE_DENSITY ?= 0.55
 # after the route their hold slack at BC came 3.1 ps short of what the
 # repair after the clock tree had left, so that repair aims 20 ps higher
 BNV_HOLD_MARGIN_bnv_dma_park = 20
+# The scheduler splitter's context and pointer flops drive its RAM macros'
+# address pins directly, and its first layout failed BC hold by 6.0 ps there
+BNV_HOLD_MARGIN_bnv_sched_ctl = 20
 export HOLD_SLACK_MARGIN = $(or $(BNV_HOLD_MARGIN_$(BNV_TOP)),0)
