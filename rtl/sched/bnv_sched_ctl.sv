@@ -844,9 +844,17 @@ module bnv_sched_ctl
                    o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
       o_unit
   )) || cancel);
-  // Every unit that the lookahead takes is counted in the cycle it is taken
+  // Every unit that the lookahead takes is counted in the cycle it is taken, and no other
   a_unit_take_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) o_unit_valid && i_unit_ready |-> unit_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) (o_unit_valid && i_unit_ready) == unit_fire);
+  // Check the other takes against their handshakes
+  a_disp_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disp_take == (i_disp_valid && o_disp_ready && !i_ctrl.stop));
+  a_done_take :
+  assert property (@(posedge clk) disable iff (!rst_n) o_done_valid && i_done_ready |-> done_pop);
+  a_end_push :
+  assert property (@(posedge clk) disable iff (!rst_n) end_now |-> end_ready);
   a_dsm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_dsm_valid && !i_dsm_ready |=> o_dsm_valid && $stable(
