@@ -460,6 +460,8 @@ module bnv_sched_lookahead
   ));
   a_alloc_taken :
   assert property (@(posedge clk) disable iff (!rst_n) o_alloc_ready |-> i_alloc_valid);
+  a_fin_take :
+  assert property (@(posedge clk) disable iff (!rst_n) o_fin_valid && i_fin_ready |-> pop);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !o_unit_ready);
 `endif

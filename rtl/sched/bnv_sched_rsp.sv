@@ -858,6 +858,8 @@ module bnv_sched_rsp
   a_pick_still_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_found |-> retire_ready[retire_pick] || retire_hit[retire_pick]);
+  a_fin_take :
+  assert property (@(posedge clk) disable iff (!rst_n) o_fin_valid && i_fin_ready |-> retire_take);
   a_free_after_sent :
   assert property (@(posedge clk) disable iff (!rst_n) retire_found |-> !w_sent_r[retire_pick]);
   a_opb_no_loss :

@@ -209,6 +209,10 @@ module bnv_sched_trk
                    o_trk_valid && !i_trk_ready |=> o_trk_valid && $stable(
       o_trk
   ));
+  a_lk_take :
+  assert property (@(posedge clk) disable iff (!rst_n) i_lk_valid && o_lk_ready |-> l_take);
+  a_op_take :
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && o_op_ready |-> a_take);
   a_one_arm :
   assert property (@(posedge clk) disable iff (!rst_n) !(arm_flush_r && ack_arm));
   a_no_ready_in_reset :
