@@ -582,6 +582,21 @@ module bnv_be_rd_path
                    o_crd_valid && !i_crd_ready |=> o_crd_valid && $stable(
       o_crd
   ));
+  // Check every take against its handshake, in both directions for the slot stage
+  a_be_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (i_be_rdata_valid && o_be_rdata_ready) == (be_take || be_drop));
+  a_side_push :
+  assert property (@(posedge clk) disable iff (!rst_n) pi_ctx_valid && pi_ctx_ready |-> side_ready);
+  a_bwr_take :
+  assert property (@(posedge clk) disable iff (!rst_n) o_bwr_valid && i_bwr_ready |-> out_take);
+  a_crd_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   o_crd_valid && i_crd_ready |-> out_take && cmp_ready);
+  a_out_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_take |-> ((side_out.cls == CLS_READ) ? (o_bwr_valid && i_bwr_ready) :
+                                 (side_out.cls == CLS_COMPARE) ? (o_crd_valid && i_crd_ready) : 1'b1));
   a_crd_return :
   assert property (@(posedge clk) disable iff (!rst_n) i_crd_rvalid |-> cmp_valid);
   a_side_present :

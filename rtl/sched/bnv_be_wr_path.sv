@@ -312,6 +312,10 @@ module bnv_be_wr_path
                    o_brd_valid && !i_brd_ready |=> o_brd_valid && $stable(
       o_brd
   ));
+  a_brd_take :
+  assert property (@(posedge clk) disable iff (!rst_n) o_brd_valid && i_brd_ready |-> read_issue);
+  a_wr_take :
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr_valid && o_wr_ready |=> state_r == WR_CTX);
   a_brd_return :
   assert property (@(posedge clk) disable iff (!rst_n) i_brd_rvalid |-> tag_valid && beat_ready);
   a_wdata_hold :
