@@ -7,7 +7,8 @@ its walker at four entries, and the data buffer's slot free list at eight
 slots. A fourth proof shows that the walker's segment stage behaves the
 same whether the error ready it sees is high or low during reset (the
 fault of mutant M24, which the reset checker now also catches in
-simulation). Each proof is a small harness under ``formal/`` that
+simulation). A fifth proof shows that the scheduler's splitter hands each
+unit to the lookahead exactly once. Each proof is a small harness under ``formal/`` that
 instantiates the unit, constrains its inputs with assumptions and keeps
 shadow state of its own. Yosys reads the harness with ``read_slang``, so
 every formal property is written there as an immediate assertion. The same
@@ -18,7 +19,7 @@ Run ``make formal`` (``scripts/formal.sh``). The script runs every task of
 every ``.sby`` file, prints one line per task with PASS or FAIL and the depth
 or "proved (unbounded)", and exits non-zero when a task fails, errors, times
 out or is undecided. Every task has a wall-clock limit (120 seconds for the
-slot free list, 300 for the tag pool, 600 for the tracker and 1,200 for
+slot free list and the splitter, 300 for the tag pool, 600 for the tracker and 1,200 for
 the walker's error handshake), several times its run time, so that a loaded machine does not fail a proof that
 decides. Work files and logs go to ``build/formal``.
 
@@ -226,6 +227,50 @@ slot and status only with its valid, so the mutant changes no transfer at
 ``bnv_top``. It still raises a ready in reset, which the reset checker of
 the top-level testbench reports.
 
+Splitter unit port
+------------------
+
+``formal/bnv_sched_ctl_fv.sv`` drives ``bnv_sched_ctl`` with ``QUEUES = 2``
+and ``CONTEXTS = 4``, with its count RAMs, tag match and both end FIFOs. The
+inputs follow only the partner rules of the ports. A command, a finished
+unit and a Dataset Management request are held with their payload until
+taken, and every SQ number and context index stays below the sizes. Cancels, binds, the ring head, the readies of
+the unit, done and job ports, stop and clear come in any cycle. The harness
+keeps the block count of the command being split, the first block that its
+next unit must have, and whether its last unit has been taken.
+
+The task ``prove`` runs k-induction of depth 8 with ``smtbmc yices``, so the
+result holds for every depth. The last two rows below make the induction
+go through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit assertion
+   * - A unit is counted (``unit_fire``) exactly in the cycles that the
+       lookahead takes it on ``o_unit_valid`` and ``i_unit_ready``
+     - ``a_unit_take_counted``
+   * - An offer that is not taken stays offered with the same unit, unless
+       the command is cancelled (error, SQ deletion or stop) or cleared
+     - ``a_unit_hold``
+   * - A unit taken starts at the block where the unit taken before it
+       ended
+     - (harness only)
+   * - No unit of a command is taken after its last unit
+     - (harness only)
+   * - The end FIFO holds at most its two entries
+     - ``a_count_bound`` in ``bnv_fifo``
+   * - While a command is split, the splitter's next block and its blocks
+       left add up to the command's block count, at least one block is left,
+       and its last unit has not been taken
+     - (harness only)
+
+The cover task reaches a last unit that waits for room in the end FIFO, the
+take of such a unit once room frees up, the last unit of a command of
+several units, and the next command taken in the cycle the last unit is
+taken.
+
 Results
 -------
 
@@ -307,7 +352,19 @@ processes, and the wall time includes the wait for a core.
        reset reached by step 6
      - not recorded
      - 1 to 2 s
+   * - ``sched_ctl prove``
+     - smtbmc yices, k-induction depth 8
+     - PASS, proved (unbounded)
+     - 1 s
+     - 2 s
+   * - ``sched_ctl cover``
+     - smtbmc boolector
+     - PASS, all four covers reached by step 6
+     - 1 s
+     - 2 s
 
+The ``sched_ctl`` rows come from ``make formal FORMAL_JOBS=2`` at a load
+average of about 3, in which the whole run took 72 s.
 The ``xerr_reset`` rows were measured again after the segment stage gained
 its two-entry output FIFO, one task at a time by ``sby`` beside other work.
 After the segmenter registered its stop and clear input, both tasks were
@@ -344,7 +401,7 @@ reading the harness with ``-DFV_ONLY=<task number>`` (``flow`` is 1 and
 Planted faults
 --------------
 
-Each fault was applied to a copy of the unit under ``build/`` and run
+Each fault was applied to a copy of the unit and run
 against the harness.
 
 .. list-table::
@@ -373,6 +430,13 @@ against the harness.
      - the valid and busy assertions fail at step 4
    * - ``bnv_xerr_reset_fv``: the error payload compared without its valid
      - the payload assertion fails at step 1
+   * - ``bnv_sched_ctl``: a command's last unit offered without room for
+       its end record (``o_unit_valid = splitting && !cancel``)
+     - ``sched_ctl prove`` fails in the base case at step 5 in 1 s, where a
+       Flush's unit is taken while the end FIFO is full and not counted.
+       With the count assertion and the split invariants left out, the
+       unit is taken a second time at step 6 and the once-only assertion
+       fails.
 
 What is left out
 ----------------
@@ -389,4 +453,7 @@ bitmap stage is relied on to apply line operations in that order. The free-list
 proof leaves out the bank array and the cut-through counts around it, and
 sizes other than eight slots. The walker error proof covers the segment
 stage alone. That the scheduler reads an error only with its valid is taken
-from reading ``bnv_sched_rsp``, not proved.
+from reading ``bnv_sched_rsp``, not proved. The splitter proof leaves out
+the lookahead ring and everything behind it, whose ready is a free input,
+and sizes other than two SQs and four contexts. It does not check the
+counts of finished units or the command ends.
