@@ -288,7 +288,7 @@ module bnv_sched_ctl
     o_unit = cur_unit_r;
     o_unit.dp.nblocks = unit_blocks;
   end
-  // A last unit is offered only with room for its end record, as it is counted
+  // Offer a last unit only with room for its end record
   assign o_unit_valid = splitting && !cancel && (end_ready || !unit_last);
 
   always_ff @(posedge clk) begin
