@@ -132,7 +132,7 @@ def one_unit(tag, sqid, opcode, glba_offset=0):
     return make_command(tag, sqid, opcode, nsi, ns=1, slba=glba_offset, nlb=3)
 
 
-async def filed_case(test, dut, cancel_with_deletion):
+async def last_unit_end_full(test, dut, cancel_with_deletion):
     """Two cancelled ends and a held end wait while a one-unit command is split."""
     log = test.logger.info
     knobs = Knobs(unit_ready=100, bind=100, lookup_max=1, fin_min=2, fin_max=4, fin_error=0,
@@ -206,19 +206,19 @@ async def filed_case(test, dut, cancel_with_deletion):
 
 
 @pyuvm.test()
-class FiledCaseDeletionTest(CtlTest):
+class LastUnitEndFullDeletionTest(CtlTest):
     """A one-unit command's last unit while two SQ-deletion ends and a held end wait."""
 
     async def body(self, dut):
-        await filed_case(self, dut, cancel_with_deletion=True)
+        await last_unit_end_full(self, dut, cancel_with_deletion=True)
 
 
 @pyuvm.test()
-class FiledCaseAbortTest(CtlTest):
+class LastUnitEndFullAbortTest(CtlTest):
     """The same with two Aborts filling the ends."""
 
     async def body(self, dut):
-        await filed_case(self, dut, cancel_with_deletion=False)
+        await last_unit_end_full(self, dut, cancel_with_deletion=False)
 
 
 @pyuvm.test()

@@ -7,7 +7,7 @@ import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
-TESTS = ("FiledCaseDeletionTest", "FiledCaseAbortTest", "SplitTest", "HeadCancelAbortTest",
+TESTS = ("LastUnitEndFullDeletionTest", "LastUnitEndFullAbortTest", "SplitTest", "HeadCancelAbortTest",
          "HeadCancelDeletionTest", "RandomTest")
 QUEUES = 4
 CONTEXTS = 8
