@@ -9,7 +9,7 @@ Release state
 -------------
 
 No release is stated. A release needs ``make synth`` with no negative setup
-slack, which this tree has (+77.9 ps at WC for the linked top), every unit
+slack, which this tree has (+14.7 ps at WC for the linked top), every unit
 or part through ``make pnr``, ``make gls`` passing, and no known data
 corruption or hang. The list below holds no data corruption or hang.
 What still stands between this tree and a release is in `Not built or not
@@ -23,7 +23,10 @@ Every entry below is of one of three classes:
   limit or a gap in the tests remains.
 
 The defects last found at the top level were fixed, each with a test that
-failed before: a DRAM B response with an ID that no write uses retired a
+failed before: the scheduler's splitter offered a command's last unit
+while its end record had no room, so the look-ahead took the unit again
+(``test_sched.py::test_sched_ctl``, ``LastUnitEndFullDeletionTest`` and
+``LastUnitEndFullAbortTest``, and the ``sched_ctl`` proof), a DRAM B response with an ID that no write uses retired a
 bitmap line write (``StaleDramResponseTest``, ``StaleDramMixTest``,
 ``test_trk.py::DramForeignBidTest``), fills not yet started were served
 during a controller reset (``ResetFilledReadsTest``), the walker waited for
@@ -124,8 +127,8 @@ Not built or not run
        routed, no DRC violation): the exception path, the register file,
        both protection-engine sides, the completion engine, the SQ arbiter,
        the walker, the scheduler's read path, write path and look-ahead,
-       the tracker's DRAM master and pipeline, and the DMA engine's park
-       with a 20 ps hold margin. The park's layout ran with the load up to
+       the scheduler's splitter and the DMA engine's park, both with a
+       20 ps hold margin, and the tracker's DRAM master and pipeline. The park's layout ran with the load up to
        20.2 on eight cores and is to be run again on a quiet machine. The
        command table failed its global route twice with congestion (total
        overflow 10 at 40 % utilization, 2,409 at 30 %), and the data buffer
@@ -135,7 +138,8 @@ Not built or not run
        detailed route at 21.7 GiB. The rest of the scheduler, the DMA
        engine's read, placement and write parts and 14 of the tracker's 16
        parts have no layout of this tree's RTL (``doc/synthesis.rst``, Not
-       laid out).
+       laid out). The rest of the scheduler includes the splitter, which
+       passes alone.
    * - Gate-level test of the whole netlist
      - Not run to the end. A ``make gls`` of this tree's netlists was
        stopped in Icarus's compile, at 11 GB and growing, to leave memory
@@ -191,6 +195,14 @@ Weaknesses found by reasoning or probes
        reset. Every other segment leaves the park as a bit bucket. With the
        host W channel paused 40 % of cycles, RDY clears 33 cycles after the
        last back-end response (``DisableLargeReadTest``).
+   * - Back-end scheduler
+     - Its setup slack at WC in ``make synth`` is +15.5 ps, the lowest of
+       any unit, on a 31-level path from the look-ahead's ring RAM through
+       the splitter's ring-head cancel check to the response stage. The
+       same path had +126.0 ps on the tree before the splitter's offer
+       change, which it does not pass, and the netlists of unchanged
+       modules of the scheduler differ between the two trees. A change
+       on that path must be timed again.
    * - SQ arbiter
      - During a controller reset, fetch reads held in the fetch store leave
        in their SQ's order rather than as soon as their beats are in, so

@@ -469,12 +469,20 @@ Results
 
 Every row is of this tree. The whole design was synthesized and timed by
 one run of ``BNV_SYNTH_JOBS=2 BNV_SYNTH_CORES=1 make synth``, beside one
-to three layouts of two threads each. The tracker was then synthesized
-again with its final RTL, and the completion engine, the command table,
-the SQ arbiter and the data buffer again because the load had passed 8
-during their first run (``BNV_SYNTH_BLOCKS`` naming those five). That
-run's STA step timed every block and the linked top again, so every
-slack and the rows of those five blocks come from it.
+layout of two threads. Later commits of the tree add only assertions and
+comments to the RTL, which synthesis does not read.
+
+The scheduler's row moved from +101.7 ps on the tree before, whose
+splitter offered a last unit without checking its end record's room, to
++15.5 ps. The worst path of the new netlist runs from the look-ahead's
+ring RAM through the splitter's ring-head cancel check and the look-ahead's
+bind to the response stage (``u_rsp.w_data_r``, 31 levels). That path
+does not pass the changed offer logic, and the same path had +126.0 ps on
+the tree before. The netlists of ``bnv_sched_rsp``, its slot status and
+``bnv_sched_cam`` also differ between the two runs (for example 36,775
+against 37,626 cells for the slot status), although their RTL is the same,
+while a second run of the same tree gave a netlist identical to the first.
+The cause of that difference was not found.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
@@ -505,8 +513,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 6 ``fakeregfile_128x64``
      - +231.4 / 0
      - -8.6 / +41.7
-     - 1.7 min, 0.2 GiB
-     - 4.3 to 5.2 (mean 4.7)
+     - 1.6 min, 0.2 GiB
+     - 0.6 to 2.8 (mean 1.9)
    * - ``bnv_cmd_table``
      - 73,024
      - 8,851
@@ -514,8 +522,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 236 ``fakeregfile_128x64``, 1 ``fakeregfile_64x64``
      - +74.1 / 0
      - -11.9 / +37.9
-     - 1.8 min, 0.3 GiB
-     - 3.7 to 4.3 (mean 4.1)
+     - 1.7 min, 0.3 GiB
+     - 0.6 to 2.9 (mean 1.9)
    * - ``bnv_sq_arb``
      - 167,507
      - 25,124
@@ -523,8 +531,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 1 ``fakeregfile_128x64``
      - +152.1 / 0
      - -10.0 / -10.0
-     - 4.4 min, 0.6 GiB
-     - 3.5 to 5.9 (mean 4.3)
+     - 4.3 min, 0.6 GiB
+     - 2.8 to 4.1 (mean 3.6)
    * - ``bnv_data_buf``
      - 108,772
      - 3,143
@@ -532,8 +540,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 65 ``fakeram7_256x256``
      - +227.7 / 0
      - +13.6 / +22.6
-     - 3.1 min, 0.5 GiB
-     - 3.0 to 4.6 (mean 3.4)
+     - 3.0 min, 0.5 GiB
+     - 2.9 to 3.8 (mean 3.5)
    * - ``bnv_exc``
      - 13,499
      - 2,315
@@ -541,8 +549,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 1 ``fakeregfile_128x64``
      - +730.3 / 0
      - -11.9 / -10.0
-     - 0.5 min, 0.2 GiB
-     - 4.0 to 4.1 (mean 4.1)
+     - 0.3 min, 0.2 GiB
+     - 3.8 to 3.8 (mean 3.8)
    * - ``bnv_regs``
      - 17,482
      - 3,250
@@ -550,8 +558,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +538.4 / 0
      - +13.2 / +48.2
-     - 0.5 min, 0.2 GiB
-     - 4.0 to 4.0 (mean 4.0)
+     - 0.4 min, 0.2 GiB
+     - 3.8 to 4.0 (mean 3.9)
    * - ``bnv_pi_rd``
      - 11,692
      - 2,093
@@ -559,8 +567,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +575.2 / 0
      - +25.4 / +51.6
-     - 0.5 min, 0.2 GiB
-     - 3.7 to 4.0 (mean 3.9)
+     - 0.4 min, 0.2 GiB
+     - 4.0 to 4.1 (mean 4.0)
    * - ``bnv_pi_wr``
      - 11,453
      - 2,093
@@ -568,8 +576,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - none
      - +531.2 / 0
      - +25.5 / +51.6
-     - 0.4 min, 0.2 GiB
-     - 3.6 to 3.7 (mean 3.7)
+     - 0.3 min, 0.2 GiB
+     - 4.1 to 4.3 (mean 4.2)
    * - ``bnv_walker``
      - 378,757
      - 61,612
@@ -577,8 +585,8 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 160 ``fakeregfile_128x64``, 32 ``fakeregfile_64x64``
      - +110.0 / 0
      - -10.0 / -10.0
-     - 9.4 min, 0.8 GiB
-     - 2.5 to 3.9 (mean 3.1)
+     - 7.1 min, 0.8 GiB
+     - 4.0 to 4.8 (mean 4.2)
    * - ``bnv_host_dma``
      - 176,194
      - 27,853
@@ -586,17 +594,17 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 62 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
      - +77.9 / 0
      - -12.0 / +22.6
-     - 5.2 min, 0.5 GiB
-     - 2.6 to 3.9 (mean 3.1)
+     - 4.0 min, 0.5 GiB
+     - 4.0 to 4.3 (mean 4.1)
    * - ``bnv_be_sched``
-     - 190,476
+     - 191,503
      - 25,506
-     - 30,539
+     - 30,626
      - 20 ``fakeregfile_128x64``
-     - +101.7 / 0
+     - +15.5 / 0
      - -11.9 / -10.0
-     - 6.9 min, 0.7 GiB
-     - 2.6 to 4.4 (mean 3.1)
+     - 5.4 min, 0.7 GiB
+     - 4.0 to 4.7 (mean 4.3)
    * - ``bnv_alloc_tracker``
      - 630,252
      - 60,121
@@ -604,17 +612,17 @@ black box) and the slacks of the linked top, see `Top level`_.
      - 6 ``fakeregfile_64x64``, 4 ``fakeram7_64x256``
      - +226.6 / 0
      - -11.6 / +38.4
-     - 7.3 min, 1.2 GiB
-     - 3.4 to 5.2 (mean 4.3)
+     - 6.6 min, 1.2 GiB
+     - 3.0 to 4.6 (mean 3.7)
    * - ``bnv_top``
      - 317
      - 0
      - 30
      - none
-     - +77.9 / 0
+     - +14.7 / 0
      - -12.0 / +22.6
      - 0.2 min, 0.2 GiB
-     - 4.4 to 4.6 (mean 4.5)
+     - 4.2 to 4.3 (mean 4.3)
 
 Top level
 ~~~~~~~~~
@@ -622,8 +630,8 @@ Top level
 The top is linked from its own netlist and the netlists of all eleven units
 (the protection engine's two sides inside the scheduler), and timed by the
 STA step of ``make synth`` with the top's port constraints, so the paths
-between units are timed as well as those inside them. OpenSTA needed 6.1
-minutes and 7.8 GB for the linked design.
+between units are timed as well as those inside them. OpenSTA needed 3.6
+minutes and 8.2 GB for the linked design.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +641,7 @@ minutes and 7.8 GB for the linked design.
      - Setup TNS
      - Hold WNS
    * - WC
-     - +77.9
+     - +14.7
      - 0
      - +22.6
    * - BC
@@ -641,11 +649,13 @@ minutes and 7.8 GB for the linked design.
      - 0
      - -12.0
 
-No path fails setup at WC. The worst is the host read address handshake
+No path fails setup at WC. The worst is inside the scheduler, from the
+look-ahead's ring RAM through the splitter's ring-head cancel check and the
+look-ahead's bind to the response stage (``u_rsp.w_data_r``, 31 levels,
++14.7 ps). The worst path between units is the host read address handshake
 into the DMA engine's placement context (``i_host_arready`` to
 ``u_place.cur_addr_r``, 22 levels, +77.9 ps), whose budget is the port
-delays of the SDC, and the worst path inside a unit is in the command table
-(+96.5 ps from the validator's output register to the Abort unit's age). Hold fails at
+delays of the SDC. Hold fails at
 BC only where a flop drives a macro pin with no gate between (0 levels,
 -2.5 to -12.0 ps), the class described in `Failing paths`_, including two
 such pins between units (``u_regs`` to the SQ arbiter's ``u_base_hi`` and
@@ -1914,7 +1924,9 @@ eight-core machine ran synthesis, simulations and other layouts beside them,
 up to six at once, so the run times are not run-time figures. The load
 column gives the one-minute load average sampled once a minute during each
 run. Slacks are in ps, with the extracted parasitics of the final layout.
-The tracker's DRAM master and pipeline and the DMA engine's park were laid
+The scheduler's splitter was laid out from a clone that holds this tree's
+RTL of it, with one synthesis beside it and the load at most 4.2. The
+tracker's DRAM master and pipeline and the DMA engine's park were laid
 out from clones that hold this tree's RTL of those parts, and the
 completion engine, the walker and the scheduler's look-ahead from clones
 of an earlier tree whose RTL of those units is the same as this tree's. The register file,
@@ -2056,6 +2068,15 @@ engine (``PI_EN`` 1, see `Layout sizes`_).
      - 589 / 702, 42.5 %
      - 25 min on two cores, 5.4 GiB
      - 6.8 to 20.4 (mean 13.9)
+   * - ``bnv_sched_ctl``
+     - ``QUEUES`` 9, ``CONTEXTS`` 32
+     - 10,483 of 10,483, 0
+     - +125.2 / 0
+     - +423.7 / 0
+     - +41.3 / +11.3
+     - 1,352 / 1,405, 42.1 %
+     - 21 min on two cores, 4.2 GiB
+     - 0.0 to 4.2 (mean 2.4)
 
 The exception path's clock-tree step found hold violations at 37
 endpoints, all on write data pins of the watchdog's start-time macro
@@ -2142,7 +2163,8 @@ fail by name.
        protection engine it comes to 61,257 cells. Its detailed route on an
        earlier tree (two threads, 13.6 GiB) left 11,684 violations after
        its first pass and was stopped in its second for memory. Not run
-       on this tree, whose scheduler RTL changed.
+       on this tree, whose scheduler RTL changed. Its splitter
+       (``bnv_sched_ctl``) passes alone (`Layout results`_).
    * - ``bnv_dma_rd``, ``bnv_dma_place``
      - 23,167 and 34,129
      - Stopped for memory on an earlier tree, the read engine in the
@@ -2159,6 +2181,16 @@ fail by name.
      - 37,259 at most (see `Layout sizes`_)
      - Not started. The parts were synthesized only. ``bnv_trk_dram`` and
        ``bnv_trk_pipe`` pass (`Layout results`_).
+
+The scheduler's command splitter and contexts (``bnv_sched_ctl``, 8,876
+cells after synthesis, with ``bnv_sched_cam`` and ``bnv_sched_count``) are
+also laid out alone, because the rest of the scheduler has no layout yet.
+The splitter passes with a 20 ps hold margin for the repair after the
+clock tree (``BNV_HOLD_MARGIN_bnv_sched_ctl``). Its first layout, without
+it, routed with no DRC violation and +126.8 ps of WC setup slack but failed
+hold at BC by 6.0 ps (TNS -10.0 ps) on the address pins of its info and end
+RAMs (``u_count.u_info_ram``, ``u_count.u_end_ram``), driven straight from
+the free context and pointer flops.
 
 The DMA engine's park passes with a 20 ps hold margin for the repair after
 the clock tree (``BNV_HOLD_MARGIN_bnv_dma_park``). Its first layout, without

@@ -136,13 +136,13 @@ make test coverage        # beside: make -j2 lint elab, make mutants
 | `make lint` | Verilator `-Wall` and slang on each of the five builds (default, the three options cleared, and the reduced layout sizes) |
 | `make elab` | slang driver analysis and Yosys elaboration of each build: no latch, loop, undriven or multiply driven net |
 | `make top-build` | Builds the default top-level testbench once, with every core, for the tests and the mutant builds |
-| `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker) and the top-level tests, with coverage collected |
+| `make test` | Unit testbenches (DMA engine, data buffer, walker and protection engine, tracker, scheduler splitter) and the top-level tests, with coverage collected |
 | `make coverage` | Line, branch and test-plan cover point coverage of the top-level tests of the last `make test` |
-| `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator, split-versus-walker ordering and the walker's error handshake in reset |
+| `make formal` | SymbiYosys proofs of tag uniqueness, the data buffer's slot allocator, split-versus-walker ordering, the walker's error handshake in reset and the scheduler splitter's unit handshake |
 | `make mutants` | The 30 mutants, each on a copy of `rtl/` against the one test that catches it (`mutants-unit` and `mutants-top` run each half); the summary counts survivors by kind and fails on an open or unlisted one |
 | `make model` | The three Murphi models of the tracker protocol (needs `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis bottom up, unit by unit, and timing of the linked top at both corners (not run in CI) |
-| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk`, the DMA engine as its four parts, the tracker as its 16 parts and the scheduler's three protection-dependent modules again with the engine, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
+| `make pnr` | ASAP7 place and route of each unit, one after another, a unit of more than 40,000 cells at the reduced sizes of `syn/sizes.mk`, the DMA engine as its four parts, the tracker as its 16 parts, the scheduler's three protection-dependent modules again with the engine and its splitter alone, with a check of every report; fails by name for a unit still past 40,000 cells (not run in CI) |
 | `make gls` | Icarus simulation of the synthesized netlists from unknown values: every control output of `bnv_top` known after reset, then an idle 4 KiB write and read; fails by name on a missing netlist (not run in CI) |
 
 ## Results
@@ -177,8 +177,8 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Data buffer alone: four streams at once, each | none | at least 0.9916 beats a requesting cycle | `make test`, `test_buf.py` (`RateTest`) |
 | Walker alone: 16 commands of 128 KiB (PRP and SGL) with 400-cycle list reads | none | 25.2 cycles a unit, 29 reads outstanding | `make test`, `test_walk.py` (`list_read_rate`) |
 | Walker alone: 128 SGL units of 4 KiB over 64 data blocks each | 128 cycles a unit | 114.8 cycles a unit | `make test`, `test_walk.py` (`sgl_small_descriptor_rate`) |
-| Linked top, WC setup WNS at 575 MHz (1,739 ps), whole design | not negative | +77.9 ps, TNS 0 | `make synth` |
-| Every unit alone, same figure | not negative | at least +74.1 ps (command table), tracker +226.6 ps | `make synth` |
+| Linked top, WC setup WNS at 575 MHz (1,739 ps), whole design | not negative | +14.7 ps, TNS 0 | `make synth` |
+| Every unit alone, same figure | not negative | at least +15.5 ps (scheduler), tracker +226.6 ps | `make synth` |
 | Register file layout: setup WNS at WC, hold WNS at BC, routed nets, DRC | not negative, all, 0 | +254.5 ps, +26.4 ps, all 18,545, 0 | `BNV_TOP=bnv_regs make pnr` |
 | Protection engine read side layout, same figures | not negative, all, 0 | +331.3 ps, +31.0 ps, all 12,180, 0 | `BNV_TOP=bnv_pi_rd make pnr` |
 | Protection engine write side layout, same figures | not negative, all, 0 | +372.9 ps, +32.4 ps, all 12,100, 0 | `BNV_TOP=bnv_pi_wr make pnr` |
@@ -189,6 +189,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | Scheduler read path with the protection engine, same figures | not negative, all, 0 | +56.2 ps, +1.5 ps, all 19,744, 0 | `BNV_TOP=bnv_be_rd_path make pnr` |
 | Scheduler write path with the protection engine, same figures | not negative, all, 0 | +294.3 ps, +1.2 ps, all 18,119, 0 | `BNV_TOP=bnv_be_wr_path make pnr` |
 | Scheduler look-ahead with the protection engine, same figures | not negative, all, 0 | +167.1 ps, +6.5 ps, all 4,882, 0 | `BNV_TOP=bnv_sched_lookahead make pnr` |
+| Scheduler splitter and contexts at 9 queues and 32 contexts, same figures | not negative, all, 0 | +125.2 ps, +11.3 ps, all 10,483, 0 | `BNV_TOP=bnv_sched_ctl make pnr` |
 | Tracker DRAM master layout, same figures | not negative, all, 0 | +12.0 ps, +2.3 ps, all 14,141, 0 | `BNV_TOP=bnv_trk_dram make pnr` |
 | Tracker pipeline layout at 8 entries, same figures | not negative, all, 0 | +184.0 ps, +25.1 ps, all 20,401, 0 | `BNV_TOP=bnv_trk_pipe make pnr` |
 | DMA park layout at 16 slots and 64 entries, same figures | not negative, all, 0 | +281.0 ps, +17.0 ps, all 12,148, 0 | `BNV_TOP=bnv_dma_park make pnr` |
@@ -202,7 +203,7 @@ of cold reads and the pair of 256-range deallocates miss their targets, and
 `doc/synthesis.rst`. `make synth` of this tree times the whole design and
 every unit with positive setup slack at the slow corner. Hold fails before
 placement only where a flop drives a macro pin directly (at worst -12.0 ps
-at BC), which the layouts repair after the clock tree. The tracker's DRAM
+at BC), which the layouts repair after the clock tree. The scheduler's splitter, the tracker's DRAM
 master and pipeline and the DMA engine's park, whose RTL this tree
 changes, were laid out with it. With the exception path, the register file, both sides of the protection
 engine, the completion engine, the SQ arbiter, the walker and the
