@@ -288,7 +288,7 @@ module bnv_sched_ctl
     o_unit = cur_unit_r;
     o_unit.dp.nblocks = unit_blocks;
   end
-  // A last unit is offered only with room for its end record, as it is counted
+  // Offer a last unit only with room for its end record
   assign o_unit_valid = splitting && !cancel && (end_ready || !unit_last);
 
   always_ff @(posedge clk) begin
@@ -844,7 +844,7 @@ module bnv_sched_ctl
                    o_unit_valid && !i_unit_ready |=> (o_unit_valid && $stable(
       o_unit
   )) || cancel);
-  // Every unit that the lookahead takes is counted in the cycle it is taken, and no other
+  // Check that a unit is counted exactly in the cycles the lookahead takes one
   a_unit_take_counted :
   assert property (@(posedge clk) disable iff (!rst_n) (o_unit_valid && i_unit_ready) == unit_fire);
   // Check the other takes against their handshakes
