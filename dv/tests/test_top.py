@@ -632,3 +632,14 @@ STOP_DRAIN = [
 @pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_stop_drain") for n, c in STOP_DRAIN])
 def test_stop_drain(name, config, module):
     run(name, config, module=module)
+
+
+# Tests in cocotb_sq_delete_mix, on the layout and default builds: random commands of every NVM opcode on four 32-entry
+# SQs with Aborts and SQ deletions, with every peer ready and with a slow host W channel and back-end request port
+SQ_DELETE_MIX = [("SqDeleteMixTest", "layout"), ("SqDeleteMixSlowTest", "layout"), ("SqDeleteMixTest", "default"),
+                 ("SqDeleteMixSlowTest", "default")]
+
+
+@pytest.mark.parametrize("name,config,module", [case(n, c, "cocotb_sq_delete_mix") for n, c in SQ_DELETE_MIX])
+def test_sq_delete_mix(name, config, module):
+    run(name, config, module=module)
