@@ -199,10 +199,11 @@ Weaknesses found by reasoning or probes
      - Its setup slack at WC in ``make synth`` is +15.5 ps, the lowest of
        any unit, on a 31-level path from the look-ahead's ring RAM through
        the splitter's ring-head cancel check to the response stage. The
-       same path had +126.0 ps on the tree before the splitter's offer
-       change, which it does not pass, and the netlists of unchanged
-       modules of the scheduler differ between the two trees. A change
-       on that path must be timed again.
+       path does not pass the splitter's offer change, and its loss
+       (213 ps) is in the look-ahead and the response stage, whose RTL did
+       not change but whose netlists differ from those of the tree before
+       it (``doc/synthesis.rst``, Results). A change on that path must be
+       timed again.
    * - SQ arbiter
      - During a controller reset, fetch reads held in the fetch store leave
        in their SQ's order rather than as soon as their beats are in, so

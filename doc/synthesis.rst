@@ -477,12 +477,15 @@ splitter offered a last unit without checking its end record's room, to
 +15.5 ps. The worst path of the new netlist runs from the look-ahead's
 ring RAM through the splitter's ring-head cancel check and the look-ahead's
 bind to the response stage (``u_rsp.w_data_r``, 31 levels). That path
-does not pass the changed offer logic, and the same path had +126.0 ps on
-the tree before. The netlists of ``bnv_sched_rsp``, its slot status and
-``bnv_sched_cam`` also differ between the two runs (for example 36,775
-against 37,626 cells for the slot status), although their RTL is the same,
-while a second run of the same tree gave a netlist identical to the first.
-The cause of that difference was not found.
+does not pass the changed offer logic. OpenSTA on the two netlists gives
+the splitter's ``o_head_cancel`` at 839.1 ps before and 843.0 ps now, and
+the path's end at 1,461.5 ps before and 1,674.5 ps now, so the loss is in
+the look-ahead and the response stage, which now have more buffer levels.
+Their RTL did not change, but their netlists differ between the two runs
+(for example 36,775 against 37,626 cells for the slot status), while a
+second run of this tree gave a netlist identical to the first. Why an edit
+of the splitter changes the mapping of other modules was not found. Paths
+from the ring RAM to the response stage had at worst +126.0 ps before.
 
 Load is the one-minute load average of the eight-core machine, sampled with
 ``uptime`` once a minute during each run. It stayed at or below 8 in every
