@@ -11,7 +11,9 @@ Release state
 No release is stated. A release needs ``make synth`` with no negative setup
 slack, which this tree has (+14.7 ps at WC for the linked top), every unit
 or part through ``make pnr``, ``make gls`` passing, and no known data
-corruption or hang. The list below holds no data corruption or hang.
+corruption or hang. The list below holds no confirmed data corruption or
+hang, but one possible hang found by a probe is not yet reduced (`Weaknesses
+found by reasoning or probes`_, first row).
 What still stands between this tree and a release is in `Not built or not
 run`_ and in the missed targets.
 
@@ -157,6 +159,22 @@ Weaknesses found by reasoning or probes
 
    * - Unit
      - Weakness
+   * - Unknown (top level)
+     - Possible hang, not reduced. A random probe at the layout sizes,
+       outside the suite and not in the tree, ran 1,500 commands on eight
+       SQs sharing small CQs with SQ deletions, the host R and W channels
+       stalled 60 to 85 % of cycles in stretches of up to 64 cycles, the
+       back end refusing 60 to 70 % of requests and host reads answered
+       after 400 cycles. In both of two probe versions with these settings
+       some commands got no CQE within 150,000 cycles while the other
+       commands drained (7 commands of one SQ in one version; 52 commands
+       and no CQE at all in the other, with 10 host reads outstanding and
+       5 slots in use when it stopped, the first command never fetched
+       from an SQ deleted five times). It is not known whether the block
+       or the probe's host memory model holds the reads. The 40 other
+       seeds of the second probe drained every command, and the suite's
+       ``SqDeleteMixSlowTest`` (host W taken in 15 % of cycles, back end
+       70 %) passes.
    * - Command table
      - The dispatch queue is in order, so a queued command of a deleted SQ
        completes with 08h only after the live commands ahead of it get
