@@ -171,8 +171,11 @@ Weaknesses found by reasoning or probes
        and no CQE at all in the other, with 10 host reads outstanding and
        5 slots in use when it stopped, the first command never fetched
        from an SQ deleted five times). It is not known whether the block
-       or the probe's host memory model holds the reads. The 40 other
-       seeds of the second probe drained every command, and the suite's
+       or the probe's host memory model holds the reads. Of the second
+       probe's other runs, 34 drained every command. One seed reported,
+       on this tree and the tree before, two Aborts with no success CQE
+       of their own, one of them for CID 63401, which was not checked
+       against the probe's bookkeeping. The suite's
        ``SqDeleteMixSlowTest`` (host W taken in 15 % of cycles, back end
        70 %) passes.
    * - Command table
