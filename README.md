@@ -167,7 +167,7 @@ cycles, the back end after 2,000 cycles and DRAM after 60 cycles.
 | CC.EN cleared with every slot held by a Read of never-written blocks, no back-end request sent, RDY clear after the CC write | at most 5,000 cycles | 848 cycles | `make test`, `ResetFilledReadsTest` |
 | CC.EN cleared under the loaded reads with the streaming back end, RDY clear after the last back-end response | at most 5,000 cycles | 19 cycles | `make test`, `ResetStreamLoadTest` |
 | 128 cold reads from 16 SQs, first back-end requests | one command per 2 cycles | 4.04 cycles a command (missed) | `make test`, `SqeBurstTest` |
-| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.4 %, 96.6 %, 46 of 46 | `make test coverage` |
+| Line and branch coverage of the default top-level build, test-plan cover points | 90 %, 90 %, all | 96.5 %, 96.7 %, 46 of 46 | `make test coverage` |
 | Tracker alone: random cold lookups with 60-cycle DRAM reads | none | 0.503 lookups a cycle | `make test`, `test_trk.py` (`CacheRateTest`) |
 | Tracker alone: 128 lookups on distinct cold level 0 lines | 0.5 lookups a cycle | 0.518 (247 cycles) | `make test`, `test_trk.py` (`ColdLineBurstTest`) |
 | Tracker alone: a cold lookup and a read of each of 128 commands | 1 operation a cycle | 1.0 (256 in 256 cycles) | `make test`, `test_trk.py` (`ColdMixBurstTest`) |
@@ -237,18 +237,17 @@ CPU time (user and system) of every process that it waited for. The budget
 is 30 minutes of wall time on eight cores and 150 minutes of CPU time, so
 that a two-core machine also finishes within two hours.
 
-`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 20
-minutes 54 seconds of wall time and 108.4 minutes of CPU time. Nine
-simulations of top-level tests, one or two at a time, and a layout of two
-threads ran beside it, so the load reached 18. The
+`.ci/run` in a fresh clone with an empty HOME, on eight cores, took 18
+minutes 33 seconds of wall time and 116.2 minutes of CPU time, with at
+most one probe simulation beside it. The
 jobs took these CPU times in that run:
 
 | Job | CPU time | Reported by |
 | --- | --- | --- |
-| Tests, `make test coverage` (160 tests) | 72.5 min | `make test` (`build/test_cpu.tsv`) |
-| Mutants, `make mutants` (30 rows) | 24.4 min | `make mutants` |
-| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 11.5 min | the rest of the run |
-| Whole run | 108.4 min | the last `ci:` line |
+| Tests, `make test coverage` (165 tests) | 79.7 min | `make test` (`build/test_cpu.tsv`) |
+| Mutants, `make mutants` (30 rows) | 25.2 min | `make mutants` |
+| Proofs, Python environment, default testbench build, lint and elaboration, coverage | 11.3 min | the rest of the run |
+| Whole run | 116.2 min | the last `ci:` line |
 
 The testbenches are built without the `--public-flat-rw` option that the
 cocotb runner passes, which halved the CPU time of most tests, and a
