@@ -12,8 +12,8 @@ No release is stated. A release needs ``make synth`` with no negative setup
 slack, which this tree has (+14.7 ps at WC for the linked top), every unit
 or part through ``make pnr``, ``make gls`` passing, and no known data
 corruption or hang. The list below holds no confirmed data corruption or
-hang, but one possible hang found by a probe is not yet reduced (`Weaknesses
-found by reasoning or probes`_, first row).
+hang. A slow SQ deletion and a possible hang found by a probe are not yet
+reduced (`Weaknesses found by reasoning or probes`_, first rows).
 What still stands between this tree and a release is in `Not built or not
 run`_ and in the missed targets.
 
@@ -159,25 +159,33 @@ Weaknesses found by reasoning or probes
 
    * - Unit
      - Weakness
-   * - Unknown (top level)
-     - Possible hang, not reduced. A random probe at the layout sizes,
-       outside the suite and not in the tree, ran 1,500 commands on eight
-       SQs sharing small CQs with SQ deletions, the host R and W channels
-       stalled 60 to 85 % of cycles in stretches of up to 64 cycles, the
-       back end refusing 60 to 70 % of requests and host reads answered
-       after 400 cycles. In both of two probe versions with these settings
-       some commands got no CQE within 150,000 cycles while the other
-       commands drained (7 commands of one SQ in one version; 52 commands
-       and no CQE at all in the other, with 10 host reads outstanding and
-       5 slots in use when it stopped, the first command never fetched
-       from an SQ deleted five times). It is not known whether the block
-       or the probe's host memory model holds the reads. Of the second
-       probe's other runs, 34 drained every command. One seed reported,
-       on this tree and the tree before, two Aborts with no success CQE
-       of their own, one of them for CID 63401, which was not checked
-       against the probe's bookkeeping. The suite's
-       ``SqDeleteMixSlowTest`` (host W taken in 15 % of cycles, back end
-       70 %) passes.
+   * - Top level, SQ deletion
+     - A random probe at the layout sizes, outside the suite and not in the
+       tree, deleted SQs with 250 commands in flight, every partner always
+       ready and back-end reads answered after 2,000 cycles. Four deletions
+       in one run did not end within the firmware model's 64,000 cycles of
+       BUSY polling, and their started commands completed 10,000 to
+       13,000 cycles after the polling stopped (for one SQ within 300
+       cycles). The tree before the splitter's offer change fails the same
+       way at the same cycle. It was not reduced, so it is not known
+       whether the in-order dispatch queue (next row) explains the time,
+       or whether the polling itself holds the commands back.
+   * - Testbench, firmware model
+     - ``FirmwareModel._push_admin`` pushes an admin completion without
+       reading ``MBOX_CQ_SPACE``, so a push into the full four-entry
+       mailbox is dropped as the register interface states, and the test
+       sees no CQE for that admin command. The probe met it with the host
+       W channel busy 85 % of cycles (two Abort completions lost). No test
+       of the suite is known to fill the mailbox.
+   * - Top level, possible hang
+     - Two earlier versions of the same probe left commands without a CQE
+       for 150,000 cycles with the host R and W channels stalled 60 to
+       85 % of cycles. One of them counted a read of an SQ entry from an
+       earlier lap as a fetch and left host R ready in about 0.5 % of
+       cycles, and the other cannot be run again. A corrected probe ran
+       28 seeds (20.8 million cycles, with Aborts, deletions and controller
+       resets) with every command completed, so both are most likely errors
+       of the probe, which is not proven.
    * - Command table
      - The dispatch queue is in order, so a queued command of a deleted SQ
        completes with 08h only after the live commands ahead of it get
